@@ -1,0 +1,42 @@
+// Cells freed in the packet buffer, by HopID, and the occupancy read port
+// that the link-up resync uses
+interface hu_cret_if;
+  import hu_pkg::*;
+
+  logic         deq_valid;
+  hopid_t       deq_hopid;
+  logic         flush_valid;
+  hopid_t       flush_hopid;
+  logic         flush_busy;
+  logic         drop_valid;
+  hopid_t       drop_hopid;
+
+  logic         occ_req;
+  hopid_t       occ_hopid;
+  logic   [7:0] occ_count;
+
+  modport buffer(
+      output deq_valid,
+      output deq_hopid,
+      output flush_valid,
+      output flush_hopid,
+      output flush_busy,
+      output drop_valid,
+      output drop_hopid,
+      input occ_req,
+      input occ_hopid,
+      output occ_count
+  );
+  modport rx(
+      input deq_valid,
+      input deq_hopid,
+      input flush_valid,
+      input flush_hopid,
+      input flush_busy,
+      input drop_valid,
+      input drop_hopid,
+      output occ_req,
+      output occ_hopid,
+      input occ_count
+  );
+endinterface

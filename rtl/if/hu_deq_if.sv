@@ -1,0 +1,34 @@
+// Crossbar to packet buffer dequeue. A request names a queue; the buffer
+// answers once with a grant carrying the head packet's length, or a refusal,
+// then streams a granted packet on its hu_pkt_if.
+interface hu_deq_if;
+  import hu_pkg::*;
+
+  logic   req_valid;
+  logic   req_ready;
+  hopid_t req_queue;
+  adp_t   req_egress;
+
+  logic   resp_valid;
+  logic   resp_grant;
+  len_t   resp_len;
+
+  modport xbar(
+      output req_valid,
+      input req_ready,
+      output req_queue,
+      output req_egress,
+      input resp_valid,
+      input resp_grant,
+      input resp_len
+  );
+  modport buffer(
+      input req_valid,
+      output req_ready,
+      input req_queue,
+      input req_egress,
+      output resp_valid,
+      output resp_grant,
+      output resp_len
+  );
+endinterface

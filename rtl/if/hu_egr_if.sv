@@ -1,0 +1,59 @@
+// Crossbar to egress unit. The crossbar sends a beat only into room it has
+// counted, so there is no ready: the egress returns one room_ret per beat it
+// frees. Lane egresses also report credit state and take debits and refunds.
+interface hu_egr_if;
+  import hu_pkg::*;
+
+  logic                      valid;
+  logic                      sop;
+  logic                      eop;
+  beat_t                     data;
+  pkt_desc_t                 desc;
+  logic                      poison;
+  logic                      room_ret;
+
+  logic      [NumHopIds-1:0] ded_ok;
+  logic                      shared_ok;
+  logic                      hold;
+  logic                      discard;
+
+  logic                      debit_valid;
+  hopid_t                    debit_hopid;
+  logic                      refund_valid;
+  hopid_t                    refund_hopid;
+
+  modport xbar(
+      output valid,
+      output sop,
+      output eop,
+      output data,
+      output desc,
+      output poison,
+      input room_ret,
+      input ded_ok,
+      input shared_ok,
+      input hold,
+      input discard,
+      output debit_valid,
+      output debit_hopid,
+      output refund_valid,
+      output refund_hopid
+  );
+  modport egress(
+      input valid,
+      input sop,
+      input eop,
+      input data,
+      input desc,
+      input poison,
+      output room_ret,
+      output ded_ok,
+      output shared_ok,
+      output hold,
+      output discard,
+      input debit_valid,
+      input debit_hopid,
+      input refund_valid,
+      input refund_hopid
+  );
+endinterface

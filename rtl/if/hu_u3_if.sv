@@ -1,0 +1,25 @@
+// Internal USB3 link items. A non-data item is one beat. A data packet
+// (kind 4h) is its 16-byte DPH followed by its payload and CRC, over as many
+// beats as needed; every beat but the last is full.
+interface hu_u3_if;
+  import hu_pkg::*;
+
+  logic        valid;
+  logic        ready;
+  logic        sop;
+  logic        eop;
+  logic  [3:0] kind;
+  beat_t       data;
+  logic  [5:0] bytes;
+
+  modport src(
+      output valid,
+      input ready,
+      output sop,
+      output eop,
+      output kind,
+      output data,
+      output bytes
+  );
+  modport dst(input valid, output ready, input sop, input eop, input kind, input data, input bytes);
+endinterface

@@ -1,0 +1,107 @@
+// Adapter tables of the two builds
+package hu_build_pkg;
+
+  import hu_pkg::*;
+
+  typedef enum logic {
+    BuildHost   = 1'b0,
+    BuildDevice = 1'b1
+  } build_e;
+
+  typedef enum logic [2:0] {
+    RoleNone,
+    RoleControl,
+    RoleLane0,
+    RoleLane1,
+    RoleHia,
+    RoleUsb3Down,
+    RoleUsb3Up
+  } adp_role_e;
+
+  localparam int unsigned NumPorts = 3;  // USB4 ports of the larger build
+  localparam int unsigned MaxAdapter = 7;
+
+  // Cell counts and reserves
+  localparam int unsigned LaneCells = 128;
+  localparam int unsigned LaneNfcCells = 4;
+  localparam int unsigned LaneSharedCells = 32;
+  localparam int unsigned ProtoCells = 16;
+  localparam int unsigned CtlCells = 16;
+
+  // Egress output buffer, internal beats
+  localparam int unsigned LaneTxBufBeats = 32;
+  localparam int unsigned ProtoTxBufBeats = 16;
+
+  function automatic adp_role_e adp_role(input build_e build, input int unsigned adp);
+    unique case (adp)
+      0: return RoleControl;
+      1, 3: return RoleLane0;
+      2, 4: return RoleLane1;
+      5: return (build == BuildHost) ? RoleHia : RoleLane0;
+      6: return (build == BuildHost) ? RoleUsb3Down : RoleLane1;
+      7: return (build == BuildHost) ? RoleUsb3Down : RoleUsb3Up;
+      default: return RoleNone;
+    endcase
+  endfunction
+
+  function automatic int unsigned upstream_adapter(input build_e build);
+    return (build == BuildHost) ? 5 : 1;
+  endfunction
+
+  function automatic int unsigned num_ports(input build_e build);
+    return (build == BuildHost) ? 2 : 3;
+  endfunction
+
+  // Lane 0 adapter of USB4 port p
+  function automatic int unsigned port_adapter(input int unsigned port);
+    return 2 * port + 1;
+  endfunction
+
+  function automatic bit has_xbar_port(input build_e build, input int unsigned adp);
+    adp_role_e role;
+    role = adp_role(build, adp);
+    return role inside {RoleControl, RoleLane0, RoleHia, RoleUsb3Down, RoleUsb3Up};
+  endfunction
+
+  function automatic bit has_path_table(input build_e build, input int unsigned adp);
+    adp_role_e role;
+    role = adp_role(build, adp);
+    return role inside {RoleLane0, RoleHia, RoleUsb3Down, RoleUsb3Up};
+  endfunction
+
+  function automatic adp_type_t adp_type(input build_e build, input int unsigned adp);
+    unique case (adp_role(
+        build, adp
+    ))
+      RoleLane0, RoleLane1: return AdpTypeLane;
+      RoleHia: return AdpTypeHia;
+      RoleUsb3Down: return AdpTypeUsb3Down;
+      RoleUsb3Up: return AdpTypeUsb3Up;
+      default: return AdpTypeUnsupported;
+    endcase
+  endfunction
+
+  function automatic int unsigned buf_cells(input build_e build, input int unsigned adp);
+    unique case (adp_role(
+        build, adp
+    ))
+      RoleLane0: return LaneCells;
+      RoleControl: return CtlCells;
+      RoleHia, RoleUsb3Down, RoleUsb3Up: return ProtoCells;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned nfc_cells(input build_e build, input int unsigned adp);
+    return (adp_role(build, adp) == RoleLane0) ? LaneNfcCells : 0;
+  endfunction
+
+  function automatic int unsigned shared_cells(input build_e build, input int unsigned adp);
+    return (adp_role(build, adp) == RoleLane0) ? LaneSharedCells : 0;
+  endfunction
+
+  function automatic int unsigned tx_buf_beats(input build_e build, input int unsigned adp);
+    return (adp_role(build, adp) == RoleLane0) ? LaneTxBufBeats : ProtoTxBufBeats;
+  endfunction
+
+endpackage
