@@ -104,4 +104,32 @@ package hu_build_pkg;
     return (adp_role(build, adp) == RoleLane0) ? LaneTxBufBeats : ProtoTxBufBeats;
   endfunction
 
+  // Crossbar ports in adapter order: host 0 1 3 5 6 7, device 0 1 3 5 7
+  localparam int unsigned MaxXbarPorts = 6;
+
+  function automatic int unsigned num_xbar_ports(input build_e build);
+    return (build == BuildHost) ? 6 : 5;
+  endfunction
+
+  function automatic int unsigned xbar_adapter(input build_e build, input int unsigned port);
+    int unsigned found;
+    found = 0;
+    for (int unsigned adp = 0; adp <= MaxAdapter; adp++) begin
+      if (has_xbar_port(build, adp)) begin
+        if (found == port) return adp;
+        found++;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int unsigned xbar_port(input build_e build, input int unsigned adp);
+    int unsigned found;
+    found = 0;
+    for (int unsigned a = 0; a < adp; a++) begin
+      if (has_xbar_port(build, a)) found++;
+    end
+    return found;
+  endfunction
+
 endpackage
