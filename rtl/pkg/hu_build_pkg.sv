@@ -132,4 +132,41 @@ package hu_build_pkg;
     return found;
   endfunction
 
+  // Protocol adapters, which the tops instantiate around the core
+  localparam int unsigned MaxProto = 3;
+
+  function automatic bit is_proto(input build_e build, input int unsigned adp);
+    return adp_role(build, adp) inside {RoleHia, RoleUsb3Down, RoleUsb3Up};
+  endfunction
+
+  function automatic int unsigned num_proto(input build_e build);
+    return (build == BuildHost) ? 3 : 1;
+  endfunction
+
+  function automatic int unsigned proto_adapter(input build_e build, input int unsigned index);
+    int unsigned found;
+    found = 0;
+    for (int unsigned adp = 0; adp <= MaxAdapter; adp++) begin
+      if (is_proto(build, adp)) begin
+        if (found == index) return adp;
+        found++;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int unsigned proto_index(input build_e build, input int unsigned adp);
+    int unsigned found;
+    found = 0;
+    for (int unsigned a = 0; a < adp; a++) begin
+      if (is_proto(build, a)) found++;
+    end
+    return found;
+  endfunction
+
+  // USB4 port of a lane adapter
+  function automatic int unsigned adapter_port(input int unsigned adp);
+    return (adp - 1) / 2;
+  endfunction
+
 endpackage

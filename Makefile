@@ -1,0 +1,43 @@
+# Huahine-USB4 build and check targets
+include tools/flow.mk
+
+BUILDS := host device
+TOP_host := hu_host_router
+TOP_device := hu_device_router
+OUT := build/flow
+JOBS ?= $(shell nproc)
+
+.PHONY: ci lint test elab model tool-versions format clean
+
+ci: lint test elab
+
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  top=$$( [ $$b = host ] && echo $(TOP_host) || echo $(TOP_device) ); \
+	  echo "lint: Verilator, $$b build"; \
+	  verilator --lint-only -Wall --top-module $$top lint/verilator.vlt -f rtl/$$b.f; \
+	  echo "lint: slang, $$b build"; \
+	  slang -q --top $$top -f rtl/$$b.f; \
+	done
+
+test:
+	python3 dv/run_tests.py --sim $(SIM_RUN) --jobs $(JOBS) --out $(OUT)/test
+
+elab:
+	@set -e; for b in $(BUILDS); do \
+	  top=$$( [ $$b = host ] && echo $(TOP_host) || echo $(TOP_device) ); \
+	  echo "elab: $$b build"; \
+	  $(ELAB_RUN) rtl/$$b.f $$top; \
+	done
+
+model:
+	$(MAKE) -C model
+
+tool-versions:
+	@$(TOOL_VERSIONS)
+
+format:
+	verible-verilog-format --inplace $$(git ls-files '*.sv')
+
+clean:
+	rm -rf build
