@@ -1,0 +1,365 @@
+// Router core shared by both builds. It holds the path tables, packet
+// buffers, crossbar, lane units, link units and the control unit; the
+// protocol adapters (USB3, host interface) sit in the tops and attach
+// through the proto_* ports. Crossbar-facing interfaces are indexed by
+// crossbar port, configuration-facing ones by adapter number.
+module hu_core
+  import hu_pkg::*;
+  import hu_own_pkg::*;
+  import hu_build_pkg::*;
+#(
+    parameter build_e Build = BuildHost,
+    localparam int unsigned NumP = num_ports(Build),
+    localparam int unsigned NumX = num_proto(Build)
+) (
+    input logic clk,
+    input logic rst,
+
+    hu_lane_rx_if.dst lane_rx[NumP],
+    hu_lane_tx_if.src lane_tx[NumP],
+    hu_crec_if.dst    crec_in[NumP],
+    hu_crec_if.src    crec_out[NumP],
+    input  logic [NumP-1:0] link_up,
+    input  logic [NumP-1:0] link_recovery,
+    output logic [NumP-1:0] lr_req,
+    output logic [NumP-1:0] lane_disable,
+
+           hu_enq_if.dst                  proto_enq        [NumX],
+           hu_egr_if.xbar                 proto_egr        [NumX],
+           hu_lookup_if.table_            proto_lookup     [NumX],
+           hu_cnt_if.dst                  proto_cnt        [NumX],
+    output adp_ctl_t                      proto_ctl        [NumX],
+    input  logic               [NumX-1:0] proto_remote_term,
+    output logic               [     7:0] adp_up,
+    output logic                          clear,
+
+    input  logic wake,
+    output logic sleep_ready
+);
+
+  localparam int unsigned NumXp = num_xbar_ports(Build);
+  localparam int unsigned CtlXp = xbar_port(Build, 0);
+
+  // Crossbar-side interfaces, by crossbar port
+  hu_enq_if enq[NumXp] ();
+  hu_enqev_if enqev[NumXp] ();
+  hu_deq_if deq[NumXp] ();
+  hu_pkt_if rd[NumXp] ();
+  hu_egr_if egr[NumXp] ();
+  hu_pathev_if pathev[NumXp] ();
+  hu_lookup_if lookup[NumXp] ();
+  hu_cret_if cret[NumXp] ();
+
+  // Configuration-side interfaces, by adapter
+  hu_ptcfg_if ptcfg[NumAdp] ();
+  hu_cnt_if cnt[3*NumAdp] ();
+  hu_cfg_if cfg_req ();
+  hu_notify_if notify[NumPorts] ();
+  hu_link_if link_st[NumP] ();
+
+  rtr_ctl_t rtr;
+  adp_ctl_t adp_ctl[NumAdp];
+  lane_state_e lane_state[NumAdp];
+  logic [NumAdp-1:0] remote_term;
+  logic [NumP-1:0] remove_paths;
+  logic [NumP-1:0] port_upstream_loss;
+  logic [NumP-1:0] rx_lr_req;
+  logic upstream_loss;
+  logic upstream_loss_q;
+
+  // Upstream loss
+  assign upstream_loss = |port_upstream_loss;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      upstream_loss_q <= 1'b0;
+      clear <= 1'b0;
+    end else begin
+      upstream_loss_q <= upstream_loss;
+      clear <= upstream_loss;
+    end
+  end
+
+  // Links and lane adapters
+  for (genvar p = 0; p < NumP; p++) begin : g_port
+    localparam int unsigned Adp = port_adapter(p);
+    localparam int unsigned Xp = xbar_port(Build, Adp);
+
+    hu_link #(
+        .Build(Build),
+        .Port (p)
+    ) u_link (
+        .clk          (clk),
+        .rst          (rst),
+        .link_up      (link_up[p]),
+        .link_recovery(link_recovery[p]),
+        .lane0_ctl    (adp_ctl[Adp]),
+        .lane_disable (lane_disable[p]),
+        .st           (link_st[p]),
+        .notify       (notify[p]),
+        .remove_paths (remove_paths[p]),
+        .upstream_loss(port_upstream_loss[p])
+    );
+
+    hu_path_tab #(
+        .Build(Build),
+        .Adp  (Adp)
+    ) u_path_tab (
+        .clk       (clk),
+        .rst       (rst),
+        .clear     (clear),
+        .lookup    (lookup[Xp]),
+        .cfg       (ptcfg[Adp]),
+        .ev        (pathev[Xp]),
+        .remove_all(remove_paths[p])
+    );
+
+    hu_lane_rx #(
+        .Build(Build),
+        .Adp  (Adp)
+    ) u_lane_rx (
+        .clk   (clk),
+        .rst   (rst),
+        .clear (clear),
+        .lane  (lane_rx[p]),
+        .link  (link_st[p]),
+        .lookup(lookup[Xp]),
+        .pathev(pathev[Xp]),
+        .enq   (enq[Xp]),
+        .cret  (cret[Xp]),
+        .crec  (crec_out[p]),
+        .lr_req(rx_lr_req[p]),
+        .cnt   (cnt[3*Adp])
+    );
+
+    hu_buf #(
+        .Build(Build),
+        .Adp  (Adp)
+    ) u_buf (
+        .clk   (clk),
+        .rst   (rst),
+        .clear (clear),
+        .enq   (enq[Xp]),
+        .enqev (enqev[Xp]),
+        .deq   (deq[Xp]),
+        .rd    (rd[Xp]),
+        .pathev(pathev[Xp]),
+        .cret  (cret[Xp]),
+        .cnt   (cnt[3*Adp+1])
+    );
+
+    hu_lane_tx #(
+        .Build(Build),
+        .Adp  (Adp)
+    ) u_lane_tx (
+        .clk  (clk),
+        .rst  (rst),
+        .clear(clear),
+        .egr  (egr[Xp]),
+        .lane (lane_tx[p]),
+        .crec (crec_in[p]),
+        .link (link_st[p]),
+        .cnt  (cnt[3*Adp+2])
+    );
+
+    // After upstream loss, ports that stay up resynchronize their credits
+    assign lr_req[p] = rx_lr_req[p] || (upstream_loss_q && link_st[p].up);
+
+    assign lane_state[Adp] = adp_ctl[Adp].lane_disable ? LsDisabled :
+        !link_st[p].up ? LsDown : link_st[p].recovery ? LsRecovery : LsUp;
+    assign lane_state[Adp+1] = lane_state[Adp];
+    assign adp_up[Adp] = link_st[p].up;
+    assign adp_up[Adp+1] = 1'b0;
+    assign remote_term[Adp] = 1'b0;
+    assign remote_term[Adp+1] = 1'b0;
+  end
+
+  for (genvar p = NumP; p < NumPorts; p++) begin : g_no_port
+    assign notify[p].valid = 1'b0;
+    assign notify[p].hotplug = 1'b0;
+    assign notify[p].unplug = 1'b0;
+    assign notify[p].adapter = '0;
+    assign notify[p].code = EvErrConn;
+  end
+
+  // Protocol adapters' buffers and path tables
+  for (genvar k = 0; k < NumX; k++) begin : g_proto
+    localparam int unsigned Adp = proto_adapter(Build, k);
+    localparam int unsigned Xp = xbar_port(Build, Adp);
+
+    hu_path_tab #(
+        .Build(Build),
+        .Adp  (Adp)
+    ) u_path_tab (
+        .clk       (clk),
+        .rst       (rst),
+        .clear     (clear),
+        .lookup    (lookup[Xp]),
+        .cfg       (ptcfg[Adp]),
+        .ev        (pathev[Xp]),
+        .remove_all(1'b0)
+    );
+
+    hu_buf #(
+        .Build(Build),
+        .Adp  (Adp)
+    ) u_buf (
+        .clk   (clk),
+        .rst   (rst),
+        .clear (clear),
+        .enq   (enq[Xp]),
+        .enqev (enqev[Xp]),
+        .deq   (deq[Xp]),
+        .rd    (rd[Xp]),
+        .pathev(pathev[Xp]),
+        .cret  (cret[Xp]),
+        .cnt   (cnt[3*Adp+1])
+    );
+
+    // Lookup port out to the adapter
+    assign lookup[Xp].req = proto_lookup[k].req;
+    assign lookup[Xp].hopid = proto_lookup[k].hopid;
+    assign proto_lookup[k].valid = lookup[Xp].valid;
+    assign proto_lookup[k].entry = lookup[Xp].entry;
+
+    // Enqueue from the adapter
+    assign enq[Xp].valid = proto_enq[k].valid;
+    assign proto_enq[k].ready = enq[Xp].ready;
+    assign enq[Xp].sop = proto_enq[k].sop;
+    assign enq[Xp].eop = proto_enq[k].eop;
+    assign enq[Xp].data = proto_enq[k].data;
+    assign enq[Xp].desc = proto_enq[k].desc;
+    assign enq[Xp].poison = proto_enq[k].poison;
+
+    // Egress to the adapter
+    assign proto_egr[k].valid = egr[Xp].valid;
+    assign proto_egr[k].sop = egr[Xp].sop;
+    assign proto_egr[k].eop = egr[Xp].eop;
+    assign proto_egr[k].data = egr[Xp].data;
+    assign proto_egr[k].desc = egr[Xp].desc;
+    assign proto_egr[k].poison = egr[Xp].poison;
+    assign proto_egr[k].debit_valid = egr[Xp].debit_valid;
+    assign proto_egr[k].debit_hopid = egr[Xp].debit_hopid;
+    assign proto_egr[k].refund_valid = egr[Xp].refund_valid;
+    assign proto_egr[k].refund_hopid = egr[Xp].refund_hopid;
+    assign egr[Xp].room_ret = proto_egr[k].room_ret;
+    assign egr[Xp].ded_ok = proto_egr[k].ded_ok;
+    assign egr[Xp].shared_ok = proto_egr[k].shared_ok;
+    assign egr[Xp].hold = proto_egr[k].hold;
+    assign egr[Xp].discard = proto_egr[k].discard;
+
+    // Counters from the adapter
+    assign cnt[3*Adp].err_inc = proto_cnt[k].err_inc;
+    assign cnt[3*Adp].set_valid = proto_cnt[k].set_valid;
+    assign cnt[3*Adp].set_id = proto_cnt[k].set_id;
+    assign cnt[3*Adp].set_kind = proto_cnt[k].set_kind;
+    assign cnt[3*Adp+2].err_inc = '0;
+    assign cnt[3*Adp+2].set_valid = 1'b0;
+    assign cnt[3*Adp+2].set_id = '0;
+    assign cnt[3*Adp+2].set_kind = SetPackets;
+
+    // Protocol buffers return no lane credits
+    assign cret[Xp].occ_req = 1'b0;
+    assign cret[Xp].occ_hopid = '0;
+
+    assign proto_ctl[k] = adp_ctl[Adp];
+    assign lane_state[Adp] = LsDisabled;
+    assign adp_up[Adp] = 1'b0;
+    assign remote_term[Adp] = proto_remote_term[k];
+  end
+
+  // Control unit
+  hu_buf #(
+      .Build(Build),
+      .Adp  (0)
+  ) u_ctl_buf (
+      .clk   (clk),
+      .rst   (rst),
+      .clear (clear),
+      .enq   (enq[CtlXp]),
+      .enqev (enqev[CtlXp]),
+      .deq   (deq[CtlXp]),
+      .rd    (rd[CtlXp]),
+      .pathev(pathev[CtlXp]),
+      .cret  (cret[CtlXp]),
+      .cnt   (cnt[1])
+  );
+
+  hu_ctl #(
+      .Build(Build)
+  ) u_ctl (
+      .clk          (clk),
+      .rst          (rst),
+      .clear        (clear),
+      .egr          (egr[CtlXp]),
+      .enq          (enq[CtlXp]),
+      .cfg          (cfg_req),
+      .notify       (notify),
+      .rtr          (rtr),
+      .adp_up       (adp_up),
+      .upstream_loss(upstream_loss),
+      .cnt          (cnt[0])
+  );
+
+  hu_cfg #(
+      .Build(Build)
+  ) u_cfg (
+      .clk          (clk),
+      .rst          (rst),
+      .req          (cfg_req),
+      .pt           (ptcfg),
+      .rtr          (rtr),
+      .adp_ctl      (adp_ctl),
+      .lane_state   (lane_state),
+      .remote_term  (remote_term),
+      .cnt          (cnt),
+      .upstream_loss(upstream_loss),
+      .wake         (wake),
+      .sleep_ready  (sleep_ready)
+  );
+
+  assign pathev[CtlXp].valid = 1'b0;
+  assign pathev[CtlXp].hopid = '0;
+  assign pathev[CtlXp].old_entry = '0;
+  assign pathev[CtlXp].new_entry = '0;
+  assign cret[CtlXp].occ_req = 1'b0;
+  assign cret[CtlXp].occ_hopid = '0;
+  assign cnt[2].err_inc = '0;
+  assign cnt[2].set_valid = 1'b0;
+  assign cnt[2].set_id = '0;
+  assign cnt[2].set_kind = SetPackets;
+  assign lane_state[0] = LsDisabled;
+  assign adp_up[0] = 1'b0;
+  assign remote_term[0] = 1'b0;
+
+  // Adapters with neither paths nor a buffer
+  for (genvar a = 0; a < NumAdp; a++) begin : g_idle_adp
+    if (!has_path_table(Build, a)) begin : g_no_table
+      assign ptcfg[a].rd_resp_valid = 1'b0;
+      assign ptcfg[a].rd_entry = '0;
+    end
+    if (adp_role(Build, a) inside {RoleLane1, RoleNone}) begin : g_no_cnt
+      for (genvar s = 0; s < 3; s++) begin : g_src
+        assign cnt[3*a+s].err_inc = '0;
+        assign cnt[3*a+s].set_valid = 1'b0;
+        assign cnt[3*a+s].set_id = '0;
+        assign cnt[3*a+s].set_kind = SetPackets;
+      end
+    end
+  end
+
+  // Crossbar
+  hu_xbar #(
+      .Build(Build)
+  ) u_xbar (
+      .clk   (clk),
+      .rst   (rst),
+      .clear (clear),
+      .enqev (enqev),
+      .deq   (deq),
+      .rd    (rd),
+      .egr   (egr),
+      .pathev(pathev)
+  );
+
+endmodule

@@ -1,0 +1,377 @@
+// Host router: flat ports around the core and the protocol adapters
+module hu_host_router
+  import hu_own_pkg::*;
+  import hu_build_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+
+    // USB4 port 0
+    input  logic         p0_rx_valid,
+    input  logic         p0_rx_sop,
+    input  logic         p0_rx_eop,
+    input  logic [255:0] p0_rx_data,
+    input  logic [  3:0] p0_rx_dws,
+    output logic         p0_tx_valid,
+    input  logic         p0_tx_ready,
+    output logic         p0_tx_sop,
+    output logic         p0_tx_eop,
+    output logic [255:0] p0_tx_data,
+    output logic [  3:0] p0_tx_dws,
+    output logic         p0_tx_poison,
+    input  logic         p0_crec_in_valid,
+    input  logic [ 25:0] p0_crec_in,
+    output logic         p0_crec_out_valid,
+    output logic [ 25:0] p0_crec_out,
+    input  logic         p0_link_up,
+    input  logic         p0_link_recovery,
+    output logic         p0_lr_req,
+    output logic         p0_lane_disable,
+
+    // USB4 port 1
+    input  logic         p1_rx_valid,
+    input  logic         p1_rx_sop,
+    input  logic         p1_rx_eop,
+    input  logic [255:0] p1_rx_data,
+    input  logic [  3:0] p1_rx_dws,
+    output logic         p1_tx_valid,
+    input  logic         p1_tx_ready,
+    output logic         p1_tx_sop,
+    output logic         p1_tx_eop,
+    output logic [255:0] p1_tx_data,
+    output logic [  3:0] p1_tx_dws,
+    output logic         p1_tx_poison,
+    input  logic         p1_crec_in_valid,
+    input  logic [ 25:0] p1_crec_in,
+    output logic         p1_crec_out_valid,
+    output logic [ 25:0] p1_crec_out,
+    input  logic         p1_link_up,
+    input  logic         p1_link_recovery,
+    output logic         p1_lr_req,
+    output logic         p1_lane_disable,
+
+    // USB3 adapter 0
+    input  logic         u0_in_valid,
+    output logic         u0_in_ready,
+    input  logic         u0_in_sop,
+    input  logic         u0_in_eop,
+    input  logic [  3:0] u0_in_kind,
+    input  logic [255:0] u0_in_data,
+    input  logic [  5:0] u0_in_bytes,
+    output logic         u0_out_valid,
+    input  logic         u0_out_ready,
+    output logic         u0_out_sop,
+    output logic         u0_out_eop,
+    output logic [  3:0] u0_out_kind,
+    output logic [255:0] u0_out_data,
+    output logic [  5:0] u0_out_bytes,
+    output logic         u0_remote_term,
+
+    // USB3 adapter 1
+    input  logic         u1_in_valid,
+    output logic         u1_in_ready,
+    input  logic         u1_in_sop,
+    input  logic         u1_in_eop,
+    input  logic [  3:0] u1_in_kind,
+    input  logic [255:0] u1_in_data,
+    input  logic [  5:0] u1_in_bytes,
+    output logic         u1_out_valid,
+    input  logic         u1_out_ready,
+    output logic         u1_out_sop,
+    output logic         u1_out_eop,
+    output logic [  3:0] u1_out_kind,
+    output logic [255:0] u1_out_data,
+    output logic [  5:0] u1_out_bytes,
+    output logic         u1_remote_term,
+
+    // AXI4 master, descriptor rings
+    output logic         m_axi_arvalid,
+    input  logic         m_axi_arready,
+    output logic [  3:0] m_axi_arid,
+    output logic [ 63:0] m_axi_araddr,
+    output logic [  7:0] m_axi_arlen,
+    output logic [  2:0] m_axi_arsize,
+    output logic [  1:0] m_axi_arburst,
+    input  logic         m_axi_rvalid,
+    output logic         m_axi_rready,
+    input  logic [  3:0] m_axi_rid,
+    input  logic [255:0] m_axi_rdata,
+    input  logic [  1:0] m_axi_rresp,
+    input  logic         m_axi_rlast,
+    output logic         m_axi_awvalid,
+    input  logic         m_axi_awready,
+    output logic [  3:0] m_axi_awid,
+    output logic [ 63:0] m_axi_awaddr,
+    output logic [  7:0] m_axi_awlen,
+    output logic [  2:0] m_axi_awsize,
+    output logic [  1:0] m_axi_awburst,
+    output logic         m_axi_wvalid,
+    input  logic         m_axi_wready,
+    output logic [255:0] m_axi_wdata,
+    output logic [ 31:0] m_axi_wstrb,
+    output logic         m_axi_wlast,
+    input  logic         m_axi_bvalid,
+    output logic         m_axi_bready,
+    input  logic [  3:0] m_axi_bid,
+    input  logic [  1:0] m_axi_bresp,
+
+    // AXI4-Lite registers
+    input  logic        s_axil_awvalid,
+    output logic        s_axil_awready,
+    input  logic [11:0] s_axil_awaddr,
+    input  logic        s_axil_wvalid,
+    output logic        s_axil_wready,
+    input  logic [31:0] s_axil_wdata,
+    input  logic [ 3:0] s_axil_wstrb,
+    output logic        s_axil_bvalid,
+    input  logic        s_axil_bready,
+    output logic [ 1:0] s_axil_bresp,
+    input  logic        s_axil_arvalid,
+    output logic        s_axil_arready,
+    input  logic [11:0] s_axil_araddr,
+    output logic        s_axil_rvalid,
+    input  logic        s_axil_rready,
+    output logic [31:0] s_axil_rdata,
+    output logic [ 1:0] s_axil_rresp,
+    output logic        irq,
+
+    // Sleep
+    input  logic wake,
+    output logic sleep_ready
+);
+
+  localparam build_e Build = BuildHost;
+  localparam int unsigned NumP = num_ports(Build);
+  localparam int unsigned NumX = num_proto(Build);
+  localparam int unsigned NumU3 = 2;
+
+  hu_lane_rx_if lane_rx[NumP] ();
+  hu_lane_tx_if lane_tx[NumP] ();
+  hu_crec_if crec_in[NumP] ();
+  hu_crec_if crec_out[NumP] ();
+  hu_enq_if proto_enq[NumX] ();
+  hu_egr_if proto_egr[NumX] ();
+  hu_lookup_if proto_lookup[NumX] ();
+  hu_cnt_if proto_cnt[NumX] ();
+  hu_u3_if u3_in[NumU3] ();
+  hu_u3_if u3_out[NumU3] ();
+
+  logic [NumP-1:0] link_up;
+  logic [NumP-1:0] link_recovery;
+  logic [NumP-1:0] lr_req;
+  logic [NumP-1:0] lane_disable;
+  adp_ctl_t proto_ctl[NumX];
+  logic [NumX-1:0] proto_remote_term;
+  logic [7:0] adp_up;
+  logic clear;
+
+  // Port 0
+  assign lane_rx[0].valid = p0_rx_valid;
+  assign lane_rx[0].sop = p0_rx_sop;
+  assign lane_rx[0].eop = p0_rx_eop;
+  assign lane_rx[0].data = p0_rx_data;
+  assign lane_rx[0].dws = p0_rx_dws;
+  assign p0_tx_valid = lane_tx[0].valid;
+  assign lane_tx[0].ready = p0_tx_ready;
+  assign p0_tx_sop = lane_tx[0].sop;
+  assign p0_tx_eop = lane_tx[0].eop;
+  assign p0_tx_data = lane_tx[0].data;
+  assign p0_tx_dws = lane_tx[0].dws;
+  assign p0_tx_poison = lane_tx[0].poison;
+  assign crec_in[0].valid = p0_crec_in_valid;
+  assign crec_in[0].rec = p0_crec_in;
+  assign p0_crec_out_valid = crec_out[0].valid;
+  assign p0_crec_out = crec_out[0].rec;
+  assign link_up[0] = p0_link_up;
+  assign link_recovery[0] = p0_link_recovery;
+  assign p0_lr_req = lr_req[0];
+  assign p0_lane_disable = lane_disable[0];
+
+  // Port 1
+  assign lane_rx[1].valid = p1_rx_valid;
+  assign lane_rx[1].sop = p1_rx_sop;
+  assign lane_rx[1].eop = p1_rx_eop;
+  assign lane_rx[1].data = p1_rx_data;
+  assign lane_rx[1].dws = p1_rx_dws;
+  assign p1_tx_valid = lane_tx[1].valid;
+  assign lane_tx[1].ready = p1_tx_ready;
+  assign p1_tx_sop = lane_tx[1].sop;
+  assign p1_tx_eop = lane_tx[1].eop;
+  assign p1_tx_data = lane_tx[1].data;
+  assign p1_tx_dws = lane_tx[1].dws;
+  assign p1_tx_poison = lane_tx[1].poison;
+  assign crec_in[1].valid = p1_crec_in_valid;
+  assign crec_in[1].rec = p1_crec_in;
+  assign p1_crec_out_valid = crec_out[1].valid;
+  assign p1_crec_out = crec_out[1].rec;
+  assign link_up[1] = p1_link_up;
+  assign link_recovery[1] = p1_link_recovery;
+  assign p1_lr_req = lr_req[1];
+  assign p1_lane_disable = lane_disable[1];
+
+  // USB3 adapter 0 (adapter 6)
+  assign u3_in[0].valid = u0_in_valid;
+  assign u0_in_ready = u3_in[0].ready;
+  assign u3_in[0].sop = u0_in_sop;
+  assign u3_in[0].eop = u0_in_eop;
+  assign u3_in[0].kind = u0_in_kind;
+  assign u3_in[0].data = u0_in_data;
+  assign u3_in[0].bytes = u0_in_bytes;
+  assign u0_out_valid = u3_out[0].valid;
+  assign u3_out[0].ready = u0_out_ready;
+  assign u0_out_sop = u3_out[0].sop;
+  assign u0_out_eop = u3_out[0].eop;
+  assign u0_out_kind = u3_out[0].kind;
+  assign u0_out_data = u3_out[0].data;
+  assign u0_out_bytes = u3_out[0].bytes;
+  assign u0_remote_term = proto_remote_term[1];
+
+  hu_usb3 #(
+      .Build(Build),
+      .Adp  (6)
+  ) u_usb3_0 (
+      .clk        (clk),
+      .rst        (rst),
+      .clear      (clear),
+      .from_link  (u3_in[0]),
+      .to_link    (u3_out[0]),
+      .lookup     (proto_lookup[1]),
+      .enq        (proto_enq[1]),
+      .egr        (proto_egr[1]),
+      .ctl        (proto_ctl[1]),
+      .adp_up     (adp_up),
+      .remote_term(proto_remote_term[1]),
+      .cnt        (proto_cnt[1])
+  );
+
+  // USB3 adapter 1 (adapter 7)
+  assign u3_in[1].valid = u1_in_valid;
+  assign u1_in_ready = u3_in[1].ready;
+  assign u3_in[1].sop = u1_in_sop;
+  assign u3_in[1].eop = u1_in_eop;
+  assign u3_in[1].kind = u1_in_kind;
+  assign u3_in[1].data = u1_in_data;
+  assign u3_in[1].bytes = u1_in_bytes;
+  assign u1_out_valid = u3_out[1].valid;
+  assign u3_out[1].ready = u1_out_ready;
+  assign u1_out_sop = u3_out[1].sop;
+  assign u1_out_eop = u3_out[1].eop;
+  assign u1_out_kind = u3_out[1].kind;
+  assign u1_out_data = u3_out[1].data;
+  assign u1_out_bytes = u3_out[1].bytes;
+  assign u1_remote_term = proto_remote_term[2];
+
+  hu_usb3 #(
+      .Build(Build),
+      .Adp  (7)
+  ) u_usb3_1 (
+      .clk        (clk),
+      .rst        (rst),
+      .clear      (clear),
+      .from_link  (u3_in[1]),
+      .to_link    (u3_out[1]),
+      .lookup     (proto_lookup[2]),
+      .enq        (proto_enq[2]),
+      .egr        (proto_egr[2]),
+      .ctl        (proto_ctl[2]),
+      .adp_up     (adp_up),
+      .remote_term(proto_remote_term[2]),
+      .cnt        (proto_cnt[2])
+  );
+
+  // Host interface adapter (adapter 5)
+  hu_axi_if axi ();
+  hu_axil_if axil ();
+
+  assign m_axi_arvalid = axi.arvalid;
+  assign axi.arready = m_axi_arready;
+  assign m_axi_arid = axi.arid;
+  assign m_axi_araddr = axi.araddr;
+  assign m_axi_arlen = axi.arlen;
+  assign m_axi_arsize = axi.arsize;
+  assign m_axi_arburst = axi.arburst;
+  assign axi.rvalid = m_axi_rvalid;
+  assign m_axi_rready = axi.rready;
+  assign axi.rid = m_axi_rid;
+  assign axi.rdata = m_axi_rdata;
+  assign axi.rresp = m_axi_rresp;
+  assign axi.rlast = m_axi_rlast;
+  assign m_axi_awvalid = axi.awvalid;
+  assign axi.awready = m_axi_awready;
+  assign m_axi_awid = axi.awid;
+  assign m_axi_awaddr = axi.awaddr;
+  assign m_axi_awlen = axi.awlen;
+  assign m_axi_awsize = axi.awsize;
+  assign m_axi_awburst = axi.awburst;
+  assign m_axi_wvalid = axi.wvalid;
+  assign axi.wready = m_axi_wready;
+  assign m_axi_wdata = axi.wdata;
+  assign m_axi_wstrb = axi.wstrb;
+  assign m_axi_wlast = axi.wlast;
+  assign axi.bvalid = m_axi_bvalid;
+  assign m_axi_bready = axi.bready;
+  assign axi.bid = m_axi_bid;
+  assign axi.bresp = m_axi_bresp;
+
+  assign axil.awvalid = s_axil_awvalid;
+  assign s_axil_awready = axil.awready;
+  assign axil.awaddr = s_axil_awaddr;
+  assign axil.wvalid = s_axil_wvalid;
+  assign s_axil_wready = axil.wready;
+  assign axil.wdata = s_axil_wdata;
+  assign axil.wstrb = s_axil_wstrb;
+  assign s_axil_bvalid = axil.bvalid;
+  assign axil.bready = s_axil_bready;
+  assign s_axil_bresp = axil.bresp;
+  assign axil.arvalid = s_axil_arvalid;
+  assign s_axil_arready = axil.arready;
+  assign axil.araddr = s_axil_araddr;
+  assign s_axil_rvalid = axil.rvalid;
+  assign axil.rready = s_axil_rready;
+  assign s_axil_rdata = axil.rdata;
+  assign s_axil_rresp = axil.rresp;
+
+  hu_hia #(
+      .Build(Build),
+      .Adp  (5)
+  ) u_hia (
+      .clk   (clk),
+      .rst   (rst),
+      .clear (clear),
+      .axi   (axi),
+      .axil  (axil),
+      .irq   (irq),
+      .lookup(proto_lookup[0]),
+      .enq   (proto_enq[0]),
+      .egr   (proto_egr[0]),
+      .cnt   (proto_cnt[0])
+  );
+
+  assign proto_remote_term[0] = 1'b0;
+
+  hu_core #(
+      .Build(Build)
+  ) u_core (
+      .clk              (clk),
+      .rst              (rst),
+      .lane_rx          (lane_rx),
+      .lane_tx          (lane_tx),
+      .crec_in          (crec_in),
+      .crec_out         (crec_out),
+      .link_up          (link_up),
+      .link_recovery    (link_recovery),
+      .lr_req           (lr_req),
+      .lane_disable     (lane_disable),
+      .proto_enq        (proto_enq),
+      .proto_egr        (proto_egr),
+      .proto_lookup     (proto_lookup),
+      .proto_cnt        (proto_cnt),
+      .proto_ctl        (proto_ctl),
+      .proto_remote_term(proto_remote_term),
+      .adp_up           (adp_up),
+      .clear            (clear),
+      .wake             (wake),
+      .sleep_ready      (sleep_ready)
+  );
+
+endmodule
