@@ -7,7 +7,7 @@ TOP_device := hu_device_router
 OUT := build/flow
 JOBS ?= $(shell nproc)
 
-.PHONY: ci lint test elab model tool-versions format clean
+.PHONY: ci lint test elab model synth tool-versions format clean
 
 ci: lint test elab
 
@@ -15,9 +15,9 @@ lint:
 	@set -e; for b in $(BUILDS); do \
 	  top=$$( [ $$b = host ] && echo $(TOP_host) || echo $(TOP_device) ); \
 	  echo "lint: Verilator, $$b build"; \
-	  verilator --lint-only -Wall --top-module $$top lint/verilator.vlt -f rtl/$$b.f; \
+	  verilator --lint-only -Wall --top-module $$top lint/verilator.vlt -f rtl/macros.f -f rtl/$$b.f; \
 	  echo "lint: slang, $$b build"; \
-	  slang -q --top $$top -f rtl/$$b.f; \
+	  slang -q --top $$top -f rtl/macros.f -f rtl/$$b.f; \
 	done
 
 test:
@@ -32,6 +32,12 @@ elab:
 
 model:
 	$(MAKE) -C model
+
+synth:
+	@set -e; for b in $(BUILDS); do \
+	  top=$$( [ $$b = host ] && echo $(TOP_host) || echo $(TOP_device) ); \
+	  $(SYNTH_RUN) rtl/$$b.f $$top $(OUT)/synth/$$b; \
+	done
 
 tool-versions:
 	@$(TOOL_VERSIONS)

@@ -1,0 +1,14 @@
+# Core clock near 450 MHz; ASAP7 time unit is the picosecond
+set clock_period 2222
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Ports are registered inside, so a third of the cycle is left to the
+# logic outside on each side
+set io_max [expr {$clock_period * 0.33}]
+set io_min 10
+set data_inputs [remove_from_collection [all_inputs] [get_ports clk]]
+set_input_delay -max $io_max -clock clk $data_inputs
+set_input_delay -min $io_min -clock clk $data_inputs
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min $io_min -clock clk [all_outputs]
