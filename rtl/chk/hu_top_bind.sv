@@ -1,0 +1,54 @@
+// Port checkers of both tops
+bind hu_host_router hu_top_port_chk #(
+    .NumP (2),
+    .NumU3(2)
+) u_port_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .rx_valid    ({p1_rx_valid, p0_rx_valid}),
+    .rx_sop      ({p1_rx_sop, p0_rx_sop}),
+    .rx_eop      ({p1_rx_eop, p0_rx_eop}),
+    .tx_valid    ({p1_tx_valid, p0_tx_valid}),
+    .tx_ready    ({p1_tx_ready, p0_tx_ready}),
+    .tx_sop      ({p1_tx_sop, p0_tx_sop}),
+    .tx_eop      ({p1_tx_eop, p0_tx_eop}),
+    .tx_data     ({p1_tx_data, p0_tx_data}),
+    .tx_dws      ({p1_tx_dws, p0_tx_dws}),
+    .tx_poison   ({p1_tx_poison, p0_tx_poison}),
+    .u3_in_valid ({u1_in_valid, u0_in_valid}),
+    .u3_in_ready ({u1_in_ready, u0_in_ready}),
+    .u3_in_sop   ({u1_in_sop, u0_in_sop}),
+    .u3_in_eop   ({u1_in_eop, u0_in_eop}),
+    .u3_out_valid({u1_out_valid, u0_out_valid}),
+    .u3_out_ready({u1_out_ready, u0_out_ready}),
+    .u3_out_sop  ({u1_out_sop, u0_out_sop}),
+    .u3_out_eop  ({u1_out_eop, u0_out_eop}),
+    .u3_out_data ({u1_out_data, u0_out_data})
+);
+
+bind hu_device_router hu_top_port_chk #(
+    .NumP (3),
+    .NumU3(1)
+) u_port_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .rx_valid    ({p2_rx_valid, p1_rx_valid, p0_rx_valid}),
+    .rx_sop      ({p2_rx_sop, p1_rx_sop, p0_rx_sop}),
+    .rx_eop      ({p2_rx_eop, p1_rx_eop, p0_rx_eop}),
+    .tx_valid    ({p2_tx_valid, p1_tx_valid, p0_tx_valid}),
+    .tx_ready    ({p2_tx_ready, p1_tx_ready, p0_tx_ready}),
+    .tx_sop      ({p2_tx_sop, p1_tx_sop, p0_tx_sop}),
+    .tx_eop      ({p2_tx_eop, p1_tx_eop, p0_tx_eop}),
+    .tx_data     ({p2_tx_data, p1_tx_data, p0_tx_data}),
+    .tx_dws      ({p2_tx_dws, p1_tx_dws, p0_tx_dws}),
+    .tx_poison   ({p2_tx_poison, p1_tx_poison, p0_tx_poison}),
+    .u3_in_valid (u0_in_valid),
+    .u3_in_ready (u0_in_ready),
+    .u3_in_sop   (u0_in_sop),
+    .u3_in_eop   (u0_in_eop),
+    .u3_out_valid(u0_out_valid),
+    .u3_out_ready(u0_out_ready),
+    .u3_out_sop  (u0_out_sop),
+    .u3_out_eop  (u0_out_eop),
+    .u3_out_data (u0_out_data)
+);
