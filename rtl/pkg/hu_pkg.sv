@@ -154,6 +154,7 @@ package hu_pkg;
     logic [2:0]  rsvd30;
     logic        ese;
     logic        ise;
+    logic [1:0]  rsvd24;
     logic        ce;
     logic [10:0] counter_id;
     logic        rsvd11;
