@@ -5,3 +5,4 @@ SIM_RUN := tools/sim.sh
 ELAB_RUN := tools/elab.sh
 TOOL_VERSIONS := tools/versions.sh
 SYNTH_RUN := tools/synth.sh
+SIM_BUILD := tools/sim_build.sh
