@@ -7,7 +7,7 @@ TOP_device := hu_device_router
 OUT := build/flow
 JOBS ?= $(shell nproc)
 
-.PHONY: ci lint test elab model synth tool-versions format clean
+.PHONY: ci lint test elab mutants model synth tool-versions format clean
 
 ci: lint test elab
 
@@ -29,6 +29,9 @@ elab:
 	  echo "elab: $$b build"; \
 	  $(ELAB_RUN) rtl/$$b.f $$top; \
 	done
+
+mutants:
+	python3 dv/mutants/run.py --sim $(SIM_RUN) --build $(SIM_BUILD) --jobs $(JOBS) --out $(OUT)/mutants
 
 model:
 	$(MAKE) -C model

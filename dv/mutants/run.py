@@ -1,0 +1,84 @@
+#!/usr/bin/env python3
+"""Apply each mutant of table.tsv to a copy of the tree and run its test.
+A mutant is killed when its test fails; a build error is reported apart
+and is no kill."""
+import argparse
+import concurrent.futures
+import os
+import shutil
+import subprocess
+import sys
+
+
+def load(table):
+    rows = []
+    with open(table) as handle:
+        for line in handle:
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.rstrip("\n").split("\t")
+            rows.append(dict(zip(["id", "unit", "file", "line", "operator", "old", "new", "test",
+                                  "waiver"], fields)))
+    return rows
+
+
+def run_one(row, sim, build, out):
+    copy = os.path.join(out, row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", ".git"))
+    path = os.path.join(copy, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return row, "line gone"
+    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    suite, name = row["test"].split(".", 1)
+    folder = os.path.join(copy, "dv", "unit", suite) if suite != "top" else os.path.join(copy, "dv", "top")
+    with open(os.path.join(folder, "tests.txt")) as handle:
+        entry = next((l.split() for l in handle if l.split()[:1] == [name]), None)
+    if entry is None:
+        return row, "test not found"
+    compiled = subprocess.run([os.path.abspath(build), os.path.join(folder, "files.f"), entry[1]],
+                              cwd=copy, capture_output=True, text=True, errors="replace")
+    if compiled.returncode != 0:
+        shutil.rmtree(copy, ignore_errors=True)
+        return row, "build error"
+    result = subprocess.run([os.path.abspath(sim), os.path.join(folder, "files.f"), entry[1], entry[2]]
+                            + entry[3:], cwd=copy, capture_output=True, text=True, errors="replace",
+                            timeout=1800)
+    text = result.stdout + result.stderr
+    shutil.rmtree(copy, ignore_errors=True)
+    if "TEST PASSED" in text and result.returncode == 0:
+        return row, "survived"
+    return row, "killed"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--table", default="dv/mutants/table.tsv")
+    parser.add_argument("--out", default="build/flow/mutants")
+    parser.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    rows = [r for r in load(args.table) if r.get("test", "-") != "-"]
+    survived = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, state in pool.map(lambda r: run_one(r, args.sim, args.build, args.out), rows):
+            waived = row.get("waiver", "")
+            if state == "survived" and waived:
+                state = f"survived, waived: {waived}"
+            elif state != "killed":
+                survived += 1
+            print(f"{row['id']} {row['file']}:{row['line']} {row['operator']:14s} {state}", flush=True)
+    killed = len(rows) - survived
+    print(f"{killed} passed, {survived} failed")
+    return 1 if survived else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
