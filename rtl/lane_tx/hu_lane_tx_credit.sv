@@ -1,0 +1,210 @@
+// Credit counters of one lane egress. Each output HopID keeps a signed
+// credit (allocation less outstanding) and a pending count, and one shared
+// free count covers the partner's pool. Every entry computes its own next
+// value from all of the cycle's events, and the shared count follows one
+// cycle later from the change in each touched entry's overdraft.
+module hu_lane_tx_credit
+  import hu_pkg::*;
+  import hu_own_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+    input logic clear,
+    input logic link_up,
+
+    input logic  crec_valid,
+    input crec_t crec,
+
+    input logic   debit_valid,
+    input hopid_t debit_hopid,
+    input logic   refund_valid,
+    input hopid_t refund_hopid,
+    input logic   self_refund_valid,
+    input hopid_t self_refund_hopid,
+    input logic   handover_valid,
+    input hopid_t handover_hopid,
+
+    output logic [NumHopIds-1:0] ded_ok,
+    output logic                 shared_ok,
+    output logic                 synced
+);
+
+  localparam int unsigned CreditBits = 10;
+  localparam int unsigned DeltaBits = CreditBits + 1;
+  localparam int unsigned PendBits = 8;
+  localparam int unsigned SharedBits = 10;
+  localparam int unsigned NumEvents = 4;
+
+  typedef logic signed [CreditBits-1:0] credit_t;
+  typedef logic signed [DeltaBits-1:0] delta_t;
+  typedef logic [PendBits-1:0] pend_t;
+  typedef logic signed [SharedBits-1:0] shared_t;
+
+  // event order in the per-cycle arrays
+  localparam int unsigned EvCrec = 0;
+  localparam int unsigned EvDebit = 1;
+  localparam int unsigned EvRefund = 2;
+  localparam int unsigned EvSelf = 3;
+
+  logic crec_q_valid;
+  crec_t crec_q;
+
+  credit_t credit[NumHopIds];
+  credit_t credit_next[NumHopIds];
+  pend_t pending[NumHopIds];
+  pend_t pending_next[NumHopIds];
+  logic [7:0] alloc[NumHopIds];
+  logic [7:0] alloc_next[NumHopIds];
+  delta_t delta[NumHopIds];
+
+  logic ev_valid[NumEvents];
+  hopid_t ev_hopid[NumEvents];
+  logic ev_first[NumEvents];
+  delta_t ev_delta_q[NumEvents];
+  shared_t shared_free;
+
+  logic rec_add;
+  logic rec_set;
+  logic rec_shared_set;
+  logic rec_sync;
+  logic rec_sync_done;
+
+  function automatic delta_t overdraft(input credit_t value);
+    return (value < 0) ? -delta_t'(value) : '0;
+  endfunction
+
+  // input register
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      crec_q_valid <= 1'b0;
+      crec_q <= '0;
+    end else begin
+      crec_q_valid <= crec_valid;
+      crec_q <= crec;
+    end
+  end
+
+  assign rec_add = crec_q_valid && (crec_q.op == CrecAdd);
+  assign rec_set = crec_q_valid && (crec_q.op == CrecSet);
+  assign rec_shared_set = crec_q_valid && (crec_q.op == CrecSharedSet);
+  assign rec_sync = crec_q_valid && (crec_q.op == CrecSync);
+  assign rec_sync_done = crec_q_valid && (crec_q.op == CrecSyncDone);
+
+  // per-entry update
+  always_comb begin
+    for (int h = 0; h < NumHopIds; h++) begin
+      logic hit_crec;
+      logic hit_debit;
+      logic hit_refund;
+      logic hit_self;
+      logic hit_handover;
+      credit_t summed;
+
+      hit_crec = (crec_q.hopid == hopid_t'(h));
+      hit_debit = debit_valid && (debit_hopid == hopid_t'(h));
+      hit_refund = refund_valid && (refund_hopid == hopid_t'(h));
+      hit_self = self_refund_valid && (self_refund_hopid == hopid_t'(h));
+      hit_handover = handover_valid && (handover_hopid == hopid_t'(h));
+
+      pending_next[h] = pending[h] + pend_t'(hit_debit) - pend_t'(hit_refund)
+          - pend_t'(hit_handover);
+
+      summed = credit[h] + credit_t'(hit_refund) + credit_t'(hit_self) - credit_t'(hit_debit);
+      if (rec_add && hit_crec) summed = summed + credit_t'(crec_q.count);
+
+      credit_next[h] = summed;
+      alloc_next[h]  = alloc[h];
+      if (rec_set && hit_crec) begin
+        credit_next[h] = summed + credit_t'(crec_q.count) - credit_t'(alloc[h]);
+        alloc_next[h]  = crec_q.count;
+      end else if (rec_sync && hit_crec) begin
+        credit_next[h] = credit_t'(crec_q.count) - credit_t'(crec_q.held)
+            - credit_t'(pending_next[h]);
+        alloc_next[h] = crec_q.count;
+      end
+
+      // HopID 0 needs no credit
+      if (h == 0) begin
+        credit_next[h]  = '0;
+        pending_next[h] = '0;
+        alloc_next[h]   = '0;
+      end
+
+      delta[h] = overdraft(credit[h]) - overdraft(credit_next[h]);
+    end
+  end
+
+  // Two events of one cycle may name the same HopID. Only the first of them
+  // carries that entry's change into the shared count.
+  assign ev_valid[EvCrec]   = rec_add || rec_set || rec_sync;
+  assign ev_hopid[EvCrec]   = crec_q.hopid;
+  assign ev_valid[EvDebit]  = debit_valid;
+  assign ev_hopid[EvDebit]  = debit_hopid;
+  assign ev_valid[EvRefund] = refund_valid;
+  assign ev_hopid[EvRefund] = refund_hopid;
+  assign ev_valid[EvSelf]   = self_refund_valid;
+  assign ev_hopid[EvSelf]   = self_refund_hopid;
+
+  always_comb begin
+    for (int k = 0; k < NumEvents; k++) begin
+      ev_first[k] = ev_valid[k] && (ev_hopid[k] != '0);
+      for (int j = 0; j < k; j++) begin
+        if (ev_valid[j] && (ev_hopid[j] == ev_hopid[k])) ev_first[k] = 1'b0;
+      end
+    end
+  end
+
+  // counter registers
+  always_ff @(posedge clk) begin
+    if (rst || !link_up) begin
+      for (int h = 0; h < NumHopIds; h++) begin
+        credit[h]  <= '0;
+        pending[h] <= '0;
+        alloc[h]   <= '0;
+      end
+    end else if (rec_shared_set) begin
+      // A resync rewrites every entry, so drop the old credits now and let
+      // each SYNC start from zero; pending packets are still owed.
+      for (int h = 0; h < NumHopIds; h++) begin
+        credit[h]  <= '0;
+        pending[h] <= clear ? '0 : pending_next[h];
+        alloc[h]   <= '0;
+      end
+    end else begin
+      for (int h = 0; h < NumHopIds; h++) begin
+        credit[h]  <= credit_next[h];
+        pending[h] <= clear ? '0 : pending_next[h];
+        alloc[h]   <= alloc_next[h];
+      end
+    end
+  end
+
+  // shared count
+  always_ff @(posedge clk) begin
+    if (rst || !link_up) begin
+      for (int k = 0; k < NumEvents; k++) ev_delta_q[k] <= '0;
+      shared_free <= '0;
+      synced <= 1'b0;
+    end else begin
+      for (int k = 0; k < NumEvents; k++) begin
+        ev_delta_q[k] <= (ev_first[k] && !rec_shared_set) ? delta[ev_hopid[k]] : '0;
+      end
+
+      if (rec_shared_set) shared_free <= shared_t'(crec_q.count);
+      else
+        shared_free <= shared_free + shared_t'(ev_delta_q[EvCrec]) + shared_t'(ev_delta_q[EvDebit])
+            + shared_t'(ev_delta_q[EvRefund]) + shared_t'(ev_delta_q[EvSelf]);
+
+      if (rec_shared_set) synced <= 1'b0;
+      else if (rec_sync_done) synced <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    ded_ok[0] = 1'b0;
+    for (int h = 1; h < NumHopIds; h++) ded_ok[h] = (credit[h] > 0);
+  end
+
+  assign shared_ok = (shared_free > 0);
+
+endmodule

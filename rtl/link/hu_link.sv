@@ -1,0 +1,125 @@
+// Link state and hot plug of one USB4 port. We follow the logical layer's
+// link_up and link_recovery through Down, Up and Recovery and pulse came_up,
+// resync and went_down on the changes. A downstream port queues a Hot Plug
+// Event for every plug and unplug unless DHP is set, and an unplug also
+// pulses remove_paths; the device build's upstream port reports its loss.
+module hu_link
+  import hu_pkg::*;
+  import hu_own_pkg::*;
+  import hu_build_pkg::*;
+#(
+    parameter build_e Build = BuildHost,
+    parameter int unsigned Port = 0
+) (
+    input logic clk,
+    input logic rst,
+    input logic link_up,
+    input logic link_recovery,
+    input adp_ctl_t lane0_ctl,
+    output logic lane_disable,
+    hu_link_if.link st,
+    hu_notify_if.src notify,
+    output logic remove_paths,
+    output logic upstream_loss
+);
+
+  localparam bit IsUpstream = (Build == BuildDevice) && (Port == 0);
+  localparam adp_field_t PortAdapter = adp_field_t'(port_adapter(Port));
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned CountBits = $clog2(QueueDepth + 1);
+  localparam int unsigned PtrBits = $clog2(QueueDepth);
+
+  lane_state_e state;
+  lane_state_e state_next;
+  logic up_q;
+  logic recovery_q;
+
+  logic plug_event;
+  logic unplug_event;
+  logic queue_push;
+  logic queue_pop;
+  logic queue_cancel;
+  logic queue_unplug[QueueDepth];
+  logic [PtrBits-1:0] head;
+  logic [PtrBits-1:0] tail;
+  logic [CountBits-1:0] count;
+
+  // input register
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      up_q <= 1'b0;
+      recovery_q <= 1'b0;
+      lane_disable <= 1'b0;
+    end else begin
+      up_q <= link_up;
+      recovery_q <= link_recovery;
+      lane_disable <= lane0_ctl.lane_disable;
+    end
+  end
+
+  // link state
+  always_comb begin
+    if (!up_q) state_next = LsDown;
+    else if (recovery_q) state_next = LsRecovery;
+    else state_next = LsUp;
+  end
+
+  assign plug_event   = (state == LsDown) && (state_next != LsDown);
+  assign unplug_event = (state != LsDown) && (state_next == LsDown);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      state <= LsDown;
+      st.came_up <= 1'b0;
+      st.went_down <= 1'b0;
+      st.resync <= 1'b0;
+      remove_paths <= 1'b0;
+      upstream_loss <= 1'b0;
+    end else begin
+      state <= state_next;
+      st.came_up <= plug_event;
+      st.went_down <= unplug_event;
+      st.resync <= (state == LsRecovery) && (state_next == LsUp);
+      remove_paths <= unplug_event && !IsUpstream;
+      upstream_loss <= unplug_event && IsUpstream;
+    end
+  end
+
+  assign st.up = (state != LsDown);
+  assign st.recovery = (state == LsRecovery);
+
+  // hot plug event queue
+  assign queue_push = (plug_event || unplug_event) && !IsUpstream && !lane0_ctl.dhp;
+  assign queue_pop = notify.valid && notify.ready;
+
+  // Plugs and unplugs alternate, so the newest queued event is always the
+  // opposite of a new one. With the queue full we cancel the pair instead of
+  // losing the last state, and the connection manager still sees the final one.
+  assign queue_cancel = queue_push && (count == CountBits'(QueueDepth)) && !queue_pop;
+
+  always_ff @(posedge clk) begin
+    if (queue_push && !queue_cancel) queue_unplug[tail] <= unplug_event;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      head  <= '0;
+      tail  <= '0;
+      count <= '0;
+    end else if (queue_cancel) begin
+      tail  <= tail - 1'b1;
+      count <= count - 1'b1;
+    end else begin
+      if (queue_push) tail <= tail + 1'b1;
+      if (queue_pop) head <= head + 1'b1;
+      count <= count + CountBits'(queue_push) - CountBits'(queue_pop);
+    end
+  end
+
+  assign notify.valid = (count != '0);
+  assign notify.hotplug = 1'b1;
+  assign notify.unplug = queue_unplug[head];
+  assign notify.adapter = PortAdapter;
+  assign notify.code = EvErrConn;
+
+endmodule
