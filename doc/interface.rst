@@ -1,0 +1,1077 @@
+=====================================
+Huahine-USB4 interface specification
+=====================================
+
+Huahine-USB4 is the transport and configuration layers of a USB4 version 2
+router. Packets arrive on 256-bit lane streams from a logical layer, on a
+USB3 link and, in the host build, on AXI4 descriptor rings. Each adapter
+that carries traffic checks its packets, looks up the path table, stores
+them in its own packet buffer and offers them to one shared crossbar, which
+sends them to the egress adapter of the path. Control packets on HopID 0 go
+to the control unit, which reads and writes the configuration spaces and
+sends responses and notifications. Everything runs on one clock.
+
+This document is what verification works from. A field that the reference
+document "USB4 v2 configuration space and tunneling" gives is implemented
+exactly as given and cited by section. Everything marked *own* is this
+router's own choice and is not the standard's.
+
+Builds and adapters
+===================
+
+Two builds come from one source. They differ only in which adapters exist.
+
+=======  ==========================================  ==========================================
+Adapter  Host build (``hu_host_router``)             Device build (``hu_device_router``)
+=======  ==========================================  ==========================================
+0        Control unit                                Control unit
+1        USB4 port 0, Lane 0                         USB4 port 0 (upstream), Lane 0
+2        USB4 port 0, Lane 1                         USB4 port 0 (upstream), Lane 1
+3        USB4 port 1, Lane 0                         USB4 port 1 (downstream), Lane 0
+4        USB4 port 1, Lane 1                         USB4 port 1 (downstream), Lane 1
+5        Host interface adapter (HIA)                USB4 port 2 (downstream), Lane 0
+6        Downstream USB3 adapter (``u0``)            USB4 port 2 (downstream), Lane 1
+7        Downstream USB3 adapter (``u1``)            Upstream USB3 adapter (``u0``)
+=======  ==========================================  ==========================================
+
+Max Adapter is 7 in both builds. The Upstream Adapter is 5 in the host
+build and 1 in the device build, so both USB4 ports of the host build are
+downstream ports. Lanes are always bonded. A USB4 port carries one stream on
+its Lane 0 adapter, and the Lane 1 adapter exists in configuration space
+only, with no path table and no buffer.
+
+The adapters with a crossbar port are the control unit, the Lane 0 adapters
+and the protocol adapters (host: 0, 1, 3, 5, 6, 7; device: 0, 1, 3, 5, 7).
+Adapters with a path table are the Lane 0 adapters and the protocol
+adapters.
+
+=====================================  ===========  =====================
+Buffer figure                          Value        Where
+=====================================  ===========  =====================
+Cells per Lane 0 adapter               128          one cell holds one packet of up to 256 payload bytes (32 KiB in all)
+Non-flow-controlled reserve (HopID 0)  4 cells      Lane 0 adapters
+Shared pool                            32 cells     Lane 0 adapters
+Cells per protocol adapter store       16           HIA, USB3 adapters
+Cells of the control unit store        16           adapter 0
+Lane egress output buffer              32 beats     internal beats
+Protocol egress output buffer          16 beats     internal beats
+USB3 data packet, largest carried      1044 bytes   16-byte DPH, 1024 data bytes, 4-byte CRC
+=====================================  ===========  =====================
+
+The CM must keep the sum of Path Credits Allocated over the paths of a Lane
+0 adapter at or below 92 (128 cells less the reserve and the pool). The
+router does not check this, and an excess shows up as overflow drops.
+
+Ports
+=====
+
+Both tops have flat ports. All inputs are sampled and all outputs change on
+the rising edge of ``clk``. A signal called ``valid`` with a ``ready``
+beside it transfers a beat in every cycle where both are high.
+
+Common ports
+------------
+
+=================  =====  =====  =============================================
+Port               Dir    Bits   Meaning
+=================  =====  =====  =============================================
+``clk``            in     1      The only clock, 450 MHz target
+``rst``            in     1      Synchronous reset, active high
+=================  =====  =====  =============================================
+
+USB4 ports
+----------
+
+Port ``p<n>`` is USB4 port n: ``p0`` and ``p1`` in the host build, ``p0``
+(upstream), ``p1`` and ``p2`` in the device build. Port n uses adapters
+2n+1 (Lane 0) and 2n+2 (Lane 1).
+
+=========================  =====  =====  ==============================================
+Port                       Dir    Bits   Meaning
+=========================  =====  =====  ==============================================
+``p<n>_rx_valid``          in     1      Receive beat present (no ready)
+``p<n>_rx_sop``            in     1      First beat of a packet
+``p<n>_rx_eop``            in     1      Last beat of a packet
+``p<n>_rx_data``           in     256    Beat, DW k in bits 32k+31:32k
+``p<n>_rx_dws``            in     4      Valid DWs on the eop beat, 1 to 8
+``p<n>_tx_valid``          out    1      Transmit beat present
+``p<n>_tx_ready``          in     1      Logical layer takes the beat
+``p<n>_tx_sop``            out    1      First beat of a packet
+``p<n>_tx_eop``            out    1      Last beat of a packet
+``p<n>_tx_data``           out    256    Beat, same layout as receive
+``p<n>_tx_dws``            out    4      Valid DWs on the eop beat, 1 to 8
+``p<n>_tx_poison``         out    1      On the eop beat: the logical layer must drop this packet on the link
+``p<n>_crec_in_valid``     in     1      Credit record from the partner's receiver
+``p<n>_crec_in``           in     26     The record (``crec_t``)
+``p<n>_crec_out_valid``    out    1      Credit record for the partner's sender
+``p<n>_crec_out``          out    26     The record (``crec_t``)
+``p<n>_link_up``           in     1      Link is up
+``p<n>_link_recovery``     in     1      Link is in Link Recovery (only meaningful while ``link_up`` is high)
+``p<n>_lr_req``            out    1      One-cycle pulse, request Link Recovery
+``p<n>_lane_disable``      out    1      Lane Disable bit of the Lane 0 adapter
+=========================  =====  =====  ==============================================
+
+USB3 ports
+----------
+
+Port ``u<n>`` is a USB3 adapter: host ``u0`` is adapter 6 and ``u1`` is
+adapter 7 (both downstream), device ``u0`` is adapter 7 (upstream).
+
+=========================  =====  =====  ==============================================
+Port                       Dir    Bits   Meaning
+=========================  =====  =====  ==============================================
+``u<n>_in_valid``          in     1      Item beat from the USB3 link
+``u<n>_in_ready``          out    1      Router takes the beat
+``u<n>_in_sop``            in     1      First beat of an item
+``u<n>_in_eop``            in     1      Last beat of an item
+``u<n>_in_kind``           in     4      Item kind, valid on sop (see the USB3 section)
+``u<n>_in_data``           in     256    Item bytes, byte 4k+j at bits 32k+31-8j : 32k+24-8j
+``u<n>_in_bytes``          in     6      Valid bytes on this beat, 1 to 32 (32 on every beat but the last)
+``u<n>_out_*``             out    as in  The same seven signals, router to USB3 link (``ready`` is an input)
+``u<n>_remote_term``       out    1      Remote termination presented to the USB3 link
+=========================  =====  =====  ==============================================
+
+Host interface ports
+--------------------
+
+The host build has an AXI4 master ``m_axi_*`` (ar, r, aw, w and b channels
+with 64-bit addresses, 4-bit IDs and 256-bit data: ``arvalid``,
+``arready``, ``arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``,
+``rvalid``, ``rready``, ``rid``, ``rdata``, ``rresp``, ``rlast``,
+``awvalid``, ``awready``, ``awid``, ``awaddr``, ``awlen``, ``awsize``,
+``awburst``, ``wvalid``, ``wready``, ``wdata``, ``wstrb`` (32 bits),
+``wlast``, ``bvalid``, ``bready``, ``bid``, ``bresp``), an AXI4-Lite slave
+``s_axil_*`` (12-bit address, 32-bit data: ``awvalid``, ``awready``,
+``awaddr``, ``wvalid``, ``wready``, ``wdata``, ``wstrb`` (4 bits),
+``bvalid``, ``bready``, ``bresp``, ``arvalid``, ``arready``, ``araddr``,
+``rvalid``, ``rready``, ``rdata``, ``rresp``) and an interrupt output
+``irq``. Their use is given in the host interface adapter section.
+
+Device-only ports
+-----------------
+
+=================  =====  =====  =============================================
+Port               Dir    Bits   Meaning
+=================  =====  =====  =============================================
+``wake``           in     1      Wake event, taken while the router is in Sleep
+``sleep_ready``    out    1      The router is in Sleep (same as Sleep Ready in ROUTER_CS_6)
+=================  =====  =====  =============================================
+
+Clock and reset
+===============
+
+There is one clock domain, so a reset of the domain is a reset of the whole
+router. ``rst`` is synchronous and active high. While ``rst`` is high:
+
+* every ready output (``u<n>_in_ready``, ``m_axi_rready``,
+  ``m_axi_bready``, ``s_axil_awready``, ``s_axil_wready``,
+  ``s_axil_arready``) is low, and every valid output, ``lr_req`` and
+  ``irq`` is low;
+* lane receive inputs, credit records and ``wake`` are ignored;
+* every register of every configuration space takes its reset value, every
+  path is invalid, every packet store, output buffer and reassembly buffer
+  is empty, credit state is cleared (not synced) and no notification is
+  pending.
+
+The first cycle after ``rst`` falls accepts a transfer on every port. A
+packet whose first beat arrives on a lane in that cycle is handled like any
+other, and ``u<n>_in_ready`` and the AXI4-Lite ready outputs may be high in
+that cycle. A lane whose ``link_up`` is high in that cycle counts as having
+just come up, so it starts the credit resynchronization at once. Nothing in
+the router relies on initial values.
+
+Streams
+=======
+
+Lane stream
+-----------
+
+On the lane stream a packet starts on a beat boundary with its transport
+header in DW0 of the first beat. The payload follows from DW1 and is padded
+with zero bytes to a whole DW. DW k of a beat occupies bits 32k+31:32k, and
+byte 0 of a DW is its bits 31:24, so payload byte 4k+j of a beat sits at
+bits 32k+31-8j : 32k+24-8j. Every beat but the eop beat is full, and
+``dws`` on the eop beat gives the valid DWs (1 to 8). A packet of L payload
+bytes has 1 + ceil(L/4) DWs, so a 4-byte packet is one beat with ``dws`` 2
+and a 256-byte packet is nine beats, the last with ``dws`` 1.
+
+The receive side has no ready. Once a packet starts, its beats arrive on
+consecutive cycles, and the next packet may start in the cycle after the eop
+beat. Receive beats count only while ``link_up`` is high and
+``link_recovery`` is low.
+
+The transmit side has a ready. ``tx_poison`` is read on the eop beat. The
+logical layer drops a poisoned packet on the link, so it never reaches the
+partner's receiver. The router presents transmit beats only while
+``link_up`` is high and ``link_recovery`` is low. A packet interrupted by
+Link Recovery is not continued (see Credits), so the next beat the logical
+layer sees after Recovery has ``sop`` set.
+
+Internal stream
+---------------
+
+Inside the router the header travels as a descriptor (``pkt_desc_t``) beside
+the first beat, and the payload is beat-aligned from byte 0. Payload byte 0
+sits at beat bits 31:24, with the same byte order as the lane stream. A
+packet of L bytes is exactly ceil(L/32) beats, so a 256-byte payload is
+eight beats and a lane packet never has fewer beats than its internal form.
+``poison`` is read on sop (poisoned at start) and on eop (final).
+
+Transport header
+================
+
+==========  =======  =================================================
+Bits        Field    Meaning
+==========  =======  =================================================
+31:28       PDF      Protocol Defined Field
+27          SuppID   Supplementary ID
+26:23       rsvd     Zero on transmit, ignored on receive
+22:16       HopID    Path on this link
+15:8        Length   Payload bytes without padding, 00h = 256
+7:0         HEC      CRC-8 over bits 31:8
+==========  =======  =================================================
+
+The reference ("USB4 v2 configuration space and tunneling", section 1)
+lists Length at 7:0 and HEC at 15:8, and it also says that the HEC covers
+bits 31:8. A check byte cannot cover itself, and with the table's order a
+one-bit fault in Length would pass with a zero syndrome. Only the order
+above satisfies the coverage statement, so we implement that order.
+
+The HEC is a CRC-8 with polynomial 07h, initial value 00h, XorOut 55h, not
+reflected. It is fed header bits 31 down to 8, most significant bit first.
+Its check value over the ASCII string "123456789" (bytes fed most
+significant bit first) is A1h. The 24 covered bits and the 8 check bits form
+a code of distance 4, so each single-bit error has its own nonzero syndrome
+and no two-bit error has a zero syndrome or the syndrome of a single-bit
+error.
+
+Worked headers:
+
+======================================  ============
+Header                                  DW0
+======================================  ============
+Read Request: PDF 1h, HopID 0, Len 10h  ``10001087h``
+Write Request of 2 DWs: PDF 2h, 18h     ``2000185Eh``
+USB3 header packet: PDF 3h, HopID 8,    ``30081470h``
+Length 14h
+USB3 Start: PDF 4h, HopID 8, Len 00h    ``4008007Bh``
+======================================  ============
+
+The syndrome is the received HEC xor the HEC computed over the received bits
+31:8. A flip of bit i gives the syndrome of bit i alone, for example bit 0
+gives 01h, bit 8 gives 07h, bit 16 gives 15h and bit 31 gives 0Bh.
+
+Ingress
+=======
+
+A lane receiver takes each packet through the checks below, in order. The
+first one that applies decides. Counters are the adapter's error counters
+(see the counters space).
+
+====  ======================================  ===========================================  ================
+#     Check                                   Outcome                                      Counter
+====  ======================================  ===========================================  ================
+1     Syndrome zero                           accept                                       none
+2     Syndrome of a single-bit error          correct the header, accept                   HecCorrected
+3     Any other syndrome                      drop the packet, pulse ``lr_req``,           HecDropped
+                                              no credit returned
+4     HopID 0                                 take a reserve cell, or drop if none free    Overflow on drop
+5     HopID h, entry not valid                drop, return one credit for h at once        NoPath
+6     HopID h, no credit class has room       drop, return one credit for h at once        Overflow
+7     Accepted: the packet ends before its    record the delivered end, poison             Framing
+      Length
+8     Accepted: the packet runs past its      cut at its Length, poison, ignore the rest   Framing
+      Length
+====  ======================================  ===========================================  ================
+
+The correction happens before the HopID is used, so a corrected bit that
+turns one HopID into another delivers on the corrected (original) path.
+Checks 7 and 8 can only be seen after the cell is taken, because a lane
+packet is cut-through. A packet also ends early, with the outcome of check
+7, when ``link_up`` falls, ``link_recovery`` rises, a beat with ``sop``
+arrives, or a cycle without ``valid`` comes before its eop beat. A beat
+without ``sop`` outside a packet is ignored and counted as Framing. A
+``dws`` value of 0 or above 8 is read as 8.
+
+Reserved header bits and SuppID are carried but not checked. Padding bytes
+are discarded without a check.
+
+A protocol adapter (USB3 or HIA) looks up its own path table in the same
+way. A packet whose entry is not valid is dropped and counted as NoPath, and
+a full store holds the port's ready low instead of dropping.
+
+Credits
+=======
+
+One credit is one buffer cell. A Lane 0 adapter's receiver grants credits
+to the partner's sender, and the sender sends a flow-controlled packet only
+with a credit. Path 0 (HopID 0) is not flow controlled.
+
+Credit records
+--------------
+
+Records travel on ``crec_out`` (our receiver to the partner's sender) and
+``crec_in`` (the partner's receiver to our sender), at most one per cycle,
+with no ready. The logical layer carries them in link-management packets.
+
+============  ======  ======================
+Bits          Field   Meaning
+============  ======  ======================
+25:23         op      Record kind
+22:16         hopid   HopID
+15:8          count   Count or allocation
+7:0           held    Cells held (SYNC only)
+============  ======  ======================
+
+===========  ===  ==============================  ======================================================
+Record       op   Fields used                     Meaning
+===========  ===  ==============================  ======================================================
+ADD          0    hopid, count                    count cells of hopid were freed or dropped
+SET          1    hopid, count                    the allocation of hopid is now count
+SHARED_SET   2    count                           the shared pool is count cells, resynchronization starts
+SYNC         3    hopid, count, held              allocation of hopid is count, the receiver holds held cells
+SYNC_DONE    4    none                            resynchronization finished
+===========  ===  ==============================  ======================================================
+
+Fields that a record does not use are sent as zero and ignored.
+
+Receiver
+--------
+
+Every packet that arrives on HopID h (h not 0) with a good or corrected
+header was debited by the sender. The receiver returns exactly one credit
+for it, by HopID, as part of an ADD(h, n). The credit is returned when the
+packet's cell is freed (dequeue, or flush of a removed path), or at once
+when the packet is dropped for no valid path or overflow. A packet dropped
+for an uncorrectable header returns nothing, because the Link Recovery it
+requests resynchronizes both ends.
+
+Returns accumulate in a counter per HopID. In each cycle where no other
+record is due, one ADD is sent with the whole count of one HopID, round
+robin over the HopIDs whose count is nonzero. While the link is down no
+record is sent.
+
+The receiver classifies each arriving packet from occupancy. occ(h) is the
+number of cells held by HopID h, including cells of a detached queue that
+the flush has not freed yet. PCA(h) is Path Credits Allocated of the entry.
+
+* HopID 0 takes a reserve cell if one of the 4 is free, or is dropped.
+* Otherwise, if occ(h) < PCA(h), the cell is dedicated.
+* Otherwise, if ISE of the entry is set and shared_used < 32, the cell is
+  shared.
+* Otherwise the packet is dropped as overflow.
+
+shared_used is the sum over h of max(0, occ(h) - PCA(h)). It grows by one
+on a shared enqueue, and it shrinks by one when a cell of h is freed while
+occ(h) > PCA(h) before the free. No class is stored per cell, so a cell
+taken as shared can come back as dedicated and the other way round, and
+both ends still agree once the traffic settles.
+
+Sender
+------
+
+The sender (``hu_lane_tx``) keeps, per output HopID h, the allocation a(h)
+last granted and a signed credit c(h) = a(h) - outstanding(h), and one shared
+free count S. It keeps S = 32 - sum over h of max(0, -c(h)) at all times.
+
+==================  =========================================================
+Event               Effect
+==================  =========================================================
+Debit of h          if c(h) > 0 the debit is dedicated, else shared (S -= 1); then c(h) -= 1
+ADD(h, n)           S += min(n, max(0, -c(h))); c(h) += n
+Refund of h         as ADD(h, 1), and pending(h) -= 1
+SET(h, a)           c(h) += a - a(h); a(h) = a; S recomputed from the c values
+SHARED_SET(p)       S = p; the sender is not synced
+SYNC(h, a, held)    a(h) = a; c(h) = a - (held + pending(h)); S -= max(0, -c(h))
+SYNC_DONE           the sender is synced and flow-controlled flows are released
+==================  =========================================================
+
+The crossbar may schedule a flow on HopID h when c(h) > 0 (``ded_ok``), or
+when its path has ESE set and S > 0 (``shared_ok``). A debit and an ADD, SET
+or refund of the same HopID in the same cycle both apply.
+
+pending(h) counts packets of h that were debited but whose last beat the
+logical layer has not accepted. A refund comes from the crossbar when a
+debited packet is refused by its buffer or loses its ingress to another
+egress. A poisoned packet is dropped by the logical layer, so the sender
+refunds the credit it debited (as an ADD(h, 1) to itself) in the cycle where
+the logical layer accepts its poisoned last beat.
+
+ADD and SET records are ignored while the sender is not synced. All credit
+operations are commutative, so the order in which ADD and SET records of one
+HopID arrive does not matter.
+
+Link up and Link Recovery
+-------------------------
+
+When the link comes up, first or at the end of Link Recovery, the receiver
+sends SHARED_SET(32), then SYNC(h, PCA(h) if the entry is valid else 0,
+occ(h)) for every h from 1 to 127 in order, then SYNC_DONE, one record per
+cycle (129 cycles). The return counter of h is cleared in the cycle SYNC(h)
+is sent, and held is occ(h) in that same cycle, so every cell is either in
+held or returned later by an ADD, never both. No ADD is sent during the
+sequence. If the link goes down or enters Recovery during the sequence, the
+sequence starts again at the next link up.
+
+When a link goes down, the sender clears all credit state (c = 0, S = 0,
+not synced) and drops its output buffer, counting each dropped packet as
+LinkDiscard. The crossbar egress then takes and discards every packet
+offered to it, without credits, counted as LinkDiscard. Flows of HopID 0
+are also discarded while the link is down.
+
+While the link is in Recovery, flows are held and not discarded. The
+logical layer settles everything handed to it (delivers or drops it) before
+it raises ``link_recovery``. On entering Recovery the sender discards the
+rest of a packet whose first beats were already handed over, counts it as
+LinkDiscard, treats it as not pending (pending(h) -= 1 with no refund) and
+resumes at a packet boundary. Packets wholly in the output buffer stay and
+remain pending, so SYNC charges them once.
+
+Path setup and removal
+----------------------
+
+SET(h, PCA) is sent when a path becomes valid, once the flush of its old
+queue has finished. Nothing is sent when a path is removed, because every
+cell of it is returned by ADD as the flush frees it, and every packet that
+arrives while it is invalid is returned at once. A write that changes the
+Output Adapter, Output HopID or Path Credits Allocated of a valid entry is a
+removal followed by a setup. Weight, ESE and ISE changes take effect at
+once.
+
+Upstream loss
+-------------
+
+In the device build, the upstream port going down (``p0_link_up`` falling)
+is upstream loss. In the same cycle every register returns to its reset
+value, every path becomes invalid, every packet store, egress output buffer
+and USB3 reassembly buffer is emptied, pending notifications are dropped and
+the duplicate filter is cleared. The receivers' return counters are
+cleared. Nothing of this is counted, since the counters return to zero too.
+
+A packet half sent on a port that stays up is completed with zero beats and
+poisoned. The router then pulses ``lr_req`` on every downstream port whose
+link stays up, so both ends resynchronize their dedicated and shared credits
+before new paths carry traffic. The logical layer must answer ``lr_req``
+with Link Recovery.
+
+All paths are gone and all buffers free within 300 cycles of upstream loss.
+
+Crossbar and egress
+===================
+
+Each egress serves the highest Priority that has an eligible flow, and
+within a level it gives the current flow Weight packets in a row (Weight 0
+counts as 1) while it stays eligible, then moves round robin to the next
+eligible flow. A flow is eligible when its path is valid, it has a packet
+counted and it has a credit, as given above. The egress makes a decision at
+most every two cycles, and a decision updates the packet count and the
+credits before the next decision reads them.
+
+An ingress streams one packet at a time. When several egresses request the
+same ingress, it grants them round robin and the losers refund and decide
+again. Only a granted packet counts toward Weight. A buffer refuses a
+request when the queue is detached, empty, or its head packet is poisoned
+and complete. It discards such a head packet, counts it as Poisoned and
+returns its cell. On a refusal the egress refunds the credit.
+
+A poisoned packet that has started at the egress leaves with ``tx_poison``
+set and is counted as Poisoned at the egress adapter. A packet that ends
+short of its Length is completed with zero beats by the egress. The egress
+rewrites the HopID to the Output HopID of the path, regenerates the HEC,
+puts the header in DW0 and pads the payload with zeros to a whole DW. PDF,
+SuppID and Length are carried unchanged, and reserved bits are sent as zero.
+
+Latency
+-------
+
+With an idle router, synced credits and ``tx_ready`` high, the header beat
+of a packet leaves a lane egress (``tx_valid`` and ``tx_sop``) at most 14
+cycles after it arrived at a lane ingress (``rx_valid`` and ``rx_sop``),
+counting the cycle of arrival as 0. ``make test`` measures this in the
+latency test.
+
+Throughput
+----------
+
+Each USB4 port forwards at least 80 Gb/s of 64- to 256-byte payloads, with
+four paths per port and every port loaded on a permutation over 20,000
+cycles. We measure header and payload bytes leaving each port against 22.2
+bytes per cycle, which is 80 Gb/s at 450 MHz.
+
+Path tables
+===========
+
+Each adapter with a path table has 128 entries, one per input HopID, of two
+DWs each. Entry n is at path space DW 2n (PATH_CS_0) and 2n+1 (PATH_CS_1).
+The fields are those of "USB4 v2 configuration space and tunneling",
+section 5.
+
+=========  =====  =======================  ======  =====  =============================
+DW         Bits   Field                    Access  Reset  Note
+=========  =====  =======================  ======  =====  =============================
+PATH_CS_0  6:0    Output HopID             RW      0
+PATH_CS_0  16:11  Output Adapter           RW      0
+PATH_CS_0  23:17  Path Credits Allocated   RW      0      cells, at the ingress
+PATH_CS_0  24     PMPS                     RW      0      stored only
+PATH_CS_1  3:0    Weight                   RW      0      0 counts as 1
+PATH_CS_1  10:8   Priority                 RO      \-     assigned, see below
+PATH_CS_1  22:12  Counter ID               RW      0
+PATH_CS_1  23     CE                       RW      0      counter enable
+PATH_CS_1  26     ISE                      RW      0      ingress shared buffering
+PATH_CS_1  27     ESE                      RW      0      egress shared buffering
+PATH_CS_1  31     Valid                    RW      0
+=========  =====  =======================  ======  =====  =============================
+
+Other bits read as zero and ignore writes.
+
+Entry 0 reads as Output Adapter 0, Output HopID 0, Valid 1, Priority 7 and
+zero elsewhere, and ignores writes. Priority is assigned by the router from
+the entry's adapters: 7 for HopID 0, else 5 if this adapter or the Output
+Adapter is the HIA, else 4 if either is a USB3 adapter, else 2. It follows
+the Output Adapter field at once, whether or not the entry is valid.
+
+A Write Request that covers both DWs of an entry commits them together in
+one cycle. A write that covers only one DW of an entry merges it with the
+entry's latest value. A request of several entries commits them one by one
+in address order. The ingress lookup sees an entry either whole before the
+commit or whole after it.
+
+On every commit that changes any field of a valid entry, sets Valid or
+clears Valid, the table emits a path change event with the HopID and the old
+and new entry. A commit that changes nothing emits nothing, and neither does
+a change to an entry that stays invalid.
+
+When a downstream port is unplugged, the router clears Valid of every entry
+of that port's Lane 0 adapter, one entry per cycle in HopID order, with one
+path change event per entry that was valid. The walk takes at most 128
+cycles. Other fields keep their values. Paths of other adapters that lead
+to the unplugged port stay valid, and that egress discards what it is
+offered. After upstream loss all paths of all adapters are invalid at once
+and no events are emitted.
+
+When a path is removed, its buffer detaches the queue in one cycle and frees
+the detached cells in the background, one per cycle. A packet already being
+read finishes. Each freed packet is counted as NoPath at the buffer's
+adapter and its credit is returned.
+
+Control packets
+===============
+
+A control packet travels on HopID 0 with SuppID 0. Its payload is Route
+String High, Route String Low, the control data and a CRC-32, in DWs. The
+packet types are those of "USB4 v2 configuration space and tunneling",
+section 6.
+
+===  ===========================================  ==============================
+PDF  Packet                                       Handled by this router
+===  ===========================================  ==============================
+1h   Read Request, Read Response                  request executed, response forwarded
+2h   Write Request, Write Response                request executed, response forwarded
+3h   Notification                                 sent by the router, or Hot Plug acknowledgement received
+4h   Notification Acknowledgement                 received
+5h   Hot Plug Event                               sent by the router
+6h   Inter-Domain Request                         dropped and counted if local, else forwarded
+7h   Inter-Domain Response                        dropped and counted if local, else forwarded
+8h   Enhanced Notification Acknowledgement        dropped and counted if local, else forwarded
+===  ===========================================  ==============================
+
+CRC-32
+------
+
+The CRC is CRC-32C: polynomial 1EDC6F41h, initial value FFFFFFFFh, XorOut
+FFFFFFFFh, reflected in and out. It covers the bytes of Route String High,
+Route String Low and every data DW in order. Each DW is fed byte 0 (bits
+31:24) first, and each byte least significant bit first, as a reflected CRC
+does. The CRC DW that ends the packet holds the CRC value as a 32-bit number
+(bit 31 of the value in bit 31 of the DW). The check value over "123456789"
+is E3069283h.
+
+For example, a Read Request to router space DW 0, one DW, sequence number
+0, with route string 0 is the payload ``00000000h 00000000h 04002000h
+2FC967ACh`` behind the header ``10001087h``. With route string low
+``00000001h`` and DW3 ``0C004001h`` (router space, DW 1, two DWs, sequence
+number 1) the CRC is ``936BCDE3h``.
+
+A control packet whose CRC is wrong is dropped and counted as Ctl, and
+nothing is sent back. So is one whose Length is below 0Ch or not a multiple
+of 4.
+
+Routing
+-------
+
+The route string is the 56-bit value {Route String High[23:0], Route String
+Low[31:0]}. Byte k (k = 1 to 7) is bits 8k-1:8k-8 of it and names the
+adapter at level k. Route String High bits 31:24 are reserved, sent as zero
+and ignored. The TopologyID is held the same way in ROUTER_CS_2 and
+ROUTER_CS_3.
+
+A packet from any adapter other than the Upstream Adapter goes up to the
+Upstream Adapter unchanged. A packet from the Upstream Adapter goes down:
+
+* It is local while TopologyID Valid is clear.
+* It is local when bytes 1 to Depth equal the TopologyID bytes and every
+  byte above Depth is zero.
+* Otherwise byte Depth+1 decides. If it names the Lane 0 adapter of a
+  downstream port whose link is up, the packet goes out there unchanged. If
+  that port's link is down, the packet is dropped, counted as Ctl and
+  answered with an error Notification EvErrConn. If it names anything else
+  (or Depth is 7), the packet is dropped, counted as Ctl and answered with
+  EvErrAdp. The Notification's Adapter field holds byte Depth+1.
+
+Bytes 1 to Depth are not compared when a packet is forwarded, only when it
+is tested for local. Every packet that the router sends itself (responses,
+Notifications, Hot Plug Events) carries the router's own TopologyID as its
+route string and goes to the Upstream Adapter.
+
+The control unit's store keeps one queue per destination adapter, so a
+packet going down never waits behind one going up.
+
+Request layout
+--------------
+
+DW3 of Read and Write Requests and their responses:
+
+=====  ======================  ========  ======================================================
+Bits   Field                   Origin    Meaning
+=====  ======================  ========  ======================================================
+12:0   Address                 standard  first DW of the access within its space
+18:13  Size                    standard  DWs, 1 to 60
+24:19  Adapter Num             standard  adapter whose space is accessed
+26:25  Space                   own       0 path, 1 adapter, 2 router, 3 counters
+28:27  Sequence number         own       chosen by the CM, echoed
+31:29  rsvd                    own       zero
+=====  ======================  ========  ======================================================
+
+The layouts of the packets, in payload DWs after the header, are:
+
+====================  ==================================================  ====================
+Packet                Payload DWs                                         Length
+====================  ==================================================  ====================
+Read Request          route high, route low, DW3, CRC                     10h
+Write Request         route high, route low, DW3, Size data DWs, CRC      10h + 4 x Size
+Read Response         route high, route low, DW3 echo, Size data, CRC     10h + 4 x Size
+Write Response        route high, route low, DW3 echo, CRC                10h
+====================  ==================================================  ====================
+
+A 60-DW Write Request or Read Response is exactly 256 bytes, so its Length
+is 00h. The Read Request layout is the standard's, and the other three
+follow it. A response echoes DW3 of its request unchanged. Read data DW i
+is the DW at Address + i.
+
+A local Read or Write Request is checked before it is executed:
+
+=============================================  ===================================  ======
+Fault                                          Outcome                              Counter
+=============================================  ===================================  ======
+Size 0 or above 60, or Length does not match   error Notification EvErrLen          Ctl
+Adapter Num above 7, or the space of that      error Notification EvErrAddr         Ctl
+adapter is empty
+Address + Size runs past the last DW of the    error Notification EvErrAddr         Ctl
+space
+=============================================  ===================================  ======
+
+Nothing is read or written for a faulty request. A DW inside a space that
+nothing implements reads as zero and ignores writes. Router space ignores
+Adapter Num.
+
+Notifications and Hot Plug Events
+---------------------------------
+
+These layouts are the router's own. The reference gives only their type
+codes. All have Length 10h: route high, route low, DW3, CRC.
+
+====================================  ======  =========================================
+Packet                                Bits    DW3 field
+====================================  ======  =========================================
+Notification (3h)                     7:0     Event code
+Notification (3h)                     13:8    Adapter
+Notification (3h)                     31:30   Sequence number
+Notification Acknowledgement (4h)     31:30   Sequence number of the Notification
+Hot Plug Event (5h)                   5:0     Adapter (Lane 0 adapter of the port)
+Hot Plug Event (5h)                   30:29   Sequence number
+Hot Plug Event (5h)                   31      Unplug (1) or plug (0)
+====================================  ======  =========================================
+
+Other DW3 bits are zero when sent and ignored when received.
+
+==========  ============  ======================================================
+Code        Name          Sent when
+==========  ============  ======================================================
+00h         EvErrConn     a downward packet names a port whose link is down
+02h         EvErrAddr     a request runs past its space or names a missing space
+04h         EvErrAdp      a downward packet names no downstream Lane 0 adapter
+0Bh         EvErrLen      a request has Size 0, Size above 60 or a wrong Length
+07h         EvHotPlugAck  sent by the CM, acknowledges a Hot Plug Event
+==========  ============  ======================================================
+
+Events wait in an event queue of 8 entries in the order they occur. Hot
+Plug Events are queued by the link units, which wait while the queue is
+full. An error Notification that finds the queue full is dropped and
+counted as Ctl. Events from two sources in one cycle are queued in an order
+that is free.
+
+One event at a time is outstanding. The router gives each new event the
+next 2-bit sequence number (0 after reset and after upstream loss, counting
+Notifications and Hot Plug Events together), sends it, and sends it again
+every Notification Timeout x 256 cycles until it is acknowledged. A
+Notification Timeout of 0 sends it once. A Notification is acknowledged by
+a local Notification Acknowledgement (4h) with the same sequence number. A
+Hot Plug Event is acknowledged by a local Notification (3h) with code
+EvHotPlugAck and the same sequence number. Acknowledgement retires the event
+and the next one is sent. An acknowledgement with any other sequence number,
+of the other kind, or with nothing outstanding, is ignored, so each event
+is retired exactly once. If an acknowledgement arrives in the cycle the
+timer expires, one more copy may be sent, and its acknowledgement is then
+ignored.
+
+Because Path 0 keeps order, every copy of an event reaches the CM before
+the next event, so the CM can treat an event with the sequence number of
+the last one it saw as a copy, acknowledge it again and not act on it. The
+CM must forget that number when it enumerates the router after reset or
+upstream loss.
+
+A local Notification with any other code, a local Hot Plug Event and a local
+packet of type 6h, 7h, 8h or any undefined PDF are dropped and counted as
+Ctl.
+
+Duplicate filter
+----------------
+
+The control unit remembers the sequence number and CRC of the last local
+Read or Write Request that was answered with a response. A Write Request
+that matches both is answered again with a Write Response and nothing is
+written. A Read Request is always executed. A request answered with an
+error Notification clears the record, and so do reset and upstream loss.
+This works because a CM repeats only its newest request, so after a
+sequence number wraps the record holds a different request.
+
+Configuration spaces
+====================
+
+Access types used below:
+
+======  ==============================================================
+Access  Meaning
+======  ==============================================================
+RO      Read only, writes ignored
+RW      Read and write
+WC      Reads the count, a write of any value clears it
+======  ==============================================================
+
+Reserved bits and DWs that nothing implements read as zero and ignore
+writes.
+
+Router space
+------------
+
+16 DWs. The basic registers are in "USB4 v2 configuration space and
+tunneling", section 3. The capability chain starts at DW 08h.
+
+=====  =====================  =====  ======  ===================  ========
+DW     Field                  Bits   Access  Reset                Origin
+=====  =====================  =====  ======  ===================  ========
+00h    Vendor ID              15:0   RO      0000h                standard
+00h    Product ID             31:16  RO      0001h host, 0002h    standard
+                                             device
+01h    Next Capability Ptr    7:0    RO      08h                  standard
+01h    Upstream Adapter       13:8   RO      5 host, 1 device     standard
+01h    Max Adapter            19:14  RO      7                    standard
+01h    Depth                  22:20  RW      0                    standard
+01h    Revision Number        31:24  RO      01h                  standard
+02h    TopologyID Low         31:0   RW      0                    standard
+03h    TopologyID High        23:0   RW      0                    standard
+03h    TopologyID Valid       31     RW      0                    own
+04h    Notification Timeout   7:0    RW      0                    own bits
+04h    CMUV                   15:8   RW      0                    own bits
+04h    USB4 Version           31:24  RO      20h                  own bits
+05h    Sleep                  0      RW      0                    own
+05h    Wake on Plug           1      RW      0                    own
+05h    Wake on USB3           2      RW      0                    own
+05h    Configuration Valid    31     RW      0                    own
+06h    Sleep Ready            0      RO      0                    own
+06h    Router State           5:4    RO      see below            own
+06h    Configuration Ready    8      RO      0                    own
+08h    Next Capability Ptr    7:0    RO      0Ch                  own
+08h    Capability ID (TMU)    15:8   RO      03h                  standard
+09h    Replenish Timeout      15:0   RW      0                    own bits
+09h    Replenish Threshold    23:16  RW      0                    own bits
+09h    ReplenishN             31:24  RW      0                    own bits
+0Ah    DirSwitchN             7:0    RW      0                    own bits
+0Ah    AdapterTimeSyncIntvl   15:8   RW      0                    own bits
+0Ch    Next Capability Ptr    7:0    RO      00h                  own
+0Ch    Capability ID (VSEC)   15:8   RO      05h                  own
+0Ch    VSEC ID                23:16  RO      01h                  own
+0Dh    Build code             31:0   RO      48550001h host,      own
+                                             48550002h device
+0Eh    Scratch                31:0   RW      0                    own
+=====  =====================  =====  ======  ===================  ========
+
+"own bits" marks a field that the reference names in ROUTER_CS_4 or in the
+TMU capability without a bit position. The TMU fields accept every value,
+including the HiFi values of "USB4 v2 configuration space and tunneling",
+section 11 (Replenish Timeout 3125, Replenish Threshold 0, ReplenishN 30,
+DirSwitchN 255, AdapterTimeSyncInterval 16). They are stored only, since
+time synchronization is not in this router. Configuration Ready follows
+Configuration Valid one cycle later. In the host build Sleep, Wake on Plug
+and Wake on USB3 read as zero and ignore writes.
+
+Router states
+~~~~~~~~~~~~~
+
+The states are those of "USB4 v2 configuration space and tunneling",
+section 2.1, encoded in ROUTER_CS_6 bits 5:4.
+
+=====  ========================  ==============================================
+Code   State                     Left when
+=====  ========================  ==============================================
+0      Uninitialized Unplugged   the upstream link comes up (device build)
+1      Uninitialized Plugged     TopologyID Valid is set
+2      Enumerated                upstream loss (to 0) or Sleep entered (to 3)
+3      Sleep                     ``wake`` is high (to 1)
+=====  ========================  ==============================================
+
+After reset the device build is in state 0 and the host build in state 1.
+Upstream loss takes the device build to state 0 from any state. The device
+build enters Sleep from Enumerated when Sleep is set and every packet store
+and output buffer is empty. It then sets Sleep Ready and ``sleep_ready``.
+The datapath keeps running in Sleep, so the CM must stop traffic before it
+sets Sleep. On ``wake`` the router clears Sleep, Configuration Valid and
+TopologyID Valid, keeps every other register and path, and goes to state 1.
+
+Adapter space
+-------------
+
+Every adapter 0 to 7 has the eight basic DWs. The adapter type triplet in
+ADP_CS_2 is the standard's ("USB4 v2 configuration space and tunneling",
+section 4). The other basic DWs are the router's own layout.
+
+=====  ======================  =====  ======  =================================  ========
+DW     Field                   Bits   Access  Value                              Origin
+=====  ======================  =====  ======  =================================  ========
+00h    Vendor ID               15:0   RO      as ROUTER_CS_0                     own
+00h    Product ID              31:16  RO      as ROUTER_CS_0                     own
+01h    Next Capability Ptr     7:0    RO      08h lane and USB3, else 00h        own
+02h    Adapter Type Subtype    7:0    RO      see below                          standard
+02h    Adapter Type Version    15:8   RO      see below                          standard
+02h    Adapter Type Protocol   23:16  RO      see below                          standard
+02h    Fixed                   31:24  RO      01h                                standard
+03h    Max Input HopID         6:0    RO      127 with a path table, else 0      own
+03h    Max Output HopID        16:10  RO      127 with a path table, else 0      own
+03h    Adapter Number          25:20  RO      the adapter number                 own
+04h    Non-Flow Ctl Buffers    9:0    RO      4 for Lane 0, else 0               own
+04h    Total Buffers           19:10  RO      cells of its store                 own
+04h    Link Credits Allocated  29:20  RO      32 for Lane 0, else 0              own
+=====  ======================  =====  ======  =================================  ========
+
+Total Buffers is 128 for a Lane 0 adapter, 16 for the control unit and the
+protocol adapters, and 0 for a Lane 1 adapter.
+
+==========================  ========  =======  ========
+Adapter                     Protocol  Version  Subtype
+==========================  ========  =======  ========
+Control unit (0)            00h       00h      00h
+Lane 0 and Lane 1           00h       00h      01h
+Host interface adapter      10h       01h      01h
+Downstream USB3 adapter     20h       01h      01h
+Upstream USB3 adapter       20h       01h      02h
+==========================  ========  =======  ========
+
+Lane adapters (Lane 0 and Lane 1) have a Lane capability at 08h and a USB4
+Port capability at 0Ah, 12 DWs in all. These are the router's own layouts.
+
+=====  =====================  =====  ======  =========  ===========================
+DW     Field                  Bits   Access  Reset      Note
+=====  =====================  =====  ======  =========  ===========================
+08h    Next Capability Ptr    7:0    RO      0Ah
+08h    Capability ID          15:8   RO      01h
+09h    Lane Disable           14     RW      0          drives ``p<n>_lane_disable``
+09h    Lane State             30:27  RO      1 (Down)   0 Disabled, 1 Down, 2 Up, 3 Recovery
+0Ah    Next Capability Ptr    7:0    RO      00h
+0Ah    Capability ID          15:8   RO      06h
+0Bh    Lock                   0      RW      0
+0Bh    DHP                    1      RW      0          Disable Hot Plug Events
+0Bh    Link Up                31     RO      0          ``p<n>_link_up``
+=====  =====================  =====  ======  =========  ===========================
+
+Lane State reads Disabled while Lane Disable is set, and otherwise follows
+``link_up`` and ``link_recovery``. The Lane 1 adapter shows the same Lane
+State and Link Up as its Lane 0 adapter and ignores every write to its
+space.
+
+USB3 adapters have a USB3 capability at 08h, 10 DWs in all.
+
+=====  =====================  =====  ======  =====  ===========================
+DW     Field                  Bits   Access  Reset  Note
+=====  =====================  =====  ======  =====  ===========================
+08h    Next Capability Ptr    7:0    RO      00h
+08h    Capability ID          15:8   RO      04h
+09h    Remote Termination     0      RO      0      value of ``u<n>_remote_term``
+09h    Valid                  30     RW      0      standard position
+09h    Path Enable            31     RW      0      standard position
+=====  =====================  =====  ======  =====  ===========================
+
+The control unit and the HIA have the eight basic DWs only.
+
+CM write restrictions
+~~~~~~~~~~~~~~~~~~~~~
+
+These follow the CONNECTION MANAGER NOTE of "USB4 v2 configuration space
+and tunneling", section 4.
+
+* Read-only fields keep their value, in particular the buffer figures of
+  ADP_CS_4 (Non-Flow Controlled Buffers, Link Credits Allocated).
+* Every write to the space of a Lane 1 adapter is ignored.
+* A write to DHP while Lock is set (before the write) has no effect. A
+  single write that sets Lock and DHP together takes both.
+* Writes to path entry 0 and to Priority are ignored.
+
+Path space
+----------
+
+256 DWs for each adapter with a path table, as given under Path tables. The
+path space of the control unit and of Lane 1 adapters is empty.
+
+Counters space
+--------------
+
+Every adapter 0 to 7 has a counters space of 40 DWs. It is the router's own
+layout. Every counter is 32 bits, saturates at FFFFFFFFh and is cleared by
+a write of any value (WC). An increment and a clear in the same cycle leave
+1.
+
+====  ==============  ============================================================
+DW    Counter         Counts
+====  ==============  ============================================================
+00h   HecCorrected    headers corrected at this lane ingress
+01h   HecDropped      packets dropped at this lane ingress for an uncorrectable header
+02h   NoPath          packets dropped because no valid path exists: at ingress, flushed from a removed path, or at an inactive USB3 adapter
+03h   Framing         packets that ended early or ran past their Length at this ingress, beats outside a packet, USB3 segments discarded by reassembly, USB3 items too long
+04h   Overflow        packets dropped at this ingress because no credit class had room
+05h   Poisoned        poisoned packets discarded by this buffer or sent poisoned by this egress
+06h   LinkDiscard     packets discarded at this egress because its link was down or entered Recovery
+07h   Ctl             control packets dropped or refused by the control unit (adapter 0 only)
+====  ==============  ============================================================
+
+Counter sets follow at 08h: set n (0 to 7) is DWs 08h + 4n to 0Bh + 4n,
+holding packets, drops and poisoned in that order, and a fourth DW that
+reads zero. A path whose entry has CE set and Counter ID n below 8 counts in
+set n of its input adapter: every packet it enqueues, every packet of it
+dropped at ingress (NoPath excluded, Overflow included) and every packet of
+it poisoned at ingress or discarded poisoned by the buffer. Counter IDs of 8
+and above count nothing.
+
+Every packet that enters a lane receiver ends as exactly one of the
+following, which is how the testbench balances packets in against packets
+out: delivered intact at an egress, delivered poisoned (Poisoned), or
+dropped and counted once as HecDropped, NoPath, Overflow, Poisoned or
+LinkDiscard, at one adapter. HecCorrected and Framing count causes and are
+not outcomes. Upstream loss is the one exception, since it removes packets
+without counting them.
+
+USB3 tunneling
+==============
+
+Items on the USB3 ports follow the PDF table of "USB4 v2 configuration
+space and tunneling", section 8. ``kind`` is the PDF of the tunneled packet
+for every item except a data packet, which is kind 4h and is carried as one
+item from its 16-byte DPH to its CRC.
+
+=====  ===============================  ================================
+Kind   Item                             Tunneled as
+=====  ===============================  ================================
+0h     LFPS sequence or OOB message     one packet, PDF 0h
+1h     TS1, TS2 or SDS ordered set      one packet, PDF 1h
+2h     Link Command                     one packet, PDF 2h
+3h     Header Packet                    one packet, PDF 3h
+4h     Data packet (DPH to CRC)         Start (4h), Middles (5h), End (6h)
+7h     Nullified DPH                    one packet, PDF 7h
+Eh     PM packet                        one packet, PDF Eh
+=====  ===============================  ================================
+
+A single-beat item of B bytes (1 to 32) becomes a packet with Length B.
+Items of any other kind, and data items longer than 1044 bytes or not longer
+than 16 bytes, are taken and dropped, and counted as Framing.
+
+Segmentation
+------------
+
+A data packet of N bytes is sent as exactly one Start, any number of
+Middles and exactly one End, in order. Start and Middle carry 256 bytes. A
+data packet of 256 bytes or less is split after its 16-byte DPH: the Start
+carries the 16-byte DPH and the End the remaining N-16 bytes. A longer one
+is sent as a 256-byte Start, then Middles of 256 bytes, and an End with the
+remaining 1 to 256 bytes. For example a 1044-byte data packet is a Start, 3
+Middles and an End of 20 bytes, and a 512-byte one is a Start and an End of
+256 bytes each.
+
+Reassembly
+----------
+
+On the way out to the USB3 link the adapter rebuilds each data packet in
+its reassembly buffer and hands it over only when the End has arrived, so
+the USB3 link never sees part of a data packet. Other packets pass through
+in order as one item each. The following are discarded and counted as
+Framing, one count per discarded segment:
+
+* a Middle or End with no Start in progress;
+* the partial data packet when a Start or a non-data packet arrives before
+  its End (the arriving Start begins a new data packet, the non-data packet
+  is delivered);
+* a data packet that would grow past 1044 bytes;
+* every segment of a data packet that contains a poisoned segment;
+* the partial data packet when the path stops being active (Path Enable or
+  Valid cleared, or the link of its Output Adapter going down).
+
+Path activity and remote termination
+------------------------------------
+
+The USB3 adapter's path is active while Path Enable and Valid of its USB3
+capability are both set and entry 8 of its own path table is valid. Items
+from the USB3 link go through entry 8, so their packets leave on its Output
+Adapter with its Output HopID, which the CM sets to the hop of the USB3
+path. While the path is not active, items from the USB3 link and tunneled
+packets to the adapter are taken and dropped, counted as NoPath.
+
+``u<n>_remote_term`` is high while the path is active and the link of its
+Output Adapter is up. It follows a change of any of these within 2 cycles,
+so it is withdrawn on disable and on disconnect. The USB3 path uses
+dedicated buffers only, so the CM leaves ISE and ESE clear on it.
+
+.. include:: interface_hia.rst
+
+Requests that meet on one resource
+==================================
+
+==================================================  ===================================================================
+Requests                                            Outcome
+==================================================  ===================================================================
+Configuration write and lookup of one path entry    The lookup sees the old or the new entry whole, never a mix. A lookup
+                                                    requested in a later cycle than the commit sees the new entry.
+Two egresses request one ingress                    Granted round robin. The loser refunds its credit and decides again.
+Flush and dequeue of one path                       A packet already being read finishes. Requests after the detach are
+                                                    refused and the egress refunds.
+Enqueue event and removal of its path               The crossbar may still count the late event. The request for its
+                                                    packet is refused and the credit refunded.
+CM retry and a new request                          The duplicate filter answers a retried Write Request without writing
+                                                    it. A new request has a new sequence number or CRC and is executed.
+Credit grant (ADD, SET, refund) and a debit         Both apply in that cycle.
+of one HopID in one cycle
+Acknowledgement and retransmit timer in one cycle   The event is retired. One more copy may be sent and its
+                                                    acknowledgement is ignored.
+Hot Plug Events of two ports in one cycle           Both are queued, in an order that is free.
+Counter increment and clear in one cycle            The counter reads 1.
+Counter increment and read in one cycle             The read returns the value before or after; the increment is kept.
+Path write and unplug walk on one entry             The entry ends as whichever of the two took effect last; the order
+                                                    is free.
+Upstream loss and anything else                     Upstream loss wins. Everything it clears is cleared in that cycle.
+Link Recovery and a packet half handed over         The rest is discarded and counted, the packet is not pending.
+Link down and a packet half received                The packet is poisoned at its delivered end (Framing).
+==================================================  ===================================================================
+
+What is not in this router
+==========================
+
+PCIe and DisplayPort tunneling, time synchronization (the TMU registers are
+stored only), USB3 Gen T, asymmetric links and inter-domain paths are not
+implemented. Inter-Domain and Enhanced Notification Acknowledgement packets
+addressed to this router are dropped and counted.
