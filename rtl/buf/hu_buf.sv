@@ -1,47 +1,792 @@
-// Packet buffer of one adapter
+// Packet buffer of one adapter. Arriving packets are classified, take a cell
+// from the free list and are linked into the queue of their input HopID (the
+// control store queues by destination adapter). Lane packets are visible as
+// soon as their cell is allocated; other packets once they are complete. The
+// crossbar dequeues by request, and a removed path's queue is detached at once
+// and freed in the background by the walker.
 module hu_buf #(
     parameter hu_build_pkg::build_e Build = hu_build_pkg::BuildHost,
     parameter int unsigned Adp = 1
 ) (
-    input logic            clk,
-    input logic            rst,
-    input logic            clear,
-          hu_enq_if.dst    enq,
-          hu_enqev_if.src  enqev,
-          hu_deq_if.buffer deq,
-          hu_pkt_if.src    rd,
-          hu_pathev_if.dst pathev,
+    input logic             clk,
+    input logic             rst,
+    input logic             clear,
+          hu_enq_if.dst     enq,
+          hu_enqev_if.src   enqev,
+          hu_deq_if.buffer  deq,
+          hu_pkt_if.src     rd,
+          hu_pathev_if.dst  pathev,
           hu_cret_if.buffer cret,
-          hu_cnt_if.src    cnt
+          hu_cnt_if.src     cnt
 );
 
   import hu_pkg::*;
   import hu_own_pkg::*;
+  import hu_build_pkg::*;
 
-  assign enq.ready = 1'b0;
-  assign enqev.valid = 1'b0;
-  assign enqev.out_adp = '0;
-  assign enqev.out_hopid = '0;
-  assign enqev.in_hopid = '0;
-  assign deq.req_ready = 1'b0;
-  assign deq.resp_valid = 1'b0;
-  assign deq.resp_grant = 1'b0;
-  assign deq.resp_len = '0;
-  assign rd.valid = 1'b0;
-  assign rd.sop = 1'b0;
-  assign rd.eop = 1'b0;
-  assign rd.data = '0;
-  assign rd.desc = '0;
-  assign rd.poison = 1'b0;
-  assign cret.deq_valid = 1'b0;
-  assign cret.deq_hopid = '0;
-  assign cret.flush_valid = 1'b0;
-  assign cret.flush_hopid = '0;
-  assign cret.flush_busy = 1'b0;
-  assign cret.drop_valid = 1'b0;
-  assign cret.drop_hopid = '0;
-  assign cret.occ_count = '0;
-  assign cnt.err_inc = '0;
+  localparam adp_role_e Role = adp_role(Build, Adp);
+  localparam bit IsLane = (Role == RoleLane0);
+  localparam bit IsCtl = (Role == RoleControl);
+  localparam int unsigned Cells = buf_cells(Build, Adp);
+  localparam int unsigned NfcCells = nfc_cells(Build, Adp);
+  localparam int unsigned PoolCells = shared_cells(Build, Adp);
+  localparam int unsigned CellBits = $clog2(Cells);
+  localparam int unsigned CountBits = $clog2(Cells + 1);
+  localparam int unsigned NumQueues = IsCtl ? NumAdp : NumHopIds;
+  localparam int unsigned QueueBits = $clog2(NumQueues);
+  localparam int unsigned WordBeats = IsLane ? 2 : 1;
+  localparam int unsigned WordBits = WordBeats * BeatBits;
+  localparam int unsigned WordsPerCell = MaxIntBeats / WordBeats;
+  localparam int unsigned WordIdxBits = $clog2(WordsPerCell);
+  localparam int unsigned DescRamBits = 64;
+  localparam int unsigned DescBits = $bits(pkt_desc_t);
+  localparam int unsigned InBits = 3 + DescBits + BeatBits;
+  localparam int unsigned GrantBits = CellBits + QueueBits + DescBits;
+
+  typedef logic [CellBits-1:0] cell_t;
+  typedef logic [QueueBits-1:0] queue_t;
+  typedef logic [7:0] occ_t;
+
+  if (Cells == 0) begin : g_no_buffer
+    $fatal(1, "hu_buf: adapter %0d has no packet buffer", Adp);
+  end
+
+  // Input register stage
+  logic                                   in_ready;
+  logic        [                     1:0] unused_in_count;
+  logic                                   head_valid;
+  logic                                   head_pop;
+  logic        [              InBits-1:0] head_word;
+  logic                                   head_sop;
+  logic                                   head_eop;
+  logic                                   head_poison;
+  pkt_desc_t                              head_desc;
+  beat_t                                  head_data;
+
+  // Classification and the packet being written
+  queue_t                                 sop_queue;
+  logic                                   sop_path_ok;
+  logic                                   admit;
+  logic                                   admit_shared;
+  logic                                   drop_overflow;
+  logic                                   drop_nopath;
+  logic                                   stall;
+  logic                                   pkt_open;
+  logic                                   pkt_keep;
+  cell_t                                  pkt_cell;
+  logic        [                     3:0] pkt_beat;
+  beatcnt_t                               pkt_beats;
+  logic                                   beat_keep;
+  logic        [                     3:0] beat_index;
+  beatcnt_t                               beat_limit;
+  logic                                   beat_over;
+
+  // Write stage
+  logic                                   wst_valid;
+  logic                                   wst_write;
+  logic                                   wst_flush;
+  logic                                   wst_eop;
+  logic                                   wst_poison;
+  cell_t                                  wst_cell;
+  logic        [                     2:0] wst_beat;
+  logic        [                     3:0] wst_end;
+  beat_t                                  wst_data;
+  logic        [            WordBits-1:0] store_wr_data;
+  logic        [         WordIdxBits-1:0] store_wr_word;
+  logic        [                     1:0] wr_bank_busy;
+
+  // Cell being written, for the reader and the walker
+  logic                                   wr_active;
+  cell_t                                  wr_cell;
+  queue_t                                 wr_queue;
+  logic                                   wr_detached;
+  logic        [           WordIdxBits:0] wr_words;
+  logic        [                     2:0] wst_ev_adp;
+  hopid_t                                 wst_ev_out_hopid;
+  hopid_t                                 wst_ev_in_hopid;
+
+  // Free list
+  cell_t                                  free_head;
+  logic        [           CountBits-1:0] free_count;
+
+  // Per cell
+  cell_t                                  cell_next        [    Cells];
+  queue_t                                 cell_queue       [    Cells];
+  logic        [               Cells-1:0] cell_done;
+  logic        [               Cells-1:0] cell_poison;
+  logic        [                     3:0] cell_end         [    Cells];
+
+  // Per queue
+  cell_t                                  queue_head       [NumQueues];
+  cell_t                                  queue_tail       [NumQueues];
+  logic        [           CountBits-1:0] queue_count      [NumQueues];
+  occ_t                                   occ              [NumQueues];
+  logic        [           NumQueues-1:0] path_valid;
+  logic        [           NumQueues-1:0] path_ise;
+  logic        [                     6:0] pca_cfg          [NumQueues];
+  logic        [                     6:0] pca              [NumQueues];
+  occ_t                                   shared_used;
+
+  // Path events
+  logic                                   pev_valid;
+  queue_t                                 pev_queue;
+  path_entry_t                            pev_old;
+  path_entry_t                            pev_new;
+  logic                                   pev_removal;
+  logic                                   detach;
+
+  // Walker
+  cell_t                                  walk_head;
+  cell_t                                  walk_tail;
+  logic        [           CountBits-1:0] walk_count;
+  logic        [           CountBits-1:0] walk_left;
+  logic                                   walk_step;
+  logic                                   wfree_valid;
+  cell_t                                  wfree_cell;
+  queue_t                                 wfree_queue;
+
+  // Dequeue requests
+  logic                                   dq1_valid;
+  queue_t                                 dq1_queue;
+  logic                                   dq1_bad;
+  logic                                   dq2_valid;
+  queue_t                                 dq2_queue;
+  logic                                   dq2_bad;
+  logic                                   dq2_seen;
+  cell_t                                  dq2_cell;
+  logic                                   dq2_ok;
+  logic                                   dq2_grant;
+  logic                                   dq2_discard;
+  logic                                   dq2_done;
+  pkt_desc_t                              dq2_desc;
+  logic        [         DescRamBits-1:0] desc_rdata;
+  logic                                   pop;
+  cell_t                                  pop_next;
+
+  // Granted packets to the reader
+  logic                                   gq_in_ready;
+  logic                                   gq_valid;
+  logic                                   gq_pop;
+  logic        [           GrantBits-1:0] gq_out;
+  logic        [                     1:0] unused_gq_count;
+  logic        [DescRamBits-DescBits-1:0] unused_desc_pad;
+  cell_t                                  look_cell;
+  logic                                   rd_free_valid;
+  cell_t                                  rd_free_cell;
+  queue_t                                 rd_free_queue;
+  logic                                   store_rd_en;
+  cell_t                                  store_rd_cell;
+  logic        [         WordIdxBits-1:0] store_rd_word;
+  logic        [            WordBits-1:0] store_rd_data;
+
+  // Dequeue frees, applied the cycle after
+  logic                                   dfree_valid;
+  cell_t                                  dfree_cell;
+  queue_t                                 dfree_queue;
+
+  // Shared pool accounting
+  logic                                   shared_dec_deq;
+  logic                                   shared_dec_walk;
+  occ_t                                   occ_before_deq;
+  occ_t                                   occ_before_walk;
+
+  //--------------------------------------------------------------------------
+  // Input FIFO. Lane ingress never sees it fill, because a lane packet is
+  // admitted or dropped without waiting.
+
+  hu_fifo #(
+      .Width(InBits),
+      .Depth(2)
+  ) u_in_fifo (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (clear),
+      .in_valid (enq.valid && enq.ready),
+      .in_ready (in_ready),
+      .in_data  ({enq.sop, enq.eop, enq.poison, enq.desc, enq.data}),
+      .out_valid(head_valid),
+      .out_ready(head_pop),
+      .out_data (head_word),
+      .count    (unused_in_count)
+  );
+
+  assign enq.ready = !rst && in_ready;
+  assign {head_sop, head_eop, head_poison, head_desc, head_data} = head_word;
+
+  //--------------------------------------------------------------------------
+  // Classification of a first beat
+
+  assign sop_queue = IsCtl ? queue_t'(head_desc.out_adp) : queue_t'(head_desc.in_hopid);
+  assign sop_path_ok = path_valid[sop_queue] && !(detach && (pev_queue == sop_queue));
+
+  if (IsLane) begin : g_lane_class
+    logic reserve_ok;
+    logic nfc_room;
+    logic ded_room;
+    logic shared_room;
+
+    // Cells left for the HopID 0 reserve stay out of reach of other paths
+    assign reserve_ok = (32'(free_count) + 32'(occ[0])) > NfcCells;
+    assign nfc_room = (32'(occ[0]) < NfcCells) && (free_count != '0);
+    assign ded_room = (occ[sop_queue] < occ_t'(pca[sop_queue])) && reserve_ok;
+    assign shared_room = path_ise[sop_queue] && (32'(shared_used) < PoolCells) && reserve_ok;
+
+    always_comb begin
+      admit = 1'b0;
+      admit_shared = 1'b0;
+      drop_nopath = 1'b0;
+      if (head_valid && head_sop) begin
+        if (!sop_path_ok) drop_nopath = 1'b1;
+        else if (sop_queue == '0) admit = nfc_room;
+        else if (ded_room) admit = 1'b1;
+        else if (shared_room) {admit, admit_shared} = 2'b11;
+      end
+    end
+
+    assign drop_overflow = head_valid && head_sop && sop_path_ok && !admit;
+    assign stall = 1'b0;
+  end else if (IsCtl) begin : g_ctl_class
+    logic unused_path;
+
+    assign unused_path = sop_path_ok ^ (^path_ise);
+    assign admit = head_valid && head_sop && (free_count != '0);
+    assign admit_shared = 1'b0;
+    assign drop_nopath = 1'b0;
+    assign drop_overflow = 1'b0;
+    assign stall = head_valid && head_sop && !admit;
+  end else begin : g_proto_class
+    logic room;
+    logic unused_ise;
+
+    assign unused_ise = ^path_ise;
+
+    assign room = (free_count != '0) &&
+        ((sop_queue == '0) || (occ[sop_queue] < occ_t'(pca[sop_queue])));
+    assign admit = head_valid && head_sop && sop_path_ok && room;
+    assign admit_shared = 1'b0;
+    assign drop_nopath = head_valid && head_sop && !sop_path_ok;
+    assign drop_overflow = 1'b0;
+    assign stall = head_valid && head_sop && sop_path_ok && !room;
+  end
+
+  assign head_pop = head_valid && !stall;
+
+  // Beat bookkeeping; beats past the Length are dropped and poison the packet
+  assign beat_index = head_sop ? 4'd0 : pkt_beat;
+  assign beat_limit = head_sop ? len_beats(head_desc.len) : pkt_beats;
+  assign beat_keep = head_valid && !stall && (head_sop ? admit : (pkt_open && pkt_keep)) &&
+      (beat_index < 4'(beat_limit));
+  assign beat_over = head_eop && (beat_index >= 4'(beat_limit));
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      pkt_open <= 1'b0;
+      pkt_keep <= 1'b0;
+      pkt_beat <= '0;
+    end else if (head_pop) begin
+      if (head_sop) begin
+        pkt_open <= !head_eop;
+        pkt_keep <= admit;
+        pkt_beat <= 4'd1;
+      end else begin
+        if (head_eop) pkt_open <= 1'b0;
+        if (pkt_beat != 4'd15) pkt_beat <= pkt_beat + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_pop && head_sop) begin
+      pkt_cell  <= free_head;
+      pkt_beats <= len_beats(head_desc.len);
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Write stage: lane words pair two beats, the first held in wst_low
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      wst_valid <= 1'b0;
+      wst_write <= 1'b0;
+      wst_eop   <= 1'b0;
+    end else begin
+      wst_valid <= head_pop && (head_sop ? admit : (pkt_open && pkt_keep));
+      wst_write <= beat_keep;
+      wst_eop   <= head_pop && head_eop && (head_sop ? admit : (pkt_open && pkt_keep));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_pop) begin
+      wst_cell <= head_sop ? free_head : pkt_cell;
+      wst_beat <= beat_index[2:0];
+      wst_flush <= (WordBeats == 1) || beat_index[0] || head_eop ||
+          (beat_index == 4'(beat_limit) - 4'd1);
+      wst_data <= head_data;
+      wst_poison <= (head_eop && head_poison) || beat_over ||
+          (head_eop && (beat_index + 4'd1 < 4'(beat_limit)));
+      wst_end <= (beat_index >= 4'(beat_limit)) ? 4'(beat_limit) : beat_index + 4'd1;
+      wst_ev_adp <= head_sop ? head_desc.out_adp : wst_ev_adp;
+      wst_ev_out_hopid <= head_sop ? head_desc.out_hopid : wst_ev_out_hopid;
+      wst_ev_in_hopid <= head_sop ? head_desc.in_hopid : wst_ev_in_hopid;
+    end
+  end
+
+  if (WordBeats == 2) begin : g_pair
+    beat_t wst_low;
+
+    always_ff @(posedge clk) begin
+      if (wst_write && !wst_beat[0]) wst_low <= wst_data;
+    end
+
+    assign store_wr_data = wst_beat[0] ? {wst_data, wst_low} : {{BeatBits{1'b0}}, wst_data};
+    assign store_wr_word = wst_beat[2:1];
+  end else begin : g_single
+    assign store_wr_data = wst_data;
+    assign store_wr_word = wst_beat;
+  end
+
+  hu_buf_store #(
+      .Cells    (Cells),
+      .WordBeats(WordBeats)
+  ) u_store (
+      .clk         (clk),
+      .wr_en       (wst_write && wst_flush),
+      .wr_cell     (wst_cell),
+      .wr_word     (store_wr_word),
+      .wr_data     (store_wr_data),
+      .wr_bank_busy(wr_bank_busy),
+      .rd_en       (store_rd_en),
+      .rd_cell     (store_rd_cell),
+      .rd_word     (store_rd_word),
+      .rd_data     (store_rd_data)
+  );
+
+  // Write progress; a new admission takes over from a finishing packet
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      wr_active <= 1'b0;
+      wr_detached <= 1'b0;
+      wr_words <= '0;
+    end else if (admit) begin
+      wr_active <= 1'b1;
+      wr_detached <= 1'b0;
+      wr_words <= '0;
+    end else begin
+      if (wst_write && wst_flush) wr_words <= (WordIdxBits + 1)'(store_wr_word) + 1'b1;
+      if (wst_valid && wst_eop) wr_active <= 1'b0;
+      if (detach && (pev_queue == wr_queue)) wr_detached <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (admit) begin
+      wr_cell  <= free_head;
+      wr_queue <= sop_queue;
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Descriptors
+
+  hu_ram_1r1w #(
+      .Depth(Cells),
+      .Width(DescRamBits)
+  ) u_desc (
+      .clk  (clk),
+      .we   (admit),
+      .waddr(free_head),
+      .wdata(DescRamBits'(head_desc)),
+      .re   (dq1_valid),
+      .raddr(queue_head[dq1_queue]),
+      .rdata(desc_rdata)
+  );
+
+  assign dq2_desc = pkt_desc_t'(desc_rdata[DescBits-1:0]);
+  assign unused_desc_pad = desc_rdata[DescRamBits-1:DescBits];
+
+  //--------------------------------------------------------------------------
+  // Cell state
+
+  always_ff @(posedge clk) begin
+    if (admit) begin
+      cell_queue[free_head]  <= sop_queue;
+      cell_poison[free_head] <= head_poison;
+    end
+    if (wst_valid && wst_eop) begin
+      cell_end[wst_cell] <= wst_end;
+      cell_poison[wst_cell] <= cell_poison[wst_cell] || wst_poison;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      cell_done <= '0;
+    end else begin
+      if (admit) cell_done[free_head] <= 1'b0;
+      if (wst_valid && wst_eop) cell_done[wst_cell] <= 1'b1;
+    end
+  end
+
+  // Links: a push writes the old tail's link, the walker links appended chains
+  always_ff @(posedge clk) begin
+    if (admit && (queue_count[sop_queue] != '0) && !(pop && (dq2_queue == sop_queue) &&
+        (queue_count[sop_queue] == CountBits'(1)))) begin
+      cell_next[queue_tail[sop_queue]] <= free_head;
+    end
+    if (detach && (queue_count[pev_queue] != '0) && (walk_left != '0)) begin
+      cell_next[walk_tail] <= queue_head[pev_queue];
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Queues
+
+  assign pop_next = cell_next[dq2_cell];
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      for (int q = 0; q < NumQueues; q++) begin
+        queue_count[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < NumQueues; q++) begin
+        if (detach && (pev_queue == queue_t'(q))) begin
+          queue_count[q] <= '0;
+        end else begin
+          queue_count[q] <= queue_count[q] + CountBits'(admit && (sop_queue == queue_t'(q))) -
+              CountBits'(pop && (dq2_queue == queue_t'(q)));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NumQueues; q++) begin
+      if (admit && (sop_queue == queue_t'(q))) begin
+        queue_tail[q] <= free_head;
+        if ((queue_count[q] == '0) ||
+            (pop && (dq2_queue == queue_t'(q)) && (queue_count[q] == CountBits'(1)))) begin
+          queue_head[q] <= free_head;
+        end else if (pop && (dq2_queue == queue_t'(q))) begin
+          queue_head[q] <= pop_next;
+        end
+      end else if (pop && (dq2_queue == queue_t'(q))) begin
+        queue_head[q] <= pop_next;
+      end
+    end
+  end
+
+  // Cells held per queue
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      for (int q = 0; q < NumQueues; q++) begin
+        occ[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < NumQueues; q++) begin
+        occ[q] <= occ[q] + occ_t'(admit && (sop_queue == queue_t'(q))) -
+            occ_t'(dfree_valid && (dfree_queue == queue_t'(q))) -
+            occ_t'(wfree_valid && (wfree_queue == queue_t'(q)));
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Path copies. A removal (Valid cleared, or a new Output Adapter, Output
+  // HopID or Path Credits Allocated on a valid entry) detaches the queue. The
+  // allocation that classification and the shared count use follows the
+  // configured one only while the queue holds no cells, so the shared count
+  // always equals the sum of cells held above allocation.
+
+  assign pev_removal = pev_old.dw1.valid && (!pev_new.dw1.valid ||
+      (pev_old.dw0.out_adapter != pev_new.dw0.out_adapter) ||
+      (pev_old.dw0.out_hopid != pev_new.dw0.out_hopid) ||
+      (pev_old.dw0.credits != pev_new.dw0.credits));
+  assign detach = pev_valid && pev_removal;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      pev_valid <= 1'b0;
+    end else begin
+      pev_valid <= !IsCtl && pathev.valid && (pathev.hopid != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pev_queue <= queue_t'(pathev.hopid);
+    pev_old   <= pathev.old_entry;
+    pev_new   <= pathev.new_entry;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      path_valid <= '0;
+      path_valid[0] <= 1'b1;
+      if (IsCtl) path_valid <= '1;
+      path_ise <= '0;
+      for (int q = 0; q < NumQueues; q++) begin
+        pca_cfg[q] <= '0;
+        pca[q] <= '0;
+      end
+    end else begin
+      if (pev_valid) begin
+        path_valid[pev_queue] <= pev_new.dw1.valid;
+        path_ise[pev_queue] <= pev_new.dw1.ise;
+        pca_cfg[pev_queue] <= pev_new.dw0.credits;
+      end
+      for (int q = 0; q < NumQueues; q++) begin
+        if ((occ[q] == '0) && !(admit && (sop_queue == queue_t'(q)))) pca[q] <= pca_cfg[q];
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Walker: frees detached chains one cell per cycle. It waits on a cell that
+  // is still being written.
+
+  assign walk_step = (walk_count != '0) && !(wr_active && (wr_cell == walk_head));
+  assign walk_left = walk_count - CountBits'(walk_step);
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      walk_count <= '0;
+    end else if (detach && (queue_count[pev_queue] != '0)) begin
+      walk_count <= walk_left + queue_count[pev_queue];
+    end else begin
+      walk_count <= walk_left;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (detach && (queue_count[pev_queue] != '0)) begin
+      walk_tail <= queue_tail[pev_queue];
+      if (walk_left == '0) walk_head <= queue_head[pev_queue];
+      else if (walk_step) walk_head <= cell_next[walk_head];
+    end else if (walk_step) begin
+      walk_head <= cell_next[walk_head];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) wfree_valid <= 1'b0;
+    else wfree_valid <= walk_step;
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_step) begin
+      wfree_cell  <= walk_head;
+      wfree_queue <= cell_queue[walk_head];
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Dequeue: one request at a time through two stages. The first reads the
+  // head descriptor; the second checks the queue again and grants, refuses,
+  // or discards a head that is complete and poisoned.
+
+  assign deq.req_ready = !rst && !dq1_valid && (!dq2_valid || dq2_done);
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      dq1_valid <= 1'b0;
+      dq2_valid <= 1'b0;
+    end else begin
+      dq1_valid <= deq.req_valid && deq.req_ready;
+      if (dq1_valid) dq2_valid <= 1'b1;
+      else if (dq2_done) dq2_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (deq.req_valid && deq.req_ready) begin
+      dq1_queue <= queue_t'(deq.req_queue);
+      dq1_bad   <= 32'(deq.req_queue) >= NumQueues;
+    end
+    if (dq1_valid) begin
+      dq2_queue <= dq1_queue;
+      dq2_bad   <= dq1_bad;
+      dq2_cell  <= queue_head[dq1_queue];
+      dq2_seen  <= (queue_count[dq1_queue] != '0);
+    end
+  end
+
+  // The head read in the first stage must still be the head, or the packet
+  // was detached and the descriptor read belongs to another packet
+  assign dq2_ok = dq2_valid && !dq2_bad && dq2_seen && path_valid[dq2_queue] &&
+      (queue_count[dq2_queue] != '0) && (queue_head[dq2_queue] == dq2_cell) &&
+      !(detach && (pev_queue == dq2_queue));
+  assign dq2_discard = dq2_ok && cell_done[dq2_cell] && cell_poison[dq2_cell];
+  assign dq2_grant = dq2_ok && !dq2_discard;
+  assign dq2_done = dq2_valid && (dq2_grant ? gq_in_ready : (!dq2_discard || !rd_free_valid));
+  assign pop = dq2_done && dq2_ok;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      deq.resp_valid <= 1'b0;
+      deq.resp_grant <= 1'b0;
+    end else begin
+      deq.resp_valid <= dq2_done;
+      deq.resp_grant <= dq2_done && dq2_grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dq2_done) deq.resp_len <= dq2_desc.len;
+  end
+
+  hu_fifo #(
+      .Width(GrantBits),
+      .Depth(2)
+  ) u_grant_fifo (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (clear),
+      .in_valid (dq2_done && dq2_grant),
+      .in_ready (gq_in_ready),
+      .in_data  ({dq2_cell, dq2_queue, dq2_desc}),
+      .out_valid(gq_valid),
+      .out_ready(gq_pop),
+      .out_data (gq_out),
+      .count    (unused_gq_count)
+  );
+
+  hu_buf_rd #(
+      .Cells    (Cells),
+      .WordBeats(WordBeats),
+      .QueueBits(QueueBits)
+  ) u_rd (
+      .clk          (clk),
+      .rst          (rst),
+      .clear        (clear),
+      .grant_valid  (gq_valid),
+      .grant_pop    (gq_pop),
+      .grant_cell   (gq_out[GrantBits-1-:CellBits]),
+      .grant_queue  (gq_out[DescBits+:QueueBits]),
+      .grant_desc   (pkt_desc_t'(gq_out[DescBits-1:0])),
+      .look_cell    (look_cell),
+      .look_done    (cell_done[look_cell]),
+      .look_end     (cell_end[look_cell]),
+      .look_poison  (cell_poison[look_cell]),
+      .wr_active    (wr_active),
+      .wr_cell      (wr_cell),
+      .wr_words     (wr_words),
+      .wr_bank_busy (wr_bank_busy),
+      .store_rd_en  (store_rd_en),
+      .store_rd_cell(store_rd_cell),
+      .store_rd_word(store_rd_word),
+      .store_rd_data(store_rd_data),
+      .free_valid   (rd_free_valid),
+      .free_cell    (rd_free_cell),
+      .free_queue   (rd_free_queue),
+      .rd           (rd)
+  );
+
+  // A discard waits for a cycle in which the reader frees nothing
+  always_ff @(posedge clk) begin
+    if (rst || clear) dfree_valid <= 1'b0;
+    else dfree_valid <= rd_free_valid || (dq2_done && dq2_discard);
+  end
+
+  always_ff @(posedge clk) begin
+    dfree_cell  <= rd_free_valid ? rd_free_cell : dq2_cell;
+    dfree_queue <= rd_free_valid ? rd_free_queue : dq2_queue;
+  end
+
+  //--------------------------------------------------------------------------
+  // Free list and shared pool
+
+  hu_buf_free #(
+      .Cells(Cells)
+  ) u_free (
+      .clk   (clk),
+      .rst   (rst),
+      .clear (clear),
+      .pop   (admit),
+      .head  (free_head),
+      .count (free_count),
+      .push_a(dfree_valid),
+      .cell_a(dfree_cell),
+      .push_b(wfree_valid),
+      .cell_b(wfree_cell)
+  );
+
+  // Frees count as if applied after this cycle's admission, deq before walk
+  assign occ_before_deq = occ[dfree_queue] + occ_t'(admit && (sop_queue == dfree_queue));
+  assign occ_before_walk = occ[wfree_queue] + occ_t'(admit && (sop_queue == wfree_queue)) -
+      occ_t'(dfree_valid && (dfree_queue == wfree_queue));
+  assign shared_dec_deq = dfree_valid && (dfree_queue != '0) &&
+      (occ_before_deq > occ_t'(pca[dfree_queue]));
+  assign shared_dec_walk = wfree_valid && (wfree_queue != '0) &&
+      (occ_before_walk > occ_t'(pca[wfree_queue]));
+
+  always_ff @(posedge clk) begin
+    if (rst || clear || !IsLane) begin
+      shared_used <= '0;
+    end else begin
+      shared_used <= shared_used + occ_t'(admit_shared) - occ_t'(shared_dec_deq) -
+          occ_t'(shared_dec_walk);
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Events, credit returns and counters
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      enqev.valid <= 1'b0;
+    end else if (IsLane) begin
+      enqev.valid <= admit;
+    end else begin
+      enqev.valid <= wst_valid && wst_eop && !wr_detached && !(detach && (pev_queue == wr_queue));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (IsLane) begin
+      enqev.out_adp   <= head_desc.out_adp;
+      enqev.out_hopid <= head_desc.out_hopid;
+      enqev.in_hopid  <= head_desc.in_hopid;
+    end else begin
+      enqev.out_adp   <= wst_ev_adp;
+      enqev.out_hopid <= wst_ev_out_hopid;
+      enqev.in_hopid  <= wst_ev_in_hopid;
+    end
+  end
+
+  // HopID 0 returns nothing, because Path 0 is not flow controlled
+  assign cret.deq_valid = !IsCtl && dfree_valid && (dfree_queue != '0);
+  assign cret.deq_hopid = hopid_t'(dfree_queue);
+  assign cret.flush_valid = !IsCtl && wfree_valid && (wfree_queue != '0);
+  assign cret.flush_hopid = hopid_t'(wfree_queue);
+  assign cret.flush_busy = (walk_count != '0) || detach ||
+      (!IsCtl && pathev.valid && (pathev.hopid != '0) && pathev.old_entry.dw1.valid);
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      cret.drop_valid <= 1'b0;
+    end else begin
+      cret.drop_valid <= IsLane && (drop_overflow || drop_nopath) && (sop_queue != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cret.drop_hopid <= hopid_t'(sop_queue);
+    cret.occ_count  <= occ[queue_t'(cret.occ_hopid)];
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      cnt.err_inc <= '0;
+    end else begin
+      cnt.err_inc <= '0;
+      cnt.err_inc[ErrOverflow] <= drop_overflow;
+      cnt.err_inc[ErrNoPath] <= drop_nopath;
+      cnt.err_inc[ErrPoisoned] <= dq2_done && dq2_discard;
+    end
+  end
+
   assign cnt.set_valid = 1'b0;
   assign cnt.set_id = '0;
   assign cnt.set_kind = SetPackets;
