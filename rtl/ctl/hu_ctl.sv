@@ -1,3 +1,10 @@
+// Control unit. Control packets from the crossbar are written into a ring
+// of beats while their CRC is checked, and a record per packet is queued
+// once the check is done. One packet at a time is then routed: forwarded
+// unchanged up or down, or executed here as a Read or Write Request whose
+// words go through the configuration unit one DW per cycle and whose
+// response is assembled with its CRC before it leaves. Notifications and
+// Hot Plug Events share the output and go out between packets.
 module hu_ctl
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -21,34 +28,753 @@ module hu_ctl
     hu_cnt_if.src cnt
 );
 
-  assign egr.room_ret = 1'b0;
+  localparam int unsigned UpAdp = upstream_adapter(Build);
+  localparam int unsigned RingBeats = tx_buf_beats(Build, 0);
+  localparam int unsigned PtrBits = $clog2(RingBeats);
+  localparam int unsigned RespDws = MaxIntBeats * BeatDws;
+  localparam int unsigned DwBits = 32;
+  localparam len_t MinCtlLen = len_t'(16);
+  localparam int unsigned RouteDws = 3;
+
+  typedef struct packed {
+    logic [3:0] pdf;
+    len_t       len;
+    adp_t       in_adp;
+  } tag_t;
+
+  typedef struct packed {
+    tag_t        tag;
+    logic        ok;
+    logic [31:0] crc;
+  } rec_t;
+
+  typedef enum logic [3:0] {
+    EsIdle,
+    EsHead,
+    EsDecide,
+    EsFwd,
+    EsErr,
+    EsPrep,
+    EsRdIssue,
+    EsRdWait,
+    EsWrIssue,
+    EsWrWait,
+    EsFin,
+    EsEmit,
+    EsFree
+  } estate_e;
+
+  typedef enum logic [2:0] {
+    ActDrop,
+    ActFwd,
+    ActErr,
+    ActAck,
+    ActRead,
+    ActWrite,
+    ActReplay
+  } act_e;
+
+  function automatic logic [31:0] reflect32(input logic [31:0] value);
+    logic [31:0] result;
+    for (int i = 0; i < 32; i++) result[i] = value[31-i];
+    return result;
+  endfunction
+
+  localparam logic [31:0] PolyRefl = reflect32(Crc32Poly);
+
+  function automatic logic [31:0] feed_dw(input logic [31:0] state, input logic [31:0] dw);
+    logic [31:0] s;
+    s = state;
+    for (int b = 3; b >= 0; b--) begin
+      for (int i = 0; i < 8; i++) begin
+        if (s[0] ^ dw[8*b+i]) s = (s >> 1) ^ PolyRefl;
+        else s = s >> 1;
+      end
+    end
+    return s;
+  endfunction
+
+  // Size of a configuration space in DWs, zero where it does not exist
+  function automatic cfg_addr_t space_limit(input cfg_space_e space, input adp_field_t adp);
+    cfg_addr_t limit;
+    limit = '0;
+    if (space == CsRouter) begin
+      limit = RouterSpaceDws;
+    end else if (adp <= adp_field_t'(MaxAdapter)) begin
+      for (int a = 0; a <= MaxAdapter; a++) begin
+        if (adp == adp_field_t'(a)) begin
+          unique case (space)
+            CsCounter: limit = CntSpaceDws;
+            CsPath: limit = has_path_table(Build, a) ? PathSpaceDws : cfg_addr_t'(0);
+            default: begin
+              unique case (adp_role(
+                  Build, a
+              ))
+                RoleLane0, RoleLane1: limit = LaneSpaceDws;
+                RoleUsb3Down, RoleUsb3Up: limit = Usb3SpaceDws;
+                default: limit = AdpBasicDws;
+              endcase
+            end
+          endcase
+        end
+      end
+    end
+    return limit;
+  endfunction
+
+  function automatic logic [7:0] lane0_targets();
+    logic [7:0] mask;
+    for (int a = 0; a <= MaxAdapter; a++) begin
+      mask[a] = (adp_role(Build, a) == RoleLane0) && (a != UpAdp);
+    end
+    return mask;
+  endfunction
+
+  localparam logic [7:0] DownPorts = lane0_targets();
+
+  logic flush;
+  logic forget;
+
+  // Ingress
+  logic rx_valid;
+  logic [PtrBits-1:0] wr_ptr_q;
+  tag_t rx_tag_q;
+  tag_t rx_tag;
+  logic crc_valid;
+  logic crc_ok;
+  logic [31:0] crc_value;
+  tag_t crc_tag;
+  rec_t rec_in;
+  rec_t rec_head;
+  logic rec_valid;
+  logic rec_pop;
+  logic rec_ready;
+  logic [$clog2(RingBeats+1)-1:0] unused_rec_count;
+
+  // Ring read port
+  logic ram_re;
+  logic [PtrBits-1:0] ram_raddr;
+  beat_t ram_rdata;
+
+  // Engine
+  estate_e state_q;
+  rec_t cur_q;
+  logic [PtrBits-1:0] rd_base_q;
+  logic [31:0] route_high_q;
+  logic [31:0] route_low_q;
+  req_dw3_t dw3_q;
+  notif_dw3_t dw3_notif;
+  beatcnt_t beats_q;
+  act_e act;
+  act_e act_q;
+  adp_t dest;
+  adp_t dest_q;
+  event_code_e err_code;
+  event_code_e err_code_q;
+  adp_field_t err_adp;
+  adp_field_t err_adp_q;
+  logic count_drop;
+  logic count_q;
+  logic ack_valid_q;
+  logic ack_hotplug_q;
+  seq_t ack_seq_q;
+
+  // Routing
+  route_t route;
+  logic route_match;
+  logic route_local;
+  logic [7:0] target;
+  logic has_target;
+  logic malformed;
+  logic size_bad;
+  logic addr_bad;
+  logic dup;
+  logic [13:0] req_end;
+
+  // Duplicate filter
+  logic last_valid_q;
+  seq_t last_seq_q;
+  logic [31:0] last_crc_q;
+
+  // Configuration requests
+  logic [1:0] prep_q;
+  cfg_addr_t addr_q;
+  cfg_size_t issue_left_q;
+  cfg_size_t resp_left_q;
+  logic [2:0] lane_q;
+  beatcnt_t wr_beat_q;
+  logic err_seen_q;
+  logic req_accept;
+  logic resp_take;
+
+  // Response assembly
+  logic [31:0] resp_mem[RespDws];
+  logic [6:0] wptr_q;
+  logic [31:0] resp_crc_q;
+  logic append;
+  logic [31:0] append_dw;
+  beatcnt_t emit_idx_q;
+  beatcnt_t emit_beats;
+  beat_t emit_beat;
+
+  // Forwarding
+  beatcnt_t fwd_rd_idx_q;
+  beatcnt_t fwd_sent_q;
+  logic beat_avail_q;
+  logic fwd_issue;
+
+  // Output
+  logic out_valid_q;
+  logic out_free;
+  logic eng_mid_q;
+  logic eng_valid;
+  logic eng_sop;
+  logic eng_eop;
+  beat_t eng_data;
+  pkt_desc_t eng_desc;
+  logic eng_take;
+  logic notif_take;
+
+  // Room return
+  logic [PtrBits:0] ret_left_q;
+
+  // Notification engine
+  logic notif_valid;
+  logic [3:0] notif_pdf;
+  logic [127:0] notif_data;
+  logic err_valid;
+  logic err_ready;
+  logic ev_valid[NumPorts];
+  logic ev_ready[NumPorts];
+  logic ev_hotplug[NumPorts];
+  logic ev_unplug[NumPorts];
+  adp_field_t ev_adapter[NumPorts];
+  event_code_e ev_code[NumPorts];
+
+  logic unused_bits;
+
+  assign flush = clear;
+  assign forget = clear || upstream_loss;
+
+  //--------------------------------------------------------------------------
+  // Ingress ring and CRC check
+
+  assign rx_valid = egr.valid && !rst;
+  assign rx_tag = egr.sop ? tag_t'{egr.desc.pdf, egr.desc.len, egr.desc.in_adp} : rx_tag_q;
+
+  always_ff @(posedge clk) begin
+    if (rst || flush) wr_ptr_q <= '0;
+    else if (rx_valid) wr_ptr_q <= wr_ptr_q + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rx_valid && egr.sop) rx_tag_q <= rx_tag;
+  end
+
+  hu_ram_1r1w #(
+      .Depth(RingBeats),
+      .Width(BeatBits)
+  ) u_ring (
+      .clk  (clk),
+      .we   (rx_valid),
+      .waddr(wr_ptr_q),
+      .wdata(egr.data),
+      .re   (ram_re),
+      .raddr(ram_raddr),
+      .rdata(ram_rdata)
+  );
+
+  hu_ctl_rxcrc #(
+      .TagBits($bits(tag_t))
+  ) u_rxcrc (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (flush),
+      .in_valid (rx_valid),
+      .in_sop   (egr.sop),
+      .in_eop   (egr.eop),
+      .in_data  (egr.data),
+      .in_len   (rx_tag.len),
+      .in_tag   (rx_tag),
+      .out_valid(crc_valid),
+      .out_ok   (crc_ok),
+      .out_crc  (crc_value),
+      .out_tag  (crc_tag)
+  );
+
+  assign rec_in = '{tag: crc_tag, ok: crc_ok, crc: crc_value};
+
+  // The ring holds at most RingBeats packets, so the record queue never fills
+  hu_fifo #(
+      .Width($bits(rec_t)),
+      .Depth(RingBeats)
+  ) u_records (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (flush),
+      .in_valid (crc_valid),
+      .in_ready (rec_ready),
+      .in_data  (rec_in),
+      .out_valid(rec_valid),
+      .out_ready(rec_pop),
+      .out_data (rec_head),
+      .count    (unused_rec_count)
+  );
+
+  // Reserved and unneeded fields; the record queue cannot overflow
+  assign unused_bits = ^{
+      rec_ready, rtr.config_valid, rtr.sleep_req, route_high_q[31:24], dw3_notif.rsvd29,
+      dw3_notif.adapter
+  };
+
   assign egr.ded_ok = '1;
   assign egr.shared_ok = 1'b1;
   assign egr.hold = 1'b0;
   assign egr.discard = 1'b0;
 
-  assign enq.valid = 1'b0;
-  assign enq.sop = 1'b0;
-  assign enq.eop = 1'b0;
-  assign enq.data = '0;
-  assign enq.desc = '0;
-  assign enq.poison = 1'b0;
+  //--------------------------------------------------------------------------
+  // Routing decision
 
-  assign cfg.req_valid = 1'b0;
-  assign cfg.req_write = 1'b0;
-  assign cfg.req_last = 1'b0;
-  assign cfg.req_space = CsRouter;
-  assign cfg.req_adp = '0;
-  assign cfg.req_addr = '0;
-  assign cfg.req_wdata = '0;
+  assign route = {route_high_q[23:0], route_low_q};
+  assign dw3_notif = notif_dw3_t'(dw3_q);
 
-  for (genvar p = 0; p < NumPorts; p++) begin : g_notify
-    assign notify[p].ready = 1'b0;
+  always_comb begin
+    route_match = 1'b1;
+    target = 8'h00;
+    for (int k = 1; k <= RouteLevels; k++) begin
+      if (k <= int'(rtr.depth)) route_match &= (route[8*k-1-:8] == rtr.topo_id[8*k-1-:8]);
+      else route_match &= (route[8*k-1-:8] == 8'h00);
+      if (k == int'(rtr.depth) + 1) target = route[8*k-1-:8];
+    end
   end
 
-  assign cnt.err_inc = '0;
+  assign route_local = !rtr.topo_valid || route_match;
+  assign has_target = (rtr.depth < 3'(RouteLevels));
+
+  assign malformed = (cur_q.tag.len[1:0] != 2'b00) || (cur_q.tag.len < MinCtlLen);
+  assign size_bad = (dw3_q.size == '0) || (dw3_q.size > cfg_size_t'(MaxCtlDataDws));
+  assign req_end = 14'(dw3_q.addr) + 14'(dw3_q.size);
+  assign addr_bad = (req_end > 14'(space_limit(dw3_q.cs, dw3_q.adapter)));
+  assign dup = last_valid_q && (last_seq_q == dw3_q.seq) && (last_crc_q == cur_q.crc);
+
+  always_comb begin
+    act = ActDrop;
+    dest = adp_t'(UpAdp);
+    err_code = EvErrAdp;
+    err_adp = dw3_q.adapter;
+    count_drop = 1'b0;
+
+    if (!cur_q.ok || malformed) begin
+      count_drop = 1'b1;
+    end else if (cur_q.tag.in_adp != adp_t'(UpAdp)) begin
+      act = ActFwd;
+    end else if (!route_local) begin
+      err_adp = adp_field_t'(target);
+      if (!has_target || (target > 8'(MaxAdapter)) || !DownPorts[target[2:0]]) begin
+        act = ActErr;
+        err_code = EvErrAdp;
+      end else if (!adp_up[target[2:0]]) begin
+        act = ActErr;
+        err_code = EvErrConn;
+      end else begin
+        act  = ActFwd;
+        dest = target[2:0];
+      end
+    end else begin
+      unique case (cur_q.tag.pdf)
+        CtlRead: begin
+          if (size_bad || (cur_q.tag.len != MinCtlLen)) begin
+            act = ActErr;
+            err_code = EvErrLen;
+          end else if (addr_bad) begin
+            act = ActErr;
+            err_code = EvErrAddr;
+          end else begin
+            act = ActRead;
+          end
+        end
+        CtlWrite: begin
+          if (size_bad || (cur_q.tag.len != MinCtlLen + len_t'({dw3_q.size, 2'b00}))) begin
+            act = ActErr;
+            err_code = EvErrLen;
+          end else if (addr_bad) begin
+            act = ActErr;
+            err_code = EvErrAddr;
+          end else if (dup) begin
+            act = ActReplay;
+          end else begin
+            act = ActWrite;
+          end
+        end
+        CtlNotifAck: act = ActAck;
+        CtlNotif: begin
+          if (dw3_notif.code == EvHotPlugAck) act = ActAck;
+          else count_drop = 1'b1;
+        end
+        default: count_drop = 1'b1;
+      endcase
+    end
+    if (act == ActErr) count_drop = 1'b1;
+  end
+
+  //--------------------------------------------------------------------------
+  // Engine
+
+  assign rec_pop = (state_q == EsIdle) && rec_valid;
+  assign req_accept = cfg.req_valid && cfg.req_ready;
+  assign resp_take = cfg.resp_valid && ((state_q == EsRdIssue) || (state_q == EsRdWait) ||
+                                        (state_q == EsWrIssue) || (state_q == EsWrWait));
+
+  always_ff @(posedge clk) begin
+    if (rst || flush) begin
+      state_q   <= EsIdle;
+      rd_base_q <= '0;
+    end else begin
+      unique case (state_q)
+        EsIdle: if (rec_valid) state_q <= EsHead;
+        EsHead: state_q <= EsDecide;
+        EsDecide: begin
+          unique case (act)
+            ActFwd: state_q <= EsFwd;
+            ActErr: state_q <= EsErr;
+            ActRead, ActWrite, ActReplay: state_q <= EsPrep;
+            default: state_q <= EsFree;
+          endcase
+        end
+        EsFwd: if (eng_take && eng_eop) state_q <= EsFree;
+        EsErr: if (err_ready) state_q <= EsFree;
+        EsPrep: begin
+          if (prep_q == 2'(RouteDws - 1)) begin
+            unique case (act_q)
+              ActRead:  state_q <= EsRdIssue;
+              ActWrite: state_q <= EsWrIssue;
+              default:  state_q <= EsFin;
+            endcase
+          end
+        end
+        EsRdIssue: if (req_accept && (issue_left_q == '0)) state_q <= EsRdWait;
+        EsWrIssue: if (req_accept && (issue_left_q == '0)) state_q <= EsWrWait;
+        EsRdWait, EsWrWait: begin
+          if (resp_left_q == '0) state_q <= err_seen_q ? EsErr : EsFin;
+        end
+        EsFin: state_q <= EsEmit;
+        EsEmit: if (eng_take && eng_eop) state_q <= EsFree;
+        EsFree: begin
+          state_q   <= EsIdle;
+          rd_base_q <= rd_base_q + PtrBits'(beats_q);
+        end
+        default: state_q <= EsIdle;
+      endcase
+    end
+  end
+
+  // Packet under work
+  always_ff @(posedge clk) begin
+    if (rec_pop) cur_q <= rec_head;
+    if (state_q == EsHead) begin
+      route_high_q <= ram_rdata[0*DwBits+:DwBits];
+      route_low_q <= ram_rdata[1*DwBits+:DwBits];
+      dw3_q <= req_dw3_t'(ram_rdata[2*DwBits+:DwBits]);
+      beats_q <= len_beats(cur_q.tag.len);
+    end
+    if (state_q == EsDecide) begin
+      act_q <= act;
+      dest_q <= dest;
+      err_code_q <= err_code;
+      err_adp_q <= err_adp;
+    end
+    if ((state_q == EsRdWait) || (state_q == EsWrWait)) begin
+      err_code_q <= EvErrAddr;
+      err_adp_q  <= dw3_q.adapter;
+    end
+  end
+
+  // Drop count and acknowledgements
+  always_ff @(posedge clk) begin
+    if (rst || flush) begin
+      count_q <= 1'b0;
+      ack_valid_q <= 1'b0;
+    end else begin
+      count_q <= (state_q == EsDecide) && count_drop;
+      ack_valid_q <= (state_q == EsDecide) && (act == ActAck);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == EsDecide) begin
+      ack_hotplug_q <= (cur_q.tag.pdf == CtlNotif);
+      ack_seq_q <= dw3_notif.seq;
+    end
+  end
+
+  assign cnt.err_inc = NumErrCnt'(count_q) << ErrCtl;
   assign cnt.set_valid = 1'b0;
   assign cnt.set_id = '0;
   assign cnt.set_kind = SetPackets;
+
+  // Duplicate filter: the last local Read or Write Request of any kind
+  always_ff @(posedge clk) begin
+    if (rst || forget) begin
+      last_valid_q <= 1'b0;
+    end else if ((state_q == EsDecide) && cur_q.ok && !malformed &&
+                 (cur_q.tag.in_adp == adp_t'(UpAdp)) && route_local &&
+                 ((cur_q.tag.pdf == CtlRead) || (cur_q.tag.pdf == CtlWrite))) begin
+      last_valid_q <= 1'b1;
+      last_seq_q   <= dw3_q.seq;
+      last_crc_q   <= cur_q.crc;
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Configuration requests
+
+  always_ff @(posedge clk) begin
+    if (state_q == EsDecide) begin
+      prep_q <= '0;
+      addr_q <= dw3_q.addr;
+      issue_left_q <= dw3_q.size - 1'b1;
+      resp_left_q <= dw3_q.size;
+      lane_q <= 3'(RouteDws);
+      wr_beat_q <= '0;
+      err_seen_q <= 1'b0;
+    end else begin
+      if (state_q == EsPrep) prep_q <= prep_q + 1'b1;
+      if (req_accept) begin
+        addr_q <= addr_q + 1'b1;
+        issue_left_q <= issue_left_q - 1'b1;
+        lane_q <= lane_q + 1'b1;
+        if (lane_q == 3'(BeatDws - 1)) wr_beat_q <= wr_beat_q + 1'b1;
+      end
+      if (resp_take) begin
+        resp_left_q <= resp_left_q - 1'b1;
+        if (cfg.resp_err) err_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  assign cfg.req_valid = (state_q == EsRdIssue) || (state_q == EsWrIssue);
+  assign cfg.req_write = (state_q == EsWrIssue);
+  assign cfg.req_last = (issue_left_q == '0);
+  assign cfg.req_space = dw3_q.cs;
+  assign cfg.req_adp = dw3_q.adapter;
+  assign cfg.req_addr = addr_q;
+  assign cfg.req_wdata = ram_rdata[DwBits*lane_q+:DwBits];
+
+  // Ring reads: head beat, write data beats, forwarded beats
+  assign fwd_issue = (state_q == EsFwd) && (fwd_rd_idx_q < beats_q) && (!beat_avail_q || eng_take);
+
+  always_comb begin
+    ram_re = 1'b0;
+    ram_raddr = rd_base_q;
+    if (rec_pop) begin
+      ram_re = 1'b1;
+    end else if ((state_q == EsWrIssue) && req_accept && (lane_q == 3'(BeatDws - 1)) &&
+                 (issue_left_q != '0)) begin
+      ram_re = 1'b1;
+      ram_raddr = rd_base_q + PtrBits'(wr_beat_q) + 1'b1;
+    end else if (fwd_issue) begin
+      ram_re = 1'b1;
+      ram_raddr = rd_base_q + PtrBits'(fwd_rd_idx_q);
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Response assembly: own route, DW3 echo, read data, CRC
+
+  always_comb begin
+    append = 1'b0;
+    append_dw = '0;
+    unique case (state_q)
+      EsPrep: begin
+        append = 1'b1;
+        unique case (prep_q)
+          2'd0: append_dw = {8'h00, rtr.topo_id[55:32]};
+          2'd1: append_dw = rtr.topo_id[31:0];
+          default: append_dw = dw3_q;
+        endcase
+      end
+      EsRdIssue, EsRdWait: begin
+        append = cfg.resp_valid;
+        append_dw = cfg.resp_rdata;
+      end
+      EsFin: begin
+        append = 1'b1;
+        append_dw = resp_crc_q ^ Crc32XorOut;
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == EsDecide) begin
+      wptr_q <= '0;
+      resp_crc_q <= Crc32Init;
+    end else if (append) begin
+      wptr_q <= wptr_q + 1'b1;
+      resp_crc_q <= feed_dw(resp_crc_q, append_dw);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (append) resp_mem[wptr_q[5:0]] <= append_dw;
+  end
+
+  assign emit_beats = beatcnt_t'((wptr_q + 7'd7) >> 3);
+
+  always_comb begin
+    for (int j = 0; j < BeatDws; j++) begin
+      if ((7'(emit_idx_q) * 7'(BeatDws) + 7'(j)) < wptr_q)
+        emit_beat[DwBits*j+:DwBits] = resp_mem[6'(emit_idx_q)*6'(BeatDws)+6'(j)];
+      else emit_beat[DwBits*j+:DwBits] = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == EsFin) emit_idx_q <= '0;
+    else if ((state_q == EsEmit) && eng_take) emit_idx_q <= emit_idx_q + 1'b1;
+  end
+
+  //--------------------------------------------------------------------------
+  // Forwarding: the head beat is already in the ring's read register
+
+  always_ff @(posedge clk) begin
+    if (state_q == EsDecide) begin
+      fwd_rd_idx_q <= beatcnt_t'(1);
+      fwd_sent_q   <= '0;
+      beat_avail_q <= 1'b1;
+    end else if (state_q == EsFwd) begin
+      if (fwd_issue) fwd_rd_idx_q <= fwd_rd_idx_q + 1'b1;
+      if (eng_take) fwd_sent_q <= fwd_sent_q + 1'b1;
+      if (fwd_issue) beat_avail_q <= 1'b1;
+      else if (eng_take) beat_avail_q <= 1'b0;
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Output: engine packets, notifications between them
+
+  always_comb begin
+    eng_valid = 1'b0;
+    eng_sop = 1'b0;
+    eng_eop = 1'b0;
+    eng_data = ram_rdata;
+    eng_desc = '{
+        pdf: cur_q.tag.pdf,
+        suppid: 1'b0,
+        len: cur_q.tag.len,
+        in_adp: cur_q.tag.in_adp,
+        in_hopid: '0,
+        out_adp: dest_q,
+        out_hopid: '0
+    };
+    if (state_q == EsFwd) begin
+      eng_valid = beat_avail_q;
+      eng_sop   = (fwd_sent_q == '0);
+      eng_eop   = (fwd_sent_q == beats_q - 1'b1);
+    end else if (state_q == EsEmit) begin
+      eng_valid = 1'b1;
+      eng_sop = (emit_idx_q == '0);
+      eng_eop = (emit_idx_q == emit_beats - 1'b1);
+      eng_data = emit_beat;
+      eng_desc.len = len_t'({wptr_q, 2'b00});
+      eng_desc.in_adp = '0;
+      eng_desc.out_adp = adp_t'(UpAdp);
+    end
+  end
+
+  assign out_free   = !out_valid_q || enq.ready;
+  assign notif_take = notif_valid && out_free && !eng_mid_q;
+  assign eng_take   = eng_valid && out_free && !notif_take;
+
+  always_ff @(posedge clk) begin
+    if (rst || flush) begin
+      out_valid_q <= 1'b0;
+      eng_mid_q   <= 1'b0;
+    end else begin
+      if (notif_take || eng_take) out_valid_q <= 1'b1;
+      else if (enq.ready) out_valid_q <= 1'b0;
+      if (eng_take) eng_mid_q <= !eng_eop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (notif_take) begin
+      enq.sop <= 1'b1;
+      enq.eop <= 1'b1;
+      enq.data <= beat_t'(notif_data);
+      enq.desc <= '{
+          pdf: notif_pdf,
+          suppid: 1'b0,
+          len: MinCtlLen,
+          in_adp: '0,
+          in_hopid: '0,
+          out_adp: adp_t'(UpAdp),
+          out_hopid: '0
+      };
+    end else if (eng_take) begin
+      enq.sop  <= eng_sop;
+      enq.eop  <= eng_eop;
+      enq.data <= eng_data;
+      enq.desc <= eng_desc;
+    end
+  end
+
+  assign enq.valid  = out_valid_q;
+  assign enq.poison = 1'b0;
+
+  //--------------------------------------------------------------------------
+  // Room return, one beat per cycle once a packet is retired
+
+  always_ff @(posedge clk) begin
+    if (rst || flush) begin
+      ret_left_q <= '0;
+    end else begin
+      ret_left_q <= ret_left_q - (PtrBits + 1)'(ret_left_q != '0) +
+          ((state_q == EsFree) ? (PtrBits + 1)'(beats_q) : '0);
+    end
+  end
+
+  assign egr.room_ret = (ret_left_q != '0);
+
+  //--------------------------------------------------------------------------
+  // Notification engine
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_notify
+    assign ev_valid[p] = notify[p].valid;
+    assign ev_hotplug[p] = notify[p].hotplug;
+    assign ev_unplug[p] = notify[p].unplug;
+    assign ev_adapter[p] = notify[p].adapter;
+    assign ev_code[p] = notify[p].code;
+    assign notify[p].ready = ev_ready[p];
+  end
+
+  assign err_valid = (state_q == EsErr);
+
+  hu_ctl_notif #(
+      .Ports(NumPorts)
+  ) u_notif (
+      .clk          (clk),
+      .rst          (rst),
+      .flush        (forget),
+      .ev_valid     (ev_valid),
+      .ev_ready     (ev_ready),
+      .ev_hotplug   (ev_hotplug),
+      .ev_unplug    (ev_unplug),
+      .ev_adapter   (ev_adapter),
+      .ev_code      (ev_code),
+      .err_valid    (err_valid),
+      .err_ready    (err_ready),
+      .err_adapter  (err_adp_q),
+      .err_code     (err_code_q),
+      .ack_valid    (ack_valid_q),
+      .ack_hotplug  (ack_hotplug_q),
+      .ack_seq      (ack_seq_q),
+      .topo_id      (rtr.topo_id),
+      .notif_timeout(rtr.notif_timeout),
+      .pkt_valid    (notif_valid),
+      .pkt_ready    (notif_take),
+      .pkt_pdf      (notif_pdf),
+      .pkt_data     (notif_data)
+  );
 
 endmodule

@@ -1,0 +1,169 @@
+// Adapter configuration space of one adapter: basic registers and the Lane,
+// USB4 Port or USB3 capability that its role carries
+module hu_cfg_adp
+  import hu_pkg::*;
+  import hu_own_pkg::*;
+  import hu_build_pkg::*;
+#(
+    parameter build_e             Build     = BuildHost,
+    parameter int unsigned        Adp       = 0,
+    parameter logic        [15:0] VendorId  = 16'h0000,
+    parameter logic        [15:0] ProductId = 16'h0000
+) (
+    input logic clk,
+    input logic rst,
+    input logic upstream_loss,
+
+    input  logic        wr_valid,
+    input  logic [ 3:0] wr_addr,
+    input  logic [31:0] wr_data,
+    input  logic [ 3:0] rd_addr,
+    output logic [31:0] rd_data,
+
+    input  lane_state_e lane_state,
+    input  logic        remote_term,
+    output adp_ctl_t    ctl
+);
+
+  localparam adp_role_e Role = adp_role(Build, Adp);
+  localparam bit IsLane = (Role == RoleLane0) || (Role == RoleLane1);
+  localparam bit IsUsb3 = (Role == RoleUsb3Down) || (Role == RoleUsb3Up);
+  localparam bit BasicLocked = (Role == RoleLane1);
+  localparam bit HasTable = has_path_table(Build, Adp);
+  localparam adp_type_t Type = adp_type(Build, Adp);
+  localparam logic [7:0] NextCap = (IsLane || IsUsb3) ? 8'(AdpCapFirst) : 8'h00;
+  localparam hopid_t MaxHopId = HasTable ? hopid_t'(NumHopIds - 1) : hopid_t'(0);
+  localparam int unsigned Cells = buf_cells(Build, Adp);
+  localparam int unsigned NfcCells = nfc_cells(Build, Adp);
+  localparam logic [9:0] LinkCredits = (Role == RoleLane0) ? 10'(Cells - NfcCells) : 10'd0;
+
+  localparam logic [3:0] AddrCs0 = 4'h0;
+  localparam logic [3:0] AddrCs1 = 4'h1;
+  localparam logic [3:0] AddrCs2 = 4'h2;
+  localparam logic [3:0] AddrCs3 = 4'h3;
+  localparam logic [3:0] AddrCs4 = 4'h4;
+  localparam logic [3:0] AddrCs5 = 4'h5;
+  localparam logic [3:0] AddrCap0 = 4'h8;
+  localparam logic [3:0] AddrCap1 = 4'h9;
+  localparam logic [3:0] AddrPort0 = 4'hA;
+  localparam logic [3:0] AddrPort1 = 4'hB;
+
+  logic defaults;
+  logic [31:0] scratch_q;
+  logic lane_disable_q;
+  logic lock_q;
+  logic dhp_q;
+  logic path_enable_q;
+  logic u3_valid_q;
+  logic link_up;
+  // Written words keep only their writable fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  lane_cs1_t lane_view;
+  port_cs1_t port_view;
+  usb3_cs1_t usb3_view;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign defaults  = rst || upstream_loss;
+  assign link_up   = (lane_state == LsUp) || (lane_state == LsRecovery);
+  assign lane_view = lane_cs1_t'(wr_data);
+  assign port_view = port_cs1_t'(wr_data);
+  assign usb3_view = usb3_cs1_t'(wr_data);
+
+  // Scratch in ADP_CS_5. The Lane 1 adapter's basic registers ignore every write.
+  always_ff @(posedge clk) begin
+    if (defaults) scratch_q <= '0;
+    else if (wr_valid && (wr_addr == AddrCs5) && !BasicLocked) scratch_q <= wr_data;
+  end
+
+  // Lane and USB4 Port capabilities. Lock and DHP are read before the write,
+  // so DHP written together with a Lock that was clear still takes effect.
+  always_ff @(posedge clk) begin
+    if (defaults) begin
+      lane_disable_q <= 1'b0;
+      lock_q <= 1'b0;
+      dhp_q <= 1'b0;
+    end else if (IsLane) begin
+      if (wr_valid && (wr_addr == AddrCap1)) lane_disable_q <= lane_view.lane_disable;
+      if (wr_valid && (wr_addr == AddrPort1)) begin
+        lock_q <= port_view.lock;
+        if (!lock_q) dhp_q <= port_view.dhp;
+      end
+    end
+  end
+
+  // USB3 capability
+  always_ff @(posedge clk) begin
+    if (defaults) begin
+      path_enable_q <= 1'b0;
+      u3_valid_q <= 1'b0;
+    end else if (IsUsb3 && wr_valid && (wr_addr == AddrCap1)) begin
+      path_enable_q <= usb3_view.path_enable;
+      u3_valid_q <= usb3_view.valid;
+    end
+  end
+
+  // Read mux
+  always_ff @(posedge clk) begin
+    rd_data <= '0;
+    unique case (rd_addr)
+      AddrCs0: rd_data <= {ProductId, VendorId};
+      AddrCs1: rd_data <= {24'h000000, NextCap};
+      AddrCs2: rd_data <= adp_cs2_t'{AdpCs2Fixed, Type.protocol, Type.version, Type.subtype};
+      AddrCs3:
+      rd_data <= adp_cs3_t'{
+          rsvd26: '0,
+          adapter: adp_field_t'(Adp),
+          rsvd17: '0,
+          max_out_hopid: MaxHopId,
+          rsvd7: '0,
+          max_in_hopid: MaxHopId
+      };
+      AddrCs4:
+      rd_data <= adp_cs4_t'{
+          rsvd30: '0,
+          link_credits: LinkCredits,
+          total_buffers: 10'(Cells),
+          nfc_buffers: 10'(NfcCells)
+      };
+      AddrCs5: rd_data <= scratch_q;
+      AddrCap0: begin
+        if (IsLane) rd_data <= cap_hdr_t'{rsvd16: '0, cap_id: CapIdLane, next: 8'(LaneCapPort)};
+        else if (IsUsb3) rd_data <= cap_hdr_t'{rsvd16: '0, cap_id: CapIdUsb3, next: 8'h00};
+      end
+      AddrCap1: begin
+        if (IsLane)
+          rd_data <= lane_cs1_t'{
+              rsvd31: 1'b0,
+              state: lane_state,
+              rsvd15: '0,
+              lane_disable: lane_disable_q,
+              rsvd0: '0
+          };
+        else if (IsUsb3)
+          rd_data <= usb3_cs1_t'{
+              path_enable: path_enable_q,
+              valid: u3_valid_q,
+              rsvd1: '0,
+              remote_term: remote_term
+          };
+      end
+      AddrPort0: begin
+        if (IsLane) rd_data <= cap_hdr_t'{rsvd16: '0, cap_id: CapIdPort, next: 8'h00};
+      end
+      AddrPort1: begin
+        if (IsLane)
+          rd_data <= port_cs1_t'{link_up: link_up, rsvd2: '0, dhp: dhp_q, lock: lock_q};
+      end
+      default: rd_data <= '0;
+    endcase
+  end
+
+  assign ctl = '{
+          lane_disable: lane_disable_q,
+          lock: lock_q,
+          dhp: dhp_q,
+          u3_path_enable: path_enable_q,
+          u3_valid: u3_valid_q
+      };
+
+endmodule

@@ -1,0 +1,109 @@
+// Counters space of one adapter: eight error counters and eight counter
+// sets, 32-bit and saturating. A write loads the counter, so the connection
+// manager clears one by writing zero; a write wins over an increment in the
+// same cycle.
+module hu_cfg_cnt
+  import hu_pkg::*;
+  import hu_own_pkg::*;
+#(
+    parameter bit Present = 1'b1
+) (
+    input logic clk,
+    input logic rst,
+    input logic upstream_loss,
+
+    input logic     [NumErrCnt-1:0] err_inc  [3],
+    input logic                     set_valid[3],
+    input logic     [         10:0] set_id   [3],
+    input cnt_set_e                 set_kind [3],
+
+    input  logic        wr_valid,
+    input  logic [ 5:0] wr_addr,
+    input  logic [31:0] wr_data,
+    input  logic [ 5:0] rd_addr,
+    output logic [31:0] rd_data
+);
+
+  localparam int unsigned SetKinds = 3;
+  localparam int unsigned Sources = 3;
+
+  function automatic logic [31:0] sat_add(input logic [31:0] value, input logic [1:0] step);
+    logic [32:0] sum;
+    sum = {1'b0, value} + 33'(step);
+    return sum[32] ? 32'hFFFF_FFFF : sum[31:0];
+  endfunction
+
+  if (Present) begin : g_counters
+    logic [31:0] err_q[NumErrCnt];
+    logic [31:0] set_q[CntSets][SetKinds];
+    logic [1:0] err_step[NumErrCnt];
+    logic [1:0] set_step[CntSets][SetKinds];
+
+    // Increments per counter, up to one from each source
+    always_comb begin
+      for (int e = 0; e < NumErrCnt; e++) begin
+        err_step[e] = 2'd0;
+        for (int s = 0; s < Sources; s++) err_step[e] = err_step[e] + 2'(err_inc[s][e]);
+      end
+      for (int n = 0; n < CntSets; n++) begin
+        for (int k = 0; k < SetKinds; k++) begin
+          set_step[n][k] = 2'd0;
+          for (int s = 0; s < Sources; s++) begin
+            if (set_valid[s] && (set_id[s] == 11'(n)) && (set_kind[s] == cnt_set_e'(k)))
+              set_step[n][k] = set_step[n][k] + 2'd1;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst || upstream_loss) begin
+        for (int e = 0; e < NumErrCnt; e++) err_q[e] <= '0;
+      end else begin
+        for (int e = 0; e < NumErrCnt; e++) begin
+          if (wr_valid && (wr_addr == 6'(e))) err_q[e] <= wr_data;
+          else err_q[e] <= sat_add(err_q[e], err_step[e]);
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst || upstream_loss) begin
+        for (int n = 0; n < CntSets; n++) begin
+          for (int k = 0; k < SetKinds; k++) set_q[n][k] <= '0;
+        end
+      end else begin
+        for (int n = 0; n < CntSets; n++) begin
+          for (int k = 0; k < SetKinds; k++) begin
+            if (wr_valid && (wr_addr == 6'(int'(CntErrDws) + CntSetDws * n + k)))
+              set_q[n][k] <= wr_data;
+            else set_q[n][k] <= sat_add(set_q[n][k], set_step[n][k]);
+          end
+        end
+      end
+    end
+
+    // Read mux: error counters, then four DWs per set with the last one zero
+    always_ff @(posedge clk) begin
+      rd_data <= '0;
+      for (int e = 0; e < NumErrCnt; e++) begin
+        if (rd_addr == 6'(e)) rd_data <= err_q[e];
+      end
+      for (int n = 0; n < CntSets; n++) begin
+        for (int k = 0; k < SetKinds; k++) begin
+          if (rd_addr == 6'(int'(CntErrDws) + CntSetDws * n + k)) rd_data <= set_q[n][k];
+        end
+      end
+    end
+  end else begin : g_absent
+    logic unused_inputs;
+
+    assign unused_inputs = ^{
+        wr_valid, wr_addr, wr_data, rd_addr, clk, rst, upstream_loss,
+        err_inc[0], err_inc[1], err_inc[2], set_valid[0], set_valid[1], set_valid[2],
+        set_id[0], set_id[1], set_id[2], set_kind[0], set_kind[1], set_kind[2]
+    };
+    assign rd_data = '0;
+  end
+
+endmodule

@@ -1,0 +1,176 @@
+// CRC-32 check of control packets arriving one beat per cycle. The last DW
+// of a packet is its CRC and every DW before it is covered. Because the CRC
+// is linear, a last beat with k covered DWs is moved to the end of a zeroed
+// beat, the 256-bit data term is taken as for a full beat, and only the
+// state term uses k. The result comes out four cycles after the last beat.
+module hu_ctl_rxcrc
+  import hu_pkg::*;
+#(
+    parameter int unsigned TagBits = 8
+) (
+    input logic clk,
+    input logic rst,
+    input logic flush,
+
+    input logic                in_valid,
+    input logic                in_sop,
+    input logic                in_eop,
+    input beat_t               in_data,
+    input len_t                in_len,
+    input logic  [TagBits-1:0] in_tag,
+
+    output logic               out_valid,
+    output logic               out_ok,
+    output logic [       31:0] out_crc,
+    output logic [TagBits-1:0] out_tag
+);
+
+  localparam int unsigned DwBits = 32;
+  localparam int unsigned KBits = $clog2(BeatDws + 1);
+
+  function automatic logic [31:0] reflect32(input logic [31:0] value);
+    logic [31:0] result;
+    for (int i = 0; i < 32; i++) result[i] = value[31-i];
+    return result;
+  endfunction
+
+  localparam logic [31:0] PolyRefl = reflect32(Crc32Poly);
+
+  // One DW, byte 0 (bits 31:24) first and each byte least significant bit first
+  function automatic logic [31:0] feed_dw(input logic [31:0] state, input logic [31:0] dw);
+    logic [31:0] s;
+    s = state;
+    for (int b = 3; b >= 0; b--) begin
+      for (int i = 0; i < 8; i++) begin
+        if (s[0] ^ dw[8*b+i]) s = (s >> 1) ^ PolyRefl;
+        else s = s >> 1;
+      end
+    end
+    return s;
+  endfunction
+
+  // Data term of a whole beat, DW 0 first, from a zero state
+  function automatic logic [31:0] data_term(input beat_t beat);
+    logic [31:0] s;
+    s = '0;
+    for (int j = 0; j < BeatDws; j++) s = feed_dw(s, beat[DwBits*j+:DwBits]);
+    return s;
+  endfunction
+
+  // State term after k zero DWs
+  function automatic logic [31:0] state_term(input logic [31:0] state, input logic [KBits-1:0] k);
+    logic [31:0] steps[BeatDws+1];
+    steps[0] = state;
+    for (int j = 0; j < BeatDws; j++) steps[j+1] = feed_dw(steps[j], '0);
+    return steps[k];
+  endfunction
+
+  logic unused_len_bits;
+  logic [6:0] dws_q;
+  logic [6:0] dws;
+  logic [2:0] last_lane;
+  logic [KBits-1:0] k;
+
+  logic s1_valid_q;
+  logic s1_first_q;
+  logic s1_last_q;
+  logic [KBits-1:0] s1_k_q;
+  beat_t s1_data_q;
+  logic [31:0] s1_crc_q;
+  logic [TagBits-1:0] s1_tag_q;
+
+  logic s2_valid_q;
+  logic s2_first_q;
+  logic s2_last_q;
+  logic [KBits-1:0] s2_k_q;
+  logic [31:0] s2_term_q;
+  logic [31:0] s2_crc_q;
+  logic [TagBits-1:0] s2_tag_q;
+
+  logic s3_last_q;
+  logic [31:0] s3_state_q;
+  logic [31:0] s3_crc_q;
+  logic [TagBits-1:0] s3_tag_q;
+  logic [31:0] state_in;
+
+  // Stage 0: DWs of the packet, covered DWs on this beat, CRC lane
+  always_ff @(posedge clk) begin
+    if (in_valid && in_sop) dws_q <= 7'(in_len[8:2]);
+  end
+
+  // Control packets are whole DWs
+  assign unused_len_bits = ^in_len[1:0];
+  assign dws = in_sop ? 7'(in_len[8:2]) : dws_q;
+  assign last_lane = 3'(dws - 7'd1);
+  assign k = in_eop ? KBits'(last_lane) : KBits'(BeatDws);
+
+  always_ff @(posedge clk) begin
+    if (rst || flush) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_first_q <= in_sop;
+    s1_last_q <= in_eop;
+    s1_k_q <= k;
+    s1_data_q <= in_data << (DwBits * (BeatDws - int'(k)));
+    s1_crc_q <= in_data[DwBits*last_lane+:DwBits];
+    s1_tag_q <= in_tag;
+  end
+
+  // Stage 1: data term
+  always_ff @(posedge clk) begin
+    if (rst || flush) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_first_q <= s1_first_q;
+    s2_last_q <= s1_last_q;
+    s2_k_q <= s1_k_q;
+    s2_term_q <= data_term(s1_data_q);
+    s2_crc_q <= s1_crc_q;
+    s2_tag_q <= s1_tag_q;
+  end
+
+  // Stage 2: running state
+  assign state_in = s2_first_q ? Crc32Init : s3_state_q;
+
+  always_ff @(posedge clk) begin
+    if (rst || flush) begin
+      s3_last_q <= 1'b0;
+    end else begin
+      s3_last_q <= s2_valid_q && s2_last_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid_q) s3_state_q <= state_term(state_in, s2_k_q) ^ s2_term_q;
+    if (s2_valid_q && s2_last_q) begin
+      s3_crc_q <= s2_crc_q;
+      s3_tag_q <= s2_tag_q;
+    end
+  end
+
+  // Stage 3: compare
+  always_ff @(posedge clk) begin
+    if (rst || flush) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= s3_last_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_ok  <= ((s3_state_q ^ Crc32XorOut) == s3_crc_q);
+    out_crc <= s3_crc_q;
+    out_tag <= s3_tag_q;
+  end
+
+endmodule
