@@ -1,0 +1,251 @@
+// AXI4 channel sharing for the host interface adapter. Read and write
+// requests from the ring engines are granted round robin into registered
+// AR and AW outputs. W beats follow the AW order, which we keep in a small
+// FIFO of the granted source and burst length, and R and B are registered
+// once and offered to every engine, which picks its own by ID.
+module hu_hia_axi
+  import hu_pkg::*;
+  import hu_hia_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+
+    hu_axi_if.master axi,
+
+    // Read requests
+    input  logic      [NumRdSrc-1:0] rd_valid,
+    output logic      [NumRdSrc-1:0] rd_ready,
+    input  axi_addr_t                rd_addr [NumRdSrc],
+    input  beatcnt_t                 rd_beats[NumRdSrc],
+
+    // Read data, to every engine
+    output logic                      r_valid,
+    output logic      [AxiIdBits-1:0] r_id,
+    output beat_t                     r_data,
+    output axi_resp_t                 r_resp,
+    output logic                      r_last,
+
+    // Write requests
+    input  logic      [NumWrSrc-1:0] wr_valid,
+    output logic      [NumWrSrc-1:0] wr_ready,
+    input  axi_addr_t                wr_addr [NumWrSrc],
+    input  beatcnt_t                 wr_beats[NumWrSrc],
+
+    // Write beats
+    input  logic  [NumWrSrc-1:0] w_valid,
+    output logic  [NumWrSrc-1:0] w_ready,
+    input  beat_t                w_data [NumWrSrc],
+    input  strb_t                w_strb [NumWrSrc],
+
+    // Write responses, to every engine
+    output logic                      b_valid,
+    output logic      [AxiIdBits-1:0] b_id,
+    output axi_resp_t                 b_resp
+);
+
+  localparam int unsigned SrcBits = 2;
+
+  typedef struct packed {
+    logic [SrcBits-1:0] src;
+    beatcnt_t           beats;
+  } order_t;
+
+  function automatic logic [AxiIdBits-1:0] rd_id(input int unsigned src);
+    unique case (src)
+      RdTxDesc: return IdTxDesc;
+      RdTxData: return IdTxData;
+      default:  return IdRxDesc;
+    endcase
+  endfunction
+
+  function automatic logic [AxiIdBits-1:0] wr_id(input int unsigned src);
+    unique case (src)
+      WrTxWb:   return IdTxWb;
+      WrRxData: return IdRxData;
+      default:  return IdRxWb;
+    endcase
+  endfunction
+
+  // Round-robin pick starting after last
+  function automatic logic [SrcBits-1:0] rr_pick(input logic [2:0] req,
+                                                 input logic [SrcBits-1:0] last);
+    logic [SrcBits-1:0] pick;
+    pick = last;
+    for (int step = 3; step >= 1; step--) begin
+      int unsigned cand;
+      cand = (int'(last) + step) % 3;
+      if (req[cand]) pick = SrcBits'(cand);
+    end
+    return pick;
+  endfunction
+
+  // Read address channel
+  logic               ar_take;
+  logic [SrcBits-1:0] ar_grant;
+  logic [SrcBits-1:0] ar_last;
+
+  assign ar_take  = (|rd_valid) && (!axi.arvalid || axi.arready) && !rst;
+  assign ar_grant = rr_pick(rd_valid, ar_last);
+
+  always_comb begin
+    rd_ready = '0;
+    if (ar_take) rd_ready[ar_grant] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      axi.arvalid <= 1'b0;
+      ar_last     <= '0;
+    end else begin
+      if (ar_take) begin
+        axi.arvalid <= 1'b1;
+        ar_last     <= ar_grant;
+      end else if (axi.arready) begin
+        axi.arvalid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_take) begin
+      axi.arid   <= rd_id(ar_grant);
+      axi.araddr <= rd_addr[ar_grant];
+      axi.arlen  <= 8'(rd_beats[ar_grant] - 1'b1);
+    end
+  end
+
+  assign axi.arsize  = AxiSize32;
+  assign axi.arburst = AxiBurstIncr;
+
+  // Read data, registered once
+  assign axi.rready  = !rst;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      r_valid <= 1'b0;
+    end else begin
+      r_valid <= axi.rvalid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    r_id   <= axi.rid;
+    r_data <= axi.rdata;
+    r_resp <= axi.rresp;
+    r_last <= axi.rlast;
+  end
+
+  // Write address channel
+  logic                 aw_take;
+  logic   [SrcBits-1:0] aw_grant;
+  logic   [SrcBits-1:0] aw_last;
+  logic                 order_in_ready;
+  logic                 order_valid;
+  logic                 order_pop;
+  order_t               order_head;
+  order_t               order_new;
+
+  assign aw_take = (|wr_valid) && (!axi.awvalid || axi.awready) && order_in_ready && !rst;
+  assign aw_grant = rr_pick(wr_valid, aw_last);
+  assign order_new.src = aw_grant;
+  assign order_new.beats = wr_beats[aw_grant];
+
+  always_comb begin
+    wr_ready = '0;
+    if (aw_take) wr_ready[aw_grant] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      axi.awvalid <= 1'b0;
+      aw_last     <= '0;
+    end else begin
+      if (aw_take) begin
+        axi.awvalid <= 1'b1;
+        aw_last     <= aw_grant;
+      end else if (axi.awready) begin
+        axi.awvalid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_take) begin
+      axi.awid   <= wr_id(aw_grant);
+      axi.awaddr <= wr_addr[aw_grant];
+      axi.awlen  <= 8'(wr_beats[aw_grant] - 1'b1);
+    end
+  end
+
+  assign axi.awsize  = AxiSize32;
+  assign axi.awburst = AxiBurstIncr;
+
+  hu_fifo #(
+      .Width($bits(order_t)),
+      .Depth(WrOrderDepth)
+  ) u_order (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (1'b0),
+      .in_valid (aw_take),
+      .in_ready (order_in_ready),
+      .in_data  (order_new),
+      .out_valid(order_valid),
+      .out_ready(order_pop),
+      .out_data (order_head),
+      .count    ()
+  );
+
+  // Write data in AW order
+  beatcnt_t w_count;
+  logic     w_load;
+  logic     w_final;
+
+  assign w_load = order_valid && w_valid[order_head.src] && (!axi.wvalid || axi.wready) && !rst;
+  assign w_final = (w_count == order_head.beats - 1'b1);
+  assign order_pop = w_load && w_final;
+
+  always_comb begin
+    w_ready = '0;
+    if (w_load) w_ready[order_head.src] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      axi.wvalid <= 1'b0;
+      w_count    <= '0;
+    end else begin
+      if (w_load) begin
+        axi.wvalid <= 1'b1;
+        w_count    <= w_final ? '0 : w_count + 1'b1;
+      end else if (axi.wready) begin
+        axi.wvalid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_load) begin
+      axi.wdata <= w_data[order_head.src];
+      axi.wstrb <= w_strb[order_head.src];
+      axi.wlast <= w_final;
+    end
+  end
+
+  // Write responses, registered once
+  assign axi.bready = !rst;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      b_valid <= 1'b0;
+    end else begin
+      b_valid <= axi.bvalid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    b_id   <= axi.bid;
+    b_resp <= axi.bresp;
+  end
+
+endmodule

@@ -1,0 +1,641 @@
+// Receive ring engine of the host interface adapter. Packets from the
+// crossbar wait whole in a 16-beat output buffer while posted descriptors are
+// read ahead. Each packet is written to the next posted buffer, and once its
+// data writes have their responses the descriptor is written back, then
+// retired in ring order, which is where CONS moves and where an error stops
+// the ring.
+module hu_hia_rx
+  import hu_pkg::*;
+  import hu_build_pkg::*;
+  import hu_hia_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+    input logic clear,
+
+    // Ring registers
+    input  logic      enable,
+    input  axi_addr_t base,
+    input  ring_idx_t size,
+    input  ring_idx_t prod,
+    input  ring_idx_t cons,
+    output logic      run,
+    output logic      busy,
+    output logic      cons_adv,
+    output logic      done_int,
+    output logic      err_valid,
+    output err_src_e  err_src,
+    output axi_resp_t err_resp,
+
+    // Descriptor reads
+    output logic      rdd_valid,
+    input  logic      rdd_ready,
+    output axi_addr_t rdd_addr,
+    output beatcnt_t  rdd_beats,
+
+    // Read data
+    input logic                      r_valid,
+    input logic      [AxiIdBits-1:0] r_id,
+    input beat_t                     r_data,
+    input axi_resp_t                 r_resp,
+
+    // Buffer writes
+    output logic      awd_valid,
+    input  logic      awd_ready,
+    output axi_addr_t awd_addr,
+    output beatcnt_t  awd_beats,
+    output logic      wd_valid,
+    input  logic      wd_ready,
+    output beat_t     wd_data,
+    output strb_t     wd_strb,
+
+    // Write-back
+    output logic      awb_valid,
+    input  logic      awb_ready,
+    output axi_addr_t awb_addr,
+    output beatcnt_t  awb_beats,
+    output logic      wb_valid,
+    input  logic      wb_ready,
+    output beat_t     wb_data,
+    output strb_t     wb_strb,
+
+    // Write responses
+    input logic                      b_valid,
+    input logic      [AxiIdBits-1:0] b_id,
+    input axi_resp_t                 b_resp,
+
+    // From the crossbar
+    hu_egr_if.egress egr
+);
+
+  localparam int unsigned SlotBits = $clog2(DescAhead + 1);
+  localparam int unsigned OutBits = $clog2(TxBufBeats + 1);
+  localparam int unsigned PktBits = $clog2(PktQueue + 1);
+  localparam int unsigned BurstQueue = 2 * PktQueue;
+
+  // Packet whose data is being written
+  typedef struct packed {
+    len_t     len;
+    beatcnt_t beats;
+  } wpk_t;
+
+  // Packet or failure waiting for its write-back
+  typedef struct packed {
+    logic        failed;
+    axi_resp_t   resp;
+    axi_addr_t   desc_addr;
+    logic        int_;
+    logic [31:0] header;
+    rx_dw5_t     info;
+    logic        poison;
+  } pend_t;
+
+  typedef struct packed {
+    logic      err;
+    axi_resp_t resp;
+  } dresp_t;
+
+  // Write-back beat, DW4 to DW7
+  typedef struct packed {
+    wb_dw7_t     dw7;
+    logic [31:0] dw6;
+    rx_dw5_t     dw5;
+    logic [31:0] dw4;
+  } wb_half_t;
+
+  // Ring state
+  logic halted;
+  logic xq_stop;
+  logic stopped;
+  logic busy_q;
+  logic start;
+
+  // Descriptor fetch
+  ring_idx_t fetch_idx;
+  logic [31:0] fetch_lo;
+  logic ofifo_valid;
+  axi_addr_t ofifo_addr;
+  logic [SlotBits-1:0] ofifo_count;
+  logic r_desc;
+  rx_post_t post_new;
+  rx_dw2_t r_dw2;
+  logic post_valid;
+  logic post_pop;
+  rx_post_t post_head;
+  logic [SlotBits-1:0] post_count;
+  logic [SlotBits+1:0] slots;
+
+  // Output buffer
+  logic cap_open;
+  pkt_desc_t cap_desc;
+  logic cap_poison;
+  rx_pkt_t rec_new;
+  logic rec_valid;
+  logic rec_pop;
+  rx_pkt_t rec_head;
+  logic [OutBits-1:0] rec_count;
+  logic beat_valid;
+  logic beat_pop;
+  beat_t beat_head;
+  logic [OutBits-1:0] beat_count;
+
+  // Write start and bursts
+  logic ws_start;
+  logic ws_fail;
+  logic wr_active;
+  axi_addr_t wr_addr;
+  beatcnt_t wr_left;
+  beatcnt_t wr_burst;
+  logic [7:0] wr_page;
+  beatcnt_t rec_beats;
+  logic wpk_ready;
+  logic wpk_valid;
+  logic wpk_pop;
+  wpk_t wpk_new;
+  wpk_t wpk_head;
+  logic [PktBits-1:0] wpk_count;
+  logic xq_ready;
+  logic xq_push;
+  pend_t xq_new;
+  logic xq_valid;
+  logic xq_pop;
+  pend_t xq_head;
+  logic [PktBits-1:0] xq_count;
+  hdr_t hdr_new;
+
+  // Data beats
+  beatcnt_t wcount;
+  logic wlast;
+  logic [PktBits-1:0] zero_left;
+  logic zeroing;
+  logic wdone_valid;
+  logic wdone_zeroed;
+  logic [PktBits-1:0] wdone_count;
+
+  // Data responses
+  logic dbq_ready;
+  logic dbq_valid;
+  logic dbq_last;
+  logic [$clog2(BurstQueue+1)-1:0] dbq_count;
+  logic b_data;
+  logic db_err;
+  axi_resp_t db_resp;
+  dresp_t ddone_new;
+  logic ddone_valid;
+  dresp_t ddone_head;
+  logic [PktBits-1:0] ddone_count;
+
+  // Write-back and retire
+  logic xq_go;
+  logic xq_data_fail;
+  logic xq_fail;
+  logic cq_ready;
+  logic cq_push;
+  cmpl_t cq_new;
+  logic cq_valid;
+  logic cq_pop;
+  cmpl_t cq_head;
+  logic [PktBits-1:0] cq_count;
+  logic wbp_ready;
+  logic wbp_valid;
+  wb_half_t wbp_new;
+  wb_half_t wbp_head;
+  logic [PktBits-1:0] wbp_count;
+  logic bq_valid;
+  axi_resp_t bq_resp;
+  logic [PktBits-1:0] bq_count;
+  logic retire;
+  logic retire_fail;
+
+  // Run control
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      run    <= 1'b0;
+      busy_q <= 1'b0;
+    end else begin
+      run    <= enable && !halted && (run || !busy_q);
+      busy_q <= busy;
+    end
+  end
+
+  assign start = enable && !halted && !run && !busy_q;
+
+  // Packets waiting in the output buffer are not ring work: they wait for a
+  // running ring, so counting them would keep a stopped ring from starting.
+  assign busy = ofifo_valid || wr_active || wpk_valid || dbq_valid || ddone_valid ||
+      wdone_valid || xq_valid || cq_valid || wbp_valid || bq_valid;
+
+  // Descriptor fetch
+  assign slots = (SlotBits + 2)'(ofifo_count) + (SlotBits + 2)'(post_count);
+  assign rdd_valid = run && !halted && (fetch_idx != prod) && (slots < (SlotBits + 2)'(DescAhead));
+  assign rdd_addr = {base[63:32], fetch_lo};
+  assign rdd_beats = beatcnt_t'(1);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fetch_idx <= '0;
+      fetch_lo  <= '0;
+    end else if (start) begin
+      fetch_idx <= cons;
+      fetch_lo  <= base[31:0] + {11'd0, cons, 5'd0};
+    end else if (rdd_valid && rdd_ready) begin
+      fetch_idx <= ring_next(fetch_idx, size);
+      fetch_lo  <= (ring_next(fetch_idx, size) == '0) ? base[31:0] : fetch_lo + DescBytes;
+    end
+  end
+
+  hu_fifo #(
+      .Width($bits(axi_addr_t)),
+      .Depth(DescAhead)
+  ) u_ofifo (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (1'b0),
+      .in_valid (rdd_valid && rdd_ready),
+      .in_ready (),
+      .in_data  (rdd_addr),
+      .out_valid(ofifo_valid),
+      .out_ready(r_desc),
+      .out_data (ofifo_addr),
+      .count    (ofifo_count)
+  );
+
+  // Posted descriptors, dropped whenever the ring is not running
+  assign r_desc = r_valid && (r_id == IdRxDesc);
+  assign r_dw2 = r_data[32*DwCtl+:32];
+  assign post_new.failed = (r_resp != AxiRespOkay);
+  assign post_new.resp = r_resp;
+  assign post_new.desc_addr = ofifo_addr;
+  assign post_new.buf_addr = {
+    r_data[32*DwAddrHi+:32], r_data[32*DwAddrLo+DescShift+:32-DescShift], {DescShift{1'b0}}
+  };
+  assign post_new.int_ = r_dw2.int_;
+
+  hu_fifo #(
+      .Width($bits(rx_post_t)),
+      .Depth(DescAhead)
+  ) u_post (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (!run),
+      .in_valid (r_desc && run && !halted),
+      .in_ready (),
+      .in_data  (post_new),
+      .out_valid(post_valid),
+      .out_ready(post_pop),
+      .out_data (post_head),
+      .count    (post_count)
+  );
+
+  // Output buffer: beats and one record per packet
+  assign rec_new.desc   = egr.sop ? egr.desc : cap_desc;
+  assign rec_new.poison = egr.poison || (egr.sop ? 1'b0 : cap_poison);
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      cap_open   <= 1'b0;
+      cap_poison <= 1'b0;
+    end else if (egr.valid) begin
+      cap_open   <= !egr.eop;
+      cap_poison <= rec_new.poison;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (egr.valid && egr.sop) cap_desc <= egr.desc;
+  end
+
+  hu_fifo #(
+      .Width(BeatBits),
+      .Depth(TxBufBeats)
+  ) u_beats (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (clear),
+      .in_valid (egr.valid && !clear),
+      .in_ready (),
+      .in_data  (swap_dw_bytes(egr.data)),
+      .out_valid(beat_valid),
+      .out_ready(beat_pop),
+      .out_data (beat_head),
+      .count    (beat_count)
+  );
+
+  hu_fifo #(
+      .Width($bits(rx_pkt_t)),
+      .Depth(TxBufBeats)
+  ) u_recs (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (clear),
+      .in_valid (egr.valid && egr.eop && !clear),
+      .in_ready (),
+      .in_data  (rec_new),
+      .out_valid(rec_valid),
+      .out_ready(rec_pop),
+      .out_data (rec_head),
+      .count    (rec_count)
+  );
+
+  assign egr.ded_ok = '1;
+  assign egr.shared_ok = 1'b1;
+  assign egr.hold = 1'b0;
+  assign egr.discard = 1'b0;
+
+  // Write start: a failed descriptor read halts the ring in order here
+  assign ws_start = run && !halted && !clear && !wr_active && post_valid && xq_ready &&
+      (post_head.failed || (rec_valid && wpk_ready));
+  assign ws_fail = ws_start && post_head.failed;
+  assign post_pop = ws_start;
+  assign rec_pop = ws_start && !post_head.failed;
+  assign rec_beats = len_beats(rec_head.desc.len);
+
+  always_comb begin
+    hdr_new        = '0;
+    hdr_new.pdf    = rec_head.desc.pdf;
+    hdr_new.suppid = rec_head.desc.suppid;
+    hdr_new.hopid  = rec_head.desc.out_hopid;
+    hdr_new.length = rec_head.desc.len[7:0];
+    hdr_new.hec    = hec_calc(hdr_new[31:8]);
+  end
+
+  always_comb begin
+    xq_new               = '0;
+    xq_new.failed        = post_head.failed;
+    xq_new.resp          = post_head.resp;
+    xq_new.desc_addr     = post_head.desc_addr;
+    xq_new.int_          = post_head.int_;
+    xq_new.header        = hdr_new;
+    xq_new.info.length   = rec_head.desc.len;
+    xq_new.info.in_hopid = rec_head.desc.in_hopid;
+    xq_new.info.in_adp   = rec_head.desc.in_adp;
+    xq_new.poison        = rec_head.poison;
+  end
+
+  assign xq_push = ws_start;
+  assign wpk_new.len = rec_head.desc.len;
+  assign wpk_new.beats = rec_beats;
+
+  // Data bursts, split at 4 KiB pages
+  assign wr_page = beats_to_page_end(wr_addr);
+  assign wr_burst = ({4'd0, wr_left} > wr_page) ? beatcnt_t'(wr_page) : wr_left;
+  assign awd_valid = wr_active && dbq_ready;
+  assign awd_addr = wr_addr;
+  assign awd_beats = wr_burst;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      wr_active <= 1'b0;
+      wr_left   <= '0;
+      wr_addr   <= '0;
+    end else if (ws_start && !post_head.failed) begin
+      wr_active <= 1'b1;
+      wr_left   <= rec_beats;
+      wr_addr   <= post_head.buf_addr;
+    end else if (awd_valid && awd_ready) begin
+      wr_active <= (wr_burst != wr_left);
+      wr_left   <= wr_left - wr_burst;
+      wr_addr   <= {wr_addr[AxiAddrBits-1:12] + 1'b1, 12'h000};
+    end
+  end
+
+  hu_fifo #(
+      .Width($bits(wpk_t)),
+      .Depth(PktQueue)
+  ) u_wpk (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (1'b0),
+      .in_valid (rec_pop),
+      .in_ready (wpk_ready),
+      .in_data  (wpk_new),
+      .out_valid(wpk_valid),
+      .out_ready(wpk_pop),
+      .out_data (wpk_head),
+      .count    (wpk_count)
+  );
+
+  // Data beats. After a router clear the output buffer is gone, so the rest
+  // of every packet already started is sent with no strobes and the packet
+  // completes poisoned.
+  assign zeroing = (zero_left != '0);
+  assign wlast = (wcount == wpk_head.beats - 1'b1);
+  assign wd_valid = wpk_valid && (zeroing || beat_valid) && !clear;
+  assign wd_data = zeroing ? '0 : beat_head;
+  assign wd_strb = zeroing ? '0 : (wlast ? last_strb(wpk_head.len) : '1);
+  assign beat_pop = wd_valid && wd_ready && !zeroing;
+  assign wpk_pop = wd_valid && wd_ready && wlast;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      wcount    <= '0;
+      zero_left <= '0;
+      egr.room_ret <= 1'b0;
+    end else begin
+      if (wd_valid && wd_ready) wcount <= wlast ? '0 : wcount + 1'b1;
+      if (clear) zero_left <= wpk_count;
+      else if (wpk_pop && zeroing) zero_left <= zero_left - 1'b1;
+      egr.room_ret <= beat_pop;
+    end
+  end
+
+  hu_fifo #(
+      .Width(1),
+      .Depth(PktQueue)
+  ) u_wdone (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (1'b0),
+      .in_valid (wpk_pop),
+      .in_ready (),
+      .in_data  (zeroing),
+      .out_valid(wdone_valid),
+      .out_ready(xq_go && !xq_head.failed),
+      .out_data (wdone_zeroed),
+      .count    (wdone_count)
+  );
+
+  // Data write responses, one record per burst
+  hu_fifo #(
+      .Width(1),
+      .Depth(BurstQueue)
+  ) u_dbq (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (1'b0),
+      .in_valid (awd_valid && awd_ready),
+      .in_ready (dbq_ready),
+      .in_data  (wr_burst == wr_left),
+      .out_valid(dbq_valid),
+      .out_ready(b_data),
+      .out_data (dbq_last),
+      .count    (dbq_count)
+  );
+
+  assign b_data = b_valid && (b_id == IdRxData);
+  assign ddone_new.err = db_err || (b_resp != AxiRespOkay);
+  assign ddone_new.resp = db_err ? db_resp : b_resp;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      db_err  <= 1'b0;
+      db_resp <= AxiRespOkay;
+    end else if (b_data) begin
+      db_err  <= dbq_last ? 1'b0 : ddone_new.err;
+      db_resp <= dbq_last ? AxiRespOkay : ddone_new.resp;
+    end
+  end
+
+  hu_fifo #(
+      .Width($bits(dresp_t)),
+      .Depth(PktQueue)
+  ) u_ddone (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (1'b0),
+      .in_valid (b_data && dbq_last),
+      .in_ready (),
+      .in_data  (ddone_new),
+      .out_valid(ddone_valid),
+      .out_ready(xq_go && !xq_head.failed),
+      .out_data (ddone_head),
+      .count    (ddone_count)
+  );
+
+  hu_fifo #(
+      .Width($bits(pend_t)),
+      .Depth(PktQueue)
+  ) u_xq (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (1'b0),
+      .in_valid (xq_push),
+      .in_ready (xq_ready),
+      .in_data  (xq_new),
+      .out_valid(xq_valid),
+      .out_ready(xq_pop),
+      .out_data (xq_head),
+      .count    (xq_count)
+  );
+
+  // Write-back once the data is written
+  assign xq_go = xq_valid && cq_ready && wbp_ready &&
+      (xq_head.failed || (ddone_valid && wdone_valid));
+  assign xq_data_fail = !xq_head.failed && ddone_head.err;
+  assign xq_fail = xq_head.failed || xq_data_fail;
+  assign awb_valid = xq_go && !xq_stop && !xq_fail;
+  assign awb_addr = xq_head.desc_addr;
+  assign awb_beats = beatcnt_t'(1);
+  assign cq_push = xq_go && !xq_stop && (xq_fail || awb_ready);
+  assign xq_pop = cq_push || (xq_go && xq_stop);
+
+  always_comb begin
+    cq_new           = '0;
+    cq_new.failed    = xq_fail;
+    cq_new.src       = xq_head.failed ? ErrSrcDesc : ErrSrcData;
+    cq_new.resp      = xq_head.failed ? xq_head.resp : ddone_head.resp;
+    cq_new.desc_addr = xq_head.desc_addr;
+    cq_new.int_      = xq_head.int_;
+    cq_new.write     = !xq_fail;
+    cq_new.status    = (xq_head.poison || wdone_zeroed) ? StPoisoned : StOk;
+  end
+
+  always_comb begin
+    wbp_new            = '0;
+    wbp_new.dw4        = xq_head.header;
+    wbp_new.dw5        = xq_head.info;
+    wbp_new.dw7.done   = 1'b1;
+    wbp_new.dw7.status = cq_new.status;
+  end
+
+  hu_fifo #(
+      .Width($bits(cmpl_t)),
+      .Depth(PktQueue)
+  ) u_cq (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (1'b0),
+      .in_valid (cq_push),
+      .in_ready (cq_ready),
+      .in_data  (cq_new),
+      .out_valid(cq_valid),
+      .out_ready(cq_pop),
+      .out_data (cq_head),
+      .count    (cq_count)
+  );
+
+  hu_fifo #(
+      .Width($bits(wb_half_t)),
+      .Depth(PktQueue)
+  ) u_wbp (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (1'b0),
+      .in_valid (awb_valid && awb_ready),
+      .in_ready (wbp_ready),
+      .in_data  (wbp_new),
+      .out_valid(wbp_valid),
+      .out_ready(wb_ready),
+      .out_data (wbp_head),
+      .count    (wbp_count)
+  );
+
+  assign wb_valid = wbp_valid;
+  assign wb_data  = {wbp_head, {(BeatBits / 2) {1'b0}}};
+  assign wb_strb  = {{(AxiStrbBits / 2) {1'b1}}, {(AxiStrbBits / 2) {1'b0}}};
+
+  hu_fifo #(
+      .Width($bits(axi_resp_t)),
+      .Depth(PktQueue)
+  ) u_bq (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (1'b0),
+      .in_valid (b_valid && (b_id == IdRxWb)),
+      .in_ready (),
+      .in_data  (b_resp),
+      .out_valid(bq_valid),
+      .out_ready(cq_pop && cq_head.write),
+      .out_data (bq_resp),
+      .count    (bq_count)
+  );
+
+  // Retire in ring order
+  assign cq_pop = cq_valid && (!cq_head.write || bq_valid);
+  assign retire = cq_pop && !stopped;
+  assign retire_fail = cq_head.failed || (cq_head.write && bq_resp != AxiRespOkay);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cons_adv  <= 1'b0;
+      done_int  <= 1'b0;
+      err_valid <= 1'b0;
+      err_src   <= ErrSrcNone;
+      err_resp  <= AxiRespOkay;
+    end else begin
+      cons_adv  <= retire && !retire_fail;
+      done_int  <= retire && !retire_fail && cq_head.int_;
+      err_valid <= retire && retire_fail;
+      err_src   <= cq_head.failed ? cq_head.src : ErrSrcWb;
+      err_resp  <= cq_head.failed ? cq_head.resp : bq_resp;
+    end
+  end
+
+  // halted stops new packets, xq_stop drops write-backs behind a failure and
+  // stopped drops retirements behind it
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      halted  <= 1'b0;
+      xq_stop <= 1'b0;
+      stopped <= 1'b0;
+    end else begin
+      if (ws_fail || (xq_go && !xq_stop && xq_fail) || (retire && retire_fail)) halted <= 1'b1;
+      else if (!enable && !busy_q) halted <= 1'b0;
+      if ((xq_go && !xq_stop && xq_fail) || (retire && retire_fail)) xq_stop <= 1'b1;
+      else if (!enable && !busy_q) xq_stop <= 1'b0;
+      if (retire && retire_fail) stopped <= 1'b1;
+      else if (!enable && !busy_q) stopped <= 1'b0;
+    end
+  end
+
+endmodule
