@@ -1,0 +1,284 @@
+// Crossbar between the packet buffers and the egress units. Every egress
+// runs its own scheduler and asks the ingress that holds the chosen queue
+// for one packet; every ingress grants one asking egress per cycle and
+// streams its granted packets in order. An egress takes beats from one
+// owning ingress at a time, switching only between packets, and each beat
+// passes one register on its way out.
+module hu_xbar
+  import hu_pkg::*;
+  import hu_build_pkg::*;
+#(
+    parameter build_e Build = BuildHost,
+    localparam int unsigned NumXp = num_xbar_ports(Build)
+) (
+    input logic clk,
+    input logic rst,
+    input logic clear,
+
+    hu_enqev_if.dst  enqev [NumXp],
+    hu_deq_if.xbar   deq   [NumXp],
+    hu_pkt_if.dst    rd    [NumXp],
+    hu_egr_if.xbar   egr   [NumXp],
+    hu_pathev_if.dst pathev[NumXp],
+
+    output logic [NumXp-1:0] discard_pulse
+);
+
+  localparam int unsigned XpBits = $clog2(NumXp);
+  localparam int unsigned NumSlots = 4;
+  localparam int unsigned SlotBits = $clog2(NumSlots);
+
+  typedef logic [XpBits-1:0] xp_t;
+
+  // Interface signals as arrays
+  logic ev_valid[NumXp];
+  adp_t ev_out_adp[NumXp];
+  hopid_t ev_out_hopid[NumXp];
+
+  logic pv_valid[NumXp];
+  hopid_t pv_hopid[NumXp];
+  path_entry_t pv_old[NumXp];
+  path_entry_t pv_new[NumXp];
+
+  logic rd_valid[NumXp];
+  logic rd_sop[NumXp];
+  logic rd_eop[NumXp];
+  beat_t rd_data[NumXp];
+  pkt_desc_t rd_desc[NumXp];
+  logic rd_poison[NumXp];
+  logic [NumXp-1:0] rd_ready;
+
+  // Egress requests and their outcome
+  logic req_valid[NumXp];
+  xp_t req_src[NumXp];
+  hopid_t req_queue[NumXp];
+  logic [SlotBits-1:0] req_slot[NumXp];
+  logic req_discard[NumXp];
+  logic [NumXp-1:0] win[NumXp];
+  logic lose_valid[NumXp];
+
+  logic in_res_valid[NumXp];
+  xp_t in_res_egress[NumXp];
+  logic [SlotBits-1:0] in_res_slot[NumXp];
+  logic in_res_grant[NumXp];
+  len_t in_res_len[NumXp];
+
+  logic [NumSlots-1:0] res_valid[NumXp];
+  logic [NumSlots-1:0] res_grant[NumXp];
+  len_t res_len[NumXp][NumSlots];
+
+  // Stream heads and egress owners
+  logic head_valid[NumXp];
+  xp_t head_egress[NumXp];
+  logic head_discard[NumXp];
+  logic head_pop[NumXp];
+  logic [NumXp-1:0] take;
+
+  logic [NumXp-1:0] owned;
+  xp_t owner[NumXp];
+  xp_t owner_rr[NumXp];
+  logic [NumXp-1:0] busy;
+
+  for (genvar x = 0; x < NumXp; x++) begin : g_flat
+    assign ev_valid[x] = enqev[x].valid;
+    assign ev_out_adp[x] = enqev[x].out_adp;
+    assign ev_out_hopid[x] = enqev[x].out_hopid;
+
+    assign rd_valid[x] = rd[x].valid;
+    assign rd_sop[x] = rd[x].sop;
+    assign rd_eop[x] = rd[x].eop;
+    assign rd_data[x] = rd[x].data;
+    assign rd_desc[x] = rd[x].desc;
+    assign rd_poison[x] = rd[x].poison;
+    assign rd[x].ready = rd_ready[x];
+
+    // path events pass one register before the flow tables
+    always_ff @(posedge clk) begin
+      if (rst || clear) begin
+        pv_valid[x] <= 1'b0;
+        pv_hopid[x] <= '0;
+        pv_old[x]   <= '0;
+        pv_new[x]   <= '0;
+      end else begin
+        pv_valid[x] <= pathev[x].valid;
+        pv_hopid[x] <= pathev[x].hopid;
+        pv_old[x]   <= pathev[x].old_entry;
+        pv_new[x]   <= pathev[x].new_entry;
+      end
+    end
+  end
+
+  // Ingress side
+  for (genvar i = 0; i < NumXp; i++) begin : g_in
+    hu_xbar_ingress #(
+        .Build(Build),
+        .Xp   (i)
+    ) u_ingress (
+        .clk           (clk),
+        .rst           (rst),
+        .clear         (clear),
+        .req_valid     (req_valid),
+        .req_src       (req_src),
+        .req_queue     (req_queue),
+        .req_slot      (req_slot),
+        .req_discard   (req_discard),
+        .win           (win[i]),
+        .deq_req_valid (deq[i].req_valid),
+        .deq_req_ready (deq[i].req_ready),
+        .deq_req_queue (deq[i].req_queue),
+        .deq_req_egress(deq[i].req_egress),
+        .deq_resp_valid(deq[i].resp_valid),
+        .deq_resp_grant(deq[i].resp_grant),
+        .deq_resp_len  (deq[i].resp_len),
+        .res_valid     (in_res_valid[i]),
+        .res_egress    (in_res_egress[i]),
+        .res_slot      (in_res_slot[i]),
+        .res_grant     (in_res_grant[i]),
+        .res_len       (in_res_len[i]),
+        .head_valid    (head_valid[i]),
+        .head_egress   (head_egress[i]),
+        .head_discard  (head_discard[i]),
+        .head_pop      (head_pop[i])
+    );
+  end
+
+  // Outcomes routed back to the egresses
+  always_comb begin
+    for (int unsigned e = 0; e < NumXp; e++) begin
+      lose_valid[e] = req_valid[e] && !win[req_src[e]][e];
+      res_valid[e]  = '0;
+      res_grant[e]  = '0;
+      for (int unsigned s = 0; s < NumSlots; s++) res_len[e][s] = '0;
+      for (int unsigned i = 0; i < NumXp; i++) begin
+        if (in_res_valid[i] && (in_res_egress[i] == xp_t'(e))) begin
+          res_valid[e][in_res_slot[i]] = 1'b1;
+          res_grant[e][in_res_slot[i]] = in_res_grant[i];
+          res_len[e][in_res_slot[i]]   = in_res_len[i];
+        end
+      end
+    end
+  end
+
+  // Egress schedulers
+  for (genvar e = 0; e < NumXp; e++) begin : g_out
+    hu_xbar_sched #(
+        .Build(Build),
+        .Xp   (e)
+    ) u_sched (
+        .clk         (clk),
+        .rst         (rst),
+        .clear       (clear),
+        .ev_valid    (ev_valid),
+        .ev_out_adp  (ev_out_adp),
+        .ev_out_hopid(ev_out_hopid),
+        .pv_valid    (pv_valid),
+        .pv_hopid    (pv_hopid),
+        .pv_old      (pv_old),
+        .pv_new      (pv_new),
+        .ded_ok      (egr[e].ded_ok),
+        .shared_ok   (egr[e].shared_ok),
+        .hold        (egr[e].hold),
+        .discard     (egr[e].discard),
+        .room_ret    (egr[e].room_ret),
+        .debit_valid (egr[e].debit_valid),
+        .debit_hopid (egr[e].debit_hopid),
+        .refund_valid(egr[e].refund_valid),
+        .refund_hopid(egr[e].refund_hopid),
+        .req_valid   (req_valid[e]),
+        .req_src     (req_src[e]),
+        .req_queue   (req_queue[e]),
+        .req_slot    (req_slot[e]),
+        .req_discard (req_discard[e]),
+        .lose_valid  (lose_valid[e]),
+        .lose_slot   (req_slot[e]),
+        .res_valid   (res_valid[e]),
+        .res_grant   (res_grant[e]),
+        .res_len     (res_len[e])
+    );
+  end
+
+  // Stream movement. An ingress may send only to an egress it owns.
+  always_comb begin
+    for (int unsigned i = 0; i < NumXp; i++) begin
+      rd_ready[i] = head_valid[i] && owned[head_egress[i]] && (owner[head_egress[i]] == xp_t'(i));
+      take[i] = rd_valid[i] && rd_ready[i];
+      head_pop[i] = take[i] && rd_eop[i];
+    end
+  end
+
+  // Ownership changes only between packets. The owner keeps the egress
+  // while no other ingress waits for it, so one ingress sending to several
+  // egresses in turn loses no cycle.
+  for (genvar e = 0; e < NumXp; e++) begin : g_own
+    logic [NumXp-1:0] waiting;
+    logic busy_next;
+    logic any_wait;
+    xp_t pick;
+
+    always_comb begin
+      busy_next = busy[e];
+      for (int unsigned i = 0; i < NumXp; i++) begin
+        if (take[i] && (head_egress[i] == xp_t'(e))) busy_next = !rd_eop[i];
+      end
+      for (int unsigned i = 0; i < NumXp; i++) begin
+        waiting[i] = head_valid[i] && (head_egress[i] == xp_t'(e)) &&
+            !(owned[e] && (owner[e] == xp_t'(i)));
+      end
+      any_wait = |waiting;
+      pick = '0;
+      for (int d = NumXp - 1; d >= 0; d--) begin
+        if (waiting[(int'(owner_rr[e])+d)%NumXp]) pick = xp_t'((int'(owner_rr[e]) + d) % NumXp);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst || clear) begin
+        owned[e] <= 1'b0;
+        owner[e] <= '0;
+        owner_rr[e] <= '0;
+        busy[e] <= 1'b0;
+      end else begin
+        busy[e] <= busy_next;
+        if (!busy_next && any_wait) begin
+          owned[e] <= 1'b1;
+          owner[e] <= pick;
+          owner_rr[e] <= (pick == xp_t'(NumXp - 1)) ? '0 : pick + xp_t'(1);
+        end
+      end
+    end
+  end
+
+  // Egress output register
+  for (genvar e = 0; e < NumXp; e++) begin : g_dout
+    logic send;
+    logic drop;
+    xp_t  src;
+
+    assign src  = owner[e];
+    assign send = owned[e] && take[src] && (head_egress[src] == xp_t'(e)) && !head_discard[src];
+    assign drop = owned[e] && take[src] && (head_egress[src] == xp_t'(e)) && head_discard[src];
+
+    always_ff @(posedge clk) begin
+      if (rst || clear) begin
+        egr[e].valid <= 1'b0;
+        egr[e].sop <= 1'b0;
+        egr[e].eop <= 1'b0;
+        egr[e].poison <= 1'b0;
+        discard_pulse[e] <= 1'b0;
+      end else begin
+        egr[e].valid <= send;
+        egr[e].sop <= send && rd_sop[src];
+        egr[e].eop <= send && rd_eop[src];
+        egr[e].poison <= send && rd_poison[src];
+        discard_pulse[e] <= drop && rd_eop[src];
+      end
+    end
+
+    // data and descriptor need no reset, valid qualifies them
+    always_ff @(posedge clk) begin
+      egr[e].data <= rd_data[src];
+      egr[e].desc <= rd_desc[src];
+    end
+  end
+
+endmodule

@@ -1,0 +1,223 @@
+// Request side of one crossbar ingress. Egresses that request this ingress
+// in the same cycle are granted round robin, and the winner goes straight
+// to the buffer's dequeue port, or waits in a two-entry queue while the
+// buffer is not ready. Each accepted request is remembered in order until
+// the buffer answers, and each granted packet in order until it has
+// streamed.
+module hu_xbar_ingress
+  import hu_pkg::*;
+  import hu_build_pkg::*;
+#(
+    parameter build_e Build = BuildHost,
+    parameter int unsigned Xp = 0,
+    localparam int unsigned NumXp = num_xbar_ports(Build),
+    localparam int unsigned XpBits = $clog2(NumXp),
+    localparam int unsigned NumSlots = 4,
+    localparam int unsigned SlotBits = $clog2(NumSlots)
+) (
+    input logic clk,
+    input logic rst,
+    input logic clear,
+
+    // requests from every egress
+    input  logic                  req_valid  [NumXp],
+    input  logic   [  XpBits-1:0] req_src    [NumXp],
+    input  hopid_t                req_queue  [NumXp],
+    input  logic   [SlotBits-1:0] req_slot   [NumXp],
+    input  logic                  req_discard[NumXp],
+    output logic   [   NumXp-1:0] win,
+
+    // buffer dequeue port
+    output logic   deq_req_valid,
+    input  logic   deq_req_ready,
+    output hopid_t deq_req_queue,
+    output adp_t   deq_req_egress,
+    input  logic   deq_resp_valid,
+    input  logic   deq_resp_grant,
+    input  len_t   deq_resp_len,
+
+    // answer to the requesting egress
+    output logic                res_valid,
+    output logic [  XpBits-1:0] res_egress,
+    output logic [SlotBits-1:0] res_slot,
+    output logic                res_grant,
+    output len_t                res_len,
+
+    // granted packets in stream order
+    output logic              head_valid,
+    output logic [XpBits-1:0] head_egress,
+    output logic              head_discard,
+    input  logic              head_pop
+);
+
+  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned PendDepth = 4;
+  localparam int unsigned StreamDepth = PendDepth;
+
+  typedef logic [XpBits-1:0] xp_t;
+
+  typedef struct packed {
+    hopid_t              hop;
+    xp_t                 egress;
+    logic [SlotBits-1:0] slot;
+    logic                discard;
+  } ask_t;
+
+  typedef struct packed {
+    xp_t                 egress;
+    logic [SlotBits-1:0] slot;
+    logic                discard;
+  } pend_t;
+
+  typedef struct packed {
+    xp_t  egress;
+    logic discard;
+  } stream_t;
+
+  function automatic adp_t egress_adp(input xp_t egress);
+    adp_t adp;
+    adp = '0;
+    for (int unsigned x = 0; x < NumXp; x++) begin
+      if (egress == xp_t'(x)) adp = adp_t'(xbar_adapter(Build, x));
+    end
+    return adp;
+  endfunction
+
+  logic [NumXp-1:0] asking;
+  xp_t rr_next;
+  logic any_win;
+  ask_t win_ask;
+
+  logic q_in_valid;
+  logic q_in_ready;
+  logic q_out_valid;
+  logic q_out_ready;
+  ask_t q_out;
+
+  ask_t ask;
+
+  // Fill levels that the request gating already bounds
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(QueueDepth+1)-1:0] q_count;
+  logic stream_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic ask_valid;
+  logic pend_ready;
+  logic pend_valid;
+  pend_t pend_head;
+  logic [$clog2(PendDepth+1)-1:0] pend_count;
+  logic accept;
+
+  stream_t stream_head;
+  logic [$clog2(StreamDepth+1)-1:0] stream_count;
+  logic [$clog2(StreamDepth+1):0] room_out;
+
+  // Round-robin grant among asking egresses
+  always_comb begin
+    for (int unsigned e = 0; e < NumXp; e++) begin
+      asking[e] = req_valid[e] && (req_src[e] == xp_t'(Xp));
+    end
+  end
+
+  always_comb begin
+    win = '0;
+    any_win = 1'b0;
+    win_ask = '0;
+    if (q_in_ready) begin
+      for (int d = NumXp - 1; d >= 0; d--) begin
+        if (asking[(int'(rr_next)+d)%NumXp]) begin
+          any_win = 1'b1;
+          win_ask.egress = xp_t'((int'(rr_next) + d) % NumXp);
+        end
+      end
+      if (any_win) begin
+        win[win_ask.egress] = 1'b1;
+        win_ask.hop = req_queue[win_ask.egress];
+        win_ask.slot = req_slot[win_ask.egress];
+        win_ask.discard = req_discard[win_ask.egress];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      rr_next <= '0;
+    end else if (any_win) begin
+      rr_next <= (win_ask.egress == xp_t'(NumXp - 1)) ? '0 : win_ask.egress + xp_t'(1);
+    end
+  end
+
+  // Dequeue request, bypassing the queue when it is empty
+  assign ask_valid = q_out_valid || any_win;
+  assign ask = q_out_valid ? q_out : win_ask;
+  assign deq_req_valid = ask_valid && pend_ready && (room_out != '0);
+  assign deq_req_queue = ask.hop;
+  assign deq_req_egress = egress_adp(ask.egress);
+  assign accept = deq_req_valid && deq_req_ready;
+  assign q_out_ready = accept;
+  assign q_in_valid = any_win && (q_out_valid || !accept);
+
+  hu_fifo #(
+      .Width($bits(ask_t)),
+      .Depth(QueueDepth)
+  ) u_queue (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (clear),
+      .in_valid (q_in_valid),
+      .in_ready (q_in_ready),
+      .in_data  (win_ask),
+      .out_valid(q_out_valid),
+      .out_ready(q_out_ready),
+      .out_data (q_out),
+      .count    (q_count)
+  );
+
+  // Requests waiting for the buffer's answer
+  hu_fifo #(
+      .Width($bits(pend_t)),
+      .Depth(PendDepth)
+  ) u_pend (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (clear),
+      .in_valid (accept),
+      .in_ready (pend_ready),
+      .in_data  ({ask.egress, ask.slot, ask.discard}),
+      .out_valid(pend_valid),
+      .out_ready(deq_resp_valid),
+      .out_data (pend_head),
+      .count    (pend_count)
+  );
+
+  assign res_valid = deq_resp_valid && pend_valid;
+  assign res_egress = pend_head.egress;
+  assign res_slot = pend_head.slot;
+  assign res_grant = deq_resp_grant;
+  assign res_len = deq_resp_len;
+
+  // Granted packets. A request is sent only while the answers still owed
+  // and the packets not yet streamed leave room here, so a grant never
+  // finds this queue full.
+  assign room_out = ($clog2(StreamDepth + 1) + 1)'(StreamDepth) - pend_count - stream_count;
+
+  hu_fifo #(
+      .Width($bits(stream_t)),
+      .Depth(StreamDepth)
+  ) u_stream (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (clear),
+      .in_valid (res_valid && deq_resp_grant),
+      .in_ready (stream_ready),
+      .in_data  ({pend_head.egress, pend_head.discard}),
+      .out_valid(head_valid),
+      .out_ready(head_pop),
+      .out_data (stream_head),
+      .count    (stream_count)
+  );
+
+  assign head_egress  = stream_head.egress;
+  assign head_discard = stream_head.discard;
+
+endmodule

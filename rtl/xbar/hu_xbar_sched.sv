@@ -1,0 +1,510 @@
+// Scheduler of one crossbar egress. A flow table fed by path change events
+// and a packet count per flow fed by enqueue events give a registered
+// eligible vector per Priority level; a select stage picks the level and
+// the 16-flow group from the weighted round robin start point, and a pick
+// stage finds the flow in that group, rechecks it against fresh credit and
+// commits the decision (count, debit, room, request slot) before the next
+// select reads them. Requests that lose the ingress grant or are refused
+// come back through one drain per cycle, which refunds what was charged.
+module hu_xbar_sched
+  import hu_pkg::*;
+  import hu_build_pkg::*;
+#(
+    parameter build_e Build = BuildHost,
+    parameter int unsigned Xp = 0,
+    localparam int unsigned NumXp = num_xbar_ports(Build),
+    localparam int unsigned XpBits = $clog2(NumXp),
+    localparam int unsigned NumSlots = 4,
+    localparam int unsigned SlotBits = $clog2(NumSlots)
+) (
+    input logic clk,
+    input logic rst,
+    input logic clear,
+
+    // enqueue events of every ingress
+    input logic   ev_valid    [NumXp],
+    input adp_t   ev_out_adp  [NumXp],
+    input hopid_t ev_out_hopid[NumXp],
+
+    // path change events of every ingress, registered
+    input logic        pv_valid[NumXp],
+    input hopid_t      pv_hopid[NumXp],
+    input path_entry_t pv_old  [NumXp],
+    input path_entry_t pv_new  [NumXp],
+
+    // egress unit state
+    input  logic   [NumHopIds-1:0] ded_ok,
+    input  logic                   shared_ok,
+    input  logic                   hold,
+    input  logic                   discard,
+    input  logic                   room_ret,
+    output logic                   debit_valid,
+    output hopid_t                 debit_hopid,
+    output logic                   refund_valid,
+    output hopid_t                 refund_hopid,
+
+    // request to an ingress, one cycle
+    output logic                  req_valid,
+    output logic   [  XpBits-1:0] req_src,
+    output hopid_t                req_queue,
+    output logic   [SlotBits-1:0] req_slot,
+    output logic                  req_discard,
+
+    // request outcome
+    input logic                lose_valid,
+    input logic [SlotBits-1:0] lose_slot,
+    input logic [NumSlots-1:0] res_valid,
+    input logic [NumSlots-1:0] res_grant,
+    input len_t                res_len   [NumSlots]
+);
+
+  localparam int unsigned MyAdp = xbar_adapter(Build, Xp);
+  localparam bit IsControl = (adp_role(Build, MyAdp) == RoleControl);
+  localparam bit HasCredits = (adp_role(Build, MyAdp) == RoleLane0);
+  localparam int unsigned CtlXp = xbar_port(Build, 0);
+  localparam int unsigned Flows = IsControl ? NumAdp : NumHopIds;
+  localparam int unsigned FlowBits = $clog2(Flows);
+  localparam int unsigned GroupW = (Flows >= 16) ? 16 : Flows;
+  localparam int unsigned Groups = Flows / GroupW;
+  localparam int unsigned GroupBits = (Groups > 1) ? $clog2(Groups) : 1;
+  localparam int unsigned InGroupBits = $clog2(GroupW);
+  localparam int unsigned Levels = 8;
+  localparam int unsigned LevelBits = 3;
+  localparam int unsigned CountBits = 8;
+  localparam int unsigned ServedBits = 5;
+  localparam int unsigned RoomInit = tx_buf_beats(Build, MyAdp);
+  localparam int unsigned RoomBits = $clog2(RoomInit + 1) + 1;
+  localparam logic [2:0] StaticPrio = 3'd7;
+
+  typedef logic [FlowBits-1:0] flow_t;
+  typedef logic [XpBits-1:0] xp_t;
+  typedef logic [LevelBits-1:0] level_t;
+  typedef logic [CountBits-1:0] count_t;
+  typedef logic [ServedBits-1:0] served_t;
+  typedef logic [RoomBits-1:0] room_t;
+  typedef logic [GroupW-1:0] slice_t;
+  typedef logic [GroupBits-1:0] group_t;
+  typedef logic [InGroupBits-1:0] ingroup_t;
+
+  // Static flows: at the control egress one per source adapter, elsewhere
+  // flow 0, which carries the control unit's packets for this adapter.
+  function automatic bit static_flow(input int unsigned f);
+    return IsControl || (f == 0);
+  endfunction
+
+  function automatic bit static_valid(input int unsigned f);
+    if (!IsControl) return f == 0;
+    return (f != 0) && (f <= MaxAdapter) && has_xbar_port(Build, f);
+  endfunction
+
+  function automatic xp_t static_src(input int unsigned f);
+    if (!IsControl) return xp_t'(CtlXp);
+    return static_valid(f) ? xp_t'(xbar_port(Build, f)) : '0;
+  endfunction
+
+  function automatic hopid_t static_queue();
+    return IsControl ? hopid_t'(0) : hopid_t'(MyAdp);
+  endfunction
+
+  function automatic served_t weight_eff(input logic [3:0] weight);
+    return (weight == 4'd0) ? served_t'(1) : served_t'(weight);
+  endfunction
+
+  // Flow table and packet counts
+  logic fvalid[Flows];
+  xp_t fsrc[Flows];
+  hopid_t fqueue[Flows];
+  level_t fprio[Flows];
+  logic [3:0] fweight[Flows];
+  logic fese[Flows];
+  count_t count[Flows];
+
+  logic [Flows-1:0] ev_hit;
+  logic [Flows-1:0] cnt_nz;
+  logic [Flows-1:0] cnt_one;
+  logic [Flows-1:0] credit_now;
+  logic [Flows-1:0] fresh;
+  logic [Flows-1:0] elig;
+  logic [Flows-1:0] lv[Levels];
+
+  // Select and pick pipeline
+  logic s_valid;
+  level_t s_level;
+  group_t s_group;
+  slice_t s_mask;
+
+  logic k_valid;
+  logic [Flows-1:0] k_onehot;
+
+  flow_t cur[Levels];
+  served_t served[Levels];
+  flow_t start[Levels];
+
+  // Request slots
+  logic [NumSlots-1:0] sl_busy;
+  logic [NumSlots-1:0] sl_done;
+  logic [NumSlots-1:0] sl_grant;
+  logic [NumSlots-1:0] sl_lost;
+  logic [NumSlots-1:0] sl_debit;
+  logic [NumSlots-1:0] sl_resv;
+  beatcnt_t sl_beats[NumSlots];
+  flow_t sl_flow[NumSlots];
+  level_t sl_level[NumSlots];
+
+  room_t room;
+
+  // Enqueue hits, filtered by the flow's own source
+  always_comb begin
+    ev_hit = '0;
+    for (int unsigned i = 0; i < NumXp; i++) begin
+      if (ev_valid[i] && (ev_out_adp[i] == adp_t'(MyAdp))) begin
+        if (IsControl) begin
+          for (int unsigned f = 0; f < Flows; f++) begin
+            if ((f == xbar_adapter(Build, i)) && static_valid(f)) ev_hit[f] = 1'b1;
+          end
+        end else begin
+          for (int unsigned f = 0; f < Flows; f++) begin
+            if ((ev_out_hopid[i] == hopid_t'(f)) && (fsrc[f] == xp_t'(i))) ev_hit[f] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Eligibility, one vector per level
+  always_comb begin
+    for (int unsigned f = 0; f < Flows; f++) begin
+      cnt_nz[f]  = (count[f] != '0);
+      cnt_one[f] = (count[f] == count_t'(1));
+      if (!HasCredits || (f == 0)) credit_now[f] = 1'b1;
+      else credit_now[f] = ded_ok[f] || (fese[f] && shared_ok);
+      fresh[f] = fvalid[f] && cnt_nz[f] && (credit_now[f] || discard);
+      elig[f] = fvalid[f] && (cnt_nz[f] || ev_hit[f]) && (credit_now[f] || discard) &&
+          (!hold || discard);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      for (int p = 0; p < Levels; p++) lv[p] <= '0;
+    end else begin
+      for (int p = 0; p < Levels; p++) begin
+        for (int unsigned f = 0; f < Flows; f++) lv[p][f] <= elig[f] && (fprio[f] == level_t'(p));
+      end
+    end
+  end
+
+  // Select stage: level, then group from the start point. The previous
+  // pick is killed here when it took the flow's last packet, because the
+  // vector was sampled before its count came down.
+  logic [Flows-1:0] lvk[Levels];
+  logic [Groups-1:0] gany[Levels];
+  logic [Levels-1:0] lany;
+  logic [Levels-1:0] hi_any;
+  slice_t ge_mask[Levels];
+  logic sel_found;
+  level_t sel_level;
+  group_t sel_group;
+  slice_t sel_mask;
+
+  always_comb begin
+    for (int p = 0; p < Levels; p++) begin
+      group_t   gs;
+      ingroup_t is;
+      slice_t   slice;
+      lvk[p] = lv[p] & ~(k_valid ? k_onehot : '0);
+      for (int g = 0; g < Groups; g++) gany[p][g] = |lvk[p][g*GroupW+:GroupW];
+      lany[p] = |gany[p];
+      gs = (Groups > 1) ? group_t'(start[p] >> InGroupBits) : '0;
+      is = ingroup_t'(start[p]);
+      slice = lvk[p][gs*GroupW+:GroupW];
+      ge_mask[p] = ~((slice_t'(1) << is) - slice_t'(1));
+      hi_any[p] = |(slice & ge_mask[p]);
+    end
+  end
+
+  always_comb begin
+    group_t gs;
+    sel_found = |lany;
+    sel_level = '0;
+    for (int p = 0; p < Levels; p++) begin
+      if (lany[p]) sel_level = level_t'(p);
+    end
+    gs = (Groups > 1) ? group_t'(start[sel_level] >> InGroupBits) : '0;
+    sel_group = gs;
+    sel_mask = '1;
+    if (hi_any[sel_level]) begin
+      sel_mask = ge_mask[sel_level];
+    end else begin
+      // next group with anything, wrapping back to the start group
+      for (int d = Groups - 1; d >= 1; d--) begin
+        if (gany[sel_level][(int'(gs)+d)%Groups]) sel_group = group_t'((int'(gs) + d) % Groups);
+      end
+    end
+  end
+
+  // Pick stage
+  slice_t p_slice;
+  slice_t p_fresh;
+  slice_t p_onehot;
+  ingroup_t p_index;
+  flow_t p_flow;
+  logic p_found;
+  logic p_ok;
+  logic p_commit;
+  logic p_last;
+  xp_t p_src;
+  hopid_t p_queue;
+  logic [3:0] p_weight;
+  logic slot_free;
+  logic [SlotBits-1:0] slot_new;
+
+  always_comb begin
+    slot_free = 1'b0;
+    slot_new  = '0;
+    for (int s = NumSlots - 1; s >= 0; s--) begin
+      if (!sl_busy[s]) begin
+        slot_free = 1'b1;
+        slot_new  = SlotBits'(s);
+      end
+    end
+  end
+
+  always_comb begin
+    p_slice = lv[s_level][s_group*GroupW+:GroupW] & s_mask;
+    p_fresh = fresh[s_group*GroupW+:GroupW];
+    p_onehot = p_slice & (~p_slice + slice_t'(1));
+    p_found = |p_slice;
+    p_index = '0;
+    p_src = '0;
+    p_queue = '0;
+    p_weight = '0;
+    p_last = 1'b0;
+    for (int j = 0; j < GroupW; j++) begin
+      if (p_onehot[j]) begin
+        p_index = ingroup_t'(j);
+        p_src = fsrc[s_group*GroupW+j];
+        p_queue = fqueue[s_group*GroupW+j];
+        p_weight = fweight[s_group*GroupW+j];
+        p_last = cnt_one[s_group*GroupW+j];
+      end
+    end
+    p_flow = (Groups > 1) ? flow_t'({s_group, p_index}) : flow_t'(p_index);
+    p_ok = |(p_onehot & p_fresh) && slot_free &&
+        (discard || (!hold && (room >= room_t'(MaxIntBeats))));
+    p_commit = s_valid && p_found && p_ok;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      s_valid  <= 1'b0;
+      s_level  <= '0;
+      s_group  <= '0;
+      s_mask   <= '0;
+      k_valid  <= 1'b0;
+      k_onehot <= '0;
+    end else begin
+      s_valid <= !s_valid && sel_found;
+      s_level <= sel_level;
+      s_group <= sel_group;
+      s_mask <= sel_mask;
+      k_valid <= p_commit && p_last;
+      k_onehot <= '0;
+      k_onehot[p_flow] <= 1'b1;
+    end
+  end
+
+  // Drain one resolved slot per cycle
+  logic drain;
+  logic [SlotBits-1:0] drain_slot;
+  flow_t drain_flow;
+  level_t drain_level;
+  logic drain_restore;
+  logic drain_refund;
+  logic drain_rollback;
+
+  always_comb begin
+    drain = 1'b0;
+    drain_slot = '0;
+    for (int s = NumSlots - 1; s >= 0; s--) begin
+      if (sl_busy[s] && sl_done[s]) begin
+        drain = 1'b1;
+        drain_slot = SlotBits'(s);
+      end
+    end
+    drain_flow = sl_flow[drain_slot];
+    drain_level = sl_level[drain_slot];
+    drain_restore = drain && sl_lost[drain_slot];
+    drain_refund = drain && !sl_grant[drain_slot] && sl_debit[drain_slot];
+    drain_rollback = drain && !sl_grant[drain_slot];
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      sl_busy  <= '0;
+      sl_done  <= '0;
+      sl_grant <= '0;
+      sl_lost  <= '0;
+      sl_debit <= '0;
+      sl_resv  <= '0;
+      for (int s = 0; s < NumSlots; s++) begin
+        sl_beats[s] <= '0;
+        sl_flow[s]  <= '0;
+        sl_level[s] <= '0;
+      end
+    end else begin
+      if (drain) sl_busy[drain_slot] <= 1'b0;
+
+      for (int s = 0; s < NumSlots; s++) begin
+        if (sl_busy[s] && !sl_done[s] && res_valid[s]) begin
+          sl_done[s]  <= 1'b1;
+          sl_grant[s] <= res_grant[s];
+          sl_beats[s] <= len_beats(res_len[s]);
+        end
+      end
+
+      if (lose_valid && sl_busy[lose_slot] && !sl_done[lose_slot]) begin
+        sl_done[lose_slot] <= 1'b1;
+        sl_lost[lose_slot] <= 1'b1;
+      end
+
+      if (p_commit) begin
+        sl_busy[slot_new]  <= 1'b1;
+        sl_done[slot_new]  <= 1'b0;
+        sl_grant[slot_new] <= 1'b0;
+        sl_lost[slot_new]  <= 1'b0;
+        sl_debit[slot_new] <= HasCredits && (p_flow != '0) && !discard;
+        sl_resv[slot_new]  <= !discard;
+        sl_flow[slot_new]  <= p_flow;
+        sl_level[slot_new] <= s_level;
+      end
+    end
+  end
+
+  // Room in the egress output buffer
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      room <= room_t'(RoomInit);
+    end else begin
+      room_t back;
+      back = '0;
+      if (drain && sl_resv[drain_slot]) begin
+        back = sl_grant[drain_slot] ? room_t'(MaxIntBeats) - room_t'(sl_beats[drain_slot]) :
+            room_t'(MaxIntBeats);
+      end
+      room <= room + room_t'(room_ret) + back - ((p_commit && !discard) ? room_t'(MaxIntBeats) : '0);
+    end
+  end
+
+  // Flow table writes and packet counts
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      for (int unsigned f = 0; f < Flows; f++) begin
+        fvalid[f] <= static_valid(f);
+        fsrc[f] <= static_flow(f) ? static_src(f) : '0;
+        fqueue[f] <= static_flow(f) ? static_queue() : '0;
+        fprio[f] <= static_flow(f) ? StaticPrio : '0;
+        fweight[f] <= static_flow(f) ? 4'd1 : '0;
+        fese[f] <= 1'b0;
+        count[f] <= '0;
+      end
+    end else begin
+      for (int unsigned f = 0; f < Flows; f++) begin
+        logic reset_count;
+        reset_count = 1'b0;
+
+        if (!static_flow(f)) begin
+          for (int unsigned i = 0; i < NumXp; i++) begin
+            logic old_hit;
+            logic new_hit;
+            logic same;
+            old_hit = pv_valid[i] && pv_old[i].dw1.valid &&
+                (pv_old[i].dw0.out_adapter == adp_field_t'(MyAdp)) &&
+                (pv_old[i].dw0.out_hopid == hopid_t'(f));
+            new_hit = pv_valid[i] && pv_new[i].dw1.valid &&
+                (pv_new[i].dw0.out_adapter == adp_field_t'(MyAdp)) &&
+                (pv_new[i].dw0.out_hopid == hopid_t'(f));
+            same = old_hit && new_hit && (pv_old[i].dw0.credits == pv_new[i].dw0.credits);
+            if (old_hit && !new_hit) begin
+              fvalid[f] <= 1'b0;
+              reset_count = 1'b1;
+            end
+            if (new_hit) begin
+              fvalid[f] <= 1'b1;
+              fsrc[f] <= xp_t'(i);
+              fqueue[f] <= pv_hopid[i];
+              fprio[f] <= pv_new[i].dw1.priority_;
+              fweight[f] <= pv_new[i].dw1.weight;
+              fese[f] <= pv_new[i].dw1.ese;
+              if (!same) reset_count = 1'b1;
+            end
+          end
+        end
+
+        if (reset_count) begin
+          count[f] <= '0;
+        end else begin
+          count_t up;
+          logic   down;
+          up   = count_t'(ev_hit[f]) + count_t'(drain_restore && (drain_flow == flow_t'(f)));
+          down = p_commit && (p_flow == flow_t'(f)) && cnt_nz[f];
+          count[f] <= count[f] + up - count_t'(down);
+        end
+      end
+    end
+  end
+
+  // Weighted round robin per level. Only granted packets count toward the
+  // Weight, so a drained loss or refusal gives its turn back.
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      for (int p = 0; p < Levels; p++) begin
+        cur[p] <= '0;
+        served[p] <= '0;
+        start[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < Levels; p++) begin
+        if (p_commit && (s_level == level_t'(p))) begin
+          served_t next_served;
+          served_t next_w;
+          next_served = (p_flow == cur[p]) ? served[p] + served_t'(1) : served_t'(1);
+          next_w = weight_eff(p_weight);
+          cur[p] <= p_flow;
+          served[p] <= next_served;
+          start[p] <= (next_served < next_w) ? p_flow : flow_t'(p_flow + flow_t'(1));
+        end else if (drain_rollback && (drain_level == level_t'(p)) &&
+                     (drain_flow == cur[p]) && (served[p] != '0)) begin
+          served[p] <= served[p] - served_t'(1);
+          start[p]  <= cur[p];
+        end
+      end
+    end
+  end
+
+  // Outputs
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      debit_valid <= 1'b0;
+      debit_hopid <= '0;
+      refund_valid <= 1'b0;
+      refund_hopid <= '0;
+      req_valid <= 1'b0;
+      req_src <= '0;
+      req_queue <= '0;
+      req_slot <= '0;
+      req_discard <= 1'b0;
+    end else begin
+      debit_valid <= p_commit && HasCredits && (p_flow != '0) && !discard;
+      debit_hopid <= hopid_t'(p_flow);
+      refund_valid <= drain_refund;
+      refund_hopid <= hopid_t'(drain_flow);
+      req_valid <= p_commit;
+      req_src <= p_src;
+      req_queue <= p_queue;
+      req_slot <= slot_new;
+      req_discard <= discard;
+    end
+  end
+
+endmodule
