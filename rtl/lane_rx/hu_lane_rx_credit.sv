@@ -1,0 +1,284 @@
+// Credit grant records of one lane adapter. Freed and dropped packets count
+// up per HopID and leave as one ADD per cycle, picked round robin; a path
+// that becomes valid gets a SET once the buffer has finished flushing; a
+// link-up or resync request walks every HopID with SHARED_SET, SYNC and
+// SYNC_DONE. Each pick is one stage, the counter read and clear the next.
+module hu_lane_rx_credit #(
+    parameter hu_build_pkg::build_e Build = hu_build_pkg::BuildHost,
+    parameter int unsigned Adp = 1
+) (
+    input logic            clk,
+    input logic            rst,
+    input logic            clear,
+          hu_link_if.user  link,
+          hu_pathev_if.dst pathev,
+          hu_cret_if.rx    cret,
+          hu_crec_if.src   crec,
+    input logic            own_drop_valid,
+    input hu_pkg::hopid_t  own_drop_hopid
+);
+
+  import hu_pkg::*;
+  import hu_own_pkg::*;
+  import hu_build_pkg::*;
+
+  localparam logic [7:0] PoolCells = 8'(shared_cells(Build, Adp));
+  localparam logic [7:0] CountMax = 8'hFF;
+  localparam int unsigned SyncFirst = 1;
+  localparam int unsigned SyncLast = NumHopIds - 1;
+  localparam int unsigned StepDone = NumHopIds + 1;
+  localparam logic [1:0] SettleCycles = 2'd3;
+
+  typedef logic [NumHopIds-1:0] hop_vec_t;
+  typedef logic [$clog2(NumHopIds+2)-1:0] step_t;
+
+  // Next candidate after last, wrapping, lowest HopID first
+  function automatic logic [7:0] rr_pick(input hop_vec_t candidates, input hopid_t last);
+    hop_vec_t above;
+    logic     found;
+    hopid_t   pick;
+    above = candidates & ~((hop_vec_t'(2) << last) - hop_vec_t'(1));
+    found = 1'b0;
+    pick  = '0;
+    for (int h = NumHopIds - 1; h >= 0; h--) begin
+      if (candidates[h]) begin
+        found = 1'b1;
+        pick  = hopid_t'(h);
+      end
+    end
+    for (int h = NumHopIds - 1; h >= 0; h--) begin
+      if (above[h]) pick = hopid_t'(h);
+    end
+    return {found, pick};
+  endfunction
+
+  logic link_ok;
+  logic resync_start;
+
+  assign link_ok = link.up && !link.recovery;
+  assign resync_start = link.came_up || link.resync;
+
+  // Path copy from the change events
+  hop_vec_t path_valid_q;
+  logic [6:0] path_credits_q[NumHopIds];
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      path_valid_q <= '0;
+    end else if (pathev.valid) begin
+      path_valid_q[pathev.hopid] <= pathev.new_entry.dw1.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pathev.valid) path_credits_q[pathev.hopid] <= pathev.new_entry.dw0.credits;
+  end
+
+  // A setup is a path that turns valid or changes where it goes
+  logic setup_event;
+  logic remove_event;
+
+  assign setup_event = pathev.valid && pathev.new_entry.dw1.valid &&
+      (!pathev.old_entry.dw1.valid ||
+       pathev.old_entry.dw0.out_adapter != pathev.new_entry.dw0.out_adapter ||
+       pathev.old_entry.dw0.out_hopid != pathev.new_entry.dw0.out_hopid ||
+       pathev.old_entry.dw0.credits != pathev.new_entry.dw0.credits);
+  assign remove_event = pathev.valid && !pathev.new_entry.dw1.valid;
+
+  // The buffer raises flush_busy a cycle or two after the event, so we let
+  // a few cycles pass before trusting a low flush_busy.
+  logic [1:0] settle_q;
+  logic       settled;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      settle_q <= '0;
+    end else if (pathev.valid) begin
+      settle_q <= SettleCycles;
+    end else if (settle_q != '0) begin
+      settle_q <= settle_q - 2'd1;
+    end
+  end
+
+  assign settled = (settle_q == '0) && !cret.flush_busy;
+
+  // Resync walker
+  logic rs_active_q;
+  step_t rs_step_q;
+  logic rs_issue;
+  logic synced_q;
+  logic sync_valid_q;
+  hopid_t sync_hopid_q;
+  logic [6:0] sync_credits_q;
+
+  assign rs_issue = rs_active_q && rs_step_q >= step_t'(SyncFirst) && rs_step_q <= step_t'(SyncLast);
+
+  always_ff @(posedge clk) begin
+    if (rst || clear || link.went_down || !link_ok) begin
+      rs_active_q  <= 1'b0;
+      rs_step_q    <= '0;
+      sync_valid_q <= 1'b0;
+    end else if (resync_start) begin
+      rs_active_q  <= 1'b1;
+      rs_step_q    <= '0;
+      sync_valid_q <= 1'b0;
+    end else begin
+      sync_valid_q <= rs_issue;
+      if (rs_active_q) begin
+        rs_step_q   <= rs_step_q + step_t'(1);
+        rs_active_q <= (rs_step_q != step_t'(StepDone));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sync_hopid_q   <= hopid_t'(rs_step_q);
+    sync_credits_q <= path_valid_q[hopid_t'(rs_step_q)] ? path_credits_q[hopid_t'(rs_step_q)] : '0;
+  end
+
+  // ADD and SET are held until the partner has been resynchronized.
+  always_ff @(posedge clk) begin
+    if (rst || link.went_down || !link_ok) begin
+      synced_q <= 1'b0;
+    end else if (rs_active_q && rs_step_q == step_t'(StepDone)) begin
+      synced_q <= 1'b1;
+    end
+  end
+
+  assign cret.occ_req   = rs_issue;
+  assign cret.occ_hopid = hopid_t'(rs_step_q);
+
+  // Pick stage
+  logic           pick_ok;
+  logic           b_valid_q;
+  logic           b_set_q;
+  hopid_t         b_hopid_q;
+  hopid_t         last_add_q;
+  hopid_t         last_set_q;
+  hop_vec_t       nonzero_q;
+  hop_vec_t       set_pending_q;
+  hop_vec_t       in_flight;
+  logic     [7:0] add_pick;
+  logic     [7:0] set_pick;
+
+  assign pick_ok   = link_ok && synced_q && !rs_active_q && !resync_start && !clear;
+  assign in_flight = b_valid_q ? (hop_vec_t'(1) << b_hopid_q) : '0;
+  assign add_pick  = rr_pick(nonzero_q & ~in_flight, last_add_q);
+  assign set_pick  = rr_pick(set_pending_q & ~in_flight & {NumHopIds{settled}}, last_set_q);
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      b_valid_q  <= 1'b0;
+      b_set_q    <= 1'b0;
+      last_add_q <= '0;
+      last_set_q <= '0;
+    end else begin
+      b_valid_q <= pick_ok && (set_pick[7] || add_pick[7]);
+      b_set_q   <= set_pick[7];
+      if (pick_ok && set_pick[7]) begin
+        last_set_q <= set_pick[6:0];
+      end else if (pick_ok && add_pick[7]) begin
+        last_add_q <= add_pick[6:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    b_hopid_q <= set_pick[7] ? set_pick[6:0] : add_pick[6:0];
+  end
+
+  // Return counters
+  logic [7:0] count_q  [NumHopIds];
+  logic       take_add;
+  logic       take_set;
+  logic [7:0] b_count;
+
+  assign take_add = b_valid_q && !b_set_q;
+  assign take_set = b_valid_q && b_set_q;
+  assign b_count  = b_set_q ? 8'(path_credits_q[b_hopid_q]) : count_q[b_hopid_q];
+
+  // A counter restarts when its count is taken by an ADD or when SYNC
+  // samples the occupancy; this cycle's returns are kept either way.
+  logic [7:0] count_next[NumHopIds];
+  hop_vec_t inc_deq;
+  hop_vec_t inc_flush;
+  hop_vec_t inc_drop;
+  hop_vec_t inc_own;
+  hop_vec_t restart;
+
+  always_comb begin
+    inc_deq = cret.deq_valid ? (hop_vec_t'(1) << cret.deq_hopid) : '0;
+    inc_flush = cret.flush_valid ? (hop_vec_t'(1) << cret.flush_hopid) : '0;
+    inc_drop = cret.drop_valid ? (hop_vec_t'(1) << cret.drop_hopid) : '0;
+    inc_own = own_drop_valid ? (hop_vec_t'(1) << own_drop_hopid) : '0;
+    restart = (take_add ? (hop_vec_t'(1) << b_hopid_q) : '0) |
+        (rs_issue ? (hop_vec_t'(1) << hopid_t'(rs_step_q)) : '0);
+    for (int h = 0; h < NumHopIds; h++) begin
+      logic [8:0] sum;
+      sum = (restart[h] ? 9'd0 : {1'b0, count_q[h]}) + 9'(inc_deq[h]) + 9'(inc_flush[h]) +
+          9'(inc_drop[h]) + 9'(inc_own[h]);
+      count_next[h] = sum[8] ? CountMax : sum[7:0];
+    end
+    count_next[0] = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || clear || link.went_down) begin
+      for (int h = 0; h < NumHopIds; h++) count_q[h] <= '0;
+      nonzero_q <= '0;
+    end else begin
+      for (int h = 0; h < NumHopIds; h++) begin
+        count_q[h]   <= count_next[h];
+        nonzero_q[h] <= (count_next[h] != '0);
+      end
+    end
+  end
+
+  // Pending SETs
+  always_ff @(posedge clk) begin
+    if (rst || clear || link.went_down) begin
+      set_pending_q <= '0;
+    end else begin
+      if (take_set) set_pending_q[b_hopid_q] <= 1'b0;
+      if (rs_issue) set_pending_q[hopid_t'(rs_step_q)] <= 1'b0;
+      if (setup_event && pathev.hopid != '0) set_pending_q[pathev.hopid] <= 1'b1;
+      if (remove_event) set_pending_q[pathev.hopid] <= 1'b0;
+    end
+  end
+
+  // Record register
+  logic  rec_valid_q;
+  crec_t rec_q;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      rec_valid_q <= 1'b0;
+      rec_q <= '0;
+    end else begin
+      rec_valid_q <= 1'b0;
+      rec_q <= '0;
+      if (rs_active_q && rs_step_q == '0) begin
+        rec_valid_q <= 1'b1;
+        rec_q <= '{op: CrecSharedSet, hopid: '0, count: PoolCells, held: '0};
+      end else if (sync_valid_q) begin
+        rec_valid_q <= 1'b1;
+        rec_q <= '{
+            op: CrecSync,
+            hopid: sync_hopid_q,
+            count: 8'(sync_credits_q),
+            held: cret.occ_count
+        };
+      end else if (rs_active_q && rs_step_q == step_t'(StepDone)) begin
+        rec_valid_q <= 1'b1;
+        rec_q <= '{op: CrecSyncDone, hopid: '0, count: '0, held: '0};
+      end else if (b_valid_q && link_ok) begin
+        rec_valid_q <= 1'b1;
+        rec_q <= '{op: b_set_q ? CrecSet : CrecAdd, hopid: b_hopid_q, count: b_count, held: '0};
+      end
+    end
+  end
+
+  assign crec.valid = rec_valid_q;
+  assign crec.rec   = rec_q;
+
+endmodule
