@@ -1,0 +1,462 @@
+// Router to USB3 link. Tunneled packets wait in the counted output buffer,
+// and a writer moves them into the reassembly store, where a data packet is
+// put together from its Start, Middles and End and becomes visible to the
+// link reader only once complete. Anything out of sequence rolls the store
+// back to the last complete item. A Start or Middle that ends halfway
+// through a beat leaves its upper half in a holding register, so the store
+// always takes whole beats.
+module hu_usb3_rsm
+  import hu_pkg::*;
+  import hu_own_pkg::*;
+  import hu_build_pkg::*;
+#(
+    parameter int unsigned InBeats = ProtoTxBufBeats
+) (
+    input logic clk,
+    input logic rst,
+    input logic clear,
+    input logic active,
+
+    input  logic      in_valid,
+    input  logic      in_sop,
+    input  logic      in_eop,
+    input  beat_t     in_data,
+    input  pkt_desc_t in_desc,
+    input  logic      in_poison,
+    output logic      room_ret,
+
+    output logic        out_valid,
+    input  logic        out_ready,
+    output logic        out_sop,
+    output logic        out_eop,
+    output logic  [3:0] out_kind,
+    output beat_t       out_data,
+    output logic  [5:0] out_bytes,
+
+    output logic drop_inactive,
+    output logic drop_sequence,
+    output logic drop_poison
+);
+
+  localparam int unsigned StoreBeats = 128;
+  localparam int unsigned PtrBits = $clog2(StoreBeats) + 1;
+  localparam int unsigned MaxDataBytes = 1024 + 16 + 4;
+  localparam int unsigned MaxDataBeats = (MaxDataBytes + BeatBytes - 1) / BeatBytes;
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned HalfBits = BeatBits / 2;
+  localparam int unsigned HalfBytes = BeatBytes / 2;
+
+  typedef logic [PtrBits-1:0] ptr_t;
+
+  typedef struct packed {
+    beat_t      data;
+    logic       sop;
+    logic       eop;
+    logic       poison;
+    logic [3:0] pdf;
+    len_t       len;
+  } in_t;
+
+  typedef struct packed {
+    logic       sop;
+    logic       eop;
+    logic [3:0] kind;
+    logic [5:0] bytes;
+  } side_t;
+
+  typedef struct packed {
+    beat_t      data;
+    logic       sop;
+    logic       eop;
+    logic [3:0] kind;
+    logic [5:0] bytes;
+  } out_t;
+
+  // output buffer
+  in_t in_entry;
+  in_t head;
+  logic head_valid;
+  logic head_pop;
+  logic [$clog2(InBeats+1)-1:0] in_count;
+
+  // writer
+  ptr_t wr_ptr;
+  ptr_t commit_ptr;
+  ptr_t rd_ptr;
+  ptr_t used;
+  logic in_data_pkt;
+  logic half;
+  logic [HalfBits-1:0] hold;
+  logic seg_drop;
+  logic seg_data;
+  logic pkt_first;
+  logic [5:0] pkt_beats;
+  len_t seg_left;
+  logic flush_pending;
+  logic [5:0] flush_bytes;
+  logic can_write;
+  logic is_data_pdf;
+  logic is_item_pdf;
+  logic start_bad;
+  logic wr_en;
+  ptr_t wr_addr;
+  beat_t wr_data;
+  side_t wr_side;
+  logic step;
+  logic rollback;
+  logic commit;
+  logic [5:0] beat_bytes;
+  logic drop_this;
+  logic begin_data;
+  logic seq_error;
+  logic overflow;
+  logic [3:0] pdf;
+  logic [3:0] seg_pdf;
+  ptr_t n_wr_ptr;
+  ptr_t n_commit_ptr;
+  logic n_in_data_pkt;
+  logic n_half;
+  logic [HalfBits-1:0] n_hold;
+  logic n_pkt_first;
+  logic [5:0] n_pkt_beats;
+  logic n_flush_pending;
+  logic [5:0] n_flush_bytes;
+  logic n_seg_drop;
+  logic n_seg_data;
+  logic [3:0] n_seg_pdf;
+  len_t n_seg_left;
+
+  // reader
+  logic re;
+  logic f_valid;
+  beat_t rdata;
+  side_t rside;
+  logic space;
+  logic [$clog2(OutDepth+1)-1:0] out_count;
+  out_t f_out;
+  out_t out_head;
+  logic o_mid;
+  logic term_pending;
+  logic out_valid_fifo;
+
+  // ---------------------------------------------------------------------
+  // Counted output buffer
+
+  assign in_entry = '{
+          data: in_data,
+          sop: in_sop,
+          eop: in_eop,
+          poison: in_poison,
+          pdf: in_desc.pdf,
+          len: in_desc.len
+      };
+
+  hu_fifo #(
+      .Width($bits(in_t)),
+      .Depth(InBeats)
+  ) u_in (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (clear),
+      .in_valid (in_valid && !clear),
+      .in_ready (),
+      .in_data  (in_entry),
+      .out_valid(head_valid),
+      .out_ready(head_pop),
+      .out_data (head),
+      .count    (in_count)
+  );
+
+  assign room_ret = head_pop;
+
+  // ---------------------------------------------------------------------
+  // Writer
+
+  assign used = wr_ptr - rd_ptr;
+  assign can_write = (used <= ptr_t'(StoreBeats - 2)) && !clear;
+  assign step = head_valid && !flush_pending && (drop_this || can_write) && !clear;
+  assign head_pop = step;
+
+  assign is_data_pdf = head.pdf inside {U3DataStart, U3DataMid, U3DataEnd};
+  assign is_item_pdf = head.pdf inside {U3Lfps, U3OrdSet, U3LinkCmd, U3Header, U3NullDph, U3Pm};
+
+  // Start and Middle must end on a half beat, because the store realigns by
+  // half beats only.
+  assign start_bad = (head.pdf != U3DataEnd) && (head.len[3:0] != '0);
+
+  always_comb begin
+    begin_data = 1'b0;
+    seq_error  = 1'b0;
+    drop_this  = 1'b0;
+    if (head.sop) begin
+      if (!active) begin
+        drop_this = 1'b1;
+      end else if (head.pdf == U3DataStart) begin
+        seq_error  = in_data_pkt || start_bad;
+        drop_this  = start_bad;
+        begin_data = !start_bad;
+      end else if (head.pdf inside {U3DataMid, U3DataEnd}) begin
+        seq_error = !in_data_pkt || start_bad;
+        drop_this = !in_data_pkt || start_bad;
+      end else if (is_item_pdf) begin
+        seq_error = in_data_pkt;
+      end else begin
+        seq_error = 1'b1;
+        drop_this = 1'b1;
+      end
+    end else begin
+      drop_this = seg_drop;
+    end
+  end
+
+  // one step of the writer: next state of every register below
+  always_comb begin
+    logic data_beat;
+    logic first_write;
+    ptr_t base;
+    len_t left;
+
+    left = head.sop ? head.len : seg_left;
+    beat_bytes = (left >= len_t'(BeatBytes)) ? 6'(BeatBytes) : 6'(left);
+    pdf = head.sop ? head.pdf : seg_pdf;
+    data_beat = head.sop ? is_data_pdf : seg_data;
+    first_write = begin_data || pkt_first;
+
+    wr_en = 1'b0;
+    wr_data = head.data;
+    wr_side = '0;
+    rollback = 1'b0;
+    commit = 1'b0;
+    overflow = 1'b0;
+
+    n_in_data_pkt = in_data_pkt;
+    n_half = half;
+    n_hold = hold;
+    n_pkt_first = pkt_first;
+    n_pkt_beats = pkt_beats;
+    n_flush_pending = 1'b0;
+    n_flush_bytes = flush_bytes;
+    n_seg_drop = seg_drop;
+    n_seg_data = seg_data;
+    n_seg_pdf = seg_pdf;
+    n_seg_left = seg_left;
+
+    if (flush_pending) begin
+      // last half beat of an End
+      wr_en = 1'b1;
+      wr_data = {{HalfBits{1'b0}}, hold};
+      wr_side = '{sop: 1'b0, eop: 1'b1, kind: U3DataStart, bytes: flush_bytes};
+      commit = 1'b1;
+      n_half = 1'b0;
+      n_in_data_pkt = 1'b0;
+    end else if (step) begin
+      if (head.sop) begin
+        n_seg_drop = drop_this;
+        n_seg_data = data_beat && !drop_this;
+        n_seg_pdf  = head.pdf;
+      end
+      n_seg_left = left - len_t'(beat_bytes);
+
+      if (head.sop && in_data_pkt && (seq_error || !active)) begin
+        rollback = 1'b1;
+        n_in_data_pkt = 1'b0;
+        n_half = 1'b0;
+      end
+      if (begin_data) begin
+        n_in_data_pkt = 1'b1;
+        n_half = 1'b0;
+        n_pkt_beats = '0;
+      end
+
+      if (drop_this) begin
+        // nothing stored
+      end else if (!data_beat) begin
+        wr_en   = 1'b1;
+        wr_side = '{sop: head.sop, eop: head.eop, kind: head.pdf, bytes: beat_bytes};
+        if (head.eop && head.poison) rollback = 1'b1;
+        else if (head.eop) commit = 1'b1;
+      end else if (head.eop && head.poison) begin
+        rollback = 1'b1;
+        n_in_data_pkt = 1'b0;
+        n_half = 1'b0;
+      end else if ((begin_data ? 6'd0 : pkt_beats) >= 6'(MaxDataBeats)) begin
+        // longer than the largest data packet
+        overflow = 1'b1;
+        rollback = 1'b1;
+        n_in_data_pkt = 1'b0;
+        n_half = 1'b0;
+        n_seg_drop = !head.eop;
+      end else if (!(begin_data ? 1'b0 : half)) begin
+        if (head.eop && pdf != U3DataEnd && beat_bytes == 6'(HalfBytes)) begin
+          n_hold = head.data[HalfBits-1:0];
+          n_half = 1'b1;
+        end else begin
+          wr_en = 1'b1;
+          wr_side = '{
+              sop: first_write,
+              eop: head.eop && pdf == U3DataEnd,
+              kind: U3DataStart,
+              bytes: beat_bytes
+          };
+        end
+      end else begin
+        wr_en = 1'b1;
+        wr_data = {head.data[HalfBits-1:0], hold};
+        n_hold = head.data[BeatBits-1-:HalfBits];
+        wr_side = '{
+            sop: first_write,
+            eop: head.eop && pdf == U3DataEnd && beat_bytes <= 6'(HalfBytes),
+            kind: U3DataStart,
+            bytes: (beat_bytes <= 6'(HalfBytes)) ? 6'(HalfBytes) + beat_bytes : 6'(BeatBytes)
+        };
+        if (head.eop && beat_bytes <= 6'(HalfBytes)) n_half = 1'b0;
+        if (head.eop && pdf == U3DataEnd && beat_bytes > 6'(HalfBytes)) begin
+          n_flush_pending = 1'b1;
+          n_flush_bytes   = beat_bytes - 6'(HalfBytes);
+        end
+      end
+
+      if (data_beat && !drop_this && !rollback) begin
+        n_pkt_first = first_write && !wr_en;
+        n_pkt_beats = (begin_data ? 6'd0 : pkt_beats) + 6'(wr_en);
+        if (wr_side.eop) begin
+          commit = 1'b1;
+          n_in_data_pkt = 1'b0;
+          n_half = 1'b0;
+        end
+      end
+    end
+
+    base = rollback ? commit_ptr : wr_ptr;
+    wr_addr = base;
+    n_wr_ptr = base + ptr_t'(wr_en);
+    n_commit_ptr = commit ? n_wr_ptr : commit_ptr;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      wr_ptr <= '0;
+      commit_ptr <= '0;
+      in_data_pkt <= 1'b0;
+      half <= 1'b0;
+      seg_drop <= 1'b0;
+      seg_data <= 1'b0;
+      seg_pdf <= '0;
+      seg_left <= '0;
+      pkt_first <= 1'b0;
+      pkt_beats <= '0;
+      flush_pending <= 1'b0;
+      flush_bytes <= '0;
+    end else begin
+      wr_ptr <= n_wr_ptr;
+      commit_ptr <= n_commit_ptr;
+      in_data_pkt <= n_in_data_pkt;
+      half <= n_half;
+      seg_drop <= n_seg_drop;
+      seg_data <= n_seg_data;
+      seg_pdf <= n_seg_pdf;
+      seg_left <= n_seg_left;
+      pkt_first <= n_pkt_first;
+      pkt_beats <= n_pkt_beats;
+      flush_pending <= n_flush_pending;
+      flush_bytes <= n_flush_bytes;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hold <= n_hold;
+  end
+
+  hu_ram_1r1w #(
+      .Depth(StoreBeats),
+      .Width(BeatBits)
+  ) u_store (
+      .clk  (clk),
+      .we   (wr_en),
+      .waddr(wr_addr[PtrBits-2:0]),
+      .wdata(wr_data),
+      .re   (re),
+      .raddr(rd_ptr[PtrBits-2:0]),
+      .rdata(rdata)
+  );
+
+  hu_ram_1r1w #(
+      .Depth(StoreBeats),
+      .Width($bits(side_t))
+  ) u_side (
+      .clk  (clk),
+      .we   (wr_en),
+      .waddr(wr_addr[PtrBits-2:0]),
+      .wdata(wr_side),
+      .re   (re),
+      .raddr(rd_ptr[PtrBits-2:0]),
+      .rdata(rside)
+  );
+
+  assign drop_inactive = step && head.sop && !active;
+  assign drop_sequence = step && ((head.sop && seq_error && active) || overflow);
+  assign drop_poison = step && !drop_this && head.eop && head.poison;
+
+  // ---------------------------------------------------------------------
+  // Link reader
+
+  assign space = (out_count + 3'(f_valid)) < 3'(OutDepth);
+  assign re = (rd_ptr != commit_ptr) && space && !clear && !term_pending;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      rd_ptr  <= '0;
+      f_valid <= 1'b0;
+    end else begin
+      if (re) rd_ptr <= rd_ptr + 1'b1;
+      f_valid <= re;
+    end
+  end
+
+  always_comb begin
+    f_out.data  = rdata;
+    f_out.sop   = rside.sop;
+    f_out.eop   = rside.eop;
+    f_out.kind  = rside.kind;
+    f_out.bytes = rside.bytes;
+  end
+
+  hu_fifo #(
+      .Width($bits(out_t)),
+      .Depth(OutDepth)
+  ) u_out (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (clear),
+      .in_valid (f_valid && !clear),
+      .in_ready (),
+      .in_data  (f_out),
+      .out_valid(out_valid_fifo),
+      .out_ready(out_ready && !term_pending),
+      .out_data (out_head),
+      .count    (out_count)
+  );
+
+  // An item half sent when the store is cleared is ended with a zero beat,
+  // which the link rejects by its CRC.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      o_mid <= 1'b0;
+      term_pending <= 1'b0;
+    end else if (clear) begin
+      term_pending <= o_mid && !(out_valid && out_ready && out_eop);
+      o_mid <= 1'b0;
+    end else if (out_valid && out_ready) begin
+      if (term_pending) term_pending <= 1'b0;
+      else o_mid <= !out_eop;
+    end
+  end
+
+  assign out_valid = term_pending || out_valid_fifo;
+  assign out_sop   = term_pending ? 1'b0 : out_head.sop;
+  assign out_eop   = term_pending ? 1'b1 : out_head.eop;
+  assign out_kind  = term_pending ? U3DataStart : out_head.kind;
+  assign out_data  = term_pending ? '0 : out_head.data;
+  assign out_bytes = term_pending ? 6'(BeatBytes) : out_head.bytes;
+
+endmodule
