@@ -271,10 +271,13 @@ module hu_usb3_rsm
       if (drop_this) begin
         // nothing stored
       end else if (!data_beat) begin
-        wr_en   = 1'b1;
         wr_side = '{sop: head.sop, eop: head.eop, kind: head.pdf, bytes: beat_bytes};
-        if (head.eop && head.poison) rollback = 1'b1;
-        else if (head.eop) commit = 1'b1;
+        if (head.eop && head.poison) begin
+          rollback = 1'b1;
+        end else begin
+          wr_en  = 1'b1;
+          commit = head.eop;
+        end
       end else if (head.eop && head.poison) begin
         rollback = 1'b1;
         n_in_data_pkt = 1'b0;

@@ -1,0 +1,608 @@
+// Testbench of the USB3 adapter with its own segmentation model
+module tb_hu_usb3;
+  import hu_pkg::*;
+  import hu_own_pkg::*;
+  import hu_build_pkg::*;
+
+  localparam int unsigned Adp = 6;
+  localparam int unsigned RoomBeats = ProtoTxBufBeats;
+  localparam int unsigned PathOutAdp = 3;
+  localparam int unsigned PathOutHopId = 12;
+  localparam int unsigned Watchdog = 2_000_000;
+
+  typedef byte unsigned bytes_t[$];
+
+  typedef struct {
+    logic [3:0] kind;
+    bytes_t     data;
+  } item_t;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  logic clear = 1'b0;
+  adp_ctl_t ctl;
+  logic [NumAdp-1:0] adp_up;
+  logic remote_term;
+
+  hu_u3_if from_link ();
+  hu_u3_if to_link ();
+  hu_lookup_if lookup ();
+  hu_enq_if enq ();
+  hu_egr_if egr ();
+  hu_cnt_if cnt ();
+
+  hu_usb3 #(
+      .Build(BuildHost),
+      .Adp  (Adp)
+  ) dut (
+      .clk        (clk),
+      .rst        (rst),
+      .clear      (clear),
+      .from_link  (from_link),
+      .to_link    (to_link),
+      .lookup     (lookup),
+      .enq        (enq),
+      .egr        (egr),
+      .ctl        (ctl),
+      .adp_up     (adp_up),
+      .remote_term(remote_term),
+      .cnt        (cnt)
+  );
+
+  always #1 clk = !clk;
+
+  int unsigned checks = 0;
+  int unsigned errors = 0;
+  int unsigned cycle = 0;
+  int unsigned enq_ready_pct = 100;
+  int unsigned link_ready_pct = 100;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) $fatal(1, "watchdog: no progress after %0d cycles", cycle);
+  end
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("%s", what);
+    end
+  endtask
+
+  // Byte k of a beat sits at bits 32(k/4)+31-8(k%4).
+  function automatic beat_t pack(input bytes_t q, input int first, input bit garbage);
+    beat_t b;
+    b = '0;
+    for (int k = 0; k < BeatBytes; k++) begin
+      byte unsigned v;
+      v = (first + k < q.size()) ? q[first+k] : (garbage ? byte'($urandom) : 8'h00);
+      b[32*(k/4)+31-8*(k%4)-:8] = v;
+    end
+    return b;
+  endfunction
+
+  function automatic byte unsigned beat_byte(input beat_t b, input int k);
+    return b[32*(k/4)+31-8*(k%4)-:8];
+  endfunction
+
+  function automatic bytes_t random_bytes(input int n);
+    bytes_t q;
+    for (int i = 0; i < n; i++) q.push_back(byte'($urandom));
+    return q;
+  endfunction
+
+  // -----------------------------------------------------------------------
+  // Path table stand-in: the entry at HopID 8
+
+  path_entry_t path_entry;
+
+  initial begin
+    path_entry = '0;
+    path_entry.dw0.out_adapter = adp_field_t'(PathOutAdp);
+    path_entry.dw0.out_hopid = hopid_t'(PathOutHopId);
+    path_entry.dw1.valid = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    lookup.valid <= lookup.req;
+    lookup.entry <= (lookup.hopid == Usb3OutHopId) ? path_entry : '0;
+  end
+
+  // -----------------------------------------------------------------------
+  // Reference model: how a link item becomes tunneled packets
+
+  function automatic void segment(input item_t item, ref item_t segs[$]);
+    item_t s;
+    int total;
+    int offset;
+    total = item.data.size();
+    if (item.kind != U3DataStart) begin
+      segs.push_back(item);
+      return;
+    end
+    if (total <= MaxPayloadBytes) begin
+      s.kind = U3DataStart;
+      s.data = item.data[0:15];
+      segs.push_back(s);
+      s.kind = U3DataEnd;
+      s.data = item.data[16:total-1];
+      segs.push_back(s);
+      return;
+    end
+    offset = 0;
+    while (offset < total) begin
+      int n;
+      n = (total - offset > MaxPayloadBytes) ? MaxPayloadBytes : total - offset;
+      s.kind = (offset == 0) ? U3DataStart : (offset + n == total) ? U3DataEnd : U3DataMid;
+      s.data = item.data[offset:offset+n-1];
+      segs.push_back(s);
+      offset += n;
+    end
+  endfunction
+
+  // -----------------------------------------------------------------------
+  // Link to router: source and tunneled packet sink
+
+  item_t tx_expect[$];
+  int unsigned tx_seen = 0;
+
+  initial begin
+    from_link.valid = 1'b0;
+    from_link.sop   = 1'b0;
+    from_link.eop   = 1'b0;
+    from_link.kind  = '0;
+    from_link.data  = '0;
+    from_link.bytes = '0;
+  end
+
+  task automatic link_send(input item_t item, input bit expect_out);
+    int beats;
+    item_t segs[$];
+    beats = (item.data.size() + BeatBytes - 1) / BeatBytes;
+    if (expect_out) begin
+      segment(item, segs);
+      foreach (segs[i]) tx_expect.push_back(segs[i]);
+    end
+    for (int b = 0; b < beats; b++) begin
+      from_link.valid <= 1'b1;
+      from_link.sop   <= (b == 0);
+      from_link.eop   <= (b == beats - 1);
+      from_link.kind  <= item.kind;
+      from_link.data  <= pack(item.data, b * BeatBytes, 1'b1);
+      from_link.bytes <= (b == beats - 1) ? 6'(item.data.size() - b * BeatBytes) : 6'(BeatBytes);
+      @(posedge clk);
+      while (!from_link.ready) @(posedge clk);
+    end
+    from_link.valid <= 1'b0;
+  endtask
+
+  // collect tunneled packets
+  item_t enq_cur;
+  int enq_len;
+  pkt_desc_t enq_desc;
+
+  always @(posedge clk) begin
+    enq.ready <= !rst && ($urandom_range(99) < enq_ready_pct);
+  end
+
+  always @(posedge clk) begin
+    if (!rst && enq.valid && enq.ready) begin
+      if (enq.sop) begin
+        enq_cur.kind = enq.desc.pdf;
+        enq_cur.data.delete();
+        enq_len  = enq.desc.len;
+        enq_desc = enq.desc;
+        check(
+            enq.desc.out_adp == adp_t'(PathOutAdp) && enq.desc.out_hopid == hopid_t'(PathOutHopId)
+                  && enq.desc.in_adp == adp_t'(Adp) && enq.desc.in_hopid == Usb3OutHopId
+                  && !enq.desc.suppid,
+            $sformatf("tunneled packet descriptor %p", enq.desc));
+      end
+      for (int k = 0; k < BeatBytes; k++) begin
+        if (enq_cur.data.size() < enq_len) enq_cur.data.push_back(beat_byte(enq.data, k));
+        else
+          check(beat_byte(enq.data, k) == 8'h00,
+                "padding byte past the tunneled length is not zero");
+      end
+      if (enq.eop) begin
+        item_t exp;
+        check(enq_cur.data.size() == enq_len, "tunneled packet has fewer beats than its length");
+        if (tx_expect.size() == 0) begin
+          check(1'b0, $sformatf(
+                "unexpected tunneled packet PDF %0h length %0d", enq_cur.kind, enq_len));
+        end else begin
+          exp = tx_expect.pop_front();
+          check(exp.kind == enq_cur.kind && exp.data == enq_cur.data, $sformatf(
+                "tunneled packet %0d: PDF %0h length %0d, expected PDF %0h length %0d",
+                tx_seen,
+                enq_cur.kind,
+                enq_cur.data.size(),
+                exp.kind,
+                exp.data.size()
+                ));
+        end
+        tx_seen++;
+      end
+    end
+  end
+
+  // -----------------------------------------------------------------------
+  // Router to link: crossbar source within counted room, and link sink
+
+  item_t rx_expect[$];
+  int unsigned rx_seen = 0;
+  int room = RoomBeats;
+  int unsigned room_used = 0;
+
+  initial begin
+    egr.valid = 1'b0;
+    egr.sop = 1'b0;
+    egr.eop = 1'b0;
+    egr.data = '0;
+    egr.desc = '0;
+    egr.poison = 1'b0;
+    egr.debit_valid = 1'b0;
+    egr.debit_hopid = '0;
+    egr.refund_valid = 1'b0;
+    egr.refund_hopid = '0;
+  end
+
+  always @(posedge clk) begin
+    if (rst || clear) room = RoomBeats;
+    else if (egr.room_ret) room++;
+    if (!rst) check(room <= RoomBeats, "room returned beyond the output buffer");
+  end
+
+  task automatic xbar_send(input item_t seg, input bit poison);
+    int beats;
+    beats = (seg.data.size() + BeatBytes - 1) / BeatBytes;
+    if (beats == 0) beats = 1;
+    for (int b = 0; b < beats; b++) begin
+      while (room == 0 || $urandom_range(
+          9
+      ) == 0) begin
+        egr.valid <= 1'b0;
+        @(posedge clk);
+      end
+      room--;
+      egr.valid <= 1'b1;
+      egr.sop <= (b == 0);
+      egr.eop <= (b == beats - 1);
+      egr.data <= pack(seg.data, b * BeatBytes, 1'b0);
+      egr.poison <= poison && (b == beats - 1);
+      egr.desc <= '{
+          pdf: seg.kind,
+          suppid: 1'b0,
+          len: len_t'(seg.data.size()),
+          in_adp: adp_t'(PathOutAdp),
+          in_hopid: hopid_t'(PathOutHopId),
+          out_adp: adp_t'(Adp),
+          out_hopid: Usb3OutHopId
+      };
+      @(posedge clk);
+    end
+    egr.valid <= 1'b0;
+    egr.sop   <= 1'b0;
+    egr.eop   <= 1'b0;
+  endtask
+
+  item_t link_cur;
+  bit link_mid = 1'b0;
+
+  always @(posedge clk) begin
+    to_link.ready <= !rst && ($urandom_range(99) < link_ready_pct);
+  end
+
+  always @(posedge clk) begin
+    if (!rst && to_link.valid && to_link.ready) begin
+      int n;
+      if (to_link.sop) begin
+        check(!link_mid, "link item starts inside another");
+        link_cur.kind = to_link.kind;
+        link_cur.data.delete();
+        link_mid = 1'b1;
+      end else begin
+        check(link_mid, "link beat outside an item");
+        check(to_link.kind == link_cur.kind, "link item changes kind");
+      end
+      n = (to_link.bytes == 0) ? BeatBytes : to_link.bytes;
+      check(to_link.eop || n == BeatBytes, "link beat before the last is not full");
+      for (int k = 0; k < n; k++) link_cur.data.push_back(beat_byte(to_link.data, k));
+      if (to_link.eop) begin
+        item_t exp;
+        link_mid = 1'b0;
+        if (rx_expect.size() == 0) begin
+          check(1'b0, $sformatf(
+                "unexpected link item kind %0h size %0d", link_cur.kind, link_cur.data.size()));
+        end else begin
+          exp = rx_expect.pop_front();
+          check(exp.kind == link_cur.kind && exp.data == link_cur.data, $sformatf(
+                "link item %0d: kind %0h size %0d, expected kind %0h size %0d",
+                rx_seen,
+                link_cur.kind,
+                link_cur.data.size(),
+                exp.kind,
+                exp.data.size()
+                ));
+        end
+        rx_seen++;
+      end
+    end
+  end
+
+  // -----------------------------------------------------------------------
+  // Counters
+
+  int unsigned cnt_framing = 0;
+  int unsigned cnt_poisoned = 0;
+  int unsigned cnt_nopath = 0;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      cnt_framing += cnt.err_inc[ErrFraming];
+      cnt_poisoned += cnt.err_inc[ErrPoisoned];
+      cnt_nopath += cnt.err_inc[ErrNoPath];
+    end
+  end
+
+  task automatic wait_idle();
+    int quiet;
+    quiet = 0;
+    while (quiet < 200) begin
+      @(posedge clk);
+      if (tx_expect.size() == 0 && rx_expect.size() == 0 && !to_link.valid && !enq.valid) quiet++;
+      else quiet = 0;
+      if (quiet == 0 && cycle > Watchdog - 10) break;
+    end
+  endtask
+
+  task automatic set_path(input bit enable, input bit valid);
+    ctl.u3_path_enable = enable;
+    ctl.u3_valid = valid;
+    repeat (3) @(posedge clk);
+  endtask
+
+  function automatic item_t data_item(input int n);
+    item_t it;
+    it.kind = U3DataStart;
+    it.data = random_bytes(16 + n + 4);
+    return it;
+  endfunction
+
+  function automatic item_t small_item(input logic [3:0] kind);
+    item_t it;
+    it.kind = kind;
+    it.data = random_bytes($urandom_range(BeatBytes, 1));
+    return it;
+  endfunction
+
+  localparam logic [3:0] ItemKinds[7] = '{
+      U3Lfps,
+      U3OrdSet,
+      U3LinkCmd,
+      U3Header,
+      U3NullDph,
+      U3Pm,
+      U3DataStart
+  };
+
+  // -----------------------------------------------------------------------
+  // Phases
+
+  task automatic phase_tx();
+    int order[$];
+    for (int k = 0; k < 6; k++) link_send(small_item(ItemKinds[k]), 1'b1);
+    for (int n = 0; n <= 1024; n++) order.push_back(n);
+    order.shuffle();
+    foreach (order[i]) begin
+      link_send(data_item(order[i]), 1'b1);
+      if (i % 16 == 0) link_send(small_item(ItemKinds[$urandom_range(5)]), 1'b1);
+    end
+    wait_idle();
+    check(tx_expect.size() == 0, "tunneled packets missing at the end of the transmit phase");
+  endtask
+
+  task automatic rx_send_item(input item_t item);
+    item_t segs[$];
+    segment(item, segs);
+    rx_expect.push_back(item);
+    foreach (segs[i]) xbar_send(segs[i], 1'b0);
+  endtask
+
+  task automatic phase_rx();
+    int order[$];
+    for (int k = 0; k < 6; k++) rx_send_item(small_item(ItemKinds[k]));
+    for (int n = 0; n <= 1024; n++) order.push_back(n);
+    order.shuffle();
+    foreach (order[i]) begin
+      rx_send_item(data_item(order[i]));
+      if (i % 16 == 0) rx_send_item(small_item(ItemKinds[$urandom_range(5)]));
+    end
+    wait_idle();
+    check(rx_expect.size() == 0, "link items missing at the end of the receive phase");
+  endtask
+
+  // Each case sends a broken sequence followed by a good item, and expects
+  // the good item alone plus one count.
+  task automatic phase_seq();
+    item_t segs[$];
+    item_t good;
+    int framing0;
+    int poisoned0;
+
+    // Middle and End without Start
+    framing0 = cnt_framing;
+    segs.delete();
+    segment(data_item(600), segs);
+    xbar_send(segs[1], 1'b0);
+    xbar_send(segs[2], 1'b0);
+    rx_send_item(data_item(40));
+    wait_idle();
+    check(cnt_framing == framing0 + 2, $sformatf(
+          "Middle and End without Start counted %0d", cnt_framing - framing0));
+
+    // new Start inside a data packet: the partial one is discarded
+    framing0 = cnt_framing;
+    segs.delete();
+    segment(data_item(700), segs);
+    xbar_send(segs[0], 1'b0);
+    xbar_send(segs[1], 1'b0);
+    rx_send_item(data_item(300));
+    wait_idle();
+    check(cnt_framing == framing0 + 1, "Start inside a data packet not counted once");
+
+    // non-data item inside a data packet: the partial one goes, the item passes
+    framing0 = cnt_framing;
+    segs.delete();
+    segment(data_item(100), segs);
+    xbar_send(segs[0], 1'b0);
+    good = small_item(U3Header);
+    rx_send_item(good);
+    rx_send_item(data_item(5));
+    wait_idle();
+    check(cnt_framing == framing0 + 1, "non-data item inside a data packet not counted once");
+
+    // poisoned segment, each position
+    for (int pos = 0; pos < 3; pos++) begin
+      poisoned0 = cnt_poisoned;
+      segs.delete();
+      segment(data_item(520), segs);
+      for (int i = 0; i <= pos; i++) xbar_send(segs[i], i == pos);
+      rx_send_item(data_item(64));
+      wait_idle();
+      check(cnt_poisoned == poisoned0 + 1, $sformatf("poisoned segment %0d not counted", pos));
+    end
+
+    // poisoned non-data item
+    poisoned0 = cnt_poisoned;
+    xbar_send(small_item(U3LinkCmd), 1'b1);
+    rx_send_item(small_item(U3Pm));
+    wait_idle();
+    check(cnt_poisoned == poisoned0 + 1, "poisoned non-data item not counted");
+  endtask
+
+  // Every Path Enable and Valid combination, in both directions, with
+  // remote termination checked after each change.
+  task automatic check_term(input string where);
+    bit link;
+    repeat (4) @(posedge clk);
+    link = adp_up[path_entry.dw0.out_adapter[2:0]];
+    check(remote_term == (ctl.u3_path_enable && ctl.u3_valid && link), $sformatf(
+          "remote termination %0b at %s (enable %0b valid %0b link %0b)",
+          remote_term,
+          where,
+          ctl.u3_path_enable,
+          ctl.u3_valid,
+          link
+          ));
+  endtask
+
+  task automatic phase_enable();
+    for (int combo = 0; combo < 4; combo++) begin
+      bit enable;
+      bit valid;
+      int nopath0;
+      enable = combo[1];
+      valid  = combo[0];
+      set_path(enable, valid);
+      check_term($sformatf("combination %0d", combo));
+
+      if (enable && valid) begin
+        link_send(data_item(200), 1'b1);
+        rx_send_item(data_item(300));
+        wait_idle();
+      end else begin
+        item_t it;
+        // the link side is refused
+        it = small_item(U3LinkCmd);
+        fork
+          link_send(it, 1'b0);
+        join_none
+        repeat (50) @(posedge clk);
+        check(!from_link.ready, "link item accepted with the path inactive");
+        // the router side drops and counts
+        nopath0 = cnt_nopath;
+        xbar_send(small_item(U3Header), 1'b0);
+        repeat (20) @(posedge clk);
+        check(cnt_nopath == nopath0 + 1, "packet on an inactive path not counted");
+        set_path(1'b1, 1'b1);
+        wait fork;
+        tx_expect.push_back(it);
+        wait_idle();
+      end
+    end
+
+    // link of the output adapter
+    set_path(1'b1, 1'b1);
+    adp_up[PathOutAdp] = 1'b0;
+    check_term("output link down");
+    adp_up[PathOutAdp] = 1'b1;
+    check_term("output link up");
+    ctl.u3_valid = 1'b0;
+    check_term("Valid cleared");
+    ctl.u3_valid = 1'b1;
+    check_term("Valid set");
+    ctl.u3_path_enable = 1'b0;
+    check_term("Path Enable cleared");
+    ctl.u3_path_enable = 1'b1;
+    check_term("Path Enable set");
+    path_entry.dw0.out_adapter = adp_field_t'(PathOutAdp + 1);
+    check_term("output adapter moved to a down link");
+    check(!remote_term, "remote termination with the output adapter's link down");
+    path_entry.dw0.out_adapter = adp_field_t'(PathOutAdp);
+    check_term("output adapter restored");
+  endtask
+
+  // clear in the middle of a data packet
+  task automatic phase_clear();
+    item_t segs[$];
+    segment(data_item(900), segs);
+    xbar_send(segs[0], 1'b0);
+    xbar_send(segs[1], 1'b0);
+    repeat (5) @(posedge clk);
+    clear <= 1'b1;
+    @(posedge clk);
+    clear <= 1'b0;
+    @(posedge clk);
+    // the rest of the old packet is out of sequence now
+    xbar_send(segs[2], 1'b0);
+    xbar_send(segs[3], 1'b0);
+    xbar_send(segs[4], 1'b0);
+    rx_send_item(data_item(77));
+    wait_idle();
+  endtask
+
+  initial begin
+    string test;
+    if (!$value$plusargs("test=%s", test)) test = "all";
+    if ($test$plusargs("backpressure")) begin
+      enq_ready_pct  = 60;
+      link_ready_pct = 60;
+    end
+
+    ctl = '0;
+    ctl.u3_path_enable = 1'b1;
+    ctl.u3_valid = 1'b1;
+    adp_up = '0;
+    adp_up[PathOutAdp] = 1'b1;
+
+    repeat (5) @(posedge clk);
+    rst <= 1'b0;
+    @(posedge clk);
+
+    if (test == "tx" || test == "all") phase_tx();
+    if (test == "rx" || test == "all") phase_rx();
+    if (test == "seq" || test == "all") phase_seq();
+    if (test == "enable" || test == "all") phase_enable();
+    if (test == "clear" || test == "all") phase_clear();
+
+    check(tx_expect.size() == 0 && rx_expect.size() == 0, "expected traffic left over");
+    $display("checks %0d errors %0d, %0d tunneled packets, %0d link items", checks, errors,
+             tx_seen, rx_seen);
+    if (checks > 0 && errors == 0) $display("TEST PASSED (%0d checks)", checks);
+    else $display("TEST FAILED (%0d checks, %0d errors)", checks, errors);
+    $finish;
+  end
+
+endmodule
