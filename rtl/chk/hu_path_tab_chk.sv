@@ -1,0 +1,64 @@
+// Path table checker
+module hu_path_tab_chk (
+    input logic                clk,
+    input logic                rst,
+    input logic                clear,
+    input logic                look_req,
+    input hu_pkg::hopid_t      look_hopid,
+    input logic                look_valid,
+    input hu_pkg::path_entry_t look_entry,
+    input logic                wr_valid,
+    input logic                rd_valid,
+    input logic                rd_resp_valid,
+    input logic                ev_valid,
+    input hu_pkg::hopid_t      ev_hopid,
+    input hu_pkg::path_entry_t ev_old,
+    input hu_pkg::path_entry_t ev_new
+);
+
+  import hu_pkg::*;
+  import hu_own_pkg::*;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (rst);
+
+  // Lookup answers in the next cycle, always
+  a_lookup_latency :
+  assert property (look_valid == $past(look_req))
+  else $error("path table: lookup result not one cycle after its request");
+
+  a_lookup_control :
+  assert property (look_req && look_hopid == '0 |=> look_entry.dw1.valid &&
+                   look_entry.dw1.priority_ == PrioControl && look_entry.dw0 == '0)
+  else $error("path table: entry 0 is not the control entry");
+
+  // Configuration reads answer two cycles later
+  a_read_latency :
+  assert property (rd_valid && !clear ##1 !clear |=> rd_resp_valid)
+  else $error("path table: read without a response two cycles later");
+
+  a_read_spurious :
+  assert property (rd_resp_valid |-> $past(rd_valid, 2))
+  else $error("path table: read response without a read");
+
+  // The configuration unit issues one access per cycle
+  a_one_access :
+  assert property (!(wr_valid && rd_valid))
+  else $error("path table: read and write in one cycle");
+
+  // Events report a real change of a path that is or was valid
+  a_event_change :
+  assert property (ev_valid |-> ev_old != ev_new && (ev_old.dw1.valid || ev_new.dw1.valid))
+  else $error("path table: event without a change");
+
+  a_event_hopid :
+  assert property (ev_valid |-> ev_hopid != '0)
+  else $error("path table: event on HopID 0");
+
+  a_event_clear :
+  assert property (clear |=> !ev_valid)
+  else $error("path table: event after clear");
+
+endmodule
