@@ -153,6 +153,7 @@ module hu_buf #(
   queue_t                                 dq2_queue;
   logic                                   dq2_bad;
   logic                                   dq2_seen;
+  logic                                   dq2_stale;
   cell_t                                  dq2_cell;
   logic                                   dq2_ok;
   logic                                   dq2_grant;
@@ -210,7 +211,7 @@ module hu_buf #(
       .count    (unused_in_count)
   );
 
-  assign enq.ready = !rst && in_ready;
+  assign enq.ready = !rst && !clear && in_ready;
   assign {head_sop, head_eop, head_poison, head_desc, head_data} = head_word;
 
   //--------------------------------------------------------------------------
@@ -586,7 +587,7 @@ module hu_buf #(
   // head descriptor; the second checks the queue again and grants, refuses,
   // or discards a head that is complete and poisoned.
 
-  assign deq.req_ready = !rst && !dq1_valid && (!dq2_valid || dq2_done);
+  assign deq.req_ready = !rst && !clear && !dq1_valid && (!dq2_valid || dq2_done);
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
@@ -612,9 +613,19 @@ module hu_buf #(
     end
   end
 
+  // A request that waits in the second stage across a detach of its queue
+  // stays refused, even if a new packet reuses the head cell meanwhile
+  always_ff @(posedge clk) begin
+    if (dq1_valid) begin
+      dq2_stale <= detach && (pev_queue == dq1_queue);
+    end else if (detach && (pev_queue == dq2_queue)) begin
+      dq2_stale <= 1'b1;
+    end
+  end
+
   // The head read in the first stage must still be the head, or the packet
   // was detached and the descriptor read belongs to another packet
-  assign dq2_ok = dq2_valid && !dq2_bad && dq2_seen && path_valid[dq2_queue] &&
+  assign dq2_ok = dq2_valid && !dq2_bad && dq2_seen && !dq2_stale && path_valid[dq2_queue] &&
       (queue_count[dq2_queue] != '0) && (queue_head[dq2_queue] == dq2_cell) &&
       !(detach && (pev_queue == dq2_queue));
   assign dq2_discard = dq2_ok && cell_done[dq2_cell] && cell_poison[dq2_cell];
@@ -755,10 +766,11 @@ module hu_buf #(
     end
   end
 
-  // HopID 0 returns nothing, because Path 0 is not flow controlled
-  assign cret.deq_valid = !IsCtl && dfree_valid && (dfree_queue != '0);
+  // Every freed cell is reported, HopID 0 included; the receiver returns no
+  // credit for HopID 0
+  assign cret.deq_valid = dfree_valid;
   assign cret.deq_hopid = hopid_t'(dfree_queue);
-  assign cret.flush_valid = !IsCtl && wfree_valid && (wfree_queue != '0);
+  assign cret.flush_valid = wfree_valid;
   assign cret.flush_hopid = hopid_t'(wfree_queue);
   assign cret.flush_busy = (walk_count != '0) || detach ||
       (!IsCtl && pathev.valid && (pathev.hopid != '0) && pathev.old_entry.dw1.valid);
@@ -767,7 +779,7 @@ module hu_buf #(
     if (rst || clear) begin
       cret.drop_valid <= 1'b0;
     end else begin
-      cret.drop_valid <= IsLane && (drop_overflow || drop_nopath) && (sop_queue != '0);
+      cret.drop_valid <= drop_overflow || drop_nopath;
     end
   end
 

@@ -1,0 +1,179 @@
+// Assertions of the packet buffer
+module hu_buf_chk #(
+    parameter int unsigned Cells = 128,
+    parameter int unsigned NumQueues = 128,
+    parameter int unsigned NfcCells = 4,
+    parameter int unsigned PoolCells = 32,
+    parameter bit IsLane = 1'b1,
+    parameter bit IsCtl = 1'b0,
+    parameter int unsigned WordIdxBits = 2,
+    parameter int unsigned CellBits = $clog2(Cells),
+    parameter int unsigned CountBits = $clog2(Cells + 1),
+    parameter int unsigned QueueBits = $clog2(NumQueues)
+) (
+    input logic clk,
+    input logic rst,
+    input logic clear,
+
+    input logic enq_valid,
+    input logic enq_ready,
+    input logic head_valid,
+    input logic head_sop,
+    input logic pkt_open,
+
+    input logic                        req_valid,
+    input logic                        req_ready,
+    input logic                        resp_valid,
+    input logic                        rd_valid,
+    input logic                        rd_ready,
+    input logic                        rd_sop,
+    input logic                        rd_eop,
+    input logic                        rd_poison,
+    input logic [hu_pkg::BeatBits-1:0] rd_data,
+
+    input logic                   store_rd_en,
+    input logic [   CellBits-1:0] store_rd_cell,
+    input logic [WordIdxBits-1:0] store_rd_word,
+    input logic [      Cells-1:0] cell_done,
+    input logic                   wr_active,
+    input logic [   CellBits-1:0] wr_cell,
+    input logic [  WordIdxBits:0] wr_words,
+
+    input logic [CountBits-1:0] free_count,
+    input logic [          7:0] occ        [NumQueues],
+    input logic [          6:0] pca        [NumQueues],
+    input logic [          7:0] shared_used,
+
+    input logic                 admit,
+    input logic [ CellBits-1:0] free_head,
+    input logic [QueueBits-1:0] sop_queue,
+    input logic                 dfree_valid,
+    input logic [ CellBits-1:0] dfree_cell,
+    input logic                 wfree_valid,
+    input logic [ CellBits-1:0] wfree_cell,
+    input logic                 pop,
+    input logic [ CellBits-1:0] dq2_cell,
+    input logic [QueueBits-1:0] dq2_queue,
+    input logic                 detach,
+    input logic [QueueBits-1:0] pev_queue,
+
+    input logic word_push,
+    input logic word_ready,
+    input logic grant_push,
+    input logic grant_ready
+);
+
+  // Sums over the queues
+  int unsigned occ_sum;
+  int unsigned shared_sum;
+  logic        alloc_over;
+
+  always_comb begin
+    occ_sum = 0;
+    shared_sum = 0;
+    alloc_over = 1'b0;
+    for (int q = 0; q < NumQueues; q++) begin
+      occ_sum += 32'(occ[q]);
+      if ((q != 0) && (occ[q] > 8'(pca[q]))) begin
+        shared_sum += 32'(occ[q]) - 32'(pca[q]);
+        alloc_over = 1'b1;
+      end
+    end
+  end
+
+  // Outstanding dequeue requests
+  int outstanding;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) outstanding <= 0;
+    else outstanding <= outstanding + ((req_valid && req_ready) ? 1 : 0) - (resp_valid ? 1 : 0);
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (rst || clear);
+
+  // Handshakes
+  a_ready_in_reset :
+  assert property (@(posedge clk) rst |-> !enq_ready && !req_ready);
+  if (IsLane) begin : g_lane
+    a_lane_never_waits :
+    assert property (enq_valid |-> enq_ready);
+    a_shared_sum :
+    assert property (32'(shared_used) == shared_sum);
+    a_over_is_shared :
+    assert property (alloc_over |-> shared_used != '0);
+    a_nfc_cap :
+    assert property (32'(occ[0]) <= NfcCells);
+  end else begin : g_wait
+    a_enq_hold :
+    assert property (enq_valid && !enq_ready |=> enq_valid);
+    a_within_alloc :
+    assert property (IsCtl || !alloc_over);
+  end
+
+  // FIFOs
+  a_word_fifo_room :
+  assert property (word_push |-> word_ready);
+  a_grant_fifo_room :
+  assert property (grant_push |-> grant_ready);
+  a_free_not_empty :
+  assert property (admit |-> free_count != '0);
+
+  // Reads stay behind the writer and the delivered end
+  a_read_written :
+  assert property (store_rd_en |-> cell_done[store_rd_cell] ||
+      (wr_active && (wr_cell == store_rd_cell) && ({1'b0, store_rd_word} < wr_words)));
+
+  // Cells and credits
+  a_cells_conserved :
+  assert property (32'(free_count) + occ_sum == Cells);
+  a_shared_cap :
+  assert property (32'(shared_used) <= PoolCells);
+
+  // Free map and per-queue order, against shadow copies
+  logic [Cells-1:0] free_map;
+  logic [Cells-1:0] walk_map;
+  int               queue_cells[NumQueues][$];
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      free_map <= '1;
+      walk_map <= '0;
+      for (int q = 0; q < NumQueues; q++) queue_cells[q].delete();
+    end else begin
+      if (admit) begin
+        a_alloc_free :
+        assert (free_map[free_head])
+        else $error("cell %0d allocated while in use", free_head);
+        free_map[free_head] <= 1'b0;
+        queue_cells[sop_queue].push_back(int'(free_head));
+      end
+      if (dfree_valid) begin
+        a_deq_free_once :
+        assert (!free_map[dfree_cell])
+        else $error("cell %0d freed twice", dfree_cell);
+        free_map[dfree_cell] <= 1'b1;
+      end
+      if (wfree_valid) begin
+        a_walk_free_once :
+        assert (!free_map[wfree_cell] && walk_map[wfree_cell])
+        else $error("walker freed cell %0d that was not detached", wfree_cell);
+        free_map[wfree_cell] <= 1'b1;
+        walk_map[wfree_cell] <= 1'b0;
+      end
+      if (pop) begin
+        a_queue_order :
+        assert (queue_cells[dq2_queue].size() != 0 && queue_cells[dq2_queue][0] == int'(dq2_cell))
+        else $error("queue %0d dequeued cell %0d out of order", dq2_queue, dq2_cell);
+        if (queue_cells[dq2_queue].size() != 0) void'(queue_cells[dq2_queue].pop_front());
+      end
+      if (detach) begin
+        foreach (queue_cells[pev_queue][i]) walk_map[queue_cells[pev_queue][i]] <= 1'b1;
+        queue_cells[pev_queue].delete();
+      end
+    end
+  end
+
+endmodule
