@@ -1,0 +1,613 @@
+// Testbench of the lane egress: framing, HEC and the credit protocol
+module tb_hu_lane_tx;
+  import hu_pkg::*;
+  import hu_own_pkg::*;
+  import hu_build_pkg::*;
+
+  localparam int unsigned Adp = 1;
+  localparam int unsigned RoomBeats = LaneTxBufBeats;
+  localparam int unsigned Watchdog = 1_000_000;
+  localparam int unsigned Pool = LaneSharedCells;
+
+  typedef byte unsigned bytes_t[$];
+
+  typedef struct {
+    hopid_t     hopid;
+    logic [3:0] pdf;
+    logic       suppid;
+    bytes_t     data;
+    logic       poison;
+  } pkt_t;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  logic clear = 1'b0;
+
+  hu_egr_if egr ();
+  hu_lane_tx_if lane ();
+  hu_crec_if crec ();
+  hu_link_if link ();
+  hu_cnt_if cnt ();
+
+  hu_lane_tx #(
+      .Build(BuildHost),
+      .Adp  (Adp)
+  ) dut (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(clear),
+      .egr  (egr),
+      .lane (lane),
+      .crec (crec),
+      .link (link),
+      .cnt  (cnt)
+  );
+
+  always #1 clk = !clk;
+
+  int unsigned checks = 0;
+  int unsigned errors = 0;
+  int unsigned cycle = 0;
+  int unsigned ready_pct = 100;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) $fatal(1, "watchdog: no progress after %0d cycles", cycle);
+  end
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("%s", what);
+    end
+  endtask
+
+  // HEC written from its parameters: CRC-8, poly 07h, init 00h, xorout 55h,
+  // over header bits 31 down to 8
+  function automatic logic [7:0] model_hec(input logic [31:0] header);
+    logic [7:0] crc;
+    crc = 8'h00;
+    for (int i = 31; i >= 8; i--) begin
+      logic feedback;
+      feedback = crc[7] ^ header[i];
+      crc = {crc[6:0], 1'b0};
+      if (feedback) crc = crc ^ 8'h07;
+    end
+    return crc ^ 8'h55;
+  endfunction
+
+  function automatic beat_t pack(input bytes_t q, input int first);
+    beat_t b;
+    b = '0;
+    for (int k = 0; k < BeatBytes; k++) begin
+      if (first + k < q.size()) b[32*(k/4)+31-8*(k%4)-:8] = q[first+k];
+    end
+    return b;
+  endfunction
+
+  function automatic byte unsigned beat_byte(input beat_t b, input int k);
+    return b[32*(k/4)+31-8*(k%4)-:8];
+  endfunction
+
+  // -----------------------------------------------------------------------
+  // Credit model
+
+  int credit[NumHopIds];
+  int alloc[NumHopIds];
+  int pending[NumHopIds];
+  int shared_free;
+  bit synced;
+  bit ese[NumHopIds];
+
+  function automatic int overdraft(input int value);
+    return (value < 0) ? -value : 0;
+  endfunction
+
+  function automatic void model_add(input int h, input int n);
+    shared_free += (n < overdraft(credit[h])) ? n : overdraft(credit[h]);
+    credit[h] += n;
+  endfunction
+
+  function automatic void model_clear();
+    for (int h = 0; h < NumHopIds; h++) begin
+      credit[h]  = 0;
+      alloc[h]   = 0;
+      pending[h] = 0;
+    end
+    shared_free = 0;
+    synced = 1'b0;
+  endfunction
+
+  // -----------------------------------------------------------------------
+  // Sideband drivers
+
+  initial begin
+    crec.valid = 1'b0;
+    crec.rec = '0;
+    egr.valid = 1'b0;
+    egr.sop = 1'b0;
+    egr.eop = 1'b0;
+    egr.data = '0;
+    egr.desc = '0;
+    egr.poison = 1'b0;
+    egr.debit_valid = 1'b0;
+    egr.debit_hopid = '0;
+    egr.refund_valid = 1'b0;
+    egr.refund_hopid = '0;
+    link.up = 1'b0;
+    link.recovery = 1'b0;
+    link.went_down = 1'b0;
+    link.came_up = 1'b0;
+    link.resync = 1'b0;
+  end
+
+  task automatic send_rec(input crec_op_e op, input int h, input int count, input int held);
+    crec.valid <= 1'b1;
+    crec.rec   <= '{op: op, hopid: hopid_t'(h), count: 8'(count), held: 8'(held)};
+    @(posedge clk);
+    crec.valid <= 1'b0;
+    unique case (op)
+      CrecAdd: model_add(h, count);
+      CrecSet: begin
+        credit[h] += count - alloc[h];
+        alloc[h] = count;
+        shared_free = Pool;
+        for (int i = 1; i < NumHopIds; i++) shared_free -= overdraft(credit[i]);
+      end
+      CrecSharedSet: begin
+        for (int i = 0; i < NumHopIds; i++) begin
+          credit[i] = 0;
+          alloc[i]  = 0;
+        end
+        shared_free = count;
+        synced = 1'b0;
+      end
+      CrecSync: begin
+        credit[h] = count - held - pending[h];
+        alloc[h]  = count;
+        shared_free -= overdraft(credit[h]);
+      end
+      default: synced = 1'b1;
+    endcase
+  endtask
+
+  task automatic resync(input int count_of[NumHopIds], input int held_of[NumHopIds]);
+    send_rec(CrecSharedSet, 0, Pool, 0);
+    for (int h = 1; h < NumHopIds; h++) send_rec(CrecSync, h, count_of[h], held_of[h]);
+    send_rec(CrecSyncDone, 0, 0, 0);
+  endtask
+
+  task automatic debit(input int h);
+    egr.debit_valid <= 1'b1;
+    egr.debit_hopid <= hopid_t'(h);
+    @(posedge clk);
+    egr.debit_valid <= 1'b0;
+    if (credit[h] <= 0) shared_free--;
+    credit[h]--;
+    pending[h]++;
+  endtask
+
+  task automatic refund(input int h);
+    egr.refund_valid <= 1'b1;
+    egr.refund_hopid <= hopid_t'(h);
+    @(posedge clk);
+    egr.refund_valid <= 1'b0;
+    model_add(h, 1);
+    pending[h]--;
+  endtask
+
+  // DUT eligibility against the model, once the last event has settled
+  task automatic compare_credits(input string where);
+    repeat (3) @(posedge clk);
+    for (int h = 1; h < NumHopIds; h++) begin
+      check(egr.ded_ok[h] == (credit[h] > 0), $sformatf(
+            "%s: ded_ok[%0d] %0b, model credit %0d", where, h, egr.ded_ok[h], credit[h]));
+    end
+    check(egr.shared_ok == (shared_free > 0), $sformatf(
+          "%s: shared_ok %0b, model shared count %0d", where, egr.shared_ok, shared_free));
+    check(egr.hold == (link.up && (link.recovery || !synced)), $sformatf("%s: hold", where));
+    check(egr.discard == !link.up, $sformatf("%s: discard", where));
+  endtask
+
+  // Debit h until the DUT says no, compare the count with the model, and
+  // give it all back.
+  task automatic probe(input int h, input string where);
+    int n;
+    int expect_n;
+    expect_n = (credit[h] > 0) ? credit[h] : 0;
+    n = 0;
+    repeat (3) @(posedge clk);
+    while (egr.ded_ok[h] && n < 300) begin
+      debit(h);
+      @(posedge clk);
+      n++;
+    end
+    check(n == expect_n, $sformatf(
+          "%s: HopID %0d took %0d dedicated debits, model %0d", where, h, n, expect_n));
+    repeat (n) refund(h);
+  endtask
+
+  // -----------------------------------------------------------------------
+  // Crossbar stand-in: packets within counted room
+
+  pkt_t expect_q[$];
+  int room = RoomBeats;
+  int unsigned sent = 0;
+
+  always @(posedge clk) begin
+    if (rst || clear) room = RoomBeats;
+    else if (egr.room_ret) room++;
+    if (!rst) check(room <= RoomBeats, "room returned beyond the output buffer");
+  end
+
+  function automatic pkt_t random_pkt(input int h, input int len);
+    pkt_t p;
+    p.hopid = hopid_t'(h);
+    p.pdf = 4'($urandom);
+    p.suppid = 1'($urandom);
+    p.poison = 1'b0;
+    for (int i = 0; i < len; i++) p.data.push_back(byte'($urandom));
+    return p;
+  endfunction
+
+  // Sends a packet the crossbar has already decided on; with short set, the
+  // last beats stay zero and the packet is poisoned, as a short packet is.
+  task automatic xbar_send(input pkt_t p, input bit expect_out);
+    int beats;
+    beats = (p.data.size() + BeatBytes - 1) / BeatBytes;
+    if (expect_out) expect_q.push_back(p);
+    for (int b = 0; b < beats; b++) begin
+      while (room == 0 || $urandom_range(
+          7
+      ) == 0) begin
+        egr.valid <= 1'b0;
+        @(posedge clk);
+      end
+      room--;
+      egr.valid <= 1'b1;
+      egr.sop <= (b == 0);
+      egr.eop <= (b == beats - 1);
+      egr.data <= pack(p.data, b * BeatBytes);
+      egr.poison <= p.poison && (b == beats - 1);
+      egr.desc <= '{
+          pdf: p.pdf,
+          suppid: p.suppid,
+          len: len_t'(p.data.size()),
+          in_adp: adp_t'(3),
+          in_hopid: hopid_t'($urandom),
+          out_adp: adp_t'(Adp),
+          out_hopid: p.hopid
+      };
+      @(posedge clk);
+    end
+    egr.valid <= 1'b0;
+    egr.sop   <= 1'b0;
+    egr.eop   <= 1'b0;
+    sent++;
+  endtask
+
+  // decide by the model, debit, send
+  task automatic send_flow(input pkt_t p);
+    int h;
+    h = p.hopid;
+    if (h != 0) begin
+      while (!(credit[h] > 0 || (ese[h] && shared_free > 0))) send_rec(CrecAdd, h, 1, 0);
+      debit(h);
+    end
+    xbar_send(p, 1'b1);
+  endtask
+
+  // -----------------------------------------------------------------------
+  // Logical layer stand-in
+
+  pkt_t rx_cur;
+  int rx_dws;
+  bit rx_mid = 1'b0;
+  int unsigned received = 0;
+  int unsigned discard_count = 0;
+  int unsigned poison_count = 0;
+
+  always @(posedge clk) begin
+    lane.ready <= !rst && ($urandom_range(99) < ready_pct);
+  end
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      discard_count += cnt.err_inc[ErrLinkDiscard];
+      poison_count += cnt.err_inc[ErrPoisoned];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst && lane.valid && lane.ready) begin
+      check(lane.dws >= 1 && lane.dws <= 8, "dws out of range");
+      check(lane.eop || lane.dws == 8, "beat count_before the last is not full");
+      if (lane.sop) begin
+        check(!rx_mid, "packet starts inside another");
+        rx_mid = 1'b1;
+        rx_cur.data.delete();
+        rx_dws = 0;
+      end else begin
+        check(rx_mid, "beat outside a packet");
+      end
+      for (int k = 0; k < 4 * int'(lane.dws); k++) rx_cur.data.push_back(beat_byte(lane.data, k));
+      for (int k = 4 * int'(lane.dws); k < BeatBytes; k++) begin
+        check(beat_byte(lane.data, k) == 0, "byte past the valid DWs is not zero");
+      end
+      if (lane.eop) begin
+        rx_mid = 1'b0;
+        finish_packet(lane.poison);
+      end
+    end
+  end
+
+  task automatic finish_packet(input logic poison);
+    logic [31:0] header;
+    pkt_t exp;
+    int len;
+    header = {rx_cur.data[0], rx_cur.data[1], rx_cur.data[2], rx_cur.data[3]};
+    received++;
+    if (expect_q.size() == 0) begin
+      check(1'b0, "unexpected packet on the lane");
+      return;
+    end
+    exp = expect_q.pop_front();
+    len = exp.data.size();
+    check(poison == exp.poison, $sformatf("poison %0b, expected %0b", poison, exp.poison));
+    if (exp.hopid != 0) begin
+      pending[exp.hopid]--;
+      if (poison) model_add(exp.hopid, 1);
+    end
+    if (exp.poison) return;
+    check(
+        header[31:28] == exp.pdf && header[27] == exp.suppid && header[26:23] == 0
+              && header[22:16] == exp.hopid && header[15:8] == 8'(len),
+        $sformatf("header %08h for HopID %0d PDF %0h length %0d", header, exp.hopid, exp.pdf, len));
+    check(header[7:0] == model_hec(header), $sformatf("HEC of header %08h", header));
+    check(rx_cur.data.size() == 4 + 4 * ((len + 3) / 4), $sformatf(
+          "length %0d sent as %0d lane bytes", len, rx_cur.data.size()));
+    for (int i = 0; i < rx_cur.data.size() - 4; i++) begin
+      check(rx_cur.data[4+i] == ((i < len) ? exp.data[i] : 8'h00), $sformatf(
+            "payload byte %0d of a %0d-byte packet", i, len));
+    end
+  endtask
+
+  task automatic wait_drained();
+    int quiet;
+    quiet = 0;
+    while (quiet < 100) begin
+      @(posedge clk);
+      if (expect_q.size() == 0 && !lane.valid) quiet++;
+      else quiet = 0;
+    end
+  endtask
+
+  // -----------------------------------------------------------------------
+  // Link stand-in
+
+  task automatic link_come_up();
+    link.up <= 1'b1;
+    link.came_up <= 1'b1;
+    @(posedge clk);
+    link.came_up <= 1'b0;
+  endtask
+
+  task automatic link_go_down();
+    link.up <= 1'b0;
+    link.recovery <= 1'b0;
+    link.went_down <= 1'b1;
+    @(posedge clk);
+    link.went_down <= 1'b0;
+    model_clear();
+  endtask
+
+  task automatic bring_up(input int allocation);
+    int count_of[NumHopIds];
+    int held_of [NumHopIds];
+    for (int h = 0; h < NumHopIds; h++) begin
+      count_of[h] = allocation;
+      held_of[h]  = 0;
+    end
+    link_come_up();
+    repeat (3) @(posedge clk);
+    compare_credits("after link up");
+    resync(count_of, held_of);
+    compare_credits("after the first resync");
+  endtask
+
+  // -----------------------------------------------------------------------
+  // Phases
+
+  task automatic phase_frame();
+    int order[$];
+    for (int len = 1; len <= MaxPayloadBytes; len++) order.push_back(len);
+    order.shuffle();
+    foreach (order[i]) send_flow(random_pkt($urandom_range(NumHopIds - 1), order[i]));
+    // a 256-byte packet followed directly by a 4-byte one, and HopID 0
+    send_flow(random_pkt(5, 256));
+    send_flow(random_pkt(5, 4));
+    for (int i = 0; i < 20; i++) send_flow(random_pkt(0, $urandom_range(256, 1)));
+    wait_drained();
+    check(received == sent, $sformatf("%0d packets sent, %0d received", sent, received));
+  endtask
+
+  task automatic phase_credit();
+    for (int h = 1; h < NumHopIds; h++) ese[h] = (h % 3 == 0);
+    for (int step = 0; step < 3000; step++) begin
+      int h;
+      h = $urandom_range(12, 1);
+      randcase
+        4:
+        if (credit[h] > 0 || (ese[h] && shared_free > 0)) begin
+          debit(h);
+          xbar_send(random_pkt(h, $urandom_range(64, 1)), 1'b1);
+        end
+        2: send_rec(CrecAdd, h, $urandom_range(3, 1), 0);
+        1: send_rec(CrecSet, h, $urandom_range(20), 0);
+        1:
+        if (credit[h] > 0 || (ese[h] && shared_free > 0)) begin
+          debit(h);
+          refund(h);
+        end
+        1: begin
+          // debit and refund of one HopID in the same cycle, with an ADD
+          egr.debit_valid <= 1'b1;
+          egr.debit_hopid <= hopid_t'(h);
+          egr.refund_valid <= 1'b1;
+          egr.refund_hopid <= hopid_t'(h);
+          crec.valid <= 1'b1;
+          crec.rec <= '{op: CrecAdd, hopid: hopid_t'(h), count: 8'd1, held: 8'd0};
+          @(posedge clk);
+          egr.debit_valid <= 1'b0;
+          egr.refund_valid <= 1'b0;
+          crec.valid <= 1'b0;
+          if (credit[h] <= 0) shared_free--;
+          credit[h]--;
+          model_add(h, 1);
+          model_add(h, 1);
+        end
+      endcase
+      if (step % 50 == 0) compare_credits($sformatf("credit step %0d", step));
+    end
+    wait_drained();
+    compare_credits("end of the credit phase");
+    for (int h = 1; h <= 12; h++) probe(h, "end of the credit phase");
+  endtask
+
+  // Packets held in the buffer through Recovery are pending, and the SYNC
+  // charges them on top of what the partner holds.
+  task automatic phase_sync();
+    int count_of[NumHopIds];
+    int held_of [NumHopIds];
+    ready_pct = 0;
+    for (int i = 0; i < 6; i++) send_flow(random_pkt(7, 40));
+    for (int i = 0; i < 3; i++) send_flow(random_pkt(9, 200));
+    repeat (20) @(posedge clk);
+    link.recovery <= 1'b1;
+    repeat (10) @(posedge clk);
+    compare_credits("in Recovery");
+    link.recovery <= 1'b0;
+    link.resync   <= 1'b1;
+    @(posedge clk);
+    link.resync <= 1'b0;
+    for (int h = 0; h < NumHopIds; h++) begin
+      count_of[h] = 10 + h % 5;
+      held_of[h]  = h % 3;
+    end
+    resync(count_of, held_of);
+    compare_credits("after the resync with pending packets");
+    probe(7, "HopID 7 after the resync");
+    probe(9, "HopID 9 after the resync");
+    ready_pct = 100;
+    wait_drained();
+    probe(7, "HopID 7 once drained");
+    probe(9, "HopID 9 once drained");
+  endtask
+
+  task automatic phase_poison();
+    int   count_before;
+    pkt_t p;
+    count_before = poison_count;
+    for (int i = 0; i < 10; i++) begin
+      p = random_pkt(11, $urandom_range(256, 1));
+      p.poison = 1'b1;
+      send_flow(p);
+      send_flow(random_pkt(11, $urandom_range(256, 1)));
+    end
+    wait_drained();
+    check(poison_count == count_before + 10, $sformatf(
+          "%0d poisoned packets counted", poison_count - count_before));
+    compare_credits("after poisoned packets");
+    probe(11, "HopID 11 after poisoned packets");
+  endtask
+
+  // Everything not yet accepted by the link, a half-sent packet included,
+  // is dropped and counted when the link goes down.
+  task automatic phase_down();
+    int count_before;
+    int lost;
+    ready_pct = 30;
+    for (int i = 0; i < 8; i++)
+      send_flow(random_pkt($urandom_range(20, 1), $urandom_range(256, 1)));
+    wait (rx_mid == 1'b1);
+    @(negedge clk);
+    count_before = discard_count;
+    lost = expect_q.size();
+    link_go_down();
+    expect_q.delete();
+    rx_mid = 1'b0;
+    repeat (100) @(posedge clk);
+    check(!lane.valid, "lane valid with the link down");
+    check(room == RoomBeats, $sformatf("room %0d after the drop", room));
+    check(discard_count == count_before + lost, $sformatf(
+          "%0d packets counted at link down, %0d lost", discard_count - count_before, lost));
+    compare_credits("with the link down");
+    ready_pct = 100;
+    bring_up(30);
+    for (int i = 0; i < 20; i++) send_flow(random_pkt($urandom_range(20), $urandom_range(256, 1)));
+    wait_drained();
+  endtask
+
+  // The rest of a half-sent packet is discarded when Recovery starts, and
+  // it is no longer pending.
+  task automatic phase_recovery();
+    int count_of[NumHopIds];
+    int held_of[NumHopIds];
+    int count_before;
+    ready_pct = 100;
+    send_flow(random_pkt(13, 256));
+    send_flow(random_pkt(13, 100));
+    wait (rx_mid == 1'b1);
+    @(negedge clk);
+    link.recovery <= 1'b1;
+    count_before = discard_count;
+    void'(expect_q.pop_front());
+    pending[13]--;
+    rx_mid = 1'b0;
+    repeat (30) @(posedge clk);
+    check(discard_count == count_before + 1, "the cut packet is not counted once");
+    link.recovery <= 1'b0;
+    link.resync   <= 1'b1;
+    @(posedge clk);
+    link.resync <= 1'b0;
+    for (int h = 0; h < NumHopIds; h++) begin
+      count_of[h] = 25;
+      held_of[h]  = 0;
+    end
+    resync(count_of, held_of);
+    compare_credits("after Recovery in mid-packet");
+    probe(13, "HopID 13 after Recovery in mid-packet");
+    wait_drained();
+    probe(13, "HopID 13 once drained");
+  endtask
+
+  initial begin
+    string test;
+    if (!$value$plusargs("test=%s", test)) test = "all";
+    if ($test$plusargs("backpressure")) ready_pct = 50;
+    model_clear();
+    for (int h = 0; h < NumHopIds; h++) ese[h] = 1'b0;
+
+    repeat (5) @(posedge clk);
+    rst <= 1'b0;
+    @(posedge clk);
+    compare_credits("after reset");
+    bring_up(40);
+
+    if (test == "frame" || test == "all") phase_frame();
+    if (test == "credit" || test == "all") phase_credit();
+    if (test == "sync" || test == "all") phase_sync();
+    if (test == "poison" || test == "all") phase_poison();
+    if (test == "down" || test == "all") phase_down();
+    if (test == "recovery" || test == "all") phase_recovery();
+
+    wait_drained();
+    $display("checks %0d errors %0d, %0d packets sent, %0d received", checks, errors, sent,
+             received);
+    if (checks > 0 && errors == 0) $display("TEST PASSED (%0d checks)", checks);
+    else $display("TEST FAILED (%0d checks, %0d errors)", checks, errors);
+    $finish;
+  end
+
+endmodule
