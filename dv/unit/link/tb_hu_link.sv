@@ -1,0 +1,292 @@
+// Testbench of the link unit: states, pulses and Hot Plug Events, on a
+// downstream port of each build and the device build's upstream port
+module tb_hu_link;
+  import hu_pkg::*;
+  import hu_own_pkg::*;
+  import hu_build_pkg::*;
+
+  localparam int unsigned NumDuts = 3;
+  localparam int unsigned Watchdog = 100_000;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  logic link_up = 1'b0;
+  logic link_recovery = 1'b0;
+  adp_ctl_t lane0_ctl;
+  logic notify_ready = 1'b1;
+
+  logic lane_disable[NumDuts];
+  logic remove_paths[NumDuts];
+  logic upstream_loss[NumDuts];
+  logic st_up[NumDuts];
+  logic st_recovery[NumDuts];
+  logic notify_valid[NumDuts];
+
+  hu_link_if st[NumDuts] ();
+  hu_notify_if notify[NumDuts] ();
+
+  // host port 1, device port 0 (upstream), device port 2
+  localparam bit IsUpstream[NumDuts] = '{1'b0, 1'b1, 1'b0};
+  localparam int unsigned PortOf[NumDuts] = '{1, 0, 2};
+
+  hu_link #(
+      .Build(BuildHost),
+      .Port (1)
+  ) u_host_p1 (
+      .clk          (clk),
+      .rst          (rst),
+      .link_up      (link_up),
+      .link_recovery(link_recovery),
+      .lane0_ctl    (lane0_ctl),
+      .lane_disable (lane_disable[0]),
+      .st           (st[0]),
+      .notify       (notify[0]),
+      .remove_paths (remove_paths[0]),
+      .upstream_loss(upstream_loss[0])
+  );
+
+  hu_link #(
+      .Build(BuildDevice),
+      .Port (0)
+  ) u_device_p0 (
+      .clk          (clk),
+      .rst          (rst),
+      .link_up      (link_up),
+      .link_recovery(link_recovery),
+      .lane0_ctl    (lane0_ctl),
+      .lane_disable (lane_disable[1]),
+      .st           (st[1]),
+      .notify       (notify[1]),
+      .remove_paths (remove_paths[1]),
+      .upstream_loss(upstream_loss[1])
+  );
+
+  hu_link #(
+      .Build(BuildDevice),
+      .Port (2)
+  ) u_device_p2 (
+      .clk          (clk),
+      .rst          (rst),
+      .link_up      (link_up),
+      .link_recovery(link_recovery),
+      .lane0_ctl    (lane0_ctl),
+      .lane_disable (lane_disable[2]),
+      .st           (st[2]),
+      .notify       (notify[2]),
+      .remove_paths (remove_paths[2]),
+      .upstream_loss(upstream_loss[2])
+  );
+
+  always #1 clk = !clk;
+
+  int unsigned checks = 0;
+  int unsigned errors = 0;
+  int unsigned cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) $fatal(1, "watchdog: no progress after %0d cycles", cycle);
+  end
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("%s", what);
+    end
+  endtask
+
+  // -----------------------------------------------------------------------
+  // Model: what each change of the inputs must produce
+
+  typedef enum int {
+    ModelDown,
+    ModelUp,
+    ModelRecovery
+  } model_state_e;
+
+  model_state_e model_state = ModelDown;
+  int expect_came_up = 0;
+  int expect_went_down = 0;
+  int expect_resync = 0;
+  bit expect_events[NumDuts][$];
+
+  int seen_came_up[NumDuts];
+  int seen_went_down[NumDuts];
+  int seen_resync[NumDuts];
+  int seen_remove[NumDuts];
+  int seen_loss[NumDuts];
+  bit seen_events[NumDuts][$];
+
+  task automatic drive(input bit up, input bit recovery);
+    model_state_e next;
+    next = !up ? ModelDown : recovery ? ModelRecovery : ModelUp;
+    if (model_state == ModelDown && next != ModelDown) begin
+      expect_came_up++;
+      for (int d = 0; d < NumDuts; d++) begin
+        if (!IsUpstream[d] && !lane0_ctl.dhp) expect_events[d].push_back(1'b0);
+      end
+    end
+    if (model_state != ModelDown && next == ModelDown) begin
+      expect_went_down++;
+      for (int d = 0; d < NumDuts; d++) begin
+        if (!IsUpstream[d] && !lane0_ctl.dhp) expect_events[d].push_back(1'b1);
+      end
+    end
+    if (model_state == ModelRecovery && next == ModelUp) expect_resync++;
+    model_state = next;
+    link_up <= up;
+    link_recovery <= recovery;
+    repeat (4) @(posedge clk);
+    for (int d = 0; d < NumDuts; d++) begin
+      check(st_up[d] == (next != ModelDown) && st_recovery[d] == (next == ModelRecovery), $sformatf(
+            "unit %0d state up %0b recovery %0b, expected %s",
+            d,
+            st_up[d],
+            st_recovery[d],
+            next.name()
+            ));
+    end
+  endtask
+
+  // -----------------------------------------------------------------------
+  // Monitors
+
+  for (genvar d = 0; d < NumDuts; d++) begin : g_mon
+    always @(posedge clk) begin
+      if (rst) begin
+        seen_came_up[d] = 0;
+        seen_went_down[d] = 0;
+        seen_resync[d] = 0;
+        seen_remove[d] = 0;
+        seen_loss[d] = 0;
+      end else begin
+        seen_came_up[d] += st[d].came_up;
+        seen_went_down[d] += st[d].went_down;
+        seen_resync[d] += st[d].resync;
+        seen_remove[d] += remove_paths[d];
+        seen_loss[d] += upstream_loss[d];
+        if (notify[d].valid && notify[d].ready) begin
+          seen_events[d].push_back(notify[d].unplug);
+          check(notify[d].hotplug, "event is not a Hot Plug Event");
+          check(notify[d].adapter == adp_field_t'(2 * PortOf[d] + 1), $sformatf(
+                "unit %0d names adapter %0d", d, notify[d].adapter));
+        end
+      end
+    end
+    assign notify[d].ready = notify_ready;
+    assign st_up[d] = st[d].up;
+    assign st_recovery[d] = st[d].recovery;
+    assign notify_valid[d] = notify[d].valid;
+  end
+
+  task automatic compare_all(input string where);
+    repeat (6) @(posedge clk);
+    for (int d = 0; d < NumDuts; d++) begin
+      check(
+          seen_came_up[d] == expect_came_up && seen_went_down[d] == expect_went_down
+                && seen_resync[d] == expect_resync,
+          $sformatf(
+          "%s, unit %0d: came_up %0d/%0d went_down %0d/%0d resync %0d/%0d",
+          where,
+          d,
+          seen_came_up[d],
+          expect_came_up,
+          seen_went_down[d],
+          expect_went_down,
+          seen_resync[d],
+          expect_resync
+          ));
+      check(seen_remove[d] == (IsUpstream[d] ? 0 : expect_went_down), $sformatf(
+            "%s, unit %0d: remove_paths pulsed %0d times", where, d, seen_remove[d]));
+      check(seen_loss[d] == (IsUpstream[d] ? expect_went_down : 0), $sformatf(
+            "%s, unit %0d: upstream_loss pulsed %0d times", where, d, seen_loss[d]));
+      check(seen_events[d] == expect_events[d], $sformatf(
+            "%s, unit %0d: events %p, expected %p", where, d, seen_events[d], expect_events[d]));
+    end
+  endtask
+
+  initial begin
+    lane0_ctl = '0;
+    repeat (3) @(posedge clk);
+    rst <= 1'b0;
+    @(posedge clk);
+    for (int d = 0; d < NumDuts; d++) check(!notify_valid[d], "event queued out of reset");
+
+    // plug, Recovery, unplug
+    drive(1'b1, 1'b0);
+    drive(1'b1, 1'b1);
+    drive(1'b1, 1'b0);
+    drive(1'b1, 1'b1);
+    drive(1'b0, 1'b0);
+    compare_all("plug, Recovery and unplug");
+
+    // straight into Recovery from Down, and out of Recovery to Down
+    drive(1'b1, 1'b1);
+    drive(1'b1, 1'b0);
+    drive(1'b0, 1'b0);
+    compare_all("Recovery at link up");
+
+    // Disable Hot Plug Events
+    lane0_ctl.dhp = 1'b1;
+    drive(1'b1, 1'b0);
+    drive(1'b0, 1'b0);
+    lane0_ctl.dhp = 1'b0;
+    compare_all("DHP set");
+
+    // Lane Disable passes through
+    for (int v = 0; v < 2; v++) begin
+      lane0_ctl.lane_disable = v[0];
+      repeat (2) @(posedge clk);
+      for (int d = 0; d < NumDuts; d++) check(lane_disable[d] == v[0], "lane_disable");
+    end
+
+    // events wait for the control unit, and a full queue keeps the last state
+    notify_ready = 1'b0;
+    for (int i = 0; i < 5; i++) begin
+      drive(1'b1, 1'b0);
+      drive(1'b0, 1'b0);
+    end
+    drive(1'b1, 1'b0);
+    repeat (4) @(posedge clk);
+    for (int d = 0; d < NumDuts; d++) begin
+      if (!IsUpstream[d]) begin
+        // eleven events into four places: the pairs cancel, the plug stays
+        expect_events[d] = seen_events[d];
+        expect_events[d].push_back(1'b0);
+        expect_events[d].push_back(1'b1);
+        expect_events[d].push_back(1'b0);
+      end
+    end
+    for (int d = 0; d < NumDuts; d++) begin
+      check(notify_valid[d] == !IsUpstream[d], "queued events not presented while refused");
+    end
+    notify_ready = 1'b1;
+    compare_all("queue full");
+
+    // reset with the link up: a plug is seen again
+    rst <= 1'b1;
+    repeat (2) @(posedge clk);
+    rst <= 1'b0;
+    model_state = ModelDown;
+    expect_came_up = 0;
+    expect_went_down = 0;
+    expect_resync = 0;
+    for (int d = 0; d < NumDuts; d++) begin
+      expect_events[d].delete();
+      seen_events[d].delete();
+      if (!IsUpstream[d]) expect_events[d].push_back(1'b0);
+    end
+    expect_came_up = 1;
+    model_state = ModelUp;
+    repeat (4) @(posedge clk);
+    drive(1'b0, 1'b0);
+    compare_all("reset with the link up");
+
+    $display("checks %0d errors %0d", checks, errors);
+    if (checks > 0 && errors == 0) $display("TEST PASSED (%0d checks)", checks);
+    else $display("TEST FAILED (%0d checks, %0d errors)", checks, errors);
+    $finish;
+  end
+
+endmodule
