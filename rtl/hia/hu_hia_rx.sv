@@ -450,7 +450,7 @@ module hu_hia_rx
       .in_ready (),
       .in_data  (zeroing),
       .out_valid(wdone_valid),
-      .out_ready(xq_go && !xq_head.failed),
+      .out_ready(xq_pop && !xq_head.failed),
       .out_data (wdone_zeroed),
       .count    (wdone_count)
   );
@@ -497,7 +497,7 @@ module hu_hia_rx
       .in_ready (),
       .in_data  (ddone_new),
       .out_valid(ddone_valid),
-      .out_ready(xq_go && !xq_head.failed),
+      .out_ready(xq_pop && !xq_head.failed),
       .out_data (ddone_head),
       .count    (ddone_count)
   );
