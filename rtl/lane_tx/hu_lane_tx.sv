@@ -479,6 +479,7 @@ module hu_lane_tx
       .rst              (rst),
       .clear            (clear),
       .link_up          (link.up),
+      .link_recovery    (link.recovery),
       .crec_valid       (crec.valid),
       .crec             (crec.rec),
       .debit_valid      (egr.debit_valid),

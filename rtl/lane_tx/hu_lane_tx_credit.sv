@@ -11,6 +11,7 @@ module hu_lane_tx_credit
     input logic rst,
     input logic clear,
     input logic link_up,
+    input logic link_recovery,
 
     input logic  crec_valid,
     input crec_t crec,
@@ -195,7 +196,9 @@ module hu_lane_tx_credit
         shared_free <= shared_free + shared_t'(ev_delta_q[EvCrec]) + shared_t'(ev_delta_q[EvDebit])
             + shared_t'(ev_delta_q[EvRefund]) + shared_t'(ev_delta_q[EvSelf]);
 
-      if (rec_shared_set) synced <= 1'b0;
+      // Recovery drops the sync at once, so a packet cannot start between
+      // the end of Recovery and the partner's SHARED_SET.
+      if (rec_shared_set || link_recovery) synced <= 1'b0;
       else if (rec_sync_done) synced <= 1'b1;
     end
   end

@@ -1,0 +1,96 @@
+// Assertions of the lane egress
+module hu_lane_tx_chk
+  import hu_pkg::*;
+#(
+    parameter int unsigned BufBeats = 32
+) (
+    input logic clk,
+    input logic rst,
+    input logic clear,
+    input logic link_up,
+    input logic link_recovery,
+    input logic egr_valid,
+    input logic egr_sop,
+    input logic egr_eop,
+    input len_t egr_len,
+    input logic room_ret,
+    input logic hold,
+    input logic discard,
+    input logic lane_valid,
+    input logic lane_ready,
+    input logic lane_sop,
+    input logic lane_eop,
+    input beat_t lane_data,
+    input dwcnt_t lane_dws,
+    input logic lane_poison,
+    input logic [$clog2(BufBeats+1)-1:0] count
+);
+
+  int   occupancy;
+  logic egr_in_pkt;
+  logic lane_in_pkt;
+
+  // beats the crossbar has put in and not had back
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      occupancy <= 0;
+    end else begin
+      occupancy <= occupancy + int'(egr_valid) - int'(room_ret);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) egr_in_pkt <= 1'b0;
+    else if (egr_valid) egr_in_pkt <= !egr_eop;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || clear || !link_up || link_recovery) lane_in_pkt <= 1'b0;
+    else if (lane_valid && lane_ready) lane_in_pkt <= !lane_eop;
+  end
+
+  // crossbar side
+  a_room_bound :
+  assert property (@(posedge clk) disable iff (rst || clear) occupancy <= BufBeats);
+  a_room_ret_backed :
+  assert property (@(posedge clk) disable iff (rst || clear) room_ret |-> occupancy > 0 || egr_valid);
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (rst) count <= BufBeats);
+  a_egr_framing :
+  assert property (@(posedge clk) disable iff (rst || clear) egr_valid |-> (egr_sop == !egr_in_pkt));
+  a_egr_len :
+  assert property (@(posedge clk) disable iff (rst || clear)
+      egr_valid && egr_sop |-> egr_len >= 1 && egr_len <= MaxPayloadBytes);
+  a_hold_up :
+  assert property (@(posedge clk) disable iff (rst) hold |-> link_up);
+  a_discard_down :
+  assert property (@(posedge clk) disable iff (rst) discard == !link_up);
+
+  // lane side
+  a_lane_stable :
+  assert property (@(posedge clk) disable iff (rst || clear || !link_up || link_recovery)
+      lane_valid && !lane_ready |=> lane_valid && $stable(
+      lane_data
+  ) && $stable(
+      lane_sop
+  ) && $stable(
+      lane_eop
+  ) && $stable(
+      lane_dws
+  ) && $stable(
+      lane_poison
+  ));
+  a_lane_dws :
+  assert property (@(posedge clk) disable iff (rst)
+      lane_valid |-> (lane_eop ? (lane_dws >= 1 && lane_dws <= BeatDws) : lane_dws == BeatDws));
+  a_lane_poison_eop :
+  assert property (@(posedge clk) disable iff (rst) lane_valid && lane_poison |-> lane_eop);
+  a_lane_framing :
+  assert property (@(posedge clk) disable iff (rst || clear || !link_up || link_recovery)
+      lane_valid |-> (lane_sop == !lane_in_pkt));
+  a_lane_quiet_down :
+  assert property (@(posedge clk) disable iff (rst) !link_up |-> !lane_valid);
+  a_lane_reset :
+  assert property (@(posedge clk) rst |=> !lane_valid);
+
+endmodule
