@@ -4,4 +4,6 @@ rtl/pkg/hu_build_pkg.sv
 rtl/if/hu_link_if.sv
 rtl/if/hu_notify_if.sv
 rtl/link/hu_link.sv
+rtl/chk/hu_link_chk.sv
+rtl/chk/hu_link_bind.sv
 dv/unit/link/tb_hu_link.sv

@@ -228,21 +228,22 @@ module tb_hu_link;
     compare_all("Recovery at link up");
 
     // Disable Hot Plug Events
-    lane0_ctl.dhp = 1'b1;
+    lane0_ctl.dhp <= 1'b1;
+    @(posedge clk);
     drive(1'b1, 1'b0);
     drive(1'b0, 1'b0);
-    lane0_ctl.dhp = 1'b0;
+    lane0_ctl.dhp <= 1'b0;
     compare_all("DHP set");
 
     // Lane Disable passes through
     for (int v = 0; v < 2; v++) begin
-      lane0_ctl.lane_disable = v[0];
+      lane0_ctl.lane_disable <= v[0];
       repeat (2) @(posedge clk);
       for (int d = 0; d < NumDuts; d++) check(lane_disable[d] == v[0], "lane_disable");
     end
 
     // events wait for the control unit, and a full queue keeps the last state
-    notify_ready = 1'b0;
+    notify_ready <= 1'b0;
     for (int i = 0; i < 5; i++) begin
       drive(1'b1, 1'b0);
       drive(1'b0, 1'b0);
@@ -261,7 +262,7 @@ module tb_hu_link;
     for (int d = 0; d < NumDuts; d++) begin
       check(notify_valid[d] == !IsUpstream[d], "queued events not presented while refused");
     end
-    notify_ready = 1'b1;
+    notify_ready <= 1'b1;
     compare_all("queue full");
 
     // reset with the link up: a plug is seen again

@@ -1,0 +1,42 @@
+// Assertions of the link unit
+module hu_link_chk (
+    input logic clk,
+    input logic rst,
+    input logic up,
+    input logic recovery,
+    input logic went_down,
+    input logic came_up,
+    input logic resync,
+    input logic remove_paths,
+    input logic upstream_loss,
+    input logic notify_valid,
+    input logic notify_ready,
+    input logic notify_unplug,
+    input logic [2:0] count
+);
+
+  a_recovery_up :
+  assert property (@(posedge clk) disable iff (rst) recovery |-> up);
+  a_came_up :
+  assert property (@(posedge clk) disable iff (rst) came_up |-> up && !$past(up));
+  a_went_down :
+  assert property (@(posedge clk) disable iff (rst) went_down |-> !up && $past(up));
+  a_resync :
+  assert property (@(posedge clk) disable iff (rst) resync |-> up && !recovery && $past(recovery));
+  a_remove_paths :
+  assert property (@(posedge clk) disable iff (rst) remove_paths |-> went_down);
+  a_upstream_loss :
+  assert property (@(posedge clk) disable iff (rst) upstream_loss |-> went_down);
+  a_not_both :
+  assert property (@(posedge clk) disable iff (rst) !(remove_paths && upstream_loss));
+  a_notify_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      notify_valid && !notify_ready |=> notify_valid && $stable(
+      notify_unplug
+  ));
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (rst) count <= 3'd4);
+  a_notify_count :
+  assert property (@(posedge clk) disable iff (rst) notify_valid == (count != '0));
+
+endmodule
