@@ -101,7 +101,7 @@ module hu_usb3_seg
   // ---------------------------------------------------------------------
   // Segment writer
 
-  assign in_ready = active && !bank_busy[w_bank] && !clear;
+  assign in_ready = !rst && active && !bank_busy[w_bank] && !clear;
   assign accept = in_valid && in_ready;
   assign close = accept && (in_eop || (w_idx == IdxBits'(SegBeats - 1)));
 

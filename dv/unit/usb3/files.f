@@ -12,4 +12,6 @@ rtl/common/macro_models/fakeregfile_128x64.sv
 rtl/usb3/hu_usb3_seg.sv
 rtl/usb3/hu_usb3_rsm.sv
 rtl/usb3/hu_usb3.sv
+rtl/chk/hu_usb3_chk.sv
+rtl/chk/hu_usb3_bind.sv
 dv/unit/usb3/tb_hu_usb3.sv

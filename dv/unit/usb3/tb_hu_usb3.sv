@@ -99,7 +99,7 @@ module tb_hu_usb3;
 
   initial begin
     path_entry = '0;
-    path_entry.dw0.out_adapter = adp_field_t'(PathOutAdp);
+    path_entry.dw0.out_adapter <= adp_field_t'(PathOutAdp);
     path_entry.dw0.out_hopid = hopid_t'(PathOutHopId);
     path_entry.dw1.valid = 1'b1;
   end
@@ -358,8 +358,8 @@ module tb_hu_usb3;
   endtask
 
   task automatic set_path(input bit enable, input bit valid);
-    ctl.u3_path_enable = enable;
-    ctl.u3_valid = valid;
+    ctl.u3_path_enable <= enable;
+    ctl.u3_valid <= valid;
     repeat (3) @(posedge clk);
   endtask
 
@@ -535,22 +535,22 @@ module tb_hu_usb3;
 
     // link of the output adapter
     set_path(1'b1, 1'b1);
-    adp_up[PathOutAdp] = 1'b0;
+    adp_up[PathOutAdp] <= 1'b0;
     check_term("output link down");
-    adp_up[PathOutAdp] = 1'b1;
+    adp_up[PathOutAdp] <= 1'b1;
     check_term("output link up");
-    ctl.u3_valid = 1'b0;
+    ctl.u3_valid <= 1'b0;
     check_term("Valid cleared");
-    ctl.u3_valid = 1'b1;
+    ctl.u3_valid <= 1'b1;
     check_term("Valid set");
-    ctl.u3_path_enable = 1'b0;
+    ctl.u3_path_enable <= 1'b0;
     check_term("Path Enable cleared");
-    ctl.u3_path_enable = 1'b1;
+    ctl.u3_path_enable <= 1'b1;
     check_term("Path Enable set");
-    path_entry.dw0.out_adapter = adp_field_t'(PathOutAdp + 1);
+    path_entry.dw0.out_adapter <= adp_field_t'(PathOutAdp + 1);
     check_term("output adapter moved to a down link");
     check(!remote_term, "remote termination with the output adapter's link down");
-    path_entry.dw0.out_adapter = adp_field_t'(PathOutAdp);
+    path_entry.dw0.out_adapter <= adp_field_t'(PathOutAdp);
     check_term("output adapter restored");
   endtask
 
@@ -582,10 +582,10 @@ module tb_hu_usb3;
     end
 
     ctl = '0;
-    ctl.u3_path_enable = 1'b1;
-    ctl.u3_valid = 1'b1;
+    ctl.u3_path_enable <= 1'b1;
+    ctl.u3_valid <= 1'b1;
     adp_up = '0;
-    adp_up[PathOutAdp] = 1'b1;
+    adp_up[PathOutAdp] <= 1'b1;
 
     repeat (5) @(posedge clk);
     rst <= 1'b0;

@@ -1,0 +1,118 @@
+// Assertions of the USB3 adapter
+module hu_usb3_chk
+  import hu_pkg::*;
+#(
+    parameter int unsigned InBeats = 16,
+    parameter int unsigned StoreBeats = 128
+) (
+    input logic clk,
+    input logic rst,
+    input logic clear,
+    input logic active,
+    input logic path_enable,
+    input logic path_valid,
+    input logic remote_term,
+    input logic from_link_valid,
+    input logic from_link_ready,
+    input logic enq_valid,
+    input logic enq_ready,
+    input logic enq_sop,
+    input logic enq_eop,
+    input beat_t enq_data,
+    input pkt_desc_t enq_desc,
+    input logic to_link_valid,
+    input logic to_link_ready,
+    input logic to_link_sop,
+    input logic to_link_eop,
+    input logic [3:0] to_link_kind,
+    input beat_t to_link_data,
+    input logic [5:0] to_link_bytes,
+    input logic egr_valid,
+    input logic room_ret,
+    input logic [7:0] wr_ptr,
+    input logic [7:0] commit_ptr,
+    input logic [7:0] rd_ptr
+);
+
+  int   occupancy;
+  logic enq_in_pkt;
+  logic link_in_item;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) occupancy <= 0;
+    else occupancy <= occupancy + int'(egr_valid) - int'(room_ret);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) enq_in_pkt <= 1'b0;
+    else if (enq_valid && enq_ready) enq_in_pkt <= !enq_eop;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) link_in_item <= 1'b0;
+    else if (to_link_valid && to_link_ready) link_in_item <= !to_link_eop;
+  end
+
+  // path gate
+  a_ready_active :
+  assert property (@(posedge clk) disable iff (rst) from_link_ready |-> active);
+  a_active_ctl :
+  assert property (@(posedge clk) disable iff (rst) active |-> $past(path_enable && path_valid));
+  a_remote_term :
+  assert property (@(posedge clk) disable iff (rst) remote_term |-> $past(
+      path_enable && path_valid
+  ));
+  a_reset_ready :
+  assert property (@(posedge clk) rst |-> !from_link_ready);
+
+  // tunneled packets into the buffer
+  a_enq_stable :
+  assert property (@(posedge clk) disable iff (rst || clear)
+      enq_valid && !enq_ready |=> enq_valid && $stable(
+      enq_data
+  ) && $stable(
+      enq_sop
+  ) && $stable(
+      enq_eop
+  ) && $stable(
+      enq_desc
+  ));
+  a_enq_framing :
+  assert property (@(posedge clk) disable iff (rst || clear) enq_valid |-> (enq_sop == !enq_in_pkt));
+  a_enq_len :
+  assert property (@(posedge clk) disable iff (rst)
+      enq_valid && enq_sop |-> enq_desc.len >= 1 && enq_desc.len <= MaxPayloadBytes);
+  a_enq_hopid :
+  assert property (@(posedge clk) disable iff (rst) enq_valid |-> enq_desc.in_hopid == Usb3OutHopId);
+
+  // counted output buffer and reassembly store
+  a_room_bound :
+  assert property (@(posedge clk) disable iff (rst || clear) occupancy <= InBeats);
+  a_room_backed :
+  assert property (@(posedge clk) disable iff (rst || clear) room_ret |-> occupancy > 0 || egr_valid);
+  a_store_order :
+  assert property (@(posedge clk) disable iff (rst)
+      8'(commit_ptr - rd_ptr) <= 8'(wr_ptr - rd_ptr) && 8'(wr_ptr - rd_ptr) <= 8'(StoreBeats));
+
+  // link items
+  a_link_stable :
+  assert property (@(posedge clk) disable iff (rst || clear)
+      to_link_valid && !to_link_ready |=> to_link_valid && $stable(
+      to_link_data
+  ) && $stable(
+      to_link_sop
+  ) && $stable(
+      to_link_eop
+  ) && $stable(
+      to_link_kind
+  ) && $stable(
+      to_link_bytes
+  ));
+  a_link_framing :
+  assert property (@(posedge clk) disable iff (rst) to_link_valid |-> (to_link_sop == !link_in_item));
+  a_link_bytes :
+  assert property (@(posedge clk) disable iff (rst)
+      to_link_valid |-> to_link_bytes >= 1 && to_link_bytes <= 6'(BeatBytes)
+      && (to_link_eop || to_link_bytes == 6'(BeatBytes)));
+
+endmodule
