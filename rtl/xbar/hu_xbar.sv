@@ -92,20 +92,12 @@ module hu_xbar
     assign rd_poison[x] = rd[x].poison;
     assign rd[x].ready = rd_ready[x];
 
-    // path events pass one register before the flow tables
-    always_ff @(posedge clk) begin
-      if (rst || clear) begin
-        pv_valid[x] <= 1'b0;
-        pv_hopid[x] <= '0;
-        pv_old[x]   <= '0;
-        pv_new[x]   <= '0;
-      end else begin
-        pv_valid[x] <= pathev[x].valid;
-        pv_hopid[x] <= pathev[x].hopid;
-        pv_old[x]   <= pathev[x].old_entry;
-        pv_new[x]   <= pathev[x].new_entry;
-      end
-    end
+    // Path events reach the flow tables in the cycle after they are
+    // presented, so an enqueue event may follow its path's event directly.
+    assign pv_valid[x] = pathev[x].valid;
+    assign pv_hopid[x] = pathev[x].hopid;
+    assign pv_old[x] = pathev[x].old_entry;
+    assign pv_new[x] = pathev[x].new_entry;
   end
 
   // Ingress side

@@ -26,7 +26,7 @@ module hu_xbar_sched
     input adp_t   ev_out_adp  [NumXp],
     input hopid_t ev_out_hopid[NumXp],
 
-    // path change events of every ingress, registered
+    // path change events of every ingress
     input logic        pv_valid[NumXp],
     input hopid_t      pv_hopid[NumXp],
     input path_entry_t pv_old  [NumXp],
@@ -468,8 +468,10 @@ module hu_xbar_sched
         if (p_commit && (s_level == level_t'(p))) begin
           served_t next_served;
           served_t next_w;
-          next_served = (p_flow == cur[p]) ? served[p] + served_t'(1) : served_t'(1);
           next_w = weight_eff(p_weight);
+          // a flow picked again after its turn ran out starts a new turn
+          next_served = ((p_flow == cur[p]) && (served[p] < next_w)) ? served[p] + served_t'(1) :
+              served_t'(1);
           cur[p] <= p_flow;
           served[p] <= next_served;
           start[p] <= (next_served < next_w) ? p_flow : flow_t'(p_flow + flow_t'(1));

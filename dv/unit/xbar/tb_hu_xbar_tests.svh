@@ -1,0 +1,375 @@
+// Directed and random tests of the crossbar testbench
+
+bit stop_feed;
+int accepts[N][$];  // cycles of accepted dequeue requests, per ingress
+
+always @(posedge clk) begin
+  for (int i = 0; i < N; i++) begin
+    if (!rst && dq_req_valid[i] && dq_ready[i]) accepts[i].push_back(cycle);
+  end
+end
+
+// Keeps a queue at least depth packets deep until stop_feed
+task automatic feeder(input int ing, input int qid, input int depth, input bit fixed64);
+  fork
+    begin
+      while (!stop_feed) begin
+        @(posedge clk);
+        if (!is_ctl(ing) && !attached[ing][qid]) continue;
+        if (bq[ing][qid].size() + want[ing].size() < depth) begin
+          offer(ing, qid, fixed64 ? 64 : $urandom_range(256, 1));
+        end
+      end
+    end
+  join_none
+endtask
+
+task automatic set_pool(input int e, input int cells);
+  pool[e] = cells;
+  shared_free[e] = cells;
+endtask
+
+// In-flight debits of every lane path stay within what can be outstanding
+task automatic flight_monitor();
+  fork
+    begin
+      while (!stop_feed) begin
+        wait_cycles(50);
+        for (int e = 0; e < N; e++) begin
+          if (!is_lane(e)) continue;
+          for (int h = 1; h < NumHopIds; h++) begin
+            int flight;
+            flight = debits[e][h] - refunds[e][h] - delivered_flow[e][h];
+            if (debits[e][h] == 0) continue;
+            check(
+                flight >= 0 && flight <= 16 && credit[e][h] + flight + delivered_flow[e][h] -
+                      returns[e][h] == alloc[e][h],
+                $sformatf(
+                "egress %0d HopID %0d: %0d in flight, credit %0d, allocation %0d",
+                e,
+                h,
+                flight,
+                credit[e][h],
+                alloc[e][h]
+                ));
+          end
+        end
+      end
+    end
+  join_none
+endtask
+
+task automatic finish_traffic(input int limit);
+  stop_feed  = 1'b1;
+  returns_on = 1'b1;
+  quiesce(limit);
+  final_checks();
+endtask
+
+// Weights 4 and 1 on one egress, measured over granted packets
+task automatic test_weights();
+  int  base20;
+  int  base21;
+  int  got20;
+  int  got21;
+  real ratio;
+  set_path(3, 10, 1, 20, 2, 4, 1'b0, 60);
+  set_path(4, 11, 1, 21, 2, 1, 1'b0, 60);
+  drain_pct[1] = 50;
+  feeder(3, 10, 12, 1'b1);
+  feeder(4, 11, 12, 1'b1);
+  wait_cycles(500);
+  base20 = delivered_flow[1][20];
+  base21 = delivered_flow[1][21];
+  wait_cycles(8000);
+  got20 = delivered_flow[1][20] - base20;
+  got21 = delivered_flow[1][21] - base21;
+  ratio = (got21 == 0) ? 0.0 : real'(got20) / real'(got21);
+  $display("weights 4:1 measured %0d:%0d = %.3f", got20, got21, ratio);
+  check(got21 > 100 && ratio > 3.6 && ratio < 4.4, $sformatf("weight ratio %.3f", ratio));
+
+  // Weight 0 counts as 1
+  change_path(3, 10, 0, 1'b0);
+  wait_cycles(300);
+  base20 = delivered_flow[1][20];
+  base21 = delivered_flow[1][21];
+  wait_cycles(4000);
+  got20 = delivered_flow[1][20] - base20;
+  got21 = delivered_flow[1][21] - base21;
+  ratio = (got21 == 0) ? 0.0 : real'(got20) / real'(got21);
+  $display("weights 0:1 measured %0d:%0d = %.3f", got20, got21, ratio);
+  check(got21 > 100 && ratio > 0.9 && ratio < 1.1, $sformatf("weight ratio %.3f", ratio));
+  finish_traffic(5000);
+endtask
+
+// Strict Priority: the lower level waits while the higher one has packets
+task automatic test_priority();
+  int base_hi;
+  int base_lo;
+  int got_hi;
+  int got_lo;
+  set_path(3, 10, 1, 20, 6, 1, 1'b0, 100);
+  set_path(4, 11, 1, 21, 2, 15, 1'b0, 100);
+  set_path(5, 12, 1, 22, 2, 1, 1'b0, 100);
+  drain_pct[1] = 40;
+  feeder(3, 10, 12, 1'b1);
+  feeder(4, 11, 12, 1'b1);
+  feeder(5, 12, 12, 1'b1);
+  wait_cycles(500);
+  base_hi = delivered_flow[1][20];
+  base_lo = delivered_flow[1][21] + delivered_flow[1][22];
+  wait_cycles(5000);
+  got_hi = delivered_flow[1][20] - base_hi;
+  got_lo = delivered_flow[1][21] + delivered_flow[1][22] - base_lo;
+  $display("priority 6 got %0d, priority 2 got %0d", got_hi, got_lo);
+  check(got_hi > 500 && got_lo == 0, $sformatf("priority 6 %0d, priority 2 %0d", got_hi, got_lo));
+
+  // High level stops: the two low flows share by Weight 15:1
+  stop_feed = 1'b1;
+  wait_cycles(20);
+  stop_feed = 1'b0;
+  feeder(4, 11, 12, 1'b1);
+  feeder(5, 12, 12, 1'b1);
+  wait_cycles(500);
+  base_hi = delivered_flow[1][21];
+  base_lo = delivered_flow[1][22];
+  wait_cycles(8000);
+  got_hi = delivered_flow[1][21] - base_hi;
+  got_lo = delivered_flow[1][22] - base_lo;
+  $display("weights 15:1 measured %0d:%0d", got_hi, got_lo);
+  check(got_lo > 40 && real'(got_hi) / real'(got_lo) > 13.5 && real'(got_hi) / real'(got_lo) < 16.5,
+        $sformatf("weights 15:1 gave %0d:%0d", got_hi, got_lo));
+  finish_traffic(5000);
+endtask
+
+// Two ESE paths with no dedicated credit share a single shared credit
+task automatic test_ese_shared();
+  int sent;
+  set_path(3, 10, 1, 20, 2, 1, 1'b1, 0);
+  set_path(4, 11, 1, 21, 2, 1, 1'b1, 0);
+  set_pool(1, 1);
+  returns_on = 1'b0;
+  for (int k = 0; k < 3; k++) begin
+    offer(3, 10, 64);
+    offer(4, 11, 64);
+  end
+  wait_cycles(300);
+  sent = delivered_flow[1][20] + delivered_flow[1][21];
+  check(sent == 1 && debits[1][20] + debits[1][21] == 1, $sformatf(
+        "one shared credit sent %0d packets", sent));
+  returns_on = 1'b1;
+  wait_cycles(600);
+  sent = delivered_flow[1][20] + delivered_flow[1][21];
+  check(sent == 6, $sformatf("after returns %0d of 6 sent", sent));
+  finish_traffic(2000);
+endtask
+
+// Two egresses contend for one ingress with credit-limited paths
+task automatic test_contention();
+  set_path(3, 10, 1, 20, 2, 2, 1'b0, 3);
+  set_path(3, 11, 1, 21, 2, 1, 1'b1, 2);
+  set_path(3, 12, 2, 30, 2, 1, 1'b0, 3);
+  set_path(3, 13, 2, 31, 4, 3, 1'b1, 1);
+  set_path(4, 14, 1, 22, 2, 1, 1'b0, 4);
+  set_path(5, 15, 2, 32, 2, 1, 1'b1, 2);
+  set_pool(1, 2);
+  set_pool(2, 2);
+  ready_pct[3] = 60;
+  ready_pct[4] = 80;
+  ready_pct[5] = 80;
+  bubble_pct = 20;
+  resp_lat_max = 3;
+  drain_pct[1] = 70;
+  drain_pct[2] = 50;
+  ret_min = 2;
+  ret_max = 40;
+  for (int q = 10; q <= 13; q++) feeder(3, q, 6, 1'b0);
+  feeder(4, 14, 6, 1'b0);
+  feeder(5, 15, 6, 1'b0);
+  flight_monitor();
+  wait_cycles(20000);
+  $display("contention delivered %0d at egress 1, %0d at egress 2", delivered[1], delivered[2]);
+  check(delivered[1] > 1000 && delivered[2] > 1000, "contention made too little progress");
+  finish_traffic(5000);
+endtask
+
+// A path removed between the decision and the request is refused, and the
+// credit comes back
+task automatic test_removal();
+  set_path(3, 10, 1, 20, 2, 1, 1'b0, 4);
+  ready_pct[3] = 0;
+  wait_cycles(5);
+  offer(3, 10, 100);
+  wait_cycles(30);
+  check(debits[1][20] == 1, $sformatf("%0d debits before the removal", debits[1][20]));
+  remove_path(3, 10);
+  ready_pct[3] = 100;
+  wait_cycles(50);
+  check(refunds[1][20] == 1 && credit[1][20] == 4 && delivered[1] == 0, $sformatf(
+        "refunds %0d credit %0d delivered %0d", refunds[1][20], credit[1][20], delivered[1]));
+  set_path(3, 10, 1, 20, 2, 1, 1'b0, 4);
+  for (int k = 0; k < 10; k++) offer(3, 10, 40);
+  wait_cycles(300);
+  check(delivered_flow[1][20] == 10, $sformatf("%0d of 10 after setup", delivered_flow[1][20]));
+  finish_traffic(2000);
+endtask
+
+// 64-byte packets back to back take one decision every two cycles
+task automatic test_b2b64();
+  int first;
+  int last;
+  set_path(3, 10, 1, 20, 2, 1, 1'b0, 127);
+  ret_min = 2;
+  ret_max = 6;
+  // a lane queue holds at most 128 packets, so keep it below that
+  fork
+    for (int k = 0; k < 1000; k++) begin
+      while (bq[3][10].size() + want[3].size() >= 100) @(posedge clk);
+      offer(3, 10, 64);
+      @(posedge clk);
+    end
+  join_none
+  wait_cycles(2600);
+  check(accepts[3].size() == 1000, $sformatf("%0d of 1000 requested", accepts[3].size()));
+  if (accepts[3].size() == 1000) begin
+    first = accepts[3][100];
+    last  = accepts[3][900];
+    $display("b2b64: 800 decisions in %0d cycles", last - first);
+    check(last - first <= 1600 + 16, $sformatf("800 decisions took %0d cycles", last - first));
+  end
+  check(delivered_flow[1][20] == 1000, $sformatf("%0d of 1000 delivered", delivered_flow[1][20]));
+  finish_traffic(2000);
+endtask
+
+// Link down: the egress takes and discards what is granted, no credit used
+task automatic test_discard();
+  set_path(3, 10, 1, 20, 2, 1, 1'b0, 4);
+  set_path(4, 11, 1, 0 + 21, 2, 1, 1'b1, 2);
+  set_pool(1, 2);
+  discard_m[1]   = 1'b1;
+  credit[1][20]  = 0;
+  credit[1][21]  = 0;
+  shared_free[1] = 0;
+  for (int k = 0; k < 20; k++) begin
+    offer(3, 10, $urandom_range(256, 1));
+    offer(4, 11, $urandom_range(256, 1));
+  end
+  offer(0, xbar_adapter(Build, 1), 32);
+  wait_cycles(400);
+  check(discarded[1] == 41 && delivered[1] == 0 && debits[1][20] + debits[1][21] == 0, $sformatf(
+        "link down: discarded %0d delivered %0d", discarded[1], delivered[1]));
+
+  // link back up, credits resynchronized
+  discard_m[1]   = 1'b0;
+  credit[1][20]  = 4;
+  credit[1][21]  = 2;
+  shared_free[1] = 2;
+  for (int k = 0; k < 20; k++) begin
+    offer(3, 10, $urandom_range(256, 1));
+    offer(4, 11, $urandom_range(256, 1));
+  end
+  wait_cycles(1500);
+  check(delivered[1] == 40, $sformatf("link up: %0d of 40", delivered[1]));
+  finish_traffic(2000);
+endtask
+
+// Recovery holds the egress's flows and leaves the others running
+task automatic test_hold();
+  set_path(3, 10, 1, 20, 2, 1, 1'b0, 8);
+  set_path(4, 11, 2, 30, 2, 1, 1'b0, 8);
+  hold_m[1] = 1'b1;
+  for (int k = 0; k < 10; k++) begin
+    offer(3, 10, 100);
+    offer(4, 11, 100);
+    offer(0, xbar_adapter(Build, 1), 16);
+  end
+  wait_cycles(300);
+  check(delivered[1] == 0 && debits[1][20] == 0 && delivered_flow[2][30] == 10, $sformatf(
+        "hold: egress 1 got %0d, egress 2 got %0d", delivered[1], delivered_flow[2][30]));
+  hold_m[1] = 1'b0;
+  wait_cycles(500);
+  check(delivered[1] == 20, $sformatf("released: %0d of 20", delivered[1]));
+  finish_traffic(2000);
+endtask
+
+// Random paths, lengths, stalls, live changes, removals and bad heads
+task automatic test_random(input int cycles);
+  int used[N][NumHopIds];
+  int paths_ing[$];
+  int paths_hop[$];
+  for (int e = 0; e < N; e++) if (is_lane(e)) set_pool(e, 8);
+  for (int i = 1; i < N; i++) begin
+    for (int k = 0; k < 4; k++) begin
+      int e;
+      int oh;
+      int hop;
+      hop = 10 + k;
+      e   = $urandom_range(N - 1, 1);
+      do oh = $urandom_range(NumHopIds - 1, 1); while (used[e][oh]);
+      used[e][oh] = 1;
+      set_path(i, hop, e, oh, $urandom_range(7), $urandom_range(15), 1'($urandom_range(1)),
+               $urandom_range(8, 1));
+      paths_ing.push_back(i);
+      paths_hop.push_back(hop);
+      feeder(i, hop, $urandom_range(8, 1), 1'b0);
+    end
+    feeder(i, 0, 2, 1'b0);
+  end
+  for (int e = 1; e < N; e++) feeder(0, xbar_adapter(Build, e), 2, 1'b0);
+  for (int x = 0; x < N; x++) begin
+    ready_pct[x] = $urandom_range(100, 50);
+    drain_pct[x] = $urandom_range(100, 30);
+  end
+  bubble_pct = 15;
+  resp_lat_max = 3;
+  bad_pct = 3;
+  ret_min = 2;
+  ret_max = 30;
+  flight_monitor();
+  for (int t = 0; t < cycles; t += 200) begin
+    int pick;
+    wait_cycles(200);
+    pick = $urandom_range(paths_ing.size() - 1);
+    unique case ($urandom_range(
+        3
+    ))
+      0: change_path(paths_ing[pick], paths_hop[pick], $urandom_range(15), 1'($urandom_range(1)));
+      1: begin
+        path_entry_t e;
+        e = ptab[paths_ing[pick]][paths_hop[pick]];
+        remove_path(paths_ing[pick], paths_hop[pick]);
+        // the CM waits for the flush before it sets the path up again
+        wait_cycles(100);
+        set_path(paths_ing[pick], paths_hop[pick], port_of(int'(e.dw0.out_adapter)),
+                 int'(e.dw0.out_hopid), int'(e.dw1.priority_), int'(e.dw1.weight), e.dw1.ese,
+                 $urandom_range(8, 1));
+      end
+      2: begin
+        int e;
+        e = $urandom_range(N - 1, 1);
+        hold_m[e] = 1'b1;
+        wait_cycles($urandom_range(60, 1));
+        hold_m[e] = 1'b0;
+      end
+      default: ;
+    endcase
+  end
+  $display("random: delivered %0p, discarded %0p", delivered, discarded);
+  finish_traffic(10000);
+endtask
+
+task automatic run_test(input string name);
+  stop_feed = 1'b0;
+  case (name)
+    "weights": test_weights();
+    "priority": test_priority();
+    "ese_shared": test_ese_shared();
+    "contention": test_contention();
+    "removal": test_removal();
+    "b2b64": test_b2b64();
+    "discard": test_discard();
+    "hold": test_hold();
+    "random": test_random(10000);
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask
