@@ -501,7 +501,10 @@ module hu_lane_tx
     egr.ded_ok[0] = link.up && !link.recovery;
   end
 
-  assign egr.hold = link.up && (link.recovery || !synced);
+  // Flow-controlled flows wait for the resync through ded_ok and
+  // shared_ok, which stay low until SYNC_DONE, so HopID 0 is held only in
+  // Recovery.
+  assign egr.hold = link.up && link.recovery;
   assign egr.discard = !link.up;
 
   // ---------------------------------------------------------------------

@@ -34,7 +34,7 @@ module hu_lane_tx_credit
   localparam int unsigned DeltaBits = CreditBits + 1;
   localparam int unsigned PendBits = 8;
   localparam int unsigned SharedBits = 10;
-  localparam int unsigned NumEvents = 4;
+  localparam int unsigned NumEvents = 3;
 
   typedef logic signed [CreditBits-1:0] credit_t;
   typedef logic signed [DeltaBits-1:0] delta_t;
@@ -43,9 +43,8 @@ module hu_lane_tx_credit
 
   // event order in the per-cycle arrays
   localparam int unsigned EvCrec = 0;
-  localparam int unsigned EvDebit = 1;
-  localparam int unsigned EvRefund = 2;
-  localparam int unsigned EvSelf = 3;
+  localparam int unsigned EvRefund = 1;
+  localparam int unsigned EvSelf = 2;
 
   logic crec_q_valid;
   crec_t crec_q;
@@ -65,6 +64,8 @@ module hu_lane_tx_credit
   shared_t shared_free;
 
   logic rec_add;
+  logic [NumHopIds-1:0] ded_credit;
+  logic debit_shared;
   logic rec_set;
   logic rec_shared_set;
   logic rec_sync;
@@ -85,8 +86,9 @@ module hu_lane_tx_credit
     end
   end
 
-  assign rec_add = crec_q_valid && (crec_q.op == CrecAdd);
-  assign rec_set = crec_q_valid && (crec_q.op == CrecSet);
+  // ADD and SET count only once the partner's resync has finished
+  assign rec_add = crec_q_valid && (crec_q.op == CrecAdd) && synced;
+  assign rec_set = crec_q_valid && (crec_q.op == CrecSet) && synced;
   assign rec_shared_set = crec_q_valid && (crec_q.op == CrecSharedSet);
   assign rec_sync = crec_q_valid && (crec_q.op == CrecSync);
   assign rec_sync_done = crec_q_valid && (crec_q.op == CrecSyncDone);
@@ -131,7 +133,8 @@ module hu_lane_tx_credit
         alloc_next[h]   = '0;
       end
 
-      delta[h] = overdraft(credit[h]) - overdraft(credit_next[h]);
+      // the debit's own share is taken on the fast path below
+      delta[h] = overdraft(credit[h] - credit_t'(hit_debit)) - overdraft(credit_next[h]);
     end
   end
 
@@ -139,8 +142,6 @@ module hu_lane_tx_credit
   // carries that entry's change into the shared count.
   assign ev_valid[EvCrec]   = rec_add || rec_set || rec_sync;
   assign ev_hopid[EvCrec]   = crec_q.hopid;
-  assign ev_valid[EvDebit]  = debit_valid;
-  assign ev_hopid[EvDebit]  = debit_hopid;
   assign ev_valid[EvRefund] = refund_valid;
   assign ev_hopid[EvRefund] = refund_hopid;
   assign ev_valid[EvSelf]   = self_refund_valid;
@@ -191,10 +192,14 @@ module hu_lane_tx_credit
         ev_delta_q[k] <= (ev_first[k] && !rec_shared_set) ? delta[ev_hopid[k]] : '0;
       end
 
+      // A debit takes its shared credit in its own cycle, so the crossbar's
+      // next decision two cycles on already sees it. Grants reach the count
+      // a cycle later.
       if (rec_shared_set) shared_free <= shared_t'(crec_q.count);
       else
-        shared_free <= shared_free + shared_t'(ev_delta_q[EvCrec]) + shared_t'(ev_delta_q[EvDebit])
-            + shared_t'(ev_delta_q[EvRefund]) + shared_t'(ev_delta_q[EvSelf]);
+        shared_free <= shared_free + shared_t'(ev_delta_q[EvCrec])
+            + shared_t'(ev_delta_q[EvRefund]) + shared_t'(ev_delta_q[EvSelf])
+            - shared_t'(debit_shared);
 
       // Recovery drops the sync at once, so a packet cannot start between
       // the end of Recovery and the partner's SHARED_SET.
@@ -205,9 +210,12 @@ module hu_lane_tx_credit
 
   always_comb begin
     ded_ok[0] = 1'b0;
-    for (int h = 1; h < NumHopIds; h++) ded_ok[h] = (credit[h] > 0);
+    for (int h = 1; h < NumHopIds; h++) ded_credit[h] = (credit[h] > 0);
+    ded_credit[0] = 1'b0;
+    for (int h = 1; h < NumHopIds; h++) ded_ok[h] = synced && ded_credit[h];
   end
 
-  assign shared_ok = (shared_free > 0);
+  assign debit_shared = debit_valid && (debit_hopid != '0) && !ded_credit[debit_hopid];
+  assign shared_ok = synced && (shared_free > 0);
 
 endmodule

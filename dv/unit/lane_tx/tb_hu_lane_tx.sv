@@ -148,8 +148,9 @@ module tb_hu_lane_tx;
     @(posedge clk);
     crec.valid <= 1'b0;
     unique case (op)
-      CrecAdd: model_add(h, count);
-      CrecSet: begin
+      CrecAdd: if (synced) model_add(h, count);
+      CrecSet:
+      if (synced) begin
         credit[h] += count - alloc[h];
         alloc[h] = count;
         shared_free = Pool;
@@ -201,12 +202,12 @@ module tb_hu_lane_tx;
   task automatic compare_credits(input string where);
     repeat (3) @(posedge clk);
     for (int h = 1; h < NumHopIds; h++) begin
-      check(egr.ded_ok[h] == (credit[h] > 0), $sformatf(
+      check(egr.ded_ok[h] == (synced && credit[h] > 0), $sformatf(
             "%s: ded_ok[%0d] %0b, model credit %0d", where, h, egr.ded_ok[h], credit[h]));
     end
-    check(egr.shared_ok == (shared_free > 0), $sformatf(
+    check(egr.shared_ok == (synced && shared_free > 0), $sformatf(
           "%s: shared_ok %0b, model shared count %0d", where, egr.shared_ok, shared_free));
-    check(egr.hold == (link.up && (link.recovery || !synced)), $sformatf("%s: hold", where));
+    check(egr.hold == (link.up && link.recovery), $sformatf("%s: hold", where));
     check(egr.discard == !link.up, $sformatf("%s: discard", where));
   endtask
 
@@ -432,6 +433,27 @@ module tb_hu_lane_tx;
     check(received == sent, $sformatf("%0d packets sent, %0d received", sent, received));
   endtask
 
+  // Two ESE flows on the last shared credit: the crossbar decides at most
+  // every two cycles and its debit comes a cycle after the decision, so the
+  // shared count must fall in the debit's own cycle.
+  task automatic phase_shared();
+    ese[20] = 1'b1;
+    ese[21] = 1'b1;
+    send_rec(CrecSet, 20, 0, 0);
+    send_rec(CrecSet, 21, 0, 0);
+    repeat (3) @(posedge clk);
+    while (shared_free > 1) debit(20);
+    compare_credits("one shared credit left");
+    debit(21);
+    @(negedge clk);
+    check(!egr.shared_ok, "shared_ok still high in the cycle after the last shared debit");
+    compare_credits("shared pool used up");
+    while (pending[20] > 0) refund(20);
+    refund(21);
+    compare_credits("shared pool refunded");
+    check(shared_free == Pool, "model pool not restored");
+  endtask
+
   task automatic phase_credit();
     for (int h = 1; h < NumHopIds; h++) ese[h] = (h % 3 == 0);
     for (int step = 0; step < 3000; step++) begin
@@ -598,6 +620,7 @@ module tb_hu_lane_tx;
     bring_up(40);
 
     if (test == "frame" || test == "all") phase_frame();
+    if (test == "shared" || test == "all") phase_shared();
     if (test == "credit" || test == "all") phase_credit();
     if (test == "sync" || test == "all") phase_sync();
     if (test == "poison" || test == "all") phase_poison();
