@@ -233,6 +233,7 @@ module hu_lane_rx #(
   logic            stray;
   logic            next_follows;
   logic            ends_here;
+  logic            next_empty;
   logic            path_missing;
   logic            keep;
   logic            done;
@@ -277,15 +278,18 @@ module hu_lane_rx #(
   assign mask = start ? s3_mask_q : mask_q;
 
   assign emit = (start || follow) && keep && !done && (index <= 4'(last));
-  assign int_eop = (index == 4'(last)) || ends_here;
+  // A next beat that holds only DW0 adds nothing past this beat.
+  assign next_empty = next_follows && s2_eop_q && (s2_dws_q == dwcnt_t'(1));
+  assign int_eop = (index == 4'(last)) || ends_here || next_empty;
 
-  // Delivered against expected DWs, one beat ahead when this is not the end
+  // Delivered against expected DWs, one beat ahead when this is not the end.
+  // A packet that stops without its eop beat is short whatever it carried.
   assign seen_here = {index, 3'b000} + (s3_eop_q ? 8'(s3_dws_q) : 8'(BeatDws));
   assign seen_next = {index, 3'b000} + 8'(BeatDws) + (s2_eop_q ? 8'(s2_dws_q) : 8'(BeatDws));
 
   always_comb begin
     if (ends_here) begin
-      short_end = seen_here < 8'(total);
+      short_end = (seen_here < 8'(total)) || !s3_eop_q;
       long_end  = seen_here > 8'(total);
     end else begin
       short_end = s2_eop_q && (seen_next < 8'(total));

@@ -120,7 +120,7 @@ module hu_lane_rx_credit #(
       sync_valid_q <= 1'b0;
     end else if (resync_start) begin
       rs_active_q  <= 1'b1;
-      rs_step_q    <= '0;
+      rs_step_q    <= step_t'(SyncFirst);
       sync_valid_q <= 1'b0;
     end else begin
       sync_valid_q <= rs_issue;
@@ -257,7 +257,9 @@ module hu_lane_rx_credit #(
     end else begin
       rec_valid_q <= 1'b0;
       rec_q <= '0;
-      if (rs_active_q && rs_step_q == '0) begin
+      if (!link_ok) begin
+        rec_valid_q <= 1'b0;
+      end else if (rs_active_q && rs_step_q == step_t'(SyncFirst)) begin
         rec_valid_q <= 1'b1;
         rec_q <= '{op: CrecSharedSet, hopid: '0, count: PoolCells, held: '0};
       end else if (sync_valid_q) begin
@@ -271,7 +273,7 @@ module hu_lane_rx_credit #(
       end else if (rs_active_q && rs_step_q == step_t'(StepDone)) begin
         rec_valid_q <= 1'b1;
         rec_q <= '{op: CrecSyncDone, hopid: '0, count: '0, held: '0};
-      end else if (b_valid_q && link_ok) begin
+      end else if (b_valid_q) begin
         rec_valid_q <= 1'b1;
         rec_q <= '{op: b_set_q ? CrecSet : CrecAdd, hopid: b_hopid_q, count: b_count, held: '0};
       end

@@ -1,0 +1,23 @@
+// Lane ingress checker, bound to every instance
+bind hu_lane_rx hu_lane_rx_chk #(
+    .Adp(Adp)
+) u_lane_rx_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .clear        (clear),
+    .link_up      (link.up),
+    .link_recovery(link.recovery),
+    .look_req     (lookup.req),
+    .look_valid   (lookup.valid),
+    .enq_valid    (enq.valid),
+    .enq_ready    (enq.ready),
+    .enq_sop      (enq.sop),
+    .enq_eop      (enq.eop),
+    .enq_poison   (enq.poison),
+    .enq_desc     (enq.desc),
+    .crec_valid   (crec.valid),
+    .crec         (crec.rec),
+    .occ_req      (cret.occ_req),
+    .lr_req       (lr_req),
+    .err_inc      (cnt.err_inc)
+);

@@ -1,0 +1,139 @@
+// Lane ingress checker
+module hu_lane_rx_chk #(
+    parameter int unsigned Adp = 1
+) (
+    input logic                    clk,
+    input logic                    rst,
+    input logic                    clear,
+    input logic                    link_up,
+    input logic                    link_recovery,
+    input logic                    look_req,
+    input logic                    look_valid,
+    input logic                    enq_valid,
+    input logic                    enq_ready,
+    input logic                    enq_sop,
+    input logic                    enq_eop,
+    input logic                    enq_poison,
+    input hu_pkg::pkt_desc_t       enq_desc,
+    input logic                    crec_valid,
+    input hu_own_pkg::crec_t       crec,
+    input logic                    occ_req,
+    input logic                    lr_req,
+    input logic              [7:0] err_inc
+);
+
+  import hu_pkg::*;
+  import hu_own_pkg::*;
+
+  localparam hopid_t LastHopId = hopid_t'(NumHopIds - 1);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (rst || clear);
+
+  logic     link_ok;
+  logic     open_q;
+  beatcnt_t beats_q;
+  len_t     len_q;
+  beatcnt_t beats;
+  len_t     len;
+
+  assign link_ok = link_up && !link_recovery;
+  assign beats = enq_sop ? beatcnt_t'(1) : beats_q + beatcnt_t'(1);
+  assign len = enq_sop ? enq_desc.len : len_q;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      open_q  <= 1'b0;
+      beats_q <= '0;
+      len_q   <= '0;
+    end else if (enq_valid) begin
+      open_q  <= !enq_eop;
+      beats_q <= beats;
+      len_q   <= len;
+    end
+  end
+
+  // The buffer never holds back a lane, and the table never waits
+  a_enq_ready :
+  assert property (enq_valid |-> enq_ready)
+  else $error("lane ingress: buffer not ready");
+
+  a_lookup :
+  assert property (look_req |=> look_valid)
+  else $error("lane ingress: lookup without a result");
+
+  // Internal packets: framed, consecutive, never longer than their Length
+  a_enq_sop :
+  assert property (enq_valid && !enq_sop |-> open_q)
+  else $error("lane ingress: beat outside a packet");
+
+  a_enq_nested :
+  assert property (enq_valid && enq_sop |-> !open_q)
+  else $error("lane ingress: sop inside a packet");
+
+  a_enq_consecutive :
+  assert property (enq_valid && !enq_eop |=> enq_valid && !enq_sop)
+  else $error("lane ingress: gap inside a packet");
+
+  a_enq_beats :
+  assert property (enq_valid |-> beats <= len_beats(len))
+  else $error("lane ingress: packet longer than its Length");
+
+  a_enq_whole :
+  assert property (enq_valid && enq_eop && !enq_poison |-> beats == len_beats(len))
+  else $error("lane ingress: short packet not poisoned");
+
+  a_enq_desc :
+  assert property (enq_valid && enq_sop |-> enq_desc.in_adp == adp_t'(Adp) && enq_desc.len != '0)
+  else $error("lane ingress: bad descriptor");
+
+  a_sop_poison :
+  assert property (enq_valid && enq_sop && !enq_eop |-> !enq_poison)
+  else $error("lane ingress: poison on sop");
+
+  // Link Recovery request goes with the HecDropped count
+  a_lr_req :
+  assert property (lr_req |-> err_inc[ErrHecDropped])
+  else $error("lane ingress: lr_req without an uncorrectable header");
+
+  // Credit records: only on a working link, well formed, resync in order
+  a_crec_link :
+  assert property (crec_valid |-> $past(link_ok))
+  else $error("lane ingress: credit record while the link is down");
+
+  a_crec_add :
+  assert property (crec_valid && crec.op == CrecAdd |-> crec.hopid != '0 && crec.count != '0)
+  else $error("lane ingress: empty or HopID 0 ADD");
+
+  a_crec_op :
+  assert property (crec_valid |-> crec.op inside {CrecAdd, CrecSet, CrecSharedSet, CrecSync,
+                                                  CrecSyncDone})
+  else $error("lane ingress: unknown credit record");
+
+  a_resync_first :
+  assert property (disable iff (rst || clear || !link_ok)
+                   crec_valid && crec.op == CrecSharedSet |=> crec_valid && crec.op == CrecSync &&
+                   crec.hopid == hopid_t'(1))
+  else $error("lane ingress: SHARED_SET not followed by SYNC of HopID 1");
+
+  a_resync_next :
+  assert property (disable iff (rst || clear || !link_ok)
+                   crec_valid && crec.op == CrecSync && crec.hopid != LastHopId |=>
+                   crec_valid && crec.op == CrecSync && crec.hopid == $past(
+      crec.hopid
+  ) + 1'b1)
+  else $error("lane ingress: SYNC records out of order");
+
+  a_resync_done :
+  assert property (disable iff (rst || clear || !link_ok)
+                   crec_valid && crec.op == CrecSync && crec.hopid == LastHopId |=>
+                   crec_valid && crec.op == CrecSyncDone)
+  else $error("lane ingress: SYNC_DONE missing after the last SYNC");
+
+  a_occ_link :
+  assert property (occ_req |-> link_ok)
+  else $error("lane ingress: occupancy read while the link is down");
+
+endmodule
