@@ -609,7 +609,7 @@ module hu_buf #(
       dq2_queue <= dq1_queue;
       dq2_bad   <= dq1_bad;
       dq2_cell  <= queue_head[dq1_queue];
-      dq2_seen  <= (queue_count[dq1_queue] != '0);
+      dq2_seen  <= (queue_count[dq1_queue] != '0) && (IsLane || cell_done[queue_head[dq1_queue]]);
     end
   end
 
@@ -624,7 +624,9 @@ module hu_buf #(
   end
 
   // The head read in the first stage must still be the head, or the packet
-  // was detached and the descriptor read belongs to another packet
+  // was detached and the descriptor read belongs to another packet. Protocol
+  // and control packets are linked before they are complete, so a request
+  // that finds an incomplete head is early and is refused.
   assign dq2_ok = dq2_valid && !dq2_bad && dq2_seen && !dq2_stale && path_valid[dq2_queue] &&
       (queue_count[dq2_queue] != '0) && (queue_head[dq2_queue] == dq2_cell) &&
       !(detach && (pev_queue == dq2_queue));

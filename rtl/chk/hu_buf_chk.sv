@@ -96,7 +96,7 @@ module hu_buf_chk #(
 
   // Handshakes
   a_ready_in_reset :
-  assert property (@(posedge clk) rst |-> !enq_ready && !req_ready);
+  assert property (@(posedge clk) disable iff (1'b0) rst |-> !enq_ready && !req_ready);
   if (IsLane) begin : g_lane
     a_lane_never_waits :
     assert property (enq_valid |-> enq_ready);
@@ -170,7 +170,9 @@ module hu_buf_chk #(
         if (queue_cells[dq2_queue].size() != 0) void'(queue_cells[dq2_queue].pop_front());
       end
       if (detach) begin
-        foreach (queue_cells[pev_queue][i]) walk_map[queue_cells[pev_queue][i]] <= 1'b1;
+        for (int i = 0; i < queue_cells[pev_queue].size(); i++) begin
+          walk_map[queue_cells[pev_queue][i]] <= 1'b1;
+        end
         queue_cells[pev_queue].delete();
       end
     end

@@ -1,0 +1,24 @@
+rtl/pkg/hu_pkg.sv
+rtl/pkg/hu_own_pkg.sv
+rtl/pkg/hu_build_pkg.sv
+rtl/if/hu_enq_if.sv
+rtl/if/hu_enqev_if.sv
+rtl/if/hu_deq_if.sv
+rtl/if/hu_pkt_if.sv
+rtl/if/hu_pathev_if.sv
+rtl/if/hu_cret_if.sv
+rtl/if/hu_cnt_if.sv
+rtl/common/hu_fifo.sv
+rtl/common/hu_ram_sp.sv
+rtl/common/hu_ram_1r1w.sv
+rtl/common/macro_models/fakeram7_256x256.sv
+rtl/common/macro_models/fakeram7_64x256.sv
+rtl/common/macro_models/fakeregfile_128x64.sv
+rtl/buf/hu_buf_free.sv
+rtl/buf/hu_buf_store.sv
+rtl/buf/hu_buf_rd.sv
+rtl/buf/hu_buf.sv
+rtl/chk/hu_buf_chk.sv
+rtl/chk/hu_buf_bind.sv
+dv/unit/buf/tb_buf.sv
+dv/unit/buf/tb_buf_top.sv
