@@ -123,6 +123,8 @@ module hu_buf #(
   occ_t                                   occ              [NumQueues];
   logic        [           NumQueues-1:0] path_valid;
   logic        [           NumQueues-1:0] path_ise;
+  logic        [           NumQueues-1:0] path_set_on;
+  logic        [                     2:0] path_set         [NumQueues];
   logic        [                     6:0] pca_cfg          [NumQueues];
   logic        [                     6:0] pca              [NumQueues];
   occ_t                                   shared_used;
@@ -527,6 +529,7 @@ module hu_buf #(
       path_valid[0] <= 1'b1;
       if (IsCtl) path_valid <= '1;
       path_ise <= '0;
+      path_set_on <= '0;
       for (int q = 0; q < NumQueues; q++) begin
         pca_cfg[q] <= '0;
         pca[q] <= '0;
@@ -535,6 +538,9 @@ module hu_buf #(
       if (pev_valid) begin
         path_valid[pev_queue] <= pev_new.dw1.valid;
         path_ise[pev_queue] <= pev_new.dw1.ise;
+        path_set_on[pev_queue] <= pev_new.dw1.valid && pev_new.dw1.ce &&
+            (32'(pev_new.dw1.counter_id) < CntSets);
+        path_set[pev_queue] <= pev_new.dw1.counter_id[2:0];
         pca_cfg[pev_queue] <= pev_new.dw0.credits;
       end
       for (int q = 0; q < NumQueues; q++) begin
@@ -547,7 +553,7 @@ module hu_buf #(
   // Walker: frees detached chains one cell per cycle. It waits on a cell that
   // is still being written.
 
-  assign walk_step = (walk_count != '0) && !(wr_active && (wr_cell == walk_head));
+  assign walk_step = (walk_count != '0) && !(wr_active && (wr_cell == walk_head)) && !drop_nopath;
   assign walk_left = walk_count - CountBits'(walk_step);
 
   always_ff @(posedge clk) begin
@@ -790,19 +796,19 @@ module hu_buf #(
     cret.occ_count  <= occ[queue_t'(cret.occ_hopid)];
   end
 
-  always_ff @(posedge clk) begin
-    if (rst || clear) begin
-      cnt.err_inc <= '0;
-    end else begin
-      cnt.err_inc <= '0;
-      cnt.err_inc[ErrOverflow] <= drop_overflow;
-      cnt.err_inc[ErrNoPath] <= drop_nopath;
-      cnt.err_inc[ErrPoisoned] <= dq2_done && dq2_discard;
-    end
-  end
-
-  assign cnt.set_valid = 1'b0;
-  assign cnt.set_id = '0;
-  assign cnt.set_kind = SetPackets;
+  // Walker frees count as NoPath too; the walker yields to a no-path drop
+  hu_buf_cnt u_cnt (
+      .clk             (clk),
+      .rst             (rst),
+      .clear           (clear),
+      .overflow        (drop_overflow),
+      .overflow_counted(drop_overflow && path_set_on[sop_queue]),
+      .overflow_set    (path_set[sop_queue]),
+      .nopath          (drop_nopath || walk_step),
+      .discard         (dq2_done && dq2_discard),
+      .discard_counted (dq2_done && dq2_discard && path_set_on[dq2_queue]),
+      .discard_set     (path_set[dq2_queue]),
+      .cnt             (cnt)
+  );
 
 endmodule

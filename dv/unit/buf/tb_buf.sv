@@ -122,6 +122,12 @@ module tb_buf #(
   // Model of the buffer, lagging the DUT by one cycle
   bit m_valid[NumQ];
   bit m_ise[NumQ];
+  bit m_set_on[NumQ];
+  int m_set[NumQ];
+  int exp_set_drops[CntSets];
+  int exp_set_poison[CntSets];
+  int got_set_drops[CntSets];
+  int got_set_poison[CntSets];
   int m_pca_cfg[NumQ];
   int m_pca[NumQ];
   int m_held[NumQ];
@@ -163,6 +169,9 @@ module tb_buf #(
   bit o_drop_valid;
   int o_drop_hop;
   bit [NumErrCnt-1:0] o_err;
+  bit o_set_valid;
+  int o_set_id;
+  cnt_set_e o_set_kind;
   int o_occ;
 
   // Crossbar side
@@ -191,6 +200,7 @@ module tb_buf #(
   int n_refuse_removed;
   int n_race;
   int n_first;
+  int n_set_events;
   int last_event[NumQ];
   bit req_counted;
 
@@ -212,6 +222,8 @@ module tb_buf #(
     for (int q = 0; q < NumQ; q++) begin
       m_valid[q] = IsCtl || (q == 0);
       m_ise[q] = 1'b0;
+      m_set_on[q] = 1'b0;
+      m_set[q] = 0;
       m_pca_cfg[q] = 0;
       m_pca[q] = 0;
       m_held[q] = 0;
@@ -228,6 +240,12 @@ module tb_buf #(
     end
     m_granted.delete();
     m_unresolved.delete();
+    for (int n = 0; n < CntSets; n++) begin
+      exp_set_drops[n]  = 0;
+      exp_set_poison[n] = 0;
+      got_set_drops[n]  = 0;
+      got_set_poison[n] = 0;
+    end
     for (int h = 0; h < 128; h++) begin
       cfg[h] = '0;
       last_pev[h] = -100;
@@ -325,6 +343,7 @@ module tb_buf #(
           m_deq_pend[q]++;
           if (discard) begin
             exp_err[ErrPoisoned] = 1'b1;
+            if (m_set_on[q]) exp_set_poison[m_set[q]]++;
             n_discard++;
           end else begin
             check(o_resp_len == int'(p.desc.len), $sformatf(
@@ -377,6 +396,7 @@ module tb_buf #(
       end
       if (exp_err[ErrOverflow]) begin
         exp_drop = 1'b1;
+        if (m_set_on[q]) exp_set_drops[m_set[q]]++;
         n_drop_over++;
       end
       if (exp_drop) begin
@@ -409,7 +429,7 @@ module tb_buf #(
         n_admit++;
       end
     end
-    if (!IsLane && o_err[ErrNoPath]) begin
+    if (!IsLane && o_err[ErrNoPath] && !cret_flush_v[c+1]) begin
       check(m_unresolved.size() != 0, "path drop with no packet in flight");
       if (m_unresolved.size() != 0) begin
         p = m_unresolved.pop_front();
@@ -443,6 +463,9 @@ module tb_buf #(
       m_valid[h] = pev_new_log[c-1].dw1.valid;
       m_ise[h] = pev_new_log[c-1].dw1.ise;
       m_pca_cfg[h] = int'(pev_new_log[c-1].dw0.credits);
+      m_set_on[h] = pev_new_log[c-1].dw1.valid && pev_new_log[c-1].dw1.ce &&
+          pev_new_log[c-1].dw1.counter_id < 11'(CntSets);
+      m_set[h] = int'(pev_new_log[c-1].dw1.counter_id[2:0]);
     end
 
     if (admit_q >= 0) begin
@@ -472,12 +495,20 @@ module tb_buf #(
               "drop %0b, model expects %0b", o_drop_valid, exp_drop));
         if (o_drop_valid && exp_drop) check(o_drop_hop == exp_drop_q, "drop HopID");
         check(o_err[ErrOverflow] == exp_err[ErrOverflow], "overflow count");
-        check(o_err[ErrNoPath] == exp_err[ErrNoPath], "no-path count");
+        // Walker frees count as NoPath in the cycle they are reported
+        check(o_err[ErrNoPath] == (exp_err[ErrNoPath] || cret_flush_v[c+1]), "no-path count");
+        check(!(exp_err[ErrNoPath] && cret_flush_v[c+1]), "walker freed in a no-path drop cycle");
       end else begin
         check(!o_drop_valid || !IsCtl, "control store dropped a packet");
         check(!o_err[ErrOverflow], "protocol store counted an overflow");
       end
       check(o_err[ErrPoisoned] == exp_err[ErrPoisoned], "poisoned discard count");
+      if (o_set_valid) begin
+        check(o_set_id < CntSets && o_set_kind inside {SetDrops, SetPoisoned},
+              "counter-set event of the wrong kind");
+        if (o_set_kind == SetDrops) got_set_drops[o_set_id%CntSets]++;
+        else got_set_poison[o_set_id%CntSets]++;
+      end
       if (occ_req_log.exists(c) && IsLane) begin
         check(
             o_occ == held_start[occ_req_log[c]], $sformatf(
@@ -672,6 +703,8 @@ module tb_buf #(
       n.dw0.credits = 7'($urandom_range(max_pca, min_pca));
       n.dw1.ise = 1'($urandom);
       n.dw1.ese = 1'($urandom);
+      n.dw1.ce = 1'($urandom);
+      n.dw1.counter_id = 11'($urandom_range(9));
       n.dw0.out_adapter = adp_field_t'($urandom_range(7));
       n.dw0.out_hopid = hopid_t'($urandom_range(127, 8));
     end else begin
@@ -684,6 +717,8 @@ module tb_buf #(
       end else begin
         n.dw1.ise = !o.dw1.ise;
         n.dw1.weight = 4'($urandom);
+        n.dw1.ce = 1'($urandom);
+        n.dw1.counter_id = 11'($urandom_range(9));
       end
     end
     cfg[h] = n;
@@ -771,6 +806,9 @@ module tb_buf #(
     o_drop_valid = cret.drop_valid;
     o_drop_hop = int'(cret.drop_hopid);
     o_err = cnt.err_inc;
+    o_set_valid = cnt.set_valid;
+    o_set_id = int'(cnt.set_id);
+    o_set_kind = cnt.set_kind;
     o_occ = int'(cret.occ_count);
     cret_deq_v[cyc] = cret.deq_valid;
     cret_deq_h[cyc] = int'(cret.deq_hopid);
@@ -968,6 +1006,18 @@ module tb_buf #(
       total_out += freed_deq[q] + freed_flush[q] + dropped[q];
     end
     check(!cret.flush_busy, "flush still busy after the drain");
+    for (int n = 0; n < CntSets; n++) begin
+      check(got_set_drops[n] == exp_set_drops[n] && got_set_poison[n] == exp_set_poison[n],
+            $sformatf(
+            "counter set %0d: drops %0d/%0d, poisoned %0d/%0d",
+            n,
+            got_set_drops[n],
+            exp_set_drops[n],
+            got_set_poison[n],
+            exp_set_poison[n]
+            ));
+      n_set_events += got_set_drops[n] + got_set_poison[n];
+    end
     $display("tb_buf: adapter %0d, %0d packets sent, %0d arrivals since the last clear", Adp,
              sent_total, total_in);
     $display("tb_buf: admitted %0d, overflow drops %0d, path drops %0d, shared %0d, flushed %0d",
@@ -983,6 +1033,7 @@ module tb_buf #(
     need("need_removed", n_refuse_removed, "a request refused after its path was removed");
     need("need_race", n_race, "a removal while a request was in flight");
     need("need_first", n_first, "transfers in the first cycle after reset or clear");
+    need("need_sets", n_set_events, "counter-set events");
     $display("tb_buf: removed-path refusals %0d, removal races %0d, first-cycle transfers %0d",
              n_refuse_removed, n_race, n_first);
     if (errors == 0 && checks > 0) $display("TEST PASSED (%0d checks)", checks);
