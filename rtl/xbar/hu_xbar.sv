@@ -79,6 +79,15 @@ module hu_xbar
   xp_t owner_rr[NumXp];
   logic [NumXp-1:0] busy;
 
+  // Egress outputs
+  logic [NumXp-1:0] out_valid;
+  logic [NumXp-1:0] out_sop;
+  logic [NumXp-1:0] out_eop;
+  logic [NumXp-1:0] out_poison;
+  logic [NumXp-1:0] room_ret;
+  beat_t out_data[NumXp];
+  pkt_desc_t out_desc[NumXp];
+
   for (genvar x = 0; x < NumXp; x++) begin : g_flat
     assign ev_valid[x] = enqev[x].valid;
     assign ev_out_adp[x] = enqev[x].out_adp;
@@ -171,7 +180,7 @@ module hu_xbar
         .shared_ok   (egr[e].shared_ok),
         .hold        (egr[e].hold),
         .discard     (egr[e].discard),
-        .room_ret    (egr[e].room_ret),
+        .room_ret    (room_ret[e]),
         .debit_valid (egr[e].debit_valid),
         .debit_hopid (egr[e].debit_hopid),
         .refund_valid(egr[e].refund_valid),
@@ -192,7 +201,8 @@ module hu_xbar
   // Stream movement. An ingress may send only to an egress it owns.
   always_comb begin
     for (int unsigned i = 0; i < NumXp; i++) begin
-      rd_ready[i] = head_valid[i] && owned[head_egress[i]] && (owner[head_egress[i]] == xp_t'(i));
+      rd_ready[i] = !rst && head_valid[i] && owned[head_egress[i]] &&
+          (owner[head_egress[i]] == xp_t'(i));
       take[i] = rd_valid[i] && rd_ready[i];
       head_pop[i] = take[i] && rd_eop[i];
     end
@@ -252,25 +262,33 @@ module hu_xbar
 
     always_ff @(posedge clk) begin
       if (rst || clear) begin
-        egr[e].valid <= 1'b0;
-        egr[e].sop <= 1'b0;
-        egr[e].eop <= 1'b0;
-        egr[e].poison <= 1'b0;
+        out_valid[e] <= 1'b0;
+        out_sop[e] <= 1'b0;
+        out_eop[e] <= 1'b0;
+        out_poison[e] <= 1'b0;
         discard_pulse[e] <= 1'b0;
       end else begin
-        egr[e].valid <= send;
-        egr[e].sop <= send && rd_sop[src];
-        egr[e].eop <= send && rd_eop[src];
-        egr[e].poison <= send && rd_poison[src];
+        out_valid[e] <= send;
+        out_sop[e] <= send && rd_sop[src];
+        out_eop[e] <= send && rd_eop[src];
+        out_poison[e] <= send && rd_poison[src];
         discard_pulse[e] <= drop && rd_eop[src];
       end
     end
 
     // data and descriptor need no reset, valid qualifies them
     always_ff @(posedge clk) begin
-      egr[e].data <= rd_data[src];
-      egr[e].desc <= rd_desc[src];
+      out_data[e] <= rd_data[src];
+      out_desc[e] <= rd_desc[src];
     end
+
+    assign egr[e].valid = out_valid[e];
+    assign egr[e].sop = out_sop[e];
+    assign egr[e].eop = out_eop[e];
+    assign egr[e].poison = out_poison[e];
+    assign egr[e].data = out_data[e];
+    assign egr[e].desc = out_desc[e];
+    assign room_ret[e] = egr[e].room_ret;
   end
 
 endmodule

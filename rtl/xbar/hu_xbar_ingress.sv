@@ -150,7 +150,8 @@ module hu_xbar_ingress
   // Dequeue request, bypassing the queue when it is empty
   assign ask_valid = q_out_valid || any_win;
   assign ask = q_out_valid ? q_out : win_ask;
-  assign deq_req_valid = ask_valid && pend_ready && (room_out != '0);
+  // held low in reset, because the queues only clear on the first edge
+  assign deq_req_valid = !rst && ask_valid && pend_ready && (room_out != '0);
   assign deq_req_queue = ask.hop;
   assign deq_req_egress = egress_adp(ask.egress);
   assign accept = deq_req_valid && deq_req_ready;

@@ -11,4 +11,8 @@ rtl/common/hu_fifo.sv
 rtl/xbar/hu_xbar_sched.sv
 rtl/xbar/hu_xbar_ingress.sv
 rtl/xbar/hu_xbar.sv
+rtl/chk/hu_xbar_chk.sv
+rtl/chk/hu_xbar_ingress_chk.sv
+rtl/chk/hu_xbar_sched_chk.sv
+rtl/chk/hu_xbar_bind.sv
 dv/unit/xbar/tb_hu_xbar.sv

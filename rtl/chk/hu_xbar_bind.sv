@@ -1,0 +1,63 @@
+// Crossbar checkers
+bind hu_xbar hu_xbar_chk #(
+    .Build(Build)
+) u_xbar_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .clear       (clear),
+    .egr_valid   (out_valid),
+    .egr_sop     (out_sop),
+    .egr_eop     (out_eop),
+    .egr_room_ret(room_ret),
+    .take        (take),
+    .head_egress (head_egress),
+    .busy        (busy),
+    .owner       (owner)
+);
+
+bind hu_xbar_ingress hu_xbar_ingress_chk #(
+    .NumXp(NumXp)
+) u_ingress_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .clear         (clear),
+    .asking        (asking),
+    .win           (win),
+    .deq_req_valid (deq_req_valid),
+    .deq_req_ready (deq_req_ready),
+    .deq_req_queue (deq_req_queue),
+    .deq_req_egress(deq_req_egress),
+    .deq_resp_valid(deq_resp_valid),
+    .deq_resp_grant(deq_resp_grant),
+    .pend_valid    (pend_valid),
+    .stream_ready  (stream_ready),
+    .q_in_valid    (q_in_valid),
+    .q_in_ready    (q_in_ready),
+    .head_valid    (head_valid),
+    .head_pop      (head_pop)
+);
+
+bind hu_xbar_sched hu_xbar_sched_chk #(
+    .Flows    (Flows),
+    .FlowBits (FlowBits),
+    .CountBits(CountBits),
+    .RoomBits (RoomBits),
+    .RoomInit (RoomInit),
+    .NumSlots (NumSlots)
+) u_sched_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .clear       (clear),
+    .p_commit    (p_commit),
+    .p_flow      (p_flow),
+    .cnt_nz      (cnt_nz),
+    .ev_hit      (ev_hit),
+    .count       (count),
+    .room        (room),
+    .discard     (discard),
+    .hold        (hold),
+    .sl_busy     (sl_busy),
+    .debit_valid (debit_valid),
+    .refund_valid(refund_valid),
+    .req_valid   (req_valid)
+);

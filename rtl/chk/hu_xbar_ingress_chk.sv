@@ -1,0 +1,54 @@
+// Grant, dequeue handshake and queue bounds of one crossbar ingress
+module hu_xbar_ingress_chk #(
+    parameter int unsigned NumXp = 6
+) (
+    input logic clk,
+    input logic rst,
+    input logic clear,
+
+    input logic [NumXp-1:0] asking,
+    input logic [NumXp-1:0] win,
+
+    input logic       deq_req_valid,
+    input logic       deq_req_ready,
+    input logic [6:0] deq_req_queue,
+    input logic [2:0] deq_req_egress,
+    input logic       deq_resp_valid,
+    input logic       deq_resp_grant,
+    input logic       pend_valid,
+    input logic       stream_ready,
+    input logic       q_in_valid,
+    input logic       q_in_ready,
+    input logic       head_valid,
+    input logic       head_pop
+);
+
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (rst || clear) $onehot0(win));
+
+  a_grant_asked :
+  assert property (@(posedge clk) disable iff (rst || clear) (win & ~asking) == '0);
+
+  a_request_held :
+  assert property (@(posedge clk) disable iff (rst || clear)
+      deq_req_valid && !deq_req_ready |=> deq_req_valid && $stable(
+      {deq_req_queue, deq_req_egress}
+  ));
+
+  a_answer_owed :
+  assert property (@(posedge clk) disable iff (rst || clear) deq_resp_valid |-> pend_valid);
+
+  a_stream_room :
+  assert property (@(posedge clk) disable iff (rst || clear)
+      deq_resp_valid && deq_resp_grant |-> stream_ready);
+
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (rst || clear) q_in_valid |-> q_in_ready);
+
+  a_pop_head :
+  assert property (@(posedge clk) disable iff (rst || clear) head_pop |-> head_valid);
+
+  a_no_request_in_reset :
+  assert property (@(posedge clk) rst |-> !deq_req_valid);
+
+endmodule

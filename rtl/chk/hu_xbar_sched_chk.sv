@@ -1,0 +1,65 @@
+// Decision pacing, packet counts and room of one crossbar egress scheduler
+module hu_xbar_sched_chk #(
+    parameter int unsigned Flows = 128,
+    parameter int unsigned FlowBits = 7,
+    parameter int unsigned CountBits = 8,
+    parameter int unsigned RoomBits = 7,
+    parameter int unsigned RoomInit = 32,
+    parameter int unsigned NumSlots = 4
+) (
+    input logic clk,
+    input logic rst,
+    input logic clear,
+
+    input logic                 p_commit,
+    input logic [ FlowBits-1:0] p_flow,
+    input logic [    Flows-1:0] cnt_nz,
+    input logic [    Flows-1:0] ev_hit,
+    input logic [CountBits-1:0] count       [Flows],
+    input logic [ RoomBits-1:0] room,
+    input logic                 discard,
+    input logic                 hold,
+    input logic [ NumSlots-1:0] sl_busy,
+    input logic                 debit_valid,
+    input logic                 refund_valid,
+    input logic                 req_valid
+);
+
+  localparam int unsigned MaxBeats = 8;
+
+  // Counts never go below zero or wrap
+  a_count_positive :
+  assert property (@(posedge clk) disable iff (rst || clear) p_commit |-> cnt_nz[p_flow]);
+
+  for (genvar f = 0; f < Flows; f++) begin : g_flow
+    a_count_no_wrap :
+    assert property (@(posedge clk) disable iff (rst || clear)
+        ev_hit[f] |-> count[f] != {CountBits{1'b1}});
+  end
+
+  // At most one decision every two cycles
+  a_decision_pace :
+  assert property (@(posedge clk) disable iff (rst || clear) p_commit |=> !p_commit);
+
+  // A decision reserves a maximum packet it has room for
+  a_room_reserved :
+  assert property (@(posedge clk) disable iff (rst || clear)
+      p_commit && !discard |-> room >= RoomBits'(MaxBeats));
+
+  a_room_bounded :
+  assert property (@(posedge clk) disable iff (rst || clear) room <= RoomBits'(RoomInit));
+
+  a_hold_stops :
+  assert property (@(posedge clk) disable iff (rst || clear) hold && !discard |-> !p_commit);
+
+  a_slot_free :
+  assert property (@(posedge clk) disable iff (rst || clear) p_commit |-> !(&sl_busy));
+
+  // No credit is moved while discarding
+  a_no_debit_discarding :
+  assert property (@(posedge clk) disable iff (rst || clear) p_commit && discard |=> !debit_valid);
+
+  a_idle_in_reset :
+  assert property (@(posedge clk) rst |=> !(debit_valid || refund_valid || req_valid));
+
+endmodule
