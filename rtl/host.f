@@ -23,5 +23,35 @@ rtl/if/hu_u3_if.sv
 rtl/common/hu_fifo.sv
 rtl/common/hu_ram_1r1w.sv
 rtl/common/hu_ram_sp.sv
+rtl/path_tab/hu_path_tab.sv
+rtl/lane_rx/hu_lane_rx.sv
+rtl/lane_rx/hu_lane_rx_credit.sv
+rtl/buf/hu_buf.sv
+rtl/buf/hu_buf_cnt.sv
+rtl/buf/hu_buf_free.sv
+rtl/buf/hu_buf_rd.sv
+rtl/buf/hu_buf_store.sv
+rtl/xbar/hu_xbar.sv
+rtl/xbar/hu_xbar_ingress.sv
+rtl/xbar/hu_xbar_sched.sv
+rtl/lane_tx/hu_lane_tx.sv
+rtl/lane_tx/hu_lane_tx_credit.sv
+rtl/link/hu_link.sv
+rtl/ctl/hu_ctl.sv
+rtl/ctl/hu_ctl_notif.sv
+rtl/ctl/hu_ctl_rxcrc.sv
+rtl/cfg/hu_cfg.sv
+rtl/cfg/hu_cfg_adp.sv
+rtl/cfg/hu_cfg_cnt.sv
+rtl/cfg/hu_cfg_rtr.sv
+rtl/usb3/hu_usb3.sv
+rtl/usb3/hu_usb3_rsm.sv
+rtl/usb3/hu_usb3_seg.sv
 rtl/top/hu_core.sv
+rtl/hia/hu_hia_pkg.sv
+rtl/hia/hu_hia.sv
+rtl/hia/hu_hia_axi.sv
+rtl/hia/hu_hia_regs.sv
+rtl/hia/hu_hia_rx.sv
+rtl/hia/hu_hia_tx.sv
 rtl/top/hu_host_router.sv
