@@ -54,8 +54,6 @@ module hu_usb3_chk
   end
 
   // path gate
-  a_ready_active :
-  assert property (@(posedge clk) disable iff (rst) from_link_ready |-> active);
   a_active_ctl :
   assert property (@(posedge clk) disable iff (rst) active |-> $past(path_enable && path_valid));
   a_remote_term :

@@ -1,8 +1,8 @@
 // USB3 protocol adapter. The transmit half segments link items into
 // tunneled packets on the path at HopID 8, and the receive half reassembles
 // data packets before the link sees them. Both carry traffic only while
-// Path Enable and Valid are set, and remote termination also needs the link
-// of the path's output adapter.
+// Path Enable and Valid are set and entry 8 of the path table is valid, and
+// remote termination also needs the link of the path's output adapter.
 module hu_usb3
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -27,9 +27,13 @@ module hu_usb3
 
   localparam int unsigned InBeats = tx_buf_beats(Build, Adp);
 
-  logic active;
-  logic path_valid;
   path_entry_t path;
+  path_entry_t path_now;
+  logic active_now;
+  logic active;
+  logic keep;
+  logic out_adp_up;
+
   logic seg_valid;
   logic seg_ready;
   logic seg_sop;
@@ -37,73 +41,78 @@ module hu_usb3
   beat_t seg_data;
   logic [3:0] seg_pdf;
   len_t seg_len;
-  logic seg_drop;
-  logic drop_no_path;
-  logic drop_inactive;
-  logic drop_sequence;
-  logic drop_poison;
-  logic out_adp_up;
+  logic seg_poison;
 
-  always_ff @(posedge clk) begin
-    if (rst) active <= 1'b0;
-    else active <= ctl.u3_path_enable && ctl.u3_valid;
-  end
+  logic tx_drop_nopath;
+  logic tx_drop_framing;
+  logic rx_drop_inactive;
+  logic rx_drop_framing;
+  logic rx_drop_poison;
+  logic [1:0] framing_owed;
 
   // Path lookup
 
   // The entry at HopID 8 is read every cycle, so a rewrite by the connection
   // manager reaches the next segment without a request handshake.
-  assign lookup.req   = !rst;
+  assign lookup.req = !rst;
   assign lookup.hopid = Usb3OutHopId;
+  assign path_now = lookup.valid ? lookup.entry : path;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) path <= '0;
+    else path <= path_now;
+  end
+
+  // Path activity and remote termination
+
+  assign out_adp_up = (path_now.dw0.out_adapter < adp_field_t'(NumAdp))
+      && adp_up[path_now.dw0.out_adapter[2:0]];
+  assign active_now = ctl.u3_path_enable && ctl.u3_valid && path_now.dw1.valid;
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
-      path <= '0;
-      path_valid <= 1'b0;
-    end else if (lookup.valid) begin
-      path <= lookup.entry;
-      path_valid <= lookup.entry.dw1.valid;
+      active <= 1'b0;
+      keep <= 1'b0;
+      remote_term <= 1'b0;
+    end else begin
+      active <= active_now;
+      keep <= active_now && out_adp_up;
+      remote_term <= active_now && out_adp_up;
     end
   end
 
   // Link to router
 
   hu_usb3_seg u_seg (
-      .clk      (clk),
-      .rst      (rst),
-      .clear    (clear),
-      .active   (active),
-      .in_valid (from_link.valid),
-      .in_ready (from_link.ready),
-      .in_sop   (from_link.sop),
-      .in_eop   (from_link.eop),
-      .in_kind  (from_link.kind),
-      .in_data  (from_link.data),
-      .in_bytes (from_link.bytes),
-      .out_valid(seg_valid),
-      .out_ready(seg_ready),
-      .out_sop  (seg_sop),
-      .out_eop  (seg_eop),
-      .out_data (seg_data),
-      .out_pdf  (seg_pdf),
-      .out_len  (seg_len)
+      .clk         (clk),
+      .rst         (rst),
+      .clear       (clear),
+      .active      (active),
+      .in_valid    (from_link.valid),
+      .in_ready    (from_link.ready),
+      .in_sop      (from_link.sop),
+      .in_eop      (from_link.eop),
+      .in_kind     (from_link.kind),
+      .in_data     (from_link.data),
+      .in_bytes    (from_link.bytes),
+      .drop_nopath (tx_drop_nopath),
+      .drop_framing(tx_drop_framing),
+      .out_valid   (seg_valid),
+      .out_ready   (seg_ready),
+      .out_sop     (seg_sop),
+      .out_eop     (seg_eop),
+      .out_data    (seg_data),
+      .out_pdf     (seg_pdf),
+      .out_len     (seg_len),
+      .out_poison  (seg_poison)
   );
 
-  // A segment that starts with no valid path is dropped whole.
-  always_ff @(posedge clk) begin
-    if (rst || clear) seg_drop <= 1'b0;
-    else if (seg_valid && seg_ready && seg_sop) seg_drop <= !path_valid && !seg_eop;
-    else if (seg_valid && seg_ready && seg_eop) seg_drop <= 1'b0;
-  end
-
-  assign drop_no_path = seg_valid && seg_sop && !path_valid;
-  assign seg_ready = enq.ready || drop_no_path || (seg_drop && !seg_sop);
-
-  assign enq.valid = seg_valid && !drop_no_path && !(seg_drop && !seg_sop);
+  assign enq.valid = seg_valid;
+  assign seg_ready = enq.ready;
   assign enq.sop = seg_sop;
   assign enq.eop = seg_eop;
   assign enq.data = seg_data;
-  assign enq.poison = 1'b0;
+  assign enq.poison = seg_poison;
   assign enq.desc = '{
           pdf: seg_pdf,
           suppid: 1'b0,
@@ -123,6 +132,7 @@ module hu_usb3
       .rst          (rst),
       .clear        (clear),
       .active       (active),
+      .keep         (keep),
       .in_valid     (egr.valid),
       .in_sop       (egr.sop),
       .in_eop       (egr.eop),
@@ -137,9 +147,9 @@ module hu_usb3
       .out_kind     (to_link.kind),
       .out_data     (to_link.data),
       .out_bytes    (to_link.bytes),
-      .drop_inactive(drop_inactive),
-      .drop_sequence(drop_sequence),
-      .drop_poison  (drop_poison)
+      .drop_inactive(rx_drop_inactive),
+      .drop_framing (rx_drop_framing),
+      .drop_poison  (rx_drop_poison)
   );
 
   assign egr.ded_ok = '1;
@@ -147,23 +157,21 @@ module hu_usb3
   assign egr.hold = 1'b0;
   assign egr.discard = 1'b0;
 
-  // Remote termination
-
-  assign out_adp_up = (path.dw0.out_adapter < adp_field_t'(NumAdp))
-      && adp_up[path.dw0.out_adapter[2:0]];
-
-  always_ff @(posedge clk) begin
-    if (rst || clear) remote_term <= 1'b0;
-    else remote_term <= active && ctl.u3_path_enable && ctl.u3_valid && out_adp_up;
-  end
-
   // Counters
+
+  // Both directions can count Framing in one cycle, so one of them waits.
+  always_ff @(posedge clk) begin
+    if (rst) framing_owed <= '0;
+    else
+      framing_owed <= framing_owed + 2'(tx_drop_framing) + 2'(rx_drop_framing)
+          - 2'(framing_owed != '0);
+  end
 
   always_comb begin
     cnt.err_inc = '0;
-    cnt.err_inc[ErrNoPath] = drop_no_path || drop_inactive;
-    cnt.err_inc[ErrFraming] = drop_sequence;
-    cnt.err_inc[ErrPoisoned] = drop_poison;
+    cnt.err_inc[ErrNoPath] = tx_drop_nopath || rx_drop_inactive;
+    cnt.err_inc[ErrFraming] = (framing_owed != '0);
+    cnt.err_inc[ErrPoisoned] = rx_drop_poison;
   end
 
   assign cnt.set_valid = 1'b0;

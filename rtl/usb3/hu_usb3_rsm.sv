@@ -16,6 +16,7 @@ module hu_usb3_rsm
     input logic rst,
     input logic clear,
     input logic active,
+    input logic keep,
 
     input  logic      in_valid,
     input  logic      in_sop,
@@ -34,14 +35,13 @@ module hu_usb3_rsm
     output logic  [5:0] out_bytes,
 
     output logic drop_inactive,
-    output logic drop_sequence,
+    output logic drop_framing,
     output logic drop_poison
 );
 
   localparam int unsigned StoreBeats = 128;
   localparam int unsigned PtrBits = $clog2(StoreBeats) + 1;
   localparam int unsigned MaxDataBytes = 1024 + 16 + 4;
-  localparam int unsigned MaxDataBeats = (MaxDataBytes + BeatBytes - 1) / BeatBytes;
   localparam int unsigned OutDepth = 4;
   localparam int unsigned HalfBits = BeatBits / 2;
   localparam int unsigned HalfBytes = BeatBytes / 2;
@@ -90,7 +90,7 @@ module hu_usb3_rsm
   logic seg_drop;
   logic seg_data;
   logic pkt_first;
-  logic [5:0] pkt_beats;
+  logic [10:0] pkt_bytes;
   len_t seg_left;
   logic flush_pending;
   logic [5:0] flush_bytes;
@@ -109,7 +109,6 @@ module hu_usb3_rsm
   logic drop_this;
   logic begin_data;
   logic seq_error;
-  logic overflow;
   logic [3:0] pdf;
   logic [3:0] seg_pdf;
   ptr_t n_wr_ptr;
@@ -118,13 +117,21 @@ module hu_usb3_rsm
   logic n_half;
   logic [HalfBits-1:0] n_hold;
   logic n_pkt_first;
-  logic [5:0] n_pkt_beats;
+  logic [10:0] n_pkt_bytes;
   logic n_flush_pending;
   logic [5:0] n_flush_bytes;
   logic n_seg_drop;
   logic n_seg_data;
   logic [3:0] n_seg_pdf;
   len_t n_seg_left;
+  logic discard_partial;
+  logic abort;
+  logic seg_open;
+  logic [6:0] pkt_segs;
+  logic [6:0] n_pkt_segs;
+  logic [6:0] segs_now;
+  logic [6:0] framing_add;
+  logic [7:0] framing_owed;
 
   // reader
   logic re;
@@ -174,7 +181,7 @@ module hu_usb3_rsm
 
   assign used = wr_ptr - rd_ptr;
   assign can_write = (used <= ptr_t'(StoreBeats - 2)) && !clear;
-  assign step = head_valid && !flush_pending && (drop_this || can_write) && !clear;
+  assign step = head_valid && !flush_pending && !abort && (drop_this || can_write) && !clear;
   assign head_pop = step;
 
   assign is_data_pdf = head.pdf inside {U3DataStart, U3DataMid, U3DataEnd};
@@ -184,22 +191,27 @@ module hu_usb3_rsm
   // half beats only.
   assign start_bad = (head.pdf != U3DataEnd) && (head.len[3:0] != '0);
 
+  // Decisions at the first beat of a packet. Discarding a partial data
+  // packet counts each of its segments once.
   always_comb begin
     begin_data = 1'b0;
-    seq_error  = 1'b0;
-    drop_this  = 1'b0;
+    seq_error = 1'b0;
+    drop_this = 1'b0;
+    discard_partial = 1'b0;
     if (head.sop) begin
       if (!active) begin
         drop_this = 1'b1;
       end else if (head.pdf == U3DataStart) begin
-        seq_error  = in_data_pkt || start_bad;
-        drop_this  = start_bad;
+        discard_partial = in_data_pkt;
+        seq_error = start_bad;
+        drop_this = start_bad;
         begin_data = !start_bad;
       end else if (head.pdf inside {U3DataMid, U3DataEnd}) begin
+        discard_partial = in_data_pkt && start_bad;
         seq_error = !in_data_pkt || start_bad;
         drop_this = !in_data_pkt || start_bad;
       end else if (is_item_pdf) begin
-        seq_error = in_data_pkt;
+        discard_partial = in_data_pkt;
       end else begin
         seq_error = 1'b1;
         drop_this = 1'b1;
@@ -208,6 +220,10 @@ module hu_usb3_rsm
       drop_this = seg_drop;
     end
   end
+
+  // A data packet cut by the path going inactive is discarded at once,
+  // in a cycle of its own.
+  assign abort = in_data_pkt && !keep && !flush_pending && !clear;
 
   // one step of the writer: next state of every register below
   always_comb begin
@@ -227,13 +243,12 @@ module hu_usb3_rsm
     wr_side = '0;
     rollback = 1'b0;
     commit = 1'b0;
-    overflow = 1'b0;
 
     n_in_data_pkt = in_data_pkt;
     n_half = half;
     n_hold = hold;
     n_pkt_first = pkt_first;
-    n_pkt_beats = pkt_beats;
+    n_pkt_bytes = pkt_bytes;
     n_flush_pending = 1'b0;
     n_flush_bytes = flush_bytes;
     n_seg_drop = seg_drop;
@@ -241,7 +256,18 @@ module hu_usb3_rsm
     n_seg_pdf = seg_pdf;
     n_seg_left = seg_left;
 
-    if (flush_pending) begin
+    framing_add = '0;
+    n_pkt_segs = pkt_segs;
+    segs_now = pkt_segs;
+
+    if (abort) begin
+      rollback = 1'b1;
+      n_in_data_pkt = 1'b0;
+      n_half = 1'b0;
+      n_seg_drop = seg_open;
+      n_seg_data = 1'b0;
+      framing_add = pkt_segs;
+    end else if (flush_pending) begin
       // last half beat of an End
       wr_en = 1'b1;
       wr_data = {{HalfBits{1'b0}}, hold};
@@ -257,15 +283,19 @@ module hu_usb3_rsm
       end
       n_seg_left = left - len_t'(beat_bytes);
 
-      if (head.sop && in_data_pkt && (seq_error || !active)) begin
+      segs_now   = (begin_data ? '0 : pkt_segs) + 7'(head.sop && data_beat && !drop_this);
+      n_pkt_segs = segs_now;
+      if (discard_partial) begin
         rollback = 1'b1;
         n_in_data_pkt = 1'b0;
         n_half = 1'b0;
+        framing_add = pkt_segs;
       end
+      if (head.sop && seq_error) framing_add = framing_add + 7'd1;
       if (begin_data) begin
         n_in_data_pkt = 1'b1;
         n_half = 1'b0;
-        n_pkt_beats = '0;
+        n_pkt_bytes = '0;
       end
 
       if (drop_this) begin
@@ -282,13 +312,14 @@ module hu_usb3_rsm
         rollback = 1'b1;
         n_in_data_pkt = 1'b0;
         n_half = 1'b0;
-      end else if ((begin_data ? 6'd0 : pkt_beats) >= 6'(MaxDataBeats)) begin
+        framing_add = segs_now;
+      end else if (((begin_data ? 11'd0 : pkt_bytes) + 11'(beat_bytes)) > 11'(MaxDataBytes)) begin
         // longer than the largest data packet
-        overflow = 1'b1;
         rollback = 1'b1;
         n_in_data_pkt = 1'b0;
         n_half = 1'b0;
         n_seg_drop = !head.eop;
+        framing_add = segs_now;
       end else if (!(begin_data ? 1'b0 : half)) begin
         if (head.eop && pdf != U3DataEnd && beat_bytes == 6'(HalfBytes)) begin
           n_hold = head.data[HalfBits-1:0];
@@ -321,7 +352,7 @@ module hu_usb3_rsm
 
       if (data_beat && !drop_this && !rollback) begin
         n_pkt_first = first_write && !wr_en;
-        n_pkt_beats = (begin_data ? 6'd0 : pkt_beats) + 6'(wr_en);
+        n_pkt_bytes = (begin_data ? 11'd0 : pkt_bytes) + 11'(beat_bytes);
         if (wr_side.eop) begin
           commit = 1'b1;
           n_in_data_pkt = 1'b0;
@@ -329,6 +360,8 @@ module hu_usb3_rsm
         end
       end
     end
+
+    if (!n_in_data_pkt) n_pkt_segs = '0;
 
     base = rollback ? commit_ptr : wr_ptr;
     wr_addr = base;
@@ -347,7 +380,7 @@ module hu_usb3_rsm
       seg_pdf <= '0;
       seg_left <= '0;
       pkt_first <= 1'b0;
-      pkt_beats <= '0;
+      pkt_bytes <= '0;
       flush_pending <= 1'b0;
       flush_bytes <= '0;
     end else begin
@@ -360,7 +393,7 @@ module hu_usb3_rsm
       seg_pdf <= n_seg_pdf;
       seg_left <= n_seg_left;
       pkt_first <= n_pkt_first;
-      pkt_beats <= n_pkt_beats;
+      pkt_bytes <= n_pkt_bytes;
       flush_pending <= n_flush_pending;
       flush_bytes <= n_flush_bytes;
     end
@@ -397,8 +430,26 @@ module hu_usb3_rsm
   );
 
   assign drop_inactive = step && head.sop && !active;
-  assign drop_sequence = step && ((head.sop && seq_error && active) || overflow);
-  assign drop_poison = step && !drop_this && head.eop && head.poison;
+  assign drop_poison = step && !drop_this && head.eop && head.poison && !(head.sop ? is_data_pdf : seg_data);
+
+  // Framing counts can come several at once, and leave one per cycle.
+  always_ff @(posedge clk) begin
+    if (rst) framing_owed <= '0;
+    else framing_owed <= framing_owed + 8'(framing_add) - 8'(framing_owed != '0);
+  end
+
+  assign drop_framing = (framing_owed != '0);
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      pkt_segs <= '0;
+      seg_open <= 1'b0;
+    end else begin
+      pkt_segs <= n_pkt_segs;
+      if (abort) seg_open <= 1'b0;
+      else if (step) seg_open <= !head.eop;
+    end
+  end
 
   // ---------------------------------------------------------------------
   // Link reader

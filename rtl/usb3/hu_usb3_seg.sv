@@ -20,13 +20,17 @@ module hu_usb3_seg
     input  beat_t       in_data,
     input  logic  [5:0] in_bytes,
 
+    output logic drop_nopath,
+    output logic drop_framing,
+
     output logic        out_valid,
     input  logic        out_ready,
     output logic        out_sop,
     output logic        out_eop,
     output beat_t       out_data,
     output logic  [3:0] out_pdf,
-    output len_t        out_len
+    output len_t        out_len,
+    output logic        out_poison
 );
 
   localparam int unsigned SegBeats = MaxIntBeats;
@@ -36,9 +40,11 @@ module hu_usb3_seg
   localparam int unsigned OutDepth = 4;
   localparam int unsigned HalfBits = BeatBits / 2;
   localparam len_t DphBytes = len_t'(16);
+  localparam int unsigned MaxDataBytes = 1024 + 16 + 4;
 
   typedef struct packed {
     logic [3:0] pdf;
+    logic       poison;
     logic       split;
     logic [3:0] beats;
     len_t       len;
@@ -50,6 +56,7 @@ module hu_usb3_seg
     logic       eop;
     logic [3:0] pdf;
     len_t       len;
+    logic       poison;
   } out_t;
 
   typedef enum logic [1:0] {
@@ -64,6 +71,17 @@ module hu_usb3_seg
   logic w_first_seg;
   logic [3:0] w_kind;
   logic accept;
+  logic item_start;
+  logic kind_ok;
+  len_t beat_bytes;
+  logic start_nopath;
+  logic start_bad;
+  logic drop_now;
+  logic overflow;
+  logic w_drop;
+  logic [5:0] w_beats;
+  logic [3:0] w_kind_cur;
+  logic f_poison;
   logic close;
   logic bank_busy[NumBanks];
   seg_t close_seg;
@@ -101,29 +119,52 @@ module hu_usb3_seg
   // ---------------------------------------------------------------------
   // Segment writer
 
-  assign in_ready = !rst && active && !bank_busy[w_bank] && !clear;
-  assign accept = in_valid && in_ready;
-  assign close = accept && (in_eop || (w_idx == IdxBits'(SegBeats - 1)));
+  // item checks at the first beat
+  assign item_start = in_sop && (w_idx == '0) && !w_drop;
+  assign kind_ok = in_kind inside {U3Lfps, U3OrdSet, U3LinkCmd, U3Header, U3DataStart, U3NullDph,
+                                   U3Pm};
+  assign beat_bytes = (in_bytes == '0) ? len_t'(BeatBytes) : len_t'(in_bytes);
 
   always_comb begin
-    logic [3:0] kind;
+    start_nopath = 1'b0;
+    start_bad = 1'b0;
+    if (item_start) begin
+      if (!active) start_nopath = 1'b1;
+      else if (!kind_ok) start_bad = 1'b1;
+      else if (in_kind != U3DataStart) start_bad = !in_eop;
+      else start_bad = in_eop && (beat_bytes <= DphBytes);
+    end
+  end
+
+  assign drop_now = w_drop || start_nopath || start_bad;
+  assign in_ready = !rst && !clear && (drop_now || !bank_busy[w_bank]);
+  assign accept = in_valid && in_ready && !drop_now;
+  assign w_kind_cur = item_start ? in_kind : w_kind;
+
+  // A data item that runs past the largest data packet ends its segment
+  // poisoned here, which makes the far end drop what was already sent.
+  assign overflow = accept && (w_kind_cur == U3DataStart)
+      && ((11'(item_start ? 6'd0 : w_beats) * 11'(BeatBytes) + 11'(beat_bytes)) > 11'(MaxDataBytes));
+  assign close = accept && (in_eop || (w_idx == IdxBits'(SegBeats - 1)) || overflow);
+
+  always_comb begin
     logic first_seg;
     len_t bytes_in;
 
-    kind = (w_idx == '0 && in_sop) ? in_kind : w_kind;
-    first_seg = (w_idx == '0 && in_sop) ? 1'b1 : w_first_seg;
-    bytes_in = len_t'(w_idx) * len_t'(BeatBytes) + ((in_bytes == '0) ? len_t'(BeatBytes) : len_t'(in_bytes));
+    first_seg = item_start ? 1'b1 : w_first_seg;
+    bytes_in = len_t'(w_idx) * len_t'(BeatBytes) + beat_bytes;
 
     close_seg.beats = 4'(w_idx) + 4'd1;
     close_seg.split = 1'b0;
-    close_seg.len = in_eop ? bytes_in : len_t'(MaxPayloadBytes);
-    if (kind != U3DataStart) begin
-      close_seg.pdf = kind;
+    close_seg.poison = overflow;
+    close_seg.len = (in_eop || overflow) ? bytes_in : len_t'(MaxPayloadBytes);
+    if (w_kind_cur != U3DataStart) begin
+      close_seg.pdf = w_kind_cur;
     end else if (first_seg) begin
       close_seg.pdf   = U3DataStart;
       close_seg.split = in_eop;
     end else begin
-      close_seg.pdf = in_eop ? U3DataEnd : U3DataMid;
+      close_seg.pdf = (in_eop || overflow) ? U3DataEnd : U3DataMid;
     end
   end
 
@@ -133,14 +174,18 @@ module hu_usb3_seg
       w_idx <= '0;
       w_first_seg <= 1'b0;
       w_kind <= '0;
+      w_drop <= 1'b0;
+      w_beats <= '0;
       bank_busy[0] <= 1'b0;
       bank_busy[1] <= 1'b0;
     end else begin
+      if (in_valid && in_ready && (drop_now || overflow)) w_drop <= !in_eop;
       if (accept) begin
-        if (w_idx == '0 && in_sop) begin
+        if (item_start) begin
           w_kind <= in_kind;
           w_first_seg <= 1'b1;
         end
+        w_beats <= item_start ? 6'd1 : w_beats + 6'd1;
         if (close) begin
           w_idx <= '0;
           w_bank <= !w_bank;
@@ -155,6 +200,9 @@ module hu_usb3_seg
       end
     end
   end
+
+  assign drop_nopath  = in_valid && in_ready && start_nopath;
+  assign drop_framing = (in_valid && in_ready && start_bad) || overflow;
 
   hu_ram_1r1w #(
       .Depth(SegBeats * NumBanks),
@@ -236,19 +284,21 @@ module hu_usb3_seg
     if (rst || clear) begin
       f_valid <= 1'b0;
       f_first <= 1'b0;
-      f_last  <= 1'b0;
-      f_part  <= PartWhole;
-      f_read  <= 1'b0;
-      f_left  <= '0;
-      f_pdf   <= '0;
-      f_len   <= '0;
+      f_last <= 1'b0;
+      f_part <= PartWhole;
+      f_read <= 1'b0;
+      f_left <= '0;
+      f_pdf <= '0;
+      f_len <= '0;
+      f_poison <= 1'b0;
     end else begin
-      f_valid <= issue;
-      f_first <= (r_slot == '0) || (r_part == PartSplitEnd && r_slot == 4'd1);
-      f_last  <= issue_last || (r_part == PartSplitStart);
-      f_part  <= r_part;
-      f_read  <= issue_read;
-      f_left  <= r_left;
+      f_poison <= r_seg.poison && issue_last;
+      f_valid  <= issue;
+      f_first  <= (r_slot == '0) || (r_part == PartSplitEnd && r_slot == 4'd1);
+      f_last   <= issue_last || (r_part == PartSplitStart);
+      f_part   <= r_part;
+      f_read   <= issue_read;
+      f_left   <= r_left;
       unique case (r_part)
         PartSplitStart: begin
           f_pdf <= U3DataStart;
@@ -284,10 +334,11 @@ module hu_usb3_seg
     end
 
     f_out.data = beat;
-    f_out.sop  = f_first;
-    f_out.eop  = f_last;
-    f_out.pdf  = f_pdf;
-    f_out.len  = f_len;
+    f_out.sop = f_first;
+    f_out.eop = f_last;
+    f_out.pdf = f_pdf;
+    f_out.len = f_len;
+    f_out.poison = f_poison;
   end
 
   hu_fifo #(
@@ -306,10 +357,11 @@ module hu_usb3_seg
       .count    (out_count)
   );
 
-  assign out_sop  = out_head.sop;
-  assign out_eop  = out_head.eop;
+  assign out_sop = out_head.sop;
+  assign out_eop = out_head.eop;
   assign out_data = out_head.data;
-  assign out_pdf  = out_head.pdf;
-  assign out_len  = out_head.len;
+  assign out_pdf = out_head.pdf;
+  assign out_len = out_head.len;
+  assign out_poison = out_head.poison && out_head.eop;
 
 endmodule

@@ -15,7 +15,10 @@ module tb_hu_usb3;
   typedef struct {
     logic [3:0] kind;
     bytes_t     data;
+    bit         poison;
   } item_t;
+
+  localparam int unsigned MaxDataBytes = 1044;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -112,13 +115,35 @@ module tb_hu_usb3;
   // -----------------------------------------------------------------------
   // Reference model: how a link item becomes tunneled packets
 
+  function automatic bit item_ok(input item_t item);
+    if (item.kind inside {U3Lfps, U3OrdSet, U3LinkCmd, U3Header, U3NullDph, U3Pm})
+      return item.data.size() <= BeatBytes;
+    return (item.kind == U3DataStart) && (item.data.size() > 16);
+  endfunction
+
+  // A data item past 1044 bytes is cut at its 33rd beat, which goes out
+  // as a poisoned End.
   function automatic void segment(input item_t item, ref item_t segs[$]);
     item_t s;
     int total;
     int offset;
     total = item.data.size();
+    s.poison = 1'b0;
+    if (!item_ok(item)) return;
     if (item.kind != U3DataStart) begin
       segs.push_back(item);
+      return;
+    end
+    if (total > MaxDataBytes) begin
+      for (int i = 0; i < 4; i++) begin
+        s.kind = (i == 0) ? U3DataStart : U3DataMid;
+        s.data = item.data[256*i:256*i+255];
+        segs.push_back(s);
+      end
+      s.kind   = U3DataEnd;
+      s.data   = item.data[1024:((total>1056)?1055 : total-1)];
+      s.poison = 1'b1;
+      segs.push_back(s);
       return;
     end
     if (total <= MaxPayloadBytes) begin
@@ -213,13 +238,16 @@ module tb_hu_usb3;
                 "unexpected tunneled packet PDF %0h length %0d", enq_cur.kind, enq_len));
         end else begin
           exp = tx_expect.pop_front();
-          check(exp.kind == enq_cur.kind && exp.data == enq_cur.data, $sformatf(
-                "tunneled packet %0d: PDF %0h length %0d, expected PDF %0h length %0d",
+          check(exp.kind == enq_cur.kind && exp.data == enq_cur.data && exp.poison == enq.poison,
+                $sformatf(
+                "tunneled packet %0d: PDF %0h length %0d poison %0b, expected PDF %0h length %0d poison %0b",
                 tx_seen,
                 enq_cur.kind,
                 enq_cur.data.size(),
+                enq.poison,
                 exp.kind,
-                exp.data.size()
+                exp.data.size(),
+                exp.poison
                 ));
         end
         tx_seen++;
@@ -365,18 +393,22 @@ module tb_hu_usb3;
 
   function automatic item_t data_item(input int n);
     item_t it;
-    it.kind = U3DataStart;
-    it.data = random_bytes(16 + n + 4);
+    it.poison = 1'b0;
+    it.kind   = U3DataStart;
+    it.data   = random_bytes(16 + n + 4);
     return it;
   endfunction
 
   function automatic item_t small_item(input logic [3:0] kind);
     item_t it;
-    it.kind = kind;
-    it.data = random_bytes($urandom_range(BeatBytes, 1));
+    it.poison = 1'b0;
+    it.kind   = kind;
+    it.data   = random_bytes($urandom_range(BeatBytes, 1));
     return it;
   endfunction
 
+  localparam logic [3:0] BadKinds[9] = '{4'h5, 4'h6, 4'h8, 4'h9, 4'hA, 4'hB, 4'hC, 4'hD, 4'hF};
+  localparam int LongSizes[4] = '{1045, 1056, 1057, 1200};
   localparam logic [3:0] ItemKinds[7] = '{
       U3Lfps,
       U3OrdSet,
@@ -401,6 +433,45 @@ module tb_hu_usb3;
     end
     wait_idle();
     check(tx_expect.size() == 0, "tunneled packets missing at the end of the transmit phase");
+  endtask
+
+  // Items the adapter must take and drop as Framing: kinds outside the
+  // table, long non-data items, data items of 16 bytes or less, and data
+  // items past 1044 bytes (whose segments sent so far end poisoned).
+  task automatic phase_tx_bad();
+    int framing0;
+    int bad;
+    item_t it;
+    framing0 = cnt_framing;
+    bad = 0;
+    it.poison = 1'b0;
+    foreach (BadKinds[k]) begin
+      it = small_item(BadKinds[k]);
+      link_send(it, 1'b1);
+      bad++;
+    end
+    it = small_item(U3Header);
+    it.data = random_bytes(BeatBytes + 8);
+    link_send(it, 1'b1);
+    bad++;
+    for (int n = 1; n <= 16; n++) begin
+      it.kind = U3DataStart;
+      it.data = random_bytes(n);
+      link_send(it, 1'b1);
+      bad++;
+      link_send(small_item(U3Pm), 1'b1);
+    end
+    foreach (LongSizes[i]) begin
+      it.kind = U3DataStart;
+      it.data = random_bytes(LongSizes[i]);
+      link_send(it, 1'b1);
+      bad++;
+      link_send(data_item(30), 1'b1);
+    end
+    link_send(data_item(1024), 1'b1);
+    wait_idle();
+    check(cnt_framing == framing0 + bad, $sformatf(
+          "%0d bad items counted, %0d sent", cnt_framing - framing0, bad));
   endtask
 
   task automatic rx_send_item(input item_t item);
@@ -450,7 +521,8 @@ module tb_hu_usb3;
     xbar_send(segs[1], 1'b0);
     rx_send_item(data_item(300));
     wait_idle();
-    check(cnt_framing == framing0 + 1, "Start inside a data packet not counted once");
+    check(cnt_framing == framing0 + 2, $sformatf(
+          "Start inside a two-segment data packet counted %0d", cnt_framing - framing0));
 
     // non-data item inside a data packet: the partial one goes, the item passes
     framing0 = cnt_framing;
@@ -465,14 +537,29 @@ module tb_hu_usb3;
 
     // poisoned segment, each position
     for (int pos = 0; pos < 3; pos++) begin
-      poisoned0 = cnt_poisoned;
+      framing0 = cnt_framing;
       segs.delete();
       segment(data_item(520), segs);
       for (int i = 0; i <= pos; i++) xbar_send(segs[i], i == pos);
       rx_send_item(data_item(64));
       wait_idle();
-      check(cnt_poisoned == poisoned0 + 1, $sformatf("poisoned segment %0d not counted", pos));
+      check(cnt_framing == framing0 + pos + 1, $sformatf(
+            "poisoned segment %0d: %0d segments counted", pos, cnt_framing - framing0));
     end
+
+    // a data packet that grows past 1044 bytes
+    framing0 = cnt_framing;
+    segs.delete();
+    segment(data_item(1000), segs);
+    xbar_send(segs[0], 1'b0);
+    xbar_send(segs[1], 1'b0);
+    xbar_send(segs[2], 1'b0);
+    xbar_send(segs[1], 1'b0);
+    xbar_send(segs[1], 1'b0);
+    rx_send_item(data_item(9));
+    wait_idle();
+    check(cnt_framing == framing0 + 5, $sformatf(
+          "overlong data packet counted %0d", cnt_framing - framing0));
 
     // poisoned non-data item
     poisoned0 = cnt_poisoned;
@@ -487,7 +574,7 @@ module tb_hu_usb3;
   task automatic check_term(input string where);
     bit link;
     repeat (4) @(posedge clk);
-    link = adp_up[path_entry.dw0.out_adapter[2:0]];
+    link = adp_up[path_entry.dw0.out_adapter[2:0]] && path_entry.dw1.valid;
     check(remote_term == (ctl.u3_path_enable && ctl.u3_valid && link), $sformatf(
           "remote termination %0b at %s (enable %0b valid %0b link %0b)",
           remote_term,
@@ -499,41 +586,74 @@ module tb_hu_usb3;
   endtask
 
   task automatic phase_enable();
-    for (int combo = 0; combo < 4; combo++) begin
+    for (int combo = 0; combo < 8; combo++) begin
       bit enable;
       bit valid;
+      bit entry;
       int nopath0;
-      enable = combo[1];
-      valid  = combo[0];
+      enable = combo[2];
+      valid  = combo[1];
+      entry  = combo[0];
+      path_entry.dw1.valid <= entry;
       set_path(enable, valid);
       check_term($sformatf("combination %0d", combo));
 
-      if (enable && valid) begin
+      nopath0 = cnt_nopath;
+      if (enable && valid && entry) begin
         link_send(data_item(200), 1'b1);
         rx_send_item(data_item(300));
         wait_idle();
+        check(cnt_nopath == nopath0, "drops counted on an active path");
       end else begin
-        item_t it;
-        // the link side is refused
-        it = small_item(U3LinkCmd);
-        fork
-          link_send(it, 1'b0);
-        join_none
-        repeat (50) @(posedge clk);
-        check(!from_link.ready, "link item accepted with the path inactive");
-        // the router side drops and counts
-        nopath0 = cnt_nopath;
+        // both directions take and drop
+        link_send(small_item(U3LinkCmd), 1'b0);
+        link_send(data_item(500), 1'b0);
         xbar_send(small_item(U3Header), 1'b0);
-        repeat (20) @(posedge clk);
-        check(cnt_nopath == nopath0 + 1, "packet on an inactive path not counted");
-        set_path(1'b1, 1'b1);
-        wait fork;
-        tx_expect.push_back(it);
         wait_idle();
+        check(cnt_nopath == nopath0 + 3, $sformatf(
+              "%0d drops counted on an inactive path", cnt_nopath - nopath0));
       end
     end
+    path_entry.dw1.valid <= 1'b1;
+    set_path(1'b1, 1'b1);
+  endtask
 
-    // link of the output adapter
+  // A partial data packet goes when the path stops being active or the
+  // link of its output adapter goes down, one count per segment.
+  task automatic phase_abort();
+    item_t segs[$];
+    int framing0;
+    for (int cause = 0; cause < 3; cause++) begin
+      framing0 = cnt_framing;
+      segs.delete();
+      segment(data_item(800), segs);
+      xbar_send(segs[0], 1'b0);
+      xbar_send(segs[1], 1'b0);
+      repeat (10) @(posedge clk);
+      unique case (cause)
+        0: ctl.u3_valid <= 1'b0;
+        1: ctl.u3_path_enable <= 1'b0;
+        default: adp_up[PathOutAdp] <= 1'b0;
+      endcase
+      repeat (10) @(posedge clk);
+      check_term($sformatf("abort cause %0d", cause));
+      ctl.u3_valid <= 1'b1;
+      ctl.u3_path_enable <= 1'b1;
+      adp_up[PathOutAdp] <= 1'b1;
+      repeat (3) @(posedge clk);
+      check_term($sformatf("after abort cause %0d", cause));
+      // the rest of the old packet is now out of sequence
+      xbar_send(segs[2], 1'b0);
+      xbar_send(segs[3], 1'b0);
+      rx_send_item(data_item(33));
+      wait_idle();
+      check(cnt_framing == framing0 + 4, $sformatf(
+            "abort cause %0d counted %0d", cause, cnt_framing - framing0));
+    end
+  endtask
+
+  // Remote termination follows each of its inputs.
+  task automatic phase_term();
     set_path(1'b1, 1'b1);
     adp_up[PathOutAdp] <= 1'b0;
     check_term("output link down");
@@ -547,6 +667,10 @@ module tb_hu_usb3;
     check_term("Path Enable cleared");
     ctl.u3_path_enable <= 1'b1;
     check_term("Path Enable set");
+    path_entry.dw1.valid <= 1'b0;
+    check_term("entry 8 invalid");
+    path_entry.dw1.valid <= 1'b1;
+    check_term("entry 8 valid");
     path_entry.dw0.out_adapter <= adp_field_t'(PathOutAdp + 1);
     check_term("output adapter moved to a down link");
     check(!remote_term, "remote termination with the output adapter's link down");
@@ -589,12 +713,16 @@ module tb_hu_usb3;
 
     repeat (5) @(posedge clk);
     rst <= 1'b0;
-    @(posedge clk);
+    // the path entry reaches the adapter a few cycles after reset
+    repeat (4) @(posedge clk);
 
     if (test == "tx" || test == "all") phase_tx();
+    if (test == "txbad" || test == "all") phase_tx_bad();
     if (test == "rx" || test == "all") phase_rx();
     if (test == "seq" || test == "all") phase_seq();
     if (test == "enable" || test == "all") phase_enable();
+    if (test == "abort" || test == "all") phase_abort();
+    if (test == "term" || test == "all") phase_term();
     if (test == "clear" || test == "all") phase_clear();
 
     check(tx_expect.size() == 0 && rx_expect.size() == 0, "expected traffic left over");
