@@ -437,11 +437,13 @@ module tb_hu_lane_tx;
   // every two cycles and its debit comes a cycle after the decision, so the
   // shared count must fall in the debit's own cycle.
   task automatic phase_shared();
+    int shared_before;
     ese[20] = 1'b1;
     ese[21] = 1'b1;
     send_rec(CrecSet, 20, 0, 0);
     send_rec(CrecSet, 21, 0, 0);
     repeat (3) @(posedge clk);
+    shared_before = shared_free;
     while (shared_free > 1) debit(20);
     compare_credits("one shared credit left");
     debit(21);
@@ -451,7 +453,7 @@ module tb_hu_lane_tx;
     while (pending[20] > 0) refund(20);
     refund(21);
     compare_credits("shared pool refunded");
-    check(shared_free == Pool, "model pool not restored");
+    check(shared_free == shared_before, "model pool not restored");
   endtask
 
   task automatic phase_credit();
