@@ -32,24 +32,26 @@ module hu_lane_rx_credit #(
   typedef logic [NumHopIds-1:0] hop_vec_t;
   typedef logic [$clog2(NumHopIds+2)-1:0] step_t;
 
-  // Next candidate after last, wrapping, lowest HopID first
-  function automatic logic [7:0] rr_pick(input hop_vec_t candidates, input hopid_t last);
-    hop_vec_t above;
-    logic     found;
-    hopid_t   pick;
-    above = candidates & ~((hop_vec_t'(2) << last) - hop_vec_t'(1));
-    found = 1'b0;
-    pick  = '0;
-    for (int h = NumHopIds - 1; h >= 0; h--) begin
-      if (candidates[h]) begin
-        found = 1'b1;
-        pick  = hopid_t'(h);
-      end
-    end
-    for (int h = NumHopIds - 1; h >= 0; h--) begin
-      if (above[h]) pick = hopid_t'(h);
-    end
-    return {found, pick};
+  // Lowest set bit, one-hot, with a prefix OR of log depth
+  function automatic hop_vec_t first_one(input hop_vec_t candidates);
+    hop_vec_t seen;
+    seen = candidates;
+    for (int shift = 1; shift < NumHopIds; shift = shift * 2) seen = seen | (seen << shift);
+    return candidates & ~(seen << 1);
+  endfunction
+
+  // Next candidate above the last pick, wrapping to the lowest
+  function automatic hop_vec_t rr_first(input hop_vec_t candidates, input hop_vec_t above);
+    hop_vec_t upper;
+    upper = candidates & above;
+    return (upper != '0) ? first_one(upper) : first_one(candidates);
+  endfunction
+
+  function automatic hopid_t encode(input hop_vec_t onehot);
+    hopid_t index;
+    index = '0;
+    for (int h = 0; h < NumHopIds; h++) if (onehot[h]) index = index | hopid_t'(h);
+    return index;
   endfunction
 
   logic link_ok;
@@ -85,22 +87,25 @@ module hu_lane_rx_credit #(
        pathev.old_entry.dw0.credits != pathev.new_entry.dw0.credits);
   assign remove_event = pathev.valid && !pathev.new_entry.dw1.valid;
 
-  // The buffer raises flush_busy a cycle or two after the event, so we let
-  // a few cycles pass before trusting a low flush_busy.
+  // The buffer may raise flush_busy a cycle or two after the event, so we
+  // let a few cycles pass before trusting a low flush_busy. The result is
+  // registered to keep it off the pick path.
   logic [1:0] settle_q;
-  logic       settled;
+  logic       settled_q;
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
-      settle_q <= '0;
-    end else if (pathev.valid) begin
-      settle_q <= SettleCycles;
-    end else if (settle_q != '0) begin
-      settle_q <= settle_q - 2'd1;
+      settle_q  <= '0;
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= (settle_q == '0) && !pathev.valid && !cret.flush_busy;
+      if (pathev.valid) begin
+        settle_q <= SettleCycles;
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 2'd1;
+      end
     end
   end
-
-  assign settled = (settle_q == '0) && !cret.flush_busy;
 
   // Resync walker
   logic rs_active_q;
@@ -148,53 +153,54 @@ module hu_lane_rx_credit #(
   assign cret.occ_req   = rs_issue;
   assign cret.occ_hopid = hopid_t'(rs_step_q);
 
-  // Pick stage
-  logic           pick_ok;
-  logic           b_valid_q;
-  logic           b_set_q;
-  hopid_t         b_hopid_q;
-  hopid_t         last_add_q;
-  hopid_t         last_set_q;
-  hop_vec_t       nonzero_q;
-  hop_vec_t       set_pending_q;
-  hop_vec_t       in_flight;
-  logic     [7:0] add_pick;
-  logic     [7:0] set_pick;
+  // Pick stage. A picked HopID leaves the candidates at once, so the next
+  // pick never repeats it, while the round-robin pointer follows a cycle
+  // later from the registered pick to keep it off the search path.
+  logic     pick_ok;
+  logic     take_set_pick;
+  logic     take_add_pick;
+  logic     b_valid_q;
+  logic     b_set_q;
+  hopid_t   b_hopid_q;
+  hop_vec_t add_above_q;
+  hop_vec_t set_above_q;
+  hop_vec_t nonzero_q;
+  hop_vec_t set_pending_q;
+  hop_vec_t add_pick;
+  hop_vec_t set_pick;
+  hop_vec_t add_taken;
 
-  assign pick_ok   = link_ok && synced_q && !rs_active_q && !resync_start && !clear;
-  assign in_flight = b_valid_q ? (hop_vec_t'(1) << b_hopid_q) : '0;
-  assign add_pick  = rr_pick(nonzero_q & ~in_flight, last_add_q);
-  assign set_pick  = rr_pick(set_pending_q & ~in_flight & {NumHopIds{settled}}, last_set_q);
+  assign pick_ok = link_ok && synced_q && !rs_active_q && !resync_start && !clear;
+  assign add_pick = rr_first(nonzero_q, add_above_q);
+  assign set_pick = rr_first(set_pending_q & {NumHopIds{settled_q}}, set_above_q);
+  assign take_set_pick = pick_ok && (set_pick != '0);
+  assign take_add_pick = pick_ok && !take_set_pick && (add_pick != '0);
+  assign add_taken = take_add_pick ? add_pick : '0;
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
-      b_valid_q  <= 1'b0;
-      b_set_q    <= 1'b0;
-      last_add_q <= '0;
-      last_set_q <= '0;
+      b_valid_q <= 1'b0;
+      b_set_q <= 1'b0;
+      add_above_q <= '1;
+      set_above_q <= '1;
     end else begin
-      b_valid_q <= pick_ok && (set_pick[7] || add_pick[7]);
-      b_set_q   <= set_pick[7];
-      if (pick_ok && set_pick[7]) begin
-        last_set_q <= set_pick[6:0];
-      end else if (pick_ok && add_pick[7]) begin
-        last_add_q <= add_pick[6:0];
-      end
+      b_valid_q <= take_set_pick || take_add_pick;
+      b_set_q   <= take_set_pick;
+      if (b_valid_q && b_set_q) set_above_q <= ~((hop_vec_t'(2) << b_hopid_q) - hop_vec_t'(1));
+      if (b_valid_q && !b_set_q) add_above_q <= ~((hop_vec_t'(2) << b_hopid_q) - hop_vec_t'(1));
     end
   end
 
   always_ff @(posedge clk) begin
-    b_hopid_q <= set_pick[7] ? set_pick[6:0] : add_pick[6:0];
+    b_hopid_q <= encode(take_set_pick ? set_pick : add_pick);
   end
 
   // Return counters
   logic [7:0] count_q  [NumHopIds];
   logic       take_add;
-  logic       take_set;
   logic [7:0] b_count;
 
   assign take_add = b_valid_q && !b_set_q;
-  assign take_set = b_valid_q && b_set_q;
   assign b_count  = b_set_q ? 8'(path_credits_q[b_hopid_q]) : count_q[b_hopid_q];
 
   // A counter restarts when its count is taken by an ADD or when SYNC
@@ -229,7 +235,7 @@ module hu_lane_rx_credit #(
     end else begin
       for (int h = 0; h < NumHopIds; h++) begin
         count_q[h]   <= count_next[h];
-        nonzero_q[h] <= (count_next[h] != '0);
+        nonzero_q[h] <= (count_next[h] != '0) && !add_taken[h];
       end
     end
   end
@@ -239,7 +245,7 @@ module hu_lane_rx_credit #(
     if (rst || clear || link.went_down) begin
       set_pending_q <= '0;
     end else begin
-      if (take_set) set_pending_q[b_hopid_q] <= 1'b0;
+      if (take_set_pick) set_pending_q <= set_pending_q & ~set_pick;
       if (rs_issue) set_pending_q[hopid_t'(rs_step_q)] <= 1'b0;
       if (setup_event && pathev.hopid != '0) set_pending_q[pathev.hopid] <= 1'b1;
       if (remove_event) set_pending_q[pathev.hopid] <= 1'b0;

@@ -144,6 +144,8 @@ module tb_lane_rx;
   int unsigned resync_next = 0;
   bit resync_seen_done = 1'b0;
   int unsigned resyncs_done = 0;
+  int unsigned adds_seen = 0;
+  int unsigned sets_seen = 0;
   logic [7:0] occ_answer = '0;
   logic occ_answer_due = 1'b0;
   logic [7:0] held_sent[NumHopIds];
@@ -444,14 +446,16 @@ module tb_lane_rx;
                "cycle %0d: ADD(%0d, %0d) with %0d owed", cycle, r.hopid, r.count, owed[r.hopid]));
         end
         owed[r.hopid] -= int'(r.count);
+        adds_seen++;
       end
       CrecSet: begin
         if (in_resync) fail("SET during a resync");
         if (!set_due[r.hopid]) fail($sformatf("SET of HopID %0d that was not set up", r.hopid));
         if (r.count != 8'(paths[r.hopid].dw0.credits))
           fail($sformatf("SET(%0d, %0d)", r.hopid, r.count));
-        if (flush_hist[0]) fail("SET picked while the buffer was flushing");
+        if (flush_hist[1]) fail("SET picked while the buffer was flushing");
         set_due[r.hopid] = 0;
+        sets_seen++;
       end
       default: fail("unknown credit record");
     endcase
@@ -929,6 +933,7 @@ module tb_lane_rx;
       if (set_due[h]) fail($sformatf("HopID %0d: SET never sent", h));
     end
     if (resyncs_done == 0) fail("no resync was seen");
+    $display("credit records: %0d ADD, %0d SET, %0d resyncs", adds_seen, sets_seen, resyncs_done);
   endtask
 
   initial begin
@@ -982,7 +987,10 @@ module tb_lane_rx;
       "lengths": test_lengths();
       "framing": test_framing();
       "link_drop": test_link_drop();
-      "credit": test_credit();
+      "credit": begin
+        test_credit();
+        if (adds_seen == 0 || sets_seen == 0) fail("credit test saw no ADD or no SET");
+      end
       default: test_random();
     endcase
 
