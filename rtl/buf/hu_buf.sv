@@ -149,6 +149,7 @@ module hu_buf #(
 
   // Dequeue requests
   logic                                   dq1_valid;
+  logic                                   dq1_advance;
   queue_t                                 dq1_queue;
   logic                                   dq1_bad;
   logic                                   dq2_valid;
@@ -401,7 +402,7 @@ module hu_buf #(
       .we   (admit),
       .waddr(free_head),
       .wdata(DescRamBits'(head_desc)),
-      .re   (dq1_valid),
+      .re   (dq1_advance),
       .raddr(queue_head[dq1_queue]),
       .rdata(desc_rdata)
   );
@@ -589,19 +590,22 @@ module hu_buf #(
   end
 
   //--------------------------------------------------------------------------
-  // Dequeue: one request at a time through two stages. The first reads the
-  // head descriptor; the second checks the queue again and grants, refuses,
-  // or discards a head that is complete and poisoned.
+  // Dequeue: requests pass two stages. The first reads the head descriptor
+  // and waits while the second is busy, so the head it reads cannot be
+  // popped under it; the second checks the queue again and grants, refuses,
+  // or discards a head that is complete and poisoned. Ready depends on
+  // registers only, and a decision is taken every other cycle.
 
-  assign deq.req_ready = !rst && !clear && !dq1_valid && (!dq2_valid || dq2_done);
+  assign dq1_advance   = dq1_valid && !dq2_valid;
+  assign deq.req_ready = !rst && !clear && (!dq1_valid || !dq2_valid);
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
       dq1_valid <= 1'b0;
       dq2_valid <= 1'b0;
     end else begin
-      dq1_valid <= deq.req_valid && deq.req_ready;
-      if (dq1_valid) dq2_valid <= 1'b1;
+      dq1_valid <= (deq.req_valid && deq.req_ready) || (dq1_valid && !dq1_advance);
+      if (dq1_advance) dq2_valid <= 1'b1;
       else if (dq2_done) dq2_valid <= 1'b0;
     end
   end
@@ -611,7 +615,7 @@ module hu_buf #(
       dq1_queue <= queue_t'(deq.req_queue);
       dq1_bad   <= 32'(deq.req_queue) >= NumQueues;
     end
-    if (dq1_valid) begin
+    if (dq1_advance) begin
       dq2_queue <= dq1_queue;
       dq2_bad   <= dq1_bad;
       dq2_cell  <= queue_head[dq1_queue];
@@ -622,7 +626,7 @@ module hu_buf #(
   // A request that waits in the second stage across a detach of its queue
   // stays refused, even if a new packet reuses the head cell meanwhile
   always_ff @(posedge clk) begin
-    if (dq1_valid) begin
+    if (dq1_advance) begin
       dq2_stale <= detach && (pev_queue == dq1_queue);
     end else if (detach && (pev_queue == dq2_queue)) begin
       dq2_stale <= 1'b1;

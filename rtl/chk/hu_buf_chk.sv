@@ -81,6 +81,10 @@ module hu_buf_chk #(
     end
   end
 
+  logic [hu_pkg::BeatBits+2:0] rd_bundle;
+
+  assign rd_bundle = {rd_data, rd_sop, rd_eop, rd_poison};
+
   // Outstanding dequeue requests
   int outstanding;
 
@@ -97,6 +101,15 @@ module hu_buf_chk #(
   // Handshakes
   a_ready_in_reset :
   assert property (@(posedge clk) disable iff (1'b0) rst |-> !enq_ready && !req_ready);
+  a_rd_hold :
+  assert property (rd_valid && !rd_ready |=> rd_valid && $stable(rd_bundle));
+  a_one_response :
+  assert property (resp_valid |-> outstanding > 0);
+  a_two_requests :
+  assert property (outstanding <= 2);
+  a_sop_after_eop :
+  assert property (head_valid && head_sop |-> !pkt_open);
+
   if (IsLane) begin : g_lane
     a_lane_never_waits :
     assert property (enq_valid |-> enq_ready);

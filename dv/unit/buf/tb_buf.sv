@@ -104,6 +104,7 @@ module tb_buf #(
   int len_small_pct = 30;
   int num_hops = 6;
   int hold_deq = 0;
+  int max_reqs = 2;
 
   //--------------------------------------------------------------------------
   // Scoreboard state
@@ -176,11 +177,16 @@ module tb_buf #(
 
   // Crossbar side
   int avail[NumQ];
-  bit req_pending;
+  typedef struct {
+    int queue;
+    int accept;
+    int d1;
+    bit seen;
+    bit counted;
+  } req_t;
+
+  req_t reqs[$];
   bit req_taken;
-  int req_queue;
-  int req_accept_cycle;
-  int req_d1_seen;
 
   // Reader side
   Pkt rx_pkt;
@@ -202,7 +208,6 @@ module tb_buf #(
   int n_first;
   int n_set_events;
   int last_event[NumQ];
-  bit req_counted;
 
   function automatic void fail(string msg);
     errors++;
@@ -251,7 +256,7 @@ module tb_buf #(
       last_pev[h] = -100;
     end
     rx_pkt = null;
-    req_pending = 1'b0;
+    reqs.delete();
     epoch++;
   endfunction
 
@@ -293,8 +298,10 @@ module tb_buf #(
     end
 
     // First dequeue stage sees the queue in cycle c
-    if (req_pending && (req_accept_cycle == c - 1)) begin
-      req_d1_seen = (req_queue < NumQ) ? int'(m_queue[req_queue].size() != 0) : 0;
+    // The oldest request leaves the first stage once the second is free
+    if (reqs.size() != 0 && reqs[0].d1 < 0 && reqs[0].accept <= c - 1) begin
+      reqs[0].d1   = c;
+      reqs[0].seen = (reqs[0].queue < NumQ) && (m_queue[reqs[0].queue].size() != 0);
     end
 
     // Frees reported in cycle c
@@ -322,12 +329,12 @@ module tb_buf #(
 
     // Second dequeue stage answers in cycle c
     if (o_resp_valid) begin
-      check(req_pending, "response without a request");
-      if (req_pending) begin
-        int q = req_queue;
+      check(reqs.size() != 0 && reqs[0].d1 >= 0 && reqs[0].d1 < c, "response without a request");
+      if (reqs.size() != 0) begin
+        int q = reqs[0].queue;
         bit ok;
         bit discard;
-        ok = (q < NumQ) && req_d1_seen && (m_last_detach[q] < req_accept_cycle + 1) &&
+        ok = (q < NumQ) && reqs[0].seen && (m_last_detach[q] < reqs[0].d1) &&
             !(det && det_q == q) && m_valid[q] && (m_queue[q].size() != 0);
         discard = ok && m_queue[q][0].done_by(c) && m_queue[q][0].final_poison();
         check(o_resp_grant == (ok && !discard), $sformatf(
@@ -335,7 +342,7 @@ module tb_buf #(
               q,
               o_resp_grant,
               ok && !discard,
-              req_d1_seen,
+              reqs[0].seen,
               (q < NumQ) ? m_queue[q].size() : -1
               ));
         if (ok && o_resp_grant == (ok && !discard)) begin
@@ -354,9 +361,9 @@ module tb_buf #(
           end
         end else begin
           n_refuse++;
-          if (q < NumQ && req_counted && m_last_detach[q] >= last_event[q]) n_refuse_removed++;
+          if (q < NumQ && reqs[0].counted && m_last_detach[q] >= last_event[q]) n_refuse_removed++;
         end
-        req_pending = 1'b0;
+        void'(reqs.pop_front());
       end
     end
 
@@ -441,7 +448,7 @@ module tb_buf #(
     end
 
     // Detach at the end of cycle c
-    if (det && req_pending && req_queue == det_q) n_race++;
+    foreach (reqs[i]) if (reqs[i].queue == det_q && det) n_race++;
     if (det) begin
       m_flush_pend[det_q] += m_queue[det_q].size();
       m_queue[det_q].delete();
@@ -750,7 +757,7 @@ module tb_buf #(
 
   task automatic drive_deq();
     if (deq.req_valid) return;  // held until accepted
-    if (rst || clear || req_pending || hold_deq) return;
+    if (rst || clear || reqs.size() >= max_reqs || hold_deq) return;
     if (first_after) begin
       deq.req_valid  = 1'b1;
       deq.req_queue  = '0;
@@ -777,7 +784,7 @@ module tb_buf #(
 
   // Drain: ask for every queue the model still holds
   task automatic drive_drain_deq();
-    if (deq.req_valid || req_pending || rst) return;
+    if (deq.req_valid || reqs.size() != 0 || rst) return;
     for (int q = 0; q < NumQ; q++) begin
       if (m_queue[q].size() != 0 && (IsLane || m_queue[q][0].ev_cycle >= 0)) begin
         deq.req_valid  = 1'b1;
@@ -853,6 +860,7 @@ module tb_buf #(
     void'($value$plusargs("len_small_pct=%d", len_small_pct));
     void'($value$plusargs("num_hops=%d", num_hops));
     void'($value$plusargs("hold_deq=%d", hold_deq));
+    void'($value$plusargs("max_reqs=%d", max_reqs));
     if (num_hops > MaxHops) num_hops = MaxHops;
     for (int i = 0; i < MaxHops; i++) hops[i] = IsLane ? 1 + i : 8 + i;
 
@@ -930,16 +938,19 @@ module tb_buf #(
     if (enq.valid && !enq.ready && IsLane && !rst && !clear) fail("lane beat refused");
     if (rd.valid && rd.ready && !clear && !rst) check_beat();
     if (deq.req_valid && deq.req_ready) begin
-      req_pending = 1'b1;
-      req_queue = int'(deq.req_queue);
-      req_accept_cycle = cyc;
-      req_counted = req_queue < NumQ && avail[req_queue] > 0;
-      if (req_counted) avail[req_queue]--;
+      req_t r;
+      r.queue = int'(deq.req_queue);
+      r.accept = cyc;
+      r.d1 = -1;
+      r.seen = 1'b0;
+      r.counted = r.queue < NumQ && avail[r.queue] > 0;
+      if (r.counted) avail[r.queue]--;
+      reqs.push_back(r);
       if (first_after) n_first++;
       req_taken = 1'b1;
     end
     if (clear || rst) begin
-      req_pending = 1'b0;
+      reqs.delete();
       rx_pkt = null;
     end
   end
@@ -960,7 +971,7 @@ module tb_buf #(
       bit busy;
       @(posedge clk);
       drain_cycles++;
-      busy = req_pending || deq.req_valid || m_granted.size() != 0 || rx_pkt != null;
+      busy = reqs.size() != 0 || deq.req_valid || m_granted.size() != 0 || rx_pkt != null;
       for (int q = 0; q < NumQ; q++) begin
         if (m_queue[q].size() != 0 || m_deq_pend[q] != 0 || m_flush_pend[q] != 0 ||
             m_held[q] != 0 && IsLane)
@@ -984,7 +995,8 @@ module tb_buf #(
   task automatic final_checks();
     int total_in;
     int total_out;
-    check(!req_pending && m_granted.size() == 0 && rx_pkt == null, "dequeue side did not drain");
+    check(reqs.size() == 0 && m_granted.size() == 0 && rx_pkt == null,
+          "dequeue side did not drain");
     total_in  = 0;
     total_out = 0;
     for (int q = 0; q < NumQ; q++) begin
