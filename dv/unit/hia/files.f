@@ -14,6 +14,10 @@ rtl/hia/hu_hia_regs.sv
 rtl/hia/hu_hia_tx.sv
 rtl/hia/hu_hia_rx.sv
 rtl/hia/hu_hia.sv
+rtl/chk/hu_hia_chk.sv
+rtl/chk/hu_hia_tx_chk.sv
+rtl/chk/hu_hia_rx_chk.sv
+rtl/chk/hu_hia_bind.sv
 dv/unit/hia/hu_hia_tb_pkg.sv
 dv/unit/hia/hu_hia_tb_mem.sv
 dv/unit/hia/hu_hia_tb.sv

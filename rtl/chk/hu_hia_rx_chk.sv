@@ -1,0 +1,64 @@
+// Output buffer and queue invariants of the receive ring engine
+module hu_hia_rx_chk
+  import hu_hia_pkg::*;
+(
+    input logic       clk,
+    input logic       rst,
+    input logic       beat_push,
+    input logic [4:0] beat_count,
+    input logic       rec_push,
+    input logic [4:0] rec_count,
+    input logic       post_push,
+    input logic [2:0] post_count,
+    input logic       ddone_push,
+    input logic [2:0] ddone_count,
+    input logic       wdone_push,
+    input logic [2:0] wdone_count,
+    input logic       bq_push,
+    input logic [2:0] bq_count,
+    input logic       dbq_pop,
+    input logic       dbq_valid,
+    input logic       beat_pop,
+    input logic       beat_valid,
+    input logic       cons_adv,
+    input logic       err_valid,
+    input logic       run,
+    input logic       enable
+);
+
+  // The crossbar sends only into counted room
+  assert property (@(posedge clk) disable iff (rst) !(beat_push && beat_count == 5'(TxBufBeats)))
+  else $error("output buffer overflow");
+
+  assert property (@(posedge clk) disable iff (rst) rec_count <= beat_count)
+  else $error("%0d packets in %0d beats", rec_count, beat_count);
+
+  assert property (@(posedge clk) disable iff (rst) !(rec_push && rec_count == 5'(TxBufBeats)))
+  else $error("packet record overflow");
+
+  assert property (@(posedge clk) disable iff (rst) !(post_push && post_count == 3'(DescAhead)))
+  else $error("posted descriptor queue overflow");
+
+  assert property (@(posedge clk) disable iff (rst) !(ddone_push && ddone_count == 3'(PktQueue)))
+  else $error("data response queue overflow");
+
+  assert property (@(posedge clk) disable iff (rst) !(wdone_push && wdone_count == 3'(PktQueue)))
+  else $error("data beat queue overflow");
+
+  assert property (@(posedge clk) disable iff (rst) !(bq_push && bq_count == 3'(PktQueue)))
+  else $error("write-back response queue overflow");
+
+  // Responses and beats match what was issued and buffered
+  assert property (@(posedge clk) disable iff (rst) dbq_pop |-> dbq_valid)
+  else $error("data write response with no burst open");
+
+  assert property (@(posedge clk) disable iff (rst) beat_pop |-> beat_valid)
+  else $error("write beat taken from an empty output buffer");
+
+  assert property (@(posedge clk) disable iff (rst) !(cons_adv && err_valid))
+  else $error("completion and error in one cycle");
+
+  assert property (@(posedge clk) disable iff (rst) run |-> $past(enable))
+  else $error("receive ring running while disabled");
+
+endmodule

@@ -1,0 +1,60 @@
+// Buffer and queue invariants of the transmit ring engine
+module hu_hia_tx_chk
+  import hu_hia_pkg::*;
+(
+    input logic       clk,
+    input logic       rst,
+    input logic [4:0] reserved,
+    input logic [4:0] dbuf_count,
+    input logic       dbuf_push,
+    input logic [2:0] slots_used,
+    input logic       dfifo_push,
+    input logic [2:0] dfifo_count,
+    input logic       arr_push,
+    input logic [2:0] arr_count,
+    input logic       bq_push,
+    input logic [2:0] bq_count,
+    input logic       r_desc,
+    input logic       ofifo_valid,
+    input logic       cons_adv,
+    input logic       err_valid,
+    input logic       run,
+    input logic       enable
+);
+
+  // Buffer reads land only in reserved room
+  assert property (@(posedge clk) disable iff (rst) reserved <= 5'(TxBufBeats))
+  else $error("transmit buffer over-reserved: %0d", reserved);
+
+  assert property (@(posedge clk) disable iff (rst) dbuf_count <= reserved)
+  else $error("transmit buffer holds %0d beats, %0d reserved", dbuf_count, reserved);
+
+  assert property (@(posedge clk) disable iff (rst) !(dbuf_push && dbuf_count == 5'(TxBufBeats)))
+  else $error("transmit buffer overflow");
+
+  // Descriptors read ahead stay within their slots
+  assert property (@(posedge clk) disable iff (rst) slots_used <= 3'(DescAhead))
+  else $error("%0d descriptor slots in use", slots_used);
+
+  assert property (@(posedge clk) disable iff (rst) !(dfifo_push && dfifo_count == 3'(DescAhead)))
+  else $error("descriptor queue overflow");
+
+  assert property (@(posedge clk) disable iff (rst) !(arr_push && arr_count == 3'(PktQueue)))
+  else $error("arrival queue overflow");
+
+  assert property (@(posedge clk) disable iff (rst) !(bq_push && bq_count == 3'(WbQueue)))
+  else $error("write-back response queue overflow");
+
+  // Every descriptor read returns to an open request
+  assert property (@(posedge clk) disable iff (rst) r_desc |-> ofifo_valid)
+  else $error("descriptor data with no descriptor read open");
+
+  // One retirement per cycle, never both outcomes
+  assert property (@(posedge clk) disable iff (rst) !(cons_adv && err_valid))
+  else $error("completion and error in one cycle");
+
+  // A ring runs only while enabled
+  assert property (@(posedge clk) disable iff (rst) run |-> $past(enable))
+  else $error("transmit ring running while disabled");
+
+endmodule
