@@ -72,8 +72,9 @@ Code    Name        Meaning
 3       BAD_ADDR    ADDR_LO bits 4:0 are not zero, nothing was read
 ======  ==========  ===========================================================
 
-A packet with status other than OK is not sent, but its descriptor completes
-in order like any other.
+The checks are made in the order of the table, and the first that fails
+gives the status. A packet with status other than OK is not sent, but its
+descriptor completes in order like any other.
 
 For a HopID other than 0 the adapter takes Output Adapter and Output HopID
 from the path table entry of adapter 5 when the descriptor arrives. For
@@ -171,12 +172,20 @@ Errors
 ------
 
 A SLVERR or DECERR response on a read (R) or write response (B) of a ring
-stops that ring. The adapter sets the ring's error bit and records the
-response and its source in ERR_STATUS, sets TX_ERR or RX_ERR in INT_STATUS,
-and clears the ring's running state. CONS stays at the descriptor whose
-transaction failed. Nothing after that descriptor completes, and packets of
-the ring that are still in the adapter are discarded. An error response on
-any beat of a data read counts, and the packet is not sent.
+stops that ring. The error is taken in ring order, when the failed
+descriptor reaches the point where it would complete, so every descriptor
+before it completes normally. The adapter then sets the ring's error bit,
+records the response and its source in ERR_STATUS, sets TX_ERR or RX_ERR in
+INT_STATUS and clears the ring's running state. CONS stays at the descriptor
+whose transaction failed, and no later descriptor of the ring completes.
+
+On the transmit ring, an error response on any beat of a buffer read or on a
+descriptor read is seen before the packet would enter the router, so neither
+that packet nor any later one is sent. A write-back error is seen only after
+the packet was sent, and a few later packets may have been sent and their
+write-backs issued by then, so their DONE bits can be set in memory. CONS is
+what tells the CM how far the ring completed, and after a restart from CONS
+those packets are sent again.
 
 Only the first error of a ring is recorded until the CM clears the ring's
 error bit in ERR_STATUS. To recover, the CM clears the enable bit, waits for
@@ -293,16 +302,27 @@ ID     Reads                                Writes
 
 The adapter accepts every R and B beat in the cycle it is offered (RREADY
 and BREADY are high out of reset), because it reads only into room it has
-reserved. Up to four descriptor reads per ring and two packets per ring can
-be outstanding at once.
+reserved. Each ring reads up to four descriptors ahead. The transmit ring
+reads buffers into a 16-beat data buffer, so two maximum packets or more
+smaller ones are read at once, and up to four packets per ring are between
+their first read or write and their retirement.
 
 Router side
 -----------
 
 Transmit packets enter the router's protocol buffer of adapter 5 one beat per
-cycle when it is ready. Packets from the crossbar are written to the
+cycle when it is ready, each whole and in ring order. A packet starts only
+once all of its data has arrived, so an error response on a buffer read
+never leaves part of a packet in the router. Packets from the crossbar are written to the
 adapter's output buffer of 16 beats, and a beat's room is returned to the
 crossbar when the beat has been sent on W. The adapter counts a transmit
 packet without a valid path in the NoPath error counter of adapter 5, and
 counts every packet it sends into the router in the counter set of its path
 when the path has CE set.
+
+A router clear (``clear``) empties the output buffer, and the crossbar
+counts its 16 beats of room afresh. A receive packet whose buffer write had
+started is finished with write strobes off for its remaining beats and
+completes with status POISONED. A transmit packet that is entering the router
+at the clear is cut off and dropped, and its descriptor still completes with
+status OK.
