@@ -844,6 +844,56 @@ module tb_lane_rx;
     returns_on = 1'b0;
   endtask
 
+  // Upstream loss in the middle of a packet: everything in flight is gone,
+  // the rest of the cut packet arrives as stray beats, and the paths and
+  // return counters start from nothing.
+  task automatic test_clear();
+    setup_paths(6, 2);
+    returns_on = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      frame_t f;
+      int unsigned lead;
+      for (int i = 0; i < 8; i++) queue_frame(new_frame(pick_hop(), random_len()));
+      f = new_frame(pick_hop(), $urandom_range(253, 256));
+      queue_frame(f);
+      while (lane_queue.size() > 9) step();
+      lead = $urandom_range(1, 8);
+      while (lane_queue.size() > 9 - lead) step();
+      clear = 1'b1;
+      expect_pkt.delete();
+      expect_sop_number.delete();
+      cur_open = 1'b0;
+      for (int i = 0; i < NumErrCnt; i++) begin
+        want_err[i] = 0;
+        got_err[i]  = 0;
+      end
+      want_lr = 0;
+      got_lr  = 0;
+      for (int n = 0; n < CntSets; n++) begin
+        want_set_packets[n]  = 0;
+        want_set_poisoned[n] = 0;
+        got_set_packets[n]   = 0;
+        got_set_poisoned[n]  = 0;
+      end
+      for (int h = 0; h < NumHopIds; h++) begin
+        owed[h] = 0;
+        occ[h] = 0;
+        set_due[h] = 0;
+        paths[h] = '0;
+      end
+      drop_queue.delete();
+      want_err[ErrFraming] = lane_queue.size();
+      drain();
+      // Stray beats only, nothing enqueued
+      for (int i = 0; i < 10; i++) queue_frame(new_frame(pick_hop(), random_len()));
+      drain();
+      setup_paths(6, 2);
+    end
+    for (int i = 0; i < 40; i++) queue_frame(new_frame(pick_hop(), random_len()));
+    drain();
+    returns_on = 1'b0;
+  endtask
+
   // Everything at once, with random path changes between bursts
   task automatic test_random();
     setup_paths(10, 3);
@@ -991,6 +1041,7 @@ module tb_lane_rx;
         test_credit();
         if (adds_seen == 0 || sets_seen == 0) fail("credit test saw no ADD or no SET");
       end
+      "clear": test_clear();
       default: test_random();
     endcase
 
