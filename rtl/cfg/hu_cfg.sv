@@ -90,6 +90,8 @@ module hu_cfg
   logic [31:0] adp_rd[NumAdp];
   logic [31:0] cnt_rd[NumAdp];
   path_entry_t pt_entry[NumAdp];
+  logic [NumAdp-1:0] pt_answer;
+  logic path_missing;
 
   // Request decode
   assign adp_exists = (req.req_adp <= adp_field_t'(MaxAdapter));
@@ -179,6 +181,7 @@ module hu_cfg
     assign pt[a].rd_valid = pt_rd_valid && (adp_index == a);
     assign pt[a].rd_hopid = req.req_addr[7:1];
     assign pt_entry[a] = pt[a].rd_entry;
+    assign pt_answer[a] = pt[a].rd_resp_valid;
   end
 
   // Router space
@@ -246,7 +249,6 @@ module hu_cfg
         .set_kind     (set_kind),
         .wr_valid     (write_ok && (req.req_space == CsCounter) && adp_exists && (adp_index == a)),
         .wr_addr      (req.req_addr[5:0]),
-        .wr_data      (req.req_wdata),
         .rd_addr      (req.req_addr[5:0]),
         .rd_data      (cnt_rd[a])
     );
@@ -297,6 +299,9 @@ module hu_cfg
 
   assign path_word = pt_entry[s2_adp_q];
 
+  // A path read that the table did not answer is reported as an error
+  assign path_missing = s2_valid_q && s2_path_q && !s2_err_q && !pt_answer[s2_adp_q];
+
   // Response
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -307,7 +312,7 @@ module hu_cfg
   end
 
   always_ff @(posedge clk) begin
-    req.resp_err <= s2_err_q;
+    req.resp_err <= s2_err_q || path_missing;
     if (s2_path_q && !s2_err_q) req.resp_rdata <= s2_dw_q ? path_word.dw1 : path_word.dw0;
     else req.resp_rdata <= s2_local_q;
   end

@@ -28,28 +28,27 @@ module hu_cfg_adp
   localparam adp_role_e Role = adp_role(Build, Adp);
   localparam bit IsLane = (Role == RoleLane0) || (Role == RoleLane1);
   localparam bit IsUsb3 = (Role == RoleUsb3Down) || (Role == RoleUsb3Up);
-  localparam bit BasicLocked = (Role == RoleLane1);
+  localparam bit Writable = (Role != RoleLane1);
   localparam bit HasTable = has_path_table(Build, Adp);
   localparam adp_type_t Type = adp_type(Build, Adp);
   localparam logic [7:0] NextCap = (IsLane || IsUsb3) ? 8'(AdpCapFirst) : 8'h00;
   localparam hopid_t MaxHopId = HasTable ? hopid_t'(NumHopIds - 1) : hopid_t'(0);
   localparam int unsigned Cells = buf_cells(Build, Adp);
   localparam int unsigned NfcCells = nfc_cells(Build, Adp);
-  localparam logic [9:0] LinkCredits = (Role == RoleLane0) ? 10'(Cells - NfcCells) : 10'd0;
+  localparam logic [9:0] LinkCredits = 10'(shared_cells(Build, Adp));
 
   localparam logic [3:0] AddrCs0 = 4'h0;
   localparam logic [3:0] AddrCs1 = 4'h1;
   localparam logic [3:0] AddrCs2 = 4'h2;
   localparam logic [3:0] AddrCs3 = 4'h3;
   localparam logic [3:0] AddrCs4 = 4'h4;
-  localparam logic [3:0] AddrCs5 = 4'h5;
   localparam logic [3:0] AddrCap0 = 4'h8;
   localparam logic [3:0] AddrCap1 = 4'h9;
   localparam logic [3:0] AddrPort0 = 4'hA;
   localparam logic [3:0] AddrPort1 = 4'hB;
 
   logic defaults;
-  logic [31:0] scratch_q;
+  logic wr_ok;
   logic lane_disable_q;
   logic lock_q;
   logic dhp_q;
@@ -63,17 +62,14 @@ module hu_cfg_adp
   usb3_cs1_t usb3_view;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign defaults  = rst || upstream_loss;
-  assign link_up   = (lane_state == LsUp) || (lane_state == LsRecovery);
+  assign defaults = rst || upstream_loss;
+  assign link_up = (lane_state == LsUp) || (lane_state == LsRecovery);
   assign lane_view = lane_cs1_t'(wr_data);
   assign port_view = port_cs1_t'(wr_data);
   assign usb3_view = usb3_cs1_t'(wr_data);
 
-  // Scratch in ADP_CS_5. The Lane 1 adapter's basic registers ignore every write.
-  always_ff @(posedge clk) begin
-    if (defaults) scratch_q <= '0;
-    else if (wr_valid && (wr_addr == AddrCs5) && !BasicLocked) scratch_q <= wr_data;
-  end
+  // The Lane 1 adapter ignores every write to its space
+  assign wr_ok = wr_valid && Writable;
 
   // Lane and USB4 Port capabilities. Lock and DHP are read before the write,
   // so DHP written together with a Lock that was clear still takes effect.
@@ -83,8 +79,8 @@ module hu_cfg_adp
       lock_q <= 1'b0;
       dhp_q <= 1'b0;
     end else if (IsLane) begin
-      if (wr_valid && (wr_addr == AddrCap1)) lane_disable_q <= lane_view.lane_disable;
-      if (wr_valid && (wr_addr == AddrPort1)) begin
+      if (wr_ok && (wr_addr == AddrCap1)) lane_disable_q <= lane_view.lane_disable;
+      if (wr_ok && (wr_addr == AddrPort1)) begin
         lock_q <= port_view.lock;
         if (!lock_q) dhp_q <= port_view.dhp;
       end
@@ -96,7 +92,7 @@ module hu_cfg_adp
     if (defaults) begin
       path_enable_q <= 1'b0;
       u3_valid_q <= 1'b0;
-    end else if (IsUsb3 && wr_valid && (wr_addr == AddrCap1)) begin
+    end else if (IsUsb3 && wr_ok && (wr_addr == AddrCap1)) begin
       path_enable_q <= usb3_view.path_enable;
       u3_valid_q <= usb3_view.valid;
     end
@@ -125,7 +121,6 @@ module hu_cfg_adp
           total_buffers: 10'(Cells),
           nfc_buffers: 10'(NfcCells)
       };
-      AddrCs5: rd_data <= scratch_q;
       AddrCap0: begin
         if (IsLane) rd_data <= cap_hdr_t'{rsvd16: '0, cap_id: CapIdLane, next: 8'(LaneCapPort)};
         else if (IsUsb3) rd_data <= cap_hdr_t'{rsvd16: '0, cap_id: CapIdUsb3, next: 8'h00};

@@ -1,7 +1,6 @@
 // Counters space of one adapter: eight error counters and eight counter
-// sets, 32-bit and saturating. A write loads the counter, so the connection
-// manager clears one by writing zero; a write wins over an increment in the
-// same cycle.
+// sets, 32-bit and saturating. A write of any value clears a counter, and an
+// increment in the same cycle is kept on top of the clear.
 module hu_cfg_cnt
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -19,7 +18,6 @@ module hu_cfg_cnt
 
     input  logic        wr_valid,
     input  logic [ 5:0] wr_addr,
-    input  logic [31:0] wr_data,
     input  logic [ 5:0] rd_addr,
     output logic [31:0] rd_data
 );
@@ -61,7 +59,7 @@ module hu_cfg_cnt
         for (int e = 0; e < NumErrCnt; e++) err_q[e] <= '0;
       end else begin
         for (int e = 0; e < NumErrCnt; e++) begin
-          if (wr_valid && (wr_addr == 6'(e))) err_q[e] <= wr_data;
+          if (wr_valid && (wr_addr == 6'(e))) err_q[e] <= 32'(err_step[e]);
           else err_q[e] <= sat_add(err_q[e], err_step[e]);
         end
       end
@@ -76,7 +74,7 @@ module hu_cfg_cnt
         for (int n = 0; n < CntSets; n++) begin
           for (int k = 0; k < SetKinds; k++) begin
             if (wr_valid && (wr_addr == 6'(int'(CntErrDws) + CntSetDws * n + k)))
-              set_q[n][k] <= wr_data;
+              set_q[n][k] <= 32'(set_step[n][k]);
             else set_q[n][k] <= sat_add(set_q[n][k], set_step[n][k]);
           end
         end
@@ -99,7 +97,7 @@ module hu_cfg_cnt
     logic unused_inputs;
 
     assign unused_inputs = ^{
-        wr_valid, wr_addr, wr_data, rd_addr, clk, rst, upstream_loss,
+        wr_valid, wr_addr, rd_addr, clk, rst, upstream_loss,
         err_inc[0], err_inc[1], err_inc[2], set_valid[0], set_valid[1], set_valid[2],
         set_id[0], set_id[1], set_id[2], set_kind[0], set_kind[1], set_kind[2]
     };

@@ -30,7 +30,7 @@ module hu_cfg_rtr
   localparam int unsigned UpAdp = upstream_adapter(Build);
   localparam router_state_e StateAtReset = (Build == BuildHost) ? RsPlugged : RsUnplugged;
   localparam logic [7:0] Revision = 8'h01;
-  localparam logic [7:0] NotifTimeoutDefault = 8'd10;
+  localparam bit HasSleep = (Build == BuildDevice);
   localparam logic [31:0] BuildCode = (Build == BuildHost) ? BuildCodeHost : BuildCodeDevice;
 
   // Register addresses
@@ -96,9 +96,9 @@ module hu_cfg_rtr
   assign wr_cs5_view = router_cs5_t'(wr_data);
   assign wr_tmu2_view = tmu_cs2_t'(wr_data);
 
-  // Sleep is taken from Enumerated only, and a wake leaves it for
-  // Uninitialized Plugged with TopologyID Valid and the sleep request clear,
-  // so the connection manager enumerates the router again.
+  // Sleep is taken from Enumerated only. A wake leaves it for Uninitialized
+  // Plugged with Sleep, Configuration Valid and TopologyID Valid clear, so
+  // the connection manager enumerates the router again.
   assign enter_sleep = (state_q == RsEnumerated) && cs5_q.sleep;
   assign leave_sleep = (state_q == RsSleep) && wake;
 
@@ -115,12 +115,7 @@ module hu_cfg_rtr
       };
       topo_low_q <= '0;
       cs3_q <= '0;
-      cs4_q <= '{
-          usb4_version: Usb4Version,
-          rsvd16: 8'h00,
-          cmuv: 8'h00,
-          notif_timeout: NotifTimeoutDefault
-      };
+      cs4_q <= '{usb4_version: Usb4Version, rsvd16: 8'h00, cmuv: 8'h00, notif_timeout: 8'h00};
       cs5_q <= '0;
       config_ready_q <= 1'b0;
     end else begin
@@ -136,13 +131,17 @@ module hu_cfg_rtr
         cs4_q.cmuv <= wr_cs4_view.cmuv;
       end
 
-      if (wr_cs5) begin
+      if (leave_sleep) begin
+        cs5_q.config_valid <= 1'b0;
+        cs5_q.sleep <= 1'b0;
+      end else if (wr_cs5) begin
         cs5_q.config_valid <= wr_cs5_view.config_valid;
-        cs5_q.wake_on_usb3 <= wr_cs5_view.wake_on_usb3;
-        cs5_q.wake_on_plug <= wr_cs5_view.wake_on_plug;
+        cs5_q.sleep <= HasSleep && wr_cs5_view.sleep;
       end
-      if (leave_sleep) cs5_q.sleep <= 1'b0;
-      else if (wr_cs5) cs5_q.sleep <= wr_cs5_view.sleep;
+      if (wr_cs5) begin
+        cs5_q.wake_on_usb3 <= HasSleep && wr_cs5_view.wake_on_usb3;
+        cs5_q.wake_on_plug <= HasSleep && wr_cs5_view.wake_on_plug;
+      end
 
       config_ready_q <= cs5_q.config_valid;
     end

@@ -34,6 +34,7 @@ module hu_ctl
   localparam int unsigned RespDws = MaxIntBeats * BeatDws;
   localparam int unsigned DwBits = 32;
   localparam len_t MinCtlLen = len_t'(16);
+  localparam len_t MinPktLen = len_t'(12);
   localparam int unsigned RouteDws = 3;
 
   typedef struct packed {
@@ -192,6 +193,7 @@ module hu_ctl
   logic [13:0] req_end;
 
   // Duplicate filter
+  logic local_request;
   logic last_valid_q;
   seq_t last_seq_q;
   logic [31:0] last_crc_q;
@@ -351,7 +353,7 @@ module hu_ctl
   assign route_local = !rtr.topo_valid || route_match;
   assign has_target = (rtr.depth < 3'(RouteLevels));
 
-  assign malformed = (cur_q.tag.len[1:0] != 2'b00) || (cur_q.tag.len < MinCtlLen);
+  assign malformed = (cur_q.tag.len[1:0] != 2'b00) || (cur_q.tag.len < MinPktLen);
   assign size_bad = (dw3_q.size == '0) || (dw3_q.size > cfg_size_t'(MaxCtlDataDws));
   assign req_end = 14'(dw3_q.addr) + 14'(dw3_q.size);
   assign addr_bad = (req_end > 14'(space_limit(dw3_q.cs, dw3_q.adapter)));
@@ -442,7 +444,7 @@ module hu_ctl
           endcase
         end
         EsFwd: if (eng_take && eng_eop) state_q <= EsFree;
-        EsErr: if (err_ready) state_q <= EsFree;
+        EsErr: state_q <= EsFree;
         EsPrep: begin
           if (prep_q == 2'(RouteDws - 1)) begin
             unique case (act_q)
@@ -495,7 +497,7 @@ module hu_ctl
       count_q <= 1'b0;
       ack_valid_q <= 1'b0;
     end else begin
-      count_q <= (state_q == EsDecide) && count_drop;
+      count_q <= ((state_q == EsDecide) && count_drop) || ((state_q == EsErr) && !err_ready);
       ack_valid_q <= (state_q == EsDecide) && (act == ActAck);
     end
   end
@@ -512,16 +514,21 @@ module hu_ctl
   assign cnt.set_id = '0;
   assign cnt.set_kind = SetPackets;
 
-  // Duplicate filter: the last local Read or Write Request of any kind
+  // Duplicate filter: the last local Read or Write Request that was answered
+  // with a response. One answered with an error Notification clears it.
+  assign local_request = cur_q.ok && !malformed && (cur_q.tag.in_adp == adp_t'(UpAdp)) &&
+      route_local && ((cur_q.tag.pdf == CtlRead) || (cur_q.tag.pdf == CtlWrite));
+
   always_ff @(posedge clk) begin
     if (rst || forget) begin
       last_valid_q <= 1'b0;
-    end else if ((state_q == EsDecide) && cur_q.ok && !malformed &&
-                 (cur_q.tag.in_adp == adp_t'(UpAdp)) && route_local &&
-                 ((cur_q.tag.pdf == CtlRead) || (cur_q.tag.pdf == CtlWrite))) begin
-      last_valid_q <= 1'b1;
+    end else if ((state_q == EsDecide) && local_request) begin
+      last_valid_q <= (act != ActErr);
       last_seq_q   <= dw3_q.seq;
       last_crc_q   <= cur_q.crc;
+    end else if (((state_q == EsRdWait) || (state_q == EsWrWait)) && (resp_left_q == '0) &&
+                 err_seen_q) begin
+      last_valid_q <= 1'b0;
     end
   end
 

@@ -1,5 +1,6 @@
 // Notification engine. Hot Plug Events from the link units and error events
-// from the control unit wait in one queue. One event at a time is built into
+// from the control unit wait in one queue. The link units wait while it is
+// full, and an error event that finds it full is refused. One event at a time is built into
 // a packet with the next 2-bit sequence number, sent, and sent again every
 // Notification Timeout x 256 cycles until an acknowledgement of the same kind
 // and sequence number arrives. Acknowledgements that match nothing are

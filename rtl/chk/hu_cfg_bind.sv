@@ -1,0 +1,19 @@
+// Checker of the configuration unit
+bind hu_cfg hu_cfg_chk #(
+    .Build(Build)
+) u_cfg_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .upstream_loss(upstream_loss),
+    .req_valid    (req.req_valid),
+    .req_ready    (req.req_ready),
+    .resp_valid   (req.resp_valid),
+    .path_missing (path_missing),
+    .hold_valid   (hold_valid_q),
+    .partner      (partner),
+    .pt_wr_valid  (pt_wr_valid),
+    .pt_wr_mask   (pt_wr_mask),
+    .pt_rd_valid  (pt_rd_valid),
+    .rtr          (rtr),
+    .sleep_ready  (sleep_ready)
+);

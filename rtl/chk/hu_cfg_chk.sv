@@ -1,0 +1,67 @@
+// Assertions on the configuration unit
+module hu_cfg_chk
+  import hu_pkg::*;
+  import hu_own_pkg::*;
+  import hu_build_pkg::*;
+#(
+    parameter build_e Build = BuildHost
+) (
+    input logic clk,
+    input logic rst,
+    input logic upstream_loss,
+
+    input logic req_valid,
+    input logic req_ready,
+    input logic resp_valid,
+    input logic path_missing,
+    input logic hold_valid,
+    input logic partner,
+    input logic pt_wr_valid,
+    input logic [1:0] pt_wr_mask,
+    input logic pt_rd_valid,
+
+    input rtr_ctl_t rtr,
+    input logic sleep_ready
+);
+
+  localparam int unsigned Latency = 3;
+
+  logic accept;
+
+  assign accept = req_valid && req_ready;
+
+  // Nothing is taken during reset
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) rst |-> !req_ready);
+
+  // Every accepted DW is answered exactly three cycles later
+  a_resp_follows_req :
+  assert property (@(posedge clk) disable iff (rst) accept |-> ##Latency resp_valid);
+
+  a_resp_has_req :
+  assert property (@(posedge clk) disable iff (rst) resp_valid |-> $past(accept, Latency));
+
+  // The path table answers every read two cycles later
+  a_path_answered :
+  assert property (@(posedge clk) disable iff (rst) !path_missing);
+
+  // A held even DW is committed with its partner or alone in the next cycle
+  a_hold_resolved :
+  assert property (@(posedge clk) disable iff (rst || upstream_loss)
+      hold_valid && req_valid && !partner |=> !hold_valid);
+
+  a_write_mask :
+  assert property (@(posedge clk) pt_wr_valid |-> (pt_wr_mask != 2'b00));
+
+  a_one_path_op :
+  assert property (@(posedge clk) !(pt_wr_valid && pt_rd_valid && partner));
+
+  // Upstream loss clears the router registers
+  a_loss_defaults :
+  assert property (@(posedge clk) disable iff (rst)
+      upstream_loss |=> !rtr.topo_valid && (rtr.depth == '0) && (rtr.topo_id == '0));
+
+  a_sleep_device_only :
+  assert property (@(posedge clk) disable iff (rst) (Build == BuildHost) |-> !sleep_ready);
+
+endmodule
