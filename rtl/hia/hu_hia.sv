@@ -7,7 +7,10 @@ module hu_hia
   import hu_own_pkg::*;
   import hu_hia_pkg::*;
 #(
+    // The adapter exists in the host build only, but every unit takes Build
+    // verilator lint_off UNUSEDPARAM
     parameter hu_build_pkg::build_e Build = hu_build_pkg::BuildHost,
+    // verilator lint_on UNUSEDPARAM
     parameter int unsigned          Adp   = 5
 ) (
     input logic clk,
@@ -66,7 +69,6 @@ module hu_hia
   logic      [AxiIdBits-1:0] r_id;
   beat_t                     r_data;
   axi_resp_t                 r_resp;
-  logic                      r_last;
   logic                      b_valid;
   logic      [AxiIdBits-1:0] b_id;
   axi_resp_t                 b_resp;
@@ -213,7 +215,6 @@ module hu_hia
       .r_id    (r_id),
       .r_data  (r_data),
       .r_resp  (r_resp),
-      .r_last  (r_last),
       .wr_valid(wr_valid),
       .wr_ready(wr_ready),
       .wr_addr (wr_addr),

@@ -23,7 +23,6 @@ module hu_hia_axi
     output logic      [AxiIdBits-1:0] r_id,
     output beat_t                     r_data,
     output axi_resp_t                 r_resp,
-    output logic                      r_last,
 
     // Write requests
     input  logic      [NumWrSrc-1:0] wr_valid,
@@ -50,33 +49,48 @@ module hu_hia_axi
     beatcnt_t           beats;
   } order_t;
 
-  function automatic logic [AxiIdBits-1:0] rd_id(input int unsigned src);
-    unique case (src)
+  function automatic logic [AxiIdBits-1:0] rd_id(input logic [SrcBits-1:0] src);
+    unique case (32'(src))
       RdTxDesc: return IdTxDesc;
       RdTxData: return IdTxData;
       default:  return IdRxDesc;
     endcase
   endfunction
 
-  function automatic logic [AxiIdBits-1:0] wr_id(input int unsigned src);
-    unique case (src)
+  function automatic logic [AxiIdBits-1:0] wr_id(input logic [SrcBits-1:0] src);
+    unique case (32'(src))
       WrTxWb:   return IdTxWb;
       WrRxData: return IdRxData;
       default:  return IdRxWb;
     endcase
   endfunction
 
-  // Round-robin pick starting after last
+  // Round robin over three requesters, starting after the last grant
   function automatic logic [SrcBits-1:0] rr_pick(input logic [2:0] req,
                                                  input logic [SrcBits-1:0] last);
-    logic [SrcBits-1:0] pick;
-    pick = last;
-    for (int step = 3; step >= 1; step--) begin
-      int unsigned cand;
-      cand = (int'(last) + step) % 3;
-      if (req[cand]) pick = SrcBits'(cand);
-    end
-    return pick;
+    logic [SrcBits-1:0] first;
+    logic [SrcBits-1:0] second;
+    logic [SrcBits-1:0] third;
+    unique case (last)
+      2'd0: begin
+        first  = 2'd1;
+        second = 2'd2;
+        third  = 2'd0;
+      end
+      2'd1: begin
+        first  = 2'd2;
+        second = 2'd0;
+        third  = 2'd1;
+      end
+      default: begin
+        first  = 2'd0;
+        second = 2'd1;
+        third  = 2'd2;
+      end
+    endcase
+    if (req[first]) return first;
+    if (req[second]) return second;
+    return third;
   endfunction
 
   // Read address channel
@@ -132,18 +146,18 @@ module hu_hia_axi
     r_id   <= axi.rid;
     r_data <= axi.rdata;
     r_resp <= axi.rresp;
-    r_last <= axi.rlast;
   end
 
   // Write address channel
-  logic                 aw_take;
-  logic   [SrcBits-1:0] aw_grant;
-  logic   [SrcBits-1:0] aw_last;
-  logic                 order_in_ready;
-  logic                 order_valid;
-  logic                 order_pop;
-  order_t               order_head;
-  order_t               order_new;
+  logic   [$clog2(WrOrderDepth+1)-1:0] unused_order_count;
+  logic                                aw_take;
+  logic   [               SrcBits-1:0] aw_grant;
+  logic   [               SrcBits-1:0] aw_last;
+  logic                                order_in_ready;
+  logic                                order_valid;
+  logic                                order_pop;
+  order_t                              order_head;
+  order_t                              order_new;
 
   assign aw_take = (|wr_valid) && (!axi.awvalid || axi.awready) && order_in_ready && !rst;
   assign aw_grant = rr_pick(wr_valid, aw_last);
@@ -193,7 +207,7 @@ module hu_hia_axi
       .out_valid(order_valid),
       .out_ready(order_pop),
       .out_data (order_head),
-      .count    ()
+      .count    (unused_order_count)
   );
 
   // Write data in AW order

@@ -155,9 +155,6 @@ package hu_hia_pkg;
   localparam int unsigned DwAddrHi = 1;
   localparam int unsigned DwCtl = 2;
   localparam int unsigned DwFlags = 3;
-  localparam int unsigned DwHeader = 4;
-  localparam int unsigned DwRxInfo = 5;
-  localparam int unsigned DwStatus = 7;
 
   // Transmit packet on its way from the descriptor to the router
   typedef struct packed {
@@ -212,15 +209,13 @@ package hu_hia_pkg;
   endfunction
 
   // Beats from addr to the end of its 4 KiB page
-  function automatic logic [7:0] beats_to_page_end(input axi_addr_t addr);
-    return 8'(PageBeats) - {1'b0, addr[11:DescShift]};
+  function automatic logic [7:0] beats_to_page_end(input logic [11:DescShift] offset);
+    return 8'(PageBeats) - {1'b0, offset};
   endfunction
 
   // Strobes of the last beat of a packet of len bytes
-  function automatic strb_t last_strb(input len_t len);
+  function automatic strb_t last_strb(input logic [4:0] rem);
     strb_t strb;
-    logic [4:0] rem;
-    rem = len[4:0];
     for (int b = 0; b < AxiStrbBits; b++) strb[b] = (rem == 5'd0) || (5'(b) < rem);
     return strb;
   endfunction

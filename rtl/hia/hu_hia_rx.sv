@@ -207,6 +207,39 @@ module hu_hia_rx
   logic retire;
   logic retire_fail;
 
+  // Queue levels, spare fields and always-ready inputs that only the checkers read
+  logic unused_ready1;
+  logic unused_ready2;
+  logic unused_ready3;
+  logic unused_ready4;
+  logic unused_ready5;
+  logic unused_ready6;
+  logic unused_ready7;
+  logic unused_bits;
+
+  assign unused_bits = ^{
+      r_data,
+      r_dw2,
+      cap_open,
+      rec_count,
+      beat_count,
+      xq_count,
+      wdone_count,
+      dbq_count,
+      ddone_count,
+      cq_head,
+      cq_count,
+      wbp_count,
+      bq_count,
+      unused_ready1,
+      unused_ready2,
+      unused_ready3,
+      unused_ready4,
+      unused_ready5,
+      unused_ready6,
+      unused_ready7
+  };
+
   // Run control
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -252,7 +285,7 @@ module hu_hia_rx
       .rst      (rst),
       .flush    (1'b0),
       .in_valid (rdd_valid && rdd_ready),
-      .in_ready (),
+      .in_ready (unused_ready1),
       .in_data  (rdd_addr),
       .out_valid(ofifo_valid),
       .out_ready(r_desc),
@@ -279,7 +312,7 @@ module hu_hia_rx
       .rst      (rst),
       .flush    (!run),
       .in_valid (r_desc && run && !halted),
-      .in_ready (),
+      .in_ready (unused_ready2),
       .in_data  (post_new),
       .out_valid(post_valid),
       .out_ready(post_pop),
@@ -313,7 +346,7 @@ module hu_hia_rx
       .rst      (rst),
       .flush    (clear),
       .in_valid (egr.valid && !clear),
-      .in_ready (),
+      .in_ready (unused_ready3),
       .in_data  (swap_dw_bytes(egr.data)),
       .out_valid(beat_valid),
       .out_ready(beat_pop),
@@ -329,7 +362,7 @@ module hu_hia_rx
       .rst      (rst),
       .flush    (clear),
       .in_valid (egr.valid && egr.eop && !clear),
-      .in_ready (),
+      .in_ready (unused_ready4),
       .in_data  (rec_new),
       .out_valid(rec_valid),
       .out_ready(rec_pop),
@@ -377,7 +410,7 @@ module hu_hia_rx
   assign wpk_new.beats = rec_beats;
 
   // Data bursts, split at 4 KiB pages
-  assign wr_page = beats_to_page_end(wr_addr);
+  assign wr_page = beats_to_page_end(wr_addr[11:DescShift]);
   assign wr_burst = ({4'd0, wr_left} > wr_page) ? beatcnt_t'(wr_page) : wr_left;
   assign awd_valid = wr_active && dbq_ready;
   assign awd_addr = wr_addr;
@@ -422,7 +455,7 @@ module hu_hia_rx
   assign wlast = (wcount == wpk_head.beats - 1'b1);
   assign wd_valid = wpk_valid && (zeroing || beat_valid) && !clear;
   assign wd_data = zeroing ? '0 : beat_head;
-  assign wd_strb = zeroing ? '0 : (wlast ? last_strb(wpk_head.len) : '1);
+  assign wd_strb = zeroing ? '0 : (wlast ? last_strb(wpk_head.len[4:0]) : '1);
   assign beat_pop = wd_valid && wd_ready && !zeroing;
   assign wpk_pop = wd_valid && wd_ready && wlast;
 
@@ -447,7 +480,7 @@ module hu_hia_rx
       .rst      (rst),
       .flush    (1'b0),
       .in_valid (wpk_pop),
-      .in_ready (),
+      .in_ready (unused_ready5),
       .in_data  (zeroing),
       .out_valid(wdone_valid),
       .out_ready(xq_pop && !xq_head.failed),
@@ -494,7 +527,7 @@ module hu_hia_rx
       .rst      (rst),
       .flush    (1'b0),
       .in_valid (b_data && dbq_last),
-      .in_ready (),
+      .in_ready (unused_ready6),
       .in_data  (ddone_new),
       .out_valid(ddone_valid),
       .out_ready(xq_pop && !xq_head.failed),
@@ -592,7 +625,7 @@ module hu_hia_rx
       .rst      (rst),
       .flush    (1'b0),
       .in_valid (b_valid && (b_id == IdRxWb)),
-      .in_ready (),
+      .in_ready (unused_ready7),
       .in_data  (b_resp),
       .out_valid(bq_valid),
       .out_ready(cq_pop && cq_head.write),

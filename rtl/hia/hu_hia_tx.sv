@@ -200,6 +200,34 @@ module hu_hia_tx
   logic retire_fail;
   wb_dw7_t wb_word;
 
+  // Queue levels, spare fields and always-ready inputs that only the checkers read
+  logic unused_ready1;
+  logic unused_ready2;
+  logic unused_ready3;
+  logic unused_ready4;
+  logic unused_bits;
+
+  assign unused_bits = ^{
+      ofifo_ready,
+      cq_count,
+      bq_count,
+      pfifo_count,
+      arr_count,
+      rpk_count,
+      wq_count,
+      wp_count,
+      dbuf_count,
+      r_dw2,
+      dec1_dw2,
+      dec1_dw3,
+      ev_pkt,
+      cq_head,
+      unused_ready1,
+      unused_ready2,
+      unused_ready3,
+      unused_ready4
+  };
+
   // Run control
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -328,7 +356,7 @@ module hu_hia_tx
       .rst      (rst),
       .flush    (1'b0),
       .in_valid (dec2_valid && !halted),
-      .in_ready (),
+      .in_ready (unused_ready1),
       .in_data  (dec2_out),
       .out_valid(dfifo_valid),
       .out_ready(dfifo_pop),
@@ -345,7 +373,7 @@ module hu_hia_tx
   assign dfifo_pop = (dfifo_valid && halted) || head_start;
   assign pfifo_push = head_start;
 
-  assign req_page = beats_to_page_end(req_addr);
+  assign req_page = beats_to_page_end(req_addr[11:DescShift]);
   assign req_burst = ({4'd0, req_left} > req_page) ? beatcnt_t'(req_page) : req_left;
   assign rdb_valid = req_active;
   assign rdb_addr = req_addr;
@@ -433,7 +461,7 @@ module hu_hia_tx
       .rst      (rst),
       .flush    (1'b0),
       .in_valid (rpk_pop),
-      .in_ready (),
+      .in_ready (unused_ready2),
       .in_data  (arr_new),
       .out_valid(arr_valid),
       .out_ready(arr_pop),
@@ -449,7 +477,7 @@ module hu_hia_tx
       .rst      (rst),
       .flush    (1'b0),
       .in_valid (r_data_beat),
-      .in_ready (),
+      .in_ready (unused_ready3),
       .in_data  (swap_dw_bytes(r_data)),
       .out_valid(dbuf_valid),
       .out_ready(dbuf_pop),
@@ -632,7 +660,7 @@ module hu_hia_tx
       .rst      (rst),
       .flush    (1'b0),
       .in_valid (bq_push),
-      .in_ready (),
+      .in_ready (unused_ready4),
       .in_data  (b_resp),
       .out_valid(bq_valid),
       .out_ready(cq_pop && cq_head.write),
