@@ -7,7 +7,7 @@ set_clock_uncertainty 50 [get_clocks clk]
 # logic outside on each side
 set io_max [expr {$clock_period * 0.33}]
 set io_min 10
-set data_inputs [remove_from_collection [all_inputs] [get_ports clk]]
+set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $io_max -clock clk $data_inputs
 set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]

@@ -17,7 +17,8 @@ module hu_fifo #(
 
   localparam int unsigned PtrBits = (Depth > 1) ? $clog2(Depth) : 1;
 
-  logic [Width-1:0] mem[Depth];
+  // Packed so that synthesis builds registers rather than a memory
+  logic [Depth-1:0][Width-1:0] mem;
   logic [PtrBits-1:0] wr_ptr;
   logic [PtrBits-1:0] rd_ptr;
   logic push;
