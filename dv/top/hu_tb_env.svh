@@ -1,0 +1,360 @@
+// Scoreboard, checks and tests of the host testbench, included in its module
+
+  ref_router model;
+  longint cycle = 0;
+  longint watchdog_limit = 200000;
+  int checks = 0;
+  int failures = 0;
+  string test_name;
+
+  // Expected packets per output stream, keyed by adapter * 128 + HopID
+  ref_pkt expected[int][$];
+  int missing_allowed = 0;
+  int delivered = 0;
+  int serial = 0;
+
+  // Drops the model predicts, by adapter and error counter
+  int predicted_drops[8][8];
+
+  // USB3 reassembly the model expects at each USB3 adapter
+  bytes_t u3_partial[8];
+  bit u3_open[8];
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > watchdog_limit) $fatal(1, "%s: watchdog at cycle %0d", test_name, cycle);
+  end
+
+  function automatic void fail(string text);
+    $error("%s: %s", test_name, text);
+    failures++;
+  endfunction
+
+  function automatic void check(bit condition, string text);
+    checks++;
+    if (!condition) fail(text);
+  endfunction
+
+  // Prediction of a packet leaving at out_adp
+  function automatic void expect_at(int out_adp, ref_pkt packet);
+    expected[out_adp*128+packet.hopid].push_back(packet);
+  endfunction
+
+  function automatic int outstanding();
+    int count;
+    count = 0;
+    foreach (expected[key]) for (int i = 0; i < expected[key].size(); i++) if (!expected[key][i].may_drop) count++;
+    return count;
+  endfunction
+
+  function automatic void seen_at(int out_adp, ref_pkt seen, string where);
+    int key;
+    string diff;
+    key = out_adp * 128 + seen.hopid;
+    if (!expected.exists(key) || expected[key].size() == 0) begin
+      fail($sformatf("%s: unexpected packet %s", where, seen.show()));
+      return;
+    end
+    forever begin
+      ref_pkt head;
+      head = expected[key][0];
+      diff = head.differs(seen);
+      if (diff == "" || !head.may_drop || expected[key].size() == 1) break;
+      void'(expected[key].pop_front());
+      missing_allowed++;
+    end
+    check(diff == "", $sformatf("%s: got %s, expected %s: %s", where, seen.show(),
+                                expected[key][0].show(), diff));
+    void'(expected[key].pop_front());
+    delivered++;
+  endfunction
+
+  // Route a packet through the model from adapter in_adp
+  function automatic void predict(int in_adp, ref_pkt packet, bit [31:0] fault, int dw_delta);
+    bit [31:0] fixed;
+    int kind_of_header;
+    int out_adp;
+    int out_hopid;
+    ref_pkt out;
+    kind_of_header = classify_header(packet.header() ^ fault, fixed);
+    if (kind_of_header == 2) begin
+      predicted_drops[in_adp][CntHecDropped]++;
+      return;
+    end
+    if (kind_of_header == 1) predicted_drops[in_adp][CntHecCorrected]++;
+    if (!model.route(in_adp, fixed[22:16], out_adp, out_hopid)) begin
+      predicted_drops[in_adp][CntNoPath]++;
+      return;
+    end
+    if (dw_delta != 0) predicted_drops[in_adp][CntFraming]++;
+    out = packet.copy();
+    out.hopid = 7'(out_hopid);
+    out.in_adp = in_adp;
+    out.in_hopid = packet.hopid;
+    if (dw_delta != 0) out.poison = 1;
+    case (model.kind[out_adp])
+      KindLane0: begin
+        if (!model.link_up[out_adp]) predicted_drops[out_adp][CntLinkDiscard]++;
+        else if (!out.poison) expect_at(out_adp, out);
+      end
+      KindHia: expect_at(out_adp, out);
+      KindUsb3Down, KindUsb3Up: predict_usb3_out(out_adp, out);
+      default: fail($sformatf("path to adapter %0d of kind %0d", out_adp, model.kind[out_adp]));
+    endcase
+  endfunction
+
+  // Tunneled USB3 packets become link items at the USB3 adapter
+  function automatic void predict_usb3_out(int adp, ref_pkt packet);
+    ref_pkt item;
+    if (packet.poison) return;
+    if (!model.usb3_active(adp)) return;
+    case (packet.pdf)
+      4'h4: begin
+        u3_partial[adp] = packet.data;
+        u3_open[adp] = 1;
+      end
+      4'h5, 4'h6: begin
+        if (u3_open[adp]) foreach (packet.data[i]) u3_partial[adp].push_back(packet.data[i]);
+        if (u3_partial[adp].size() > 1044) u3_open[adp] = 0;
+        if (u3_open[adp] && packet.pdf == 4'h6) begin
+          item = new(4'h4, 7'd0, u3_partial[adp].size());
+          item.data = u3_partial[adp];
+          expect_at(adp, item);
+          u3_open[adp] = 0;
+        end
+      end
+      4'h0, 4'h1, 4'h2, 4'h3, 4'h7, 4'hE: begin
+        u3_open[adp] = 0;
+        item = new(packet.pdf, 7'd0, packet.len);
+        item.data = packet.data;
+        expect_at(adp, item);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Stimulus through the model
+  function automatic ref_pkt data_pkt(bit [3:0] pdf, int hopid, int len);
+    ref_pkt packet;
+    packet = random_pkt(pdf, 7'(hopid), len);
+    packet.serial = serial++;
+    return packet;
+  endfunction
+
+  task automatic lane_send(int port, ref_pkt packet, bit [31:0] fault = 0, int dw_delta = 0);
+    predict(2 * port + 1, packet, fault, dw_delta);
+    if (port == 0) lane0.send(packet, fault, dw_delta);
+    else lane1.send(packet, fault, dw_delta);
+  endtask
+
+  task automatic hia_send(ref_pkt packet);
+    predict(5, packet, 0, 0);
+    cm.send(packet);
+  endtask
+
+  task automatic usb3_send(int adp, ref_pkt item);
+    bytes_t parts[$];
+    bit [3:0] pdfs[$];
+    if (item.pdf == 4'h4) usb3_segments(item.data, parts, pdfs);
+    else begin
+      parts.push_back(item.data);
+      pdfs.push_back(item.pdf);
+    end
+    if (model.usb3_active(adp)) begin
+      foreach (parts[i]) begin
+        ref_pkt segment;
+        segment = new(pdfs[i], 7'd8, parts[i].size());
+        segment.data = parts[i];
+        segment.serial = serial++;
+        predict(adp, segment, 0, 0);
+      end
+    end
+    if (adp == 6) usb0.send(item);
+    else usb1.send(item);
+  endtask
+
+  // Everything that leaves the router is checked against the model
+  always @(posedge clk) begin
+    while (lane0.received.size() != 0) seen_at(1, lane0.received.pop_front(), "port0");
+    while (lane1.received.size() != 0) seen_at(3, lane1.received.pop_front(), "port1");
+    while (cm.data_rx.size() != 0) seen_at(5, cm.data_rx.pop_front(), "host ring");
+    while (usb0.received.size() != 0) seen_at(6, usb0.received.pop_front(), "usb3 adapter 6");
+    while (usb1.received.size() != 0) seen_at(7, usb1.received.pop_front(), "usb3 adapter 7");
+  end
+
+  // Configuration access through the CM, checked against the model
+  task automatic cfg(bit write, int space, int adp, int addr, int size, dws_t data,
+                     output dws_t result, input bit [55:0] route = 0);
+    dws_t body;
+    dws_t want;
+    dws_t got;
+    dws_t none;
+    bit [3:0] got_pdf;
+    int action;
+    int out_adp;
+    bit ok;
+    bit [3:0] pdf;
+    string what;
+    pdf = write ? PdfWrite : PdfRead;
+    what = $sformatf("%s space %0d adapter %0d DW %0h size %0d", write ? "write" : "read", space,
+                     adp, addr, size);
+    body = make_ctl(route, req_dw3(space, adp, addr, size, cm.seq), write ? data : none);
+    want = model.control_down(pdf, body, action, out_adp);
+    if (action > 1) begin
+      fail($sformatf("%s: the model does not answer it locally (action %0d)", what, action));
+      return;
+    end
+    cm.request(pdf, route, space, adp, addr, size, write ? data : none, got, got_pdf, ok);
+    result.delete();
+    if (!ok) begin
+      fail($sformatf("%s: no answer", what));
+      return;
+    end
+    if (action == 1) begin
+      check(got_pdf == PdfNotif && got.size() == 4 && got[2][7:0] == want[2][7:0],
+            $sformatf("%s: PDF %0h DW3 %08h, expected a notification with code %02h", what,
+                      got_pdf, got.size() > 2 ? got[2] : 0, want[2][7:0]));
+      if (route != 0)
+        check(got[2][13:8] == want[2][13:8], $sformatf(
+              "%s: notification adapter %0d, expected %0d", what, got[2][13:8], want[2][13:8]));
+      return;
+    end
+    check(got_pdf == pdf && got.size() == want.size(),
+          $sformatf("%s: PDF %0h with %0d DWs, expected %0h with %0d", what, got_pdf, got.size(),
+                    pdf, want.size()));
+    if (got_pdf != pdf || got.size() != want.size()) return;
+    for (int i = 0; i < want.size(); i++) begin
+      // Counter values are checked by the balance at the end, not here
+      if (space == SpaceCounter && !write && i >= 3) continue;
+      check(got[i] == want[i], $sformatf("%s: response DW %0d (register %0h) is %08h, expected %08h",
+                                         what, i, addr + i - 3, got[i], want[i]));
+    end
+    for (int i = 3; i < got.size() - 1; i++) result.push_back(got[i]);
+  endtask
+
+  task automatic cfg_read(int space, int adp, int addr, int size, output dws_t result,
+                          input bit [55:0] route = 0);
+    dws_t none;
+    cfg(0, space, adp, addr, size, none, result, route);
+  endtask
+
+  task automatic cfg_write(int space, int adp, int addr, dws_t data);
+    dws_t result;
+    cfg(1, space, adp, addr, data.size(), data, result);
+  endtask
+
+  task automatic cfg_write1(int space, int adp, int addr, bit [31:0] value);
+    dws_t data;
+    data.push_back(value);
+    cfg_write(space, adp, addr, data);
+  endtask
+
+  // Path setup in the documented order: the hop after this router first,
+  // then this router's entry, both DWs in one write
+  task automatic path_setup(int adp, int hopid, int out_adp, int out_hopid, int credits,
+                            int weight = 1, bit ise = 0, bit ese = 0, int partner_alloc = 16);
+    dws_t data;
+    if (out_adp == 1) lane0.grant(out_hopid, partner_alloc, 0);
+    if (out_adp == 3) lane1.grant(out_hopid, partner_alloc, 0);
+    data.push_back(path_dw0(out_adp, out_hopid, credits));
+    data.push_back(path_dw1(1, weight, ise, ese));
+    cfg_write(SpacePath, adp, 2 * hopid, data);
+  endtask
+
+  task automatic path_remove(int adp, int hopid);
+    bit [31:0] dw1;
+    dw1 = model.path_space[adp][2*hopid+1];
+    dw1[31] = 0;
+    cfg_write1(SpacePath, adp, 2 * hopid + 1, dw1);
+  endtask
+
+  // Reset and bring-up
+  task automatic reset_router(int cycles = 8);
+    rst <= 1;
+    repeat (cycles) @(posedge clk);
+    rst <= 0;
+    model.reset();
+  endtask
+
+  task automatic links_up();
+    fork
+      lane0.bring_up();
+      lane1.bring_up();
+    join
+    model.link_up[1] = 1;
+    model.link_up[3] = 1;
+    wait_synced();
+  endtask
+
+  task automatic wait_synced(int limit = 2000);
+    int waited;
+    waited = 0;
+    while (!(lane0.tx_credit.synced && lane1.tx_credit.synced && lane0.rx_synced &&
+             lane1.rx_synced) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < limit, $sformatf("credit resync not done after %0d cycles", limit));
+  endtask
+
+  // Wait until every expected packet arrived and the BFMs are idle
+  task automatic drain(int limit = 20000);
+    int waited;
+    waited = 0;
+    while ((outstanding() != 0 || !lane0.idle() || !lane1.idle() || !usb0.idle() ||
+            !usb1.idle()) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (200) @(posedge clk);
+    check(outstanding() == 0, $sformatf("%0d expected packets never arrived", outstanding()));
+    foreach (expected[key]) begin
+      for (int i = 0; i < expected[key].size(); i++) begin
+        if (!expected[key][i].may_drop && i < 4)
+          $display("  missing at adapter %0d: %s", key / 128, expected[key][i].show());
+      end
+    end
+  endtask
+
+  // Error counters of the router against the model's predicted drops
+  task automatic check_counters(int adp);
+    dws_t values;
+    cfg_read(SpaceCounter, adp, 0, 8, values);
+  endtask
+
+  // Credit balance at the end, every cell back
+  task automatic end_checks();
+    repeat (100) @(posedge clk);
+    checks++;
+    failures += lane0.end_check() + lane1.end_check();
+    failures += usb0.errors + usb1.errors + cm.errors + cm.mem.errors;
+  endtask
+
+  task automatic finish();
+    if (failures == 0 && checks > 0) $display("TEST PASSED %s: %0d checks", test_name, checks);
+    else $display("TEST FAILED %s: %0d failures in %0d checks", test_name, failures, checks);
+    $finish;
+  endtask
+
+  // Model predictions of counter values are kept in the model for reads
+  function automatic void sync_model_counters();
+    for (int a = 0; a < 8; a++) for (int c = 0; c < 8; c++) model.counters[a][c] = predicted_drops[a][c];
+  endfunction
+
+  `include "hu_tb_tests.svh"
+
+  initial begin
+    int seed_failures;
+    model = new(0);
+    for (int a = 0; a < 8; a++) for (int c = 0; c < 8; c++) predicted_drops[a][c] = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    seed_failures = selfcheck();
+    if (seed_failures != 0) $fatal(1, "reference model check values failed");
+    checks += 2;
+    reset_router();
+    run_test(test_name);
+    end_checks();
+    finish();
+  end

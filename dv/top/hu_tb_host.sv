@@ -1,0 +1,342 @@
+// Top-level testbench of the host build; +test=NAME picks the test
+module hu_tb_host;
+  import hu_ref_pkg::*;
+
+  logic clk = 0;
+  logic rst = 1;
+  always #1 clk = ~clk;
+
+  // Router pins
+  logic p0_rx_valid, p0_rx_sop, p0_rx_eop;
+  logic [255:0] p0_rx_data;
+  logic [3:0] p0_rx_dws;
+  logic p0_tx_valid, p0_tx_ready, p0_tx_sop, p0_tx_eop, p0_tx_poison;
+  logic [255:0] p0_tx_data;
+  logic [3:0] p0_tx_dws;
+  logic p0_crec_in_valid, p0_crec_out_valid;
+  logic [25:0] p0_crec_in, p0_crec_out;
+  logic p0_link_up, p0_link_recovery, p0_lr_req, p0_lane_disable;
+  logic p1_rx_valid, p1_rx_sop, p1_rx_eop;
+  logic [255:0] p1_rx_data;
+  logic [3:0] p1_rx_dws;
+  logic p1_tx_valid, p1_tx_ready, p1_tx_sop, p1_tx_eop, p1_tx_poison;
+  logic [255:0] p1_tx_data;
+  logic [3:0] p1_tx_dws;
+  logic p1_crec_in_valid, p1_crec_out_valid;
+  logic [25:0] p1_crec_in, p1_crec_out;
+  logic p1_link_up, p1_link_recovery, p1_lr_req, p1_lane_disable;
+  logic u0_in_valid, u0_in_ready, u0_in_sop, u0_in_eop;
+  logic [3:0] u0_in_kind;
+  logic [255:0] u0_in_data;
+  logic [5:0] u0_in_bytes;
+  logic u0_out_valid, u0_out_ready, u0_out_sop, u0_out_eop;
+  logic [3:0] u0_out_kind;
+  logic [255:0] u0_out_data;
+  logic [5:0] u0_out_bytes;
+  logic u0_remote_term;
+  logic u1_in_valid, u1_in_ready, u1_in_sop, u1_in_eop;
+  logic [3:0] u1_in_kind;
+  logic [255:0] u1_in_data;
+  logic [5:0] u1_in_bytes;
+  logic u1_out_valid, u1_out_ready, u1_out_sop, u1_out_eop;
+  logic [3:0] u1_out_kind;
+  logic [255:0] u1_out_data;
+  logic [5:0] u1_out_bytes;
+  logic u1_remote_term;
+  logic m_axi_arvalid, m_axi_arready, m_axi_rvalid, m_axi_rready, m_axi_rlast;
+  logic [3:0] m_axi_arid, m_axi_rid, m_axi_awid, m_axi_bid;
+  logic [63:0] m_axi_araddr, m_axi_awaddr;
+  logic [7:0] m_axi_arlen, m_axi_awlen;
+  logic [2:0] m_axi_arsize, m_axi_awsize;
+  logic [1:0] m_axi_arburst, m_axi_awburst, m_axi_rresp, m_axi_bresp;
+  logic [255:0] m_axi_rdata, m_axi_wdata;
+  logic m_axi_awvalid, m_axi_awready, m_axi_wvalid, m_axi_wready, m_axi_wlast;
+  logic [31:0] m_axi_wstrb;
+  logic m_axi_bvalid, m_axi_bready;
+  logic s_axil_awvalid, s_axil_awready, s_axil_wvalid, s_axil_wready;
+  logic s_axil_bvalid, s_axil_bready, s_axil_arvalid, s_axil_arready;
+  logic s_axil_rvalid, s_axil_rready;
+  logic [11:0] s_axil_awaddr, s_axil_araddr;
+  logic [31:0] s_axil_wdata, s_axil_rdata;
+  logic [3:0] s_axil_wstrb;
+  logic [1:0] s_axil_bresp, s_axil_rresp;
+  logic irq;
+  logic sleep_ready;
+
+  hu_host_router dut (
+      .clk              (clk),
+      .rst              (rst),
+      .p0_rx_valid      (p0_rx_valid),
+      .p0_rx_sop        (p0_rx_sop),
+      .p0_rx_eop        (p0_rx_eop),
+      .p0_rx_data       (p0_rx_data),
+      .p0_rx_dws        (p0_rx_dws),
+      .p0_tx_valid      (p0_tx_valid),
+      .p0_tx_ready      (p0_tx_ready),
+      .p0_tx_sop        (p0_tx_sop),
+      .p0_tx_eop        (p0_tx_eop),
+      .p0_tx_data       (p0_tx_data),
+      .p0_tx_dws        (p0_tx_dws),
+      .p0_tx_poison     (p0_tx_poison),
+      .p0_crec_in_valid (p0_crec_in_valid),
+      .p0_crec_in       (p0_crec_in),
+      .p0_crec_out_valid(p0_crec_out_valid),
+      .p0_crec_out      (p0_crec_out),
+      .p0_link_up       (p0_link_up),
+      .p0_link_recovery (p0_link_recovery),
+      .p0_lr_req        (p0_lr_req),
+      .p0_lane_disable  (p0_lane_disable),
+      .p1_rx_valid      (p1_rx_valid),
+      .p1_rx_sop        (p1_rx_sop),
+      .p1_rx_eop        (p1_rx_eop),
+      .p1_rx_data       (p1_rx_data),
+      .p1_rx_dws        (p1_rx_dws),
+      .p1_tx_valid      (p1_tx_valid),
+      .p1_tx_ready      (p1_tx_ready),
+      .p1_tx_sop        (p1_tx_sop),
+      .p1_tx_eop        (p1_tx_eop),
+      .p1_tx_data       (p1_tx_data),
+      .p1_tx_dws        (p1_tx_dws),
+      .p1_tx_poison     (p1_tx_poison),
+      .p1_crec_in_valid (p1_crec_in_valid),
+      .p1_crec_in       (p1_crec_in),
+      .p1_crec_out_valid(p1_crec_out_valid),
+      .p1_crec_out      (p1_crec_out),
+      .p1_link_up       (p1_link_up),
+      .p1_link_recovery (p1_link_recovery),
+      .p1_lr_req        (p1_lr_req),
+      .p1_lane_disable  (p1_lane_disable),
+      .u0_in_valid      (u0_in_valid),
+      .u0_in_ready      (u0_in_ready),
+      .u0_in_sop        (u0_in_sop),
+      .u0_in_eop        (u0_in_eop),
+      .u0_in_kind       (u0_in_kind),
+      .u0_in_data       (u0_in_data),
+      .u0_in_bytes      (u0_in_bytes),
+      .u0_out_valid     (u0_out_valid),
+      .u0_out_ready     (u0_out_ready),
+      .u0_out_sop       (u0_out_sop),
+      .u0_out_eop       (u0_out_eop),
+      .u0_out_kind      (u0_out_kind),
+      .u0_out_data      (u0_out_data),
+      .u0_out_bytes     (u0_out_bytes),
+      .u0_remote_term   (u0_remote_term),
+      .u1_in_valid      (u1_in_valid),
+      .u1_in_ready      (u1_in_ready),
+      .u1_in_sop        (u1_in_sop),
+      .u1_in_eop        (u1_in_eop),
+      .u1_in_kind       (u1_in_kind),
+      .u1_in_data       (u1_in_data),
+      .u1_in_bytes      (u1_in_bytes),
+      .u1_out_valid     (u1_out_valid),
+      .u1_out_ready     (u1_out_ready),
+      .u1_out_sop       (u1_out_sop),
+      .u1_out_eop       (u1_out_eop),
+      .u1_out_kind      (u1_out_kind),
+      .u1_out_data      (u1_out_data),
+      .u1_out_bytes     (u1_out_bytes),
+      .u1_remote_term   (u1_remote_term),
+      .m_axi_arvalid    (m_axi_arvalid),
+      .m_axi_arready    (m_axi_arready),
+      .m_axi_arid       (m_axi_arid),
+      .m_axi_araddr     (m_axi_araddr),
+      .m_axi_arlen      (m_axi_arlen),
+      .m_axi_arsize     (m_axi_arsize),
+      .m_axi_arburst    (m_axi_arburst),
+      .m_axi_rvalid     (m_axi_rvalid),
+      .m_axi_rready     (m_axi_rready),
+      .m_axi_rid        (m_axi_rid),
+      .m_axi_rdata      (m_axi_rdata),
+      .m_axi_rresp      (m_axi_rresp),
+      .m_axi_rlast      (m_axi_rlast),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp),
+      .s_axil_awvalid   (s_axil_awvalid),
+      .s_axil_awready   (s_axil_awready),
+      .s_axil_awaddr    (s_axil_awaddr),
+      .s_axil_wvalid    (s_axil_wvalid),
+      .s_axil_wready    (s_axil_wready),
+      .s_axil_wdata     (s_axil_wdata),
+      .s_axil_wstrb     (s_axil_wstrb),
+      .s_axil_bvalid    (s_axil_bvalid),
+      .s_axil_bready    (s_axil_bready),
+      .s_axil_bresp     (s_axil_bresp),
+      .s_axil_arvalid   (s_axil_arvalid),
+      .s_axil_arready   (s_axil_arready),
+      .s_axil_araddr    (s_axil_araddr),
+      .s_axil_rvalid    (s_axil_rvalid),
+      .s_axil_rready    (s_axil_rready),
+      .s_axil_rdata     (s_axil_rdata),
+      .s_axil_rresp     (s_axil_rresp),
+      .irq              (irq),
+      .wake             (1'b0),
+      .sleep_ready      (sleep_ready)
+  );
+
+  hu_tb_lane #(
+      .Name("port0")
+  ) lane0 (
+      .clk           (clk),
+      .rst           (rst),
+      .rx_valid      (p0_rx_valid),
+      .rx_sop        (p0_rx_sop),
+      .rx_eop        (p0_rx_eop),
+      .rx_data       (p0_rx_data),
+      .rx_dws        (p0_rx_dws),
+      .tx_valid      (p0_tx_valid),
+      .tx_ready      (p0_tx_ready),
+      .tx_sop        (p0_tx_sop),
+      .tx_eop        (p0_tx_eop),
+      .tx_data       (p0_tx_data),
+      .tx_dws        (p0_tx_dws),
+      .tx_poison     (p0_tx_poison),
+      .crec_in_valid (p0_crec_in_valid),
+      .crec_in       (p0_crec_in),
+      .crec_out_valid(p0_crec_out_valid),
+      .crec_out      (p0_crec_out),
+      .link_up       (p0_link_up),
+      .link_recovery (p0_link_recovery),
+      .lr_req        (p0_lr_req),
+      .lane_disable  (p0_lane_disable)
+  );
+
+  hu_tb_lane #(
+      .Name("port1")
+  ) lane1 (
+      .clk           (clk),
+      .rst           (rst),
+      .rx_valid      (p1_rx_valid),
+      .rx_sop        (p1_rx_sop),
+      .rx_eop        (p1_rx_eop),
+      .rx_data       (p1_rx_data),
+      .rx_dws        (p1_rx_dws),
+      .tx_valid      (p1_tx_valid),
+      .tx_ready      (p1_tx_ready),
+      .tx_sop        (p1_tx_sop),
+      .tx_eop        (p1_tx_eop),
+      .tx_data       (p1_tx_data),
+      .tx_dws        (p1_tx_dws),
+      .tx_poison     (p1_tx_poison),
+      .crec_in_valid (p1_crec_in_valid),
+      .crec_in       (p1_crec_in),
+      .crec_out_valid(p1_crec_out_valid),
+      .crec_out      (p1_crec_out),
+      .link_up       (p1_link_up),
+      .link_recovery (p1_link_recovery),
+      .lr_req        (p1_lr_req),
+      .lane_disable  (p1_lane_disable)
+  );
+
+  hu_tb_u3 #(
+      .Name("usb3 adapter 6")
+  ) usb0 (
+      .clk        (clk),
+      .rst        (rst),
+      .in_valid   (u0_in_valid),
+      .in_ready   (u0_in_ready),
+      .in_sop     (u0_in_sop),
+      .in_eop     (u0_in_eop),
+      .in_kind    (u0_in_kind),
+      .in_data    (u0_in_data),
+      .in_bytes   (u0_in_bytes),
+      .out_valid  (u0_out_valid),
+      .out_ready  (u0_out_ready),
+      .out_sop    (u0_out_sop),
+      .out_eop    (u0_out_eop),
+      .out_kind   (u0_out_kind),
+      .out_data   (u0_out_data),
+      .out_bytes  (u0_out_bytes),
+      .remote_term(u0_remote_term)
+  );
+
+  hu_tb_u3 #(
+      .Name("usb3 adapter 7")
+  ) usb1 (
+      .clk        (clk),
+      .rst        (rst),
+      .in_valid   (u1_in_valid),
+      .in_ready   (u1_in_ready),
+      .in_sop     (u1_in_sop),
+      .in_eop     (u1_in_eop),
+      .in_kind    (u1_in_kind),
+      .in_data    (u1_in_data),
+      .in_bytes   (u1_in_bytes),
+      .out_valid  (u1_out_valid),
+      .out_ready  (u1_out_ready),
+      .out_sop    (u1_out_sop),
+      .out_eop    (u1_out_eop),
+      .out_kind   (u1_out_kind),
+      .out_data   (u1_out_data),
+      .out_bytes  (u1_out_bytes),
+      .remote_term(u1_remote_term)
+  );
+
+  hu_tb_cm cm (
+      .clk           (clk),
+      .rst           (rst),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .irq           (irq)
+  );
+
+  `include "hu_tb_env.svh"
+
+endmodule

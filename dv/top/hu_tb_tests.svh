@@ -1,0 +1,508 @@
+// Top-level tests of the host build
+
+  localparam int Port0 = 1;
+  localparam int Port1 = 3;
+  localparam int Hia = 5;
+  localparam int Usb0 = 6;
+  bit [3:0] usb3_kinds[] = '{4'h0, 4'h1, 4'h2, 4'h3, 4'h7, 4'hE, 4'h4};
+
+  task automatic start_all();
+    links_up();
+    cm.start();
+  endtask
+
+  // Read Request for ROUTER_CS_0 through the host interface
+  task automatic test_smoke();
+    dws_t values;
+    start_all();
+    cfg_read(SpaceRouter, 0, 0, 1, values);
+  endtask
+
+  // Enumeration: basic registers, capability chains, every adapter
+  task automatic test_enum();
+    dws_t values;
+    int next;
+    int hops;
+    bit seen_tmu;
+    bit seen_vsec;
+    start_all();
+    cfg_read(SpaceRouter, 0, 0, 5, values);
+
+    // Router capability chain
+    next = model.router_space[1][7:0];
+    hops = 0;
+    seen_tmu = 0;
+    seen_vsec = 0;
+    while (next != 0 && hops < 8) begin
+      cfg_read(SpaceRouter, 0, next, 1, values);
+      if (values.size() == 0) break;
+      if (values[0][15:8] == 8'h03) seen_tmu = 1;
+      if (values[0][15:8] == 8'h05) seen_vsec = 1;
+      next = values[0][7:0];
+      hops++;
+    end
+    check(seen_tmu && seen_vsec, "router capability chain lacks the TMU capability or the VSEC");
+    check(hops < 8, "router capability chain does not end");
+
+    // Adapters: basic registers and capabilities
+    for (int adp = 0; adp < 8; adp++) begin
+      cfg_read(SpaceAdapter, adp, 0, model.adapter_dws(adp), values);
+    end
+
+    // TMU capability takes the HiFi values
+    cfg_write1(SpaceRouter, 0, 9, {8'd30, 8'd0, 16'd3125});
+    cfg_write1(SpaceRouter, 0, 10, {16'h0, 8'd16, 8'd255});
+    cfg_read(SpaceRouter, 0, 8, 3, values);
+
+    // TopologyID, its Valid bit, Configuration Valid, state
+    cfg_write1(SpaceRouter, 0, 2, 32'h0000_0000);
+    cfg_write1(SpaceRouter, 0, 3, 32'h8000_0000);
+    cfg_write1(SpaceRouter, 0, 5, 32'h8000_0000);
+    cfg_read(SpaceRouter, 0, 0, 8, values);
+  endtask
+
+  // Four paths each way between the ports
+  task automatic lane_paths(int credits = 8, int partner_alloc = 16);
+    for (int k = 0; k < 4; k++) begin
+      path_setup(Port0, 8 + k, Port1, 16 + k, credits, k + 1, 0, 0, partner_alloc);
+      path_setup(Port1, 8 + k, Port0, 16 + k, credits, k + 1, 0, 0, partner_alloc);
+    end
+    repeat (50) @(posedge clk);
+  endtask
+
+  task automatic random_traffic(int count, int max_len = 256, int port_mask = 3);
+    for (int i = 0; i < count; i++) begin
+      int port;
+      do port = $urandom_range(1); while (!port_mask[port]);
+      lane_send(port, data_pkt(4'($urandom_range(15)), 8 + $urandom_range(3),
+                               $urandom_range(max_len, 1)));
+    end
+  endtask
+
+  // Lane-to-lane traffic, random lengths, transmit backpressure
+  task automatic test_lane();
+    start_all();
+    lane_paths();
+    lane0.ready_percent = 70;
+    lane1.ready_percent = 60;
+    random_traffic(600);
+    drain();
+    measure_weights();
+  endtask
+
+  // Weight 4 against weight 1 into one slow egress
+  task automatic measure_weights();
+    int heavy;
+    int light;
+    int seen;
+    int first;
+    ref_pkt log[$];
+    int start_count;
+    lane0.full_rate = 1;
+    lane1.ready_percent = 20;
+    path_setup(Port0, 20, Port1, 40, 16, 4, 0, 0, 64);
+    path_setup(Port0, 21, Port1, 41, 16, 1, 0, 0, 64);
+    repeat (50) @(posedge clk);
+    start_count = lane1.received_sop_cycle.size();
+    for (int i = 0; i < 150; i++) begin
+      lane_send(0, data_pkt(4'h9, 20, 64));
+      lane_send(0, data_pkt(4'h9, 21, 64));
+    end
+    drain();
+    heavy = 0;
+    light = 0;
+    // Count within the middle half, where both queues are backlogged
+    seen = lane1.received_sop_cycle.size() - start_count;
+    first = seen / 8;
+    lane1.full_rate = 0;
+    $display("weights: %0d packets seen at the slow egress", seen);
+    heavy = weight_count(1);
+    light = weight_count(0);
+    if (light > 0)
+      $display("weights: weight 4 path got %0d, weight 1 path got %0d, ratio %0.2f", heavy,
+               light, real'(heavy) / real'(light));
+    check(light > 0 && real'(heavy) / real'(light) > 2.5 && real'(heavy) / real'(light) < 6.0,
+          $sformatf("weight 4:1 measured as %0d:%0d", heavy, light));
+    lane0.full_rate = 0;
+    lane1.ready_percent = 100;
+  endtask
+
+  // Departures of the weight test, from the order log of the slow egress
+  int order_log[$];
+  always @(posedge clk) begin
+    if (p1_tx_valid && p1_tx_ready && p1_tx_sop && !rst) order_log.push_back(p1_tx_data[22:16]);
+  end
+
+  function automatic int weight_count(bit heavy);
+    int total;
+    int first;
+    int last;
+    int count;
+    int hop;
+    total = 0;
+    foreach (order_log[i]) if (order_log[i] inside {40, 41}) total++;
+    first = total / 4;
+    last = 3 * total / 4;
+    count = 0;
+    hop = heavy ? 40 : 41;
+    total = 0;
+    foreach (order_log[i]) begin
+      if (order_log[i] inside {40, 41}) begin
+        if (total >= first && total < last && order_log[i] == hop) count++;
+        total++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Idle header latency, lane ingress to lane egress
+  task automatic test_latency();
+    ref_pkt packet;
+    longint sent;
+    int latency;
+    start_all();
+    lane_paths();
+    lane0.full_rate = 1;
+    repeat (100) @(posedge clk);
+    packet = data_pkt(4'h9, 8, 64);
+    lane_send(0, packet);
+    drain();
+    if (lane1.received_sop_cycle.size() == 0) begin
+      fail("no packet for the latency measurement");
+      return;
+    end
+    latency = int'(lane1.received_sop_cycle[0] - packet.sent_cycle - 1);
+    $display("latency: idle lane-to-lane header latency %0d cycles (target 14)", latency);
+    check(latency <= 14, $sformatf("idle header latency %0d cycles, above 14", latency));
+  endtask
+
+  // USB3 tunnel across port 0, both directions
+  task automatic test_usb3();
+    ref_pkt item;
+    dws_t values;
+    start_all();
+
+    // Ingress lane adapter, then the USB3 adapter, then Path Enable and Valid
+    path_setup(Port0, 12, Usb0, 8, 8);
+    path_setup(Usb0, 8, Port0, 12, 8, 1, 0, 0, 16);
+    cfg_write1(SpaceAdapter, Usb0, 9, 32'hC000_0000);
+    repeat (20) @(posedge clk);
+    check(u0_remote_term === 1'b1, "remote termination not presented after Path Enable and Valid");
+    cfg_read(SpaceAdapter, Usb0, 8, 2, values);
+
+    // Link to router: every kind, data packets up to 1,024 bytes
+    foreach (usb3_kinds[k]) begin
+      item = random_pkt(usb3_kinds[k], 7'd0, (usb3_kinds[k] == 4'h4) ? 16 + 4 * $urandom_range(256, 1) : 4 * $urandom_range(5, 1));
+      usb3_send(Usb0, item);
+    end
+    for (int i = 0; i < 20; i++) begin
+      item = random_pkt(4'h4, 7'd0, 16 + $urandom_range(1024, 1));
+      usb3_send(Usb0, item);
+    end
+
+    // Router to link: tunneled packets from the partner
+    for (int i = 0; i < 20; i++) begin
+      bytes_t parts[$];
+      bit [3:0] pdfs[$];
+      item = random_pkt(4'h4, 7'd0, 16 + $urandom_range(1024, 1));
+      usb3_segments(item.data, parts, pdfs);
+      foreach (parts[j]) begin
+        ref_pkt segment;
+        segment = new(pdfs[j], 7'd12, parts[j].size());
+        segment.data = parts[j];
+        segment.serial = serial++;
+        lane_send(0, segment);
+      end
+      lane_send(0, data_pkt(4'h3, 12, 20));
+    end
+    drain();
+
+    // Teardown: Path Enable cleared with Valid kept, then the paths
+    cfg_write1(SpaceAdapter, Usb0, 9, 32'h4000_0000);
+    repeat (20) @(posedge clk);
+    check(u0_remote_term === 1'b0, "remote termination kept after Path Enable cleared");
+    path_remove(Port0, 12);
+    path_remove(Usb0, 8);
+  endtask
+
+  // Reset in mid-traffic, then an access in the first cycle after it
+  task automatic test_reset();
+    ref_pkt control;
+    dws_t body;
+    dws_t none;
+    bit [31:0] id;
+    int waited;
+    bit found;
+    start_all();
+    lane_paths();
+    random_traffic(200);
+    repeat (400) @(posedge clk);
+
+    // Whatever is in flight is lost; the links stay up through the reset
+    foreach (expected[key]) for (int i = 0; i < expected[key].size(); i++) expected[key][i].may_drop = 1;
+    lane0.send_q.delete();
+    lane1.send_q.delete();
+    wait (!cm.bus_busy);
+    rst <= 1;
+    repeat (6) @(posedge clk);
+    model.reset();
+
+    // The first cycle after reset carries a control packet from port 0,
+    // which must go up to the host interface unchanged, and a register read
+    body = make_ctl(56'h01, req_dw3(SpaceRouter, 0, 0, 1, 0), none);
+    control = ctl_pkt(PdfRead, body);
+    rst <= 0;
+    fork
+      lane0.drive_packet_now(control);
+      cm.reg_read(12'h000, id);
+    join
+    check(id == 32'h4849_4101, $sformatf("ID read in the first cycle after reset is %08h", id));
+    wait_synced();
+    cm.start();
+    found = 0;
+    waited = 0;
+    while (!found && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+      foreach (cm.ctl_rx[i]) begin
+        if (cm.ctl_rx[i].differs(control) == "") begin
+          found = 1;
+          cm.ctl_rx.delete(i);
+          break;
+        end
+      end
+    end
+    check(found, "control packet sent in the first cycle after reset never reached the host");
+
+    // Traffic again after reset
+    lane_paths();
+    random_traffic(100);
+    drain();
+  endtask
+
+  // Length 00h: 256-byte payloads both ways and to the host
+  task automatic test_len256();
+    start_all();
+    lane_paths();
+    path_setup(Port0, 30, Hia, 30, 8);
+    for (int i = 0; i < 8; i++) begin
+      lane_send(0, data_pkt(4'h9, 8, 256));
+      lane_send(1, data_pkt(4'h9, 9, 256));
+      lane_send(0, data_pkt(4'h9, 30, 256));
+    end
+    drain();
+  endtask
+
+  // A 256-byte packet directly followed by a 4-byte one
+  task automatic test_back2back();
+    start_all();
+    lane_paths();
+    lane0.full_rate = 1;
+    for (int i = 0; i < 16; i++) begin
+      lane_send(0, data_pkt(4'h9, 8 + (i % 2), 256));
+      lane_send(0, data_pkt(4'h9, 8 + (i % 2), 4));
+    end
+    for (int i = 0; i < 16; i++) begin
+      lane_send(0, data_pkt(4'h9, 8, 256));
+      lane_send(0, data_pkt(4'h9, 9, 4));
+    end
+    drain();
+  endtask
+
+  // 60-DW reads: legal across path entries, refused across a capability end
+  task automatic test_read60();
+    dws_t values;
+    start_all();
+    lane_paths();
+    cfg_read(SpacePath, Port0, 0, 60, values);
+    cfg_read(SpacePath, Port0, 196, 60, values);
+    cfg_read(SpacePath, Port0, 200, 60, values);
+    cfg_read(SpaceRouter, 0, 12, 60, values);
+    cfg_read(SpaceRouter, 0, 8, 8, values);
+    cfg_read(SpaceAdapter, Port0, 8, 60, values);
+    cfg_read(SpaceAdapter, Port0, 8, 4, values);
+    cfg_read(SpaceAdapter, Usb0, 8, 3, values);
+    cfg_read(SpaceCounter, Port0, 0, 40, values);
+    cfg_read(SpaceRouter, 0, 0, 0, values);
+    cfg_read(SpaceRouter, 0, 0, 61, values);
+  endtask
+
+  // Path writes under traffic: live Weight change, and a path moved to a
+  // new output HopID while the other paths carry traffic
+  task automatic test_path_writes();
+    dws_t data;
+    start_all();
+    lane_paths();
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 60; i++)
+        lane_send($urandom_range(1), data_pkt(4'h9, 8 + $urandom_range(2), $urandom_range(256, 1)));
+      cfg_write1(SpacePath, Port0, 2 * 8 + 1, path_dw1(1, 1 + round, 0, 0));
+      cfg_write1(SpacePath, Port1, 2 * 9 + 1, path_dw1(1, 5 + round, 0, 0));
+
+      // Quiesce HopID 11 at its source, then move it
+      wait (lane0.idle());
+      foreach (expected[key]) if (key % 128 == 19 || key % 128 == 25 + round - 1)
+        for (int i = 0; i < expected[key].size(); i++) expected[key][i].may_drop = 1;
+      path_remove(Port0, 11);
+      path_setup(Port0, 11, Port1, 25 + round, 8, 2, 0, 0, 16);
+      for (int i = 0; i < 40; i++) lane_send(0, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(256, 1)));
+    end
+    drain();
+  endtask
+
+  // A downward request and an upward response at the same time
+  task automatic test_updown();
+    dws_t none;
+    dws_t body;
+    dws_t data;
+    ref_pkt down;
+    ref_pkt up;
+    int waited;
+    bit found;
+    start_all();
+    cfg_write1(SpaceRouter, 0, 3, 32'h8000_0000);
+    for (int round = 0; round < 4; round++) begin
+      // Down to the router behind port 0, at depth 1
+      body = make_ctl(56'h01, req_dw3(SpaceRouter, 0, 0, 1, round), none);
+      down = ctl_pkt(PdfRead, body);
+      down.serial = serial++;
+      expect_at(Port0, down);
+
+      // Up from that router: its response
+      data.delete();
+      data.push_back(32'h1234_0000 | round);
+      body = make_ctl(56'h01, req_dw3(SpaceRouter, 0, 0, 1, round), data);
+      up = ctl_pkt(PdfRead, body);
+      fork
+        cm.send(down);
+        lane0.send(up);
+      join
+      found = 0;
+      waited = 0;
+      while (!found && waited < 4000) begin
+        @(posedge clk);
+        waited++;
+        foreach (cm.ctl_rx[i]) begin
+          if (cm.ctl_rx[i].differs(up) == "") begin
+            found = 1;
+            cm.ctl_rx.delete(i);
+            break;
+          end
+        end
+      end
+      check(found, $sformatf("upward response %0d never reached the host", round));
+    end
+    drain();
+
+    // A route to a port that is down is refused with a notification
+    lane1.take_down();
+    model.link_up[Port1] = 0;
+    repeat (50) @(posedge clk);
+    cfg_read(SpaceRouter, 0, 0, 1, data, 56'h03);
+  endtask
+
+  // Write, three reads, then the same register with the same sequence
+  // number and new data: the second write is not a duplicate
+  task automatic test_dup_write();
+    dws_t values;
+    dws_t body;
+    dws_t data;
+    int answers;
+    int waited;
+    start_all();
+    cm.seq = 0;
+    cfg_write1(SpaceRouter, 0, 14, 32'hAAAA_0001);
+    cfg_read(SpaceRouter, 0, 14, 1, values);
+    cfg_read(SpaceRouter, 0, 0, 1, values);
+    cfg_read(SpaceRouter, 0, 1, 1, values);
+    check(cm.seq == 0, "sequence number did not wrap");
+    cfg_write1(SpaceRouter, 0, 14, 32'h5555_0002);
+    cfg_read(SpaceRouter, 0, 14, 1, values);
+
+    // A true duplicate is answered twice and written once
+    data.push_back(32'h1111_2222);
+    body = make_ctl(0, req_dw3(SpaceRouter, 0, 14, 1, 3), data);
+    void'(model.control_down(PdfWrite, body, answers, waited));
+    cm.send(ctl_pkt(PdfWrite, body));
+    cm.send(ctl_pkt(PdfWrite, body));
+    answers = 0;
+    waited = 0;
+    while (answers < 2 && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+      for (int i = 0; i < cm.ctl_rx.size(); i++) begin
+        if (cm.ctl_rx[i].pdf == PdfWrite) begin
+          answers++;
+          cm.ctl_rx.delete(i);
+          i--;
+        end
+      end
+    end
+    check(answers == 2, $sformatf("duplicate write answered %0d times", answers));
+    cm.seq = 0;
+    cfg_read(SpaceRouter, 0, 14, 1, values);
+  endtask
+
+  // Early and late end of packet: both poisoned and never delivered
+  task automatic test_eop();
+    start_all();
+    lane_paths();
+    for (int i = 0; i < 8; i++) begin
+      lane_send(0, data_pkt(4'h9, 8, 64));
+      lane_send(0, data_pkt(4'h9, 8, 100), 0, -2);
+      lane_send(0, data_pkt(4'h9, 8, 64));
+      lane_send(0, data_pkt(4'h9, 8, 40), 0, 3);
+      lane_send(0, data_pkt(4'h9, 8, 256), 0, -1);
+      lane_send(0, data_pkt(4'h9, 8, 12));
+    end
+    drain();
+  endtask
+
+  // One- and two-bit header faults
+  task automatic test_hec();
+    int count;
+    int doubles;
+    if (!$value$plusargs("faults=%d", count)) count = 2000;
+    start_all();
+    lane_paths();
+    doubles = 0;
+    for (int i = 0; i < count; i++) begin
+      bit [31:0] fault;
+      int first;
+      int second;
+      first = $urandom_range(31);
+      fault = 32'd1 << first;
+      if ($urandom_range(3) == 0) begin
+        do second = $urandom_range(31); while (second == first);
+        fault |= 32'd1 << second;
+        doubles++;
+      end else if ($urandom_range(7) == 0) fault = 32'd1 << 16;
+      lane_send(0, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(64, 1)), fault);
+      lane_send(0, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(64, 1)));
+      if (i % 50 == 49) wait (lane0.idle());
+    end
+    drain(200000);
+    $display("hec: %0d faults, %0d of two bits, %0d Link Recovery requests", count, doubles,
+             lane0.lr_req_count);
+    check(doubles == 0 || lane0.lr_req_count > 0, "two-bit faults raised no Link Recovery request");
+  endtask
+
+  task automatic run_test(string name);
+    case (name)
+      "smoke": test_smoke();
+      "enum": test_enum();
+      "lane": test_lane();
+      "latency": test_latency();
+      "usb3": test_usb3();
+      "reset": test_reset();
+      "len256": test_len256();
+      "back2back": test_back2back();
+      "read60": test_read60();
+      "path_writes": test_path_writes();
+      "updown": test_updown();
+      "dup_write": test_dup_write();
+      "eop": test_eop();
+      "hec": test_hec();
+      default: fail($sformatf("no test named %s", name));
+    endcase
+  endtask
