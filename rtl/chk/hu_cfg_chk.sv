@@ -36,7 +36,7 @@ module hu_cfg_chk
 
   // Every accepted DW is answered exactly three cycles later
   a_resp_follows_req :
-  assert property (@(posedge clk) disable iff (rst) accept |-> ##Latency resp_valid);
+  assert property (@(posedge clk) disable iff (rst) !rst && accept |-> ##Latency resp_valid);
 
   a_resp_has_req :
   assert property (@(posedge clk) disable iff (rst) resp_valid |-> $past(accept, Latency));
@@ -48,7 +48,7 @@ module hu_cfg_chk
   // A held even DW is committed with its partner or alone in the next cycle
   a_hold_resolved :
   assert property (@(posedge clk) disable iff (rst || upstream_loss)
-      hold_valid && req_valid && !partner |=> !hold_valid);
+      !upstream_loss && hold_valid && req_valid && !partner |=> !hold_valid);
 
   a_write_mask :
   assert property (@(posedge clk) pt_wr_valid |-> (pt_wr_mask != 2'b00));

@@ -1,0 +1,1134 @@
+// Unit testbench of the control unit
+`timescale 1ns / 1ps
+
+module hu_ctl_tb
+  import hu_pkg::*;
+  import hu_own_pkg::*;
+  import hu_build_pkg::*;
+#(
+    parameter build_e Build = BuildHost
+);
+
+  localparam bit IsDevice = (Build == BuildDevice);
+  localparam int UpAdp = IsDevice ? 1 : 5;
+  localparam int RoomBeats = 16;
+  localparam int CfgLatency = 3;
+  localparam int WatchdogCycles = 2000000;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  logic clear = 1'b0;
+  logic upstream_loss = 1'b0;
+  rtr_ctl_t rtr;
+  logic [7:0] adp_up;
+
+  hu_egr_if egr ();
+  hu_enq_if enq ();
+  hu_cfg_if cfg ();
+  hu_notify_if notify[NumPorts] ();
+  hu_cnt_if cnt ();
+
+  always #5 clk = ~clk;
+
+  int unsigned cycle = 0;
+  int unsigned checks = 0;
+  int unsigned errors = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) $fatal(1, "watchdog: no end after %0d cycles", cycle);
+  end
+
+  hu_ctl #(
+      .Build(Build)
+  ) dut (
+      .clk          (clk),
+      .rst          (rst),
+      .clear        (clear),
+      .egr          (egr),
+      .enq          (enq),
+      .cfg          (cfg),
+      .notify       (notify),
+      .rtr          (rtr),
+      .adp_up       (adp_up),
+      .upstream_loss(upstream_loss),
+      .cnt          (cnt)
+  );
+
+  task automatic fail(input string text);
+    errors++;
+    $error("%s", text);
+  endtask
+
+  task automatic expect_true(input bit cond, input string text);
+    checks++;
+    if (!cond) fail(text);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // CRC-32C, bitwise from its parameters: reflected in and out, so each byte
+  // enters least significant bit first and the register shifts right
+
+  function automatic bit [31:0] reverse32(input bit [31:0] value);
+    bit [31:0] r;
+    for (int i = 0; i < 32; i++) r[i] = value[31-i];
+    return r;
+  endfunction
+
+  function automatic bit [31:0] crc_bytes(input byte unsigned data[$]);
+    bit [31:0] poly = reverse32(32'h1EDC_6F41);
+    bit [31:0] crc = 32'hFFFF_FFFF;
+    foreach (data[n]) begin
+      crc ^= 32'(data[n]);
+      for (int i = 0; i < 8; i++) crc = crc[0] ? ((crc >> 1) ^ poly) : (crc >> 1);
+    end
+    return crc ^ 32'hFFFF_FFFF;
+  endfunction
+
+  function automatic bit [31:0] crc_dws(input bit [31:0] dws[$]);
+    byte unsigned data[$];
+    foreach (dws[i]) begin
+      data.push_back(dws[i][31:24]);
+      data.push_back(dws[i][23:16]);
+      data.push_back(dws[i][15:8]);
+      data.push_back(dws[i][7:0]);
+    end
+    return crc_bytes(data);
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Packets
+
+  typedef struct {
+    int pdf;
+    int in_adp;
+    int out_adp;
+    bit [31:0] dws[$];
+  } pkt_t;
+
+  function automatic void seal(ref bit [31:0] dws[$]);
+    dws.push_back(crc_dws(dws));
+  endfunction
+
+  function automatic bit [31:0] make_dw3(input int space, input int adp, input int addr,
+                                         input int size, input int seq);
+    return (32'(seq & 3) << 27) | (32'(space & 3) << 25) | (32'(adp & 63) << 19) |
+        (32'(size & 63) << 13) | 32'(addr & 13'h1FFF);
+  endfunction
+
+  function automatic pkt_t make_req(input int pdf, input bit [55:0] route, input bit [31:0] dw3,
+                                    input bit [31:0] data[$]);
+    pkt_t p;
+    p.pdf = pdf;
+    p.in_adp = UpAdp;
+    p.out_adp = 0;
+    p.dws.push_back({8'h00, route[55:32]});
+    p.dws.push_back(route[31:0]);
+    p.dws.push_back(dw3);
+    foreach (data[i]) p.dws.push_back(data[i]);
+    seal(p.dws);
+    return p;
+  endfunction
+
+  function automatic bit [55:0] own_route();
+    return rtr.topo_id;
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Crossbar side: beats into egr within counted room, packets out of enq
+
+  int room = RoomBeats;
+  int unsigned ready_percent = 100;
+  pkt_t out_q[$];
+  int unsigned out_cycle[$];
+  int unsigned ctl_count = 0;
+
+  always @(posedge clk) begin
+    if (!rst && egr.room_ret) begin
+      room++;
+      if (room > RoomBeats) fail("room returned beyond the buffer size");
+    end
+    if (!rst && cnt.err_inc[ErrCtl]) ctl_count++;
+    if (!rst && (cnt.err_inc & ~(8'h1 << ErrCtl)) != 0) fail("control unit counts other errors");
+    if (!rst && cnt.set_valid) fail("control unit drives a counter set");
+  end
+
+  task automatic send(input pkt_t p, input bit flip = 0, input int flip_bit = 0);
+    int len = 4 * p.dws.size();
+    int beats = (len + 31) / 32;
+    beat_t beat;
+    pkt_desc_t desc;
+    desc = '0;
+    desc.pdf = 4'(p.pdf);
+    desc.len = len_t'(len);
+    desc.in_adp = adp_t'(p.in_adp);
+    if (flip) p.dws[flip_bit/32][flip_bit%32] ^= 1'b1;
+    for (int b = 0; b < beats; b++) begin
+      while (room == 0) begin
+        egr.valid <= 1'b0;
+        @(posedge clk);
+      end
+      beat = '0;
+      for (int j = 0; j < 8; j++) if (8 * b + j < p.dws.size()) beat[32*j+:32] = p.dws[8*b+j];
+      egr.valid <= 1'b1;
+      egr.sop   <= (b == 0);
+      egr.eop   <= (b == beats - 1);
+      egr.data  <= beat;
+      egr.desc  <= (b == 0) ? desc : pkt_desc_t'('0);
+      room--;
+      @(posedge clk);
+    end
+    egr.valid <= 1'b0;
+    egr.sop   <= 1'b0;
+    egr.eop   <= 1'b0;
+  endtask
+
+  // Output sink with random backpressure
+  pkt_t cur_out;
+  int   cur_beats;
+  int   cur_len;
+
+  always @(posedge clk) begin
+    enq.ready <= !rst && ($urandom_range(1, 100) <= ready_percent);
+  end
+
+  always @(posedge clk) begin
+    if (!rst && enq.valid && enq.ready) begin
+      if (enq.sop) begin
+        cur_out.pdf = enq.desc.pdf;
+        cur_out.in_adp = enq.desc.in_adp;
+        cur_out.out_adp = enq.desc.out_adp;
+        cur_out.dws.delete();
+        cur_beats = 0;
+        cur_len   = int'(enq.desc.len);
+        if (enq.desc.out_hopid != 0 || enq.desc.suppid != 0)
+          fail("output descriptor not on HopID 0");
+      end
+      for (int j = 0; j < 8; j++) begin
+        if (cur_beats * 8 + j < cur_len / 4) cur_out.dws.push_back(enq.data[32*j+:32]);
+      end
+      cur_beats++;
+      if (enq.poison) fail("control unit poisons a packet");
+      if (enq.eop) begin
+        if (cur_beats != (cur_len + 31) / 32) fail("output beats do not match Length");
+        out_q.push_back(cur_out);
+        out_cycle.push_back(cycle);
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Configuration unit stand-in: in-order answers three cycles later, an
+  // occasional stall, a word store, and an error past each space's end
+
+  bit [31:0] cfg_mem[int];
+  int unsigned cfg_writes = 0;
+  int unsigned cfg_stall_percent = 10;
+  logic resp_pipe_valid[CfgLatency];
+  logic resp_pipe_err[CfgLatency];
+  logic [31:0] resp_pipe_data[CfgLatency];
+
+  function automatic int space_size(input int space, input int a);
+    if (space == 2) return 16;
+    if (a > 7) return 0;
+    if (space == 3) return 40;
+    if (space == 0) begin
+      if (a == 0 || a == 2 || a == 4) return 0;
+      if (IsDevice && a == 6) return 0;
+      return 256;
+    end
+    if (a inside {1, 2, 3, 4}) return 12;
+    if (IsDevice && a inside {5, 6}) return 12;
+    if (a == 7 || (!IsDevice && a == 6)) return 10;
+    return 8;
+  endfunction
+
+  function automatic int cfg_key(input int space, input int adp, input int addr);
+    return (space << 20) | (adp << 14) | addr;
+  endfunction
+
+  function automatic bit [31:0] cfg_word(input int space, input int adp, input int addr);
+    int key = cfg_key(space, adp, addr);
+    if (cfg_mem.exists(key)) return cfg_mem[key];
+    return {8'(space), 8'(adp), 16'(addr)} ^ 32'hA5A5_0000;
+  endfunction
+
+  always @(posedge clk) begin
+    cfg.req_ready <= !rst && ($urandom_range(1, 100) > cfg_stall_percent);
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (int i = 0; i < CfgLatency; i++) resp_pipe_valid[i] <= 1'b0;
+      cfg.resp_valid <= 1'b0;
+    end else begin
+      logic v;
+      logic e;
+      logic [31:0] d;
+      int sp;
+      int ad;
+      int addr;
+      v = cfg.req_valid && cfg.req_ready;
+      sp = int'(cfg.req_space);
+      ad = int'(cfg.req_adp);
+      addr = int'(cfg.req_addr);
+      e = (addr >= space_size(sp, ad));
+      d = 32'h0;
+      if (v && !e) begin
+        if (cfg.req_write) begin
+          cfg_mem[cfg_key(sp, ad, addr)] = cfg.req_wdata;
+          cfg_writes++;
+        end else begin
+          d = cfg_word(sp, ad, addr);
+        end
+      end
+      resp_pipe_valid[0] <= v;
+      resp_pipe_err[0]   <= e;
+      resp_pipe_data[0]  <= d;
+      for (int i = 1; i < CfgLatency; i++) begin
+        resp_pipe_valid[i] <= resp_pipe_valid[i-1];
+        resp_pipe_err[i]   <= resp_pipe_err[i-1];
+        resp_pipe_data[i]  <= resp_pipe_data[i-1];
+      end
+      cfg.resp_valid <= resp_pipe_valid[CfgLatency-1];
+      cfg.resp_err   <= resp_pipe_err[CfgLatency-1];
+      cfg.resp_rdata <= resp_pipe_data[CfgLatency-1];
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Link units
+
+  logic nt_valid[NumPorts];
+  logic nt_hotplug[NumPorts];
+  logic nt_unplug[NumPorts];
+  adp_field_t nt_adapter[NumPorts];
+  int unsigned nt_taken[NumPorts];
+  logic nt_ready[NumPorts];
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_nt
+    assign notify[p].valid = nt_valid[p];
+    assign notify[p].hotplug = nt_hotplug[p];
+    assign notify[p].unplug = nt_unplug[p];
+    assign notify[p].adapter = nt_adapter[p];
+    assign notify[p].code = EvErrConn;
+    assign nt_ready[p] = notify[p].ready;
+    always @(posedge clk) begin
+      if (!rst && notify[p].valid && notify[p].ready) nt_taken[p]++;
+    end
+  end
+
+  task automatic hot_plug(input int port, input bit unplug);
+    nt_valid[port]   <= 1'b1;
+    nt_hotplug[port] <= 1'b1;
+    nt_unplug[port]  <= unplug;
+    nt_adapter[port] <= adp_field_t'(2 * port + 1);
+    do @(posedge clk); while (!nt_ready[port]);
+    nt_valid[port] <= 1'b0;
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Expected outcomes
+
+  function automatic pkt_t response(input pkt_t req, input int n_data);
+    pkt_t r;
+    req_dw3_t dw3 = req_dw3_t'(req.dws[2]);
+    r.pdf = req.pdf;
+    r.in_adp = 0;
+    r.out_adp = UpAdp;
+    r.dws.push_back({8'h00, own_route() [55:32]});
+    r.dws.push_back(own_route() [31:0]);
+    r.dws.push_back(req.dws[2]);
+    for (int i = 0; i < n_data; i++)
+    r.dws.push_back(cfg_word(int'(dw3.cs), int'(dw3.adapter), int'(dw3.addr) + i));
+    seal(r.dws);
+    return r;
+  endfunction
+
+  function automatic pkt_t notification(input int code, input int adp, input int seq);
+    pkt_t r;
+    r.pdf = 3;
+    r.in_adp = 0;
+    r.out_adp = UpAdp;
+    r.dws.push_back({8'h00, own_route() [55:32]});
+    r.dws.push_back(own_route() [31:0]);
+    r.dws.push_back((32'(seq & 3) << 30) | (32'(adp & 63) << 8) | 32'(code & 255));
+    seal(r.dws);
+    return r;
+  endfunction
+
+  function automatic pkt_t hot_plug_event(input int adp, input bit unplug, input int seq);
+    pkt_t r;
+    r.pdf = 5;
+    r.in_adp = 0;
+    r.out_adp = UpAdp;
+    r.dws.push_back({8'h00, own_route() [55:32]});
+    r.dws.push_back(own_route() [31:0]);
+    r.dws.push_back((32'(unplug) << 31) | (32'(seq & 3) << 29) | 32'(adp & 63));
+    seal(r.dws);
+    return r;
+  endfunction
+
+  function automatic string show(input pkt_t p);
+    string s;
+    s = $sformatf("pdf %0d in %0d out %0d [", p.pdf, p.in_adp, p.out_adp);
+    foreach (p.dws[i]) s = {s, $sformatf(" %08h", p.dws[i])};
+    return {s, " ]"};
+  endfunction
+
+  function automatic bit same(input pkt_t a, input pkt_t b);
+    if (a.pdf != b.pdf || a.in_adp != b.in_adp || a.out_adp != b.out_adp) return 0;
+    if (a.dws.size() != b.dws.size()) return 0;
+    foreach (a.dws[i]) if (a.dws[i] != b.dws[i]) return 0;
+    return 1;
+  endfunction
+
+  task automatic settle(input int cycles = 200);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Compare everything that came out since the last call
+  task automatic expect_out(input pkt_t exp[$], input string what);
+    checks++;
+    if (out_q.size() != exp.size()) begin
+      fail($sformatf("%s: %0d packets out, expected %0d", what, out_q.size(), exp.size()));
+      foreach (out_q[i]) $display("  got      %s", show(out_q[i]));
+      foreach (exp[i]) $display("  expected %s", show(exp[i]));
+    end else begin
+      foreach (exp[i]) begin
+        if (!same(out_q[i], exp[i])) begin
+          fail($sformatf("%s: packet %0d differs", what, i));
+          $display("  got      %s", show(out_q[i]));
+          $display("  expected %s", show(exp[i]));
+        end
+      end
+    end
+    out_q.delete();
+    out_cycle.delete();
+  endtask
+
+  task automatic expect_count(input int unsigned count0, input int unsigned added,
+                              input string what);
+    expect_true(ctl_count == count0 + added, $sformatf(
+                "%s: Ctl count rose by %0d, expected %0d", what, ctl_count - count0, added));
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Setup
+
+  task automatic do_reset();
+    rst <= 1'b1;
+    egr.valid <= 1'b0;
+    egr.sop <= 1'b0;
+    egr.eop <= 1'b0;
+    for (int p = 0; p < NumPorts; p++) nt_valid[p] <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst <= 1'b0;
+    room = RoomBeats;
+    @(posedge clk);
+  endtask
+
+  task automatic enumerate(input bit [55:0] topo, input int depth);
+    rtr.topo_id = topo;
+    rtr.depth = 3'(depth);
+    rtr.topo_valid = 1'b1;
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Tests
+
+  task automatic test_crc();
+    pkt_t p;
+    pkt_t exp[$];
+    bit [31:0] data[$];
+    byte unsigned text[$];
+    bit [31:0] example[$];
+    bit [31:0] none[$];
+    int unsigned count0;
+
+    // The model against the published check values
+    string digits = "123456789";
+    for (int i = 0; i < digits.len(); i++) text.push_back(byte'(digits[i]));
+    expect_true(crc_bytes(text) == 32'hE306_9283, "CRC-32C check value");
+    example = '{32'h0, 32'h0, 32'h0400_2000};
+    expect_true(crc_dws(example) == 32'h2FC9_67AC, "Read Request example CRC");
+    example = '{32'h0, 32'h1, 32'h0C00_4001};
+    expect_true(crc_dws(example) == 32'h936B_CDE3, "second Read Request example CRC");
+
+    // Good requests of every length are answered
+    for (int size = 1; size <= 60; size++) begin
+      data.delete();
+      for (int i = 0; i < size; i++) data.push_back($urandom());
+      p = make_req(CtlWrite, 56'h0, make_dw3(CsPath, 1, 2 * size, size, size), data);
+      send(p);
+      settle(120);
+      exp.delete();
+      exp.push_back(response(p, 0));
+      expect_out(exp, $sformatf("write of %0d DWs", size));
+      p = make_req(CtlRead, 56'h0, make_dw3(CsPath, 1, 2 * size, size, size + 1), none);
+      send(p);
+      settle(120);
+      exp.delete();
+      exp.push_back(response(p, size));
+      expect_out(exp, $sformatf("read of %0d DWs", size));
+    end
+
+    // Any single-bit fault is dropped silently and counted
+    for (int n = 0; n < 300; n++) begin
+      int size = $urandom_range(1, 60);
+      int unsigned writes = cfg_writes;
+      data.delete();
+      for (int i = 0; i < size; i++) data.push_back($urandom());
+      p = make_req(CtlWrite, 56'h0, make_dw3(CsPath, 3, 0, size, n), data);
+      count0 = ctl_count;
+      send(p, 1, $urandom_range(0, 32 * p.dws.size() - 1));
+      settle(100);
+      exp.delete();
+      expect_out(exp, "single-bit fault");
+      expect_count(count0, 1, "single-bit fault");
+      expect_true(cfg_writes == writes, "a corrupted write was executed");
+    end
+
+    // Back-to-back traffic with faults mixed in, under backpressure
+    ready_percent = 40;
+    exp.delete();
+    count0 = ctl_count;
+    for (int n = 0; n < 200; n++) begin
+      int size = $urandom_range(1, 60);
+      bit bad = ($urandom_range(0, 3) == 0);
+      if ($urandom_range(0, 1) == 0) begin
+        p = make_req(CtlRead, 56'h0, make_dw3(CsPath, 1, $urandom_range(0, 256 - size), size, n),
+                     none);
+        if (!bad) exp.push_back(response(p, size));
+      end else begin
+        p.pdf = CtlRead;
+        p.in_adp = (UpAdp == 1) ? 3 : 1;
+        p.out_adp = UpAdp;
+        p.dws.delete();
+        for (int i = 0; i < size + 3; i++) p.dws.push_back($urandom());
+        seal(p.dws);
+        if (!bad) exp.push_back(p);
+      end
+      send(p, bad, $urandom_range(0, 32 * p.dws.size() - 1));
+      if (bad) count0++;
+    end
+    settle(3000);
+    ready_percent = 100;
+    expect_out(exp, "back-to-back traffic");
+    expect_count(count0, 0, "back-to-back traffic");
+    expect_true(room == RoomBeats, "room not all returned");
+  endtask
+
+  task automatic test_route();
+    pkt_t p;
+    pkt_t f;
+    pkt_t exp[$];
+    bit [31:0] none[$];
+    int unsigned count0;
+    int downs[$];
+    int other_types[$] = '{6, 7, 8, 5, 9, 15};
+    bit [55:0] topo = 56'h00_0000_0000_0301;  // this router at depth 2: level 1 adapter 1, level 2 adapter 3
+    for (int a = 1; a < 8; a++) begin
+      if (a inside {1, 3} || (IsDevice && a == 5)) if (a != UpAdp) downs.push_back(a);
+    end
+
+    // TopologyID Valid clear: every downward packet is local
+    rtr.topo_valid = 1'b0;
+    p = make_req(CtlRead, 56'h12_3456_789A_BCDE, make_dw3(CsRouter, 0, 0, 2, 1), none);
+    send(p);
+    settle();
+    exp.push_back(response(p, 2));
+    expect_out(exp, "TopologyID Valid clear");
+
+    enumerate(topo, 2);
+
+    // Local: levels 1..Depth match, higher levels zero
+    exp.delete();
+    p = make_req(CtlRead, topo, make_dw3(CsRouter, 0, 1, 1, 2), none);
+    send(p);
+    settle();
+    exp.push_back(response(p, 1));
+    expect_out(exp, "local request");
+
+    // Down to each downstream Lane 0 adapter whose link is up
+    foreach (downs[i]) begin
+      bit [55:0] r = topo | (56'(downs[i]) << 16);
+      adp_up = 8'hFF;
+      exp.delete();
+      p = make_req(CtlWrite, r, make_dw3(CsRouter, 0, 2, 1, 3), '{32'h1234_5678});
+      send(p);
+      settle();
+      f = p;
+      f.out_adp = downs[i];
+      exp.push_back(f);
+      expect_out(exp, $sformatf("down to adapter %0d", downs[i]));
+
+      // The same port down: EvErrConn
+      count0 = ctl_count;
+      adp_up = 8'hFF & ~(8'h1 << downs[i]);
+      exp.delete();
+      send(p);
+      settle();
+      exp.push_back(notification(EvErrConn, downs[i], 0));
+      expect_out(exp, "port down");
+      expect_count(count0, 1, "port down");
+      acknowledge(0, 0);
+      settle(50);
+      exp.delete();
+      expect_out(exp, "acknowledged");
+      seq_reset();
+    end
+    adp_up = 8'hFF;
+
+    // Bytes that name no downstream Lane 0 adapter: EvErrAdp
+    for (int t = 0; t < 256; t += ((t < 12) ? 1 : 37)) begin
+      bit [55:0] r = topo | (56'(t) << 16);
+      if (t inside {downs}) continue;
+      if (t == 0) continue;  // byte 3 zero is this router itself
+      count0 = ctl_count;
+      exp.delete();
+      p = make_req(CtlRead, r, make_dw3(CsRouter, 0, 0, 1, 0), none);
+      send(p);
+      settle();
+      exp.push_back(notification(EvErrAdp, t, 0));
+      expect_out(exp, $sformatf("route byte %0d", t));
+      expect_count(count0, 1, "bad route byte");
+      acknowledge(0, 0);
+      settle(50);
+      seq_reset();
+      out_q.delete();
+    end
+
+    // Levels 1..Depth are not compared when forwarding down
+    exp.delete();
+    p = make_req(
+        CtlRead,
+        56'h00_0000_00FF_FFFF & {32'h0, 8'(downs[0]), 16'hEEEE},
+        make_dw3(
+            CsRouter, 0, 0, 1, 0
+        ),
+        none
+    );
+    send(p);
+    settle();
+    f = p;
+    f.out_adp = downs[0];
+    exp.push_back(f);
+    expect_out(exp, "down with other upper levels");
+
+    // A nonzero byte above Depth+1 with a matching prefix still goes down
+    exp.delete();
+    p = make_req(CtlRead, topo | (56'(downs[0]) << 16) | (56'h7 << 24),
+                 make_dw3(CsRouter, 0, 0, 1, 0), none);
+    send(p);
+    settle();
+    f = p;
+    f.out_adp = downs[0];
+    exp.push_back(f);
+    expect_out(exp, "deeper route");
+
+    // Depth 7: nothing below
+    enumerate(56'h01_0101_0101_0101, 7);
+    count0 = ctl_count;
+    exp.delete();
+    p = make_req(CtlRead, 56'h01_0101_0101_0102, make_dw3(CsRouter, 0, 0, 1, 0), none);
+    send(p);
+    settle();
+    exp.push_back(notification(EvErrAdp, 0, 0));
+    expect_out(exp, "depth 7");
+    acknowledge(0, 0);
+    settle(50);
+    seq_reset();
+    out_q.delete();
+    exp.delete();
+    p = make_req(CtlRead, 56'h01_0101_0101_0101, make_dw3(CsRouter, 0, 0, 1, 0), none);
+    send(p);
+    settle();
+    exp.push_back(response(p, 1));
+    expect_out(exp, "depth 7 local");
+
+    // From any other adapter: up, unchanged, whatever the route
+    enumerate(topo, 2);
+    for (int a = 1; a < 8; a++) begin
+      if (a == UpAdp) continue;
+      for (int pdf = 1; pdf <= 8; pdf++) begin
+        exp.delete();
+        p = make_req(pdf, topo, make_dw3(CsRouter, 0, 0, 1, 0), '{32'hDEAD_BEEF});
+        p.in_adp = a;
+        send(p);
+        settle(60);
+        f = p;
+        f.out_adp = UpAdp;
+        exp.push_back(f);
+        expect_out(exp, $sformatf("up from adapter %0d", a));
+      end
+    end
+
+    // Local packets of other types are dropped and counted
+    foreach (other_types[i]) begin
+      int pdf = other_types[i];
+      count0 = ctl_count;
+      exp.delete();
+      p = make_req(pdf, topo, 32'h0, none);
+      send(p);
+      settle(60);
+      expect_out(exp, $sformatf("local type %0d", pdf));
+      expect_count(count0, 1, "local packet of another type");
+      // Not local: forwarded down
+      p = make_req(pdf, topo | (56'(downs[0]) << 16), 32'h0, none);
+      send(p);
+      settle(60);
+      f = p;
+      f.out_adp = downs[0];
+      exp.push_back(f);
+      expect_out(exp, $sformatf("type %0d down", pdf));
+    end
+
+    // A local Notification with another code
+    count0 = ctl_count;
+    exp.delete();
+    p = make_req(CtlNotif, topo, 32'h0000_0002, none);
+    send(p);
+    settle(60);
+    expect_out(exp, "local notification");
+    expect_count(count0, 1, "local notification");
+
+    // Too short, or not whole DWs
+    count0 = ctl_count;
+    p.pdf = CtlRead;
+    p.in_adp = UpAdp;
+    p.dws = '{topo[31:0]};
+    seal(p.dws);
+    send(p);
+    settle(60);
+    expect_out(exp, "8-byte packet");
+    expect_count(count0, 1, "8-byte packet");
+  endtask
+
+  // Acknowledgements from the CM
+  int ack_seq_hint = 0;
+
+  task automatic acknowledge(input bit hotplug, input int seq);
+    pkt_t a;
+    bit [31:0] none[$];
+    if (hotplug) a = make_req(CtlNotif, own_route(), (32'(seq) << 30) | 32'(EvHotPlugAck), none);
+    else a = make_req(CtlNotifAck, own_route(), 32'(seq) << 30, none);
+    send(a);
+  endtask
+
+  // Return the notification sequence number to 0 through upstream loss
+  task automatic seq_reset();
+    upstream_loss <= 1'b1;
+    @(posedge clk);
+    upstream_loss <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic test_request();
+    pkt_t p;
+    pkt_t exp[$];
+    bit [31:0] data[$];
+    bit [31:0] none[$];
+    int unsigned count0;
+    int unsigned writes;
+    int bad_sizes[$] = '{0, 61, 63};
+    rtr.topo_valid = 1'b0;
+    rtr.topo_id = 56'h00_0000_0000_0000;
+
+    // Every space of every adapter, first and last DW
+    for (int space = 0; space < 4; space++) begin
+      for (int a = 0; a < 10; a++) begin
+        int size = space_size(space, a);
+        for (int n = 1; n <= 60; n += 59) begin
+          exp.delete();
+          count0 = ctl_count;
+          p = make_req(CtlRead, 56'h0, make_dw3(space, a, (size > n) ? size - n : 0, n, 0), none);
+          send(p);
+          settle(150);
+          if (n <= size) exp.push_back(response(p, n));
+          else exp.push_back(notification(EvErrAddr, a, 0));
+          expect_out(exp, $sformatf("read space %0d adapter %0d size %0d", space, a, n));
+          if (n > size) begin
+            expect_count(count0, 1, "read past the end");
+            seq_reset();
+          end
+        end
+      end
+    end
+
+    // A 60-DW read that crosses the end of the TMU capability and the space
+    exp.delete();
+    p = make_req(CtlRead, 56'h0, make_dw3(CsRouter, 0, 8, 60, 1), none);
+    send(p);
+    settle(150);
+    exp.push_back(notification(EvErrAddr, 0, 0));
+    expect_out(exp, "60-DW read from the TMU capability");
+    seq_reset();
+
+    // A 60-DW path read crossing capabilities inside the space
+    exp.delete();
+    p = make_req(CtlRead, 56'h0, make_dw3(CsPath, 1, 196, 60, 1), none);
+    send(p);
+    settle(150);
+    exp.push_back(response(p, 60));
+    expect_out(exp, "60-DW read to the end of the path space");
+
+    // Size and Length faults
+    foreach (bad_sizes[i]) begin
+      int size = bad_sizes[i];
+      exp.delete();
+      writes = cfg_writes;
+      p = make_req(CtlRead, 56'h0, make_dw3(CsPath, 1, 0, size, 1), none);
+      send(p);
+      settle(100);
+      exp.push_back(notification(EvErrLen, 1, 0));
+      expect_out(exp, $sformatf("read size %0d", size));
+      seq_reset();
+    end
+    exp.delete();
+    data = '{1, 2, 3};
+    writes = cfg_writes;
+    p = make_req(CtlWrite, 56'h0, make_dw3(CsPath, 1, 0, 4, 1), data);
+    send(p);
+    settle(100);
+    exp.push_back(notification(EvErrLen, 1, 0));
+    expect_out(exp, "write shorter than its Size");
+    expect_true(cfg_writes == writes, "a write with a wrong Length was executed");
+    seq_reset();
+    exp.delete();
+    p = make_req(CtlRead, 56'h0, make_dw3(CsPath, 1, 0, 2, 1), '{32'h0});
+    send(p);
+    settle(100);
+    exp.push_back(notification(EvErrLen, 1, 0));
+    expect_out(exp, "read request with a data DW");
+    seq_reset();
+
+    // Writes change exactly the named words
+    for (int n = 0; n < 40; n++) begin
+      int space = $urandom_range(0, 3);
+      int a = $urandom_range(0, 7);
+      int size = space_size(space, a);
+      int count;
+      int addr;
+      if (size == 0) continue;
+      count = $urandom_range(1, (size < 60) ? size : 60);
+      addr  = $urandom_range(0, size - count);
+      data.delete();
+      for (int i = 0; i < count; i++) data.push_back($urandom());
+      exp.delete();
+      p = make_req(CtlWrite, 56'h0, make_dw3(space, a, addr, count, n), data);
+      send(p);
+      settle(150);
+      exp.push_back(response(p, 0));
+      expect_out(exp, "write");
+      for (int i = 0; i < count; i++)
+      expect_true(cfg_word(space, a, addr + i) == data[i], "written word");
+      p = make_req(CtlRead, 56'h0, make_dw3(space, a, addr, count, n + 1), none);
+      send(p);
+      settle(150);
+      exp.delete();
+      exp.push_back(response(p, count));
+      expect_out(exp, "read back");
+    end
+  endtask
+
+  task automatic test_dup();
+    pkt_t p;
+    pkt_t w;
+    pkt_t exp[$];
+    bit [31:0] none[$];
+    int unsigned writes;
+    rtr.topo_valid = 1'b0;
+
+    // A write, then the identical retry: answered again, not written
+    w = make_req(CtlWrite, 56'h0, make_dw3(CsRouter, 0, 14, 1, 2), '{32'h1111_1111});
+    send(w);
+    settle(100);
+    writes = cfg_writes;
+    cfg_mem[cfg_key(2, 0, 14)] = 32'h7777_7777;
+    send(w);
+    settle(100);
+    exp = '{response(w, 0), response(w, 0)};
+    expect_out(exp, "retried write");
+    expect_true(cfg_writes == writes, "retried write was executed");
+    expect_true(cfg_word(2, 0, 14) == 32'h7777_7777, "retried write changed the register");
+
+    // Same sequence number, other data: a new request
+    w = make_req(CtlWrite, 56'h0, make_dw3(CsRouter, 0, 14, 1, 2), '{32'h2222_2222});
+    writes = cfg_writes;
+    send(w);
+    settle(100);
+    expect_true(cfg_writes == writes + 1, "new write with a repeated sequence number skipped");
+    expect_true(cfg_word(2, 0, 14) == 32'h2222_2222,
+                "new write with a repeated sequence number lost");
+    out_q.delete();
+
+    // Write, three reads, then the same register with the same sequence
+    // number and new data: a new request, executed
+    w = make_req(CtlWrite, 56'h0, make_dw3(CsRouter, 0, 14, 1, 0), '{32'hAAAA_0000});
+    send(w);
+    for (int s = 1; s <= 3; s++) begin
+      p = make_req(CtlRead, 56'h0, make_dw3(CsRouter, 0, 14, 1, s), none);
+      send(p);
+    end
+    w = make_req(CtlWrite, 56'h0, make_dw3(CsRouter, 0, 14, 1, 0), '{32'hBBBB_0000});
+    settle(100);
+    writes = cfg_writes;
+    send(w);
+    settle(200);
+    expect_true(cfg_writes == writes + 1, "write after wrap not executed");
+    expect_true(cfg_word(2, 0, 14) == 32'hBBBB_0000, "write after wrap lost");
+    out_q.delete();
+
+    // After a read the retry of the write count0 it is executed again
+    w = make_req(CtlWrite, 56'h0, make_dw3(CsRouter, 0, 14, 1, 1), '{32'hCCCC_0000});
+    send(w);
+    p = make_req(CtlRead, 56'h0, make_dw3(CsRouter, 0, 14, 1, 2), none);
+    send(p);
+    settle(100);
+    writes = cfg_writes;
+    send(w);
+    settle(100);
+    expect_true(cfg_writes == writes + 1, "write after a read not executed");
+
+    // An error answer clears the record
+    send(w);
+    settle(100);
+    expect_true(cfg_writes == writes + 1, "retry executed");
+    p = make_req(CtlRead, 56'h0, make_dw3(CsRouter, 0, 15, 2, 3), none);
+    send(p);
+    settle(100);
+    send(w);
+    settle(100);
+    expect_true(cfg_writes == writes + 2, "write after an error answer not executed");
+    out_q.delete();
+    seq_reset();
+
+    // Upstream loss clears the record
+    send(w);
+    settle(100);
+    writes = cfg_writes;
+    seq_reset();
+    send(w);
+    settle(100);
+    expect_true(cfg_writes == writes + 1, "write after upstream loss not executed");
+    out_q.delete();
+  endtask
+
+  // Measure the gap between copies of one event
+  task automatic expect_copy(input pkt_t exp, input int unsigned gap, input string what);
+    pkt_t e[$];
+    int unsigned start = cycle;
+    while (out_q.size() == 0 && cycle < start + gap + 40) @(posedge clk);
+    e.push_back(exp);
+    checks++;
+    if (out_q.size() == 0) begin
+      fail($sformatf("%s: no copy within %0d cycles", what, gap + 40));
+    end else begin
+      int unsigned at = out_cycle[0];
+      if (gap != 0 && (at < start + gap - 8 || at > start + gap + 8))
+        fail($sformatf("%s: copy after %0d cycles, expected about %0d", what, at - start, gap));
+      expect_out(e, what);
+    end
+  endtask
+
+  task automatic test_notif();
+    pkt_t exp[$];
+    int timeout = 2;
+    int gap = timeout * 256;
+    int unsigned last;
+    rtr.topo_valid = 1'b1;
+    rtr.topo_id = 56'h00_0000_0000_0003;
+    rtr.depth = 3'd1;
+    rtr.notif_timeout = 8'(timeout);
+
+    // A Hot Plug Event is sent and retransmitted until acknowledged
+    hot_plug(0, 0);
+    expect_copy(hot_plug_event(1, 0, 0), 0, "hot plug event");
+    expect_copy(hot_plug_event(1, 0, 0), gap, "first retransmission");
+    expect_copy(hot_plug_event(1, 0, 0), gap, "second retransmission");
+
+    // Wrong kind and wrong sequence number are ignored
+    acknowledge(0, 0);
+    acknowledge(1, 1);
+    expect_copy(hot_plug_event(1, 0, 0), gap, "after wrong acknowledgements");
+
+    // The right one retires it
+    acknowledge(1, 0);
+    settle(gap + 100);
+    exp.delete();
+    expect_out(exp, "acknowledged hot plug event");
+
+    // Next event: sequence 1; the first copy's acknowledgement is lost
+    hot_plug(1, 1);
+    expect_copy(hot_plug_event(3, 1, 1), 0, "unplug event");
+    expect_copy(hot_plug_event(3, 1, 1), gap, "retransmitted after a lost acknowledgement");
+    acknowledge(1, 1);
+    // A duplicated acknowledgement must not retire the next event
+    hot_plug(0, 1);
+    acknowledge(1, 1);
+    expect_copy(hot_plug_event(1, 1, 2), 0, "third event");
+    expect_copy(hot_plug_event(1, 1, 2), gap, "third event survives a duplicated acknowledgement");
+    acknowledge(1, 2);
+    settle(gap + 50);
+    expect_out(exp, "third event acknowledged");
+
+    // Error Notification, acknowledged by 4h
+    begin
+      pkt_t p;
+      bit [31:0] none[$];
+      p = make_req(CtlRead, own_route(), make_dw3(CsRouter, 0, 0, 0, 0), none);
+      send(p);
+      expect_copy(notification(EvErrLen, 0, 3), 0, "error notification");
+      acknowledge(1, 3);
+      expect_copy(notification(EvErrLen, 0, 3), gap, "hot plug acknowledgement does not retire it");
+      acknowledge(0, 3);
+      settle(gap + 50);
+      expect_out(exp, "notification acknowledged");
+    end
+
+    // Events of several ports queue up and go out in turn, sequence wrapping
+    fork
+      hot_plug(0, 0);
+      hot_plug(1, 0);
+      if (IsDevice) hot_plug(2, 0);
+    join
+    for (int k = 0; k < num_ports(Build); k++) begin
+      pkt_t got;
+      int unsigned start = cycle;
+      while (out_q.size() == 0 && cycle < start + 100) @(posedge clk);
+      expect_true(out_q.size() == 1, "queued event not sent");
+      if (out_q.size() == 1) begin
+        got = out_q.pop_front();
+        out_cycle.delete();
+        expect_true(got.pdf == 5 && got.dws[2][30:29] == 2'(k), "queued event sequence number");
+        acknowledge(1, k);
+        settle(30);
+      end
+    end
+    settle(gap + 50);
+    expect_out(exp, "queued events retired");
+
+    // Timeout 0: sent once
+    rtr.notif_timeout = 8'h00;
+    hot_plug(0, 1);
+    expect_copy(hot_plug_event(1, 1, num_ports(Build) % 4), 0, "event with timeout 0");
+    settle(2000);
+    expect_out(exp, "no retransmission with timeout 0");
+
+    // Upstream loss drops it and restarts the sequence numbers
+    seq_reset();
+    rtr.notif_timeout = 8'(timeout);
+    hot_plug(1, 0);
+    expect_copy(hot_plug_event(3, 0, 0), 0, "sequence restarts after upstream loss");
+    seq_reset();
+    settle(gap + 50);
+    expect_out(exp, "upstream loss drops the outstanding event");
+
+    // A full queue makes the link units wait, and an error is dropped
+    begin
+      pkt_t p;
+      bit [31:0] none[$];
+      int unsigned count0;
+      for (int n = 0; n < 9; n++) hot_plug(0, 0);
+      nt_valid[0] <= 1'b1;
+      settle(20);
+      expect_true(!nt_ready[0], "link unit not held off by a full queue");
+      count0 = ctl_count;
+      p = make_req(CtlRead, own_route(), make_dw3(CsRouter, 0, 0, 0, 0), none);
+      send(p);
+      settle(50);
+      expect_count(count0, 2, "error Notification into a full queue");
+      nt_valid[0] <= 1'b0;
+      seq_reset();
+      out_q.delete();
+    end
+  endtask
+
+  // Clear and reset in the middle of traffic, then a request at once
+  task automatic test_clear();
+    pkt_t p;
+    pkt_t exp[$];
+    bit [31:0] data[$];
+    bit [31:0] none[$];
+    rtr.topo_valid = 1'b0;
+    for (int i = 0; i < 60; i++) data.push_back($urandom());
+    for (int round = 0; round < 20; round++) begin
+      fork
+        begin
+          for (int n = 0; n < 6; n++) begin
+            p = make_req(CtlWrite, 56'h0, make_dw3(CsPath, 1, 0, 60, n), data);
+            send(p);
+          end
+        end
+        begin
+          repeat ($urandom_range(5, 60)) @(posedge clk);
+        end
+      join_any
+      disable fork;
+      if (round % 2 == 0) begin
+        clear <= 1'b1;
+        @(posedge clk);
+        clear <= 1'b0;
+      end else begin
+        rst <= 1'b1;
+        @(posedge clk);
+        rst <= 1'b0;
+      end
+      egr.valid <= 1'b0;
+      room = RoomBeats;
+      out_q.delete();
+      // The first cycle after: a new request is taken and answered
+      p = make_req(CtlRead, 56'h0, make_dw3(CsRouter, 0, 0, 3, round), none);
+      send(p);
+      settle(150);
+      // A packet half written by the stopped sender may have been completed
+      // by nothing, so only the last packet out is checked
+      checks++;
+      if (out_q.size() == 0 || !same(out_q[$], response(p, 3))) fail("request after clear");
+      out_q.delete();
+      expect_true(room == RoomBeats, "room after clear");
+    end
+  endtask
+
+  initial begin
+    string test;
+    rtr = '0;
+    adp_up = 8'hFF;
+    for (int p = 0; p < NumPorts; p++) begin
+      nt_valid[p]   = 1'b0;
+      nt_hotplug[p] = 1'b0;
+      nt_unplug[p]  = 1'b0;
+      nt_adapter[p] = '0;
+      nt_taken[p]   = 0;
+    end
+    egr.valid = 1'b0;
+    egr.debit_valid = 1'b0;
+    egr.refund_valid = 1'b0;
+    egr.poison = 1'b0;
+    if (!$value$plusargs("test=%s", test)) test = "crc";
+    do_reset();
+    case (test)
+      "crc": test_crc();
+      "route": test_route();
+      "request": test_request();
+      "dup": test_dup();
+      "notif": test_notif();
+      "clear": test_clear();
+      default: $fatal(1, "unknown test %s", test);
+    endcase
+    settle(50);
+    if (errors == 0 && checks > 0) $display("TEST PASSED: %0d checks", checks);
+    else $display("TEST FAILED: %0d errors, %0d checks", errors, checks);
+    $finish;
+  end
+
+endmodule
+
+module hu_ctl_tb_host;
+  hu_ctl_tb #(.Build(hu_build_pkg::BuildHost)) tb ();
+endmodule
+
+module hu_ctl_tb_device;
+  hu_ctl_tb #(.Build(hu_build_pkg::BuildDevice)) tb ();
+endmodule

@@ -1,0 +1,31 @@
+// Checker of the control unit
+bind hu_ctl hu_ctl_chk #(
+    .RingBeats(RingBeats)
+) u_ctl_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .clear        (clear),
+    .upstream_loss(upstream_loss),
+    .egr_valid    (egr.valid),
+    .egr_sop      (egr.sop),
+    .egr_eop      (egr.eop),
+    .room_ret     (egr.room_ret),
+    .enq_valid    (enq.valid),
+    .enq_ready    (enq.ready),
+    .enq_sop      (enq.sop),
+    .enq_eop      (enq.eop),
+    .enq_data     (enq.data),
+    .enq_desc     (enq.desc),
+    .crc_valid    (crc_valid),
+    .rec_ready    (rec_ready),
+    .cfg_req_valid(cfg.req_valid),
+    .cfg_req_ready(cfg.req_ready),
+    .cfg_req_last (cfg.req_last),
+    .cfg_req_addr (cfg.req_addr),
+    .notif_valid  (notif_valid),
+    .notif_take   (notif_take),
+    .eng_mid      (eng_mid_q),
+    .notif_seq    (u_notif.seq_q),
+    .ack_match    (u_notif.ack_match),
+    .err_inc      (cnt.err_inc)
+);

@@ -1,0 +1,125 @@
+// Assertions on the control unit
+module hu_ctl_chk
+  import hu_pkg::*;
+  import hu_own_pkg::*;
+#(
+    parameter int unsigned RingBeats = 16
+) (
+    input logic clk,
+    input logic rst,
+    input logic clear,
+    input logic upstream_loss,
+
+    // Crossbar side
+    input logic      egr_valid,
+    input logic      egr_sop,
+    input logic      egr_eop,
+    input logic      room_ret,
+    input logic      enq_valid,
+    input logic      enq_ready,
+    input logic      enq_sop,
+    input logic      enq_eop,
+    input beat_t     enq_data,
+    input pkt_desc_t enq_desc,
+
+    // Internals
+    input logic crc_valid,
+    input logic rec_ready,
+    input logic cfg_req_valid,
+    input logic cfg_req_ready,
+    input logic cfg_req_last,
+    input cfg_addr_t cfg_req_addr,
+    input logic notif_valid,
+    input logic notif_take,
+    input logic eng_mid,
+    input seq_t notif_seq,
+    input logic ack_match,
+    input logic [NumErrCnt-1:0] err_inc
+);
+
+  localparam int unsigned CountBits = $clog2(RingBeats + 1) + 1;
+
+  logic [CountBits-1:0] held_q;
+  logic in_egr_q;
+  logic in_enq_q;
+
+  // Beats held against the crossbar's room count
+  always_ff @(posedge clk) begin
+    if (rst || clear) held_q <= '0;
+    else held_q <= held_q + CountBits'(egr_valid) - CountBits'(room_ret);
+  end
+
+  a_room_bounded :
+  assert property (@(posedge clk) disable iff (rst || clear) held_q <= CountBits'(RingBeats));
+
+  a_no_spare_room :
+  assert property (@(posedge clk) disable iff (rst || clear) room_ret |-> (held_q != '0));
+
+  // Every finished CRC check finds a free record
+  a_record_room :
+  assert property (@(posedge clk) disable iff (rst) crc_valid |-> rec_ready);
+
+  // Input and output framing
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      in_egr_q <= 1'b0;
+      in_enq_q <= 1'b0;
+    end else begin
+      if (egr_valid) in_egr_q <= !egr_eop;
+      if (enq_valid && enq_ready) in_enq_q <= !enq_eop;
+    end
+  end
+
+  a_egr_framing :
+  assert property (@(posedge clk) disable iff (rst || clear) egr_valid |-> (egr_sop == !in_egr_q));
+
+  a_enq_framing :
+  assert property (@(posedge clk) disable iff (rst || clear) enq_valid |-> (enq_sop == !in_enq_q));
+
+  a_enq_hold :
+  assert property (@(posedge clk) disable iff (rst || clear)
+      !rst && !clear && enq_valid && !enq_ready |=> enq_valid && $stable(
+      enq_data
+  ) && $stable(
+      enq_desc
+  ) && $stable(
+      enq_sop
+  ) && $stable(
+      enq_eop
+  ));
+
+  a_enq_hop0 :
+  assert property (@(posedge clk) disable iff (rst) enq_valid && enq_sop |->
+      (enq_desc.out_hopid == '0) && !enq_desc.suppid);
+
+  // Reset and clear act at the edge that samples them, so the properties
+  // below that look one cycle ahead leave those cycles out of the antecedent.
+
+  // Configuration words of one request go to consecutive addresses
+  a_cfg_consecutive :
+  assert property (@(posedge clk) disable iff (rst || clear)
+      !rst && !clear && cfg_req_valid && cfg_req_ready && !cfg_req_last |=>
+      cfg_req_valid && (cfg_req_addr == $past(
+      cfg_req_addr
+  ) + 1'b1));
+
+  // Notifications go out only between engine packets
+  a_notif_between :
+  assert property (@(posedge clk) disable iff (rst) notif_take |-> notif_valid && !eng_mid);
+
+  // The sequence number moves only when an event is retired
+  a_seq_step :
+  assert property (@(posedge clk) disable iff (rst || clear || upstream_loss) !$past(
+      upstream_loss || clear
+  ) && (notif_seq != $past(
+      notif_seq
+  )) |-> $past(
+      ack_match
+  ) && (notif_seq == $past(
+      notif_seq
+  ) + 1'b1));
+
+  a_only_ctl_counted :
+  assert property (@(posedge clk) disable iff (rst) (err_inc & ~(NumErrCnt'(1) << ErrCtl)) == '0);
+
+endmodule
