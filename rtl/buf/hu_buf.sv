@@ -148,24 +148,25 @@ module hu_buf #(
   queue_t                                 wfree_queue;
 
   // Dequeue requests
-  logic                                   dq1_valid;
-  logic                                   dq1_advance;
-  queue_t                                 dq1_queue;
-  logic                                   dq1_bad;
-  logic                                   dq2_valid;
-  queue_t                                 dq2_queue;
-  logic                                   dq2_bad;
-  logic                                   dq2_seen;
-  logic                                   dq2_stale;
-  cell_t                                  dq2_cell;
-  logic                                   dq2_ok;
-  logic                                   dq2_grant;
-  logic                                   dq2_discard;
-  logic                                   dq2_done;
-  pkt_desc_t                              dq2_desc;
+  logic                                   req_take;
+  queue_t                                 req_queue;
+  cell_t                                  req_head;
+  logic                                   dq_valid;
+  queue_t                                 dq_queue;
+  logic                                   dq_bad;
+  logic                                   dq_seen;
+  logic                                   dq_stale;
+  cell_t                                  dq_cell;
+  logic                                   dq_ok;
+  logic                                   dq_grant;
+  logic                                   dq_discard;
+  logic                                   dq_direct;
+  logic                                   dq_done;
+  pkt_desc_t                              dq_desc;
   logic        [         DescRamBits-1:0] desc_rdata;
   logic                                   pop;
   cell_t                                  pop_next;
+  logic                                   direct_ready;
 
   // Granted packets to the reader
   logic                                   gq_in_ready;
@@ -195,24 +196,32 @@ module hu_buf #(
   occ_t                                   occ_before_walk;
 
   //--------------------------------------------------------------------------
-  // Input FIFO. Lane ingress never sees it fill, because a lane packet is
-  // admitted or dropped without waiting.
+  // Input. A lane beat is classified in the cycle it arrives, because the
+  // lane ingress cannot wait; protocol and control beats pass a two-entry
+  // FIFO so that ready comes from registers.
 
-  hu_fifo #(
-      .Width(InBits),
-      .Depth(2)
-  ) u_in_fifo (
-      .clk      (clk),
-      .rst      (rst),
-      .flush    (clear),
-      .in_valid (enq.valid && enq.ready),
-      .in_ready (in_ready),
-      .in_data  ({enq.sop, enq.eop, enq.poison, enq.desc, enq.data}),
-      .out_valid(head_valid),
-      .out_ready(head_pop),
-      .out_data (head_word),
-      .count    (unused_in_count)
-  );
+  if (IsLane) begin : g_lane_in
+    assign in_ready = 1'b1;
+    assign head_valid = enq.valid && !rst && !clear;
+    assign head_word = {enq.sop, enq.eop, enq.poison, enq.desc, enq.data};
+    assign unused_in_count = '0;
+  end else begin : g_fifo_in
+    hu_fifo #(
+        .Width(InBits),
+        .Depth(2)
+    ) u_in_fifo (
+        .clk      (clk),
+        .rst      (rst),
+        .flush    (clear),
+        .in_valid (enq.valid && enq.ready),
+        .in_ready (in_ready),
+        .in_data  ({enq.sop, enq.eop, enq.poison, enq.desc, enq.data}),
+        .out_valid(head_valid),
+        .out_ready(head_pop),
+        .out_data (head_word),
+        .count    (unused_in_count)
+    );
+  end
 
   assign enq.ready = !rst && !clear && in_ready;
   assign {head_sop, head_eop, head_poison, head_desc, head_data} = head_word;
@@ -402,12 +411,12 @@ module hu_buf #(
       .we   (admit),
       .waddr(free_head),
       .wdata(DescRamBits'(head_desc)),
-      .re   (dq1_advance),
-      .raddr(queue_head[dq1_queue]),
+      .re   (req_take),
+      .raddr(req_head),
       .rdata(desc_rdata)
   );
 
-  assign dq2_desc = pkt_desc_t'(desc_rdata[DescBits-1:0]);
+  assign dq_desc = pkt_desc_t'(desc_rdata[DescBits-1:0]);
   assign unused_desc_pad = desc_rdata[DescRamBits-1:DescBits];
 
   //--------------------------------------------------------------------------
@@ -435,7 +444,7 @@ module hu_buf #(
 
   // Links: a push writes the old tail's link, the walker links appended chains
   always_ff @(posedge clk) begin
-    if (admit && (queue_count[sop_queue] != '0) && !(pop && (dq2_queue == sop_queue) &&
+    if (admit && (queue_count[sop_queue] != '0) && !(pop && (dq_queue == sop_queue) &&
         (queue_count[sop_queue] == CountBits'(1)))) begin
       cell_next[queue_tail[sop_queue]] <= free_head;
     end
@@ -447,7 +456,7 @@ module hu_buf #(
   //--------------------------------------------------------------------------
   // Queues
 
-  assign pop_next = cell_next[dq2_cell];
+  assign pop_next = cell_next[dq_cell];
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
@@ -460,7 +469,7 @@ module hu_buf #(
           queue_count[q] <= '0;
         end else begin
           queue_count[q] <= queue_count[q] + CountBits'(admit && (sop_queue == queue_t'(q))) -
-              CountBits'(pop && (dq2_queue == queue_t'(q)));
+              CountBits'(pop && (dq_queue == queue_t'(q)));
         end
       end
     end
@@ -471,12 +480,12 @@ module hu_buf #(
       if (admit && (sop_queue == queue_t'(q))) begin
         queue_tail[q] <= free_head;
         if ((queue_count[q] == '0) ||
-            (pop && (dq2_queue == queue_t'(q)) && (queue_count[q] == CountBits'(1)))) begin
+            (pop && (dq_queue == queue_t'(q)) && (queue_count[q] == CountBits'(1)))) begin
           queue_head[q] <= free_head;
-        end else if (pop && (dq2_queue == queue_t'(q))) begin
+        end else if (pop && (dq_queue == queue_t'(q))) begin
           queue_head[q] <= pop_next;
         end
-      end else if (pop && (dq2_queue == queue_t'(q))) begin
+      end else if (pop && (dq_queue == queue_t'(q))) begin
         queue_head[q] <= pop_next;
       end
     end
@@ -590,73 +599,64 @@ module hu_buf #(
   end
 
   //--------------------------------------------------------------------------
-  // Dequeue: requests pass two stages. The first reads the head descriptor
-  // and waits while the second is busy, so the head it reads cannot be
-  // popped under it; the second checks the queue again and grants, refuses,
-  // or discards a head that is complete and poisoned. Ready depends on
-  // registers only, and a decision is taken every other cycle.
+  // Dequeue. The request cycle reads the head and its descriptor; the next
+  // cycle checks the queue again and grants, refuses, or discards a head that
+  // is complete and poisoned. Ready is low while a decision is pending, so no
+  // pop can change the head under a request being read.
 
-  assign dq1_advance   = dq1_valid && !dq2_valid;
-  assign deq.req_ready = !rst && !clear && (!dq1_valid || !dq2_valid);
+  assign deq.req_ready = !rst && !clear && !dq_valid;
+  assign req_take = deq.req_valid && deq.req_ready;
+  assign req_queue = queue_t'(deq.req_queue);
+  assign req_head = queue_head[req_queue];
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
-      dq1_valid <= 1'b0;
-      dq2_valid <= 1'b0;
-    end else begin
-      dq1_valid <= (deq.req_valid && deq.req_ready) || (dq1_valid && !dq1_advance);
-      if (dq1_advance) dq2_valid <= 1'b1;
-      else if (dq2_done) dq2_valid <= 1'b0;
-    end
+    if (rst || clear) dq_valid <= 1'b0;
+    else dq_valid <= req_take || (dq_valid && !dq_done);
   end
 
   always_ff @(posedge clk) begin
-    if (deq.req_valid && deq.req_ready) begin
-      dq1_queue <= queue_t'(deq.req_queue);
-      dq1_bad   <= 32'(deq.req_queue) >= NumQueues;
-    end
-    if (dq1_advance) begin
-      dq2_queue <= dq1_queue;
-      dq2_bad   <= dq1_bad;
-      dq2_cell  <= queue_head[dq1_queue];
-      dq2_seen  <= (queue_count[dq1_queue] != '0) && (IsLane || cell_done[queue_head[dq1_queue]]);
+    if (req_take) begin
+      dq_queue <= req_queue;
+      dq_bad   <= 32'(deq.req_queue) >= NumQueues;
+      dq_cell  <= req_head;
+      dq_seen  <= (queue_count[req_queue] != '0) && (IsLane || cell_done[req_head]);
     end
   end
 
-  // A request that waits in the second stage across a detach of its queue
-  // stays refused, even if a new packet reuses the head cell meanwhile
+  // A request that waits across a detach of its queue stays refused, even
+  // if a new packet reuses the head cell meanwhile
   always_ff @(posedge clk) begin
-    if (dq1_advance) begin
-      dq2_stale <= detach && (pev_queue == dq1_queue);
-    end else if (detach && (pev_queue == dq2_queue)) begin
-      dq2_stale <= 1'b1;
+    if (req_take) begin
+      dq_stale <= detach && (pev_queue == req_queue);
+    end else if (detach && (pev_queue == dq_queue)) begin
+      dq_stale <= 1'b1;
     end
   end
 
-  // The head read in the first stage must still be the head, or the packet
-  // was detached and the descriptor read belongs to another packet. Protocol
-  // and control packets are linked before they are complete, so a request
-  // that finds an incomplete head is early and is refused.
-  assign dq2_ok = dq2_valid && !dq2_bad && dq2_seen && !dq2_stale && path_valid[dq2_queue] &&
-      (queue_count[dq2_queue] != '0) && (queue_head[dq2_queue] == dq2_cell) &&
-      !(detach && (pev_queue == dq2_queue));
-  assign dq2_discard = dq2_ok && cell_done[dq2_cell] && cell_poison[dq2_cell];
-  assign dq2_grant = dq2_ok && !dq2_discard;
-  assign dq2_done = dq2_valid && (dq2_grant ? gq_in_ready : (!dq2_discard || !rd_free_valid));
-  assign pop = dq2_done && dq2_ok;
+  // Protocol and control packets are linked before they are complete, so a
+  // request that finds an incomplete head is early and is refused
+  assign dq_ok = dq_valid && !dq_bad && dq_seen && !dq_stale && path_valid[dq_queue] &&
+      (queue_count[dq_queue] != '0) && (queue_head[dq_queue] == dq_cell) &&
+      !(detach && (pev_queue == dq_queue));
+  assign dq_discard = dq_ok && cell_done[dq_cell] && cell_poison[dq_cell];
+  assign dq_grant = dq_ok && !dq_discard;
+  assign dq_direct = dq_grant && direct_ready;
+  assign dq_done = dq_valid &&
+      (dq_grant ? (direct_ready || gq_in_ready) : (!dq_discard || !rd_free_valid));
+  assign pop = dq_done && dq_ok;
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
       deq.resp_valid <= 1'b0;
       deq.resp_grant <= 1'b0;
     end else begin
-      deq.resp_valid <= dq2_done;
-      deq.resp_grant <= dq2_done && dq2_grant;
+      deq.resp_valid <= dq_done;
+      deq.resp_grant <= dq_done && dq_grant;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (dq2_done) deq.resp_len <= dq2_desc.len;
+    if (dq_done) deq.resp_len <= dq_desc.len;
   end
 
   hu_fifo #(
@@ -666,9 +666,9 @@ module hu_buf #(
       .clk      (clk),
       .rst      (rst),
       .flush    (clear),
-      .in_valid (dq2_done && dq2_grant),
+      .in_valid (dq_done && dq_grant && !direct_ready),
       .in_ready (gq_in_ready),
-      .in_data  ({dq2_cell, dq2_queue, dq2_desc}),
+      .in_data  ({dq_cell, dq_queue, dq_desc}),
       .out_valid(gq_valid),
       .out_ready(gq_pop),
       .out_data (gq_out),
@@ -683,6 +683,11 @@ module hu_buf #(
       .clk          (clk),
       .rst          (rst),
       .clear        (clear),
+      .direct_valid (dq_direct),
+      .direct_ready (direct_ready),
+      .direct_cell  (dq_cell),
+      .direct_queue (dq_queue),
+      .direct_desc  (dq_desc),
       .grant_valid  (gq_valid),
       .grant_pop    (gq_pop),
       .grant_cell   (gq_out[GrantBits-1-:CellBits]),
@@ -709,12 +714,12 @@ module hu_buf #(
   // A discard waits for a cycle in which the reader frees nothing
   always_ff @(posedge clk) begin
     if (rst || clear) dfree_valid <= 1'b0;
-    else dfree_valid <= rd_free_valid || (dq2_done && dq2_discard);
+    else dfree_valid <= rd_free_valid || (dq_done && dq_discard);
   end
 
   always_ff @(posedge clk) begin
-    dfree_cell  <= rd_free_valid ? rd_free_cell : dq2_cell;
-    dfree_queue <= rd_free_valid ? rd_free_queue : dq2_queue;
+    dfree_cell  <= rd_free_valid ? rd_free_cell : dq_cell;
+    dfree_queue <= rd_free_valid ? rd_free_queue : dq_queue;
   end
 
   //--------------------------------------------------------------------------
@@ -809,9 +814,9 @@ module hu_buf #(
       .overflow_counted(drop_overflow && path_set_on[sop_queue]),
       .overflow_set    (path_set[sop_queue]),
       .nopath          (drop_nopath || walk_step),
-      .discard         (dq2_done && dq2_discard),
-      .discard_counted (dq2_done && dq2_discard && path_set_on[dq2_queue]),
-      .discard_set     (path_set[dq2_queue]),
+      .discard         (dq_done && dq_discard),
+      .discard_counted (dq_done && dq_discard && path_set_on[dq_queue]),
+      .discard_set     (path_set[dq_queue]),
       .cnt             (cnt)
   );
 

@@ -44,12 +44,12 @@ bind hu_buf hu_buf_chk #(
     .wfree_valid  (wfree_valid),
     .wfree_cell   (wfree_cell),
     .pop          (pop),
-    .dq2_cell     (dq2_cell),
-    .dq2_queue    (dq2_queue),
+    .pop_cell     (dq_cell),
+    .pop_queue    (dq_queue),
     .detach       (detach),
     .pev_queue    (pev_queue),
     .word_push    (u_rd.inflight),
     .word_ready   (u_rd.unused_fifo_in_ready),
-    .grant_push   (dq2_done && dq2_grant),
+    .grant_push   (dq_done && dq_grant && !direct_ready),
     .grant_ready  (gq_in_ready)
 );

@@ -52,8 +52,8 @@ module hu_buf_chk #(
     input logic                 wfree_valid,
     input logic [ CellBits-1:0] wfree_cell,
     input logic                 pop,
-    input logic [ CellBits-1:0] dq2_cell,
-    input logic [QueueBits-1:0] dq2_queue,
+    input logic [ CellBits-1:0] pop_cell,
+    input logic [QueueBits-1:0] pop_queue,
     input logic                 detach,
     input logic [QueueBits-1:0] pev_queue,
 
@@ -105,8 +105,8 @@ module hu_buf_chk #(
   assert property (rd_valid && !rd_ready |=> rd_valid && $stable(rd_bundle));
   a_one_response :
   assert property (resp_valid |-> outstanding > 0);
-  a_two_requests :
-  assert property (outstanding <= 2);
+  a_one_request :
+  assert property (outstanding <= 1);
   a_sop_after_eop :
   assert property (head_valid && head_sop |-> !pkt_open);
 
@@ -178,9 +178,9 @@ module hu_buf_chk #(
       end
       if (pop) begin
         a_queue_order :
-        assert (queue_cells[dq2_queue].size() != 0 && queue_cells[dq2_queue][0] == int'(dq2_cell))
-        else $error("queue %0d dequeued cell %0d out of order", dq2_queue, dq2_cell);
-        if (queue_cells[dq2_queue].size() != 0) void'(queue_cells[dq2_queue].pop_front());
+        assert (queue_cells[pop_queue].size() != 0 && queue_cells[pop_queue][0] == int'(pop_cell))
+        else $error("queue %0d dequeued cell %0d out of order", pop_queue, pop_cell);
+        if (queue_cells[pop_queue].size() != 0) void'(queue_cells[pop_queue].pop_front());
       end
       if (detach) begin
         for (int i = 0; i < queue_cells[pev_queue].size(); i++) begin

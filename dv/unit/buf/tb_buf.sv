@@ -76,7 +76,7 @@ module tb_buf #(
 
     // Complete as the dequeue stage sees it in cycle c
     function bit done_by(int c);
-      if (IsLane) return (eop_cycle >= 0) && (eop_cycle + 3 <= c);
+      if (IsLane) return (eop_cycle >= 0) && (eop_cycle + 2 <= c);
       return (ev_cycle >= 0) && (ev_cycle <= c);
     endfunction
   endclass
@@ -298,8 +298,8 @@ module tb_buf #(
     end
 
     // First dequeue stage sees the queue in cycle c
-    // The oldest request leaves the first stage once the second is free
-    if (reqs.size() != 0 && reqs[0].d1 < 0 && reqs[0].accept <= c - 1) begin
+    // A request reads its queue in the cycle it is taken
+    if (reqs.size() != 0 && reqs[0].d1 < 0 && reqs[0].accept <= c) begin
       reqs[0].d1   = c;
       reqs[0].seen = (reqs[0].queue < NumQ) && (m_queue[reqs[0].queue].size() != 0);
     end
@@ -367,13 +367,13 @@ module tb_buf #(
       end
     end
 
-    // Classification of the first beat accepted in cycle c-1
-    if (IsLane && sop_log.exists(c - 1)) begin
+    // Classification of a lane first beat in the cycle it arrives
+    if (IsLane && sop_log.exists(c)) begin
       int q;
       int free;
       int shared;
       bit path_ok;
-      p = sop_log[c-1];
+      p = sop_log[c];
       q = p.queue;
       free = Cells;
       shared = 0;
