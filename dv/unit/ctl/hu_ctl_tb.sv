@@ -141,6 +141,8 @@ module hu_ctl_tb
   int unsigned ready_percent = 100;
   pkt_t out_q[$];
   int unsigned out_cycle[$];
+  bit mix_mode = 0;
+  pkt_t notif_q[$];
   int unsigned ctl_count = 0;
 
   always @(posedge clk) begin
@@ -211,8 +213,12 @@ module hu_ctl_tb
       if (enq.poison) fail("control unit poisons a packet");
       if (enq.eop) begin
         if (cur_beats != (cur_len + 31) / 32) fail("output beats do not match Length");
-        out_q.push_back(cur_out);
-        out_cycle.push_back(cycle);
+        if (mix_mode && cur_out.in_adp == 0 && cur_out.pdf inside {3, 5}) begin
+          notif_q.push_back(cur_out);
+        end else begin
+          out_q.push_back(cur_out);
+          out_cycle.push_back(cycle);
+        end
       end
     end
   end
@@ -396,6 +402,7 @@ module hu_ctl_tb
       foreach (exp[i]) $display("  expected %s", show(exp[i]));
     end else begin
       foreach (exp[i]) begin
+        checks++;
         if (!same(out_q[i], exp[i])) begin
           fail($sformatf("%s: packet %0d differs", what, i));
           $display("  got      %s", show(out_q[i]));
@@ -1091,6 +1098,186 @@ module hu_ctl_tb
     end
   endtask
 
+  // Random mix: local requests, forwards both ways, CRC faults and Hot Plug
+  // Events, with a CM that loses and repeats acknowledgements
+  pkt_t tx_q  [$];
+  bit   tx_bad[$];
+  typedef struct {
+    bit unplug;
+    int adapter;
+  } event_t;
+  event_t events[$];
+
+  always @(posedge clk) begin
+    if (mix_mode && !rst) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (nt_valid[p] && nt_ready[p]) begin
+          event_t e;
+          e.unplug  = nt_unplug[p];
+          e.adapter = int'(nt_adapter[p]);
+          events.push_back(e);
+        end
+      end
+    end
+  end
+
+  task automatic sender();
+    forever begin
+      while (tx_q.size() == 0) @(posedge clk);
+      begin
+        pkt_t p = tx_q.pop_front();
+        bit   bad = tx_bad.pop_front();
+        send(p, bad, $urandom_range(0, 32 * p.dws.size() - 1));
+      end
+    end
+  endtask
+
+  task automatic test_mix();
+    pkt_t p;
+    pkt_t f;
+    pkt_t exp[$];
+    bit [31:0] none[$];
+    bit [31:0] data[$];
+    bit [55:0] topo = 56'h00_0000_0000_0003;
+    int down = IsDevice ? 3 : 1;
+    int delivered = 0;
+    int last_seq = -1;
+    int copies = 0;
+    int lost = 0;
+    int repeated = 0;
+    int unsigned count0 = ctl_count;
+    int unsigned bad_sent = 0;
+    bit done = 0;
+
+    enumerate(topo, 1);
+    rtr.notif_timeout = 8'd1;
+    adp_up = 8'hFF;
+    ready_percent = 70;
+    mix_mode = 1;
+
+    fork
+      sender();
+
+      // Traffic
+      begin
+        for (int n = 0; n < 400; n++) begin
+          int kind = $urandom_range(0, 4);
+          bit bad = ($urandom_range(0, 9) == 0);
+          int size = $urandom_range(1, 60);
+          case (kind)
+            0: begin
+              p = make_req(CtlRead, topo,
+                           make_dw3(CsPath, 1, $urandom_range(0, 256 - size), size, n), none);
+              f = response(p, size);
+            end
+            1: begin
+              data.delete();
+              for (int i = 0; i < size; i++) data.push_back($urandom());
+              p = make_req(CtlWrite, topo,
+                           make_dw3(CsPath, 3, $urandom_range(0, 256 - size), size, n), data);
+              f = response(p, 0);
+            end
+            2: begin
+              data.delete();
+              for (int i = 0; i < size; i++) data.push_back($urandom());
+              p = make_req(CtlWrite, topo | (56'(down) << 8), $urandom(), data);
+              f = p;
+              f.out_adp = down;
+            end
+            default: begin
+              p.pdf = $urandom_range(1, 8);
+              p.in_adp = down;
+              p.out_adp = 0;
+              p.dws.delete();
+              for (int i = 0; i < size + 2; i++) p.dws.push_back($urandom());
+              seal(p.dws);
+              f = p;
+              f.out_adp = UpAdp;
+            end
+          endcase
+          if (bad) bad_sent++;
+          else exp.push_back(f);
+          tx_q.push_back(p);
+          tx_bad.push_back(bad);
+          while (tx_q.size() > 4) @(posedge clk);
+        end
+      end
+
+      // Link units
+      begin
+        for (int n = 0; n < 14; n++) begin
+          repeat ($urandom_range(50, 1500)) @(posedge clk);
+          hot_plug($urandom_range(0, num_ports(Build) - 1), $urandom_range(0, 1));
+        end
+      end
+
+      // CM: checks each event and acknowledges it, losing or repeating some
+      begin
+        while (!done) begin
+          @(posedge clk);
+          while (notif_q.size() > 0) begin
+            pkt_t got = notif_q.pop_front();
+            int   seq = int'(got.dws[2][30:29]);
+            checks++;
+            if (got.pdf != 5) begin
+              fail($sformatf("unexpected notification %s", show(got)));
+              continue;
+            end
+            if (seq == last_seq) begin
+              copies++;
+            end else begin
+              event_t e;
+              if (delivered >= events.size()) begin
+                fail("event out of nothing");
+                continue;
+              end
+              e = events[delivered];
+              if (seq != delivered % 4 || !same(
+                      got, hot_plug_event(e.adapter, e.unplug, delivered % 4)
+                  )) begin
+                fail($sformatf("event %0d: got %s", delivered, show(got)));
+              end
+              delivered++;
+              last_seq = seq;
+            end
+            if ($urandom_range(0, 4) == 0) begin
+              lost++;
+            end else begin
+              pkt_t a;
+              a = make_req(CtlNotif, topo, (32'(seq) << 30) | 32'(EvHotPlugAck), none);
+              tx_q.push_front(a);
+              tx_bad.push_front(1'b0);
+              if ($urandom_range(0, 4) == 0) begin
+                repeated++;
+                tx_q.push_front(a);
+                tx_bad.push_front(1'b0);
+              end
+            end
+          end
+        end
+      end
+
+      begin
+        wait (events.size() == 14);
+        while (delivered < 14 || tx_q.size() != 0) @(posedge clk);
+        settle(3000);
+        done = 1;
+      end
+    join_any
+    wait (done);
+    @(posedge clk);
+    disable fork;
+    mix_mode = 0;
+    ready_percent = 100;
+    expect_out(exp, "mixed traffic");
+    expect_count(count0, bad_sent, "mixed traffic");
+    expect_true(delivered == 14, $sformatf("%0d of 14 events delivered", delivered));
+    expect_true(notif_q.size() == 0, "copies after the last acknowledgement");
+    expect_true(lost > 0 && repeated > 0, "no lost or repeated acknowledgement drawn");
+    expect_true(room == RoomBeats, "room not all returned");
+    $display("mix: %0d copies, %0d acknowledgements lost, %0d repeated", copies, lost, repeated);
+  endtask
+
   initial begin
     string test;
     rtr = '0;
@@ -1115,6 +1302,7 @@ module hu_ctl_tb
       "dup": test_dup();
       "notif": test_notif();
       "clear": test_clear();
+      "mix": test_mix();
       default: $fatal(1, "unknown test %s", test);
     endcase
     settle(50);
