@@ -45,7 +45,7 @@ module hu_lane_tx_chk
   end
 
   always_ff @(posedge clk) begin
-    if (rst || clear || !link_up || link_recovery) lane_in_pkt <= 1'b0;
+    if (rst || !link_up || link_recovery) lane_in_pkt <= 1'b0;
     else if (lane_valid && lane_ready) lane_in_pkt <= !lane_eop;
   end
 

@@ -25,6 +25,8 @@ bind hu_usb3 hu_usb3_chk #(
     .to_link_data   (to_link.data),
     .to_link_bytes  (to_link.bytes),
     .egr_valid      (egr.valid),
+    .egr_sop        (egr.sop),
+    .egr_len        (egr.desc.len),
     .room_ret       (egr.room_ret),
     .wr_ptr         (u_rsm.wr_ptr),
     .commit_ptr     (u_rsm.commit_ptr),

@@ -28,6 +28,8 @@ module hu_usb3_chk
     input beat_t to_link_data,
     input logic [5:0] to_link_bytes,
     input logic egr_valid,
+    input logic egr_sop,
+    input len_t egr_len,
     input logic room_ret,
     input logic [7:0] wr_ptr,
     input logic [7:0] commit_ptr,
@@ -84,6 +86,9 @@ module hu_usb3_chk
   assert property (@(posedge clk) disable iff (rst) enq_valid |-> enq_desc.in_hopid == Usb3OutHopId);
 
   // counted output buffer and reassembly store
+  a_egr_len :
+  assert property (@(posedge clk) disable iff (rst)
+      egr_valid && egr_sop |-> egr_len >= 1 && egr_len <= MaxPayloadBytes);
   a_room_bound :
   assert property (@(posedge clk) disable iff (rst || clear) occupancy <= InBeats);
   a_room_backed :

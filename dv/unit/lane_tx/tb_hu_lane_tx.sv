@@ -143,10 +143,10 @@ module tb_hu_lane_tx;
   end
 
   task automatic send_rec(input crec_op_e op, input int h, input int count, input int held);
-    crec.valid <= 1'b1;
-    crec.rec   <= '{op: op, hopid: hopid_t'(h), count: 8'(count), held: 8'(held)};
-    @(posedge clk);
-    crec.valid <= 1'b0;
+    crec.valid = 1'b1;
+    crec.rec   = '{op: op, hopid: hopid_t'(h), count: 8'(count), held: 8'(held)};
+    @(negedge clk);
+    crec.valid = 1'b0;
     unique case (op)
       CrecAdd: if (synced) model_add(h, count);
       CrecSet:
@@ -180,27 +180,27 @@ module tb_hu_lane_tx;
   endtask
 
   task automatic debit(input int h);
-    egr.debit_valid <= 1'b1;
-    egr.debit_hopid <= hopid_t'(h);
-    @(posedge clk);
-    egr.debit_valid <= 1'b0;
+    egr.debit_valid = 1'b1;
+    egr.debit_hopid = hopid_t'(h);
+    @(negedge clk);
+    egr.debit_valid = 1'b0;
     if (credit[h] <= 0) shared_free--;
     credit[h]--;
     pending[h]++;
   endtask
 
   task automatic refund(input int h);
-    egr.refund_valid <= 1'b1;
-    egr.refund_hopid <= hopid_t'(h);
-    @(posedge clk);
-    egr.refund_valid <= 1'b0;
+    egr.refund_valid = 1'b1;
+    egr.refund_hopid = hopid_t'(h);
+    @(negedge clk);
+    egr.refund_valid = 1'b0;
     model_add(h, 1);
     pending[h]--;
   endtask
 
   // DUT eligibility against the model, once the last event has settled
   task automatic compare_credits(input string where);
-    repeat (3) @(posedge clk);
+    repeat (3) @(negedge clk);
     for (int h = 1; h < NumHopIds; h++) begin
       check(egr.ded_ok[h] == (synced && credit[h] > 0), $sformatf(
             "%s: ded_ok[%0d] %0b, model credit %0d", where, h, egr.ded_ok[h], credit[h]));
@@ -218,10 +218,10 @@ module tb_hu_lane_tx;
     int expect_n;
     expect_n = (credit[h] > 0) ? credit[h] : 0;
     n = 0;
-    repeat (3) @(posedge clk);
+    repeat (3) @(negedge clk);
     while (egr.ded_ok[h] && n < 300) begin
       debit(h);
-      @(posedge clk);
+      @(negedge clk);
       n++;
     end
     check(n == expect_n, $sformatf(
@@ -262,16 +262,16 @@ module tb_hu_lane_tx;
       while (room == 0 || $urandom_range(
           7
       ) == 0) begin
-        egr.valid <= 1'b0;
-        @(posedge clk);
+        egr.valid = 1'b0;
+        @(negedge clk);
       end
       room--;
-      egr.valid <= 1'b1;
-      egr.sop <= (b == 0);
-      egr.eop <= (b == beats - 1);
-      egr.data <= pack(p.data, b * BeatBytes);
-      egr.poison <= p.poison && (b == beats - 1);
-      egr.desc <= '{
+      egr.valid = 1'b1;
+      egr.sop = (b == 0);
+      egr.eop = (b == beats - 1);
+      egr.data = pack(p.data, b * BeatBytes);
+      egr.poison = p.poison && (b == beats - 1);
+      egr.desc = '{
           pdf: p.pdf,
           suppid: p.suppid,
           len: len_t'(p.data.size()),
@@ -280,11 +280,11 @@ module tb_hu_lane_tx;
           out_adp: adp_t'(Adp),
           out_hopid: p.hopid
       };
-      @(posedge clk);
+      @(negedge clk);
     end
-    egr.valid <= 1'b0;
-    egr.sop   <= 1'b0;
-    egr.eop   <= 1'b0;
+    egr.valid = 1'b0;
+    egr.sop   = 1'b0;
+    egr.eop   = 1'b0;
     sent++;
   endtask
 
@@ -305,6 +305,7 @@ module tb_hu_lane_tx;
   pkt_t rx_cur;
   int rx_dws;
   bit rx_mid = 1'b0;
+  bit rx_cut = 1'b0;
   int unsigned received = 0;
   int unsigned discard_count = 0;
   int unsigned poison_count = 0;
@@ -338,7 +339,13 @@ module tb_hu_lane_tx;
       end
       if (lane.eop) begin
         rx_mid = 1'b0;
-        finish_packet(lane.poison);
+        if (rx_cut) begin
+          rx_cut = 1'b0;
+          check(lane.poison && lane.data == '0 && !lane.sop,
+                "packet cut by clear does not end with a poisoned zero beat");
+        end else begin
+          finish_packet(lane.poison);
+        end
       end
     end
   end
@@ -378,7 +385,7 @@ module tb_hu_lane_tx;
     int quiet;
     quiet = 0;
     while (quiet < 100) begin
-      @(posedge clk);
+      @(negedge clk);
       if (expect_q.size() == 0 && !lane.valid) quiet++;
       else quiet = 0;
     end
@@ -388,18 +395,18 @@ module tb_hu_lane_tx;
   // Link stand-in
 
   task automatic link_come_up();
-    link.up <= 1'b1;
-    link.came_up <= 1'b1;
-    @(posedge clk);
-    link.came_up <= 1'b0;
+    link.up = 1'b1;
+    link.came_up = 1'b1;
+    @(negedge clk);
+    link.came_up = 1'b0;
   endtask
 
   task automatic link_go_down();
-    link.up <= 1'b0;
-    link.recovery <= 1'b0;
-    link.went_down <= 1'b1;
-    @(posedge clk);
-    link.went_down <= 1'b0;
+    link.up = 1'b0;
+    link.recovery = 1'b0;
+    link.went_down = 1'b1;
+    @(negedge clk);
+    link.went_down = 1'b0;
     model_clear();
   endtask
 
@@ -411,7 +418,7 @@ module tb_hu_lane_tx;
       held_of[h]  = 0;
     end
     link_come_up();
-    repeat (3) @(posedge clk);
+    repeat (3) @(negedge clk);
     compare_credits("after link up");
     resync(count_of, held_of);
     compare_credits("after the first resync");
@@ -442,12 +449,11 @@ module tb_hu_lane_tx;
     ese[21] = 1'b1;
     send_rec(CrecSet, 20, 0, 0);
     send_rec(CrecSet, 21, 0, 0);
-    repeat (3) @(posedge clk);
+    repeat (3) @(negedge clk);
     shared_before = shared_free;
     while (shared_free > 1) debit(20);
     compare_credits("one shared credit left");
     debit(21);
-    @(negedge clk);
     check(!egr.shared_ok, "shared_ok still high in the cycle after the last shared debit");
     compare_credits("shared pool used up");
     while (pending[20] > 0) refund(20);
@@ -476,16 +482,16 @@ module tb_hu_lane_tx;
         end
         1: begin
           // debit and refund of one HopID in the same cycle, with an ADD
-          egr.debit_valid <= 1'b1;
-          egr.debit_hopid <= hopid_t'(h);
-          egr.refund_valid <= 1'b1;
-          egr.refund_hopid <= hopid_t'(h);
-          crec.valid <= 1'b1;
-          crec.rec <= '{op: CrecAdd, hopid: hopid_t'(h), count: 8'd1, held: 8'd0};
-          @(posedge clk);
-          egr.debit_valid <= 1'b0;
-          egr.refund_valid <= 1'b0;
-          crec.valid <= 1'b0;
+          egr.debit_valid = 1'b1;
+          egr.debit_hopid = hopid_t'(h);
+          egr.refund_valid = 1'b1;
+          egr.refund_hopid = hopid_t'(h);
+          crec.valid = 1'b1;
+          crec.rec = '{op: CrecAdd, hopid: hopid_t'(h), count: 8'd1, held: 8'd0};
+          @(negedge clk);
+          egr.debit_valid = 1'b0;
+          egr.refund_valid = 1'b0;
+          crec.valid = 1'b0;
           if (credit[h] <= 0) shared_free--;
           credit[h]--;
           model_add(h, 1);
@@ -507,15 +513,15 @@ module tb_hu_lane_tx;
     ready_pct = 0;
     for (int i = 0; i < 6; i++) send_flow(random_pkt(7, 40));
     for (int i = 0; i < 3; i++) send_flow(random_pkt(9, 200));
-    repeat (20) @(posedge clk);
-    link.recovery <= 1'b1;
+    repeat (20) @(negedge clk);
+    link.recovery = 1'b1;
     synced = 1'b0;
-    repeat (10) @(posedge clk);
+    repeat (10) @(negedge clk);
     compare_credits("in Recovery");
-    link.recovery <= 1'b0;
-    link.resync   <= 1'b1;
-    @(posedge clk);
-    link.resync <= 1'b0;
+    link.recovery = 1'b0;
+    link.resync   = 1'b1;
+    @(negedge clk);
+    link.resync = 1'b0;
     for (int h = 0; h < NumHopIds; h++) begin
       count_of[h] = 10 + h % 5;
       held_of[h]  = h % 3;
@@ -562,7 +568,7 @@ module tb_hu_lane_tx;
     link_go_down();
     expect_q.delete();
     rx_mid = 1'b0;
-    repeat (100) @(posedge clk);
+    repeat (100) @(negedge clk);
     check(!lane.valid, "lane valid with the link down");
     check(room == RoomBeats, $sformatf("room %0d after the drop", room));
     check(discard_count == count_before + lost, $sformatf(
@@ -585,18 +591,18 @@ module tb_hu_lane_tx;
     send_flow(random_pkt(13, 100));
     wait (rx_mid == 1'b1);
     @(negedge clk);
-    link.recovery <= 1'b1;
+    link.recovery = 1'b1;
     synced = 1'b0;
     count_before = discard_count;
     void'(expect_q.pop_front());
     pending[13]--;
     rx_mid = 1'b0;
-    repeat (30) @(posedge clk);
+    repeat (30) @(negedge clk);
     check(discard_count == count_before + 1, "the cut packet is not counted once");
-    link.recovery <= 1'b0;
-    link.resync   <= 1'b1;
-    @(posedge clk);
-    link.resync <= 1'b0;
+    link.recovery = 1'b0;
+    link.resync   = 1'b1;
+    @(negedge clk);
+    link.resync = 1'b0;
     for (int h = 0; h < NumHopIds; h++) begin
       count_of[h] = 25;
       held_of[h]  = 0;
@@ -608,6 +614,43 @@ module tb_hu_lane_tx;
     probe(13, "HopID 13 once drained");
   endtask
 
+  // Clear empties the buffer without counting, completes a half-sent
+  // packet with a poisoned zero beat, and leaves nothing pending.
+  task automatic phase_clear();
+    int count_of [NumHopIds];
+    int held_of  [NumHopIds];
+    int discards;
+    ready_pct = 20;
+    for (int i = 0; i < 6; i++) send_flow(random_pkt(17, $urandom_range(256, 100)));
+    while (!rx_mid) @(negedge clk);
+    discards = discard_count;
+    clear = 1'b1;
+    expect_q.delete();
+    rx_cut = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    for (int h = 0; h < NumHopIds; h++) pending[h] = 0;
+    ready_pct = 100;
+    repeat (40) @(negedge clk);
+    check(!rx_cut && !rx_mid, "half-sent packet not completed after clear");
+    check(discard_count == discards, "clear counted discards");
+    check(room == RoomBeats, "room not restored by clear");
+    // the credits are settled by the Link Recovery that follows
+    link.recovery = 1'b1;
+    synced = 1'b0;
+    repeat (5) @(negedge clk);
+    link.recovery = 1'b0;
+    for (int h = 0; h < NumHopIds; h++) begin
+      count_of[h] = 12;
+      held_of[h]  = 1;
+    end
+    resync(count_of, held_of);
+    compare_credits("after clear and resync");
+    probe(17, "HopID 17 after clear");
+    send_flow(random_pkt(17, 64));
+    wait_drained();
+  endtask
+
   initial begin
     string test;
     if (!$value$plusargs("test=%s", test)) test = "all";
@@ -615,9 +658,9 @@ module tb_hu_lane_tx;
     model_clear();
     for (int h = 0; h < NumHopIds; h++) ese[h] = 1'b0;
 
-    repeat (5) @(posedge clk);
-    rst <= 1'b0;
-    @(posedge clk);
+    repeat (5) @(negedge clk);
+    rst = 1'b0;
+    @(negedge clk);
     compare_credits("after reset");
     bring_up(40);
 
@@ -628,6 +671,7 @@ module tb_hu_lane_tx;
     if (test == "poison" || test == "all") phase_poison();
     if (test == "down" || test == "all") phase_down();
     if (test == "recovery" || test == "all") phase_recovery();
+    if (test == "clear" || test == "all") phase_clear();
 
     wait_drained();
     $display("checks %0d errors %0d, %0d packets sent, %0d received", checks, errors, sent,

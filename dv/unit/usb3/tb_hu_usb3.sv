@@ -102,7 +102,7 @@ module tb_hu_usb3;
 
   initial begin
     path_entry = '0;
-    path_entry.dw0.out_adapter <= adp_field_t'(PathOutAdp);
+    path_entry.dw0.out_adapter = adp_field_t'(PathOutAdp);
     path_entry.dw0.out_hopid = hopid_t'(PathOutHopId);
     path_entry.dw1.valid = 1'b1;
   end
@@ -181,6 +181,11 @@ module tb_hu_usb3;
     from_link.bytes = '0;
   end
 
+  // handshake as seen at the clock edge
+  bit link_took = 1'b0;
+
+  always @(posedge clk) link_took <= from_link.valid && from_link.ready;
+
   task automatic link_send(input item_t item, input bit expect_out);
     int beats;
     item_t segs[$];
@@ -190,16 +195,16 @@ module tb_hu_usb3;
       foreach (segs[i]) tx_expect.push_back(segs[i]);
     end
     for (int b = 0; b < beats; b++) begin
-      from_link.valid <= 1'b1;
-      from_link.sop   <= (b == 0);
-      from_link.eop   <= (b == beats - 1);
-      from_link.kind  <= item.kind;
-      from_link.data  <= pack(item.data, b * BeatBytes, 1'b1);
-      from_link.bytes <= (b == beats - 1) ? 6'(item.data.size() - b * BeatBytes) : 6'(BeatBytes);
-      @(posedge clk);
-      while (!from_link.ready) @(posedge clk);
+      from_link.valid = 1'b1;
+      from_link.sop   = (b == 0);
+      from_link.eop   = (b == beats - 1);
+      from_link.kind  = item.kind;
+      from_link.data  = pack(item.data, b * BeatBytes, 1'b1);
+      from_link.bytes = (b == beats - 1) ? 6'(item.data.size() - b * BeatBytes) : 6'(BeatBytes);
+      @(negedge clk);
+      while (!link_took) @(negedge clk);
     end
-    from_link.valid <= 1'b0;
+    from_link.valid = 1'b0;
   endtask
 
   // collect tunneled packets
@@ -290,16 +295,16 @@ module tb_hu_usb3;
       while (room == 0 || $urandom_range(
           9
       ) == 0) begin
-        egr.valid <= 1'b0;
-        @(posedge clk);
+        egr.valid = 1'b0;
+        @(negedge clk);
       end
       room--;
-      egr.valid <= 1'b1;
-      egr.sop <= (b == 0);
-      egr.eop <= (b == beats - 1);
-      egr.data <= pack(seg.data, b * BeatBytes, 1'b0);
-      egr.poison <= poison && (b == beats - 1);
-      egr.desc <= '{
+      egr.valid = 1'b1;
+      egr.sop = (b == 0);
+      egr.eop = (b == beats - 1);
+      egr.data = pack(seg.data, b * BeatBytes, 1'b0);
+      egr.poison = poison && (b == beats - 1);
+      egr.desc = '{
           pdf: seg.kind,
           suppid: 1'b0,
           len: len_t'(seg.data.size()),
@@ -308,14 +313,15 @@ module tb_hu_usb3;
           out_adp: adp_t'(Adp),
           out_hopid: Usb3OutHopId
       };
-      @(posedge clk);
+      @(negedge clk);
     end
-    egr.valid <= 1'b0;
-    egr.sop   <= 1'b0;
-    egr.eop   <= 1'b0;
+    egr.valid = 1'b0;
+    egr.sop   = 1'b0;
+    egr.eop   = 1'b0;
   endtask
 
   item_t link_cur;
+  bit link_cut = 1'b0;
   bit link_mid = 1'b0;
 
   always @(posedge clk) begin
@@ -340,7 +346,12 @@ module tb_hu_usb3;
       if (to_link.eop) begin
         item_t exp;
         link_mid = 1'b0;
-        if (rx_expect.size() == 0) begin
+        if (link_cut) begin
+          // an item cut by clear ends with a zero beat
+          link_cut = 1'b0;
+          check(to_link.data == '0 && !to_link.sop,
+                "item cut by clear does not end with a zero beat");
+        end else if (rx_expect.size() == 0) begin
           check(1'b0, $sformatf(
                 "unexpected link item kind %0h size %0d", link_cur.kind, link_cur.data.size()));
         end else begin
@@ -378,7 +389,7 @@ module tb_hu_usb3;
     int quiet;
     quiet = 0;
     while (quiet < 200) begin
-      @(posedge clk);
+      @(negedge clk);
       if (tx_expect.size() == 0 && rx_expect.size() == 0 && !to_link.valid && !enq.valid) quiet++;
       else quiet = 0;
       if (quiet == 0 && cycle > Watchdog - 10) break;
@@ -386,9 +397,9 @@ module tb_hu_usb3;
   endtask
 
   task automatic set_path(input bit enable, input bit valid);
-    ctl.u3_path_enable <= enable;
-    ctl.u3_valid <= valid;
-    repeat (3) @(posedge clk);
+    ctl.u3_path_enable = enable;
+    ctl.u3_valid = valid;
+    repeat (3) @(negedge clk);
   endtask
 
   function automatic item_t data_item(input int n);
@@ -573,7 +584,7 @@ module tb_hu_usb3;
   // remote termination checked after each change.
   task automatic check_term(input string where);
     bit link;
-    repeat (4) @(posedge clk);
+    repeat (4) @(negedge clk);
     link = adp_up[path_entry.dw0.out_adapter[2:0]] && path_entry.dw1.valid;
     check(remote_term == (ctl.u3_path_enable && ctl.u3_valid && link), $sformatf(
           "remote termination %0b at %s (enable %0b valid %0b link %0b)",
@@ -592,9 +603,9 @@ module tb_hu_usb3;
       bit entry;
       int nopath0;
       enable = combo[2];
-      valid  = combo[1];
-      entry  = combo[0];
-      path_entry.dw1.valid <= entry;
+      valid = combo[1];
+      entry = combo[0];
+      path_entry.dw1.valid = entry;
       set_path(enable, valid);
       check_term($sformatf("combination %0d", combo));
 
@@ -614,7 +625,7 @@ module tb_hu_usb3;
               "%0d drops counted on an inactive path", cnt_nopath - nopath0));
       end
     end
-    path_entry.dw1.valid <= 1'b1;
+    path_entry.dw1.valid = 1'b1;
     set_path(1'b1, 1'b1);
   endtask
 
@@ -629,18 +640,18 @@ module tb_hu_usb3;
       segment(data_item(800), segs);
       xbar_send(segs[0], 1'b0);
       xbar_send(segs[1], 1'b0);
-      repeat (10) @(posedge clk);
+      repeat (10) @(negedge clk);
       unique case (cause)
-        0: ctl.u3_valid <= 1'b0;
-        1: ctl.u3_path_enable <= 1'b0;
-        default: adp_up[PathOutAdp] <= 1'b0;
+        0: ctl.u3_valid = 1'b0;
+        1: ctl.u3_path_enable = 1'b0;
+        default: adp_up[PathOutAdp] = 1'b0;
       endcase
-      repeat (10) @(posedge clk);
+      repeat (10) @(negedge clk);
       check_term($sformatf("abort cause %0d", cause));
-      ctl.u3_valid <= 1'b1;
-      ctl.u3_path_enable <= 1'b1;
-      adp_up[PathOutAdp] <= 1'b1;
-      repeat (3) @(posedge clk);
+      ctl.u3_valid = 1'b1;
+      ctl.u3_path_enable = 1'b1;
+      adp_up[PathOutAdp] = 1'b1;
+      repeat (3) @(negedge clk);
       check_term($sformatf("after abort cause %0d", cause));
       // the rest of the old packet is now out of sequence
       xbar_send(segs[2], 1'b0);
@@ -655,45 +666,68 @@ module tb_hu_usb3;
   // Remote termination follows each of its inputs.
   task automatic phase_term();
     set_path(1'b1, 1'b1);
-    adp_up[PathOutAdp] <= 1'b0;
+    adp_up[PathOutAdp] = 1'b0;
     check_term("output link down");
-    adp_up[PathOutAdp] <= 1'b1;
+    adp_up[PathOutAdp] = 1'b1;
     check_term("output link up");
-    ctl.u3_valid <= 1'b0;
+    ctl.u3_valid = 1'b0;
     check_term("Valid cleared");
-    ctl.u3_valid <= 1'b1;
+    ctl.u3_valid = 1'b1;
     check_term("Valid set");
-    ctl.u3_path_enable <= 1'b0;
+    ctl.u3_path_enable = 1'b0;
     check_term("Path Enable cleared");
-    ctl.u3_path_enable <= 1'b1;
+    ctl.u3_path_enable = 1'b1;
     check_term("Path Enable set");
-    path_entry.dw1.valid <= 1'b0;
+    path_entry.dw1.valid = 1'b0;
     check_term("entry 8 invalid");
-    path_entry.dw1.valid <= 1'b1;
+    path_entry.dw1.valid = 1'b1;
     check_term("entry 8 valid");
-    path_entry.dw0.out_adapter <= adp_field_t'(PathOutAdp + 1);
+    path_entry.dw0.out_adapter = adp_field_t'(PathOutAdp + 1);
     check_term("output adapter moved to a down link");
     check(!remote_term, "remote termination with the output adapter's link down");
-    path_entry.dw0.out_adapter <= adp_field_t'(PathOutAdp);
+    path_entry.dw0.out_adapter = adp_field_t'(PathOutAdp);
     check_term("output adapter restored");
   endtask
 
   // clear in the middle of a data packet
   task automatic phase_clear();
     item_t segs[$];
+    item_t big;
+    int framing0;
+
+    // clear in the middle of a data packet
+    framing0 = cnt_framing;
     segment(data_item(900), segs);
     xbar_send(segs[0], 1'b0);
     xbar_send(segs[1], 1'b0);
-    repeat (5) @(posedge clk);
-    clear <= 1'b1;
-    @(posedge clk);
-    clear <= 1'b0;
-    @(posedge clk);
+    repeat (5) @(negedge clk);
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
     // the rest of the old packet is out of sequence now
     xbar_send(segs[2], 1'b0);
     xbar_send(segs[3], 1'b0);
-    xbar_send(segs[4], 1'b0);
     rx_send_item(data_item(77));
+    wait_idle();
+    check(cnt_framing == framing0 + 2, $sformatf(
+          "%0d segments counted after clear", cnt_framing - framing0));
+
+    // clear while a data packet is half way out to the link
+    link_ready_pct = 20;
+    big = data_item(1024);
+    rx_send_item(big);
+    rx_send_item(small_item(U3Header));
+    while (!link_mid) @(negedge clk);
+    clear = 1'b1;
+    void'(rx_expect.pop_front());
+    void'(rx_expect.pop_front());
+    link_cut = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    link_ready_pct = 100;
+    repeat (20) @(negedge clk);
+    check(!link_cut, "item cut by clear never ended");
+    rx_send_item(data_item(500));
     wait_idle();
   endtask
 
@@ -706,15 +740,15 @@ module tb_hu_usb3;
     end
 
     ctl = '0;
-    ctl.u3_path_enable <= 1'b1;
-    ctl.u3_valid <= 1'b1;
+    ctl.u3_path_enable = 1'b1;
+    ctl.u3_valid = 1'b1;
     adp_up = '0;
-    adp_up[PathOutAdp] <= 1'b1;
+    adp_up[PathOutAdp] = 1'b1;
 
-    repeat (5) @(posedge clk);
-    rst <= 1'b0;
+    repeat (5) @(negedge clk);
+    rst = 1'b0;
     // the path entry reaches the adapter a few cycles after reset
-    repeat (4) @(posedge clk);
+    repeat (4) @(negedge clk);
 
     if (test == "tx" || test == "all") phase_tx();
     if (test == "txbad" || test == "all") phase_tx_bad();
