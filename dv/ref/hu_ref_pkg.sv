@@ -248,6 +248,8 @@ package hu_ref_pkg;
     bytes_t data;
     bit poison;
     bit may_drop;
+    bit [31:0] fault;
+    ref_pkt source;
     int in_adp;
     bit [6:0] in_hopid;
     int serial;
@@ -259,6 +261,7 @@ package hu_ref_pkg;
       this.len = len;
       this.suppid = 0;
       this.poison = 0;
+      this.serial = -1;
     endfunction
 
     function bit [31:0] header();
@@ -272,6 +275,7 @@ package hu_ref_pkg;
       other.data = data;
       other.poison = poison;
       other.may_drop = may_drop;
+      other.fault = fault;
       other.in_adp = in_adp;
       other.in_hopid = in_hopid;
       other.serial = serial;
@@ -280,9 +284,14 @@ package hu_ref_pkg;
     endfunction
 
     function string show();
-      return $sformatf(
-          "pdf %0h hop %0d len %0d%s (serial %0d)", pdf, hopid, len, poison ? " poisoned" : "", serial
-      );
+      string text;
+      text = $sformatf("pdf %0h hop %0d len %0d%s", pdf, hopid, len, poison ? " poisoned" : "");
+      if (serial >= 0) text = {text, $sformatf(" (packet %0d)", serial)};
+      if (fault != 0) text = {text, $sformatf(" sent with header fault %08h", fault)};
+      if (sent_cycle != 0) text = {text, $sformatf(" at cycle %0d", sent_cycle)};
+      else if (source != null && source.sent_cycle != 0)
+        text = {text, $sformatf(" at cycle %0d", source.sent_cycle)};
+      return text;
     endfunction
 
     // First mismatch against another packet, or an empty string

@@ -1,7 +1,33 @@
 -f rtl/host.f
 rtl/top/hu_device_router.sv
 -f rtl/macros.f
--f rtl/chk.f
+rtl/chk/hu_buf_bind.sv
+rtl/chk/hu_buf_chk.sv
+rtl/chk/hu_cfg_bind.sv
+rtl/chk/hu_cfg_chk.sv
+rtl/chk/hu_ctl_bind.sv
+rtl/chk/hu_ctl_chk.sv
+rtl/chk/hu_hia_bind.sv
+rtl/chk/hu_hia_chk.sv
+rtl/chk/hu_hia_rx_chk.sv
+rtl/chk/hu_hia_tx_chk.sv
+rtl/chk/hu_lane_rx_bind.sv
+rtl/chk/hu_lane_rx_chk.sv
+rtl/chk/hu_lane_tx_bind.sv
+rtl/chk/hu_lane_tx_chk.sv
+rtl/chk/hu_link_bind.sv
+rtl/chk/hu_link_chk.sv
+rtl/chk/hu_path_tab_bind.sv
+rtl/chk/hu_path_tab_chk.sv
+rtl/chk/hu_stream_chk.sv
+rtl/chk/hu_top_bind.sv
+rtl/chk/hu_top_port_chk.sv
+rtl/chk/hu_usb3_bind.sv
+rtl/chk/hu_usb3_chk.sv
+rtl/chk/hu_xbar_bind.sv
+rtl/chk/hu_xbar_chk.sv
+rtl/chk/hu_xbar_ingress_chk.sv
+rtl/chk/hu_xbar_sched_chk.sv
 dv/ref/hu_ref_pkg.sv
 +incdir+dv/top
 dv/top/hu_tb_lane.sv

@@ -404,9 +404,10 @@ module hu_tb_cm (
         for (int i = 0; i < ctl_rx.size(); i++) begin
           dws_t got;
           got = bytes_to_dws(ctl_rx[i].data);
+          // One request is outstanding, so any error notification answers it
           if (got.size() >= 4 && (ctl_rx[i].pdf == pdf && got[2] == dw3 ||
-                                  ctl_rx[i].pdf == PdfNotif && got[2][7:0] != EvHotPlugAck &&
-                                  got[2][13:8] == 6'(adapter))) begin
+                                  ctl_rx[i].pdf == PdfNotif &&
+                                  got[2][7:0] inside {EvConn, EvAddr, EvAdp, EvLen})) begin
             answer = got;
             answer_pdf = ctl_rx[i].pdf;
             ctl_rx.delete(i);

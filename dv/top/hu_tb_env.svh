@@ -51,22 +51,36 @@
 
   function automatic void seen_at(int out_adp, ref_pkt seen, string where);
     int key;
-    string diff;
+    int match;
     key = out_adp * 128 + seen.hopid;
     if (!expected.exists(key) || expected[key].size() == 0) begin
       fail($sformatf("%s: unexpected packet %s", where, seen.show()));
       return;
     end
-    forever begin
-      ref_pkt head;
-      head = expected[key][0];
-      diff = head.differs(seen);
-      if (diff == "" || !head.may_drop || expected[key].size() == 1) break;
-      void'(expected[key].pop_front());
-      missing_allowed++;
+
+    // The first expected packet of the stream that matches; those before it
+    // were lost, which is an error unless they were allowed to be
+    match = -1;
+    for (int i = 0; i < expected[key].size(); i++) begin
+      if (expected[key][i].differs(seen) == "") begin
+        match = i;
+        break;
+      end
     end
-    check(diff == "", $sformatf("%s: got %s, expected %s: %s", where, seen.show(),
-                                expected[key][0].show(), diff));
+    if (match < 0) begin
+      fail($sformatf("%s: got %s, expected %s: %s", where, seen.show(), expected[key][0].show(),
+                     expected[key][0].differs(seen)));
+      void'(expected[key].pop_front());
+      return;
+    end
+    for (int i = 0; i < match; i++) begin
+      ref_pkt lost;
+      lost = expected[key].pop_front();
+      if (lost.may_drop) missing_allowed++;
+      else fail($sformatf("%s: %s was never delivered, the next one on its path was", where,
+                          lost.show()));
+    end
+    checks++;
     void'(expected[key].pop_front());
     delivered++;
   endfunction
@@ -90,6 +104,7 @@
     end
     if (dw_delta != 0) predicted_drops[in_adp][CntFraming]++;
     out = packet.copy();
+    out.source = packet;
     out.hopid = 7'(out_hopid);
     out.in_adp = in_adp;
     out.in_hopid = packet.hopid;
@@ -144,6 +159,7 @@
   endfunction
 
   task automatic lane_send(int port, ref_pkt packet, bit [31:0] fault = 0, int dw_delta = 0);
+    packet.fault = fault;
     predict(2 * port + 1, packet, fault, dw_delta);
     if (port == 0) lane0.send(packet, fault, dw_delta);
     else lane1.send(packet, fault, dw_delta);

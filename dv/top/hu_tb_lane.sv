@@ -49,6 +49,7 @@ module hu_tb_lane #(
   int errors;
   int lr_req_count;
   int recoveries;
+  longint recovery_log[$];
 
   // Partner's sender view of the router's receiver
   ref_credit_tx tx_credit;
@@ -95,7 +96,6 @@ module hu_tb_lane #(
     rx_eop = 0;
     rx_data = '0;
     rx_dws = '0;
-    tx_ready = 0;
     crec_in_valid = 0;
     crec_in = '0;
     link_up = 0;
@@ -140,14 +140,19 @@ module hu_tb_lane #(
     clear_receiver();
   endtask
 
+  // New packets stop at once; one already started ends before Recovery
+  bit stopping = 0;
   task automatic recover();
     recoveries++;
+    stopping = 1;
     wait (!sending);
     @(posedge clk);
     tx_credit.synced = 0;
     link_recovery <= 1;
+    recovery_log.push_back(cycle);
     repeat (recovery_cycles) @(posedge clk);
     link_recovery <= 0;
+    stopping = 0;
     start_resync();
   endtask
 
@@ -183,7 +188,7 @@ module hu_tb_lane #(
   initial begin
     forever begin
       @(posedge clk);
-      if (send_q.size() != 0 && !rst && link_up && !link_recovery) begin
+      if (send_q.size() != 0 && !rst && link_up && !link_recovery && !stopping) begin
         send_item_t item;
         item = send_q[0];
         if (tx_credit.can_send(item.packet.hopid, send_shared[item.packet.hopid]) &&
@@ -219,7 +224,7 @@ module hu_tb_lane #(
     item.packet.sent_cycle = cycle;
     sent_count++;
     for (int b = 0; b < beats; b++) begin
-      if (!link_up) break;
+      if (!link_up || (b > 0 && rst)) break;
       rx_valid <= 1;
       rx_sop <= (b == 0);
       rx_eop <= (b == beats - 1);
@@ -269,10 +274,10 @@ module hu_tb_lane #(
   end
 
   // Transmit stream monitor
-  always @(posedge clk) begin
-    if (rst) tx_ready <= 0;
-    else tx_ready <= ($urandom_range(99) < ready_percent);
-  end
+  // Ready is held low in reset, as the router's port checker expects
+  bit ready_draw = 0;
+  always @(posedge clk) ready_draw <= ($urandom_range(99) < ready_percent);
+  assign tx_ready = ready_draw && !rst;
 
   always @(posedge clk) begin
     if (!rst && tx_valid && tx_ready) take_beat();

@@ -90,75 +90,64 @@
     measure_weights();
   endtask
 
-  // Weight 4 against weight 1 into one slow egress
-  task automatic measure_weights();
-    int heavy;
-    int light;
-    int seen;
-    int first;
-    ref_pkt log[$];
-    int start_count;
-    lane0.full_rate = 1;
-    lane1.ready_percent = 20;
-    path_setup(Port0, 20, Port1, 40, 16, 4, 0, 0, 64);
-    path_setup(Port0, 21, Port1, 41, 16, 1, 0, 0, 64);
-    repeat (50) @(posedge clk);
-    start_count = lane1.received_sop_cycle.size();
-    for (int i = 0; i < 150; i++) begin
-      lane_send(0, data_pkt(4'h9, 20, 64));
-      lane_send(0, data_pkt(4'h9, 21, 64));
-    end
-    drain();
-    heavy = 0;
-    light = 0;
-    // Count within the middle half, where both queues are backlogged
-    seen = lane1.received_sop_cycle.size() - start_count;
-    first = seen / 8;
-    lane1.full_rate = 0;
-    $display("weights: %0d packets seen at the slow egress", seen);
-    heavy = weight_count(1);
-    light = weight_count(0);
-    if (light > 0)
-      $display("weights: weight 4 path got %0d, weight 1 path got %0d, ratio %0.2f", heavy,
-               light, real'(heavy) / real'(light));
-    check(light > 0 && real'(heavy) / real'(light) > 2.5 && real'(heavy) / real'(light) < 6.0,
-          $sformatf("weight 4:1 measured as %0d:%0d", heavy, light));
-    lane0.full_rate = 0;
-    lane1.ready_percent = 100;
-  endtask
-
-  // Departures of the weight test, from the order log of the slow egress
+  // Weight 4 against weight 1 into one egress. The egress is held while
+  // both queues fill, then released; once the packets already in its
+  // output buffer are gone, both flows are backlogged and the order of
+  // departures shows the Weights.
   int order_log[$];
   always @(posedge clk) begin
     if (p1_tx_valid && p1_tx_ready && p1_tx_sop && !rst) order_log.push_back(p1_tx_data[22:16]);
   end
 
-  function automatic int weight_count(bit heavy);
-    int total;
-    int first;
-    int last;
-    int count;
-    int hop;
-    total = 0;
-    foreach (order_log[i]) if (order_log[i] inside {40, 41}) total++;
-    first = total / 4;
-    last = 3 * total / 4;
-    count = 0;
-    hop = heavy ? 40 : 41;
-    total = 0;
+  task automatic measure_weights();
+    int heavy;
+    int light;
+    int seen;
+    lane0.full_rate = 1;
+    lane1.ready_percent = 0;
+    path_setup(Port0, 20, Port1, 40, 40, 4, 0, 0, 100);
+    path_setup(Port0, 21, Port1, 41, 40, 1, 0, 0, 100);
+    repeat (50) @(posedge clk);
+    for (int i = 0; i < 40; i++) begin
+      lane_send(0, data_pkt(4'h9, 20, 64));
+      lane_send(0, data_pkt(4'h9, 21, 64));
+    end
+    wait (lane0.idle());
+    repeat (100) @(posedge clk);
+    order_log.delete();
+    lane1.ready_percent = 100;
+    drain();
+
+    // Skip what the output buffer held (32 beats, at most 11 packets)
+    heavy = 0;
+    light = 0;
+    seen = 0;
     foreach (order_log[i]) begin
       if (order_log[i] inside {40, 41}) begin
-        if (total >= first && total < last && order_log[i] == hop) count++;
-        total++;
+        if (seen >= 12 && seen < 52) begin
+          if (order_log[i] == 40) heavy++;
+          else light++;
+        end
+        seen++;
       end
     end
-    return count;
-  endfunction
+    $display("weights: Weight 4 path got %0d and Weight 1 path %0d of 40 departures", heavy, light);
+    check(heavy == 32 && light == 8, $sformatf("Weight 4:1 measured as %0d:%0d, expected 32:8",
+                                               heavy, light));
+    lane0.full_rate = 0;
+  endtask
 
-  // Idle header latency, lane ingress to lane egress
+  // Idle header latency: cycles from the header beat at port 0 receive to
+  // the header beat at port 1 transmit, both taken at the sampling edge
+  longint rx_sop_at[$];
+  longint tx_sop_at[$];
+  always @(posedge clk) begin
+    if (!rst && p0_rx_valid && p0_rx_sop) rx_sop_at.push_back(cycle);
+    if (!rst && p1_tx_valid && p1_tx_sop && p1_tx_ready) tx_sop_at.push_back(cycle);
+  end
+
   task automatic test_latency();
     ref_pkt packet;
-    longint sent;
     int latency;
     start_all();
     lane_paths();
@@ -167,11 +156,11 @@
     packet = data_pkt(4'h9, 8, 64);
     lane_send(0, packet);
     drain();
-    if (lane1.received_sop_cycle.size() == 0) begin
-      fail("no packet for the latency measurement");
+    if (tx_sop_at.size() != 1 || rx_sop_at.size() != 1) begin
+      fail($sformatf("latency: %0d headers in and %0d out", rx_sop_at.size(), tx_sop_at.size()));
       return;
     end
-    latency = int'(lane1.received_sop_cycle[0] - packet.sent_cycle - 1);
+    latency = int'(tx_sop_at[0] - rx_sop_at[0]);
     $display("latency: idle lane-to-lane header latency %0d cycles (target 14)", latency);
     check(latency <= 14, $sformatf("idle header latency %0d cycles, above 14", latency));
   endtask
@@ -252,6 +241,7 @@
     body = make_ctl(56'h01, req_dw3(SpaceRouter, 0, 0, 1, 0), none);
     control = ctl_pkt(PdfRead, body);
     rst <= 0;
+    if ($value$plusargs("reset_delay=%d", waited)) repeat (waited) @(posedge clk);
     fork
       lane0.drive_packet_now(control);
       cm.reg_read(12'h000, id);
@@ -273,6 +263,10 @@
       end
     end
     check(found, "control packet sent in the first cycle after reset never reached the host");
+    if (!found) begin
+      foreach (cm.ctl_rx[i]) $display("reset: host got %s", cm.ctl_rx[i].show());
+      $display("reset: host ring took %0d control and %0d data packets", cm.ctl_rx.size(), cm.data_rx.size());
+    end
 
     // Traffic again after reset
     lane_paths();
@@ -484,6 +478,7 @@
     drain(200000);
     $display("hec: %0d faults, %0d of two bits, %0d Link Recovery requests", count, doubles,
              lane0.lr_req_count);
+    if (failures != 0) foreach (lane0.recovery_log[i]) $display("hec: Recovery at cycle %0d", lane0.recovery_log[i]);
     check(doubles == 0 || lane0.lr_req_count > 0, "two-bit faults raised no Link Recovery request");
   endtask
 

@@ -70,7 +70,7 @@ module hu_tb_u3 #(
       int count;
       count = (b == beats - 1) ? item.len - 32 * b : 32;
       data = '0;
-      for (int i = 0; i < count; i++) data[255-8*i-:8] = item.data[32*b+i];
+      for (int i = 0; i < count; i++) data[32*(i/4)+31-8*(i%4)-:8] = item.data[32*b+i];
       in_valid <= 1;
       in_sop <= (b == 0);
       in_eop <= (b == beats - 1);
@@ -111,7 +111,7 @@ module hu_tb_u3 #(
           $error("%s: %0d bytes on a beat that is not the last", Name, out_bytes);
           errors++;
         end
-        for (int i = 0; i < out_bytes && i < 32; i++) item_bytes.push_back(out_data[255-8*i-:8]);
+        for (int i = 0; i < out_bytes && i < 32; i++) item_bytes.push_back(out_data[32*(i/4)+31-8*(i%4)-:8]);
         if (out_eop) begin
           ref_pkt item;
           item = new(item_kind, 7'd0, item_bytes.size());
