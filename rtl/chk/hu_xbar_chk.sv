@@ -26,18 +26,18 @@ module hu_xbar_chk
     int space;
     logic in_packet;
     logic [NumXp-1:0] sources;
-    logic [XpBits-1:0] owner_now;
-
-    assign owner_now = owner[e];
+    logic [XpBits-1:0] owner_last;
 
     // Output buffer space as the egress frees it, kept apart from the
     // scheduler's reservations
     always_ff @(posedge clk) begin
       if (rst || clear) begin
         space <= RoomInit;
+        owner_last <= '0;
         in_packet <= 1'b0;
       end else begin
         space <= space - int'(egr_valid[e]) + int'(egr_room_ret[e]);
+        owner_last <= owner[e];
         if (egr_valid[e]) in_packet <= !egr_eop[e];
       end
     end
@@ -64,7 +64,7 @@ module hu_xbar_chk
     assert property (@(posedge clk) disable iff (rst || clear) $onehot0(sources));
 
     a_owner_kept_in_packet :
-    assert property (@(posedge clk) disable iff (rst || clear) busy[e] |-> $stable(owner_now));
+    assert property (@(posedge clk) disable iff (rst || clear) busy[e] |-> owner[e] == owner_last);
 
     a_idle_in_reset :
     assert property (@(posedge clk) rst |=> !egr_valid[e]);

@@ -29,9 +29,10 @@ module hu_xbar_ingress_chk #(
   a_grant_asked :
   assert property (@(posedge clk) disable iff (rst || clear) (win & ~asking) == '0);
 
+  // A clear withdraws the request, so the attempt starts only outside one
   a_request_held :
   assert property (@(posedge clk) disable iff (rst || clear)
-      deq_req_valid && !deq_req_ready |=> deq_req_valid && $stable(
+      deq_req_valid && !deq_req_ready && !clear |=> deq_req_valid && $stable(
       {deq_req_queue, deq_req_egress}
   ));
 

@@ -16,3 +16,4 @@ rtl/chk/hu_xbar_ingress_chk.sv
 rtl/chk/hu_xbar_sched_chk.sv
 rtl/chk/hu_xbar_bind.sv
 dv/unit/xbar/tb_hu_xbar.sv
+dv/unit/xbar/tb_hu_xbar_device.sv

@@ -1,11 +1,13 @@
 // Crossbar testbench: packet buffers, egress units and their credit counters
 // are modelled here from the interface rules, and every beat, debit and
 // refund the crossbar produces is checked against the model.
-module tb_hu_xbar;
+module tb_hu_xbar
   import hu_pkg::*;
   import hu_build_pkg::*;
+#(
+    parameter build_e Build = BuildHost
+);
 
-  localparam build_e Build = BuildHost;
   localparam int unsigned N = num_xbar_ports(Build);
   localparam int unsigned Queues = NumHopIds;
   localparam int unsigned Watchdog = 400000;
@@ -322,16 +324,52 @@ module tb_hu_xbar;
   int bad_pct;
 
   // Model clock edge
-  always @(posedge clk) begin
-    if (rst) begin
-      for (int x = 0; x < N; x++) begin
-        ev_valid[x] <= 1'b0;
-        dq_ready[x] <= 1'b0;
-        dq_resp_valid[x] <= 1'b0;
-        rd_valid_m[x] <= 1'b0;
-        room_ret_m[x] <= 1'b0;
+  // Reset or clear empties every buffer, output buffer and path, as the
+  // units around the crossbar do in the same cycle. What the crossbar
+  // presents in that cycle is dropped.
+  task automatic model_flush();
+    for (int x = 0; x < N; x++) begin
+      for (int q = 0; q < Queues; q++) begin
+        for (int k = 0; k < bq[x][q].size(); k++) pkts[bq[x][q][k]].gone = 1'b1;
+        bq[x][q].delete();
+        if (q != 0) begin
+          ptab[x][q] = '0;
+          attached[x][q] = 1'b0;
+        end
+        credit[x][q] = 0;
+        alloc[x][q] = 0;
+        debits[x][q] = 0;
+        refunds[x][q] = 0;
+        returns[x][q] = 0;
+        delivered_flow[x][q] = 0;
       end
-    end else begin
+      for (int k = 0; k < stream_q[x].size(); k++) pkts[stream_q[x][k]].gone = 1'b1;
+      stream_q[x].delete();
+      for (int k = 0; k < resp_q[x].size(); k++) begin
+        if (resp_q[x][k].grant) pkts[resp_q[x][k].uid].gone = 1'b1;
+      end
+      resp_q[x].delete();
+      beat_idx[x] = 0;
+      occ[x] = 0;
+      in_pkt[x] = 1'b0;
+      shared_free[x] = 0;
+      pool[x] = 0;
+      delivered[x] = 0;
+      discarded[x] = 0;
+      granted_eg[x] = 0;
+      dq_ready[x] <= 1'b0;
+      dq_resp_valid[x] <= 1'b0;
+      rd_valid_m[x] <= 1'b0;
+      rd_sop_m[x] <= 1'b0;
+      rd_eop_m[x] <= 1'b0;
+      room_ret_m[x] <= 1'b0;
+    end
+    ret_q.delete();
+  endtask
+
+  always @(posedge clk) begin
+    if (rst || clear) model_flush();
+    begin
       cycle++;
 
       // Enqueue events
@@ -367,175 +405,179 @@ module tb_hu_xbar;
       end
 
       // Dequeue requests and answers, in order per ingress
-      for (int i = 0; i < N; i++) begin
-        if (dq_req_valid[i] && dq_ready[i]) begin
-          int qid;
-          resp_t r;
-          int last_due;
-          qid = int'(dq_req_queue[i]);
-          last_due = (resp_q[i].size() != 0) ? resp_q[i][$].due : 0;
-          r.due = cycle + $urandom_range(resp_lat_max - 1, 0);
-          if (r.due < last_due) r.due = last_due;
-          r.grant = 1'b0;
-          r.uid   = -1;
-          if ((is_ctl(i) || attached[i][qid]) && bq[i][qid].size() != 0) begin
-            int uid;
-            uid = bq[i][qid].pop_front();
-            check(port_of(int'(dq_req_egress[i])) == pkts[uid].egress, $sformatf(
-                  "ingress %0d queue %0d asked by the wrong egress", i, qid));
-            if (pkts[uid].bad) begin
-              pkts[uid].gone = 1'b1;
-            end else begin
-              r.grant = 1'b1;
-              r.uid   = uid;
+      if (!(rst || clear))
+        for (int i = 0; i < N; i++) begin
+          if (dq_req_valid[i] && dq_ready[i]) begin
+            int qid;
+            resp_t r;
+            int last_due;
+            qid = int'(dq_req_queue[i]);
+            last_due = (resp_q[i].size() != 0) ? resp_q[i][$].due : 0;
+            r.due = cycle + $urandom_range(resp_lat_max - 1, 0);
+            if (r.due < last_due) r.due = last_due;
+            r.grant = 1'b0;
+            r.uid   = -1;
+            if ((is_ctl(i) || attached[i][qid]) && bq[i][qid].size() != 0) begin
+              int uid;
+              uid = bq[i][qid].pop_front();
+              check(port_of(int'(dq_req_egress[i])) == pkts[uid].egress, $sformatf(
+                    "ingress %0d queue %0d asked by the wrong egress", i, qid));
+              if (pkts[uid].bad) begin
+                pkts[uid].gone = 1'b1;
+              end else begin
+                r.grant = 1'b1;
+                r.uid   = uid;
+              end
+            end else if (is_ctl(i) || attached[i][qid]) begin
+              fail($sformatf("ingress %0d queue %0d asked while empty", i, qid));
             end
-          end else if (is_ctl(i) || attached[i][qid]) begin
-            fail($sformatf("ingress %0d queue %0d asked while empty", i, qid));
+            resp_q[i].push_back(r);
           end
-          resp_q[i].push_back(r);
-        end
-        dq_ready[i] <= ($urandom_range(99) < ready_pct[i]);
+          dq_ready[i] <= ($urandom_range(99) < ready_pct[i]);
 
-        dq_resp_valid[i] <= 1'b0;
-        if (resp_q[i].size() != 0 && resp_q[i][0].due <= cycle) begin
-          resp_t r;
-          r = resp_q[i].pop_front();
-          dq_resp_valid[i] <= 1'b1;
-          dq_resp_grant[i] <= r.grant;
-          dq_resp_len[i]   <= r.grant ? len_t'(pkts[r.uid].len) : len_t'($urandom_range(256, 1));
-          if (r.grant) begin
-            stream_q[i].push_back(r.uid);
-            granted_eg[pkts[r.uid].egress]++;
+          dq_resp_valid[i] <= 1'b0;
+          if (resp_q[i].size() != 0 && resp_q[i][0].due <= cycle) begin
+            resp_t r;
+            r = resp_q[i].pop_front();
+            dq_resp_valid[i] <= 1'b1;
+            dq_resp_grant[i] <= r.grant;
+            dq_resp_len[i]   <= r.grant ? len_t'(pkts[r.uid].len) : len_t'($urandom_range(256, 1));
+            if (r.grant) begin
+              stream_q[i].push_back(r.uid);
+              granted_eg[pkts[r.uid].egress]++;
+            end
           end
         end
-      end
 
       // Buffer read streams
-      for (int i = 0; i < N; i++) begin
-        bit taken;
-        taken = rd_valid_m[i] && rd_ready_s[i];
-        if (taken) begin
-          beat_idx[i]++;
-          if (rd_eop_m[i]) begin
-            pkts[stream_q[i][0]].streamed = 1'b1;
-            void'(stream_q[i].pop_front());
-            beat_idx[i] = 0;
+      if (!(rst || clear))
+        for (int i = 0; i < N; i++) begin
+          bit taken;
+          taken = rd_valid_m[i] && rd_ready_s[i];
+          if (taken) begin
+            beat_idx[i]++;
+            if (rd_eop_m[i]) begin
+              pkts[stream_q[i][0]].streamed = 1'b1;
+              void'(stream_q[i].pop_front());
+              beat_idx[i] = 0;
+            end
+          end
+          if ((taken || !rd_valid_m[i]) && stream_q[i].size() != 0 && $urandom_range(
+                  99
+              ) >= bubble_pct) begin
+            int uid;
+            pkt_desc_t d;
+            uid = stream_q[i][0];
+            d = '0;
+            d.len = len_t'(pkts[uid].len);
+            d.in_adp = adp_t'(xbar_adapter(Build, i));
+            d.in_hopid = hopid_t'(pkts[uid].in_hopid);
+            d.out_adp = adp_t'(xbar_adapter(Build, pkts[uid].egress));
+            d.out_hopid = hopid_t'(pkts[uid].out_hopid);
+            d.pdf = 4'(uid);
+            rd_valid_m[i] <= 1'b1;
+            rd_sop_m[i] <= (beat_idx[i] == 0);
+            rd_eop_m[i] <= (beat_idx[i] == beats_of(pkts[uid].len) - 1);
+            rd_data_m[i] <= beat_of(uid, beat_idx[i]);
+            rd_desc_m[i] <= d;
+            rd_poison_m[i] <= 1'b0;
+          end else if (taken || !rd_valid_m[i]) begin
+            rd_valid_m[i] <= 1'b0;
+            rd_sop_m[i]   <= 1'b0;
+            rd_eop_m[i]   <= 1'b0;
           end
         end
-        if ((taken || !rd_valid_m[i]) && stream_q[i].size() != 0 && $urandom_range(
-                99
-            ) >= bubble_pct) begin
-          int uid;
-          pkt_desc_t d;
-          uid = stream_q[i][0];
-          d = '0;
-          d.len = len_t'(pkts[uid].len);
-          d.in_adp = adp_t'(xbar_adapter(Build, i));
-          d.in_hopid = hopid_t'(pkts[uid].in_hopid);
-          d.out_adp = adp_t'(xbar_adapter(Build, pkts[uid].egress));
-          d.out_hopid = hopid_t'(pkts[uid].out_hopid);
-          d.pdf = 4'(uid);
-          rd_valid_m[i] <= 1'b1;
-          rd_sop_m[i] <= (beat_idx[i] == 0);
-          rd_eop_m[i] <= (beat_idx[i] == beats_of(pkts[uid].len) - 1);
-          rd_data_m[i] <= beat_of(uid, beat_idx[i]);
-          rd_desc_m[i] <= d;
-          rd_poison_m[i] <= 1'b0;
-        end else if (taken || !rd_valid_m[i]) begin
-          rd_valid_m[i] <= 1'b0;
-          rd_sop_m[i]   <= 1'b0;
-          rd_eop_m[i]   <= 1'b0;
-        end
-      end
 
       // Egress sinks
-      for (int e = 0; e < N; e++) begin
-        room_ret_m[e] <= 1'b0;
-        if (occ[e] > 0 && $urandom_range(99) < drain_pct[e]) begin
-          occ[e]--;
-          room_ret_m[e] <= 1'b1;
-        end
-
-        if (discard_pulse[e]) discarded[e]++;
-
-        if (eg_valid[e]) begin
-          check(occ[e] < cap[e], $sformatf("egress %0d beat sent without room", e));
-          occ[e]++;
-          if (eg_sop[e]) begin
-            int uid;
-            check(!in_pkt[e], $sformatf("egress %0d sop inside a packet", e));
-            uid = int'(eg_data[e][31:8]);
-            check(pkts.exists(uid), $sformatf("egress %0d unknown packet %0d", e, uid));
-            in_pkt[e]   = 1'b1;
-            cur_uid[e]  = uid;
-            cur_beat[e] = 0;
-            if (pkts.exists(uid)) begin
-              pkt_t p;
-              p = pkts[uid];
-              check(p.egress == e, $sformatf(
-                    "packet %0d at egress %0d, wanted %0d", uid, e, p.egress));
-              check(
-                  eg_desc[e].len == len_t'(p.len) && eg_desc[e].out_hopid == hopid_t'
-                    (p.out_hopid) && eg_desc[e].in_hopid == hopid_t'(p.in_hopid),
-                  $sformatf("egress %0d descriptor of packet %0d", e, uid));
-              check(p.seq > last_seq[e][p.ing][p.qid], $sformatf(
-                    "egress %0d packet %0d out of order on ingress %0d queue %0d",
-                    e,
-                    uid,
-                    p.ing,
-                    p.qid
-                    ));
-              last_seq[e][p.ing][p.qid] = p.seq;
-              check(!p.gone, $sformatf("egress %0d packet %0d was flushed", e, uid));
-            end
-          end else begin
-            check(in_pkt[e], $sformatf("egress %0d beat outside a packet", e));
+      if (!(rst || clear))
+        for (int e = 0; e < N; e++) begin
+          room_ret_m[e] <= 1'b0;
+          if (occ[e] > 0 && $urandom_range(99) < drain_pct[e]) begin
+            occ[e]--;
+            room_ret_m[e] <= 1'b1;
           end
-          if (in_pkt[e]) begin
-            check(eg_data[e] == beat_of(cur_uid[e], cur_beat[e]), $sformatf(
-                  "egress %0d data of packet %0d beat %0d", e, cur_uid[e], cur_beat[e]));
-            cur_beat[e]++;
-            if (eg_eop[e]) begin
+
+          if (discard_pulse[e]) discarded[e]++;
+
+          if (eg_valid[e]) begin
+            check(occ[e] < cap[e], $sformatf("egress %0d beat sent without room", e));
+            occ[e]++;
+            if (eg_sop[e]) begin
               int uid;
-              uid = cur_uid[e];
-              in_pkt[e] = 1'b0;
+              check(!in_pkt[e], $sformatf("egress %0d sop inside a packet", e));
+              uid = int'(eg_data[e][31:8]);
+              check(pkts.exists(uid), $sformatf("egress %0d unknown packet %0d", e, uid));
+              in_pkt[e]   = 1'b1;
+              cur_uid[e]  = uid;
+              cur_beat[e] = 0;
               if (pkts.exists(uid)) begin
-                check(cur_beat[e] == beats_of(pkts[uid].len), $sformatf(
-                      "egress %0d packet %0d has %0d beats", e, uid, cur_beat[e]));
-                delivered[e]++;
-                delivered_flow[e][pkts[uid].out_hopid]++;
-                if (is_lane(e) && pkts[uid].out_hopid != 0) begin
-                  ret_q.push_back('{due: cycle + $urandom_range(ret_max, ret_min), eg: e,
-                                  hop: pkts[uid].out_hopid});
+                pkt_t p;
+                p = pkts[uid];
+                check(p.egress == e, $sformatf(
+                      "packet %0d at egress %0d, wanted %0d", uid, e, p.egress));
+                check(
+                    eg_desc[e].len == len_t'(p.len) && eg_desc[e].out_hopid == hopid_t'
+                    (p.out_hopid) && eg_desc[e].in_hopid == hopid_t'(p.in_hopid),
+                    $sformatf("egress %0d descriptor of packet %0d", e, uid));
+                check(p.seq > last_seq[e][p.ing][p.qid], $sformatf(
+                      "egress %0d packet %0d out of order on ingress %0d queue %0d",
+                      e,
+                      uid,
+                      p.ing,
+                      p.qid
+                      ));
+                last_seq[e][p.ing][p.qid] = p.seq;
+                check(!p.gone, $sformatf("egress %0d packet %0d was flushed", e, uid));
+              end
+            end else begin
+              check(in_pkt[e], $sformatf("egress %0d beat outside a packet", e));
+            end
+            if (in_pkt[e]) begin
+              check(eg_data[e] == beat_of(cur_uid[e], cur_beat[e]), $sformatf(
+                    "egress %0d data of packet %0d beat %0d", e, cur_uid[e], cur_beat[e]));
+              cur_beat[e]++;
+              if (eg_eop[e]) begin
+                int uid;
+                uid = cur_uid[e];
+                in_pkt[e] = 1'b0;
+                if (pkts.exists(uid)) begin
+                  check(cur_beat[e] == beats_of(pkts[uid].len), $sformatf(
+                        "egress %0d packet %0d has %0d beats", e, uid, cur_beat[e]));
+                  delivered[e]++;
+                  delivered_flow[e][pkts[uid].out_hopid]++;
+                  if (is_lane(e) && pkts[uid].out_hopid != 0) begin
+                    ret_q.push_back('{due: cycle + $urandom_range(ret_max, ret_min), eg: e,
+                                    hop: pkts[uid].out_hopid});
+                  end
+                  pkts[uid].gone = 1'b1;
                 end
-                pkts[uid].gone = 1'b1;
               end
             end
           end
         end
-      end
 
       // Sender credit counters: debit, refund and returns from the partner
-      for (int e = 0; e < N; e++) begin
-        if (eg_debit_valid[e]) begin
-          int h;
-          h = int'(eg_debit_hopid[e]);
-          check(is_lane(e) && h != 0, $sformatf("egress %0d debit of HopID %0d", e, h));
-          check(credit[e][h] > 0 || (ese_of[e][h] && shared_free[e] > 0), $sformatf(
-                "egress %0d debit of HopID %0d without credit", e, h));
-          if (credit[e][h] <= 0) shared_free[e]--;
-          credit[e][h]--;
-          debits[e][h]++;
+      if (!(rst || clear))
+        for (int e = 0; e < N; e++) begin
+          if (eg_debit_valid[e]) begin
+            int h;
+            h = int'(eg_debit_hopid[e]);
+            check(is_lane(e) && h != 0, $sformatf("egress %0d debit of HopID %0d", e, h));
+            check(credit[e][h] > 0 || (ese_of[e][h] && shared_free[e] > 0), $sformatf(
+                  "egress %0d debit of HopID %0d without credit", e, h));
+            if (credit[e][h] <= 0) shared_free[e]--;
+            credit[e][h]--;
+            debits[e][h]++;
+          end
+          if (eg_refund_valid[e]) begin
+            int h;
+            h = int'(eg_refund_hopid[e]);
+            check(refunds[e][h] + returns[e][h] < debits[e][h], $sformatf(
+                  "egress %0d refund of HopID %0d never debited", e, h));
+            credit_add(e, h);
+            refunds[e][h]++;
+          end
         end
-        if (eg_refund_valid[e]) begin
-          int h;
-          h = int'(eg_refund_hopid[e]);
-          check(refunds[e][h] + returns[e][h] < debits[e][h], $sformatf(
-                "egress %0d refund of HopID %0d never debited", e, h));
-          credit_add(e, h);
-          refunds[e][h]++;
-        end
-      end
       if (returns_on) begin
         for (int k = ret_q.size() - 1; k >= 0; k--) begin
           if (ret_q[k].due <= cycle) begin

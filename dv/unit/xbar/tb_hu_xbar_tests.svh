@@ -292,11 +292,14 @@ task automatic test_hold();
   finish_traffic(2000);
 endtask
 
-// Random paths, lengths, stalls, live changes, removals and bad heads
-task automatic test_random(input int cycles);
+int paths_ing[$];
+int paths_hop[$];
+
+// Random paths and feeders on every ingress
+task automatic setup_random();
   int used[N][NumHopIds];
-  int paths_ing[$];
-  int paths_hop[$];
+  paths_ing.delete();
+  paths_hop.delete();
   for (int e = 0; e < N; e++) if (is_lane(e)) set_pool(e, 8);
   for (int i = 1; i < N; i++) begin
     for (int k = 0; k < 4; k++) begin
@@ -326,6 +329,11 @@ task automatic test_random(input int cycles);
   ret_min = 2;
   ret_max = 30;
   flight_monitor();
+endtask
+
+// Random paths, lengths, stalls, live changes, removals and bad heads
+task automatic test_random(input int cycles);
+  setup_random();
   for (int t = 0; t < cycles; t += 200) begin
     int pick;
     wait_cycles(200);
@@ -358,6 +366,41 @@ task automatic test_random(input int cycles);
   finish_traffic(10000);
 endtask
 
+// Clear or reset in mid-traffic, then a packet in the first cycle after it
+// and new paths on the emptied crossbar
+task automatic test_flush(input bit use_reset);
+  setup_random();
+  wait_cycles(3000);
+  stop_feed = 1'b1;
+  for (int i = 0; i < N; i++) want[i].delete();
+  @(posedge clk);
+  if (use_reset) begin
+    rst <= 1'b1;
+    wait_cycles(3);
+  end else begin
+    clear <= 1'b1;
+  end
+  @(negedge clk);
+  offer(0, xbar_adapter(Build, 1), 64);
+  offer(1, 0, 32);
+  @(posedge clk);
+  rst   <= 1'b0;
+  clear <= 1'b0;
+  wait_cycles(50);
+  check(delivered[1] == 1 && delivered[0] == 1, $sformatf(
+        "first cycle after %s: delivered %0d and %0d",
+        use_reset ? "reset" : "clear",
+        delivered[1],
+        delivered[0]
+        ));
+  wait_cycles(50);
+  stop_feed = 1'b0;
+  setup_random();
+  wait_cycles(3000);
+  $display("after %s: delivered %0p", use_reset ? "reset" : "clear", delivered);
+  finish_traffic(10000);
+endtask
+
 task automatic run_test(input string name);
   stop_feed = 1'b0;
   case (name)
@@ -370,6 +413,8 @@ task automatic run_test(input string name);
     "discard": test_discard();
     "hold": test_hold();
     "random": test_random(10000);
+    "clear": test_flush(1'b0);
+    "reset": test_flush(1'b1);
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
