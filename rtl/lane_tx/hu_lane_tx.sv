@@ -87,8 +87,15 @@ module hu_lane_tx
   pkt_info_t info_head;
   logic info_push;
   logic info_pop;
+  // The packet FIFO and the output queue cannot overflow, because the
+  // crossbar sends only into counted room and the sequencer reserves
+  // output space before it reads, so their ready and fill outputs are unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic info_ready;
   logic info_valid;
   logic [$clog2(BufBeats+1)-1:0] info_count;
+  logic out_fifo_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // sequencer
   logic avail;
@@ -108,16 +115,18 @@ module hu_lane_tx
   logic seq_tail;
   pkt_info_t seq_info;
   beatcnt_t seq_beats;
-  beatcnt_t seq_expected;
   lane_bytes_t seq_left;
   logic seq_poison;
+  // poison and doomed of the packet are taken from the head beat instead
+  /* verilator lint_off UNUSEDSIGNAL */
   pkt_info_t cur_info;
+  /* verilator lint_on UNUSEDSIGNAL */
   beatcnt_t cur_beats;
   lane_bytes_t cur_left;
   logic cur_poison;
   logic cur_short;
   logic cur_need_tail;
-  len_t len_dws;
+  logic [2:0] last_dw;
   logic drop_eop;
 
   // formatter and output
@@ -130,7 +139,6 @@ module hu_lane_tx
   logic [31:0] carry;
   lane_beat_t f_out;
   logic out_fifo_in_valid;
-  logic out_fifo_in_ready;
   logic out_fifo_valid;
   logic out_fifo_pop;
   lane_beat_t out_fifo_data;
@@ -209,7 +217,7 @@ module hu_lane_tx
       .rst      (rst),
       .flush    (clear),
       .in_valid (info_push),
-      .in_ready (),
+      .in_ready (info_ready),
       .in_data  (info_in),
       .out_valid(info_valid),
       .out_ready(info_pop),
@@ -282,11 +290,11 @@ module hu_lane_tx
       cur_left   = lane_bytes_t'(head_info.len) + lane_bytes_t'(4);
       cur_poison = head_info.poison || head_poison;
     end
-    len_dws = len_t'(cur_info.len + len_t'(3)) >> 2;
+    last_dw = 3'((cur_info.len + len_t'(3)) >> 2);
     cur_short = (cur_beats != len_beats(cur_info.len));
 
     // the last DW fills its beat, so one more lane beat carries it
-    cur_need_tail = !cur_short && (len_dws[2:0] == '0);
+    cur_need_tail = !cur_short && (last_dw == '0);
   end
 
   always_comb begin

@@ -15,7 +15,10 @@ module hu_link
     input logic rst,
     input logic link_up,
     input logic link_recovery,
+    // the USB3 fields and Lock of the control word are not used here
+    /* verilator lint_off UNUSEDSIGNAL */
     input adp_ctl_t lane0_ctl,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic lane_disable,
     hu_link_if.link st,
     hu_notify_if.src notify,

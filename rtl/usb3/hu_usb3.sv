@@ -19,7 +19,10 @@ module hu_usb3
     hu_lookup_if.user lookup,
     hu_enq_if.src enq,
     hu_egr_if.egress egr,
+    // Lane Disable, Lock and DHP of the control word belong to lane adapters
+    /* verilator lint_off UNUSEDSIGNAL */
     input adp_ctl_t ctl,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [NumAdp-1:0] adp_up,
     output logic remote_term,
     hu_cnt_if.src cnt

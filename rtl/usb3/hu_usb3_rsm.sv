@@ -22,7 +22,10 @@ module hu_usb3_rsm
     input  logic      in_sop,
     input  logic      in_eop,
     input  beat_t     in_data,
+    // only PDF and Length of the descriptor matter on the way out
+    /* verilator lint_off UNUSEDSIGNAL */
     input  pkt_desc_t in_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic      in_poison,
     output logic      room_ret,
 
@@ -77,7 +80,13 @@ module hu_usb3_rsm
   in_t head;
   logic head_valid;
   logic head_pop;
+  // The crossbar sends only into counted room and the reader reserves
+  // output space before it reads, so neither FIFO can overflow.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic in_ready;
+  logic out_in_ready;
   logic [$clog2(InBeats+1)-1:0] in_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // writer
   ptr_t wr_ptr;
@@ -99,7 +108,7 @@ module hu_usb3_rsm
   logic is_item_pdf;
   logic start_bad;
   logic wr_en;
-  ptr_t wr_addr;
+  logic [PtrBits-2:0] wr_addr;
   beat_t wr_data;
   side_t wr_side;
   logic step;
@@ -166,7 +175,7 @@ module hu_usb3_rsm
       .rst      (rst),
       .flush    (clear),
       .in_valid (in_valid && !clear),
-      .in_ready (),
+      .in_ready (in_ready),
       .in_data  (in_entry),
       .out_valid(head_valid),
       .out_ready(head_pop),
@@ -364,7 +373,7 @@ module hu_usb3_rsm
     if (!n_in_data_pkt) n_pkt_segs = '0;
 
     base = rollback ? commit_ptr : wr_ptr;
-    wr_addr = base;
+    wr_addr = base[PtrBits-2:0];
     n_wr_ptr = base + ptr_t'(wr_en);
     n_commit_ptr = commit ? n_wr_ptr : commit_ptr;
   end
@@ -409,7 +418,7 @@ module hu_usb3_rsm
   ) u_store (
       .clk  (clk),
       .we   (wr_en),
-      .waddr(wr_addr[PtrBits-2:0]),
+      .waddr(wr_addr),
       .wdata(wr_data),
       .re   (re),
       .raddr(rd_ptr[PtrBits-2:0]),
@@ -422,7 +431,7 @@ module hu_usb3_rsm
   ) u_side (
       .clk  (clk),
       .we   (wr_en),
-      .waddr(wr_addr[PtrBits-2:0]),
+      .waddr(wr_addr),
       .wdata(wr_side),
       .re   (re),
       .raddr(rd_ptr[PtrBits-2:0]),
@@ -483,7 +492,7 @@ module hu_usb3_rsm
       .rst      (rst),
       .flush    (clear),
       .in_valid (f_valid && !clear),
-      .in_ready (),
+      .in_ready (out_in_ready),
       .in_data  (f_out),
       .out_valid(out_valid_fifo),
       .out_ready(out_ready && !term_pending),

@@ -88,7 +88,6 @@ module hu_usb3_seg
   seg_t seg_head;
   logic seg_valid;
   logic seg_ready;
-  logic [$clog2(NumBanks+1)-1:0] seg_count;
 
   // reader
   logic r_bank;
@@ -114,6 +113,14 @@ module hu_usb3_seg
   out_t f_out;
   logic space;
   logic [$clog2(OutDepth+1)-1:0] out_count;
+
+  // A bank is queued only once it is free and the reader reserves output
+  // space before it reads, so neither FIFO can overflow.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic seg_in_ready;
+  logic out_in_ready;
+  logic [$clog2(NumBanks+1)-1:0] seg_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   out_t out_head;
 
   // ---------------------------------------------------------------------
@@ -225,7 +232,7 @@ module hu_usb3_seg
       .rst      (rst),
       .flush    (clear),
       .in_valid (close),
-      .in_ready (),
+      .in_ready (seg_in_ready),
       .in_data  (close_seg),
       .out_valid(seg_valid),
       .out_ready(seg_ready),
@@ -349,7 +356,7 @@ module hu_usb3_seg
       .rst      (rst),
       .flush    (clear),
       .in_valid (f_valid),
-      .in_ready (),
+      .in_ready (out_in_ready),
       .in_data  (f_out),
       .out_valid(out_valid),
       .out_ready(out_ready),
