@@ -155,10 +155,38 @@ module hu_ctl_tb
     if (!rst && cnt.set_valid) fail("control unit drives a counter set");
   end
 
+  // One process drives the crossbar side, one beat per cycle within room
+  typedef struct {
+    beat_t data;
+    bit sop;
+    bit eop;
+    pkt_desc_t desc;
+  } beat_item_t;
+
+  beat_item_t beat_q[$];
+
+  always @(posedge clk) begin
+    if (!rst && beat_q.size() > 0 && room > 0) begin
+      beat_item_t item;
+      item = beat_q.pop_front();
+      egr.valid <= 1'b1;
+      egr.sop   <= item.sop;
+      egr.eop   <= item.eop;
+      egr.data  <= item.data;
+      egr.desc  <= item.desc;
+      room--;
+    end else begin
+      egr.valid <= 1'b0;
+      egr.sop   <= 1'b0;
+      egr.eop   <= 1'b0;
+    end
+  end
+
+  // Queue a packet; returns while at most one packet waits, so packets can
+  // follow each other without a gap
   task automatic send(input pkt_t p, input bit flip = 0, input int flip_bit = 0);
     int len = 4 * p.dws.size();
     int beats = (len + 31) / 32;
-    beat_t beat;
     pkt_desc_t desc;
     desc = '0;
     desc.pdf = 4'(p.pdf);
@@ -166,23 +194,15 @@ module hu_ctl_tb
     desc.in_adp = adp_t'(p.in_adp);
     if (flip) p.dws[flip_bit/32][flip_bit%32] ^= 1'b1;
     for (int b = 0; b < beats; b++) begin
-      while (room == 0) begin
-        egr.valid <= 1'b0;
-        @(posedge clk);
-      end
-      beat = '0;
-      for (int j = 0; j < 8; j++) if (8 * b + j < p.dws.size()) beat[32*j+:32] = p.dws[8*b+j];
-      egr.valid <= 1'b1;
-      egr.sop   <= (b == 0);
-      egr.eop   <= (b == beats - 1);
-      egr.data  <= beat;
-      egr.desc  <= (b == 0) ? desc : pkt_desc_t'('0);
-      room--;
-      @(posedge clk);
+      beat_item_t item;
+      item.data = '0;
+      for (int j = 0; j < 8; j++) if (8 * b + j < p.dws.size()) item.data[32*j+:32] = p.dws[8*b+j];
+      item.sop  = (b == 0);
+      item.eop  = (b == beats - 1);
+      item.desc = (b == 0) ? desc : pkt_desc_t'('0);
+      beat_q.push_back(item);
     end
-    egr.valid <= 1'b0;
-    egr.sop   <= 1'b0;
-    egr.eop   <= 1'b0;
+    while (beat_q.size() > 8) @(posedge clk);
   endtask
 
   // Output sink with random backpressure
@@ -425,9 +445,7 @@ module hu_ctl_tb
 
   task automatic do_reset();
     rst <= 1'b1;
-    egr.valid <= 1'b0;
-    egr.sop <= 1'b0;
-    egr.eop <= 1'b0;
+    beat_q.delete();
     for (int p = 0; p < NumPorts; p++) nt_valid[p] <= 1'b0;
     repeat (3) @(posedge clk);
     rst <= 1'b0;
@@ -1073,6 +1091,7 @@ module hu_ctl_tb
         end
       join_any
       disable fork;
+      beat_q.delete();
       if (round % 2 == 0) begin
         clear <= 1'b1;
         @(posedge clk);
@@ -1082,7 +1101,6 @@ module hu_ctl_tb
         @(posedge clk);
         rst <= 1'b0;
       end
-      egr.valid <= 1'b0;
       room = RoomBeats;
       out_q.delete();
       // The first cycle after: a new request is taken and answered
