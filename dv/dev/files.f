@@ -1,0 +1,30 @@
+-f rtl/device.f
+-f rtl/macros.f
+rtl/chk/hu_buf_bind.sv
+rtl/chk/hu_buf_chk.sv
+rtl/chk/hu_cfg_bind.sv
+rtl/chk/hu_cfg_chk.sv
+rtl/chk/hu_ctl_bind.sv
+rtl/chk/hu_ctl_chk.sv
+rtl/chk/hu_lane_rx_bind.sv
+rtl/chk/hu_lane_rx_chk.sv
+rtl/chk/hu_lane_tx_bind.sv
+rtl/chk/hu_lane_tx_chk.sv
+rtl/chk/hu_link_bind.sv
+rtl/chk/hu_link_chk.sv
+rtl/chk/hu_path_tab_bind.sv
+rtl/chk/hu_path_tab_chk.sv
+rtl/chk/hu_stream_chk.sv
+rtl/chk/hu_top_port_chk.sv
+rtl/chk/hu_top_bind.sv
+rtl/chk/hu_usb3_bind.sv
+rtl/chk/hu_usb3_chk.sv
+rtl/chk/hu_xbar_bind.sv
+rtl/chk/hu_xbar_chk.sv
+rtl/chk/hu_xbar_ingress_chk.sv
+rtl/chk/hu_xbar_sched_chk.sv
+dv/ref/hu_ref_pkg.sv
++incdir+dv/dev
+dv/top/hu_tb_lane.sv
+dv/top/hu_tb_u3.sv
+dv/dev/hu_dev_tb.sv

@@ -1,0 +1,686 @@
+// Scoreboard, connection manager and checks of the device testbench, included in its module
+
+  localparam int Up = 1;
+  localparam int Down1 = 3;
+  localparam int Down2 = 5;
+  localparam int Usb = 7;
+
+  ref_router model;
+  longint cycle = 0;
+  longint watchdog_limit = 400000;
+  int checks = 0;
+  int failures = 0;
+  string test_name;
+
+  // Expected packets per output stream, keyed by adapter * 128 + HopID
+  ref_pkt expected[int][$];
+  int missing_allowed = 0;
+  int delivered = 0;
+  int serial = 0;
+
+  // Drops the model predicts, by adapter and error counter
+  int predicted[8][8];
+
+  // Data packets into the lanes and out of the router
+  int data_in = 0;
+  int data_out = 0;
+
+  // USB3 reassembly the model expects
+  bytes_t u3_partial;
+  bit u3_open = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    if (cycle > watchdog_limit) $fatal(1, "%s: watchdog at cycle %0d", test_name, cycle);
+  end
+
+  function automatic void fail(string text);
+    $error("%s: %s", test_name, text);
+    failures++;
+  endfunction
+
+  function automatic void check(bit condition, string text);
+    checks++;
+    if (!condition) fail(text);
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Scoreboard
+
+  function automatic void expect_at(int out_adp, ref_pkt packet);
+    expected[out_adp*128+packet.hopid].push_back(packet);
+  endfunction
+
+  function automatic int outstanding();
+    int count;
+    count = 0;
+    foreach (expected[key])
+      for (int i = 0; i < expected[key].size(); i++) if (!expected[key][i].may_drop) count++;
+    return count;
+  endfunction
+
+  function automatic void allow_loss_all();
+    foreach (expected[key]) for (int i = 0; i < expected[key].size(); i++) expected[key][i].may_drop = 1;
+  endfunction
+
+  function automatic void forget_expected();
+    foreach (expected[key]) expected[key].delete();
+  endfunction
+
+  // Packets of one stream arrive in order; an expected packet skipped over
+  // is a loss, an error unless it was allowed
+  function automatic void seen_at(int out_adp, ref_pkt seen, string where);
+    int key;
+    int match;
+    key = out_adp * 128 + seen.hopid;
+    if (!expected.exists(key) || expected[key].size() == 0) begin
+      fail($sformatf("%s: unexpected packet %s", where, seen.show()));
+      return;
+    end
+    match = -1;
+    for (int i = 0; i < expected[key].size(); i++) begin
+      if (expected[key][i].differs(seen) == "") begin
+        match = i;
+        break;
+      end
+    end
+    if (match < 0) begin
+      fail($sformatf("%s: got %s, expected %s: %s", where, seen.show(), expected[key][0].show(),
+                     expected[key][0].differs(seen)));
+      void'(expected[key].pop_front());
+      return;
+    end
+    for (int i = 0; i < match; i++) begin
+      ref_pkt lost;
+      lost = expected[key].pop_front();
+      if (lost.may_drop) missing_allowed++;
+      else fail($sformatf("%s: %s never arrived, a later one on its path did", where, lost.show()));
+    end
+    checks++;
+    void'(expected[key].pop_front());
+    delivered++;
+    if (seen.hopid != 0) data_out++;
+  endfunction
+
+  // A lane packet from in_adp through the model
+  function automatic void predict(int in_adp, ref_pkt packet, bit [31:0] fault, int dw_delta);
+    bit [31:0] fixed;
+    int header_kind;
+    int out_adp;
+    int out_hopid;
+    ref_pkt out;
+    header_kind = classify_header(packet.header() ^ fault, fixed);
+    if (header_kind == 2) begin
+      predicted[in_adp][CntHecDropped]++;
+      return;
+    end
+    if (header_kind == 1) predicted[in_adp][CntHecCorrected]++;
+    if (!model.route(in_adp, fixed[22:16], out_adp, out_hopid)) begin
+      predicted[in_adp][CntNoPath]++;
+      return;
+    end
+    if (dw_delta != 0) predicted[in_adp][CntFraming]++;
+    out = packet.copy();
+    out.source = packet;
+    out.hopid = 7'(out_hopid);
+    out.in_adp = in_adp;
+    out.in_hopid = packet.hopid;
+    if (dw_delta != 0) out.poison = 1;
+    case (model.kind[out_adp])
+      KindLane0: begin
+        if (!model.link_up[out_adp]) predicted[out_adp][CntLinkDiscard]++;
+        else if (out.poison) predicted[out_adp][CntPoisoned]++;
+        else expect_at(out_adp, out);
+      end
+      KindUsb3Up: predict_usb3_out(out);
+      default: fail($sformatf("path to adapter %0d of kind %0d", out_adp, model.kind[out_adp]));
+    endcase
+  endfunction
+
+  // Tunneled packets become link items at the USB3 adapter
+  function automatic void predict_usb3_out(ref_pkt packet);
+    ref_pkt item;
+    if (packet.poison || !model.usb3_active(Usb)) begin
+      u3_open = 0;
+      return;
+    end
+    case (packet.pdf)
+      4'h4: begin
+        u3_partial = packet.data;
+        u3_open = 1;
+      end
+      4'h5, 4'h6: begin
+        if (u3_open) foreach (packet.data[i]) u3_partial.push_back(packet.data[i]);
+        if (u3_partial.size() > 1044) u3_open = 0;
+        if (u3_open && packet.pdf == 4'h6) begin
+          item = new(4'h4, 7'd0, u3_partial.size());
+          item.data = u3_partial;
+          expect_at(Usb, item);
+          u3_open = 0;
+        end
+      end
+      4'h0, 4'h1, 4'h2, 4'h3, 4'h7, 4'hE: begin
+        u3_open = 0;
+        item = new(packet.pdf, 7'd0, packet.len);
+        item.data = packet.data;
+        expect_at(Usb, item);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic ref_pkt data_pkt(bit [3:0] pdf, int hopid, int len);
+    ref_pkt packet;
+    packet = random_pkt(pdf, 7'(hopid), len);
+    packet.serial = serial++;
+    return packet;
+  endfunction
+
+  // Send a packet from the partner of USB4 port p
+  task automatic lane_send(int port, ref_pkt packet, bit [31:0] fault = 0, int dw_delta = 0);
+    packet.fault = fault;
+    predict(2 * port + 1, packet, fault, dw_delta);
+    if (packet.hopid != 0) data_in++;
+    case (port)
+      0: lane0.send(packet, fault, dw_delta);
+      1: lane1.send(packet, fault, dw_delta);
+      default: lane2.send(packet, fault, dw_delta);
+    endcase
+  endtask
+
+  task automatic usb3_send(ref_pkt item);
+    bytes_t parts[$];
+    bit [3:0] pdfs[$];
+    if (item.pdf == 4'h4) usb3_segments(item.data, parts, pdfs);
+    else begin
+      parts.push_back(item.data);
+      pdfs.push_back(item.pdf);
+    end
+    if (model.usb3_active(Usb)) begin
+      foreach (parts[i]) begin
+        ref_pkt segment;
+        segment = new(pdfs[i], 7'd8, parts[i].size());
+        segment.data = parts[i];
+        segment.serial = serial++;
+        predict(Usb, segment, 0, 0);
+      end
+    end else predicted[Usb][CntNoPath]++;
+    usb.send(item);
+  endtask
+
+  function automatic bit lanes_idle();
+    return lane0.idle() && lane1.idle() && lane2.idle() && usb.idle();
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Connection manager behind port 0. It sends control packets on HopID 0
+  // through the partner of the upstream port and reads what comes back there.
+
+  ref_pkt ctl_rx[$];
+  dws_t error_rx[$];
+  int cm_errors = 0;
+  bit [1:0] cm_seq = 0;
+  int cm_timeout = 3000;
+  int cm_retries = 3;
+  int cm_retry_count = 0;
+
+  // A write to the TopologyID may be answered with the old or the new value,
+  // since the specification leaves it open
+  bit [55:0] topology_before;
+
+  // Events from this router: every new one is acted on once, copies are
+  // acknowledged again
+  bit event_seen_any = 0;
+  bit [1:0] event_last_seq;
+  bit [1:0] event_next_seq = 0;
+  int events_new = 0;
+  int event_copies = 0;
+  int acks_sent = 0;
+  int acks_to_lose = 0;
+  int acks_to_repeat = 0;
+  bit acks_enabled = 1;
+  bit [31:0] hotplug_log[$];
+  longint event_cycle[$];
+  bit [31:0] event_log[$];
+
+  function automatic bit [55:0] own_route();
+    return model.topology_valid() ? model.topology() : 56'h0;
+  endfunction
+
+  task automatic cm_send(ref_pkt packet);
+    lane0.send(packet);
+  endtask
+
+  function automatic bit [55:0] route_of(dws_t body);
+    return {body[0][23:0], body[1]};
+  endfunction
+
+  // Everything on HopID 0 that reaches the CM
+  task automatic cm_take(ref_pkt packet);
+    dws_t body;
+    bit is_event;
+    body = bytes_to_dws(packet.data);
+    is_event = 0;
+    if (body.size() == 4 && route_of(body) == model.topology() && ctl_crc_ok(body)) begin
+      if (packet.pdf == PdfHotPlug) is_event = 1;
+      if (packet.pdf == PdfNotif && body[2][7:0] inside {EvConn, EvAddr, EvAdp, EvLen}) is_event = 1;
+    end
+    if (is_event) event_in(packet.pdf, body);
+    else ctl_rx.push_back(packet);
+  endtask
+
+  task automatic event_in(bit [3:0] pdf, dws_t body);
+    bit [1:0] seq;
+    seq = (pdf == PdfHotPlug) ? body[2][30:29] : body[2][31:30];
+    if (event_seen_any && seq == event_last_seq) event_copies++;
+    else begin
+      events_new++;
+      if (seq != event_next_seq) begin
+        $error("cm: event %0h DW3 %08h has sequence number %0d, expected %0d", pdf, body[2], seq,
+               event_next_seq);
+        cm_errors++;
+      end
+      event_next_seq = seq + 1;
+      event_last_seq = seq;
+      event_seen_any = 1;
+      event_log.push_back(body[2]);
+      event_cycle.push_back(cycle);
+      if (pdf == PdfHotPlug) hotplug_log.push_back(body[2]);
+      else error_rx.push_back(body);
+    end
+    if (!acks_enabled) return;
+    if (acks_to_lose > 0) begin
+      acks_to_lose--;
+      return;
+    end
+    acknowledge(pdf, body);
+    if (acks_to_repeat > 0) begin
+      acks_to_repeat--;
+      acknowledge(pdf, body);
+    end
+  endtask
+
+  // A new enumeration starts the sequence numbers again
+  function automatic void cm_forget();
+    event_seen_any = 0;
+    event_next_seq = 0;
+  endfunction
+
+  task automatic acknowledge(bit [3:0] pdf, dws_t body);
+    dws_t none;
+    bit [31:0] dw3;
+    dw3 = '0;
+    if (pdf == PdfHotPlug) begin
+      dw3[7:0] = EvHotPlugAck;
+      dw3[13:8] = body[2][5:0];
+      dw3[31:30] = body[2][30:29];
+      lane0.send(ctl_pkt(PdfNotif, make_ctl(route_of(body), dw3, none)));
+    end else begin
+      dw3[31:30] = body[2][31:30];
+      lane0.send(ctl_pkt(PdfNotifAck, make_ctl(route_of(body), dw3, none)));
+    end
+    acks_sent++;
+  endtask
+
+  // One request at a time: send, wait for the response with the same DW3
+  // or an error notification, send again on time-out
+  task automatic request(bit [3:0] pdf, bit [55:0] route, int space, int adapter, int addr,
+                         int size, dws_t data, output dws_t answer, output bit [3:0] answer_pdf,
+                         output bit ok);
+    bit [31:0] dw3;
+    dws_t body;
+    int tries;
+    dw3 = req_dw3(space, adapter, addr, size, cm_seq);
+    body = make_ctl(route, dw3, data);
+    ok = 0;
+    answer_pdf = 0;
+    tries = 0;
+    error_rx.delete();
+    while (!ok && tries <= cm_retries) begin
+      int waited;
+      if (tries > 0) cm_retry_count++;
+      cm_send(ctl_pkt(pdf, body));
+      waited = 0;
+      while (!ok && waited < cm_timeout) begin
+        @(posedge clk);
+        waited++;
+        for (int i = 0; i < ctl_rx.size(); i++) begin
+          dws_t got;
+          got = bytes_to_dws(ctl_rx[i].data);
+          if (ctl_rx[i].pdf == pdf && got.size() >= 4 && got[2] == dw3) begin
+            answer = got;
+            answer_pdf = pdf;
+            ctl_rx.delete(i);
+            ok = 1;
+            break;
+          end
+        end
+        if (!ok && error_rx.size() != 0) begin
+          answer = error_rx.pop_front();
+          answer_pdf = PdfNotif;
+          ok = 1;
+        end
+      end
+      tries++;
+    end
+    if (ok && !ctl_crc_ok(answer)) begin
+      $error("cm: answer to a request of type %0h has a bad CRC", pdf);
+      cm_errors++;
+    end
+    if (ok && route_of(answer) != model.topology() && route_of(answer) != topology_before) begin
+      $error("cm: answer carries route %014h, the router's TopologyID is %014h", route_of(answer),
+             model.topology());
+      cm_errors++;
+    end
+    cm_seq = cm_seq + 1;
+  endtask
+
+  // Configuration access checked against the model
+  task automatic cfg(bit write, int space, int adp, int addr, int size, dws_t data,
+                     output dws_t result, input bit [55:0] route = own_route());
+    dws_t body;
+    dws_t want;
+    dws_t got;
+    dws_t none;
+    bit [3:0] got_pdf;
+    int action;
+    int out_adp;
+    bit ok;
+    bit [3:0] pdf;
+    string what;
+    pdf = write ? PdfWrite : PdfRead;
+    what = $sformatf("%s space %0d adapter %0d DW %0h size %0d", write ? "write" : "read", space,
+                     adp, addr, size);
+    body = make_ctl(route, req_dw3(space, adp, addr, size, cm_seq), write ? data : none);
+    topology_before = model.topology();
+    want = model.control_down(pdf, body, action, out_adp);
+    result.delete();
+    if (action > 1) begin
+      fail($sformatf("%s: the model does not answer it here (action %0d)", what, action));
+      return;
+    end
+    request(pdf, route, space, adp, addr, size, write ? data : none, got, got_pdf, ok);
+    if (!ok) begin
+      fail($sformatf("%s: no answer", what));
+      return;
+    end
+    if (action == 1) begin
+      check(got_pdf == PdfNotif && got.size() == 4 && got[2][7:0] == want[2][7:0] &&
+            got[2][13:8] == want[2][13:8],
+            $sformatf("%s: PDF %0h DW3 %08h, expected a notification with code %02h adapter %0d",
+                      what, got_pdf, got.size() > 2 ? got[2] : 0, want[2][7:0], want[2][13:8]));
+      return;
+    end
+    check(got_pdf == pdf && got.size() == want.size(),
+          $sformatf("%s: PDF %0h with %0d DWs, expected %0h with %0d", what, got_pdf, got.size(),
+                    pdf, want.size()));
+    if (got_pdf != pdf || got.size() != want.size()) return;
+    for (int i = 0; i < want.size() - 1; i++) begin
+      if (i < 2 && route_of(got) == topology_before) continue;
+      // Counters are compared with the testbench's own prediction
+      if (space == SpaceCounter && !write && i >= 3) continue;
+      check(got[i] == want[i], $sformatf("%s: response DW %0d (register %0h) is %08h, expected %08h",
+                                         what, i, addr + i - 3, got[i], want[i]));
+    end
+    for (int i = 3; i < got.size() - 1; i++) result.push_back(got[i]);
+  endtask
+
+  task automatic cfg_read(int space, int adp, int addr, int size, output dws_t result);
+    dws_t none;
+    cfg(0, space, adp, addr, size, none, result);
+  endtask
+
+  task automatic cfg_write(int space, int adp, int addr, dws_t data);
+    dws_t result;
+    cfg(1, space, adp, addr, data.size(), data, result);
+  endtask
+
+  task automatic cfg_write1(int space, int adp, int addr, bit [31:0] value);
+    dws_t data;
+    data.push_back(value);
+    cfg_write(space, adp, addr, data);
+  endtask
+
+  // Path setup in the documented order, from the far end back: the hop after
+  // this router gets its allocation first, then this router's entry, both
+  // DWs in one write
+  task automatic path_setup(int adp, int hopid, int out_adp, int out_hopid, int credits,
+                            int weight = 1, bit ise = 0, bit ese = 0, int partner_alloc = 16,
+                            bit partner_ise = 0);
+    dws_t data;
+    case (out_adp)
+      Up: lane0.grant(out_hopid, partner_alloc, partner_ise);
+      Down1: lane1.grant(out_hopid, partner_alloc, partner_ise);
+      Down2: lane2.grant(out_hopid, partner_alloc, partner_ise);
+      default: ;
+    endcase
+    data.push_back(path_dw0(out_adp, out_hopid, credits));
+    data.push_back(path_dw1(1, weight, ise, ese));
+    cfg_write(SpacePath, adp, 2 * hopid, data);
+  endtask
+
+  // Teardown in the documented order: this router's entry first
+  task automatic path_remove(int adp, int hopid);
+    bit [31:0] dw1;
+    dw1 = model.path_space[adp][2*hopid+1];
+    dw1[31] = 0;
+    cfg_write1(SpacePath, adp, 2 * hopid + 1, dw1);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Traffic out of the router goes to the scoreboard or to the CM
+
+  int poisoned_seen_before[3];
+
+  always @(posedge clk) begin
+    while (lane0.received.size() != 0) begin
+      ref_pkt packet;
+      packet = lane0.received.pop_front();
+      if (packet.hopid == 0) cm_take(packet);
+      else seen_at(Up, packet, "port 0");
+    end
+    while (lane1.received.size() != 0) seen_at(Down1, lane1.received.pop_front(), "port 1");
+    while (lane2.received.size() != 0) seen_at(Down2, lane2.received.pop_front(), "port 2");
+    while (usb.received.size() != 0) seen_at(Usb, usb.received.pop_front(), "usb3 adapter 7");
+  end
+
+  //--------------------------------------------------------------------------
+  // Credit records: every SYNC carries the allocation of the entry
+
+  int sync_errors = 0;
+  function automatic void check_sync(int adp, bit [25:0] record);
+    path_t entry;
+    int want;
+    if (record[25:23] != RecSync) return;
+    entry = model.path(adp, record[22:16]);
+    want = entry.valid ? entry.credits : 0;
+    if (int'(record[15:8]) != want) begin
+      $error("adapter %0d: SYNC of HopID %0d gives allocation %0d, the entry has %0d", adp,
+             record[22:16], record[15:8], want);
+      sync_errors++;
+    end
+    if (int'(record[7:0]) > want + LanePool) begin
+      $error("adapter %0d: SYNC of HopID %0d holds %0d cells, above %0d allocated plus the pool", adp,
+             record[22:16], record[7:0], want);
+      sync_errors++;
+    end
+  endfunction
+
+  bit sync_check_on = 1;
+  always @(posedge clk) begin
+    if (!rst && sync_check_on) begin
+      if (p0_crec_out_valid) check_sync(Up, p0_crec_out);
+      if (p1_crec_out_valid) check_sync(Down1, p1_crec_out);
+      if (p2_crec_out_valid) check_sync(Down2, p2_crec_out);
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Bring-up
+
+  task automatic reset_router(int cycles = 8);
+    rst <= 1;
+    repeat (cycles) @(posedge clk);
+    rst <= 0;
+    model.reset();
+  endtask
+
+  task automatic wait_port_synced(int port, int limit = 2000);
+    int waited;
+    bit done;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      case (port)
+        0: done = lane0.tx_credit.synced && lane0.rx_synced;
+        1: done = lane1.tx_credit.synced && lane1.rx_synced;
+        default: done = lane2.tx_credit.synced && lane2.rx_synced;
+      endcase
+    end while (!done && waited < limit);
+    check(done, $sformatf("port %0d: credit resync not done after %0d cycles", port, limit));
+  endtask
+
+  task automatic port_up(int port);
+    case (port)
+      0: lane0.bring_up();
+      1: lane1.bring_up();
+      default: lane2.bring_up();
+    endcase
+    model.link_up[2*port+1] = 1;
+    wait_port_synced(port);
+  endtask
+
+  task automatic port_down(int port);
+    case (port)
+      0: lane0.take_down();
+      1: lane1.take_down();
+      default: lane2.take_down();
+    endcase
+    model.link_up[2*port+1] = 0;
+  endtask
+
+  // Wait for a number of new events, or give up after limit cycles
+  task automatic wait_events(int count, int limit = 4000);
+    int waited;
+    waited = 0;
+    while (events_new < count && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  // This router sits behind adapter 3 of the host router, at depth 1
+  localparam bit [55:0] OwnRoute = 56'h03;
+
+  task automatic enumerate(int notif_timeout = 4);
+    dws_t values;
+    cm_forget();
+    cfg_read(SpaceRouter, 0, 0, 7, values);
+    cfg_write1(SpaceRouter, 0, 4, 32'(notif_timeout));
+    cfg_write1(SpaceRouter, 0, 2, OwnRoute[31:0]);
+    cfg_write1(SpaceRouter, 0, 1, 32'h0010_0000);
+    cfg_write1(SpaceRouter, 0, 3, {8'h80, OwnRoute[55:32]});
+    cfg_write1(SpaceRouter, 0, 5, 32'h8000_0000);
+    cfg_read(SpaceRouter, 0, 6, 1, values);
+  endtask
+
+  // Upstream port up and enumerated, downstream ports up with their plug events
+  task automatic start_all(int notif_timeout = 4);
+    int events_before;
+    port_up(0);
+    enumerate(notif_timeout);
+    events_before = events_new;
+    port_up(1);
+    port_up(2);
+    wait_events(events_before + 2);
+    check(events_new == events_before + 2, $sformatf("%0d events after two downstream plugs, expected 2",
+                                              events_new - events_before));
+    repeat (20) @(posedge clk);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // End of test
+
+  task automatic drain(int limit = 40000);
+    int waited;
+    waited = 0;
+    while ((outstanding() != 0 || !lanes_idle()) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (200) @(posedge clk);
+    check(outstanding() == 0, $sformatf("%0d expected packets never arrived", outstanding()));
+    if (outstanding() != 0) begin
+      int shown;
+      shown = 0;
+      foreach (expected[key])
+        for (int i = 0; i < expected[key].size() && shown < 8; i++)
+          if (!expected[key][i].may_drop) begin
+            $display("  missing at adapter %0d: %s", key / 128, expected[key][i].show());
+            shown++;
+          end
+    end
+  endtask
+
+  // Error counters 0 to 6 of an adapter against the prediction
+  task automatic check_counters(int adp, int first = 0, int last = 6);
+    dws_t values;
+    string names[8] = '{"HecCorrected", "HecDropped", "NoPath", "Framing", "Overflow", "Poisoned",
+                        "LinkDiscard", "Ctl"};
+    cfg_read(SpaceCounter, adp, 0, 8, values);
+    if (values.size() != 8) return;
+    for (int c = first; c <= last; c++)
+      check(values[c] == predicted[adp][c], $sformatf(
+            "adapter %0d counter %s is %0d, expected %0d", adp, names[c], values[c], predicted[adp][c]));
+  endtask
+
+  function automatic int counted_drops(dws_t values);
+    return values[CntHecDropped] + values[CntNoPath] + values[CntOverflow] + values[CntPoisoned] +
+        values[CntLinkDiscard];
+  endfunction
+
+  // Data packets in against data packets out plus the drops the router counted
+  task automatic check_balance();
+    dws_t values;
+    int drops;
+    int poisoned_out;
+    drops = 0;
+    foreach (model.kind[a]) begin
+      if (model.kind[a] != KindLane0) continue;
+      cfg_read(SpaceCounter, a, 0, 8, values);
+      if (values.size() == 8) drops += counted_drops(values);
+    end
+    poisoned_out = lane0.poisoned_count + lane1.poisoned_count + lane2.poisoned_count;
+    check(data_in == data_out + drops, $sformatf(
+          "packets in %0d, out %0d, counted drops %0d (%0d of them leaving poisoned)", data_in,
+          data_out, drops, poisoned_out));
+  endtask
+
+  task automatic end_checks();
+    repeat (300) @(posedge clk);
+    checks++;
+    failures += lane0.end_check() + lane1.end_check() + lane2.end_check();
+    failures += usb.errors + cm_errors + sync_errors;
+  endtask
+
+  task automatic finish();
+    if (failures == 0 && checks > 0) $display("TEST PASSED %s: %0d checks", test_name, checks);
+    else $display("TEST FAILED %s: %0d failures in %0d checks", test_name, failures, checks);
+    $finish;
+  endtask
+
+  `include "hu_dev_tests.svh"
+
+  initial begin
+    model = new(1);
+    for (int a = 0; a < 8; a++) for (int c = 0; c < 8; c++) predicted[a][c] = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "enum";
+    if (selfcheck() != 0) $fatal(1, "reference check values failed");
+    checks += 2;
+    reset_router();
+    run_test(test_name);
+    end_checks();
+    finish();
+  end
