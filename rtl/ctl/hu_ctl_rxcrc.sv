@@ -59,10 +59,13 @@ module hu_ctl_rxcrc
 
   // State term after k zero DWs
   function automatic logic [31:0] state_term(input logic [31:0] state, input logic [KBits-1:0] k);
-    logic [31:0] steps[BeatDws+1];
+    logic [31:0] steps  [BeatDws+1];
+    logic [31:0] result;
     steps[0] = state;
     for (int j = 0; j < BeatDws; j++) steps[j+1] = feed_dw(steps[j], '0);
-    return steps[k];
+    result = steps[BeatDws];
+    for (int j = 0; j < BeatDws; j++) if (k == KBits'(j)) result = steps[j];
+    return result;
   endfunction
 
   logic unused_len_bits;
