@@ -81,6 +81,7 @@
                           lost.show()));
     end
     checks++;
+    if (expected[key][0].in_adp inside {1, 3}) lane_delivered++;
     void'(expected[key].pop_front());
     delivered++;
   endfunction
@@ -160,6 +161,8 @@
 
   task automatic lane_send(int port, ref_pkt packet, bit [31:0] fault = 0, int dw_delta = 0);
     packet.fault = fault;
+    packet.in_adp = 2 * port + 1;
+    lane_in++;
     predict(2 * port + 1, packet, fault, dw_delta);
     if (port == 0) lane0.send(packet, fault, dw_delta);
     else lane1.send(packet, fault, dw_delta);
@@ -334,15 +337,54 @@
     end
   endtask
 
-  // Error counters of the router against the model's predicted drops
-  task automatic check_counters(int adp);
-    dws_t values;
-    cfg_read(SpaceCounter, adp, 0, 8, values);
+  // Packets in at the lanes against packets out and counted drops. Every
+  // lane packet ends delivered intact, or counted once as HecDropped,
+  // NoPath, Overflow, Poisoned or LinkDiscard.
+  bit balance_enabled = 0;
+  int lane_in = 0;
+  int lane_delivered = 0;
+
+  task automatic read_counters(int adp, output int values[8]);
+    dws_t none;
+    dws_t answer;
+    bit [3:0] answer_pdf;
+    bit ok;
+    cm.request(PdfRead, 0, SpaceCounter, adp, 0, 8, none, answer, answer_pdf, ok);
+    for (int i = 0; i < 8; i++) values[i] = (ok && answer.size() == 12) ? int'(answer[3+i]) : -1;
+    if (!ok || answer.size() != 12) fail($sformatf("counters of adapter %0d could not be read", adp));
+  endtask
+
+  task automatic balance_check();
+    int values[8];
+    int drops;
+    int sum[8];
+    for (int c = 0; c < 8; c++) sum[c] = 0;
+    for (int adp = 0; adp < 8; adp++) begin
+      read_counters(adp, values);
+      for (int c = 0; c < 8; c++) sum[c] += values[c];
+      for (int c = CntHecCorrected; c <= CntHecDropped; c++) begin
+        check(values[c] == predicted_drops[adp][c], $sformatf(
+              "adapter %0d counter %0d is %0d, the model predicts %0d", adp, c, values[c],
+              predicted_drops[adp][c]));
+      end
+      check(values[CntFraming] >= predicted_drops[adp][CntFraming], $sformatf(
+            "adapter %0d Framing is %0d, the model predicts at least %0d", adp,
+            values[CntFraming], predicted_drops[adp][CntFraming]));
+    end
+    drops = sum[CntHecDropped] + sum[CntNoPath] + sum[CntOverflow] + sum[CntPoisoned] +
+        sum[CntLinkDiscard];
+    $display("balance: %0d lane packets in, %0d delivered, %0d counted drops (HecDropped %0d, NoPath %0d, Overflow %0d, Poisoned %0d, LinkDiscard %0d)",
+             lane_in, lane_delivered, drops, sum[CntHecDropped], sum[CntNoPath], sum[CntOverflow],
+             sum[CntPoisoned], sum[CntLinkDiscard]);
+    check(lane_in == lane_delivered + drops, $sformatf(
+          "%0d lane packets in, but %0d delivered and %0d counted drops", lane_in, lane_delivered,
+          drops));
   endtask
 
   // Credit balance at the end, every cell back
   task automatic end_checks();
     repeat (100) @(posedge clk);
+    if (balance_enabled) balance_check();
     checks++;
     failures += lane0.end_check() + lane1.end_check();
     failures += usb0.errors + usb1.errors + cm.errors + cm.mem.errors;

@@ -482,22 +482,228 @@
     check(doubles == 0 || lane0.lr_req_count > 0, "two-bit faults raised no Link Recovery request");
   endtask
 
+
+  // Hot Plug Events: retransmitted until acknowledged, each retired once,
+  // none while DHP is set
+  task automatic test_notify();
+    int copies;
+    bit [31:0] first;
+    bit [31:0] second;
+    start_all();
+
+    // Both ports came up: one plug event each, acknowledged as they come
+    repeat (1500) @(posedge clk);
+    check(cm.hotplug_seen == 2, $sformatf("%0d Hot Plug Events after both ports came up, expected 2",
+                                          cm.hotplug_seen));
+    foreach (cm.notif_log[i])
+      check(cm.notif_log[i][31] == 1'b0 && cm.notif_log[i][30:29] == 2'(i) &&
+            cm.notif_log[i][5:0] inside {6'(Port0), 6'(Port1)},
+            $sformatf("plug event %0d DW3 %08h", i, cm.notif_log[i]));
+    cm.hotplug_seen = 0;
+    cm.notif_log.delete();
+
+    cfg_write1(SpaceRouter, 0, 4, 32'h0000_0001);
+    cm.ack_notifications = 0;
+
+    // Unplug of port 1, not acknowledged for a while
+    lane1.take_down();
+    model.link_up[Port1] = 0;
+    repeat (1200) @(posedge clk);
+    copies = cm.hotplug_seen;
+    check(copies >= 3, $sformatf("unacknowledged Hot Plug Event sent %0d times in 1,200 cycles with a timeout of 256",
+                                 copies));
+    check(cm.notif_log.size() > 0 && cm.notif_log[0][31] == 1'b1 && cm.notif_log[0][5:0] == 6'(Port1),
+          $sformatf("first Hot Plug Event DW3 %08h, expected unplug of adapter %0d",
+                    cm.notif_log.size() > 0 ? cm.notif_log[0] : 0, Port1));
+    first = cm.notif_log[0];
+    foreach (cm.notif_log[i])
+      check(cm.notif_log[i] == first, $sformatf("copy %0d of the Hot Plug Event reads %08h, first %08h", i, cm.notif_log[i], first));
+
+    // Acknowledge: the copies stop
+    cm.ack_notifications = 1;
+    repeat (800) @(posedge clk);
+    copies = cm.hotplug_seen;
+    repeat (1200) @(posedge clk);
+    check(cm.hotplug_seen == copies, $sformatf("Hot Plug Event still sent after its acknowledgement (%0d more)",
+                                               cm.hotplug_seen - copies));
+
+    // Plug: a new event with the next sequence number
+    lane1.bring_up();
+    model.link_up[Port1] = 1;
+    repeat (1500) @(posedge clk);
+    check(cm.hotplug_seen == copies + 1, $sformatf("plug gave %0d Hot Plug Events, expected 1",
+                                                   cm.hotplug_seen - copies));
+    if (cm.notif_log.size() > 0) begin
+      second = cm.notif_log[cm.notif_log.size()-1];
+      check(second[31] == 1'b0 && second[5:0] == 6'(Port1) && second[30:29] == first[30:29] + 2'd1,
+            $sformatf("plug event DW3 %08h after unplug %08h", second, first));
+    end
+
+    // With DHP set an unplug raises nothing
+    cfg_write1(SpaceAdapter, Port1, 11, 32'h0000_0002);
+    copies = cm.hotplug_seen;
+    lane1.take_down();
+    model.link_up[Port1] = 0;
+    repeat (1500) @(posedge clk);
+    check(cm.hotplug_seen == copies, "unplug with DHP set raised a Hot Plug Event");
+    lane1.bring_up();
+    model.link_up[Port1] = 1;
+    repeat (300) @(posedge clk);
+  endtask
+
+  // The CM times out and retries a write whose answer is held back, and
+  // the router answers the retry without writing again
+  task automatic test_retry();
+    dws_t values;
+    dws_t data;
+    dws_t got;
+    bit [3:0] got_pdf;
+    bit ok;
+    int action;
+    int out_adp;
+    int stale;
+    start_all();
+    cm.timeout_cycles = 600;
+    cm.reg_write(12'h004, 32'h1);
+    fork
+      begin
+        repeat (1500) @(posedge clk);
+        cm.reg_write(12'h004, 32'h3);
+      end
+    join_none
+    data.push_back(32'hC0DE_0001);
+    void'(model.control_down(PdfWrite, make_ctl(0, req_dw3(SpaceRouter, 0, 14, 1, cm.seq), data), action, out_adp));
+    cm.request(PdfWrite, 0, SpaceRouter, 0, 14, 1, data, got, got_pdf, ok);
+    check(ok && got_pdf == PdfWrite, "retried write got no Write Response");
+    check(cm.retry_count >= 2, $sformatf("the CM retried %0d times", cm.retry_count));
+    repeat (500) @(posedge clk);
+    stale = 0;
+    for (int i = 0; i < cm.ctl_rx.size(); i++) if (cm.ctl_rx[i].pdf == PdfWrite) stale++;
+    check(stale == cm.retry_count, $sformatf("%0d more Write Responses for %0d retries", stale, cm.retry_count));
+    cm.ctl_rx.delete();
+    cm.timeout_cycles = 4000;
+    cfg_read(SpaceRouter, 0, 14, 1, values);
+  endtask
+
+  // An AXI error on a receive buffer write stops the receive ring; the CM
+  // recovers it and requests work again
+  task automatic test_axi_err();
+    dws_t values;
+    dws_t none;
+    dws_t got;
+    bit [3:0] got_pdf;
+    bit ok;
+    bit [31:0] value;
+    int guard;
+    start_all();
+    cfg_read(SpaceRouter, 0, 0, 1, values);
+    cm.mem.error_lo = cm.RxBufs;
+    cm.mem.error_hi = cm.RxBufs + 256 * cm.RxSize - 1;
+    cm.retries = 0;
+    cm.timeout_cycles = 2000;
+    cm.request(PdfRead, 0, SpaceRouter, 0, 1, 1, none, got, got_pdf, ok);
+    check(!ok, "a read answered although its receive buffer write failed");
+    cm.reg_read(12'h008, value);
+    check(value[1] == 1'b1 && value[7:6] == 2'b10 && value[14:12] == 3'd2,
+          $sformatf("ERR_STATUS %08h, expected RX_ERR with SLVERR from a buffer write", value));
+    check(cm.irq_count > 0, "no interrupt for the ring error");
+
+    // Recover: disable, wait for idle, clear the error, resume at CONS
+    cm.mem.error_lo = -1;
+    cm.mem.error_hi = -1;
+    cm.reg_write(12'h004, 32'h1);
+    guard = 0;
+    do begin
+      cm.reg_read(12'h004, value);
+      guard++;
+    end while (value[9] && guard < 100);
+    check(!value[9], "receive ring stays busy after the error");
+    cm.reg_write(12'h008, 32'h2);
+    cm.reg_read(12'h050, value);
+    cm.reg_write(12'h050, value);
+    cm.reg_write(12'h004, 32'h3);
+    cm.retries = 3;
+    cm.timeout_cycles = 4000;
+    model.counters[0][CntCtl] = model.counters[0][CntCtl];
+    cfg_read(SpaceRouter, 0, 1, 1, values);
+  endtask
+
+  // Priority 5 (host interface) before priority 2 (lane) at one egress
+  task automatic test_priority();
+    int last_hia;
+    int first_hia;
+    start_all();
+    lane_paths();
+    path_setup(Hia, 40, Port1, 50, 8, 1, 0, 0, 64);
+    path_setup(Port0, 20, Port1, 51, 40, 1, 0, 0, 64);
+    lane1.ready_percent = 0;
+    repeat (50) @(posedge clk);
+    for (int i = 0; i < 40; i++) lane_send(0, data_pkt(4'h9, 20, 64));
+    wait (lane0.idle());
+    for (int i = 0; i < 8; i++) hia_send(data_pkt(4'h9, 40, 64));
+    repeat (1500) @(posedge clk);
+    order_log.delete();
+    lane1.ready_percent = 100;
+    drain();
+
+    // After what the output buffer held (at most 16 packets of two beats),
+    // the eight host packets leave together, ahead of the waiting lane packets
+    first_hia = -1;
+    last_hia = -1;
+    foreach (order_log[i]) begin
+      if (order_log[i] == 50) begin
+        if (first_hia < 0) first_hia = i;
+        last_hia = i;
+      end
+    end
+    $display("priority: host packets left at positions %0d to %0d of %0d", first_hia, last_hia,
+             order_log.size());
+    check(first_hia >= 0 && first_hia <= 16 && last_hia - first_hia == 7, $sformatf(
+          "host packets (priority 5) not served ahead of lane packets (priority 2): positions %0d to %0d",
+          first_hia, last_hia));
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "smoke": test_smoke();
       "enum": test_enum();
-      "lane": test_lane();
-      "latency": test_latency();
+      "lane": begin
+        balance_enabled = 1;
+        test_lane();
+      end
+      "latency": begin
+        balance_enabled = 1;
+        test_latency();
+      end
       "usb3": test_usb3();
       "reset": test_reset();
-      "len256": test_len256();
-      "back2back": test_back2back();
+      "len256": begin
+        balance_enabled = 1;
+        test_len256();
+      end
+      "back2back": begin
+        balance_enabled = 1;
+        test_back2back();
+      end
       "read60": test_read60();
-      "path_writes": test_path_writes();
+      "path_writes": begin
+        balance_enabled = 1;
+        test_path_writes();
+      end
       "updown": test_updown();
       "dup_write": test_dup_write();
-      "eop": test_eop();
-      "hec": test_hec();
+      "eop": begin
+        balance_enabled = 1;
+        test_eop();
+      end
+      "notify": test_notify();
+      "retry": test_retry();
+      "axi_err": test_axi_err();
+      "priority": test_priority();
+      "hec": begin
+        balance_enabled = 1;
+        test_hec();
+      end
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
