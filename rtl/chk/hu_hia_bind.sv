@@ -62,12 +62,8 @@ bind hu_hia_tx hu_hia_tx_chk u_hia_tx_chk (
     .dfifo_count(dfifo_count),
     .arr_push   (rpk_pop),
     .arr_count  (arr_count),
-    .bq_push    (bq_push),
-    .bq_count   (bq_count),
     .r_desc     (r_desc),
     .ofifo_valid(ofifo_valid),
-    .cons_adv   (cons_adv),
-    .err_valid  (err_valid),
     .run        (run),
     .enable     (enable)
 );
@@ -85,14 +81,21 @@ bind hu_hia_rx hu_hia_rx_chk u_hia_rx_chk (
     .ddone_count(ddone_count),
     .wdone_push (wpk_pop),
     .wdone_count(wdone_count),
-    .bq_push    (b_valid && (b_id == IdRxWb)),
-    .bq_count   (bq_count),
     .dbq_pop    (b_data),
     .dbq_valid  (dbq_valid),
     .beat_pop   (beat_pop),
     .beat_valid (beat_valid),
-    .cons_adv   (cons_adv),
-    .err_valid  (err_valid),
     .run        (run),
     .enable     (enable)
+);
+
+bind hu_hia_retire hu_hia_retire_chk u_hia_retire_chk (
+    .clk      (clk),
+    .rst      (rst),
+    .b_valid  (b_valid),
+    .bq_count (bq_count),
+    .cq_count (cq_count),
+    .cons_adv (cons_adv),
+    .err_valid(err_valid),
+    .stopped  (stopped)
 );

@@ -14,14 +14,10 @@ module hu_hia_rx_chk
     input logic [2:0] ddone_count,
     input logic       wdone_push,
     input logic [2:0] wdone_count,
-    input logic       bq_push,
-    input logic [2:0] bq_count,
     input logic       dbq_pop,
     input logic       dbq_valid,
     input logic       beat_pop,
     input logic       beat_valid,
-    input logic       cons_adv,
-    input logic       err_valid,
     input logic       run,
     input logic       enable
 );
@@ -45,18 +41,12 @@ module hu_hia_rx_chk
   assert property (@(posedge clk) disable iff (rst) !(wdone_push && wdone_count == 3'(PktQueue)))
   else $error("data beat queue overflow");
 
-  assert property (@(posedge clk) disable iff (rst) !(bq_push && bq_count == 3'(PktQueue)))
-  else $error("write-back response queue overflow");
-
   // Responses and beats match what was issued and buffered
   assert property (@(posedge clk) disable iff (rst) dbq_pop |-> dbq_valid)
   else $error("data write response with no burst open");
 
   assert property (@(posedge clk) disable iff (rst) beat_pop |-> beat_valid)
   else $error("write beat taken from an empty output buffer");
-
-  assert property (@(posedge clk) disable iff (rst) !(cons_adv && err_valid))
-  else $error("completion and error in one cycle");
 
   assert property (@(posedge clk) disable iff (rst) run |-> $past(enable))
   else $error("receive ring running while disabled");

@@ -12,12 +12,8 @@ module hu_hia_tx_chk
     input logic [2:0] dfifo_count,
     input logic       arr_push,
     input logic [2:0] arr_count,
-    input logic       bq_push,
-    input logic [2:0] bq_count,
     input logic       r_desc,
     input logic       ofifo_valid,
-    input logic       cons_adv,
-    input logic       err_valid,
     input logic       run,
     input logic       enable
 );
@@ -42,16 +38,9 @@ module hu_hia_tx_chk
   assert property (@(posedge clk) disable iff (rst) !(arr_push && arr_count == 3'(PktQueue)))
   else $error("arrival queue overflow");
 
-  assert property (@(posedge clk) disable iff (rst) !(bq_push && bq_count == 3'(WbQueue)))
-  else $error("write-back response queue overflow");
-
   // Every descriptor read returns to an open request
   assert property (@(posedge clk) disable iff (rst) r_desc |-> ofifo_valid)
   else $error("descriptor data with no descriptor read open");
-
-  // One retirement per cycle, never both outcomes
-  assert property (@(posedge clk) disable iff (rst) !(cons_adv && err_valid))
-  else $error("completion and error in one cycle");
 
   // A ring runs only while enabled
   assert property (@(posedge clk) disable iff (rst) run |-> $past(enable))

@@ -106,7 +106,8 @@ module hu_hia_rx
   // Ring state
   logic halted;
   logic xq_stop;
-  logic stopped;
+  logic unused_stopped;
+  logic retire_pending;
   logic busy_q;
   logic start;
 
@@ -192,19 +193,11 @@ module hu_hia_rx
   logic cq_ready;
   logic cq_push;
   cmpl_t cq_new;
-  logic cq_valid;
-  logic cq_pop;
-  cmpl_t cq_head;
-  logic [PktBits-1:0] cq_count;
   logic wbp_ready;
   logic wbp_valid;
   wb_half_t wbp_new;
   wb_half_t wbp_head;
   logic [PktBits-1:0] wbp_count;
-  logic bq_valid;
-  axi_resp_t bq_resp;
-  logic [PktBits-1:0] bq_count;
-  logic retire;
   logic retire_fail;
 
   // Queue levels, spare fields and always-ready inputs that only the checkers read
@@ -214,7 +207,6 @@ module hu_hia_rx
   logic unused_ready4;
   logic unused_ready5;
   logic unused_ready6;
-  logic unused_ready7;
   logic unused_bits;
 
   assign unused_bits = ^{
@@ -227,17 +219,14 @@ module hu_hia_rx
       wdone_count,
       dbq_count,
       ddone_count,
-      cq_head,
-      cq_count,
       wbp_count,
-      bq_count,
       unused_ready1,
       unused_ready2,
       unused_ready3,
       unused_ready4,
       unused_ready5,
       unused_ready6,
-      unused_ready7
+      unused_stopped
   };
 
   // Run control
@@ -256,7 +245,7 @@ module hu_hia_rx
   // Packets waiting in the output buffer are not ring work: they wait for a
   // running ring, so counting them would keep a stopped ring from starting.
   assign busy = ofifo_valid || wr_active || wpk_valid || dbq_valid || ddone_valid ||
-      wdone_valid || xq_valid || cq_valid || wbp_valid || bq_valid;
+      wdone_valid || xq_valid || retire_pending || wbp_valid;
 
   // Descriptor fetch
   assign slots = (SlotBits + 2)'(ofifo_count) + (SlotBits + 2)'(post_count);
@@ -582,22 +571,6 @@ module hu_hia_rx
   end
 
   hu_fifo #(
-      .Width($bits(cmpl_t)),
-      .Depth(PktQueue)
-  ) u_cq (
-      .clk      (clk),
-      .rst      (rst),
-      .flush    (1'b0),
-      .in_valid (cq_push),
-      .in_ready (cq_ready),
-      .in_data  (cq_new),
-      .out_valid(cq_valid),
-      .out_ready(cq_pop),
-      .out_data (cq_head),
-      .count    (cq_count)
-  );
-
-  hu_fifo #(
       .Width($bits(wb_half_t)),
       .Depth(PktQueue)
   ) u_wbp (
@@ -617,57 +590,36 @@ module hu_hia_rx
   assign wb_data  = {wbp_head, {(BeatBits / 2) {1'b0}}};
   assign wb_strb  = {{(AxiStrbBits / 2) {1'b1}}, {(AxiStrbBits / 2) {1'b0}}};
 
-  hu_fifo #(
-      .Width($bits(axi_resp_t)),
-      .Depth(PktQueue)
-  ) u_bq (
+  // Retire in ring order
+  hu_hia_retire u_retire (
       .clk      (clk),
       .rst      (rst),
-      .flush    (1'b0),
-      .in_valid (b_valid && (b_id == IdRxWb)),
-      .in_ready (unused_ready7),
-      .in_data  (b_resp),
-      .out_valid(bq_valid),
-      .out_ready(cq_pop && cq_head.write),
-      .out_data (bq_resp),
-      .count    (bq_count)
+      .restart  (!enable && !busy_q),
+      .in_valid (cq_push),
+      .in_ready (cq_ready),
+      .in_data  (cq_new),
+      .b_valid  (b_valid && (b_id == IdRxWb)),
+      .b_resp   (b_resp),
+      .pending  (retire_pending),
+      .stopped  (unused_stopped),
+      .fail     (retire_fail),
+      .cons_adv (cons_adv),
+      .done_int (done_int),
+      .err_valid(err_valid),
+      .err_src  (err_src),
+      .err_resp (err_resp)
   );
 
-  // Retire in ring order
-  assign cq_pop = cq_valid && (!cq_head.write || bq_valid);
-  assign retire = cq_pop && !stopped;
-  assign retire_fail = cq_head.failed || (cq_head.write && bq_resp != AxiRespOkay);
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      cons_adv  <= 1'b0;
-      done_int  <= 1'b0;
-      err_valid <= 1'b0;
-      err_src   <= ErrSrcNone;
-      err_resp  <= AxiRespOkay;
-    end else begin
-      cons_adv  <= retire && !retire_fail;
-      done_int  <= retire && !retire_fail && cq_head.int_;
-      err_valid <= retire && retire_fail;
-      err_src   <= cq_head.failed ? cq_head.src : ErrSrcWb;
-      err_resp  <= cq_head.failed ? cq_head.resp : bq_resp;
-    end
-  end
-
-  // halted stops new packets, xq_stop drops write-backs behind a failure and
-  // stopped drops retirements behind it
+  // halted stops new packets and xq_stop drops write-backs behind a failure
   always_ff @(posedge clk) begin
     if (rst) begin
       halted  <= 1'b0;
       xq_stop <= 1'b0;
-      stopped <= 1'b0;
     end else begin
-      if (ws_fail || (xq_go && !xq_stop && xq_fail) || (retire && retire_fail)) halted <= 1'b1;
+      if (ws_fail || (xq_go && !xq_stop && xq_fail) || retire_fail) halted <= 1'b1;
       else if (!enable && !busy_q) halted <= 1'b0;
-      if ((xq_go && !xq_stop && xq_fail) || (retire && retire_fail)) xq_stop <= 1'b1;
+      if ((xq_go && !xq_stop && xq_fail) || retire_fail) xq_stop <= 1'b1;
       else if (!enable && !busy_q) xq_stop <= 1'b0;
-      if (retire && retire_fail) stopped <= 1'b1;
-      else if (!enable && !busy_q) stopped <= 1'b0;
     end
   end
 

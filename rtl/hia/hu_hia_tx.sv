@@ -85,6 +85,7 @@ module hu_hia_tx
   // Ring state
   logic halted;
   logic stopped;
+  logic retire_pending;
   logic busy_q;
   logic start;
 
@@ -178,25 +179,16 @@ module hu_hia_tx
   cmpl_t wq_head;
   logic cq_ready;
   logic cq_push;
-  logic cq_valid;
-  logic cq_pop;
-  cmpl_t cq_head;
-  logic [WbBits-1:0] cq_count;
   logic wp_ready;
   logic wp_push;
   logic wp_valid;
   logic [$bits(status_e)-1:0] wp_bits;
-  logic bq_valid;
-  logic bq_push;
-  axi_resp_t bq_resp;
-  logic [WbBits-1:0] bq_count;
   logic [PktBits-1:0] pfifo_count;
   logic [PktBits-1:0] arr_count;
   logic [PktBits-1:0] rpk_count;
   logic [WbBits-1:0] wq_count;
   logic [WbBits-1:0] wp_count;
   logic [BufBits-1:0] dbuf_count;
-  logic retire;
   logic retire_fail;
   wb_dw7_t wb_word;
 
@@ -204,13 +196,10 @@ module hu_hia_tx
   logic unused_ready1;
   logic unused_ready2;
   logic unused_ready3;
-  logic unused_ready4;
   logic unused_bits;
 
   assign unused_bits = ^{
       ofifo_ready,
-      cq_count,
-      bq_count,
       pfifo_count,
       arr_count,
       rpk_count,
@@ -221,11 +210,9 @@ module hu_hia_tx
       dec1_dw2,
       dec1_dw3,
       ev_pkt,
-      cq_head,
       unused_ready1,
       unused_ready2,
-      unused_ready3,
-      unused_ready4
+      unused_ready3
   };
 
   // Run control
@@ -243,7 +230,7 @@ module hu_hia_tx
 
   assign busy = ofifo_valid || dec1_valid || dec2_valid || dfifo_valid || req_active ||
       pfifo_valid || rpk_valid || arr_valid || dbuf_valid || ev_active || enq.valid ||
-      wq_valid || cq_valid || wp_valid || bq_valid;
+      wq_valid || retire_pending || wp_valid;
 
   // Descriptor fetch
   assign slots = (SlotBits + 2)'(ofifo_count) + (SlotBits + 2)'(dfifo_count) +
@@ -609,22 +596,6 @@ module hu_hia_tx
   assign wp_push  = cq_push && wq_head.write;
 
   hu_fifo #(
-      .Width($bits(cmpl_t)),
-      .Depth(WbQueue)
-  ) u_cq (
-      .clk      (clk),
-      .rst      (rst),
-      .flush    (1'b0),
-      .in_valid (cq_push),
-      .in_ready (cq_ready),
-      .in_data  (wq_head),
-      .out_valid(cq_valid),
-      .out_ready(cq_pop),
-      .out_data (cq_head),
-      .count    (cq_count)
-  );
-
-  hu_fifo #(
       .Width($bits(status_e)),
       .Depth(WbQueue)
   ) u_wpend (
@@ -650,57 +621,31 @@ module hu_hia_tx
   assign w_data  = {wb_word, {(BeatBits - 32) {1'b0}}};
   assign w_strb  = {4'hF, {(AxiStrbBits - 4) {1'b0}}};
 
-  assign bq_push = b_valid && (b_id == IdTxWb);
-
-  hu_fifo #(
-      .Width($bits(axi_resp_t)),
-      .Depth(WbQueue)
-  ) u_bq (
+  // Retire in ring order
+  hu_hia_retire u_retire (
       .clk      (clk),
       .rst      (rst),
-      .flush    (1'b0),
-      .in_valid (bq_push),
-      .in_ready (unused_ready4),
-      .in_data  (b_resp),
-      .out_valid(bq_valid),
-      .out_ready(cq_pop && cq_head.write),
-      .out_data (bq_resp),
-      .count    (bq_count)
+      .restart  (!enable && !busy_q),
+      .in_valid (cq_push),
+      .in_ready (cq_ready),
+      .in_data  (wq_head),
+      .b_valid  (b_valid && (b_id == IdTxWb)),
+      .b_resp   (b_resp),
+      .pending  (retire_pending),
+      .stopped  (stopped),
+      .fail     (retire_fail),
+      .cons_adv (cons_adv),
+      .done_int (done_int),
+      .err_valid(err_valid),
+      .err_src  (err_src),
+      .err_resp (err_resp)
   );
 
-  // Retire in ring order
-  assign cq_pop = cq_valid && (!cq_head.write || bq_valid);
-  assign retire = cq_pop && !stopped;
-  assign retire_fail = cq_head.failed || (cq_head.write && bq_resp != AxiRespOkay);
-
+  // halted blocks new work from the moment a failure is in order
   always_ff @(posedge clk) begin
-    if (rst) begin
-      cons_adv  <= 1'b0;
-      done_int  <= 1'b0;
-      err_valid <= 1'b0;
-      err_src   <= ErrSrcNone;
-      err_resp  <= AxiRespOkay;
-    end else begin
-      cons_adv  <= retire && !retire_fail;
-      done_int  <= retire && !retire_fail && cq_head.int_;
-      err_valid <= retire && retire_fail;
-      err_src   <= cq_head.failed ? cq_head.src : ErrSrcWb;
-      err_resp  <= cq_head.failed ? cq_head.resp : bq_resp;
-    end
-  end
-
-  // Halt and stop: halted blocks new work from the moment a failure is in
-  // order, stopped drops every completion behind the failed one.
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      halted  <= 1'b0;
-      stopped <= 1'b0;
-    end else begin
-      if (ev_fail || (retire && retire_fail)) halted <= 1'b1;
-      else if (!enable && !busy_q) halted <= 1'b0;
-      if (retire && retire_fail) stopped <= 1'b1;
-      else if (!enable && !busy_q) stopped <= 1'b0;
-    end
+    if (rst) halted <= 1'b0;
+    else if (ev_fail || retire_fail) halted <= 1'b1;
+    else if (!enable && !busy_q) halted <= 1'b0;
   end
 
 endmodule

@@ -11,12 +11,14 @@ rtl/common/hu_fifo.sv
 rtl/hia/hu_hia_pkg.sv
 rtl/hia/hu_hia_axi.sv
 rtl/hia/hu_hia_regs.sv
+rtl/hia/hu_hia_retire.sv
 rtl/hia/hu_hia_tx.sv
 rtl/hia/hu_hia_rx.sv
 rtl/hia/hu_hia.sv
 rtl/chk/hu_hia_chk.sv
 rtl/chk/hu_hia_tx_chk.sv
 rtl/chk/hu_hia_rx_chk.sv
+rtl/chk/hu_hia_retire_chk.sv
 rtl/chk/hu_hia_bind.sv
 dv/unit/hia/hu_hia_tb_pkg.sv
 dv/unit/hia/hu_hia_tb_mem.sv

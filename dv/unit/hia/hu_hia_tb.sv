@@ -44,6 +44,7 @@ module hu_hia_tb;
   logic irq;
   longint unsigned cycles = 0;
   longint unsigned max_cycles = 3_000_000;
+  bit verbose = 0;
 
   always #5 clk = ~clk;
 
@@ -186,6 +187,7 @@ module hu_hia_tb;
     beats = int'(len_beats(pkt.desc.len));
     while (room < beats) @(posedge clk);
     room -= beats;
+    if (verbose) $display("%0d: egress packet of %0d bytes, room %0d", cycles, pkt.desc.len, room);
     rx_exp.push_back(pkt);
     rx_exp_poison.push_back(poison_sop || poison_eop);
     for (int b = 0; b < beats; b++) begin
@@ -204,6 +206,7 @@ module hu_hia_tb;
       egr.poison <= (beats == 1) ? (poison_sop || poison_eop) :
           (b == 0) ? poison_sop : ((b == beats - 1) ? poison_eop : 1'b0);
       @(posedge clk);
+      if (verbose) $display("%0d: egress beat %0d of %0d", cycles, b, beats);
       egr.valid <= 1'b0;
       while ($urandom_range(99) < egr_gap_pct) @(posedge clk);
     end
@@ -887,6 +890,7 @@ module hu_hia_tb;
     int unsigned value;
     if (!$value$plusargs("test=%s", test)) test = "basic";
     if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
+    verbose = $test$plusargs("verbose");
     axil.awvalid = 1'b0;
     axil.wvalid = 1'b0;
     axil.bready = 1'b0;
