@@ -57,6 +57,11 @@ module hu_buf_chk #(
     input logic                 detach,
     input logic [QueueBits-1:0] pev_queue,
 
+    input logic                store_wr_en,
+    input logic [CellBits-1:0] store_wr_cell,
+    input logic                walk_step,
+    input logic [CellBits-1:0] walk_head,
+
     input logic word_push,
     input logic word_ready,
     input logic grant_push,
@@ -139,6 +144,10 @@ module hu_buf_chk #(
   assert property (store_rd_en |-> cell_done[store_rd_cell] ||
       (wr_active && (wr_cell == store_rd_cell) && ({1'b0, store_rd_word} < wr_words)));
 
+  // The walker leaves a cell alone while it is written
+  a_walk_behind_writer :
+  assert property (walk_step |-> !(wr_active && (wr_cell == walk_head)));
+
   // Cells and credits
   a_cells_conserved :
   assert property (32'(free_count) + occ_sum == Cells);
@@ -156,6 +165,11 @@ module hu_buf_chk #(
       walk_map <= '0;
       for (int q = 0; q < NumQueues; q++) queue_cells[q].delete();
     end else begin
+      if (store_wr_en) begin
+        a_write_held_cell :
+        assert (!free_map[store_wr_cell])
+        else $error("write to free cell %0d", store_wr_cell);
+      end
       if (admit) begin
         a_alloc_free :
         assert (free_map[free_head])
