@@ -18,11 +18,19 @@ module hu_link_chk (
   a_recovery_up :
   assert property (@(posedge clk) disable iff (rst) recovery |-> up);
   a_came_up :
-  assert property (@(posedge clk) disable iff (rst) came_up |-> up && !$past(up));
+  assert property (@(posedge clk) disable iff (rst) came_up |-> up && !went_down);
+  a_came_up_once :
+  assert property (@(posedge clk) disable iff (rst) came_up && !rst |=> !came_up);
   a_went_down :
-  assert property (@(posedge clk) disable iff (rst) went_down |-> !up && $past(up));
+  assert property (@(posedge clk) disable iff (rst) went_down |-> !up && !recovery);
+  a_went_down_once :
+  assert property (@(posedge clk) disable iff (rst) went_down && !rst |=> !went_down);
   a_resync :
-  assert property (@(posedge clk) disable iff (rst) resync |-> up && !recovery && $past(recovery));
+  assert property (@(posedge clk) disable iff (rst) resync |-> up && !recovery && !came_up);
+  a_up_steady :
+  assert property (@(posedge clk) disable iff (rst) $rose(up) |-> came_up);
+  a_down_steady :
+  assert property (@(posedge clk) disable iff (rst) $fell(up) |-> went_down);
   a_remove_paths :
   assert property (@(posedge clk) disable iff (rst) remove_paths |-> went_down);
   a_upstream_loss :

@@ -47,17 +47,16 @@ module hu_link
   logic [PtrBits-1:0] tail;
   logic [CountBits-1:0] count;
 
-  // input register
+  // The pins are sampled in reset too, so a link that is up when reset ends
+  // counts as up, and as just come up, in the first cycle after it.
   always_ff @(posedge clk) begin
-    if (rst) begin
-      up_q <= 1'b0;
-      recovery_q <= 1'b0;
-      lane_disable <= 1'b0;
-    end else begin
-      up_q <= link_up;
-      recovery_q <= link_recovery;
-      lane_disable <= lane0_ctl.lane_disable;
-    end
+    up_q <= link_up;
+    recovery_q <= link_recovery;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) lane_disable <= 1'b0;
+    else lane_disable <= lane0_ctl.lane_disable;
   end
 
   // link state
@@ -67,32 +66,24 @@ module hu_link
     else state_next = LsUp;
   end
 
-  assign plug_event   = (state == LsDown) && (state_next != LsDown);
-  assign unplug_event = (state != LsDown) && (state_next == LsDown);
-
   always_ff @(posedge clk) begin
-    if (rst) begin
-      state <= LsDown;
-      st.came_up <= 1'b0;
-      st.went_down <= 1'b0;
-      st.resync <= 1'b0;
-      remove_paths <= 1'b0;
-      upstream_loss <= 1'b0;
-    end else begin
-      state <= state_next;
-      st.came_up <= plug_event;
-      st.went_down <= unplug_event;
-      st.resync <= (state == LsRecovery) && (state_next == LsUp);
-      remove_paths <= unplug_event && !IsUpstream;
-      upstream_loss <= unplug_event && IsUpstream;
-    end
+    if (rst) state <= LsDown;
+    else state <= state_next;
   end
 
-  assign st.up = (state != LsDown);
-  assign st.recovery = (state == LsRecovery);
+  assign plug_event = (state == LsDown) && (state_next != LsDown);
+  assign unplug_event = (state != LsDown) && (state_next == LsDown);
+
+  assign st.up = (state_next != LsDown);
+  assign st.recovery = (state_next == LsRecovery);
+  assign st.came_up = plug_event;
+  assign st.went_down = unplug_event;
+  assign st.resync = (state == LsRecovery) && (state_next == LsUp);
+  assign remove_paths = unplug_event && !IsUpstream;
+  assign upstream_loss = unplug_event && IsUpstream;
 
   // hot plug event queue
-  assign queue_push = (plug_event || unplug_event) && !IsUpstream && !lane0_ctl.dhp;
+  assign queue_push = (plug_event || unplug_event) && !IsUpstream && !lane0_ctl.dhp && !rst;
   assign queue_pop = notify.valid && notify.ready;
 
   // Plugs and unplugs alternate, so the newest queued event is always the

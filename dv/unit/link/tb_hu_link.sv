@@ -20,6 +20,7 @@ module tb_hu_link;
   logic upstream_loss[NumDuts];
   logic st_up[NumDuts];
   logic st_recovery[NumDuts];
+  logic st_came_up[NumDuts];
   logic notify_valid[NumDuts];
 
   hu_link_if st[NumDuts] ();
@@ -177,6 +178,7 @@ module tb_hu_link;
     assign notify[d].ready = notify_ready;
     assign st_up[d] = st[d].up;
     assign st_recovery[d] = st[d].recovery;
+    assign st_came_up[d] = st[d].came_up;
     assign notify_valid[d] = notify[d].valid;
   end
 
@@ -265,10 +267,18 @@ module tb_hu_link;
     notify_ready <= 1'b1;
     compare_all("queue full");
 
-    // reset with the link up: a plug is seen again
+    // reset with the link up: the first cycle after reset sees the link up
+    // and just come up
     rst <= 1'b1;
     repeat (2) @(posedge clk);
     rst <= 1'b0;
+    @(negedge clk);
+    for (int d = 0; d < NumDuts; d++) begin
+      check(
+          st_up[d] && st_came_up[d], $sformatf(
+          "unit %0d: up %0b came_up %0b in the first cycle after reset", d, st_up[d], st_came_up[d]
+          ));
+    end
     model_state = ModelDown;
     expect_came_up = 0;
     expect_went_down = 0;
