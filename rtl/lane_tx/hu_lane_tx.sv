@@ -132,6 +132,11 @@ module hu_lane_tx
   // formatter and output
   logic f_valid;
   slot_t f_slot;
+  logic slot_new;
+  logic direct;
+  logic fmt_valid;
+  slot_t fmt_slot;
+  beat_t fmt_raw;
   slot_t s_slot;
   beat_t ram_rdata;
   beat_t f_raw;
@@ -361,50 +366,59 @@ module hu_lane_tx
       f_valid <= 1'b0;
       f_slot  <= '0;
     end else begin
-      f_valid <= take_tail || (take && !(seq_in_pkt ? seq_drop : head_drop));
+      f_valid <= slot_new && !direct;
       f_slot  <= s_slot;
     end
   end
 
   assign f_raw = f_slot.bypass ? egr_data_q : ram_rdata;
 
+  // A slot that needs no store read (an arriving beat on an empty buffer,
+  // or a tail) is formatted in its own cycle when the formatter is free,
+  // which saves a cycle of idle latency.
+  assign slot_new = take_tail || (take && !(seq_in_pkt ? seq_drop : head_drop));
+  assign direct = slot_new && !f_valid && (take_tail || bypass);
+  assign fmt_valid = f_valid || direct;
+  assign fmt_slot = f_valid ? f_slot : s_slot;
+  assign fmt_raw = f_valid ? f_raw : egr.data;
+
   always_comb begin
     hdr_t header;
 
-    header = f_slot.hdr;
+    header = fmt_slot.hdr;
     header.hec = hec_calc(header[31:8]);
 
-    unique case (f_slot.kind)
-      SlotFirst: f_beat = {f_raw[BeatBits-33:0], header};
-      SlotMiddle: f_beat = {f_raw[BeatBits-33:0], carry};
+    unique case (fmt_slot.kind)
+      SlotFirst: f_beat = {fmt_raw[BeatBits-33:0], header};
+      SlotMiddle: f_beat = {fmt_raw[BeatBits-33:0], carry};
       default: f_beat = {{(BeatBits - 32) {1'b0}}, carry};
     endcase
 
     // zero the bytes past the payload, padding included
     for (int dw = 0; dw < BeatDws; dw++) begin
       for (int j = 0; j < 4; j++) begin
-        if (4 * dw + j >= int'(f_slot.bytes)) f_beat[32*dw+31-8*j-:8] = '0;
+        if (4 * dw + j >= int'(fmt_slot.bytes)) f_beat[32*dw+31-8*j-:8] = '0;
       end
     end
 
     f_out.data = f_beat;
-    f_out.sop = f_slot.sop;
-    f_out.eop = f_slot.eop;
-    f_out.dws = (f_slot.bytes == '0) ? dwcnt_t'(BeatDws) : dwcnt_t'((f_slot.bytes + 6'd3) >> 2);
-    f_out.poison = f_slot.poison;
+    f_out.sop = fmt_slot.sop;
+    f_out.eop = fmt_slot.eop;
+    f_out.dws = (fmt_slot.bytes == '0) ? dwcnt_t'(BeatDws) : dwcnt_t'((fmt_slot.bytes + 6'd3) >> 2);
+    f_out.poison = fmt_slot.poison;
     f_out.filler = 1'b0;
-    f_out.hopid = f_slot.hopid;
-    f_out.epoch = f_slot.epoch;
+    f_out.hopid = fmt_slot.hopid;
+    f_out.epoch = fmt_slot.epoch;
   end
 
   always_ff @(posedge clk) begin
-    if (f_valid && (f_slot.kind != SlotTail)) carry <= f_raw[BeatBits-1-:32];
+    if (fmt_valid && (fmt_slot.kind != SlotTail)) carry <= fmt_raw[BeatBits-1-:32];
   end
 
   // ---------------------------------------------------------------------
   // Output register with a small queue behind it
 
-  assign out_fifo_in_valid = f_valid && !(o_load && !out_fifo_valid);
+  assign out_fifo_in_valid = fmt_valid && !(o_load && !out_fifo_valid);
 
   hu_fifo #(
       .Width($bits(lane_beat_t)),
@@ -448,7 +462,7 @@ module hu_lane_tx
       o_beat.filler <= 1'b1;
       o_beat.epoch <= epoch;
     end else if (o_load) begin
-      o_valid <= out_fifo_valid || f_valid;
+      o_valid <= out_fifo_valid || fmt_valid;
       o_beat  <= out_fifo_valid ? out_fifo_data : f_out;
     end
   end

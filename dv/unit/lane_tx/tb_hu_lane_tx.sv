@@ -587,8 +587,12 @@ module tb_hu_lane_tx;
     int held_of[NumHopIds];
     int count_before;
     ready_pct = 100;
-    send_flow(random_pkt(13, 256));
-    send_flow(random_pkt(13, 100));
+    fork
+      begin
+        send_flow(random_pkt(13, 256));
+        send_flow(random_pkt(13, 100));
+      end
+    join_none
     wait (rx_mid == 1'b1);
     @(negedge clk);
     link.recovery = 1'b1;
@@ -599,6 +603,7 @@ module tb_hu_lane_tx;
     rx_mid = 1'b0;
     repeat (30) @(negedge clk);
     check(discard_count == count_before + 1, "the cut packet is not counted once");
+    wait fork;
     link.recovery = 1'b0;
     link.resync   = 1'b1;
     @(negedge clk);
