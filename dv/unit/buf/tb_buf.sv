@@ -105,6 +105,7 @@ module tb_buf #(
   int num_hops = 6;
   int hold_deq = 0;
   int max_reqs = 2;
+  int pev_inflight = 0;
 
   //--------------------------------------------------------------------------
   // Scoreboard state
@@ -417,32 +418,71 @@ module tb_buf #(
     end
 
     // Protocol and control stores: events and drops resolve packets in send
-    // order. The stimulus keeps path events away from packets in flight, so
-    // no packet is flushed before its event.
+    // order. Normally the stimulus keeps path events away from packets in
+    // flight. With in-flight path events a packet whose path changed after it
+    // was sent may end as an event, a drop or a flush, so it may be skipped;
+    // the balance at the end still counts every packet once.
     if (!IsLane && o_ev_valid) begin
-      check(m_unresolved.size() != 0, "event with no packet in flight");
-      if (m_unresolved.size() != 0) begin
+      Pkt found;
+      found = null;
+      while (m_unresolved.size() != 0) begin
         p = m_unresolved.pop_front();
-        check(!p.drop_expected, $sformatf("packet %0d on a removed path was enqueued", p.id));
-        check(
-            int'(p.desc.in_hopid) == o_ev_in_hopid && int'(p.desc.out_adp) == o_ev_adp &&
-                  int'(p.desc.out_hopid) == o_ev_out_hopid,
-            $sformatf("event fields do not match packet %0d", p.id));
-        p.ev_cycle = c + 1;
-        p.resolved = 1'b1;
-        m_queue[p.queue].push_back(p);
-        avail[p.queue]++;
-        last_event[p.queue] = c + 1;
+        if (int'(p.desc.in_hopid) == o_ev_in_hopid && int'(p.desc.out_adp) == o_ev_adp &&
+            int'(p.desc.out_hopid) == o_ev_out_hopid) begin
+          found = p;
+          break;
+        end
+        check(pev_inflight && last_pev[p.queue] >= p.sop_cycle, $sformatf(
+              "packet %0d on queue %0d has no event (sent %0d, eop %0d, path event %0d, drop expected %0b; event in %0d out %0d/%0d)",
+              p.id,
+              p.queue,
+              p.sop_cycle,
+              p.eop_cycle,
+              last_pev[p.queue],
+              p.drop_expected,
+              o_ev_in_hopid,
+              o_ev_adp,
+              o_ev_out_hopid
+              ));
+        m_flush_maybe[p.queue]++;
+      end
+      check(found != null, "event matches no packet in flight");
+      if (found != null) begin
+        check(!found.drop_expected || (pev_inflight && last_pev[found.queue] >= found.sop_cycle),
+              $sformatf("packet %0d on a removed path was enqueued", found.id));
+        found.ev_cycle = c + 1;
+        found.resolved = 1'b1;
+        m_queue[found.queue].push_back(found);
+        avail[found.queue]++;
+        last_event[found.queue] = c + 1;
         n_admit++;
       end
     end
-    if (!IsLane && o_err[ErrNoPath] && !cret_flush_v[c+1]) begin
-      check(m_unresolved.size() != 0, "path drop with no packet in flight");
-      if (m_unresolved.size() != 0) begin
-        p = m_unresolved.pop_front();
-        check(p.drop_expected, $sformatf("packet %0d on a valid path was dropped", p.id));
-        p.resolved = 1'b1;
-        dropped[p.queue]++;
+    if (!IsLane && !IsCtl) begin
+      check((o_err[ErrNoPath] && !cret_flush_v[c+1]) == o_drop_valid,
+            "path drop without its credit return or count");
+    end
+    if (!IsLane && o_drop_valid) begin
+      Pkt found;
+      found = null;
+      // A packet sent to a removed path goes first; a packet whose path
+      // changed in flight may have been flushed instead
+      for (int pass = 0; pass < 2 && found == null; pass++) begin
+        foreach (m_unresolved[i]) begin
+          p = m_unresolved[i];
+          if (p.queue == o_drop_hop && (pass == 0 ? p.drop_expected :
+                                        (pev_inflight && last_pev[p.queue] >= p.sop_cycle))) begin
+            found = p;
+            m_unresolved.delete(i);
+            break;
+          end
+        end
+      end
+      check(found != null, $sformatf(
+            "path drop on queue %0d matches no packet in flight", o_drop_hop));
+      if (found != null) begin
+        found.resolved = 1'b1;
+        dropped[found.queue]++;
         n_drop_nopath++;
       end
     end
@@ -685,6 +725,15 @@ module tb_buf #(
     end
   endfunction
 
+  // A new path never reuses the Output HopID of the entry it replaces, so
+  // events of the old and the new path can be told apart
+  function automatic hopid_t new_out_hopid(hopid_t old);
+    hopid_t pick;
+    pick = hopid_t'($urandom_range(127, 8));
+    if (pick == old) pick = (old == 7'd127) ? 7'd8 : old + 7'd1;
+    return pick;
+  endfunction
+
   task automatic drive_pathev();
     int h;
     path_entry_t o, n;
@@ -713,14 +762,14 @@ module tb_buf #(
       n.dw1.ce = 1'($urandom);
       n.dw1.counter_id = 11'($urandom_range(9));
       n.dw0.out_adapter = adp_field_t'($urandom_range(7));
-      n.dw0.out_hopid = hopid_t'($urandom_range(127, 8));
+      n.dw0.out_hopid = new_out_hopid(o.dw0.out_hopid);
     end else begin
       int roll = $urandom_range(99);
       if (roll < 40) begin
         n.dw1.valid = 1'b0;
       end else if (roll < 70) begin
         n.dw0.credits   = 7'($urandom_range(max_pca, min_pca));
-        n.dw0.out_hopid = hopid_t'($urandom_range(127, 8));
+        n.dw0.out_hopid = new_out_hopid(o.dw0.out_hopid);
       end else begin
         n.dw1.ise = !o.dw1.ise;
         n.dw1.weight = 4'($urandom);
@@ -741,18 +790,10 @@ module tb_buf #(
 
   // A protocol store path changes only with none of its packets in flight
   function automatic bit pev_quiet(int h);
+    if (pev_inflight) return 1'b1;
     if (tx_pkt != null && tx_pkt.queue == h) return 1'b0;
     foreach (m_unresolved[i]) if (m_unresolved[i].queue == h) return 1'b0;
     return 1'b1;
-  endfunction
-
-  // Stray requests in the protocol and control stores go only where no
-  // packet is on its way, because those queues hold packets before their event
-  function automatic bit stray_ok(int q);
-    if (IsLane) return 1'b1;
-    if (q >= NumQ) return 1'b1;
-    foreach (m_unresolved[i]) if (m_unresolved[i].queue == q) return 1'b0;
-    return m_queue[q].size() == 0;
   endfunction
 
   task automatic drive_deq();
@@ -774,7 +815,6 @@ module tb_buf #(
       end else begin
         q = IsCtl ? $urandom_range(9) :
             (($urandom_range(1)) ? hops[$urandom_range(num_hops-1)] : $urandom_range(127));
-        if (!stray_ok(q)) return;
       end
       deq.req_valid  = 1'b1;
       deq.req_queue  = hopid_t'(q);
@@ -861,6 +901,7 @@ module tb_buf #(
     void'($value$plusargs("num_hops=%d", num_hops));
     void'($value$plusargs("hold_deq=%d", hold_deq));
     void'($value$plusargs("max_reqs=%d", max_reqs));
+    void'($value$plusargs("pev_inflight=%d", pev_inflight));
     if (num_hops > MaxHops) num_hops = MaxHops;
     for (int i = 0; i < MaxHops; i++) hops[i] = IsLane ? 1 + i : 8 + i;
 
@@ -977,7 +1018,12 @@ module tb_buf #(
             m_held[q] != 0 && IsLane)
           busy = 1'b1;
       end
-      if (!IsLane && m_unresolved.size() != 0) busy = 1'b1;
+      if (!IsLane) begin
+        foreach (m_unresolved[i]) begin
+          if (!(pev_inflight && last_pev[m_unresolved[i].queue] >= m_unresolved[i].sop_cycle))
+            busy = 1'b1;
+        end
+      end
       if (!busy && drain_cycles > 40) break;
     end
     final_checks();
