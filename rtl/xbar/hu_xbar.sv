@@ -146,9 +146,12 @@ module hu_xbar
   // Outcomes routed back to the egresses
   always_comb begin
     for (int unsigned e = 0; e < NumXp; e++) begin
-      lose_valid[e] = req_valid[e] && !win[req_src[e]][e];
-      res_valid[e]  = '0;
-      res_grant[e]  = '0;
+      lose_valid[e] = req_valid[e];
+      for (int unsigned i = 0; i < NumXp; i++) begin
+        if ((req_src[e] == xp_t'(i)) && win[i][e]) lose_valid[e] = 1'b0;
+      end
+      res_valid[e] = '0;
+      res_grant[e] = '0;
       for (int unsigned s = 0; s < NumSlots; s++) res_len[e][s] = '0;
       for (int unsigned i = 0; i < NumXp; i++) begin
         if (in_res_valid[i] && (in_res_egress[i] == xp_t'(e))) begin
@@ -201,8 +204,12 @@ module hu_xbar
   // Stream movement. An ingress may send only to an egress it owns.
   always_comb begin
     for (int unsigned i = 0; i < NumXp; i++) begin
-      rd_ready[i] = !rst && head_valid[i] && owned[head_egress[i]] &&
-          (owner[head_egress[i]] == xp_t'(i));
+      rd_ready[i] = 1'b0;
+      for (int unsigned e = 0; e < NumXp; e++) begin
+        if ((head_egress[i] == xp_t'(e)) && owned[e] && (owner[e] == xp_t'(i))) begin
+          rd_ready[i] = !rst && head_valid[i];
+        end
+      end
       take[i] = rd_valid[i] && rd_ready[i];
       head_pop[i] = take[i] && rd_eop[i];
     end
@@ -227,9 +234,13 @@ module hu_xbar
             !(owned[e] && (owner[e] == xp_t'(i)));
       end
       any_wait = |waiting;
+      // lowest waiting ingress at or after the pointer, else the lowest
       pick = '0;
-      for (int d = NumXp - 1; d >= 0; d--) begin
-        if (waiting[(int'(owner_rr[e])+d)%NumXp]) pick = xp_t'((int'(owner_rr[e]) + d) % NumXp);
+      for (int i = NumXp - 1; i >= 0; i--) begin
+        if (waiting[i]) pick = xp_t'(i);
+      end
+      for (int i = NumXp - 1; i >= 0; i--) begin
+        if (waiting[i] && (xp_t'(i) >= owner_rr[e])) pick = xp_t'(i);
       end
     end
 
@@ -254,11 +265,36 @@ module hu_xbar
   for (genvar e = 0; e < NumXp; e++) begin : g_dout
     logic send;
     logic drop;
-    xp_t  src;
+    logic src_take;
+    logic src_discard;
+    logic src_sop;
+    logic src_eop;
+    logic src_poison;
+    beat_t src_data;
+    pkt_desc_t src_desc;
 
-    assign src  = owner[e];
-    assign send = owned[e] && take[src] && (head_egress[src] == xp_t'(e)) && !head_discard[src];
-    assign drop = owned[e] && take[src] && (head_egress[src] == xp_t'(e)) && head_discard[src];
+    always_comb begin
+      src_take = 1'b0;
+      src_sop = 1'b0;
+      src_eop = 1'b0;
+      src_poison = 1'b0;
+      src_data = '0;
+      src_desc = '0;
+      src_discard = 1'b0;
+      for (int unsigned i = 0; i < NumXp; i++) begin
+        if (owner[e] == xp_t'(i)) begin
+          src_take = owned[e] && take[i] && (head_egress[i] == xp_t'(e));
+          src_discard = head_discard[i];
+          src_sop = rd_sop[i];
+          src_eop = rd_eop[i];
+          src_poison = rd_poison[i];
+          src_data = rd_data[i];
+          src_desc = rd_desc[i];
+        end
+      end
+      send = src_take && !src_discard;
+      drop = src_take && src_discard;
+    end
 
     always_ff @(posedge clk) begin
       if (rst || clear) begin
@@ -269,17 +305,17 @@ module hu_xbar
         discard_pulse[e] <= 1'b0;
       end else begin
         out_valid[e] <= send;
-        out_sop[e] <= send && rd_sop[src];
-        out_eop[e] <= send && rd_eop[src];
-        out_poison[e] <= send && rd_poison[src];
-        discard_pulse[e] <= drop && rd_eop[src];
+        out_sop[e] <= send && src_sop;
+        out_eop[e] <= send && src_eop;
+        out_poison[e] <= send && src_poison;
+        discard_pulse[e] <= drop && src_eop;
       end
     end
 
     // data and descriptor need no reset, valid qualifies them
     always_ff @(posedge clk) begin
-      out_data[e] <= rd_data[src];
-      out_desc[e] <= rd_desc[src];
+      out_data[e] <= src_data;
+      out_desc[e] <= src_desc;
     end
 
     assign egr[e].valid = out_valid[e];

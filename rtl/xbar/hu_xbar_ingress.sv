@@ -124,17 +124,23 @@ module hu_xbar_ingress
     any_win = 1'b0;
     win_ask = '0;
     if (q_in_ready) begin
-      for (int d = NumXp - 1; d >= 0; d--) begin
-        if (asking[(int'(rr_next)+d)%NumXp]) begin
+      // lowest asking egress at or after the pointer, else the lowest
+      for (int e = NumXp - 1; e >= 0; e--) begin
+        if (asking[e]) begin
           any_win = 1'b1;
-          win_ask.egress = xp_t'((int'(rr_next) + d) % NumXp);
+          win_ask.egress = xp_t'(e);
         end
       end
-      if (any_win) begin
-        win[win_ask.egress] = 1'b1;
-        win_ask.hop = req_queue[win_ask.egress];
-        win_ask.slot = req_slot[win_ask.egress];
-        win_ask.discard = req_discard[win_ask.egress];
+      for (int e = NumXp - 1; e >= 0; e--) begin
+        if (asking[e] && (xp_t'(e) >= rr_next)) win_ask.egress = xp_t'(e);
+      end
+      for (int e = 0; e < NumXp; e++) begin
+        if (any_win && (win_ask.egress == xp_t'(e))) begin
+          win[e] = 1'b1;
+          win_ask.hop = req_queue[e];
+          win_ask.slot = req_slot[e];
+          win_ask.discard = req_discard[e];
+        end
       end
     end
   end

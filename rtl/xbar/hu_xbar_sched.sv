@@ -237,8 +237,11 @@ module hu_xbar_sched
       sel_mask = ge_mask[sel_level];
     end else begin
       // next group with anything, wrapping back to the start group
-      for (int d = Groups - 1; d >= 1; d--) begin
-        if (gany[sel_level][(int'(gs)+d)%Groups]) sel_group = group_t'((int'(gs) + d) % Groups);
+      for (int g = Groups - 1; g >= 0; g--) begin
+        if (gany[sel_level][g]) sel_group = group_t'(g);
+      end
+      for (int g = Groups - 1; g >= 0; g--) begin
+        if (gany[sel_level][g] && (group_t'(g) > gs)) sel_group = group_t'(g);
       end
     end
   end
@@ -271,8 +274,14 @@ module hu_xbar_sched
   end
 
   always_comb begin
-    p_slice = lv[s_level][s_group*GroupW+:GroupW] & s_mask;
-    p_fresh = fresh[s_group*GroupW+:GroupW];
+    p_slice = '0;
+    p_fresh = '0;
+    for (int g = 0; g < Groups; g++) begin
+      if (s_group == group_t'(g)) begin
+        p_slice = lv[s_level][g*GroupW+:GroupW] & s_mask;
+        p_fresh = fresh[g*GroupW+:GroupW];
+      end
+    end
     p_onehot = p_slice & (~p_slice + slice_t'(1));
     p_found = |p_slice;
     p_index = '0;
@@ -280,13 +289,15 @@ module hu_xbar_sched
     p_queue = '0;
     p_weight = '0;
     p_last = 1'b0;
-    for (int j = 0; j < GroupW; j++) begin
-      if (p_onehot[j]) begin
-        p_index = ingroup_t'(j);
-        p_src = fsrc[s_group*GroupW+j];
-        p_queue = fqueue[s_group*GroupW+j];
-        p_weight = fweight[s_group*GroupW+j];
-        p_last = cnt_one[s_group*GroupW+j];
+    for (int g = 0; g < Groups; g++) begin
+      for (int j = 0; j < GroupW; j++) begin
+        if ((s_group == group_t'(g)) && p_onehot[j]) begin
+          p_index = ingroup_t'(j);
+          p_src = fsrc[g*GroupW+j];
+          p_queue = fqueue[g*GroupW+j];
+          p_weight = fweight[g*GroupW+j];
+          p_last = cnt_one[g*GroupW+j];
+        end
       end
     end
     p_flow = (Groups > 1) ? flow_t'({s_group, p_index}) : flow_t'(p_index);

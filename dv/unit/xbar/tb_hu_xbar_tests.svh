@@ -401,6 +401,43 @@ task automatic test_flush(input bit use_reset);
   finish_traffic(10000);
 endtask
 
+// Idle latency against the architecture's budget: the enqueue event in
+// cycle 4, the dequeue request by cycle 7, and the crossbar register one
+// cycle after the buffer's beat
+int lat_clock;
+int lat_ev;
+int lat_req;
+int lat_rd;
+int lat_out;
+
+always @(posedge clk) begin
+  lat_clock++;
+  if (lat_ev < 0 && ev_valid[3]) lat_ev = lat_clock;
+  if (lat_req < 0 && dq_req_valid[3]) lat_req = lat_clock;
+  if (lat_rd < 0 && rd_valid_m[3] && rd_ready_s[3]) lat_rd = lat_clock;
+  if (lat_out < 0 && eg_valid[1]) lat_out = lat_clock;
+end
+
+task automatic test_latency();
+  set_path(3, 10, 1, 20, 2, 1, 1'b0, 8);
+  for (int k = 0; k < 3; k++) begin
+    wait_cycles(40);
+    lat_ev  = -1;
+    lat_req = -1;
+    lat_rd  = -1;
+    lat_out = -1;
+    offer(3, 10, 256);
+    wait_cycles(40);
+    $display("latency: request %0d cycles after the event, output %0d after the beat",
+             lat_req - lat_ev, lat_out - lat_rd);
+    check(lat_ev >= 0 && lat_req - lat_ev <= 3, $sformatf("request %0d cycles after the event",
+                                                          lat_req - lat_ev));
+    check(lat_rd >= 0 && lat_out - lat_rd == 1, $sformatf("output %0d cycles after the beat",
+                                                          lat_out - lat_rd));
+  end
+  finish_traffic(2000);
+endtask
+
 task automatic run_test(input string name);
   stop_feed = 1'b0;
   case (name)
@@ -413,6 +450,7 @@ task automatic run_test(input string name);
     "discard": test_discard();
     "hold": test_hold();
     "random": test_random(10000);
+    "latency": test_latency();
     "clear": test_flush(1'b0);
     "reset": test_flush(1'b1);
     default: fail($sformatf("unknown test %s", name));
