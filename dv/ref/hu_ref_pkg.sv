@@ -680,6 +680,12 @@ package hu_ref_pkg;
       dup_valid = 0;
     endfunction
 
+    // Unplug of a downstream port: its Lane 0 adapter's paths become invalid
+    function void unplug(int adp);
+      link_up[adp] = 0;
+      for (int h = 1; h < 128; h++) path_space[adp][2*h+1][31] = 1'b0;
+    endfunction
+
     function int cells_of(int adp);
       case (kind[adp])
         KindLane0: return LaneCellsTotal;

@@ -97,7 +97,9 @@ module hu_tb_cm (
   // Packets the router sent to adapter 5
   ref_pkt ctl_rx[$];
   ref_pkt data_rx[$];
-  ref_pkt hotplug_q[$];
+  ref_pkt ack_q[$];
+  int hotplug_events;
+  int notif_copies;
   int rx_status[$];
   int notif_seen;
   int hotplug_seen;
@@ -254,6 +256,7 @@ module hu_tb_cm (
     rx_next = 0;
     reg_write(RegRxProd, rx_prod);
     tx_prod = 0;
+    event_seen = 0;
     reg_write(RegIntMask, 32'hF);
     reg_write(RegIntCtl, 32'h1);
     reg_write(RegCtrl, 32'h3);
@@ -362,20 +365,45 @@ module hu_tb_cm (
     end
     if (packet.hopid != 0) data_rx.push_back(packet);
     else if (packet.pdf == PdfHotPlug) begin
+      bit [31:0] dw3;
+      dw3 = bytes_to_dws(packet.data)[2];
       hotplug_seen++;
-      notif_log.push_back(bytes_to_dws(packet.data)[2]);
-      hotplug_q.push_back(packet);
-    end else ctl_rx.push_back(packet);
+      notif_log.push_back(dw3);
+      if (!is_copy(dw3[30:29])) hotplug_events++;
+      note_event(dw3[30:29]);
+      ack_q.push_back(packet);
+    end else if (packet.pdf == PdfNotif && packet.len == 16 &&
+                 is_copy(bytes_to_dws(packet.data)[2][31:30])) begin
+      notif_copies++;
+      ack_q.push_back(packet);
+    end else begin
+      if (packet.pdf == PdfNotif && packet.len == 16) note_event(bytes_to_dws(packet.data)[2][31:30]);
+      ctl_rx.push_back(packet);
+    end
   endfunction
 
-  // Hot Plug Events are acknowledged as they come
+  // Events share one 2-bit sequence number. An event with the number of the
+  // last one seen is a copy, acknowledged again and otherwise ignored.
+  bit event_seen = 0;
+  bit [1:0] event_seq;
+
+  function automatic bit is_copy(bit [1:0] seq_number);
+    return event_seen && seq_number == event_seq;
+  endfunction
+
+  function automatic void note_event(bit [1:0] seq_number);
+    event_seen = 1;
+    event_seq  = seq_number;
+  endfunction
+
+  // Hot Plug Events and copies of Notifications are acknowledged as they come
   initial begin
     forever begin
       @(posedge clk);
-      if (hotplug_q.size() != 0 && ack_notifications) begin
+      if (ack_q.size() != 0 && ack_notifications) begin
         ref_pkt event_packet;
-        event_packet = hotplug_q.pop_front();
-        acknowledge(bytes_to_dws(event_packet.data), 1);
+        event_packet = ack_q.pop_front();
+        acknowledge(bytes_to_dws(event_packet.data), event_packet.pdf == PdfHotPlug);
       end
     end
   end

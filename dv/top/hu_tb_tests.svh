@@ -452,13 +452,20 @@
     drain();
   endtask
 
-  // One- and two-bit header faults
+  // One- and two-bit header faults on every header bit, Length included;
+  // one fault in 8 flips a HopID bit into another valid path's HopID
   task automatic test_hec();
     int count;
     int doubles;
+    int max_len;
+    int double_in;
     if (!$value$plusargs("faults=%d", count)) count = 2000;
+    if (!$value$plusargs("max_len=%d", max_len)) max_len = 64;
+    if (!$value$plusargs("double_in=%d", double_in)) double_in = 4;
+    watchdog_limit = 200000 + 400 * count;
     start_all();
     lane_paths();
+    lane0.recovery_cycles = 4;
     doubles = 0;
     for (int i = 0; i < count; i++) begin
       bit [31:0] fault;
@@ -466,22 +473,21 @@
       int second;
       first = $urandom_range(31);
       fault = 32'd1 << first;
-      if ($urandom_range(3) == 0) begin
+      if ($urandom_range(double_in - 1) == 0) begin
         do second = $urandom_range(31); while (second == first);
         fault |= 32'd1 << second;
         doubles++;
       end else if ($urandom_range(7) == 0) fault = 32'd1 << 16;
-      lane_send(0, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(64, 1)), fault);
-      lane_send(0, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(64, 1)));
+      lane_send(0, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(max_len, 1)), fault);
+      lane_send(0, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(max_len, 1)));
       if (i % 50 == 49) wait (lane0.idle());
     end
     drain(200000);
     $display("hec: %0d faults, %0d of two bits, %0d Link Recovery requests", count, doubles,
              lane0.lr_req_count);
-    if (failures != 0) foreach (lane0.recovery_log[i]) $display("hec: Recovery at cycle %0d", lane0.recovery_log[i]);
     check(doubles == 0 || lane0.lr_req_count > 0, "two-bit faults raised no Link Recovery request");
+    if (failures != 0) foreach (lane0.recovery_log[i]) $display("hec: Recovery at cycle %0d", lane0.recovery_log[i]);
   endtask
-
 
   // Hot Plug Events: retransmitted until acknowledged, each retired once,
   // none while DHP is set
@@ -663,6 +669,151 @@
           first_hia, last_hia));
   endtask
 
+  // Throughput: both ports loaded at line rate on a permutation (0 to 1,
+  // 1 to 0), four paths each, payloads of 64 to 256 bytes. Header and
+  // payload bytes leaving each port are measured over 20,000 cycles.
+  longint tx_bytes[2];
+  bit measuring = 0;
+  always @(posedge clk) begin
+    if (measuring && p0_tx_valid && p0_tx_ready) tx_bytes[0] += 4 * (p0_tx_eop ? p0_tx_dws : 8);
+    if (measuring && p1_tx_valid && p1_tx_ready) tx_bytes[1] += 4 * (p1_tx_eop ? p1_tx_dws : 8);
+  end
+
+  task automatic test_throughput();
+    int count;
+    int min_len;
+    int max_len;
+    real rate[2];
+    if (!$value$plusargs("packets=%d", count)) count = 4800;
+    if (!$value$plusargs("min_len=%d", min_len)) min_len = 64;
+    if (!$value$plusargs("max_len=%d", max_len)) max_len = 256;
+    watchdog_limit = 400000;
+    start_all();
+    lane_paths(20, 64);
+    lane0.full_rate = 1;
+    lane1.full_rate = 1;
+    for (int i = 0; i < count; i++) begin
+      lane_send(0, data_pkt(4'h9, 8 + (i % 4), $urandom_range(max_len, min_len)));
+      lane_send(1, data_pkt(4'h9, 8 + (i % 4), $urandom_range(max_len, min_len)));
+    end
+    repeat (2000) @(posedge clk);
+    tx_bytes[0] = 0;
+    tx_bytes[1] = 0;
+    measuring = 1;
+    repeat (20000) @(posedge clk);
+    measuring = 0;
+    check(!lane0.idle() && !lane1.idle(), "the offered load ran out before the measurement ended");
+    for (int p = 0; p < 2; p++) begin
+      rate[p] = real'(tx_bytes[p]) / 20000.0;
+      $display("throughput: port %0d sent %0.2f bytes per cycle (%0.1f Gb/s at 450 MHz, target 22.2)",
+               p, rate[p], rate[p] * 8.0 * 0.45);
+      check(rate[p] >= 22.2, $sformatf("port %0d forwards %0.2f bytes per cycle, below 22.2", p, rate[p]));
+    end
+    drain(100000);
+  endtask
+
+  // Valid cleared and rewritten while old packets sit in the shared pool
+  task automatic test_shared_revalid();
+    start_all();
+    path_setup(Port0, 8, Port1, 16, 2, 1, 1, 0, 64);
+    lane0.send_shared[8] = 1;
+    lane1.ready_percent = 0;
+    repeat (50) @(posedge clk);
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 24; i++) lane_send(0, data_pkt(4'h9, 8, $urandom_range(256, 1)));
+      wait (lane0.idle());
+      repeat (100) @(posedge clk);
+
+      // Packets still in the router may be flushed, counted as NoPath
+      foreach (expected[key]) for (int i = 0; i < expected[key].size(); i++) expected[key][i].may_drop = 1;
+      path_remove(Port0, 8);
+      repeat (300) @(posedge clk);
+      path_setup(Port0, 8, Port1, 16, 2 + round, 1, 1, 0, 64);
+      lane1.ready_percent = 100;
+      for (int i = 0; i < 24; i++) lane_send(0, data_pkt(4'h9, 8, $urandom_range(256, 1)));
+      drain();
+      lane1.ready_percent = 0;
+    end
+    lane1.ready_percent = 100;
+    repeat (200) @(posedge clk);
+  endtask
+
+  // Unplug of port 0 in the middle of a USB3 Start-Middle-End sequence,
+  // with a notification outstanding
+  task automatic test_unplug_usb3();
+    dws_t values;
+    dws_t none;
+    dws_t got;
+    dws_t notice;
+    bit [3:0] got_pdf;
+    bit ok;
+    int action;
+    int out_adp;
+    int seen_before;
+    ref_pkt item;
+    bytes_t parts[$];
+    bit [3:0] pdfs[$];
+    start_all();
+    repeat (1000) @(posedge clk);
+    cfg_write1(SpaceRouter, 0, 4, 32'h0000_0001);
+    path_setup(Port0, 12, Usb0, 8, 8);
+    path_setup(Usb0, 8, Port0, 12, 8, 1, 0, 0, 16);
+    cfg_write1(SpaceAdapter, Usb0, 9, 32'hC000_0000);
+
+    // An error notification left unacknowledged
+    cm.ack_notifications = 0;
+    void'(model.control_down(PdfRead, make_ctl(0, req_dw3(SpaceRouter, 0, 15, 2, cm.seq), none), action, out_adp));
+    cm.request(PdfRead, 0, SpaceRouter, 0, 15, 2, none, notice, got_pdf, ok);
+    check(ok && got_pdf == PdfNotif && notice[2][7:0] == EvAddr, "no EvErrAddr for a read past the router space");
+    seen_before = cm.hotplug_seen;
+
+    // Start and Middle of a data packet, then the unplug
+    item = random_pkt(4'h4, 7'd0, 1000);
+    usb3_segments(item.data, parts, pdfs);
+    for (int j = 0; j < 2; j++) begin
+      ref_pkt segment;
+      segment = new(pdfs[j], 7'd12, parts[j].size());
+      segment.data = parts[j];
+      lane_send(0, segment);
+    end
+    wait (lane0.idle());
+    repeat (60) @(posedge clk);
+    lane0.take_down();
+    model.unplug(Port0);
+    u3_open[Usb0] = 0;
+    repeat (4) @(posedge clk);
+    check(u0_remote_term === 1'b0, "remote termination kept after the USB3 path's link went down");
+    repeat (1500) @(posedge clk);
+    check(cm.hotplug_seen == seen_before, "Hot Plug Event sent while a notification was outstanding");
+
+    // Acknowledge the notification: the unplug event follows
+    cm.ack_notifications = 1;
+    cm.acknowledge(notice, 0);
+    repeat (1500) @(posedge clk);
+    check(cm.hotplug_seen > seen_before && cm.notif_log[cm.notif_log.size()-1][31] == 1'b1 &&
+          cm.notif_log[cm.notif_log.size()-1][5:0] == 6'(Port0),
+          "no unplug Hot Plug Event for port 0 after the acknowledgement");
+    cfg_read(SpacePath, Port0, 24, 2, values);
+
+    // Plug again and carry a whole data packet each way
+    lane0.bring_up();
+    model.link_up[Port0] = 1;
+    wait_synced();
+    repeat (200) @(posedge clk);
+    path_setup(Port0, 12, Usb0, 8, 8);
+    item = random_pkt(4'h4, 7'd0, 1000);
+    usb3_segments(item.data, parts, pdfs);
+    foreach (parts[j]) begin
+      ref_pkt segment;
+      segment = new(pdfs[j], 7'd12, parts[j].size());
+      segment.data = parts[j];
+      lane_send(0, segment);
+    end
+    usb3_send(Usb0, random_pkt(4'h4, 7'd0, 600));
+    drain();
+    check(u0_remote_term === 1'b1, "remote termination not back after the plug");
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "smoke": test_smoke();
@@ -696,7 +847,16 @@
         balance_enabled = 1;
         test_eop();
       end
+      "throughput": begin
+        balance_enabled = 1;
+        test_throughput();
+      end
       "notify": test_notify();
+      "shared_revalid": begin
+        balance_enabled = 1;
+        test_shared_revalid();
+      end
+      "unplug_usb3": test_unplug_usb3();
       "retry": test_retry();
       "axi_err": test_axi_err();
       "priority": test_priority();
