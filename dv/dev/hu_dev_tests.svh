@@ -430,7 +430,7 @@
     lane2.free_delay_max = 8;
 
     // Enough packets to keep every port loaded past the window
-    per_port = 32 * (Window + 4000) / (4 + (min_len + max_len) / 2) / 9 + 200;
+    per_port = 32 * (Window + 4000) / (4 + (min_len + max_len) / 2) + 200;
     for (int i = 0; i < per_port; i++)
       for (int port = 0; port < 3; port++)
         lane_send(port, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(max_len, min_len)));
