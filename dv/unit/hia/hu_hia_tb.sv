@@ -182,6 +182,35 @@ module hu_hia_tb;
     end
   end
 
+  // Beats wait in a queue and one always block drives them, with random gaps
+  typedef struct {
+    bit         sop;
+    bit         eop;
+    bit         poison;
+    bit [255:0] data;
+    pkt_desc_t  desc;
+  } egr_beat_t;
+
+  egr_beat_t egr_queue[$];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      egr.valid <= 1'b0;
+    end else if (egr_queue.size() > 0 && $urandom_range(99) >= egr_gap_pct) begin
+      egr_beat_t beat;
+      beat = egr_queue.pop_front();
+      egr.valid  <= 1'b1;
+      egr.sop    <= beat.sop;
+      egr.eop    <= beat.eop;
+      egr.poison <= beat.poison;
+      egr.data   <= beat.data;
+      egr.desc   <= beat.desc;
+      if (verbose) $display("%0d: egress beat, sop %0d eop %0d", cycles, beat.sop, beat.eop);
+    end else begin
+      egr.valid <= 1'b0;
+    end
+  end
+
   task automatic send_rx(input pkt_t pkt, input bit poison_sop, input bit poison_eop);
     int beats;
     beats = int'(len_beats(pkt.desc.len));
@@ -191,24 +220,19 @@ module hu_hia_tb;
     rx_exp.push_back(pkt);
     rx_exp_poison.push_back(poison_sop || poison_eop);
     for (int b = 0; b < beats; b++) begin
-      bit [255:0] beat;
-      beat = '0;
+      egr_beat_t beat;
+      beat.data = '0;
       for (int k = 0; k < BeatBytes; k++) begin
         int unsigned idx;
         idx = BeatBytes * b + k;
-        if (idx < pkt.desc.len) beat[32*(k/4)+31-8*(k%4)-:8] = pkt.data[idx];
+        if (idx < pkt.desc.len) beat.data[32*(k/4)+31-8*(k%4)-:8] = pkt.data[idx];
       end
-      egr.valid <= 1'b1;
-      egr.sop <= (b == 0);
-      egr.eop <= (b == beats - 1);
-      egr.data <= beat;
-      egr.desc <= (b == 0) ? pkt.desc : pkt_desc_t'($urandom());
-      egr.poison <= (beats == 1) ? (poison_sop || poison_eop) :
+      beat.sop = (b == 0);
+      beat.eop = (b == beats - 1);
+      beat.desc = (b == 0) ? pkt.desc : pkt_desc_t'($urandom());
+      beat.poison = (beats == 1) ? (poison_sop || poison_eop) :
           (b == 0) ? poison_sop : ((b == beats - 1) ? poison_eop : 1'b0);
-      @(posedge clk);
-      if (verbose) $display("%0d: egress beat %0d of %0d", cycles, b, beats);
-      egr.valid <= 1'b0;
-      while ($urandom_range(99) < egr_gap_pct) @(posedge clk);
+      egr_queue.push_back(beat);
     end
   endtask
 
@@ -896,12 +920,6 @@ module hu_hia_tb;
     axil.bready = 1'b0;
     axil.arvalid = 1'b0;
     axil.rready = 1'b0;
-    egr.valid = 1'b0;
-    egr.sop = 1'b0;
-    egr.eop = 1'b0;
-    egr.poison = 1'b0;
-    egr.data = '0;
-    egr.desc = '0;
     egr.debit_valid = 1'b0;
     egr.debit_hopid = '0;
     egr.refund_valid = 1'b0;
