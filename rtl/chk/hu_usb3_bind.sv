@@ -30,5 +30,8 @@ bind hu_usb3 hu_usb3_chk #(
     .room_ret       (egr.room_ret),
     .wr_ptr         (u_rsm.wr_ptr),
     .commit_ptr     (u_rsm.commit_ptr),
-    .rd_ptr         (u_rsm.rd_ptr)
+    .rd_ptr         (u_rsm.rd_ptr),
+    .seg_wr_ptr     (u_seg.wr_ptr),
+    .seg_commit_ptr (u_seg.commit_ptr),
+    .seg_rd_ptr     (u_seg.rd_ptr)
 );

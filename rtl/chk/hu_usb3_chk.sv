@@ -33,7 +33,10 @@ module hu_usb3_chk
     input logic room_ret,
     input logic [7:0] wr_ptr,
     input logic [7:0] commit_ptr,
-    input logic [7:0] rd_ptr
+    input logic [7:0] rd_ptr,
+    input logic [7:0] seg_wr_ptr,
+    input logic [7:0] seg_commit_ptr,
+    input logic [7:0] seg_rd_ptr
 );
 
   int   occupancy;
@@ -96,6 +99,11 @@ module hu_usb3_chk
   a_store_order :
   assert property (@(posedge clk) disable iff (rst)
       8'(commit_ptr - rd_ptr) <= 8'(wr_ptr - rd_ptr) && 8'(wr_ptr - rd_ptr) <= 8'(StoreBeats));
+
+  a_seg_store_order :
+  assert property (@(posedge clk) disable iff (rst)
+      8'(seg_commit_ptr - seg_rd_ptr) <= 8'(seg_wr_ptr - seg_rd_ptr)
+      && 8'(seg_wr_ptr - seg_rd_ptr) <= 8'(StoreBeats));
 
   // link items
   a_link_stable :

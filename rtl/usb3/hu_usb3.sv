@@ -44,7 +44,6 @@ module hu_usb3
   beat_t seg_data;
   logic [3:0] seg_pdf;
   len_t seg_len;
-  logic seg_poison;
 
   logic tx_drop_nopath;
   logic tx_drop_framing;
@@ -106,8 +105,7 @@ module hu_usb3
       .out_eop     (seg_eop),
       .out_data    (seg_data),
       .out_pdf     (seg_pdf),
-      .out_len     (seg_len),
-      .out_poison  (seg_poison)
+      .out_len     (seg_len)
   );
 
   assign enq.valid = seg_valid;
@@ -115,7 +113,7 @@ module hu_usb3
   assign enq.sop = seg_sop;
   assign enq.eop = seg_eop;
   assign enq.data = seg_data;
-  assign enq.poison = seg_poison;
+  assign enq.poison = 1'b0;
   assign enq.desc = '{
           pdf: seg_pdf,
           suppid: 1'b0,

@@ -1,8 +1,9 @@
-// USB3 link to router. Link items are collected a segment at a time (up to
-// eight beats) in one of two banks, and the other bank is sent meanwhile as
-// one tunneled packet. A data packet goes as Start, Middles and End of 256
-// bytes each, except that one of 256 bytes or less is split after its DPH,
-// and its End is then realigned by half a beat.
+// USB3 link to router. Every link item is stored whole and checked before
+// any of it is sent, so a malformed item is dropped without a trace. A
+// reader then cuts each stored item into tunneled packets: non-data items
+// go as one packet, and a data packet as Start, Middles and End of 256
+// bytes, except that one of 256 bytes or less is split after its DPH and
+// its End is realigned by half a beat.
 module hu_usb3_seg
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -29,26 +30,26 @@ module hu_usb3_seg
     output logic        out_eop,
     output beat_t       out_data,
     output logic  [3:0] out_pdf,
-    output len_t        out_len,
-    output logic        out_poison
+    output len_t        out_len
 );
 
-  localparam int unsigned SegBeats = MaxIntBeats;
-  localparam int unsigned NumBanks = 2;
-  localparam int unsigned IdxBits = $clog2(SegBeats);
-  localparam int unsigned AddrBits = $clog2(SegBeats * NumBanks);
+  localparam int unsigned StoreBeats = 128;
+  localparam int unsigned PtrBits = $clog2(StoreBeats) + 1;
+  localparam int unsigned AddrBits = $clog2(StoreBeats);
   localparam int unsigned OutDepth = 4;
   localparam int unsigned HalfBits = BeatBits / 2;
-  localparam len_t DphBytes = len_t'(16);
+  localparam int unsigned SegBeats = MaxIntBeats;
+  localparam int unsigned ItemBits = 11;
   localparam int unsigned MaxDataBytes = 1024 + 16 + 4;
+  localparam int unsigned DphBytes = 16;
+
+  typedef logic [PtrBits-1:0] ptr_t;
+  typedef logic [ItemBits-1:0] item_len_t;
 
   typedef struct packed {
-    logic [3:0] pdf;
-    logic       poison;
-    logic       split;
-    logic [3:0] beats;
-    len_t       len;
-  } seg_t;
+    logic [3:0] kind;
+    item_len_t  len;
+  } item_t;
 
   typedef struct packed {
     beat_t      data;
@@ -56,81 +57,96 @@ module hu_usb3_seg
     logic       eop;
     logic [3:0] pdf;
     len_t       len;
-    logic       poison;
   } out_t;
 
-  typedef enum logic [1:0] {
-    PartWhole,
-    PartSplitStart,
-    PartSplitEnd
-  } part_e;
-
   // writer
-  logic w_bank;
-  logic [IdxBits-1:0] w_idx;
-  logic w_first_seg;
+  ptr_t wr_ptr;
+  ptr_t commit_ptr;
+  ptr_t rd_ptr;
+  ptr_t used;
+  logic w_in_item;
+  logic w_drop;
   logic [3:0] w_kind;
-  logic accept;
+  item_len_t w_len;
   logic item_start;
   logic kind_ok;
-  len_t beat_bytes;
+  item_len_t beat_bytes;
+  item_len_t len_now;
   logic start_nopath;
   logic start_bad;
+  logic too_long;
   logic drop_now;
-  logic overflow;
-  logic w_drop;
-  logic [5:0] w_beats;
-  logic [3:0] w_kind_cur;
-  logic f_poison;
-  logic close;
-  logic bank_busy[NumBanks];
-  seg_t close_seg;
-  seg_t seg_head;
-  logic seg_valid;
-  logic seg_ready;
+  logic accept;
+  logic commit;
+  logic rollback;
+
+  // committed item list
+  logic [AddrBits-1:0] iw_ptr;
+  logic [AddrBits-1:0] ir_ptr;
+  logic [AddrBits:0] items;
+  logic info_re;
+  logic info_pending;
+  item_t info_rdata;
+  logic next_valid;
+  item_t next_item;
+  logic next_avail;
+  item_t next_cur;
+  logic next_take;
 
   // reader
-  logic r_bank;
   logic r_busy;
-  seg_t r_seg;
-  part_e r_part;
-  logic [3:0] r_slot;
-  logic [3:0] r_slots;
-  len_t r_left;
+  logic [5:0] take_beats;
+  logic take_split;
+  item_t r_item;
+  logic r_split;
+  logic [5:0] r_slot;
+  logic [5:0] r_slots;
+  logic [5:0] r_beats;
+  item_len_t r_left;
+  logic [2:0] r_seg_beat;
+  logic [5:0] r_seg;
+  logic [5:0] r_last_seg;
+  logic space;
   logic issue;
   logic issue_last;
   logic issue_read;
+  logic [AddrBits-1:0] issue_addr;
+  logic slot_sop;
+  logic slot_eop;
+  logic [3:0] slot_pdf;
+  len_t slot_len;
+  logic [5:0] slot_bytes;
+  logic slot_end_part;
+
+  // formatter
   logic f_valid;
-  logic f_first;
-  logic f_last;
-  part_e f_part;
-  logic f_read;
-  len_t f_left;
+  logic f_sop;
+  logic f_eop;
   logic [3:0] f_pdf;
   len_t f_len;
-  logic [HalfBits-1:0] prev_hi;
+  logic [5:0] f_bytes;
+  logic f_end_part;
+  logic f_read;
   beat_t rdata;
+  logic [HalfBits-1:0] prev_hi;
   out_t f_out;
-  logic space;
+  out_t out_head;
   logic [$clog2(OutDepth+1)-1:0] out_count;
 
-  // A bank is queued only once it is free and the reader reserves output
-  // space before it reads, so neither FIFO can overflow.
+  // The reader reserves output space before it reads, so the output queue
+  // cannot overflow and its ready is unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic seg_in_ready;
   logic out_in_ready;
-  logic [$clog2(NumBanks+1)-1:0] seg_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  out_t out_head;
 
   // ---------------------------------------------------------------------
-  // Segment writer
+  // Item writer
 
-  // item checks at the first beat
-  assign item_start = in_sop && (w_idx == '0) && !w_drop;
+  assign item_start = in_sop && !w_in_item;
   assign kind_ok = in_kind inside {U3Lfps, U3OrdSet, U3LinkCmd, U3Header, U3DataStart, U3NullDph,
                                    U3Pm};
-  assign beat_bytes = (in_bytes == '0) ? len_t'(BeatBytes) : len_t'(in_bytes);
+  assign beat_bytes = (in_bytes == '0) ? item_len_t'(BeatBytes) : item_len_t'(in_bytes);
+  assign len_now = (item_start ? '0 : w_len) + beat_bytes;
 
   always_comb begin
     start_nopath = 1'b0;
@@ -139,187 +155,205 @@ module hu_usb3_seg
       if (!active) start_nopath = 1'b1;
       else if (!kind_ok) start_bad = 1'b1;
       else if (in_kind != U3DataStart) start_bad = !in_eop;
-      else start_bad = in_eop && (beat_bytes <= DphBytes);
+      else start_bad = in_eop && (beat_bytes <= item_len_t'(DphBytes));
     end
   end
 
-  assign drop_now = w_drop || start_nopath || start_bad;
-  assign in_ready = !rst && !clear && (drop_now || !bank_busy[w_bank]);
+  assign used = wr_ptr - rd_ptr;
+  assign drop_now = w_drop || start_nopath || start_bad || (!w_in_item && !in_sop);
+  assign in_ready = !rst && !clear && (drop_now || (used < ptr_t'(StoreBeats)));
   assign accept = in_valid && in_ready && !drop_now;
-  assign w_kind_cur = item_start ? in_kind : w_kind;
 
-  // A data item that runs past the largest data packet ends its segment
-  // poisoned here, which makes the far end drop what was already sent.
-  assign overflow = accept && (w_kind_cur == U3DataStart)
-      && ((11'(item_start ? 6'd0 : w_beats) * 11'(BeatBytes) + 11'(beat_bytes)) > 11'(MaxDataBytes));
-  assign close = accept && (in_eop || (w_idx == IdxBits'(SegBeats - 1)) || overflow);
-
-  always_comb begin
-    logic first_seg;
-    len_t bytes_in;
-
-    first_seg = item_start ? 1'b1 : w_first_seg;
-    bytes_in = len_t'(w_idx) * len_t'(BeatBytes) + beat_bytes;
-
-    close_seg.beats = 4'(w_idx) + 4'd1;
-    close_seg.split = 1'b0;
-    close_seg.poison = overflow;
-    close_seg.len = (in_eop || overflow) ? bytes_in : len_t'(MaxPayloadBytes);
-    if (w_kind_cur != U3DataStart) begin
-      close_seg.pdf = w_kind_cur;
-    end else if (first_seg) begin
-      close_seg.pdf   = U3DataStart;
-      close_seg.split = in_eop;
-    end else begin
-      close_seg.pdf = (in_eop || overflow) ? U3DataEnd : U3DataMid;
-    end
-  end
+  // a data item past the largest data packet is dropped from that beat on
+  assign too_long = accept && (item_start ? in_kind : w_kind) == U3DataStart
+      && (len_now > item_len_t'(MaxDataBytes));
+  assign rollback = too_long;
+  assign commit = accept && in_eop && !too_long;
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
-      w_bank <= 1'b0;
-      w_idx <= '0;
-      w_first_seg <= 1'b0;
-      w_kind <= '0;
+      wr_ptr <= '0;
+      commit_ptr <= '0;
+      w_in_item <= 1'b0;
       w_drop <= 1'b0;
-      w_beats <= '0;
-      bank_busy[0] <= 1'b0;
-      bank_busy[1] <= 1'b0;
+      w_kind <= '0;
+      w_len <= '0;
     end else begin
-      if (in_valid && in_ready && (drop_now || overflow)) w_drop <= !in_eop;
-      if (accept) begin
-        if (item_start) begin
-          w_kind <= in_kind;
-          w_first_seg <= 1'b1;
-        end
-        w_beats <= item_start ? 6'd1 : w_beats + 6'd1;
-        if (close) begin
-          w_idx <= '0;
-          w_bank <= !w_bank;
-          w_first_seg <= 1'b0;
+      if (in_valid && in_ready) begin
+        if (drop_now) begin
+          w_drop <= !in_eop;
+          w_in_item <= 1'b0;
+        end else if (too_long) begin
+          w_drop <= !in_eop;
+          w_in_item <= 1'b0;
         end else begin
-          w_idx <= w_idx + 1'b1;
+          w_in_item <= !in_eop;
         end
       end
-      for (int b = 0; b < NumBanks; b++) begin
-        if (close && (w_bank == b[0])) bank_busy[b] <= 1'b1;
-        else if (issue && issue_last && (r_bank == b[0])) bank_busy[b] <= 1'b0;
-      end
+      if (accept && item_start) w_kind <= in_kind;
+      if (accept) w_len <= len_now;
+
+      if (rollback) wr_ptr <= commit_ptr;
+      else if (accept) wr_ptr <= wr_ptr + 1'b1;
+      if (commit) commit_ptr <= wr_ptr + 1'b1;
     end
   end
 
-  assign drop_nopath  = in_valid && in_ready && start_nopath;
-  assign drop_framing = (in_valid && in_ready && start_bad) || overflow;
-
   hu_ram_1r1w #(
-      .Depth(SegBeats * NumBanks),
+      .Depth(StoreBeats),
       .Width(BeatBits)
   ) u_store (
       .clk  (clk),
       .we   (accept),
-      .waddr({w_bank, w_idx}),
+      .waddr(wr_ptr[AddrBits-1:0]),
       .wdata(in_data),
       .re   (issue_read),
-      .raddr(AddrBits'({r_bank, r_slot[IdxBits-1:0]})),
+      .raddr(issue_addr),
       .rdata(rdata)
   );
 
-  hu_fifo #(
-      .Width($bits(seg_t)),
-      .Depth(NumBanks)
-  ) u_segs (
-      .clk      (clk),
-      .rst      (rst),
-      .flush    (clear),
-      .in_valid (close),
-      .in_ready (seg_in_ready),
-      .in_data  (close_seg),
-      .out_valid(seg_valid),
-      .out_ready(seg_ready),
-      .out_data (seg_head),
-      .count    (seg_count)
+  assign drop_nopath  = in_valid && in_ready && start_nopath;
+  assign drop_framing = (in_valid && in_ready && start_bad) || too_long;
+
+  // ---------------------------------------------------------------------
+  // Committed items, with the next one read ahead into a register
+
+  hu_ram_1r1w #(
+      .Depth(StoreBeats),
+      .Width($bits(item_t))
+  ) u_items (
+      .clk  (clk),
+      .we   (commit),
+      .waddr(iw_ptr),
+      .wdata({(item_start ? in_kind : w_kind), len_now}),
+      .re   (info_re),
+      .raddr(ir_ptr),
+      .rdata(info_rdata)
   );
+
+  assign next_avail = next_valid || info_pending;
+  assign next_cur = next_valid ? next_item : info_rdata;
+  assign next_take = next_avail && (!r_busy || (issue && issue_last)) && !clear;
+  assign info_re = (items != '0) && (!next_avail || next_take) && !clear;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      iw_ptr <= '0;
+      ir_ptr <= '0;
+      items <= '0;
+      info_pending <= 1'b0;
+      next_valid <= 1'b0;
+      next_item <= '0;
+    end else begin
+      if (commit) iw_ptr <= iw_ptr + 1'b1;
+      if (info_re) ir_ptr <= ir_ptr + 1'b1;
+      items <= items + (AddrBits + 1)'(commit) - (AddrBits + 1)'(info_re);
+      info_pending <= info_re;
+      next_valid <= next_avail && !next_take;
+      next_item <= next_cur;
+    end
+  end
 
   // ---------------------------------------------------------------------
   // Segment reader
 
+  // Straight slots read one beat each, and a new packet starts every eight
+  // beats. A split item sends its Start from beat 0 and then one End beat
+  // per slot from the halves of beats k and k+1.
   assign space = (out_count + 3'(f_valid)) < 3'(OutDepth);
-  assign seg_ready = !r_busy && seg_valid && !clear;
   assign issue = r_busy && space && !clear;
   assign issue_last = (r_slot == r_slots - 1'b1);
+  assign issue_read = issue && (r_slot < r_beats);
+  assign issue_addr = rd_ptr[AddrBits-1:0] + AddrBits'(r_slot);
 
-  // slots: whole segments read one beat each; a split segment sends its
-  // Start from beat 0 and then one End beat per slot from beats k and k+1
-  assign issue_read = issue && (r_slot < r_seg.beats);
+  always_comb begin
+    item_len_t left;
+    left = r_left;
+    slot_bytes = (left >= item_len_t'(BeatBytes)) ? 6'(BeatBytes) : 6'(left);
+    slot_end_part = r_split && (r_slot != '0);
+    if (r_item.kind != U3DataStart) begin
+      slot_sop = 1'b1;
+      slot_eop = 1'b1;
+      slot_pdf = r_item.kind;
+      slot_len = len_t'(r_item.len);
+    end else if (r_split) begin
+      slot_sop = (r_slot <= 6'd1);
+      slot_eop = (r_slot == '0) || issue_last;
+      slot_pdf = (r_slot == '0) ? U3DataStart : U3DataEnd;
+      slot_len = (r_slot == '0) ? len_t'(DphBytes) : len_t'(r_item.len - item_len_t'(DphBytes));
+    end else begin
+      slot_sop = (r_seg_beat == '0);
+      slot_eop = (r_seg_beat == 3'(SegBeats - 1)) || issue_last;
+      slot_pdf = (r_seg == '0) ? U3DataStart : (r_seg == r_last_seg) ? U3DataEnd : U3DataMid;
+      slot_len = (r_seg == r_last_seg) ?
+          len_t'(r_item.len - item_len_t'({r_seg, 8'd0})) : len_t'(MaxPayloadBytes);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
-      r_busy  <= 1'b0;
-      r_bank  <= 1'b0;
-      r_seg   <= '0;
-      r_slot  <= '0;
-      r_slots <= '0;
-      r_left  <= '0;
-    end else if (seg_ready) begin
-      r_busy <= 1'b1;
-      r_seg  <= seg_head;
+      r_busy <= 1'b0;
+      r_item <= '0;
+      r_split <= 1'b0;
       r_slot <= '0;
-      if (seg_head.split) begin
-        r_slots <= 4'd1 + 4'(len_beats(seg_head.len - DphBytes));
-        r_left  <= DphBytes;
-      end else begin
-        r_slots <= seg_head.beats;
-        r_left  <= seg_head.len;
-      end
-    end else if (issue) begin
-      r_slot <= r_slot + 1'b1;
-      if (r_seg.split && r_slot == '0) r_left <= r_seg.len - DphBytes;
-      else r_left <= (r_left > len_t'(BeatBytes)) ? r_left - len_t'(BeatBytes) : '0;
-      if (issue_last) begin
-        r_busy <= 1'b0;
-        r_bank <= !r_bank;
+      r_slots <= '0;
+      r_beats <= '0;
+      r_left <= '0;
+      r_seg_beat <= '0;
+      r_seg <= '0;
+      r_last_seg <= '0;
+      rd_ptr <= '0;
+    end else begin
+      if (issue && issue_last) rd_ptr <= rd_ptr + ptr_t'(r_beats);
+
+      if (next_take) begin
+        r_busy <= 1'b1;
+        r_item <= next_cur;
+        r_split <= take_split;
+        r_slot <= '0;
+        r_beats <= take_beats;
+        r_slots <= take_split ? 6'd1 + 6'((next_cur.len + item_len_t'(BeatBytes - DphBytes - 1)) >> 5)
+            : take_beats;
+        r_left <= take_split ? item_len_t'(DphBytes) : next_cur.len;
+        r_seg_beat <= '0;
+        r_seg <= '0;
+        r_last_seg <= 6'((next_cur.len - 1'b1) >> 8);
+      end else if (issue) begin
+        r_slot <= r_slot + 1'b1;
+        r_seg_beat <= r_seg_beat + 1'b1;
+        if (r_seg_beat == 3'(SegBeats - 1)) r_seg <= r_seg + 1'b1;
+        if (r_split && r_slot == '0) r_left <= r_item.len - item_len_t'(DphBytes);
+        else r_left <= (r_left > item_len_t'(BeatBytes)) ? r_left - item_len_t'(BeatBytes) : '0;
+        if (issue_last) r_busy <= 1'b0;
       end
     end
   end
 
-  always_comb begin
-    r_part = PartWhole;
-    if (r_seg.split) r_part = (r_slot == '0) ? PartSplitStart : PartSplitEnd;
-  end
+  assign take_beats = 6'((next_cur.len + item_len_t'(BeatBytes - 1)) >> 5);
+  assign take_split = (next_cur.kind == U3DataStart) && (next_cur.len <= item_len_t'(MaxPayloadBytes));
+
+  // ---------------------------------------------------------------------
+  // Formatter
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
       f_valid <= 1'b0;
-      f_first <= 1'b0;
-      f_last <= 1'b0;
-      f_part <= PartWhole;
-      f_read <= 1'b0;
-      f_left <= '0;
+      f_sop <= 1'b0;
+      f_eop <= 1'b0;
       f_pdf <= '0;
       f_len <= '0;
-      f_poison <= 1'b0;
+      f_bytes <= '0;
+      f_end_part <= 1'b0;
+      f_read <= 1'b0;
     end else begin
-      f_poison <= r_seg.poison && issue_last;
-      f_valid  <= issue;
-      f_first  <= (r_slot == '0) || (r_part == PartSplitEnd && r_slot == 4'd1);
-      f_last   <= issue_last || (r_part == PartSplitStart);
-      f_part   <= r_part;
-      f_read   <= issue_read;
-      f_left   <= r_left;
-      unique case (r_part)
-        PartSplitStart: begin
-          f_pdf <= U3DataStart;
-          f_len <= DphBytes;
-        end
-        PartSplitEnd: begin
-          f_pdf <= U3DataEnd;
-          f_len <= r_seg.len - DphBytes;
-        end
-        default: begin
-          f_pdf <= r_seg.pdf;
-          f_len <= r_seg.len;
-        end
-      endcase
+      f_valid <= issue;
+      f_sop <= slot_sop;
+      f_eop <= slot_eop;
+      f_pdf <= slot_pdf;
+      f_len <= slot_len;
+      f_bytes <= slot_bytes;
+      f_end_part <= slot_end_part;
+      f_read <= issue_read;
     end
   end
 
@@ -330,22 +364,21 @@ module hu_usb3_seg
   always_comb begin
     beat_t beat;
 
-    if (f_part == PartSplitEnd) beat = {(f_read ? rdata[HalfBits-1:0] : {HalfBits{1'b0}}), prev_hi};
+    if (f_end_part) beat = {(f_read ? rdata[HalfBits-1:0] : {HalfBits{1'b0}}), prev_hi};
     else beat = rdata;
 
     // zero the bytes past the packet
     for (int dw = 0; dw < BeatDws; dw++) begin
       for (int j = 0; j < 4; j++) begin
-        if (len_t'(4 * dw + j) >= f_left) beat[32*dw+31-8*j-:8] = '0;
+        if (4 * dw + j >= int'(f_bytes)) beat[32*dw+31-8*j-:8] = '0;
       end
     end
 
     f_out.data = beat;
-    f_out.sop = f_first;
-    f_out.eop = f_last;
-    f_out.pdf = f_pdf;
-    f_out.len = f_len;
-    f_out.poison = f_poison;
+    f_out.sop  = f_sop;
+    f_out.eop  = f_eop;
+    f_out.pdf  = f_pdf;
+    f_out.len  = f_len;
   end
 
   hu_fifo #(
@@ -364,11 +397,10 @@ module hu_usb3_seg
       .count    (out_count)
   );
 
-  assign out_sop = out_head.sop;
-  assign out_eop = out_head.eop;
+  assign out_sop  = out_head.sop;
+  assign out_eop  = out_head.eop;
   assign out_data = out_head.data;
-  assign out_pdf = out_head.pdf;
-  assign out_len = out_head.len;
-  assign out_poison = out_head.poison && out_head.eop;
+  assign out_pdf  = out_head.pdf;
+  assign out_len  = out_head.len;
 
 endmodule

@@ -118,11 +118,11 @@ module tb_hu_usb3;
   function automatic bit item_ok(input item_t item);
     if (item.kind inside {U3Lfps, U3OrdSet, U3LinkCmd, U3Header, U3NullDph, U3Pm})
       return item.data.size() <= BeatBytes;
-    return (item.kind == U3DataStart) && (item.data.size() > 16);
+    return (item.kind == U3DataStart) && (item.data.size() > 16)
+        && (item.data.size() <= MaxDataBytes);
   endfunction
 
-  // A data item past 1044 bytes is cut at its 33rd beat, which goes out
-  // as a poisoned End.
+  // A malformed item is dropped whole, and nothing of it is sent.
   function automatic void segment(input item_t item, ref item_t segs[$]);
     item_t s;
     int total;
@@ -132,18 +132,6 @@ module tb_hu_usb3;
     if (!item_ok(item)) return;
     if (item.kind != U3DataStart) begin
       segs.push_back(item);
-      return;
-    end
-    if (total > MaxDataBytes) begin
-      for (int i = 0; i < 4; i++) begin
-        s.kind = (i == 0) ? U3DataStart : U3DataMid;
-        s.data = item.data[256*i:256*i+255];
-        segs.push_back(s);
-      end
-      s.kind   = U3DataEnd;
-      s.data   = item.data[1024:((total>1056)?1055 : total-1)];
-      s.poison = 1'b1;
-      segs.push_back(s);
       return;
     end
     if (total <= MaxPayloadBytes) begin
@@ -448,7 +436,7 @@ module tb_hu_usb3;
 
   // Items the adapter must take and drop as Framing: kinds outside the
   // table, long non-data items, data items of 16 bytes or less, and data
-  // items past 1044 bytes (whose segments sent so far end poisoned).
+  // items past 1044 bytes.
   task automatic phase_tx_bad();
     int framing0;
     int bad;
