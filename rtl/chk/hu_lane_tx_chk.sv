@@ -23,7 +23,9 @@ module hu_lane_tx_chk
     input beat_t lane_data,
     input dwcnt_t lane_dws,
     input logic lane_poison,
-    input logic [$clog2(BufBeats+1)-1:0] count
+    input logic [$clog2(BufBeats+1)-1:0] count,
+    input logic handover_valid,
+    input logic handover_pending
 );
 
   int   occupancy;
@@ -90,6 +92,14 @@ module hu_lane_tx_chk
       lane_valid |-> (lane_sop == !lane_in_pkt));
   a_lane_quiet_down :
   assert property (@(posedge clk) disable iff (rst) !link_up |-> !lane_valid);
+  a_lane_quiet_recovery :
+  assert property (@(posedge clk) disable iff (rst) link_recovery |-> !lane_valid);
+
+  // credits
+  a_pending_handover :
+  assert property (@(posedge clk) disable iff (rst || clear || !link_up)
+      handover_valid |-> handover_pending);
+
   a_lane_reset :
   assert property (@(posedge clk) rst |=> !lane_valid);
 
