@@ -934,13 +934,17 @@ package hu_ref_pkg;
         counters[0][CntCtl]++;
         return notification(code, adp);
       end
+      // The response carries the TopologyID from before the write, which the
+      // specification leaves open for a write of ROUTER_CS_2 or 3
       if (pdf == PdfWrite) begin
+        bit [55:0] route_back;
+        route_back = topology();
         if (!(dup_valid && dup_seq == dw3[28:27] && dup_crc == crc))
           for (int i = 0; i < size; i++) write_dw(space, adp, addr + i, body[3+i]);
         dup_valid = 1;
         dup_seq = dw3[28:27];
         dup_crc = crc;
-        return make_ctl(topology(), dw3, none);
+        return make_ctl(route_back, dw3, none);
       end
       for (int i = 0; i < size; i++) data.push_back(read_dw(space, adp, addr + i));
       dup_valid = 1;

@@ -35,3 +35,4 @@ dv/top/hu_tb_u3.sv
 dv/top/hu_tb_axi_mem.sv
 dv/top/hu_tb_cm.sv
 dv/top/hu_tb_host.sv
+dv/top/hu_tb_device.sv

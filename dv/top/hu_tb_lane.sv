@@ -241,8 +241,18 @@ module hu_tb_lane #(
   endtask
 
   // Credit records from the router
+  int held_sum = 0;
+  int held_at_sync = -1;
   always @(posedge clk) begin
-    if (!rst && crec_out_valid) tx_credit.apply(crec_out);
+    if (!rst && crec_out_valid) begin
+      tx_credit.apply(crec_out);
+      case (crec_out[25:23])
+        RecSharedSet: held_sum = 0;
+        RecSync: held_sum += crec_out[7:0];
+        RecSyncDone: held_at_sync = held_sum;
+        default: ;
+      endcase
+    end
   end
 
   // A router reset clears its credit state; a link that is up when reset

@@ -459,7 +459,9 @@
     int doubles;
     int max_len;
     int double_in;
+    int companion;
     if (!$value$plusargs("faults=%d", count)) count = 2000;
+    if (!$value$plusargs("companion=%d", companion)) companion = 1;
     if (!$value$plusargs("max_len=%d", max_len)) max_len = 64;
     if (!$value$plusargs("double_in=%d", double_in)) double_in = 4;
     watchdog_limit = 200000 + 400 * count;
@@ -479,7 +481,7 @@
         doubles++;
       end else if ($urandom_range(7) == 0) fault = 32'd1 << 16;
       lane_send(0, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(max_len, 1)), fault);
-      lane_send(0, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(max_len, 1)));
+      if (companion != 0) lane_send(0, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(max_len, 1)));
       if (i % 50 == 49) wait (lane0.idle());
     end
     drain(200000);
