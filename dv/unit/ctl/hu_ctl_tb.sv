@@ -250,6 +250,8 @@ module hu_ctl_tb
   bit [31:0] cfg_mem[int];
   int unsigned cfg_writes = 0;
   int unsigned cfg_stall_percent = 10;
+  bit cfg_fault = 0;
+  int cfg_fault_addr = 0;
   logic resp_pipe_valid[CfgLatency];
   logic resp_pipe_err[CfgLatency];
   logic [31:0] resp_pipe_data[CfgLatency];
@@ -298,7 +300,7 @@ module hu_ctl_tb
       sp = int'(cfg.req_space);
       ad = int'(cfg.req_adp);
       addr = int'(cfg.req_addr);
-      e = (addr >= space_size(sp, ad));
+      e = (addr >= space_size(sp, ad)) || (cfg_fault && addr == cfg_fault_addr);
       d = 32'h0;
       if (v && !e) begin
         if (cfg.req_write) begin
@@ -827,6 +829,41 @@ module hu_ctl_tb
     exp.push_back(notification(EvErrLen, 1, 0));
     expect_out(exp, "read request with a data DW");
     seq_reset();
+
+    // A write past the end is refused whole
+    exp.delete();
+    writes = cfg_writes;
+    data = '{1, 2, 3, 4};
+    p = make_req(CtlWrite, 56'h0, make_dw3(CsRouter, 0, 14, 4, 1), data);
+    send(p);
+    settle(100);
+    exp.push_back(notification(EvErrAddr, 0, 0));
+    expect_out(exp, "write past the end");
+    expect_true(cfg_writes == writes, "a write past the end was executed");
+    seq_reset();
+
+    // The configuration unit refuses a word the control unit thought valid:
+    // the request is answered with EvErrAddr instead of a response
+    cfg_fault = 1;
+    cfg_fault_addr = 7;
+    foreach (bad_sizes[i]) begin
+      exp.delete();
+      p = make_req(
+          i == 0 ? CtlRead : CtlWrite,
+          56'h0,
+          make_dw3(
+              CsPath, 1, 4, 6, 2
+          ),
+          i == 0 ? none :
+          '{1, 2, 3, 4, 5, 6}
+      );
+      send(p);
+      settle(100);
+      exp.push_back(notification(EvErrAddr, 1, 0));
+      expect_out(exp, "refused word");
+      seq_reset();
+    end
+    cfg_fault = 0;
 
     // Writes change exactly the named words
     for (int n = 0; n < 40; n++) begin
