@@ -442,7 +442,7 @@ module hu_lane_tx
   // only what it has already received.
   assign o_fc = (o_beat.hopid != '0) && !o_beat.filler;
   assign o_drop = o_valid && (!link.up || (o_beat.epoch != epoch) || cut);
-  assign present = o_valid && !o_drop && !link.recovery && !(o_beat.sop && o_fc && !synced);
+  assign present = o_valid && !o_drop && !clear && !link.recovery && !(o_beat.sop && o_fc && !synced);
   assign accept = present && lane.ready;
   assign o_load = !o_valid || accept || o_drop;
   assign out_fifo_pop = o_load && out_fifo_valid && !clear;

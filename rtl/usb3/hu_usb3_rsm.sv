@@ -507,7 +507,8 @@ module hu_usb3_rsm
       o_mid <= 1'b0;
       term_pending <= 1'b0;
     end else if (clear) begin
-      term_pending <= o_mid && !(out_valid && out_ready && out_eop);
+      // a beat taken in this very cycle counts
+      term_pending <= (out_valid && out_ready) ? !out_eop : (o_mid || term_pending);
       o_mid <= 1'b0;
     end else if (out_valid && out_ready) begin
       if (term_pending) term_pending <= 1'b0;
