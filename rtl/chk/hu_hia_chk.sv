@@ -4,6 +4,7 @@ module hu_hia_chk
 (
     input logic clk,
     input logic rst,
+    input logic clear,
 
     // AXI4 master
     input logic         arvalid,
@@ -112,8 +113,12 @@ module hu_hia_chk
           w_beat <= w_beat + 1'b1;
         end
       end
-      room <= room - 9'(egr_valid) + 9'(room_ret);
-      if (enq_valid && enq_ready) begin
+      // The crossbar counts the whole buffer again after a clear
+      if (clear) room <= 9'(Room);
+      else room <= room - 9'(egr_valid) + 9'(room_ret);
+      if (clear) begin
+        enq_open <= 1'b0;
+      end else if (enq_valid && enq_ready) begin
         enq_open <= !enq_eop;
         enq_left <= enq_sop ? enq_beats - 1'b1 : enq_left - 1'b1;
       end
@@ -184,22 +189,23 @@ module hu_hia_chk
   assert property (@(posedge clk) disable iff (rst) s_arready |-> s_arvalid && !s_rvalid)
   else $error("AXI4-Lite read taken with a response pending");
 
-  // Into the router: held while stalled, framed by the length
+  // Into the router: held while stalled, framed by the length. A clear
+  // drops the beat on offer, because the buffer behind enq is emptied too.
   assert property (@(posedge clk) disable iff (rst)
-      enq_valid && !enq_ready |=> enq_valid && $stable(
+      enq_valid && !enq_ready && !clear |=> enq_valid && $stable(
       {enq_sop, enq_eop, enq_data, enq_desc}
   ))
   else $error("enq changed while stalled");
 
-  assert property (@(posedge clk) disable iff (rst) enq_valid |-> enq_sop == !enq_open)
+  assert property (@(posedge clk) disable iff (rst) enq_valid && !clear |-> enq_sop == !enq_open)
   else $error("enq sop out of place");
 
   assert property (@(posedge clk) disable iff (rst)
-      enq_valid && enq_sop |-> enq_eop == (enq_beats == beatcnt_t'(1)))
+      enq_valid && enq_sop && !clear |-> enq_eop == (enq_beats == beatcnt_t'(1)))
   else $error("enq eop on the first beat does not match the length");
 
   assert property (@(posedge clk) disable iff (rst)
-      enq_valid && !enq_sop |-> enq_eop == (enq_left == beatcnt_t'(1)))
+      enq_valid && !enq_sop && !clear |-> enq_eop == (enq_left == beatcnt_t'(1)))
   else $error("enq eop does not match the length");
 
   // Output buffer: room returned only for beats received

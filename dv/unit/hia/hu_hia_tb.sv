@@ -123,12 +123,36 @@ module hu_hia_tb;
   pkt_t enq_cur;
   int enq_beat = 0;
 
+  bit tx_allow_loss = 0;
+  int unsigned tx_lost = 0;
+  int unsigned tx_cut = 0;
+
+  function automatic bit pkt_matches(pkt_t seen, pkt_t exp, output string why);
+    if (seen.desc != exp.desc) begin
+      why = $sformatf("descriptor %p, expected %p", seen.desc, exp.desc);
+      return 0;
+    end
+    for (int k = 0; k < int'(exp.desc.len); k++) begin
+      if (seen.data[k] != exp.data[k]) begin
+        why = $sformatf("byte %0d is %h, expected %h", k, seen.data[k], exp.data[k]);
+        return 0;
+      end
+    end
+    why = "";
+    return 1;
+  endfunction
+
+  // A router clear empties the buffer behind enq, so a beat taken in that
+  // cycle and any partial packet are forgotten.
   always @(posedge clk) begin
     if (rst) begin
       enq.ready <= 1'b0;
       enq_beat = 0;
     end else begin
-      if (enq.valid && enq.ready) begin
+      if (clear) begin
+        if (enq_beat > 0 || (enq.valid && enq.ready)) tx_cut++;
+        enq_beat = 0;
+      end else if (enq.valid && enq.ready) begin
         if (enq_beat == 0) begin
           check(enq.sop, "enq: first beat without sop");
           enq_cur.desc = enq.desc;
@@ -141,23 +165,21 @@ module hu_hia_tb;
         enq_beat++;
         check(enq_beat <= int'(len_beats(enq_cur.desc.len)), "enq: packet longer than its length");
         if (enq.eop) begin
+          bit matched;
+          string why;
           check(enq_beat == int'(len_beats(enq_cur.desc.len)), $sformatf(
                 "enq: %0d beats for %0d bytes", enq_beat, enq_cur.desc.len));
-          if (tx_exp.size() == 0) begin
-            check(1'b0, "enq: packet with nothing expected");
-          end else begin
-            pkt_t exp;
-            exp = tx_exp.pop_front();
-            check(enq_cur.desc == exp.desc, $sformatf(
-                  "enq: descriptor %p, expected %p", enq_cur.desc, exp.desc));
-            for (int k = 0; k < int'(exp.desc.len); k++) begin
-              if (enq_cur.data[k] != exp.data[k]) begin
-                check(1'b0, $sformatf(
-                      "enq: byte %0d is %h, expected %h", k, enq_cur.data[k], exp.data[k]));
-                break;
-              end
+          matched = 0;
+          while (!matched && tx_exp.size() > 0) begin
+            matched = pkt_matches(enq_cur, tx_exp.pop_front(), why);
+            if (!matched && !tx_allow_loss) begin
+              check(1'b0, {"enq: ", why});
+              matched = 1;
+            end else if (!matched) begin
+              tx_lost++;
             end
           end
+          check(matched, "enq: packet with nothing expected");
           tx_seen++;
           enq_beat = 0;
         end
@@ -175,8 +197,11 @@ module hu_hia_tb;
   bit rx_exp_poison[$];
   int unsigned egr_gap_pct = 20;
 
+  // A router clear makes the crossbar count the whole buffer as room again
   always @(posedge clk) begin
-    if (!rst && egr.room_ret) begin
+    if (!rst && clear) begin
+      room = OutRoom;
+    end else if (!rst && egr.room_ret) begin
       room++;
       check(room <= OutRoom, "egr: room returned beyond the buffer");
     end
@@ -406,6 +431,8 @@ module hu_hia_tb;
 
   rxd_t rx_ring[$];
   bit rx_allow_loss = 0;
+  bit rx_allow_cut = 0;
+  int unsigned rx_cut = 0;
   bit rx_sender_done = 1;
   int unsigned rx_lost = 0;
 
@@ -485,6 +512,17 @@ module hu_hia_tb;
         pkt = rx_exp.pop_front();
         poison = rx_exp_poison.pop_front();
         matched = rx_matches(d, pkt, poison, why);
+        // A packet cut by a router clear keeps its header and completes poisoned
+        if (!matched && rx_allow_cut && !poison && rx_matches(
+                d, pkt, 1'b1, why
+            ) == 0 && mem_rd32(
+                d.desc_addr + 28
+            ) == {28'd0, 3'(StPoisoned), 1'b1} && mem_rd32(
+                d.desc_addr + 16
+            ) [22:8] == {pkt.desc.out_hopid, 8'(pkt.desc.len)}) begin
+          matched = 1;
+          rx_cut++;
+        end
         if (!matched && !rx_allow_loss) begin
           check(1'b0, $sformatf("rx desc %h: %s", d.desc_addr, why));
           matched = 1;
@@ -908,6 +946,52 @@ module hu_hia_tb;
     traffic(20, 1, 256, 0);
   endtask
 
+  // Router clear while a receive packet is written and a transmit packet enters
+  task automatic test_clear();
+    setup_rings(16, 16);
+    ready_pct = 30;
+    max_latency = 30;
+    rx_allow_loss = 1;
+    rx_allow_cut = 1;
+    for (int n = 0; n < 8; n++) post_rx(1'b0);
+    axil_write(RRxProd, rx_prod);
+    send_rx(random_pkt(256), 1'b0, 1'b0);
+    send_rx(random_pkt(256), 1'b0, 1'b0);
+    while (egr_queue.size() > 0 || rx_wr_open == 0) @(posedge clk);
+    clear <= 1'b1;
+    @(posedge clk);
+    clear <= 1'b0;
+    // Let the room count settle from the clear before sending again
+    @(posedge clk);
+    for (int n = 0; n < 4; n++) send_rx(random_pkt($urandom_range(1, 256)), 1'b0, 1'b0);
+    do begin
+      wait_cycles(20);
+      reap_rx();
+    end while (rx_exp.size() > 0);
+    check(rx_done + rx_lost == 6, $sformatf(
+          "%0d receive completions and %0d lost of 6", rx_done, rx_lost));
+    check(rx_lost + rx_cut >= 1, "clear dropped no receive packet");
+
+    ready_pct = 70;
+    max_latency = 12;
+    enq_ready_pct = 15;
+    tx_allow_loss = 1;
+    for (int n = 0; n < 6; n++) post_tx(256, valid_hopid(), 1'b0, 1'b0);
+    axil_write(RTxProd, tx_prod);
+    while (enq_beat == 0) @(posedge clk);
+    clear <= 1'b1;
+    @(posedge clk);
+    clear <= 1'b0;
+    do begin
+      wait_cycles(20);
+      reap_tx();
+    end while (tx_ring.size() > 0);
+    wait_cycles(100);
+    check(tx_cut == 1, $sformatf("%0d transmit packets cut", tx_cut));
+    check(tx_seen == 5 && tx_exp.size() == 0 && tx_lost == 1, $sformatf(
+          "%0d transmit packets seen, %0d lost, %0d left", tx_seen, tx_lost, tx_exp.size()));
+  endtask
+
   // ---------------------------------------------------------------------------
   initial begin
     string test;
@@ -943,6 +1027,7 @@ module hu_hia_tb;
       "err_rx_wb": test_error(5);
       "inflight": test_inflight();
       "restart": test_restart();
+      "clear": test_clear();
       default: check(1'b0, {"unknown test ", test});
     endcase
 
