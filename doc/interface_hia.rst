@@ -77,7 +77,10 @@ gives the status. A packet with status other than OK is not sent, but its
 descriptor completes in order like any other.
 
 For a HopID other than 0 the adapter takes Output Adapter and Output HopID
-from the path table entry of adapter 5 when the descriptor arrives. For
+from the path table entry of adapter 5 when the descriptor arrives. Because
+descriptors are read ahead, a path change applies to descriptors read after
+it, so the CM should let the ring drain (CONS equal to PROD) before it
+changes a path that the ring uses. For
 HopID 0 it sends the packet to the control unit (adapter 0, HopID 0). The
 packet carries PDF, SuppID, LENGTH and the input HopID into the router.
 
