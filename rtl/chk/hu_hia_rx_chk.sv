@@ -18,6 +18,12 @@ module hu_hia_rx_chk
     input logic       dbq_valid,
     input logic       beat_pop,
     input logic       beat_valid,
+    input logic [2:0] ret_bq_count,
+    input logic [2:0] ret_cq_count,
+    input logic       ret_b_valid,
+    input logic       ret_cons_adv,
+    input logic       ret_err_valid,
+    input logic       ret_stopped,
     input logic       run,
     input logic       enable
 );
@@ -50,5 +56,19 @@ module hu_hia_rx_chk
 
   assert property (@(posedge clk) disable iff (rst) run |-> $past(enable))
   else $error("receive ring running while disabled");
+
+  // Retirement: a response always belongs to a completion still waiting,
+  // one outcome per retirement, and nothing retires behind a failure
+  assert property (@(posedge clk) disable iff (rst) ret_bq_count <= ret_cq_count)
+  else $error("%0d write-back responses for %0d completions", ret_bq_count, ret_cq_count);
+
+  assert property (@(posedge clk) disable iff (rst) !(ret_b_valid && ret_bq_count == 3'(WbQueue)))
+  else $error("write-back response queue overflow");
+
+  assert property (@(posedge clk) disable iff (rst) !(ret_cons_adv && ret_err_valid))
+  else $error("completion and error in one cycle");
+
+  assert property (@(posedge clk) disable iff (rst) ret_stopped |=> !ret_cons_adv)
+  else $error("completion after the ring stopped");
 
 endmodule

@@ -18,7 +18,6 @@ rtl/hia/hu_hia.sv
 rtl/chk/hu_hia_chk.sv
 rtl/chk/hu_hia_tx_chk.sv
 rtl/chk/hu_hia_rx_chk.sv
-rtl/chk/hu_hia_retire_chk.sv
 rtl/chk/hu_hia_bind.sv
 dv/unit/hia/hu_hia_tb_pkg.sv
 dv/unit/hia/hu_hia_tb_mem.sv
