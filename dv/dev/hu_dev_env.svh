@@ -501,6 +501,32 @@
     while (usb.received.size() != 0) seen_at(Usb, usb.received.pop_front(), "usb3 adapter 7");
   end
 
+  // Beat trace of one port's transmit side between two cycles, for failure cases
+  int trace_port = -1;
+  longint trace_from = 0;
+  longint trace_to = 0;
+  initial begin
+    void'($value$plusargs("trace_port=%d", trace_port));
+    void'($value$plusargs("trace_from=%d", trace_from));
+    void'($value$plusargs("trace_to=%d", trace_to));
+  end
+
+  always @(posedge clk) begin
+    if (trace_port >= 0 && cycle >= trace_from && cycle <= trace_to) begin
+      case (trace_port)
+        0: $display("trace %0d: port 0 valid %b ready %b sop %b eop %b dws %0d poison %b DW0 %08h up %b rec %b lr %b",
+                    cycle, p0_tx_valid, p0_tx_ready, p0_tx_sop, p0_tx_eop, p0_tx_dws, p0_tx_poison,
+                    p0_tx_data[31:0], p0_link_up, p0_link_recovery, p0_lr_req);
+        1: $display("trace %0d: port 1 valid %b ready %b sop %b eop %b dws %0d poison %b DW0 %08h up %b rec %b lr %b",
+                    cycle, p1_tx_valid, p1_tx_ready, p1_tx_sop, p1_tx_eop, p1_tx_dws, p1_tx_poison,
+                    p1_tx_data[31:0], p1_link_up, p1_link_recovery, p1_lr_req);
+        default: $display("trace %0d: port 2 valid %b ready %b sop %b eop %b dws %0d poison %b DW0 %08h up %b rec %b lr %b",
+                          cycle, p2_tx_valid, p2_tx_ready, p2_tx_sop, p2_tx_eop, p2_tx_dws, p2_tx_poison,
+                          p2_tx_data[31:0], p2_link_up, p2_link_recovery, p2_lr_req);
+      endcase
+    end
+  end
+
   //--------------------------------------------------------------------------
   // Credit records: every SYNC carries the allocation of the entry
 

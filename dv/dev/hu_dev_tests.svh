@@ -521,6 +521,357 @@
     check_balance();
   endtask
 
+  //--------------------------------------------------------------------------
+  // Upstream disconnect with port 2 held back
+
+  longint loss_at = -1;
+  bit loss_armed = 0;
+  longint last_beat_after[3];
+  int starts_after[3];
+  bit open_at_loss[3];
+  int unpoisoned_ends[3];
+  int u3_beats_after = 0;
+  longint remote_term_off = -1;
+  longint lr_req_after[3];
+  int syncs_after = 0;
+  int held_after = 0;
+  longint sync_done_after[3];
+
+  // Per port: in a packet, sampled on every accepted beat
+  bit tx_open[3];
+
+  function automatic void watch_port(int port, bit valid, bit ready, bit sop, bit eop, bit poison,
+                                     bit crec_valid, bit [25:0] crec, bit lr);
+    if (valid && ready) begin
+      if (loss_at >= 0 && cycle > loss_at) begin
+        last_beat_after[port] = cycle - loss_at;
+        if (sop && cycle <= loss_at + 400) begin
+          starts_after[port]++;
+          $display("disconnect: port %0d starts a packet %0d cycles after upstream loss", port,
+                   cycle - loss_at);
+        end
+        if (eop && !sop && open_at_loss[port] && !poison) unpoisoned_ends[port]++;
+        if (eop) open_at_loss[port] = 0;
+      end
+      if (sop) tx_open[port] = 1;
+      if (eop) tx_open[port] = 0;
+    end
+    if (loss_at >= 0 && cycle > loss_at) begin
+      if (lr && lr_req_after[port] < 0) lr_req_after[port] = cycle - loss_at;
+      if (crec_valid && crec[25:23] == RecSync) begin
+        syncs_after++;
+        if (crec[7:0] != 0) held_after++;
+      end
+      if (crec_valid && crec[25:23] == RecSyncDone && sync_done_after[port] < 0)
+        sync_done_after[port] = cycle - loss_at;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (loss_armed && loss_at < 0 && !p0_link_up) begin
+        loss_at = cycle;
+        for (int p = 0; p < 3; p++) open_at_loss[p] = tx_open[p];
+      end
+      watch_port(0, p0_tx_valid, p0_tx_ready, p0_tx_sop, p0_tx_eop, p0_tx_poison, p0_crec_out_valid,
+                 p0_crec_out, p0_lr_req);
+      watch_port(1, p1_tx_valid, p1_tx_ready, p1_tx_sop, p1_tx_eop, p1_tx_poison, p1_crec_out_valid,
+                 p1_crec_out, p1_lr_req);
+      watch_port(2, p2_tx_valid, p2_tx_ready, p2_tx_sop, p2_tx_eop, p2_tx_poison, p2_crec_out_valid,
+                 p2_crec_out, p2_lr_req);
+      if (loss_at >= 0 && cycle > loss_at + 2 && u0_out_valid && u0_out_ready) u3_beats_after++;
+      if (loss_at >= 0 && remote_term_off < 0 && !u0_remote_term) remote_term_off = cycle - loss_at;
+    end
+  end
+
+  function automatic void forget_counts();
+    for (int a = 0; a < 8; a++) for (int c = 0; c < 8; c++) predicted[a][c] = 0;
+    data_in = 0;
+    data_out = 0;
+    poisoned_predicted = 0;
+  endfunction
+
+  task automatic test_disconnect();
+    int budget;
+    longint figure;
+    dws_t values;
+    start_all();
+    permutation_paths(20, 20);
+    usb3_path();
+    for (int p = 0; p < 3; p++) begin
+      last_beat_after[p] = 0;
+      starts_after[p] = 0;
+      unpoisoned_ends[p] = 0;
+      lr_req_after[p] = -1;
+      sync_done_after[p] = -1;
+    end
+
+    // Port 2 holds its ready low while everything heads for it and beyond
+    lane2.ready_percent = 0;
+    lane1.ready_percent = 50;
+    for (int i = 0; i < 150; i++)
+      for (int port = 0; port < 3; port++)
+        lane_send(port, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(256, 1)));
+    usb3_from_lane(0, 12, usb3_item(4'h4, 1044), 3);
+    repeat (1500) @(posedge clk);
+
+    // Upstream loss
+    allow_loss_all();
+    lane0.send_q.delete();
+    lane1.send_q.delete();
+    lane2.send_q.delete();
+    while (!lanes_idle()) @(posedge clk);
+    loss_armed = 1;
+    port_down(0);
+    lane2.ready_percent = 100;
+    model.reset();
+    cm_forget();
+    u3_open = 0;
+    forget_counts();
+    repeat (400) @(posedge clk);
+    $display("disconnect: upstream loss at cycle %0d", loss_at);
+
+    figure = 0;
+    for (int p = 1; p < 3; p++) if (last_beat_after[p] > figure) figure = last_beat_after[p];
+    $display("disconnect: last beat of old traffic %0d cycles after upstream loss, %0d packets started after it",
+             figure, starts_after[1] + starts_after[2]);
+    $display("disconnect: lr_req on ports 1 and 2 after %0d and %0d cycles, their resync done after %0d and %0d, remote termination off after %0d",
+             lr_req_after[1], lr_req_after[2], sync_done_after[1], sync_done_after[2], remote_term_off);
+    check(figure <= 300, $sformatf("old traffic leaves %0d cycles after upstream loss", figure));
+    check(starts_after[1] + starts_after[2] == 0, $sformatf(
+          "%0d packets started on ports 1 and 2 after upstream loss", starts_after[1] + starts_after[2]));
+    check(unpoisoned_ends[1] + unpoisoned_ends[2] == 0, "a packet half sent at upstream loss ended without poison");
+    check(u3_beats_after == 0, $sformatf("%0d USB3 beats after upstream loss", u3_beats_after));
+    check(remote_term_off >= 0 && remote_term_off <= 2, $sformatf(
+          "remote termination withdrawn %0d cycles after upstream loss", remote_term_off));
+    check(lr_req_after[1] >= 0 && lr_req_after[2] >= 0, "no lr_req on a downstream port after upstream loss");
+    check(sync_done_after[1] >= 0 && sync_done_after[2] >= 0, "downstream ports did not resynchronize");
+    check(syncs_after > 0 && held_after == 0, $sformatf(
+          "%0d of %0d SYNC records after upstream loss report cells held", held_after, syncs_after));
+
+    // The link returns: no cell held, nothing left configured
+    port_up(0);
+    check(held_after == 0, "port 0 resync after upstream loss reports cells held");
+    enumerate();
+    for (int adp = 1; adp < 8; adp += 2) cfg_read(SpacePath, adp, 0, 60, values);
+    for (int adp = 1; adp < 8; adp += 2) cfg_read(SpacePath, adp, 60, 60, values);
+    cfg_read(SpaceAdapter, Usb, 8, 2, values);
+
+    // New paths between the ports that stayed up carry traffic on resynced credits
+    loss_armed = 0;
+    for (int k = 0; k < 4; k++) begin
+      path_setup(Down1, 8 + k, Down2, 24 + k, 20, 1, 0, 0, 20);
+      path_setup(Down2, 8 + k, Down1, 24 + k, 20, 1, 0, 0, 20);
+    end
+    for (int i = 0; i < 200; i++)
+      lane_send(1 + (i % 2), data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(256, 1)));
+    drain();
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Unplug of port 1 during a Start-Middle-End sequence with a notification
+  // outstanding
+
+  task automatic test_unplug_sme();
+    int mark;
+    int copies;
+    dws_t none;
+    dws_t values;
+    start_all(1);
+    usb3_path(1, 12);
+    usb3_from_lane(1, 12, usb3_item(4'h4, 600));
+    drain();
+
+    // An error notification left unacknowledged
+    acks_enabled = 0;
+    ctl_down(PdfRead, 56'h0403, none, req_dw3(SpaceRouter, 0, 0, 1, 0));
+    loss_at = -1;
+
+    // Start and two Middles of a 1044-byte data packet, then the unplug
+    usb3_from_lane(1, 12, usb3_item(4'h4, 1044), 3);
+    repeat (300) @(posedge clk);
+    mark = hotplug_log.size();
+    copies = event_copies;
+    remote_term_off = -1;
+    port_down(1);
+    u3_open = 0;
+    predicted[Usb][CntFraming] += 3;
+    for (int h = 1; h < 128; h++) model.path_space[Down1][2*h+1][31] = 0;
+    repeat (10) @(posedge clk);
+    check(u0_remote_term === 1'b0, "remote termination kept after the USB3 path's port was unplugged");
+
+    // The outstanding event is acknowledged late, then the unplug comes
+    acks_enabled = 1;
+    wait_events(events_new + 1, 4000);
+    check(event_copies > copies, "no copy of the outstanding notification");
+    check(hotplug_count(Down1, 1, mark) == 1, "no unplug event after the outstanding notification");
+    repeat (300) @(posedge clk);
+    check_counters(Usb, 2, 3);
+    cfg_read(SpacePath, Down1, 24, 2, values);
+    cfg_read(SpacePath, Usb, 16, 2, values);
+
+    // Plugged again: a whole data packet passes, so nothing was left behind
+    mark = hotplug_log.size();
+    port_up(1);
+    expect_hotplug(Down1, 0, mark, "plug after the unplug");
+    usb3_path(1, 12);
+    usb3_from_lane(1, 12, usb3_item(4'h4, 1044));
+    usb3_send(usb3_item(4'h4, 700));
+    drain();
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Valid cleared and rewritten while old packets sit in the shared buffer
+
+  task automatic test_revalid();
+    dws_t values;
+    int old_count;
+    int old_delivered;
+    start_all();
+    lane2.ready_percent = 0;
+    lane1.send_shared[8] = 1;
+    path_setup(Down1, 8, Down2, 16, 2, 1, 1, 0, 64);
+    old_count = 30;
+    for (int i = 0; i < old_count; i++) lane_send(1, data_pkt(4'h9, 8, 200));
+    repeat (600) @(posedge clk);
+    allow_loss_all();
+
+    // Flush, then Valid again with the same entry
+    path_remove(Down1, 8);
+    repeat (200) @(posedge clk);
+    path_setup(Down1, 8, Down2, 16, 2, 1, 1, 0, 64);
+    for (int i = 0; i < 10; i++) lane_send(1, data_pkt(4'h9, 8, $urandom_range(256, 1)));
+    repeat (300) @(posedge clk);
+    lane2.ready_percent = 100;
+    drain();
+    old_delivered = delivered - 10;
+    cfg_read(SpaceCounter, Down1, 0, 8, values);
+    check(values.size() == 8 && old_delivered + values[CntNoPath] == old_count, $sformatf(
+          "%0d old packets delivered and %0d flushed, %0d sent", old_delivered,
+          values.size() ? values[CntNoPath] : 0, old_count));
+    check(values.size() == 8 && values[CntOverflow] == 0, "overflow drops on a path within its credits");
+    $display("revalid: %0d of %0d old packets delivered, the rest flushed", old_delivered, old_count);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Credit cases
+
+  // Poisoned packets at a lane egress: the credit comes back without an ADD
+  task automatic test_poison_refund();
+    dws_t values;
+    int poisoned;
+    start_all();
+    path_setup(Down1, 8, Down2, 16, 8, 1, 0, 0, 2);
+    for (int i = 0; i < 8; i++) begin
+      lane_send(1, data_pkt(4'h9, 8, 256), 0, -1);
+      lane_send(1, data_pkt(4'h9, 8, 100), 0, -3);
+    end
+    for (int i = 0; i < 16; i++) lane_send(1, data_pkt(4'h9, 8, $urandom_range(256, 1)));
+    drain();
+    poisoned = 0;
+    for (int adp = 3; adp <= 5; adp += 2) begin
+      cfg_read(SpaceCounter, adp, 0, 8, values);
+      if (values.size() == 8) poisoned += values[CntPoisoned];
+    end
+    check(poisoned == 16, $sformatf("%0d packets counted Poisoned, expected 16", poisoned));
+    predicted[Down1][CntFraming] = 16;
+    check_counters(Down1, 0, 4);
+    check_balance();
+  endtask
+
+  // Sent past the credits: NoPath and Overflow drops come back at once by HopID
+  task automatic lane_force(int port, ref_pkt packet);
+    predict(2 * port + 1, packet, 0, 0);
+    data_in++;
+    case (port)
+      0: lane0.drive_packet_now(packet);
+      1: lane1.drive_packet_now(packet);
+      default: lane2.drive_packet_now(packet);
+    endcase
+  endtask
+
+  task automatic test_drop_return();
+    dws_t values;
+    int sent;
+    start_all();
+    path_setup(Down1, 8, Down2, 16, 2, 1, 0, 0, 64);
+    lane2.ready_percent = 0;
+    repeat (20) @(posedge clk);
+    for (int i = 0; i < 6; i++) lane_force(1, data_pkt(4'h9, 40 + i, 64));
+    sent = 24;
+    for (int i = 0; i < sent; i++) lane_force(1, data_pkt(4'h9, 8, 256));
+    allow_loss_all();
+    repeat (300) @(posedge clk);
+    lane2.ready_percent = 100;
+    drain();
+    cfg_read(SpaceCounter, Down1, 0, 8, values);
+    check(values.size() == 8 && values[CntNoPath] == 6, "NoPath drops not counted");
+    check(values.size() == 8 && values[CntOverflow] > 0 && values[CntOverflow] + delivered == sent,
+          $sformatf("%0d delivered and %0d overflow drops of %0d sent past the credits", delivered,
+                    values.size() ? values[CntOverflow] : 0, sent));
+    $display("drop_return: %0d delivered, %0d overflow drops", delivered,
+             values.size() ? values[CntOverflow] : 0);
+    check_balance();
+  endtask
+
+  // Dedicated and shared classes agree at both ends, through a resync with
+  // cells held
+  int last_held[3][128];
+  always @(posedge clk) begin
+    if (!rst && p1_crec_out_valid && p1_crec_out[25:23] == RecSync)
+      last_held[1][p1_crec_out[22:16]] = p1_crec_out[7:0];
+  end
+
+  task automatic test_class_agree();
+    dws_t values;
+    int held;
+    start_all();
+    lane2.ready_percent = 0;
+    lane1.send_shared[8] = 1;
+    path_setup(Down1, 8, Down2, 16, 2, 1, 1, 0, 64);
+    for (int i = 0; i < 24; i++) lane_send(1, data_pkt(4'h9, 8, 256));
+    repeat (600) @(posedge clk);
+    check(lane1.idle(), "partner could not send 24 packets on 2 dedicated and 32 shared credits");
+    lane1.recover();
+    wait_port_synced(1);
+    held = last_held[1][8];
+    check(held > 2, $sformatf("resync holds %0d cells for the path, expected more than its 2", held));
+    check(lane1.tx_credit.shared == LanePool - (held - 2) && lane1.tx_credit.credit[8] == 2 - held,
+          $sformatf("after resync with %0d held: shared %0d, credit %0d", held, lane1.tx_credit.shared,
+                    lane1.tx_credit.credit[8]));
+    for (int i = 0; i < 8; i++) lane_send(1, data_pkt(4'h9, 8, 256));
+    repeat (200) @(posedge clk);
+    lane2.ready_percent = 100;
+    drain();
+    cfg_read(SpaceCounter, Down1, 0, 8, values);
+    check(values.size() == 8 && values[CntOverflow] == 0, "overflow drops while the partner kept to its credits");
+    check_balance();
+  endtask
+
+  // Link Recovery while the router is in the middle of a packet to port 2
+  task automatic test_recovery_mid();
+    dws_t values;
+    start_all();
+    for (int k = 0; k < 4; k++) path_setup(Down1, 8 + k, Down2, 16 + k, 20, 1, 0, 0, 20);
+    lane2.ready_percent = 40;
+    for (int i = 0; i < 300; i++) lane_send(1, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(256, 128)));
+    allow_loss_all();
+    for (int r = 0; r < 12; r++) begin
+      repeat ($urandom_range(400, 100)) @(posedge clk);
+      lane2.recover();
+    end
+    drain(100000);
+    for (int i = 0; i < 4; i++) lane_send(1, data_pkt(4'h9, 8 + i, 64));
+    drain();
+    cfg_read(SpaceCounter, Down2, 0, 8, values);
+    $display("recovery_mid: %0d recoveries, %0d packets cut, %0d lost, LinkDiscard %0d", lane2.recoveries,
+             lane2.partial_count, missing_allowed, values.size() ? values[CntLinkDiscard] : 0);
+    check(values.size() == 8 && values[CntLinkDiscard] == missing_allowed &&
+          lane2.partial_count == missing_allowed, "packets cut by Link Recovery not all counted as LinkDiscard");
+    check(lane2.partial_count > 0, "no packet was cut by Link Recovery");
+    check_balance();
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "enum": test_enum();
@@ -530,6 +881,13 @@
       "usb3_framing": test_usb3_framing();
       "throughput": test_throughput();
       "hec": test_hec();
+      "disconnect": test_disconnect();
+      "unplug_sme": test_unplug_sme();
+      "revalid": test_revalid();
+      "poison_refund": test_poison_refund();
+      "drop_return": test_drop_return();
+      "class_agree": test_class_agree();
+      "recovery_mid": test_recovery_mid();
       default: fail($sformatf("no test called %s", name));
     endcase
   endtask
