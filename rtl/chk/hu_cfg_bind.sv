@@ -14,6 +14,8 @@ bind hu_cfg hu_cfg_chk #(
     .pt_wr_valid  (pt_wr_valid),
     .pt_wr_mask   (pt_wr_mask),
     .pt_rd_valid  (pt_rd_valid),
-    .rtr          (rtr),
+    .topo_valid   (rtr.topo_valid),
+    .depth        (rtr.depth),
+    .topo_id      (rtr.topo_id),
     .sleep_ready  (sleep_ready)
 );

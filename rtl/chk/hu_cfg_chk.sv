@@ -20,8 +20,10 @@ module hu_cfg_chk
     input logic [1:0] pt_wr_mask,
     input logic pt_rd_valid,
 
-    input rtr_ctl_t rtr,
-    input logic sleep_ready
+    input logic         topo_valid,
+    input logic   [2:0] depth,
+    input route_t       topo_id,
+    input logic         sleep_ready
 );
 
   localparam int unsigned Latency = 3;
@@ -59,7 +61,7 @@ module hu_cfg_chk
   // Upstream loss clears the router registers
   a_loss_defaults :
   assert property (@(posedge clk) disable iff (rst)
-      upstream_loss |=> !rtr.topo_valid && (rtr.depth == '0) && (rtr.topo_id == '0));
+      upstream_loss |=> !topo_valid && (depth == '0) && (topo_id == '0));
 
   a_sleep_device_only :
   assert property (@(posedge clk) disable iff (rst) (Build == BuildHost) |-> !sleep_ready);
