@@ -282,15 +282,15 @@ module hu_xbar
       src_desc = '0;
       src_discard = 1'b0;
       for (int unsigned i = 0; i < NumXp; i++) begin
-        if (owner[e] == xp_t'(i)) begin
-          src_take = owned[e] && take[i] && (head_egress[i] == xp_t'(e));
-          src_discard = head_discard[i];
-          src_sop = rd_sop[i];
-          src_eop = rd_eop[i];
-          src_poison = rd_poison[i];
-          src_data = rd_data[i];
-          src_desc = rd_desc[i];
-        end
+        logic hit;
+        hit = (owner[e] == xp_t'(i));
+        src_take |= hit && owned[e] && take[i] && (head_egress[i] == xp_t'(e));
+        src_discard |= hit && head_discard[i];
+        src_sop |= hit && rd_sop[i];
+        src_eop |= hit && rd_eop[i];
+        src_poison |= hit && rd_poison[i];
+        src_data |= rd_data[i] & {BeatBits{hit}};
+        src_desc |= rd_desc[i] & {$bits(pkt_desc_t) {hit}};
       end
       send = src_take && !src_discard;
       drop = src_take && src_discard;

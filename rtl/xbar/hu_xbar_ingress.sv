@@ -135,12 +135,10 @@ module hu_xbar_ingress
         if (asking[e] && (xp_t'(e) >= rr_next)) win_ask.egress = xp_t'(e);
       end
       for (int e = 0; e < NumXp; e++) begin
-        if (any_win && (win_ask.egress == xp_t'(e))) begin
-          win[e] = 1'b1;
-          win_ask.hop = req_queue[e];
-          win_ask.slot = req_slot[e];
-          win_ask.discard = req_discard[e];
-        end
+        win[e] = any_win && (win_ask.egress == xp_t'(e));
+        win_ask.hop |= req_queue[e] & {$bits(hopid_t) {win[e]}};
+        win_ask.slot |= req_slot[e] & {SlotBits{win[e]}};
+        win_ask.discard |= req_discard[e] && win[e];
       end
     end
   end

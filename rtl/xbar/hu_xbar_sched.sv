@@ -273,15 +273,15 @@ module hu_xbar_sched
     end
   end
 
+  // The pick is one-hot, so every field is selected by AND-OR
   always_comb begin
     p_slice = '0;
     p_fresh = '0;
     for (int g = 0; g < Groups; g++) begin
-      if (s_group == group_t'(g)) begin
-        p_slice = lv[s_level][g*GroupW+:GroupW] & s_mask;
-        p_fresh = fresh[g*GroupW+:GroupW];
-      end
+      p_slice |= lv[s_level][g*GroupW+:GroupW] & {GroupW{s_group == group_t'(g)}};
+      p_fresh |= fresh[g*GroupW+:GroupW] & {GroupW{s_group == group_t'(g)}};
     end
+    p_slice &= s_mask;
     p_onehot = p_slice & (~p_slice + slice_t'(1));
     p_found = |p_slice;
     p_index = '0;
@@ -289,15 +289,17 @@ module hu_xbar_sched
     p_queue = '0;
     p_weight = '0;
     p_last = 1'b0;
+    for (int j = 0; j < GroupW; j++) begin
+      p_index |= ingroup_t'(j) & {InGroupBits{p_onehot[j]}};
+    end
     for (int g = 0; g < Groups; g++) begin
       for (int j = 0; j < GroupW; j++) begin
-        if ((s_group == group_t'(g)) && p_onehot[j]) begin
-          p_index = ingroup_t'(j);
-          p_src = fsrc[g*GroupW+j];
-          p_queue = fqueue[g*GroupW+j];
-          p_weight = fweight[g*GroupW+j];
-          p_last = cnt_one[g*GroupW+j];
-        end
+        logic hit;
+        hit = (s_group == group_t'(g)) && p_onehot[j];
+        p_src |= fsrc[g*GroupW+j] & {XpBits{hit}};
+        p_queue |= fqueue[g*GroupW+j] & {$bits(hopid_t) {hit}};
+        p_weight |= fweight[g*GroupW+j] & {4{hit}};
+        p_last |= cnt_one[g*GroupW+j] && hit;
       end
     end
     p_flow = (Groups > 1) ? flow_t'({s_group, p_index}) : flow_t'(p_index);

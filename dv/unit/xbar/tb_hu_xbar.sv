@@ -177,6 +177,7 @@ module tb_hu_xbar
   int discarded[N];
   int granted_eg[N];
   int delivered_flow[N][Queues];
+  longint lane_bytes[N];  // header and padded payload, as the lane will carry them
 
   // Credit model of a lane egress
   int credit[N][Queues];
@@ -545,6 +546,7 @@ module tb_hu_xbar
                         "egress %0d packet %0d has %0d beats", e, uid, cur_beat[e]));
                   delivered[e]++;
                   delivered_flow[e][pkts[uid].out_hopid]++;
+                  lane_bytes[e] += 4 + 4 * ((pkts[uid].len + 3) / 4);
                   if (is_lane(e) && pkts[uid].out_hopid != 0) begin
                     ret_q.push_back('{due: cycle + $urandom_range(ret_max, ret_min), eg: e,
                                     hop: pkts[uid].out_hopid});

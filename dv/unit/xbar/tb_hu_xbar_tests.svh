@@ -102,6 +102,30 @@ task automatic test_weights();
   finish_traffic(5000);
 endtask
 
+// Weights 1, 2 and 4 on flows in three search groups give 1:2:4 within 10%
+task automatic test_weight_groups();
+  int base[3];
+  int got [3];
+  int hops[3] = '{7, 40, 127};
+  set_path(3, 10, 2, hops[0], 3, 1, 1'b0, 60);
+  set_path(4, 11, 2, hops[1], 3, 2, 1'b0, 60);
+  set_path(5, 12, 2, hops[2], 3, 4, 1'b0, 60);
+  drain_pct[2] = 60;
+  feeder(3, 10, 12, 1'b0);
+  feeder(4, 11, 12, 1'b0);
+  feeder(5, 12, 12, 1'b0);
+  wait_cycles(500);
+  for (int k = 0; k < 3; k++) base[k] = delivered_flow[2][hops[k]];
+  wait_cycles(12000);
+  for (int k = 0; k < 3; k++) got[k] = delivered_flow[2][hops[k]] - base[k];
+  $display("weights 1:2:4 measured %0d:%0d:%0d", got[0], got[1], got[2]);
+  check(
+      got[0] > 100 && real'(got[1]) / real'(got[0]) > 1.8 && real'(got[1]) / real'(got[0]) < 2.2
+        && real'(got[2]) / real'(got[0]) > 3.6 && real'(got[2]) / real'(got[0]) < 4.4,
+      $sformatf("weights 1:2:4 gave %0d:%0d:%0d", got[0], got[1], got[2]));
+  finish_traffic(5000);
+endtask
+
 // Strict Priority: the lower level waits while the higher one has packets
 task automatic test_priority();
   int base_hi;
@@ -239,6 +263,32 @@ task automatic test_b2b64();
   end
   check(delivered_flow[1][20] == 1000, $sformatf("%0d of 1000 delivered", delivered_flow[1][20]));
   finish_traffic(2000);
+endtask
+
+// Two USB4 ports forward to each other on four paths each. Every port must
+// carry at least 80 Gb/s at 450 MHz, 22.2 bytes of header and payload per cycle.
+task automatic test_permutation(input bit fixed64);
+  longint base[2];
+  real rate[2];
+  for (int k = 0; k < 4; k++) begin
+    set_path(1, 10 + k, 2, 20 + k, 2, 1 + k, 1'b0, 32);
+    set_path(2, 10 + k, 1, 40 + k, 2, 1, 1'b0, 32);
+    feeder(1, 10 + k, 16, fixed64);
+    feeder(2, 10 + k, 16, fixed64);
+  end
+  ret_min = 2;
+  ret_max = 20;
+  wait_cycles(500);
+  base[0] = lane_bytes[1];
+  base[1] = lane_bytes[2];
+  wait_cycles(20000);
+  rate[0] = real'(lane_bytes[1] - base[0]) / 20000.0;
+  rate[1] = real'(lane_bytes[2] - base[1]) / 20000.0;
+  $display("permutation %s: %.1f and %.1f lane bytes per cycle", fixed64 ? "64 B" : "1-256 B",
+           rate[0], rate[1]);
+  check(rate[0] >= 22.2 && rate[1] >= 22.2, $sformatf(
+        "permutation rates %.1f and %.1f", rate[0], rate[1]));
+  finish_traffic(5000);
 endtask
 
 // Link down: the egress takes and discards what is granted, no credit used
@@ -430,10 +480,10 @@ task automatic test_latency();
     wait_cycles(40);
     $display("latency: request %0d cycles after the event, output %0d after the beat",
              lat_req - lat_ev, lat_out - lat_rd);
-    check(lat_ev >= 0 && lat_req - lat_ev <= 3, $sformatf("request %0d cycles after the event",
-                                                          lat_req - lat_ev));
-    check(lat_rd >= 0 && lat_out - lat_rd == 1, $sformatf("output %0d cycles after the beat",
-                                                          lat_out - lat_rd));
+    check(lat_ev >= 0 && lat_req - lat_ev <= 3, $sformatf(
+          "request %0d cycles after the event", lat_req - lat_ev));
+    check(lat_rd >= 0 && lat_out - lat_rd == 1, $sformatf(
+          "output %0d cycles after the beat", lat_out - lat_rd));
   end
   finish_traffic(2000);
 endtask
@@ -442,11 +492,14 @@ task automatic run_test(input string name);
   stop_feed = 1'b0;
   case (name)
     "weights": test_weights();
+    "weight_groups": test_weight_groups();
     "priority": test_priority();
     "ese_shared": test_ese_shared();
     "contention": test_contention();
     "removal": test_removal();
     "b2b64": test_b2b64();
+    "perm64": test_permutation(1'b1);
+    "perm_mix": test_permutation(1'b0);
     "discard": test_discard();
     "hold": test_hold();
     "random": test_random(10000);
