@@ -164,9 +164,10 @@ module hu_ctl_tb
   } beat_item_t;
 
   beat_item_t beat_q[$];
+  bit release_pending = 0;
 
   always @(posedge clk) begin
-    if (!rst && beat_q.size() > 0 && room > 0) begin
+    if ((!rst || release_pending) && beat_q.size() > 0 && room > 0) begin
       beat_item_t item;
       item = beat_q.pop_front();
       egr.valid <= 1'b1;
@@ -1129,26 +1130,38 @@ module hu_ctl_tb
       join_any
       disable fork;
       beat_q.delete();
+
+      // The request is driven in the cycle that samples the end of the
+      // clear or reset, so the unit sees it in its first cycle after
+      p = make_req(CtlRead, 56'h0, make_dw3(CsRouter, 0, 0, 3, round), none);
       if (round % 2 == 0) begin
         clear <= 1'b1;
-        @(posedge clk);
-        clear <= 1'b0;
       end else begin
         rst <= 1'b1;
-        @(posedge clk);
-        rst <= 1'b0;
+        release_pending = 1;
       end
       room = RoomBeats;
-      out_q.delete();
-      // The first cycle after: a new request is taken and answered
-      p = make_req(CtlRead, 56'h0, make_dw3(CsRouter, 0, 0, 3, round), none);
       send(p);
-      settle(150);
-      // A packet half written by the stopped sender may have been completed
-      // by nothing, so only the last packet out is checked
-      checks++;
-      if (out_q.size() == 0 || !same(out_q[$], response(p, 3))) fail("request after clear");
+      @(posedge clk);
+      clear <= 1'b0;
+      rst <= 1'b0;
+      release_pending <= 0;
+      #1;
+      expect_true(egr.valid && egr.sop && !rst && !clear, $sformatf(
+                  "request not in the first cycle after: %0b %0b %0b %0b q%0d room %0d",
+                  egr.valid,
+                  egr.sop,
+                  rst,
+                  clear,
+                  beat_q.size(),
+                  room
+                  ));
+      @(posedge clk);
       out_q.delete();
+      settle(150);
+      exp.delete();
+      exp.push_back(response(p, 3));
+      expect_out(exp, (round % 2 == 0) ? "request after clear" : "request after reset");
       expect_true(room == RoomBeats, "room after clear");
     end
   endtask
