@@ -456,6 +456,7 @@ package hu_ref_pkg;
       hopid = record[22:16];
       count = record[15:8];
       held = record[7:0];
+      if (!synced && (op == RecAdd || op == RecSet)) return;
       case (op)
         RecAdd: begin
           if (-credit[hopid] > 0) shared += (count < -credit[hopid]) ? count : -credit[hopid];

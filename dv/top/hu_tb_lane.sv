@@ -1,7 +1,6 @@
 // Logical layer of one USB4 port, playing the link partner
 module hu_tb_lane #(
-    parameter string Name = "port",
-    parameter int    Pool = 32
+    parameter string Name = "port"
 ) (
     input  logic         clk,
     input  logic         rst,
@@ -28,7 +27,8 @@ module hu_tb_lane #(
 );
   import hu_ref_pkg::*;
 
-  // Knobs the test sets
+  // Knobs the test sets; the pool takes effect at the next resync
+  int pool = 32;
   bit full_rate = 0;
   int ready_percent = 100;
   int free_delay_min = 4;
@@ -132,8 +132,10 @@ module hu_tb_lane #(
     start_resync();
   endtask
 
+  longint down_at = 0;
   task automatic take_down();
     @(posedge clk);
+    down_at = cycle + 1;
     link_up <= 0;
     link_recovery <= 0;
     tx_credit.clear();
@@ -185,9 +187,12 @@ module hu_tb_lane #(
   // 80 Gb/s and 450 MHz the link carries 200/9 bytes a cycle.
   longint next_start = 0;
 
+  // A packet may start in the cycle after the previous eop beat
   initial begin
+    @(posedge clk);
     forever begin
-      @(posedge clk);
+      bit started;
+      started = 0;
       if (send_q.size() != 0 && !rst && link_up && !link_recovery && !stopping) begin
         send_item_t item;
         item = send_q[0];
@@ -195,8 +200,10 @@ module hu_tb_lane #(
             (full_rate || cycle >= next_start)) begin
           void'(send_q.pop_front());
           drive_packet(item);
+          started = 1;
         end
       end
+      if (!started) @(posedge clk);
     end
   end
 
@@ -244,6 +251,13 @@ module hu_tb_lane #(
   int held_sum = 0;
   int held_at_sync = -1;
   always @(posedge clk) begin
+    // A record in the first cycle of link down was decided before the router
+    // could see it, so only later ones count
+    if (!rst && crec_out_valid && !link_up && cycle > down_at) begin
+      $error("%s: credit record %07h sent at cycle %0d, %0d cycles after the link went down", Name,
+             crec_out, cycle, cycle - down_at);
+      errors++;
+    end
     if (!rst && crec_out_valid) begin
       tx_credit.apply(crec_out);
       case (crec_out[25:23])
@@ -362,7 +376,7 @@ module hu_tb_lane #(
   function automatic void occupy(int hopid);
     if (hopid == 0) return;
     if (rx_occ[hopid] >= rx_alloc[hopid]) begin
-      if (rx_ise[hopid] && rx_shared_used < Pool) rx_shared_used++;
+      if (rx_ise[hopid] && rx_shared_used < pool) rx_shared_used++;
       else begin
         $error("%s: HopID %0d received with %0d cells held of %0d allocated and no shared cell",
                Name, hopid, rx_occ[hopid], rx_alloc[hopid]);
@@ -395,7 +409,7 @@ module hu_tb_lane #(
     if (!rst && link_up && !link_recovery) begin
       if (resync_step >= 0) begin
         crec_in_valid <= 1;
-        if (resync_step == 0) crec_in <= {RecSharedSet, 7'd0, 8'(Pool), 8'h00};
+        if (resync_step == 0) crec_in <= {RecSharedSet, 7'd0, 8'(pool), 8'h00};
         else if (resync_step < 128) begin
           crec_in <= {RecSync, 7'(resync_step), 8'(rx_alloc[resync_step]), 8'(rx_occ[resync_step])};
           rx_ret[resync_step] = 0;

@@ -816,6 +816,87 @@
     check(u0_remote_term === 1'b1, "remote termination not back after the plug");
   endtask
 
+  // Two ESE paths on one shared credit at the partner: the router must never
+  // send both on it
+  task automatic test_ese_shared();
+    start_all();
+    lane1.pool = 1;
+    lane1.take_down();
+    lane1.bring_up();
+    wait_synced();
+    path_setup(Port0, 8, Port1, 16, 8, 4, 0, 1, 0);
+    path_setup(Port0, 9, Port1, 17, 8, 1, 0, 1, 0);
+    lane1.grant(16, 0, 1);
+    lane1.grant(17, 0, 1);
+    lane1.free_delay_min = 20;
+    lane1.free_delay_max = 40;
+    repeat (50) @(posedge clk);
+    for (int i = 0; i < 200; i++) lane_send(0, data_pkt(4'h9, 8 + (i % 2), $urandom_range(128, 1)));
+    drain(60000);
+  endtask
+
+  // Link Recovery on port 1 with its egress buffer full, then the credit balance
+  task automatic test_recovery();
+    start_all();
+    lane_paths(20, 32);
+    lane1.ready_percent = 0;
+    for (int i = 0; i < 60; i++) lane_send(0, data_pkt(4'h9, 8 + (i % 4), $urandom_range(256, 1)));
+    wait (lane0.idle());
+    repeat (300) @(posedge clk);
+    lane1.recover();
+    repeat (400) @(posedge clk);
+    lane1.ready_percent = 80;
+    for (int i = 0; i < 60; i++) lane_send(0, data_pkt(4'h9, 8 + (i % 4), $urandom_range(256, 1)));
+    drain();
+  endtask
+
+  // Port 0 goes down in the middle of a packet during cut-through
+  task automatic test_linkdrop();
+    start_all();
+    lane_paths();
+    lane0.full_rate = 1;
+    for (int round = 0; round < 4; round++) begin
+      for (int i = 0; i < 20; i++) lane_send(0, data_pkt(4'h9, 8 + (i % 4), 256));
+      repeat (40 + 7 * round) @(posedge clk);
+      forgive_all();
+      lane0.take_down();
+      model.unplug(Port0);
+      lane0.send_q.delete();
+      repeat (200) @(posedge clk);
+      lane0.bring_up();
+      model.link_up[Port0] = 1;
+      wait_synced();
+      for (int k = 0; k < 4; k++) path_setup(Port0, 8 + k, Port1, 16 + k, 8, k + 1);
+      repeat (50) @(posedge clk);
+      for (int i = 0; i < 20; i++) lane_send(0, data_pkt(4'h9, 8 + (i % 4), $urandom_range(256, 1)));
+      drain();
+    end
+  endtask
+
+  // One ingress feeding two egresses on credit-limited paths for 20,000 cycles
+  task automatic test_contend();
+    watchdog_limit = 400000;
+    start_all();
+    path_setup(Port0, 8, Port1, 16, 8, 1, 0, 0, 2);
+    path_setup(Port0, 9, Port1, 17, 8, 1, 0, 0, 2);
+    path_setup(Port0, 10, Hia, 20, 8);
+    path_setup(Port1, 8, Port0, 16, 8, 1, 0, 0, 2);
+    lane1.free_delay_min = 10;
+    lane1.free_delay_max = 60;
+    lane0.full_rate = 1;
+    repeat (50) @(posedge clk);
+    while (cycle < 24000) begin
+      for (int i = 0; i < 20; i++) lane_send(0, data_pkt(4'h9, 8 + $urandom_range(2), $urandom_range(256, 1)));
+      for (int i = 0; i < 4; i++) lane_send(1, data_pkt(4'h9, 8, $urandom_range(256, 1)));
+      wait (lane0.send_q.size() < 10);
+    end
+    drain(100000);
+  endtask
+
+  function automatic void forgive_all();
+    foreach (expected[key]) for (int i = 0; i < expected[key].size(); i++) expected[key][i].may_drop = 1;
+  endfunction
+
   task automatic run_test(string name);
     case (name)
       "smoke": test_smoke();
@@ -854,6 +935,16 @@
         test_throughput();
       end
       "notify": test_notify();
+      "ese_shared": test_ese_shared();
+      "recovery": begin
+        balance_enabled = 1;
+        test_recovery();
+      end
+      "linkdrop": test_linkdrop();
+      "contend": begin
+        balance_enabled = 1;
+        test_contend();
+      end
       "shared_revalid": begin
         balance_enabled = 1;
         test_shared_revalid();
