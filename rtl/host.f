@@ -52,6 +52,7 @@ rtl/hia/hu_hia_pkg.sv
 rtl/hia/hu_hia.sv
 rtl/hia/hu_hia_axi.sv
 rtl/hia/hu_hia_regs.sv
+rtl/hia/hu_hia_retire.sv
 rtl/hia/hu_hia_rx.sv
 rtl/hia/hu_hia_tx.sv
 rtl/top/hu_host_router.sv
