@@ -93,10 +93,19 @@ module hu_hia_axi
     return third;
   endfunction
 
+  // Selected requester
+  axi_addr_t               ar_addr_sel;
+  beatcnt_t                ar_beats_sel;
+  axi_addr_t               aw_addr_sel;
+  beatcnt_t                aw_beats_sel;
+  logic                    w_valid_sel;
+  beat_t                   w_data_sel;
+  strb_t                   w_strb_sel;
+
   // Read address channel
-  logic               ar_take;
-  logic [SrcBits-1:0] ar_grant;
-  logic [SrcBits-1:0] ar_last;
+  logic                    ar_take;
+  logic      [SrcBits-1:0] ar_grant;
+  logic      [SrcBits-1:0] ar_last;
 
   assign ar_take  = (|rd_valid) && (!axi.arvalid || axi.arready) && !rst;
   assign ar_grant = rr_pick(rd_valid, ar_last);
@@ -123,8 +132,8 @@ module hu_hia_axi
   always_ff @(posedge clk) begin
     if (ar_take) begin
       axi.arid   <= rd_id(ar_grant);
-      axi.araddr <= rd_addr[ar_grant];
-      axi.arlen  <= 8'(rd_beats[ar_grant] - 1'b1);
+      axi.araddr <= ar_addr_sel;
+      axi.arlen  <= 8'(ar_beats_sel - 1'b1);
     end
   end
 
@@ -162,7 +171,7 @@ module hu_hia_axi
   assign aw_take = (|wr_valid) && (!axi.awvalid || axi.awready) && order_in_ready && !rst;
   assign aw_grant = rr_pick(wr_valid, aw_last);
   assign order_new.src = aw_grant;
-  assign order_new.beats = wr_beats[aw_grant];
+  assign order_new.beats = aw_beats_sel;
 
   always_comb begin
     wr_ready = '0;
@@ -186,8 +195,8 @@ module hu_hia_axi
   always_ff @(posedge clk) begin
     if (aw_take) begin
       axi.awid   <= wr_id(aw_grant);
-      axi.awaddr <= wr_addr[aw_grant];
-      axi.awlen  <= 8'(wr_beats[aw_grant] - 1'b1);
+      axi.awaddr <= aw_addr_sel;
+      axi.awlen  <= 8'(aw_beats_sel - 1'b1);
     end
   end
 
@@ -210,12 +219,67 @@ module hu_hia_axi
       .count    (unused_order_count)
   );
 
+  // Selected requester, as explicit three-way muxes
+  always_comb begin
+    unique case (ar_grant)
+      2'd0: begin
+        ar_addr_sel  = rd_addr[0];
+        ar_beats_sel = rd_beats[0];
+      end
+      2'd1: begin
+        ar_addr_sel  = rd_addr[1];
+        ar_beats_sel = rd_beats[1];
+      end
+      default: begin
+        ar_addr_sel  = rd_addr[2];
+        ar_beats_sel = rd_beats[2];
+      end
+    endcase
+  end
+
+  always_comb begin
+    unique case (aw_grant)
+      2'd0: begin
+        aw_addr_sel  = wr_addr[0];
+        aw_beats_sel = wr_beats[0];
+      end
+      2'd1: begin
+        aw_addr_sel  = wr_addr[1];
+        aw_beats_sel = wr_beats[1];
+      end
+      default: begin
+        aw_addr_sel  = wr_addr[2];
+        aw_beats_sel = wr_beats[2];
+      end
+    endcase
+  end
+
+  always_comb begin
+    unique case (order_head.src)
+      2'd0: begin
+        w_valid_sel = w_valid[0];
+        w_data_sel  = w_data[0];
+        w_strb_sel  = w_strb[0];
+      end
+      2'd1: begin
+        w_valid_sel = w_valid[1];
+        w_data_sel  = w_data[1];
+        w_strb_sel  = w_strb[1];
+      end
+      default: begin
+        w_valid_sel = w_valid[2];
+        w_data_sel  = w_data[2];
+        w_strb_sel  = w_strb[2];
+      end
+    endcase
+  end
+
   // Write data in AW order
   beatcnt_t w_count;
   logic     w_load;
   logic     w_final;
 
-  assign w_load = order_valid && w_valid[order_head.src] && (!axi.wvalid || axi.wready) && !rst;
+  assign w_load = order_valid && w_valid_sel && (!axi.wvalid || axi.wready) && !rst;
   assign w_final = (w_count == order_head.beats - 1'b1);
   assign order_pop = w_load && w_final;
 
@@ -240,8 +304,8 @@ module hu_hia_axi
 
   always_ff @(posedge clk) begin
     if (w_load) begin
-      axi.wdata <= w_data[order_head.src];
-      axi.wstrb <= w_strb[order_head.src];
+      axi.wdata <= w_data_sel;
+      axi.wstrb <= w_strb_sel;
       axi.wlast <= w_final;
     end
   end

@@ -213,6 +213,16 @@ package hu_hia_pkg;
     return 8'(PageBeats) - {1'b0, offset};
   endfunction
 
+  // Start of the next 4 KiB page. The upper word increments beside the page
+  // number instead of behind it, to keep the carry chain short.
+  function automatic axi_addr_t next_page(input logic [AxiAddrBits-1:12] page);
+    logic [31:12] low;
+    logic [AxiAddrBits-1:32] high;
+    low  = page[31:12] + 1'b1;
+    high = (&page[31:12]) ? page[AxiAddrBits-1:32] + 1'b1 : page[AxiAddrBits-1:32];
+    return {high, low, 12'h000};
+  endfunction
+
   // Strobes of the last beat of a packet of len bytes
   function automatic strb_t last_strb(input logic [4:0] rem);
     strb_t strb;

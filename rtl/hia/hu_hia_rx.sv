@@ -417,7 +417,7 @@ module hu_hia_rx
     end else if (awd_valid && awd_ready) begin
       wr_active <= (wr_burst != wr_left);
       wr_left   <= wr_left - wr_burst;
-      wr_addr   <= {wr_addr[AxiAddrBits-1:12] + 1'b1, 12'h000};
+      wr_addr   <= next_page(wr_addr[AxiAddrBits-1:12]);
     end
   end
 

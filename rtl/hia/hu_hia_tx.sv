@@ -378,7 +378,7 @@ module hu_hia_tx
     end else if (rdb_valid && rdb_ready) begin
       req_active <= (req_burst != req_left);
       req_left   <= req_left - req_burst;
-      req_addr   <= {req_addr[AxiAddrBits-1:12] + 1'b1, 12'h000};
+      req_addr   <= next_page(req_addr[AxiAddrBits-1:12]);
     end
   end
 

@@ -352,11 +352,11 @@ module hu_hia_tb;
   endfunction
 
   function automatic void post_tx(int len, bit [6:0] hopid, bit int_flag, bit nowb,
-                                  int misalign = 0);
+                                  int misalign = 0, longint unsigned at = 0);
     txd_t d;
     path_entry_t entry;
     d.desc_addr = tx_base + 32 * tx_prod;
-    d.buf_addr = new_buffer(len) + misalign;
+    d.buf_addr = ((at != 0) ? at : new_buffer(len)) + misalign;
     d.len = len;
     d.pdf = 4'($urandom());
     d.suppid = 1'($urandom());
@@ -436,10 +436,10 @@ module hu_hia_tb;
   bit rx_sender_done = 1;
   int unsigned rx_lost = 0;
 
-  function automatic void post_rx(bit int_flag);
+  function automatic void post_rx(bit int_flag, longint unsigned at = 0);
     rxd_t d;
     d.desc_addr = rx_base + 32 * rx_prod;
-    d.buf_addr = new_buffer(256);
+    d.buf_addr = (at != 0) ? at : new_buffer(256);
     d.int_flag = int_flag;
     d.dw[0] = d.buf_addr[31:0];
     d.dw[1] = d.buf_addr[63:32];
@@ -633,7 +633,7 @@ module hu_hia_tb;
   task automatic test_flags();
     bit [31:0] value;
     int unsigned nopath_expected;
-    setup_rings(32, 8);
+    setup_rings(32, 16);
     nopath_expected = 0;
     for (int f = 0; f < 4; f++) begin
       post_tx(16, 7'd0, f[0], f[1]);
@@ -644,6 +644,9 @@ module hu_hia_tb;
       post_tx(257 + $urandom_range(254), valid_hopid(), f[0], f[1]);
       post_tx(32, valid_hopid(), f[0], f[1], 4);
     end
+    // Buffers across a 4 GiB boundary, split into two bursts
+    post_tx(256, valid_hopid(), 1'b0, 1'b0, 0, 64'h0000_0004_FFFF_FF20);
+    post_tx(100, 7'd0, 1'b0, 1'b0, 0, 64'h0000_0005_FFFF_FFE0);
     axil_write(RTxProd, tx_prod);
     do begin
       wait_cycles(20);
@@ -655,8 +658,10 @@ module hu_hia_tb;
           "no-path count %0d, expected %0d", nopath_seen, nopath_expected));
     // Receive: poison at start, at end, both, none, with and without INT
     for (int f = 0; f < 7; f++) post_rx(f[0]);
+    post_rx(1'b1, 64'h0000_0006_FFFF_FF40);
     axil_write(RRxProd, rx_prod);
     for (int f = 0; f < 7; f++) send_rx(random_pkt(f == 6 ? 256 : 1 + 40 * f), f[1], f[2]);
+    send_rx(random_pkt(256), 1'b0, 1'b0);
     do begin
       wait_cycles(20);
       reap_rx();
