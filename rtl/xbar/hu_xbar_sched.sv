@@ -1,11 +1,11 @@
-// Scheduler of one crossbar egress. A flow table fed by path change events
-// and a packet count per flow fed by enqueue events give a registered
-// eligible vector per Priority level; a select stage picks the level and
-// the 16-flow group from the weighted round robin start point, and a pick
-// stage finds the flow in that group, rechecks it against fresh credit and
-// commits the decision (count, debit, room, request slot) before the next
-// select reads them. Requests that lose the ingress grant or are refused
-// come back through one drain per cycle, which refunds what was charged.
+// Scheduler of one crossbar egress. Path change and enqueue events keep a
+// flow table and a packet count per flow, from which we register one
+// eligible vector per Priority level. A select stage picks the level and the
+// 16-flow group from the weighted round robin start point, and the next
+// cycle finds the flow, rechecks its credit and commits the count, debit,
+// room and request slot before the following select reads them. Requests
+// that lose the ingress grant or are refused are refunded by one drain per
+// cycle.
 module hu_xbar_sched
   import hu_pkg::*;
   import hu_build_pkg::*;
