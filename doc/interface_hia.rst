@@ -72,6 +72,10 @@ Code    Name        Meaning
 3       BAD_ADDR    ADDR_LO bits 4:0 are not zero, nothing was read
 ======  ==========  ===========================================================
 
+For example, a Read Request of ROUTER_CS_0 is a 16-byte packet on HopID 0
+with PDF 1h, so its descriptor has DW2 ``0x00010010``, and the CM stores the
+route string, DW3 and CRC of the request in its buffer as shown above.
+
 The checks are made in the order of the table, and the first that fails
 gives the status. A packet with status other than OK is not sent, but its
 descriptor completes in order like any other.
