@@ -72,21 +72,21 @@ Code    Name        Meaning
 3       BAD_ADDR    ADDR_LO bits 4:0 are not zero, nothing was read
 ======  ==========  ===========================================================
 
+LENGTH is checked first, then the alignment and then the path, and the first
+check that fails gives the status. A packet with status other than OK is not
+sent, but its descriptor completes in order like any other.
+
+For a HopID other than 0 the adapter takes Output Adapter and Output HopID
+from the path table entry of adapter 5 when the descriptor arrives. For
+HopID 0 it sends the packet to the control unit (adapter 0, HopID 0). The
+packet carries PDF, SuppID, LENGTH and the input HopID into the router.
+Because descriptors are read ahead, a path change applies to descriptors
+read after it, so the CM should let the ring drain (CONS equal to PROD)
+before it changes a path that the ring uses.
+
 For example, a Read Request of ROUTER_CS_0 is a 16-byte packet on HopID 0
 with PDF 1h, so its descriptor has DW2 ``0x00010010``, and the CM stores the
 route string, DW3 and CRC of the request in its buffer as shown above.
-
-The checks are made in the order of the table, and the first that fails
-gives the status. A packet with status other than OK is not sent, but its
-descriptor completes in order like any other.
-
-For a HopID other than 0 the adapter takes Output Adapter and Output HopID
-from the path table entry of adapter 5 when the descriptor arrives. Because
-descriptors are read ahead, a path change applies to descriptors read after
-it, so the CM should let the ring drain (CONS equal to PROD) before it
-changes a path that the ring uses. For
-HopID 0 it sends the packet to the control unit (adapter 0, HopID 0). The
-packet carries PDF, SuppID, LENGTH and the input HopID into the router.
 
 Receive descriptor
 ------------------
