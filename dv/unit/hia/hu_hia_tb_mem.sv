@@ -38,13 +38,6 @@ module hu_hia_tb_mem
   int cur_read;
   int cur_b;
 
-  // Counters the tests read
-  int unsigned max_rd_outstanding;
-  int unsigned max_wr_outstanding;
-  int unsigned rd_bursts;
-  int unsigned wr_bursts;
-  int unsigned split_bursts;
-
   function automatic void check_burst(longint unsigned addr, bit [7:0] len, bit [2:0] size,
                                       bit [1:0] burst, string chan);
     check(size == 3'd5, $sformatf("%s size %0d", chan, size));
@@ -97,11 +90,6 @@ module hu_hia_tb_mem
       cycle <= 0;
       cur_read = -1;
       cur_b = -1;
-      max_rd_outstanding = 0;
-      max_wr_outstanding = 0;
-      rd_bursts = 0;
-      wr_bursts = 0;
-      split_bursts = 0;
     end else begin
       cycle <= cycle + 1;
 
@@ -116,8 +104,6 @@ module hu_hia_tb_mem
         req.due = cycle + $urandom_range(max_latency);
         void'(in_error(req.addr, 32 * req.beats, 1'b0, req.resp));
         reads.push_back(req);
-        rd_bursts++;
-        if (reads.size() > max_rd_outstanding) max_rd_outstanding = reads.size();
       end
       axi.arready <= ($urandom_range(99) < ready_pct);
 
@@ -155,9 +141,6 @@ module hu_hia_tb_mem
         req.got = 0;
         void'(in_error(req.addr, 32 * req.beats, 1'b1, req.resp));
         writes.push_back(req);
-        wr_bursts++;
-        if (writes.size() + responses.size() > max_wr_outstanding)
-          max_wr_outstanding = writes.size() + responses.size();
       end
       axi.awready <= ($urandom_range(99) < ready_pct);
 
