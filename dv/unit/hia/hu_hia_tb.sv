@@ -120,6 +120,7 @@ module hu_hia_tb;
   int unsigned tx_seen = 0;
   int unsigned nopath_seen = 0;
   int unsigned sets_seen = 0;
+  int unsigned sets_expected = 0;
   pkt_t enq_cur;
   int enq_beat = 0;
 
@@ -387,6 +388,7 @@ module hu_hia_tb;
       if (k < len) mem[d.buf_addr+k] = d.pkt.data[k];
     end
     if (d.status == StOk) tx_exp.push_back(d.pkt);
+    if (d.status == StOk && hopid != 0 && entry.dw1.ce) sets_expected++;
     tx_ring.push_back(d);
     tx_prod = (tx_prod + 1) % tx_size;
   endfunction
@@ -610,6 +612,8 @@ module hu_hia_tb;
     end
     check(tx_exp.size() == 0, "tx: packets expected but not seen");
     check(rx_exp.size() == 0, "rx: packets sent but not received");
+    check(sets_seen == sets_expected, $sformatf(
+          "%0d counter-set events, expected %0d", sets_seen, sets_expected));
   endtask
 
   // ---------------------------------------------------------------------------
