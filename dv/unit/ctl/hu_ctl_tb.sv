@@ -849,15 +849,9 @@ module hu_ctl_tb
     cfg_fault_addr = 7;
     foreach (bad_sizes[i]) begin
       exp.delete();
-      p = make_req(
-          i == 0 ? CtlRead : CtlWrite,
-          56'h0,
-          make_dw3(
-              CsPath, 1, 4, 6, 2
-          ),
-          i == 0 ? none :
-          '{1, 2, 3, 4, 5, 6}
-      );
+      data = '{1, 2, 3, 4, 5, 6};
+      if (i == 0) p = make_req(CtlRead, 56'h0, make_dw3(CsPath, 1, 4, 6, 2), none);
+      else p = make_req(CtlWrite, 56'h0, make_dw3(CsPath, 1, 4, 6, 2), data);
       send(p);
       settle(100);
       exp.push_back(notification(EvErrAddr, 1, 0));
@@ -1129,6 +1123,8 @@ module hu_ctl_tb
         end
       join_any
       disable fork;
+      // Step off the clock edge so the driver sees the request only at the next one
+      #1;
       beat_q.delete();
 
       // The request is driven in the cycle that samples the end of the
