@@ -711,7 +711,27 @@
           data_out, drops, poisoned_out));
   endtask
 
+  // Every event acknowledged once is retired: no copy comes after a full
+  // retransmit period
+  bit retire_check_on = 1;
+
+  task automatic check_retired();
+    int copies;
+    int news;
+    int period;
+    if (!retire_check_on || !acks_enabled || !p0_link_up) return;
+    period = 256 * int'(model.router_space[4][7:0]) + 300;
+    repeat (300) @(posedge clk);
+    copies = event_copies;
+    news = events_new;
+    repeat (period) @(posedge clk);
+    check(event_copies == copies && events_new == news, $sformatf(
+          "%0d copies and %0d new events after the test, with every event acknowledged",
+          event_copies - copies, events_new - news));
+  endtask
+
   task automatic end_checks();
+    check_retired();
     repeat (300) @(posedge clk);
     checks++;
     failures += lane0.end_check() + lane1.end_check() + lane2.end_check();

@@ -872,6 +872,234 @@
     check_balance();
   endtask
 
+  //--------------------------------------------------------------------------
+  // Reset in mid-traffic, then a control packet in the first cycle after it
+
+  task automatic test_reset();
+    dws_t body;
+    dws_t none;
+    dws_t want;
+    ref_pkt control;
+    int action;
+    int out_adp;
+    int waited;
+    bit found;
+    start_all();
+    permutation_paths();
+    for (int i = 0; i < 300; i++)
+      lane_send(i % 3, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(256, 1)));
+    repeat (400) @(posedge clk);
+
+    // Whatever is in flight is lost; the links stay up through the reset
+    allow_loss_all();
+    lane0.send_q.delete();
+    lane1.send_q.delete();
+    lane2.send_q.delete();
+    while (!lanes_idle()) @(posedge clk);
+    rst <= 1;
+    repeat (6) @(posedge clk);
+    model.reset();
+    cm_forget();
+    forget_counts();
+    forget_expected();
+    ctl_rx.delete();
+    body = make_ctl(0, req_dw3(SpaceRouter, 0, 0, 2, 0), none);
+    want = model.control_down(PdfRead, body, action, out_adp);
+    control = ctl_pkt(PdfRead, body);
+    rst <= 0;
+    lane0.drive_packet_now(control);
+    found = 0;
+    waited = 0;
+    while (!found && waited < 3000) begin
+      @(posedge clk);
+      waited++;
+      foreach (ctl_rx[i]) begin
+        if (ctl_rx[i].pdf == PdfRead && bytes_to_dws(ctl_rx[i].data) == want) begin
+          found = 1;
+          ctl_rx.delete(i);
+          break;
+        end
+      end
+    end
+    check(found, "Read Request in the first cycle after reset got no matching response");
+
+    // Credits resynchronize on links that stayed up; traffic again
+    wait_port_synced(0);
+    wait_port_synced(1);
+    wait_port_synced(2);
+    enumerate();
+    permutation_paths();
+    for (int i = 0; i < 150; i++)
+      lane_send(i % 3, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(256, 1)));
+    drain();
+    check_balance();
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Idle lane-to-lane header latency
+
+  longint rx_sop_at[3][$];
+  longint tx_sop_at[3][$];
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (p0_rx_valid && p0_rx_sop) rx_sop_at[0].push_back(cycle);
+      if (p1_rx_valid && p1_rx_sop) rx_sop_at[1].push_back(cycle);
+      if (p2_rx_valid && p2_rx_sop) rx_sop_at[2].push_back(cycle);
+      if (p0_tx_valid && p0_tx_sop && p0_tx_ready) tx_sop_at[0].push_back(cycle);
+      if (p1_tx_valid && p1_tx_sop && p1_tx_ready) tx_sop_at[1].push_back(cycle);
+      if (p2_tx_valid && p2_tx_sop && p2_tx_ready) tx_sop_at[2].push_back(cycle);
+    end
+  end
+
+  task automatic test_latency();
+    int latency;
+    start_all();
+    permutation_paths();
+    repeat (200) @(posedge clk);
+    for (int port = 0; port < 3; port++) begin
+      int next;
+      next = (port + 1) % 3;
+      rx_sop_at[port].delete();
+      tx_sop_at[next].delete();
+      lane_send(port, data_pkt(4'h9, 8, 64));
+      drain();
+      if (rx_sop_at[port].size() != 1 || tx_sop_at[next].size() < 1) begin
+        fail($sformatf("latency: %0d headers into port %0d and %0d out of port %0d",
+                       rx_sop_at[port].size(), port, tx_sop_at[next].size(), next));
+        continue;
+      end
+      latency = int'(tx_sop_at[next][0] - rx_sop_at[port][0]);
+      $display("latency: port %0d to port %0d, idle header latency %0d cycles (target 14)", port, next,
+               latency);
+      check(latency <= 14, $sformatf("port %0d to port %0d: idle header latency %0d cycles, above 14",
+                                     port, next, latency));
+    end
+  endtask
+
+  // A 256-byte packet directly followed by a 4-byte one
+  task automatic test_back2back();
+    start_all();
+    permutation_paths();
+    lane1.full_rate = 1;
+    for (int i = 0; i < 24; i++) begin
+      lane_send(1, data_pkt(4'h9, 8 + (i % 2), 256));
+      lane_send(1, data_pkt(4'h9, 8 + (i % 2), 4));
+    end
+    for (int i = 0; i < 24; i++) begin
+      lane_send(1, data_pkt(4'h9, 8, 256));
+      lane_send(1, data_pkt(4'h9, 9, 4));
+    end
+    drain();
+    check_balance();
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Sleep and wake
+
+  task automatic raw_read(int space, int adp, int addr, int size, output dws_t data);
+    dws_t none;
+    dws_t answer;
+    bit [3:0] answer_pdf;
+    bit ok;
+    request(PdfRead, own_route(), space, adp, addr, size, none, answer, answer_pdf, ok);
+    data.delete();
+    if (ok && answer_pdf == PdfRead) for (int i = 3; i < answer.size() - 1; i++) data.push_back(answer[i]);
+    check(ok && answer_pdf == PdfRead, $sformatf("read of space %0d DW %0h not answered", space, addr));
+  endtask
+
+  task automatic test_sleep();
+    dws_t values;
+    start_all();
+    permutation_paths();
+    for (int i = 0; i < 60; i++)
+      lane_send(i % 3, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(256, 1)));
+    drain();
+
+    // Sleep with every store empty: state 3, Sleep Ready and the pin
+    cfg_write1(SpaceRouter, 0, 5, 32'h8000_0001);
+    repeat (50) @(posedge clk);
+    raw_read(SpaceRouter, 0, 6, 1, values);
+    check(values.size() == 1 && values[0][5:4] == 3 && values[0][0] == 1, $sformatf(
+          "ROUTER_CS_6 reads %08h in Sleep, expected state 3 and Sleep Ready", values.size() ? values[0] : 0));
+    check(sleep_ready === 1'b1, "sleep_ready low in Sleep");
+
+    // The datapath keeps running in Sleep
+    for (int i = 0; i < 30; i++)
+      lane_send(i % 3, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(256, 1)));
+    drain();
+
+    // Wake: Sleep, Configuration Valid and TopologyID Valid clear, paths kept
+    @(posedge clk);
+    wake <= 1;
+    @(posedge clk);
+    wake <= 0;
+    repeat (20) @(posedge clk);
+    model.router_space[5] = 32'h0;
+    model.router_space[3][31] = 0;
+    check(sleep_ready === 1'b0, "sleep_ready high after wake");
+    cfg_read(SpaceRouter, 0, 0, 8, values);
+    check(values.size() == 8 && values[6][5:4] == 1, "router not Uninitialized Plugged after wake");
+    cfg_read(SpacePath, Down1, 16, 8, values);
+    for (int i = 0; i < 30; i++)
+      lane_send(i % 3, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(256, 1)));
+    drain();
+    enumerate();
+    check_balance();
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Counter sets of a path with CE and a Counter ID
+
+  task automatic test_counter_sets();
+    dws_t data;
+    dws_t values;
+    int delivered_before;
+    int set_packets;
+    int overflow;
+    start_all();
+
+    // Port 1 HopID 8 counts in set 2, HopID 9 has Counter ID 8 and counts nothing
+    lane2.grant(16, 64, 0);
+    lane2.grant(17, 64, 0);
+    data.push_back(path_dw0(Down2, 16, 2));
+    data.push_back(path_dw1(1, 1, 0, 0) | (32'd2 << 12) | (32'd1 << 23));
+    data.push_back(path_dw0(Down2, 17, 4));
+    data.push_back(path_dw1(1, 1, 0, 0) | (32'd8 << 12) | (32'd1 << 23));
+    cfg_write(SpacePath, Down1, 16, data);
+
+    // Packets, poisoned packets, then overflow past the credits
+    for (int i = 0; i < 10; i++) lane_send(1, data_pkt(4'h9, 8, $urandom_range(256, 1)));
+    for (int i = 0; i < 3; i++) lane_send(1, data_pkt(4'h9, 8, 64), 0, -2);
+    for (int i = 0; i < 5; i++) lane_send(1, data_pkt(4'h9, 9, 64));
+    drain();
+    lane2.ready_percent = 0;
+    repeat (20) @(posedge clk);
+    delivered_before = delivered;
+    for (int i = 0; i < 20; i++) lane_force(1, data_pkt(4'h9, 8, 256));
+    allow_loss_all();
+    repeat (300) @(posedge clk);
+    lane2.ready_percent = 100;
+    drain();
+    cfg_read(SpaceCounter, Down1, 0, 40, values);
+    if (values.size() != 40) return;
+    overflow = values[CntOverflow];
+    set_packets = 10 + 3 + (delivered - delivered_before);
+    $display("counter_sets: set 2 reads packets %0d drops %0d poisoned %0d, Overflow %0d",
+             values[8+8], values[8+9], values[8+10], overflow);
+    check(overflow > 0, "no overflow drops for the counter set");
+    check(values[8+8] == set_packets && values[8+9] == overflow && values[8+10] == 3 &&
+          values[8+11] == 0, $sformatf("set 2 reads %0d %0d %0d %0d, expected %0d %0d 3 0",
+                                       values[8+8], values[8+9], values[8+10], values[8+11],
+                                       set_packets, overflow));
+    for (int n = 0; n < 8; n++)
+      if (n != 2)
+        check(values[8+4*n] == 0 && values[9+4*n] == 0 && values[10+4*n] == 0, $sformatf(
+              "set %0d counts for a path that does not select it", n));
+    cfg_write1(SpaceCounter, Down1, 8 + 8, 32'h1234);
+    cfg_read(SpaceCounter, Down1, 8 + 8, 1, values);
+    check(values.size() == 1 && values[0] == 0, "set counter not cleared by a write");
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "enum": test_enum();
@@ -888,6 +1116,11 @@
       "drop_return": test_drop_return();
       "class_agree": test_class_agree();
       "recovery_mid": test_recovery_mid();
+      "reset": test_reset();
+      "latency": test_latency();
+      "back2back": test_back2back();
+      "sleep": test_sleep();
+      "counter_sets": test_counter_sets();
       default: fail($sformatf("no test called %s", name));
     endcase
   endtask
