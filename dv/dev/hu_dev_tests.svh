@@ -1100,6 +1100,42 @@
     check(values.size() == 1 && values[0] == 0, "set counter not cleared by a write");
   endtask
 
+  //--------------------------------------------------------------------------
+  // Random mix: every port loaded with backpressure, corrected headers,
+  // framing faults and configuration reads between the packets
+
+  task automatic test_mix();
+    int count;
+    dws_t values;
+    if (!$value$plusargs("packets=%d", count)) count = 1500;
+    start_all();
+    permutation_paths(12, 12);
+    for (int k = 0; k < 4; k++) begin
+      path_setup(Up, 20 + k, Down2, 40 + k, 8, 1 + k, 1, 1, 8, 1);
+      path_setup(Down2, 20 + k, Down1, 40 + k, 8, 4 - k, 1, 0, 8);
+    end
+    lane0.ready_percent = $urandom_range(100, 40);
+    lane1.ready_percent = $urandom_range(100, 40);
+    lane2.ready_percent = $urandom_range(100, 40);
+    lane0.send_shared[20] = 1;
+    lane0.send_shared[21] = 1;
+    for (int i = 0; i < count; i++) begin
+      int port;
+      int hopid;
+      bit [31:0] fault;
+      int dw_delta;
+      port = $urandom_range(2);
+      hopid = (port != 1 && $urandom_range(1)) ? 20 + $urandom_range(3) : 8 + $urandom_range(3);
+      fault = ($urandom_range(15) == 0) ? 32'd1 << $urandom_range(31) : 0;
+      dw_delta = ($urandom_range(31) == 0) ? -1 : 0;
+      lane_send(port, data_pkt(4'($urandom_range(15)), hopid, $urandom_range(256, 1)), fault, dw_delta);
+      if (i % 100 == 99) cfg_read(SpaceCounter, 2 * $urandom_range(2) + 1, 0, 8, values);
+    end
+    drain(200000);
+    for (int port = 0; port < 3; port++) check_counters(2 * port + 1);
+    check_balance();
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "enum": test_enum();
@@ -1121,6 +1157,7 @@
       "back2back": test_back2back();
       "sleep": test_sleep();
       "counter_sets": test_counter_sets();
+      "mix": test_mix();
       default: fail($sformatf("no test called %s", name));
     endcase
   endtask
