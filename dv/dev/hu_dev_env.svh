@@ -558,6 +558,34 @@
     end
   end
 
+  // The router's sender hands over no flow-controlled packet from Recovery,
+  // link down or reset until the partner's SYNC_DONE
+  bit sender_free[3];
+
+  function automatic void watch_sender(int port, bit link_up, bit link_recovery, bit crec_valid,
+                                       bit [25:0] crec, bit tx_valid, bit tx_ready, bit tx_sop,
+                                       bit [6:0] tx_hopid);
+    if (tx_valid && tx_ready && tx_sop && tx_hopid != 0 && !sender_free[port]) begin
+      $error("port %0d: packet on HopID %0d handed over before the credit resync finished", port,
+             tx_hopid);
+      sync_errors++;
+    end
+    if (!link_up || link_recovery) sender_free[port] = 0;
+    else if (crec_valid && crec[25:23] == RecSyncDone) sender_free[port] = 1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) for (int p = 0; p < 3; p++) sender_free[p] = 0;
+    else begin
+      watch_sender(0, p0_link_up, p0_link_recovery, p0_crec_in_valid, p0_crec_in, p0_tx_valid,
+                   p0_tx_ready, p0_tx_sop, p0_tx_data[22:16]);
+      watch_sender(1, p1_link_up, p1_link_recovery, p1_crec_in_valid, p1_crec_in, p1_tx_valid,
+                   p1_tx_ready, p1_tx_sop, p1_tx_data[22:16]);
+      watch_sender(2, p2_link_up, p2_link_recovery, p2_crec_in_valid, p2_crec_in, p2_tx_valid,
+                   p2_tx_ready, p2_tx_sop, p2_tx_data[22:16]);
+    end
+  end
+
   //--------------------------------------------------------------------------
   // Bring-up
 

@@ -860,6 +860,12 @@
       repeat ($urandom_range(400, 100)) @(posedge clk);
       lane2.recover();
     end
+
+    // Recoveries that cut into the resynchronization of the one before
+    for (int r = 0; r < 4; r++) begin
+      repeat ($urandom_range(120, 30)) @(posedge clk);
+      lane2.recover();
+    end
     drain(100000);
     for (int i = 0; i < 4; i++) lane_send(1, data_pkt(4'h9, 8 + i, 64));
     drain();
@@ -1136,6 +1142,75 @@
     check_balance();
   endtask
 
+  // Valid cleared at this hop while the partner keeps sending on it and on
+  // a second path that shares the pool: the drops come back by HopID and the
+  // second path never stalls
+  task automatic test_valid_clear_live();
+    start_all();
+    path_setup(Down1, 8, Down2, 16, 4, 1, 1, 0, 64);
+    path_setup(Down1, 9, Down2, 17, 4, 1, 1, 0, 64);
+    lane1.send_shared[8] = 1;
+    lane1.send_shared[9] = 1;
+    lane2.ready_percent = 50;
+    for (int i = 0; i < 200; i++) lane_send(1, data_pkt(4'h9, 8 + (i % 2), $urandom_range(256, 1)));
+    repeat (300) @(posedge clk);
+    allow_loss_all();
+    path_remove(Down1, 8);
+    for (int i = 0; i < 200; i++) lane_send(1, data_pkt(4'h9, 8 + (i % 2), $urandom_range(256, 1)));
+    drain(100000);
+    check_balance();
+  endtask
+
+  // A path revalidated with a smaller allocation while its packets are in
+  // flight; drops are counted and no credit is lost
+  task automatic test_revalid_shrink();
+    start_all();
+    lane2.ready_percent = 20;
+    lane1.send_shared[8] = 1;
+    path_setup(Down1, 8, Down2, 16, 20, 1, 1, 0, 64);
+    path_setup(Down1, 10, Down2, 18, 8, 1, 1, 0, 64);
+    lane1.send_shared[10] = 1;
+    for (int i = 0; i < 120; i++) lane_send(1, data_pkt(4'h9, (i % 3 == 0) ? 10 : 8, $urandom_range(256, 64)));
+    repeat (200) @(posedge clk);
+    allow_loss_all();
+    path_remove(Down1, 8);
+    path_setup(Down1, 8, Down2, 16, 3, 1, 1, 0, 64);
+    for (int i = 0; i < 60; i++) lane_send(1, data_pkt(4'h9, (i % 3 == 0) ? 10 : 8, $urandom_range(256, 64)));
+    repeat (400) @(posedge clk);
+    lane2.ready_percent = 100;
+    drain(100000);
+    check_balance();
+  endtask
+
+  // More poisoned segments than the tunnel has credits, then whole packets
+  task automatic test_usb3_poison();
+    start_all();
+    usb3_path();
+    repeat (20) @(posedge clk);
+    for (int i = 0; i < 24; i++) begin
+      ref_pkt segment;
+      segment = data_pkt(4'h4, 12, 16);
+      lane_send(0, segment, 0, -1);
+    end
+    u3_open = 0;
+    for (int i = 0; i < 6; i++) usb3_from_lane(0, 12, usb3_item(4'h4, $urandom_range(1044, 17)));
+    drain();
+    check_counters(Up, 0, 4);
+
+    // Each poisoned segment ends at the lane buffer (Poisoned) or at the
+    // reassembly (Framing), depending on how far cut-through got
+    begin
+      dws_t lane_counts;
+      dws_t usb_counts;
+      cfg_read(SpaceCounter, Up, 0, 8, lane_counts);
+      cfg_read(SpaceCounter, Usb, 0, 8, usb_counts);
+      if (lane_counts.size() == 8 && usb_counts.size() == 8)
+        check(lane_counts[CntPoisoned] + usb_counts[CntFraming] == 24, $sformatf(
+              "24 poisoned segments end as %0d Poisoned at adapter 1 and %0d Framing at adapter 7",
+              lane_counts[CntPoisoned], usb_counts[CntFraming]));
+    end
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "enum": test_enum();
@@ -1158,6 +1233,9 @@
       "sleep": test_sleep();
       "counter_sets": test_counter_sets();
       "mix": test_mix();
+      "valid_clear_live": test_valid_clear_live();
+      "revalid_shrink": test_revalid_shrink();
+      "usb3_poison": test_usb3_poison();
       default: fail($sformatf("no test called %s", name));
     endcase
   endtask
