@@ -955,6 +955,83 @@ module hu_hia_tb;
     traffic(20, 1, 256, 0);
   endtask
 
+  // Reset values and read-back of every register
+  task automatic test_regs();
+    bit [31:0] value;
+    bit [11:0] addrs [$];
+    bit [31:0] masks [$];
+    addrs = '{
+        RCtrl,
+        RErr,
+        RIntStatus,
+        RIntMask,
+        RIntCtl,
+        RTxBaseLo,
+        RTxBaseHi,
+        RTxSize,
+        RTxProd,
+        RTxCons,
+        RRxBaseLo,
+        RRxBaseHi,
+        RRxSize,
+        RRxProd,
+        RRxCons
+    };
+    masks = '{
+        32'h0000_0003,
+        32'h0,
+        32'h0,
+        32'h0000_000F,
+        32'hFFFF_0001,
+        32'hFFFF_FFE0,
+        32'hFFFF_FFFF,
+        32'h0000_FFFF,
+        32'h0000_FFFF,
+        32'h0000_FFFF,
+        32'hFFFF_FFE0,
+        32'hFFFF_FFFF,
+        32'h0000_FFFF,
+        32'h0000_FFFF,
+        32'h0000_FFFF
+    };
+    foreach (addrs[i]) begin
+      axil_read(addrs[i], value);
+      check(value == 0, $sformatf("register %h resets to %h", addrs[i], value));
+    end
+    axil_read(RId, value);
+    check(value == 32'h4849_4101, $sformatf("ID %h", value));
+    for (int pass = 0; pass < 4; pass++) begin
+      bit [31:0] written[$];
+      // CTRL is left alone so that the rings stay idle
+      foreach (addrs[i]) begin
+        bit [31:0] pattern;
+        pattern = (pass == 0) ? 32'hFFFF_FFFF : (pass == 1) ? 32'h0 : $urandom();
+        written.push_back(pattern);
+        if (addrs[i] != RCtrl && addrs[i] != RErr && addrs[i] != RIntStatus)
+          axil_write(addrs[i], pattern);
+      end
+      foreach (addrs[i]) begin
+        if (addrs[i] != RCtrl && addrs[i] != RErr && addrs[i] != RIntStatus) begin
+          axil_read(addrs[i], value);
+          check(value == (written[i] & masks[i]), $sformatf(
+                "register %h reads %h after writing %h", addrs[i], value, written[i]));
+        end
+      end
+    end
+    // Unmapped offsets read as zero and take no write
+    for (int n = 0; n < 8; n++) begin
+      bit [11:0] addr;
+      addr = 12'h100 + 12'(4 * $urandom_range(0, 700));
+      axil_write(addr, $urandom());
+      axil_read(addr, value);
+      check(value == 0, $sformatf("unmapped %h reads %h", addr, value));
+    end
+    axil_write(RIntStatus, 32'hF);
+    axil_write(RErr, 32'h3);
+    axil_read(RCtrl, value);
+    check(value == 0, $sformatf("CTRL %h with the rings idle", value));
+  endtask
+
   // Router clear while a receive packet is written and a transmit packet enters
   task automatic test_clear();
     setup_rings(16, 16);
@@ -1037,6 +1114,7 @@ module hu_hia_tb;
       "inflight": test_inflight();
       "restart": test_restart();
       "clear": test_clear();
+      "regs": test_regs();
       default: check(1'b0, {"unknown test ", test});
     endcase
 
