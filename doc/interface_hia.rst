@@ -311,8 +311,9 @@ The adapter accepts every R and B beat in the cycle it is offered (RREADY
 and BREADY are high out of reset), because it reads only into room it has
 reserved. Each ring reads up to four descriptors ahead. The transmit ring
 reads buffers into a 16-beat data buffer, so two maximum packets or more
-smaller ones are read at once, and up to four packets per ring are between
-their first read or write and their retirement.
+smaller ones are read at once, and up to four packets wait there for the
+router. The receive ring writes up to four packets at once. Each ring has up
+to four write-backs awaiting their responses.
 
 Router side
 -----------
