@@ -199,6 +199,8 @@ error bit in ERR_STATUS. To recover, the CM clears the enable bit, waits for
 BUSY to clear, clears the error, sets CONS to the descriptor to resume from
 and enables the ring again. A receive packet whose data write failed is lost,
 and so is any receive packet whose write had started when the ring stopped.
+A receive write-back error can likewise leave DONE set in a few later
+descriptors, and their packets are lost too.
 
 Registers
 ---------
