@@ -5,6 +5,8 @@ module hu_top_port_chk #(
 ) (
     input logic                 clk,
     input logic                 rst,
+    input logic [     NumP-1:0] link_up,
+    input logic [     NumP-1:0] link_recovery,
     input logic [     NumP-1:0] rx_valid,
     input logic [     NumP-1:0] rx_sop,
     input logic [     NumP-1:0] rx_eop,
@@ -33,6 +35,7 @@ module hu_top_port_chk #(
     ) u_rx (
         .clk    (clk),
         .rst    (rst),
+        .link_ok(link_up[p] && !link_recovery[p]),
         .valid  (rx_valid[p]),
         .ready  (1'b1),
         .sop    (rx_sop[p]),
@@ -45,6 +48,7 @@ module hu_top_port_chk #(
     ) u_tx (
         .clk    (clk),
         .rst    (rst),
+        .link_ok(link_up[p] && !link_recovery[p]),
         .valid  (tx_valid[p]),
         .ready  (tx_ready[p]),
         .sop    (tx_sop[p]),
@@ -71,6 +75,7 @@ module hu_top_port_chk #(
     ) u_in (
         .clk    (clk),
         .rst    (rst),
+        .link_ok(1'b1),
         .valid  (u3_in_valid[u]),
         .ready  (u3_in_ready[u]),
         .sop    (u3_in_sop[u]),
@@ -83,6 +88,7 @@ module hu_top_port_chk #(
     ) u_out (
         .clk    (clk),
         .rst    (rst),
+        .link_ok(1'b1),
         .valid  (u3_out_valid[u]),
         .ready  (u3_out_ready[u]),
         .sop    (u3_out_sop[u]),

@@ -67,6 +67,11 @@ module hu_core
   logic upstream_loss;
   logic upstream_loss_q;
 
+  // Only lane egresses can discard, so the other bits stay low
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumXp-1:0] discard_pulse;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Upstream loss
   assign upstream_loss = |port_upstream_loss;
 
@@ -148,6 +153,8 @@ module hu_core
         .cnt   (cnt[3*Adp+1])
     );
 
+    hu_cnt_if cnt_tx ();
+
     hu_lane_tx #(
         .Build(Build),
         .Adp  (Adp)
@@ -159,7 +166,16 @@ module hu_core
         .lane (lane_tx[p]),
         .crec (crec_in[p]),
         .link (link_st[p]),
-        .cnt  (cnt[3*Adp+2])
+        .cnt  (cnt_tx)
+    );
+
+    // Packets the crossbar throws away for a down link count with the egress's
+    hu_cnt_merge u_cnt_merge (
+        .clk      (clk),
+        .rst      (rst),
+        .first    (cnt_tx),
+        .extra_inc(NumErrCnt'(discard_pulse[Xp]) << ErrLinkDiscard),
+        .merged   (cnt[3*Adp+2])
     );
 
     // After upstream loss, ports that stay up resynchronize their credits
@@ -352,14 +368,15 @@ module hu_core
   hu_xbar #(
       .Build(Build)
   ) u_xbar (
-      .clk   (clk),
-      .rst   (rst),
-      .clear (clear),
-      .enqev (enqev),
-      .deq   (deq),
-      .rd    (rd),
-      .egr   (egr),
-      .pathev(pathev)
+      .clk          (clk),
+      .rst          (rst),
+      .clear        (clear),
+      .enqev        (enqev),
+      .deq          (deq),
+      .rd           (rd),
+      .egr          (egr),
+      .pathev       (pathev),
+      .discard_pulse(discard_pulse)
   );
 
 endmodule
