@@ -1,3 +1,20 @@
 `verilator_config
 // Package constants that one build uses and the other does not
 lint_off -rule UNUSEDPARAM -file "rtl/pkg/*"
+
+// The read engines count the beats they asked for, so rlast is not read
+lint_off -rule UNUSEDSIGNAL -file "rtl/if/hu_axi_if.sv" -match "*rlast*"
+
+// Registers are whole DWs at DW-aligned offsets, so strobes and address bits 1:0 are unused
+lint_off -rule UNUSEDSIGNAL -file "rtl/if/hu_axil_if.sv" -match "*wstrb*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/if/hu_axil_if.sv" -match "*addr*"
+
+// The buffer answers an occupancy read every cycle, so the request strobe is informative only
+lint_off -rule UNUSEDSIGNAL -file "rtl/if/hu_cret_if.sv" -match "*occ_req*"
+
+// Checked by the buffer testbench and the crossbar checkers; the crossbar itself does not need them
+lint_off -rule UNUSEDSIGNAL -file "rtl/if/hu_enqev_if.sv" -match "*in_hopid*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/if/hu_deq_if.sv" -match "*req_egress*"
+
+// The formatter reads one bit of the slot kind; the other selects the source slot earlier
+lint_off -rule UNUSEDSIGNAL -file "rtl/lane_tx/hu_lane_tx.sv" -match "*fmt_slot*"
