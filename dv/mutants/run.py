@@ -22,38 +22,64 @@ def load(table):
     return rows
 
 
+def locate(lines, row):
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number
+    hits = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+    return hits[0] if len(hits) == 1 else None
+
+
+def suite_tests(copy, test):
+    suite, name = test.split(".", 1)
+    folder = os.path.join(copy, "dv", "unit", suite) if suite not in ("top", "dev") \
+        else os.path.join(copy, "dv", suite)
+    entries = []
+    known = set()
+    with open(os.path.join(folder, "tests.txt")) as handle:
+        for line in handle:
+            words = line.split()
+            if words[:2] == ["#", "known:"] and len(words) > 2:
+                known.add(words[2])
+            if not words or words[0].startswith("#") or words[0] in known:
+                continue
+            if name == "*" or words[0] == name:
+                entries.append((f"{suite}.{words[0]}", folder, words))
+    return entries
+
+
 def run_one(row, sim, build, out):
     copy = os.path.join(out, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", ".git"))
-    path = os.path.join(copy, row["file"])
-    with open(path) as handle:
-        lines = handle.readlines()
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return row, "line gone"
-    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
-    with open(path, "w") as handle:
-        handle.writelines(lines)
-    suite, name = row["test"].split(".", 1)
-    folder = os.path.join(copy, "dv", "unit", suite) if suite != "top" else os.path.join(copy, "dv", "top")
-    with open(os.path.join(folder, "tests.txt")) as handle:
-        entry = next((l.split() for l in handle if l.split()[:1] == [name]), None)
-    if entry is None:
-        return row, "test not found"
-    compiled = subprocess.run([os.path.abspath(build), os.path.join(folder, "files.f"), entry[1]],
-                              cwd=copy, capture_output=True, text=True, errors="replace")
-    if compiled.returncode != 0:
+    try:
+        path = os.path.join(copy, row["file"])
+        with open(path) as handle:
+            lines = handle.readlines()
+        number = locate(lines, row)
+        if number is None:
+            return row, "line gone", ""
+        lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
+        with open(path, "w") as handle:
+            handle.writelines(lines)
+        entries = suite_tests(copy, row["test"])
+        if not entries:
+            return row, "test not found", ""
+        for name, folder, words in entries:
+            files = os.path.join(folder, "files.f")
+            compiled = subprocess.run([os.path.abspath(build), files, words[1]], cwd=copy,
+                                      capture_output=True, text=True, errors="replace")
+            if compiled.returncode != 0:
+                return row, "build error", name
+            result = subprocess.run([os.path.abspath(sim), files, words[1], words[2]] + words[3:],
+                                    cwd=copy, capture_output=True, text=True, errors="replace",
+                                    timeout=1800)
+            text = result.stdout + result.stderr
+            if not ("TEST PASSED" in text and result.returncode == 0):
+                return row, "killed", name
+        return row, "survived", ""
+    finally:
         shutil.rmtree(copy, ignore_errors=True)
-        return row, "build error"
-    result = subprocess.run([os.path.abspath(sim), os.path.join(folder, "files.f"), entry[1], entry[2]]
-                            + entry[3:], cwd=copy, capture_output=True, text=True, errors="replace",
-                            timeout=1800)
-    text = result.stdout + result.stderr
-    shutil.rmtree(copy, ignore_errors=True)
-    if "TEST PASSED" in text and result.returncode == 0:
-        return row, "survived"
-    return row, "killed"
 
 
 def main():
@@ -68,13 +94,14 @@ def main():
     rows = [r for r in load(args.table) if r.get("test", "-") != "-"]
     survived = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, state in pool.map(lambda r: run_one(r, args.sim, args.build, args.out), rows):
+        for row, state, test in pool.map(lambda r: run_one(r, args.sim, args.build, args.out), rows):
             waived = row.get("waiver", "")
             if state == "survived" and waived:
                 state = f"survived, waived: {waived}"
             elif state != "killed":
                 survived += 1
-            print(f"{row['id']} {row['file']}:{row['line']} {row['operator']:14s} {state}", flush=True)
+            print(f"{row['id']} {row['file']}:{row['line']} {row['operator']:14s} {state} {test}",
+                  flush=True)
     killed = len(rows) - survived
     print(f"{killed} passed, {survived} failed")
     return 1 if survived else 0
