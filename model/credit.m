@@ -1,0 +1,607 @@
+-- Credit protocol of one lane link, one direction: the sender (egress of one
+-- router) and the receiver (ingress and packet buffer of its partner).
+-- Path A has dedicated credits and may use the shared pool, path B uses the
+-- pool only. The link can enter Link Recovery or go down with packets and
+-- records in flight, either router can lose its upstream port, and the
+-- connection manager removes and revalidates paths under traffic.
+
+const
+  NumHops     : 2;    -- HopIDs 1 (path A) and 2 (path B)
+  Pool        : 2;    -- shared cells
+  PcaA        : 1;    -- dedicated cells of path A
+  PcaB        : 0;
+  BufDepth    : 1;    -- sender output buffer, packets
+  PktDepth    : 1;    -- packets on the link
+  RecDepth    : 2;    -- credit records on the link
+  MaxRecovery : 1;    -- Link Recovery entries not requested by the router
+  MaxDown     : 1;    -- link down events
+  MaxLoss     : 1;    -- upstream losses, at either end
+  MaxPoison   : 1;    -- poisoned packets
+  MaxRemove   : 1;    -- CM removals per path and end
+
+type
+  hop_t    : 1 .. NumHops;
+  cnt_t    : 0 .. 7;
+  credit_t : -6 .. 6;
+  op_t     : enum { Add, Set, SharedSet, Sync, SyncDone };
+  link_t   : enum { Up, Settling, Recovery, Down };
+
+  rec_t : record
+    op    : op_t;
+    hop   : hop_t;
+    count : cnt_t;
+    held  : cnt_t;
+  end;
+
+  pkt_t : record
+    hop    : hop_t;
+    poison : boolean;
+  end;
+
+var
+  link : link_t;
+  lr_pending : boolean;      -- the router asked for Link Recovery
+
+  -- sender
+  synced    : boolean;
+  syncing   : boolean;                    -- SHARED_SET taken, SYNC_DONE not yet
+  hop_sync  : array [hop_t] of boolean;
+  c         : array [hop_t] of credit_t;
+  alloc     : array [hop_t] of cnt_t;
+  shared    : credit_t;
+  decision  : record valid : boolean; hop : hop_t; end;
+  obuf_len  : 0 .. BufDepth;
+  obuf      : array [0 .. BufDepth - 1] of pkt_t;
+  flow      : array [hop_t] of boolean;   -- upstream hop of the path is set up
+
+  -- link
+  pkt_len : 0 .. PktDepth;
+  pkts    : array [0 .. PktDepth - 1] of hop_t;
+  rec_len : 0 .. RecDepth;
+  recs    : array [0 .. RecDepth - 1] of rec_t;
+
+  -- receiver
+  valid    : array [hop_t] of boolean;
+  live     : array [hop_t] of cnt_t;     -- cells on the path's queue
+  detached : array [hop_t] of cnt_t;     -- cells of a removed queue not yet freed
+  ret      : array [hop_t] of cnt_t;     -- credits waiting to be returned
+  set_due  : array [hop_t] of boolean;
+  resync   : 0 .. NumHops + 2;           -- 0 idle, 1 SHARED_SET, 1+h SYNC(h), NumHops+2 SYNC_DONE
+
+  -- environment budgets
+  recoveries : 0 .. MaxRecovery;
+  downs      : 0 .. MaxDown;
+  losses     : 0 .. MaxLoss;
+  poisons    : 0 .. MaxPoison;
+  removals   : array [hop_t] of 0 .. MaxRemove;
+  tx_removals : array [hop_t] of 0 .. MaxRemove;
+
+function pca(h : hop_t) : cnt_t;
+begin
+  if h = 1 then return PcaA; else return PcaB; end;
+end;
+
+function occ(h : hop_t) : cnt_t;
+begin
+  return live[h] + detached[h];
+end;
+
+function shared_used() : cnt_t;
+var s : cnt_t;
+begin
+  s := 0;
+  for h : hop_t do
+    if occ(h) > pca(h) then s := s + occ(h) - pca(h); end;
+  end;
+  return s;
+end;
+
+function neg(x : credit_t) : credit_t;
+begin
+  if x < 0 then return -x; else return 0; end;
+end;
+
+function pending(h : hop_t) : cnt_t;
+var n : cnt_t;
+begin
+  n := 0;
+  for i : 0 .. BufDepth - 1 do
+    if i < obuf_len then
+      if obuf[i].hop = h then n := n + 1; end;
+    end;
+  end;
+  if decision.valid then
+    if decision.hop = h then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function min(a : credit_t; b : credit_t) : credit_t;
+begin
+  if a < b then return a; else return b; end;
+end;
+
+procedure rec_push(op : op_t; h : hop_t; n : cnt_t; held : cnt_t);
+begin
+  recs[rec_len].op := op;
+  recs[rec_len].hop := h;
+  recs[rec_len].count := n;
+  recs[rec_len].held := held;
+  rec_len := rec_len + 1;
+end;
+
+procedure rec_pop();
+begin
+  for j : 0 .. RecDepth - 1 do
+    if j + 1 < rec_len then recs[j] := recs[j + 1]; end;
+  end;
+  rec_len := rec_len - 1;
+  undefine recs[rec_len];
+end;
+
+procedure pkt_pop();
+begin
+  for j : 0 .. PktDepth - 1 do
+    if j + 1 < pkt_len then pkts[j] := pkts[j + 1]; end;
+  end;
+  pkt_len := pkt_len - 1;
+  undefine pkts[pkt_len];
+end;
+
+procedure obuf_pop();
+begin
+  for j : 0 .. BufDepth - 1 do
+    if j + 1 < obuf_len then obuf[j] := obuf[j + 1]; end;
+  end;
+  obuf_len := obuf_len - 1;
+  undefine obuf[obuf_len];
+end;
+
+-- Credit comes back to the sender: ADD record or refund
+procedure give_back(h : hop_t; n : cnt_t);
+begin
+  if hop_sync[h] then
+    shared := shared + min(n, neg(c[h]));
+    c[h] := c[h] + n;
+  end;
+end;
+
+procedure sender_clear();
+begin
+  synced := false;
+  syncing := false;
+  for h : hop_t do
+    hop_sync[h] := false;
+    c[h] := 0;
+    alloc[h] := 0;
+  end;
+  shared := 0;
+  decision.valid := false;
+  undefine decision.hop;
+  obuf_len := 0;
+  undefine obuf;
+end;
+
+procedure sender_unsync();
+begin
+  synced := false;
+  syncing := false;
+  for h : hop_t do hop_sync[h] := false; end;
+end;
+
+procedure receiver_remove(h : hop_t);
+begin
+  valid[h] := false;
+  detached[h] := detached[h] + live[h];
+  live[h] := 0;
+  set_due[h] := false;
+end;
+
+startstate
+begin
+  link := Down;
+  lr_pending := false;
+  sender_clear();
+  -- both paths set up at both ends before the link first comes up
+  for h : hop_t do
+    flow[h] := true;
+    valid[h] := true;
+    live[h] := 0;
+    detached[h] := 0;
+    ret[h] := 0;
+    set_due[h] := false;
+    removals[h] := 0;
+    tx_removals[h] := 0;
+  end;
+  pkt_len := 0;
+  undefine pkts;
+  rec_len := 0;
+  undefine recs;
+  resync := 0;
+  recoveries := 0;
+  downs := 0;
+  losses := 0;
+  poisons := 0;
+end;
+
+------------------------------------------------------------------------
+-- Link
+
+rule "link comes up"
+  link = Down
+==>
+begin
+  link := Up;
+  resync := 1;
+end;
+
+rule "link enters Recovery"
+  link = Up & (lr_pending | recoveries < MaxRecovery)
+==>
+begin
+  if !lr_pending then recoveries := recoveries + 1; end;
+  link := Settling;
+end;
+
+-- Before it reports Recovery the logical layer takes nothing new and settles
+-- what it was handed: delivered by the ordinary rules below, or lost here.
+-- The router still sees the link up.
+rule "logical layer loses a packet while settling"
+  link = Settling & pkt_len > 0
+==>
+begin
+  pkt_pop();
+end;
+
+rule "logical layer loses a record while settling"
+  link = Settling & rec_len > 0
+==>
+begin
+  rec_pop();
+end;
+
+rule "link reports Recovery"
+  link = Settling & pkt_len = 0 & rec_len = 0
+==>
+begin
+  link := Recovery;
+  lr_pending := false;
+  -- flows are held and the rest of a half-sent packet is dropped, which
+  -- leaves nothing of it pending
+  sender_unsync();
+  resync := 0;
+end;
+
+rule "link leaves Recovery"
+  link = Recovery
+==>
+begin
+  link := Up;
+  resync := 1;
+end;
+
+rule "link goes down"
+  link != Down & downs < MaxDown
+==>
+begin
+  downs := downs + 1;
+  link := Down;
+  lr_pending := false;
+  pkt_len := 0;
+  undefine pkts;
+  rec_len := 0;
+  undefine recs;
+  sender_clear();
+  resync := 0;
+  -- a downstream unplug removes the receiving port's paths
+  for h : hop_t do
+    if valid[h] then receiver_remove(h); end;
+  end;
+end;
+
+------------------------------------------------------------------------
+-- Upstream loss
+
+rule "upstream loss at the sending router"
+  link = Up & losses < MaxLoss
+==>
+begin
+  losses := losses + 1;
+  decision.valid := false;
+  undefine decision.hop;
+  obuf_len := 0;
+  undefine obuf;
+  for h : hop_t do flow[h] := false; end;
+  lr_pending := true;
+end;
+
+rule "upstream loss at the receiving router"
+  link = Up & losses < MaxLoss
+==>
+begin
+  losses := losses + 1;
+  for h : hop_t do
+    valid[h] := false;
+    live[h] := 0;
+    detached[h] := 0;
+    ret[h] := 0;
+    set_due[h] := false;
+  end;
+  lr_pending := true;
+end;
+
+------------------------------------------------------------------------
+-- Sender
+
+ruleset h : hop_t do
+  rule "crossbar decides"
+    (link = Up | link = Settling) & synced & flow[h] & !decision.valid & obuf_len < BufDepth &
+    (c[h] > 0 | shared > 0)
+  ==>
+  begin
+    if c[h] <= 0 then shared := shared - 1; end;
+    c[h] := c[h] - 1;
+    decision.valid := true;
+    decision.hop := h;
+  end;
+end;
+
+ruleset p : boolean do
+  rule "ingress grants"
+    decision.valid & (!p | poisons < MaxPoison)
+  ==>
+  begin
+    if p then poisons := poisons + 1; end;
+    obuf[obuf_len].hop := decision.hop;
+    obuf[obuf_len].poison := p;
+    obuf_len := obuf_len + 1;
+    decision.valid := false;
+    undefine decision.hop;
+  end;
+end;
+
+rule "ingress refuses"
+  decision.valid
+==>
+var h : hop_t;
+begin
+  h := decision.hop;
+  decision.valid := false;
+  undefine decision.hop;
+  give_back(h, 1);
+end;
+
+rule "logical layer takes the last beat"
+  link = Up & synced & obuf_len > 0 & (obuf[0].poison | pkt_len < PktDepth)
+==>
+var q : pkt_t;
+begin
+  q := obuf[0];
+  obuf_pop();
+  if q.poison then
+    give_back(q.hop, 1);
+  else
+    pkts[pkt_len] := q.hop;
+    pkt_len := pkt_len + 1;
+  end;
+end;
+
+rule "sender takes a record"
+  rec_len > 0 & (link = Up | link = Settling)
+==>
+var r : rec_t;
+begin
+  r := recs[0];
+  rec_pop();
+  switch r.op
+  case Add:
+    give_back(r.hop, r.count);
+  case Set:
+    if hop_sync[r.hop] then
+      c[r.hop] := c[r.hop] + r.count - alloc[r.hop];
+      alloc[r.hop] := r.count;
+      shared := Pool;
+      for g : hop_t do shared := shared - neg(c[g]); end;
+    end;
+  case SharedSet:
+    sender_unsync();
+    syncing := true;
+    shared := r.count;
+  case Sync:
+    -- taken only inside a sequence and only once per HopID
+    if syncing & !hop_sync[r.hop] then
+      alloc[r.hop] := r.count;
+      c[r.hop] := r.count - (r.held + pending(r.hop));
+      shared := shared - neg(c[r.hop]);
+      hop_sync[r.hop] := true;
+    end;
+  case SyncDone:
+    if syncing & forall g : hop_t do hop_sync[g] end then
+      syncing := false;
+      synced := true;
+    end;
+  end;
+end;
+
+------------------------------------------------------------------------
+-- Receiver
+
+rule "packet arrives"
+  pkt_len > 0 & (link = Up | link = Settling)
+==>
+var h : hop_t;
+begin
+  h := pkts[0];
+  pkt_pop();
+  if !valid[h] then
+    ret[h] := ret[h] + 1;
+  elsif occ(h) < pca(h) then
+    live[h] := live[h] + 1;
+  elsif shared_used() < Pool then
+    -- ISE is set on both paths, equal to ESE at the sender
+    live[h] := live[h] + 1;
+  else
+    error "overflow drop: the sender sent without a credit";
+  end;
+end;
+
+ruleset h : hop_t do
+  rule "cell dequeued"
+    live[h] > 0
+  ==>
+  begin
+    live[h] := live[h] - 1;
+    ret[h] := ret[h] + 1;
+  end;
+
+  rule "flush frees a cell"
+    detached[h] > 0
+  ==>
+  begin
+    detached[h] := detached[h] - 1;
+    ret[h] := ret[h] + 1;
+  end;
+
+  rule "receiver sends ADD"
+    link = Up & resync = 0 & ret[h] > 0 & rec_len < RecDepth
+  ==>
+  begin
+    rec_push(Add, h, ret[h], 0);
+    ret[h] := 0;
+  end;
+
+  rule "receiver sends SET"
+    link = Up & resync = 0 & set_due[h] & detached[h] = 0 & rec_len < RecDepth
+  ==>
+  begin
+    rec_push(Set, h, pca(h), 0);
+    set_due[h] := false;
+  end;
+end;
+
+rule "receiver sends SHARED_SET"
+  link = Up & resync = 1 & rec_len < RecDepth
+==>
+begin
+  rec_push(SharedSet, 1, Pool, 0);
+  resync := 2;
+end;
+
+ruleset h : hop_t do
+  rule "receiver sends SYNC"
+    link = Up & resync = 1 + h & rec_len < RecDepth
+  ==>
+  var a : cnt_t;
+  begin
+    if valid[h] then a := pca(h); else a := 0; end;
+    rec_push(Sync, h, a, occ(h));
+    ret[h] := 0;
+    resync := resync + 1;
+  end;
+end;
+
+rule "receiver sends SYNC_DONE"
+  link = Up & resync = NumHops + 2 & rec_len < RecDepth
+==>
+begin
+  rec_push(SyncDone, 1, 0, 0);
+  resync := 0;
+end;
+
+------------------------------------------------------------------------
+-- Connection manager. It removes the upstream hop of a path before it
+-- validates the downstream hop again, and sets up the downstream hop first.
+
+ruleset h : hop_t do
+  rule "CM removes the receiving hop"
+    valid[h] & removals[h] < MaxRemove
+  ==>
+  begin
+    removals[h] := removals[h] + 1;
+    receiver_remove(h);
+  end;
+
+  rule "CM validates the receiving hop"
+    !valid[h] & !flow[h] & !lr_pending
+  ==>
+  begin
+    valid[h] := true;
+    set_due[h] := true;
+  end;
+
+  rule "CM removes the sending hop"
+    flow[h] & tx_removals[h] < MaxRemove
+  ==>
+  begin
+    tx_removals[h] := tx_removals[h] + 1;
+    flow[h] := false;
+  end;
+
+  rule "CM sets up the sending hop"
+    !flow[h] & valid[h] & !lr_pending
+  ==>
+  begin
+    flow[h] := true;
+  end;
+end;
+
+------------------------------------------------------------------------
+-- Checks
+
+invariant "shared cells within the pool"
+  shared_used() <= Pool;
+
+invariant "sender keeps the shared count consistent"
+  synced ->
+    shared = Pool - (neg(c[1]) + neg(c[2]));
+
+-- While the link runs normally, every credit the sender misses is somewhere:
+-- pending, on the link, in a cell, waiting to be returned, or in an ADD.
+function in_adds(h : hop_t) : cnt_t;
+var n : cnt_t;
+begin
+  n := 0;
+  for i : 0 .. RecDepth - 1 do
+    if i < rec_len then
+      if recs[i].op = Add & recs[i].hop = h then n := n + recs[i].count; end;
+    end;
+  end;
+  return n;
+end;
+
+function on_link(h : hop_t) : cnt_t;
+var n : cnt_t;
+begin
+  n := 0;
+  for i : 0 .. PktDepth - 1 do
+    if i < pkt_len then
+      if pkts[i] = h then n := n + 1; end;
+    end;
+  end;
+  return n;
+end;
+
+invariant "no credit leaks or inflates"
+  (link = Up & synced & resync = 0 & !lr_pending) ->
+    forall h : hop_t do
+      alloc[h] - c[h] = pending(h) + on_link(h) + occ(h) + ret[h] + in_adds(h)
+    end;
+
+function quiet() : boolean;
+begin
+  return link = Up & synced & resync = 0 & !lr_pending & rec_len = 0 &
+    pkt_len = 0 & obuf_len = 0 & !decision.valid &
+    forall h : hop_t do
+      occ(h) = 0 & ret[h] = 0 & !set_due[h]
+    end;
+end;
+
+invariant "at quiescence the sender's view equals the allocation"
+  quiet() ->
+    (shared = Pool &
+     forall h : hop_t do
+       c[h] = alloc[h] & (valid[h] -> alloc[h] = pca(h))
+     end);
+
+liveness "the link can always drain to quiescence"
+  quiet();
