@@ -1,0 +1,224 @@
+=============
+Design review
+=============
+
+The architecture was reviewed before any RTL was written, by working
+concrete cases through it: operations that meet on the same state, full
+queues, and errors and resets in the middle of an operation. The plan was
+then fixed. A second review of the fixed plan found five more cases, and
+writing the protocol models found three more. Every row below gives the
+failing case, its severity, the fix that is now in the specification
+(``doc/interface.rst``) and the test or run that covers it. Test names are
+``<folder>.<test>`` as ``make test`` prints them. "planned" marks a test that
+does not exist yet (see ``doc/test_plan.rst``).
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The reference's field table puts Length at 7:0 and HEC at 15:8 but
+       says the HEC covers bits 31:8. With that order a one-bit fault in
+       Length has a zero syndrome and is delivered with a wrong length, and
+       some two-bit faults look correctable.
+     - Data corruption
+     - HEC in 7:0 and Length in 15:8, the only order in which the coverage
+       statement holds. The specification gives the reason.
+     - ``lane_rx.hec_single``, ``lane_rx.hec_double``, ``top.hec``;
+       campaign of 100,000 faults planned
+   * - 2
+     - An egress debits a credit, then loses the ingress grant to another
+       egress or finds the queue drained by its previous pick. Nothing
+       refunds the credit, so the flow's credits leak and the port stops.
+     - Deadlock
+     - One enqueue event per packet and a packet count per flow at the
+       egress. A lost or refused request refunds the credit, and only a
+       granted packet counts toward Weight.
+     - ``xbar.contention``; 20,000-cycle contention with a credit balance
+       check planned
+   * - 3
+     - Two ESE paths share one shared credit. The second decision reads a
+       stale shared count and both packets go, so the partner drops one.
+       Excluding only the last pick also turns Weight 4:1 into 1:1.
+     - Data loss
+     - Every decision updates counts and credits before the next decision
+       reads them.
+     - ``xbar.ese_shared``, ``xbar.weights``
+   * - 4
+     - A two-DW write to a path entry lands one DW at a time, so traffic
+       sees a mixed entry. Weight and ESE changes raise no event, so the
+       egress keeps stale values.
+     - Misrouting
+     - Both DWs of an entry commit together, a one-DW write merges with the
+       latest value, and any field change of a valid entry raises a path
+       change event.
+     - ``path_tab.directed``, ``path_tab.random_1``, ``top.path_writes``
+   * - 5
+     - All HopID 0 packets share one queue in the control unit, so a
+       request going down waits behind, or leaves through the upstream
+       adapter with, a response going up.
+     - Misrouting
+     - One queue per destination adapter in the control unit's store.
+     - ``top.updown``, ``ctl.route_host``, ``ctl.route_device``
+   * - 6
+     - The duplicate filter compares a write only with the last write.
+       After the sequence number wraps, a new write with the same number
+       and target is skipped.
+     - Misrouting
+     - Remember sequence number and CRC of the last request of any type,
+       and clear the record on reset, on upstream loss and on an error.
+     - ``top.dup_write``, ``ctl.dup_host``, ``ctl.dup_device``
+   * - 7
+     - After Link Recovery the partner's grant charges a packet that is
+       still in the egress buffer a second time, so the receiver gets more
+       packets than cells. Treating Recovery as link down would throw away
+       every path's backlog.
+     - Credit inflation
+     - SYNC subtracts what is pending for the HopID. Recovery holds flows
+       instead of discarding them.
+     - ``lane_tx.lane_tx_sync``, ``lane_tx.lane_tx_recovery``, credit
+       model; Recovery with a full egress buffer at the top level planned
+   * - 8
+     - Cut-through shows a packet before its end. A packet shorter than its
+       Length leaves the reader waiting for a word that never comes.
+     - Hang
+     - The delivered end is recorded at the last beat and bounds every
+       read. The egress completes a short packet with zeros and poisons it.
+       A link drop in mid-packet takes the same path.
+     - ``lane_rx.framing``, ``lane_rx.link_drop``, ``buf.lane_early_end``,
+       ``top.eop``
+   * - 9
+     - With two maximum packets of egress buffer and a reservation of a
+       maximum packet per decision, 64-byte payloads reach only 61 to 70
+       Gb/s.
+     - Throughput target missed
+     - The grant returns the packet's length and the reservation is trimmed
+       to it. The lane egress buffer holds 32 beats.
+     - ``xbar.b2b64``; throughput at 64 bytes and on the mix planned
+   * - 10
+     - On an upstream disconnect, packets held in a stalled downstream
+       egress and a part-built USB3 data packet outlive the 300-cycle
+       budget and are later sent for paths that no longer exist.
+     - Disconnect target missed
+     - Upstream loss empties every egress buffer and reassembly buffer in
+       the same cycle. A half-sent packet is completed with zeros and
+       poisoned.
+     - Disconnect with a downstream ready held low, device build, planned
+   * - 11
+     - The plan claimed that a CM misordering a revalidation affects no
+       other path. Excess packets on an ISE path can take shared cells and
+       cause drops on other pool users.
+     - Minor
+     - The claim is narrowed: with returns by HopID no credit is lost, but
+       a path whose allocation shrinks while its packets are in flight can
+       cause counted overflow drops on itself and on pool users.
+     - Revalidation with a smaller allocation under traffic, planned
+
+Second review
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 12
+     - A packet that is poisoned at the egress is dropped by the logical
+       layer and never reaches the partner's receiver, so its credit is
+       never returned. After as many poisoned packets as the path has
+       credits, the tunnel hangs with both links up.
+     - Hang
+     - A poisoned packet never reaches the partner's receiver, and the
+       sender refunds the credit it debited when the logical layer takes
+       the poisoned last beat.
+     - ``lane_tx.lane_tx_poison``, credit model; more poisoned packets
+       than credits on the USB3 path at the top level planned
+   * - 13
+     - The CM clears Valid at the receiving hop while the sender still
+       sends. Packets are dropped without a cell and no grant comes back,
+       so the sender loses all shared credits and every other pool user
+       stalls until a chance Link Recovery.
+     - Deadlock
+     - The receiver returns every dropped packet by HopID at once, and the
+       sender keeps a signed credit per HopID, so it puts each return back
+       into the right class.
+     - ``lane_rx.credit``, credit model; top-level case planned
+   * - 14
+     - Sender and receiver charge one packet to different classes (the
+       sender to the pool, the receiver to a dedicated cell freed in the
+       meantime), so the pool drifts into one path's dedicated count.
+     - Deadlock
+     - Both ends classify from occupancy per HopID against the allocation,
+       no class is stored per cell, and every cell is returned by HopID.
+     - ``buf.lane_overflow``, credit model; top-level case planned
+   * - 15
+     - Link Recovery in the middle of a packet. The tail of the packet is
+       sent afterwards and the partner reads payload as a header, and about
+       13% of random tails pass the HEC check.
+     - Misrouting
+     - On Recovery the sender discards and counts the rest of a partly
+       handed-over packet, treats it as not pending and resumes at a packet
+       boundary.
+     - ``lane_tx.lane_tx_recovery``, credit model; top-level case planned
+   * - 16
+     - Upstream loss empties a downstream egress buffer on a link that
+       stays up. The packets never reach the partner, so their shared
+       credits never come back.
+     - Credit leak
+     - After upstream loss the router pulses ``lr_req`` on every
+       downstream port whose link stays up, so both ends resynchronize.
+     - Credit model; device-build case planned
+
+Protocol models
+===============
+
+These were found by the credit model (``model/credit.m``) while it was
+written, as counterexamples to the rules first drafted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - The output buffer hands over a packet that was pending before Link
+       Recovery after the link comes back but before SYNC of its HopID. The
+       packet is no longer pending at SYNC, and the partner's held count
+       was taken before it arrived, so it is charged by neither and the
+       credit inflates.
+     - Credit inflation
+     - The sender hands over no flow-controlled packet from the moment it
+       sees Recovery or link down until SYNC_DONE.
+     - Credit model; top-level case planned
+   * - 18
+     - The sender keeps its synced state until SHARED_SET arrives, so right
+       after Recovery it schedules with stale credits and sends before the
+       resynchronization.
+     - Credit inflation
+     - The sender leaves the synced state when ``link_recovery`` rises.
+     - Credit model; top-level case planned
+   * - 19
+     - Part of a resynchronization sequence is lost around a Recovery and a
+       later SYNC_DONE releases flows whose credits were never set.
+     - Credit inflation
+     - The sender takes SYNC only after SHARED_SET, once per HopID, and
+       SYNC_DONE only when every SYNC of the sequence was taken. The
+       logical layer settles credit records like packets before it
+       reports Recovery.
+     - Credit model; top-level case planned
