@@ -203,9 +203,15 @@ beat. Receive beats count only while ``link_up`` is high and
 The transmit side has a ready. ``tx_poison`` is read on the eop beat. The
 logical layer drops a poisoned packet on the link, so it never reaches the
 partner's receiver. The router presents transmit beats only while
-``link_up`` is high and ``link_recovery`` is low. A packet interrupted by
-Link Recovery is not continued (see Credits), so the next beat the logical
-layer sees after Recovery has ``sop`` set.
+``link_up`` is high and ``link_recovery`` is low. Once ``tx_valid`` is high,
+the beat stays unchanged until ``tx_ready`` takes it, with two exceptions:
+the beat is withdrawn in the cycle ``link_up`` falls or ``link_recovery``
+rises, because the logical layer takes nothing more then. A packet
+interrupted that way is not continued (see Credits), so the next beat the
+logical layer sees after Recovery has ``sop`` set and the interrupted packet
+never gets an eop beat. On upstream loss a packet whose first beat has been
+presented on a port that stays up is completed with zero beats and
+poisoned, so no beat is withdrawn then.
 
 Internal stream
 ---------------
@@ -378,17 +384,19 @@ free count S. It keeps S = 32 - sum over h of max(0, -c(h)) at all times.
 Event               Effect
 ==================  =========================================================
 Debit of h          if c(h) > 0 the debit is dedicated, else shared (S -= 1); then c(h) -= 1
-ADD(h, n)           S += min(n, max(0, -c(h))); c(h) += n
-Refund of h         as ADD(h, 1), and pending(h) -= 1
-SET(h, a)           c(h) += a - a(h); a(h) = a; S recomputed from the c values
-SHARED_SET(p)       S = p; the sender is not synced
-SYNC(h, a, held)    a(h) = a; c(h) = a - (held + pending(h)); S -= max(0, -c(h))
-SYNC_DONE           the sender is synced and flow-controlled flows are released
+ADD(h, n)           if h is synced: S += min(n, max(0, -c(h))); c(h) += n
+Refund of h         as ADD(h, 1), and pending(h) -= 1 in every case
+SET(h, a)           if h is synced: c(h) += a - a(h); a(h) = a; S recomputed from the c values
+SHARED_SET(p)       S = p; the sender enters the syncing state and no HopID is synced
+SYNC(h, a, held)    only while syncing and h not yet synced: a(h) = a; c(h) = a - (held + pending(h)); S -= max(0, -c(h)); h is synced
+SYNC_DONE           only while syncing and every HopID 1 to 127 is synced: the sender is synced
 ==================  =========================================================
 
-The crossbar may schedule a flow on HopID h when c(h) > 0 (``ded_ok``), or
-when its path has ESE set and S > 0 (``shared_ok``). A debit and an ADD, SET
-or refund of the same HopID in the same cycle both apply.
+The crossbar may schedule a flow on HopID h when the sender is synced and
+c(h) > 0 (``ded_ok``), or when its path has ESE set, the sender is synced
+and S > 0 (``shared_ok``). A debit and an ADD, SET or refund of the same
+HopID in the same cycle both apply. All of these operations commute, so the
+order in which ADD and SET records of one HopID arrive does not matter.
 
 pending(h) counts packets of h that were debited but whose last beat the
 logical layer has not accepted. A refund comes from the crossbar when a
@@ -397,21 +405,27 @@ egress. A poisoned packet is dropped by the logical layer, so the sender
 refunds the credit it debited (as an ADD(h, 1) to itself) in the cycle where
 the logical layer accepts its poisoned last beat.
 
-ADD and SET records are ignored while the sender is not synced. All credit
-operations are commutative, so the order in which ADD and SET records of one
-HopID arrive does not matter.
+The sender has three states. It is unsynced after reset, when the link goes
+down and in the cycle ``link_recovery`` rises. SHARED_SET takes it to
+syncing, and SYNC_DONE to synced. A record that does not apply in the
+current state is ignored, and a refund of a HopID that is not synced only
+lowers pending(h), because the next SYNC of that HopID recomputes c(h) from
+pending. From the cycle the sender leaves the synced state until it is
+synced again, it hands no flow-controlled packet to the logical layer. Its
+output buffer keeps order, so a HopID 0 packet queued behind one waits too.
 
 Link up and Link Recovery
 -------------------------
 
 When the link comes up, first or at the end of Link Recovery, the receiver
 sends SHARED_SET(32), then SYNC(h, PCA(h) if the entry is valid else 0,
-occ(h)) for every h from 1 to 127 in order, then SYNC_DONE, one record per
-cycle (129 cycles). The return counter of h is cleared in the cycle SYNC(h)
+occ(h)) for every h from 1 to 127 in order, then SYNC_DONE. At one record
+per cycle the sequence takes at least 129 cycles. The return counter of h is cleared in the cycle SYNC(h)
 is sent, and held is occ(h) in that same cycle, so every cell is either in
 held or returned later by an ADD, never both. No ADD is sent during the
 sequence. If the link goes down or enters Recovery during the sequence, the
-sequence starts again at the next link up.
+sequence starts again at the next link up. While ``link_recovery`` is high
+the receiver sends no record, and its returns wait in the counters.
 
 When a link goes down, the sender clears all credit state (c = 0, S = 0,
 not synced) and drops its output buffer, counting each dropped packet as
@@ -420,12 +434,13 @@ offered to it, without credits, counted as LinkDiscard. Flows of HopID 0
 are also discarded while the link is down.
 
 While the link is in Recovery, flows are held and not discarded. The
-logical layer settles everything handed to it (delivers or drops it) before
-it raises ``link_recovery``. On entering Recovery the sender discards the
-rest of a packet whose first beats were already handed over, counts it as
-LinkDiscard, treats it as not pending (pending(h) -= 1 with no refund) and
-resumes at a packet boundary. Packets wholly in the output buffer stay and
-remain pending, so SYNC charges them once.
+logical layer settles everything handed to it (delivers or drops it),
+packets and credit records alike, before it raises ``link_recovery``. On
+entering Recovery the sender discards the rest of a packet whose first
+beats were already handed over, counts it as LinkDiscard, treats it as not
+pending (pending(h) -= 1 with no refund) and resumes at a packet boundary.
+Packets wholly in the output buffer stay and remain pending, so SYNC charges
+them once.
 
 Path setup and removal
 ----------------------
@@ -448,7 +463,8 @@ and USB3 reassembly buffer is emptied, pending notifications are dropped and
 the duplicate filter is cleared. The receivers' return counters are
 cleared. Nothing of this is counted, since the counters return to zero too.
 
-A packet half sent on a port that stays up is completed with zero beats and
+A packet that has started on a port that stays up (its first beat has been
+presented, whether or not it was taken) is completed with zero beats and
 poisoned. The router then pulses ``lr_req`` on every downstream port whose
 link stays up, so both ends resynchronize their dedicated and shared credits
 before new paths carry traffic. The logical layer must answer ``lr_req``
@@ -955,9 +971,19 @@ DW    Counter         Counts
 Counter sets follow at 08h: set n (0 to 7) is DWs 08h + 4n to 0Bh + 4n,
 holding packets, drops and poisoned in that order, and a fourth DW that
 reads zero. A path whose entry has CE set and Counter ID n below 8 counts in
-set n of its input adapter: every packet it enqueues, every packet of it
-dropped at ingress (NoPath excluded, Overflow included) and every packet of
-it poisoned at ingress or discarded poisoned by the buffer. Counter IDs of 8
+set n of its input adapter. Each packet of the path counts at most once in
+each DW, at the ingress:
+
+=========  ===============================================================
+DW         Counts
+=========  ===============================================================
+packets    packets of the path that got a cell (a dropped packet is not one)
+drops      packets of the path dropped at ingress because no class had room
+poisoned   packets of the path that the ingress poisoned (early end, run past Length, link cut)
+=========  ===============================================================
+
+A poisoned packet that the buffer later discards is not counted again in the
+set, and packets dropped for no valid path count in no set. Counter IDs of 8
 and above count nothing.
 
 Every packet that enters a lane receiver ends as exactly one of the
