@@ -158,7 +158,58 @@ module hu_tb_cm (
   bit bus_busy = 0;
   bit service_running = 0;
 
+  // Every register access and every request runs in one worker process, so
+  // its code has a single call site; callers queue a job and wait for it.
+  typedef struct {
+    bit write;
+    bit [11:0] addr;
+    bit [31:0] data;
+  } bus_job_t;
+  bus_job_t bus_jobs[$];
+  int bus_issued = 0;
+  int bus_done = 0;
+  bit [31:0] bus_result[int];
+
+  initial begin
+    forever begin
+      bus_job_t job;
+      bit [31:0] value;
+      wait (bus_jobs.size() != 0);
+      job = bus_jobs.pop_front();
+      if (job.write) bus_write(job.addr, job.data);
+      else begin
+        bus_read(job.addr, value);
+        bus_result[bus_done] = value;
+      end
+      bus_done++;
+    end
+  end
+
   task automatic reg_write(bit [11:0] addr, bit [31:0] data);
+    bus_job_t job;
+    int ticket;
+    job.write = 1;
+    job.addr = addr;
+    job.data = data;
+    ticket = bus_issued++;
+    bus_jobs.push_back(job);
+    wait (bus_done > ticket);
+  endtask
+
+  task automatic reg_read(bit [11:0] addr, output bit [31:0] data);
+    bus_job_t job;
+    int ticket;
+    job.write = 0;
+    job.addr = addr;
+    job.data = 0;
+    ticket = bus_issued++;
+    bus_jobs.push_back(job);
+    wait (bus_done > ticket);
+    data = bus_result[ticket];
+    bus_result.delete(ticket);
+  endtask
+
+  task automatic bus_write(bit [11:0] addr, bit [31:0] data);
     bit aw_done;
     bit w_done;
     int guard;
@@ -198,7 +249,7 @@ module hu_tb_cm (
     bus_busy = 0;
   endtask
 
-  task automatic reg_read(bit [11:0] addr, output bit [31:0] data);
+  task automatic bus_read(bit [11:0] addr, output bit [31:0] data);
     int guard;
     while (bus_busy) @(posedge clk);
     bus_busy = 1;
@@ -268,8 +319,30 @@ module hu_tb_cm (
     end
   endtask
 
-  // Post one packet on the transmit ring
-  task automatic send(ref_pkt packet);
+  // Packets are posted on the transmit ring in order by one worker
+  ref_pkt tx_jobs[$];
+  bit tx_posting = 0;
+
+  function automatic void send(ref_pkt packet);
+    tx_jobs.push_back(packet);
+  endfunction
+
+  initial begin
+    forever begin
+      ref_pkt packet;
+      wait (tx_jobs.size() != 0);
+      tx_posting = 1;
+      packet = tx_jobs.pop_front();
+      post(packet);
+      tx_posting = 0;
+    end
+  end
+
+  function automatic bit tx_idle();
+    return tx_jobs.size() == 0 && !tx_posting;
+  endfunction
+
+  task automatic post(ref_pkt packet);
     longint desc;
     longint buffer;
     bit [31:0] dw2;
@@ -409,7 +482,63 @@ module hu_tb_cm (
   end
 
   // Control requests: send, wait for the matching answer, retry on time-out
+  typedef struct {
+    bit [3:0] pdf;
+    bit [55:0] route;
+    int space;
+    int adapter;
+    int addr;
+    int size;
+    dws_t data;
+  } req_job_t;
+  req_job_t req_jobs[$];
+  int req_issued = 0;
+  int req_done = 0;
+  dws_t req_answer[int];
+  bit [3:0] req_answer_pdf[int];
+  bit req_ok[int];
+
+  initial begin
+    forever begin
+      req_job_t job;
+      dws_t answer;
+      bit [3:0] answer_pdf;
+      bit ok;
+      wait (req_jobs.size() != 0);
+      job = req_jobs.pop_front();
+      run_request(job.pdf, job.route, job.space, job.adapter, job.addr, job.size, job.data, answer,
+                  answer_pdf, ok);
+      req_answer[req_done] = answer;
+      req_answer_pdf[req_done] = answer_pdf;
+      req_ok[req_done] = ok;
+      req_done++;
+    end
+  end
+
   task automatic request(bit [3:0] pdf, bit [55:0] route, int space, int adapter, int addr,
+                         int size, dws_t data, output dws_t answer, output bit [3:0] answer_pdf,
+                         output bit ok);
+    req_job_t job;
+    int ticket;
+    job.pdf = pdf;
+    job.route = route;
+    job.space = space;
+    job.adapter = adapter;
+    job.addr = addr;
+    job.size = size;
+    job.data = data;
+    ticket = req_issued++;
+    req_jobs.push_back(job);
+    wait (req_done > ticket);
+    answer = req_answer[ticket];
+    answer_pdf = req_answer_pdf[ticket];
+    ok = req_ok[ticket];
+    req_answer.delete(ticket);
+    req_answer_pdf.delete(ticket);
+    req_ok.delete(ticket);
+  endtask
+
+  task automatic run_request(bit [3:0] pdf, bit [55:0] route, int space, int adapter, int addr,
                          int size, dws_t data, output dws_t answer, output bit [3:0] answer_pdf,
                          output bit ok);
     bit [31:0] dw3;

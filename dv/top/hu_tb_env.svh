@@ -203,9 +203,54 @@
     while (usb1.received.size() != 0) seen_at(7, usb1.received.pop_front(), "usb3 adapter 7");
   end
 
-  // Configuration access through the CM, checked against the model
+  // Configuration access through the CM, checked against the model. One
+  // worker runs them all, so the checking code has a single call site.
+  typedef struct {
+    bit write;
+    int space;
+    int adp;
+    int addr;
+    int size;
+    dws_t data;
+    bit [55:0] route;
+  } cfg_job_t;
+  cfg_job_t cfg_jobs[$];
+  int cfg_issued = 0;
+  int cfg_done = 0;
+  dws_t cfg_result[int];
+
+  initial begin
+    forever begin
+      cfg_job_t job;
+      dws_t result;
+      wait (cfg_jobs.size() != 0);
+      job = cfg_jobs.pop_front();
+      run_cfg(job.write, job.space, job.adp, job.addr, job.size, job.data, result, job.route);
+      cfg_result[cfg_done] = result;
+      cfg_done++;
+    end
+  end
+
   task automatic cfg(bit write, int space, int adp, int addr, int size, dws_t data,
                      output dws_t result, input bit [55:0] route = 0);
+    cfg_job_t job;
+    int ticket;
+    job.write = write;
+    job.space = space;
+    job.adp = adp;
+    job.addr = addr;
+    job.size = size;
+    job.data = data;
+    job.route = route;
+    ticket = cfg_issued++;
+    cfg_jobs.push_back(job);
+    wait (cfg_done > ticket);
+    result = cfg_result[ticket];
+    cfg_result.delete(ticket);
+  endtask
+
+  task automatic run_cfg(bit write, int space, int adp, int addr, int size, dws_t data,
+                         output dws_t result, input bit [55:0] route);
     dws_t body;
     dws_t want;
     dws_t got;
@@ -412,6 +457,7 @@
     if (seed_failures != 0) $fatal(1, "reference model check values failed");
     checks += 2;
     reset_router();
+    start_all();
     run_test(test_name);
     end_checks();
     finish();

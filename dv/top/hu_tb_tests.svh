@@ -14,7 +14,6 @@
   // Read Request for ROUTER_CS_0 through the host interface
   task automatic test_smoke();
     dws_t values;
-    start_all();
     cfg_read(SpaceRouter, 0, 0, 1, values);
   endtask
 
@@ -25,7 +24,6 @@
     int hops;
     bit seen_tmu;
     bit seen_vsec;
-    start_all();
     cfg_read(SpaceRouter, 0, 0, 5, values);
 
     // Router capability chain
@@ -81,7 +79,6 @@
 
   // Lane-to-lane traffic, random lengths, transmit backpressure
   task automatic test_lane();
-    start_all();
     lane_paths();
     lane0.ready_percent = 70;
     lane1.ready_percent = 60;
@@ -149,7 +146,6 @@
   task automatic test_latency();
     ref_pkt packet;
     int latency;
-    start_all();
     lane_paths();
     lane0.full_rate = 1;
     repeat (100) @(posedge clk);
@@ -169,7 +165,6 @@
   task automatic test_usb3();
     ref_pkt item;
     dws_t values;
-    start_all();
 
     // Ingress lane adapter, then the USB3 adapter, then Path Enable and Valid
     path_setup(Port0, 12, Usb0, 8, 8);
@@ -222,7 +217,6 @@
     bit [31:0] id;
     int waited;
     bit found;
-    start_all();
     lane_paths();
     random_traffic(200);
     repeat (400) @(posedge clk);
@@ -276,7 +270,6 @@
 
   // Length 00h: 256-byte payloads both ways and to the host
   task automatic test_len256();
-    start_all();
     lane_paths();
     path_setup(Port0, 30, Hia, 30, 8);
     for (int i = 0; i < 8; i++) begin
@@ -289,7 +282,6 @@
 
   // A 256-byte packet directly followed by a 4-byte one
   task automatic test_back2back();
-    start_all();
     lane_paths();
     lane0.full_rate = 1;
     for (int i = 0; i < 16; i++) begin
@@ -306,7 +298,6 @@
   // 60-DW reads: legal across path entries, refused across a capability end
   task automatic test_read60();
     dws_t values;
-    start_all();
     lane_paths();
     cfg_read(SpacePath, Port0, 0, 60, values);
     cfg_read(SpacePath, Port0, 196, 60, values);
@@ -325,7 +316,6 @@
   // new output HopID while the other paths carry traffic
   task automatic test_path_writes();
     dws_t data;
-    start_all();
     lane_paths();
     for (int round = 0; round < 3; round++) begin
       for (int i = 0; i < 60; i++)
@@ -353,7 +343,6 @@
     ref_pkt up;
     int waited;
     bit found;
-    start_all();
     cfg_write1(SpaceRouter, 0, 3, 32'h8000_0000);
     for (int round = 0; round < 4; round++) begin
       // Down to the router behind port 0, at depth 1
@@ -403,7 +392,6 @@
     dws_t data;
     int answers;
     int waited;
-    start_all();
     cm.seq = 0;
     cfg_write1(SpaceRouter, 0, 14, 32'hAAAA_0001);
     cfg_read(SpaceRouter, 0, 14, 1, values);
@@ -439,7 +427,6 @@
 
   // Early and late end of packet: both poisoned and never delivered
   task automatic test_eop();
-    start_all();
     lane_paths();
     for (int i = 0; i < 8; i++) begin
       lane_send(0, data_pkt(4'h9, 8, 64));
@@ -465,7 +452,6 @@
     if (!$value$plusargs("max_len=%d", max_len)) max_len = 64;
     if (!$value$plusargs("double_in=%d", double_in)) double_in = 4;
     watchdog_limit = 200000 + 400 * count;
-    start_all();
     lane_paths();
     lane0.recovery_cycles = 4;
     doubles = 0;
@@ -497,7 +483,6 @@
     int copies;
     bit [31:0] first;
     bit [31:0] second;
-    start_all();
 
     // Both ports came up: one plug event each, acknowledged as they come
     repeat (1500) @(posedge clk);
@@ -570,7 +555,6 @@
     int action;
     int out_adp;
     int stale;
-    start_all();
     cm.timeout_cycles = 600;
     cm.reg_write(12'h004, 32'h1);
     fork
@@ -603,7 +587,6 @@
     bit ok;
     bit [31:0] value;
     int guard;
-    start_all();
     cfg_read(SpaceRouter, 0, 0, 1, values);
     cm.mem.error_lo = cm.RxBufs;
     cm.mem.error_hi = cm.RxBufs + 256 * cm.RxSize - 1;
@@ -640,7 +623,6 @@
   task automatic test_priority();
     int last_hia;
     int first_hia;
-    start_all();
     lane_paths();
     path_setup(Hia, 40, Port1, 50, 8, 1, 0, 0, 64);
     path_setup(Port0, 20, Port1, 51, 40, 1, 0, 0, 64);
@@ -690,7 +672,6 @@
     if (!$value$plusargs("min_len=%d", min_len)) min_len = 64;
     if (!$value$plusargs("max_len=%d", max_len)) max_len = 256;
     watchdog_limit = 400000;
-    start_all();
     lane_paths(20, 64);
     lane0.full_rate = 1;
     lane1.full_rate = 1;
@@ -716,7 +697,6 @@
 
   // Valid cleared and rewritten while old packets sit in the shared pool
   task automatic test_shared_revalid();
-    start_all();
     path_setup(Port0, 8, Port1, 16, 2, 1, 1, 0, 64);
     lane0.send_shared[8] = 1;
     lane1.ready_percent = 0;
@@ -755,7 +735,6 @@
     ref_pkt item;
     bytes_t parts[$];
     bit [3:0] pdfs[$];
-    start_all();
     repeat (1000) @(posedge clk);
     cfg_write1(SpaceRouter, 0, 4, 32'h0000_0001);
     path_setup(Port0, 12, Usb0, 8, 8);
@@ -819,7 +798,6 @@
   // Two ESE paths on one shared credit at the partner: the router must never
   // send both on it
   task automatic test_ese_shared();
-    start_all();
     lane1.pool = 1;
     lane1.take_down();
     lane1.bring_up();
@@ -837,7 +815,6 @@
 
   // Link Recovery on port 1 with its egress buffer full, then the credit balance
   task automatic test_recovery();
-    start_all();
     lane_paths(20, 32);
     lane1.ready_percent = 0;
     for (int i = 0; i < 60; i++) lane_send(0, data_pkt(4'h9, 8 + (i % 4), $urandom_range(256, 1)));
@@ -852,7 +829,6 @@
 
   // Port 0 goes down in the middle of a packet during cut-through
   task automatic test_linkdrop();
-    start_all();
     lane_paths();
     lane0.full_rate = 1;
     for (int round = 0; round < 4; round++) begin
@@ -876,7 +852,6 @@
   // One ingress feeding two egresses on credit-limited paths for 20,000 cycles
   task automatic test_contend();
     watchdog_limit = 400000;
-    start_all();
     path_setup(Port0, 8, Port1, 16, 8, 1, 0, 0, 2);
     path_setup(Port0, 9, Port1, 17, 8, 1, 0, 0, 2);
     path_setup(Port0, 10, Hia, 20, 8);
