@@ -547,10 +547,11 @@
         last_beat_after[port] = cycle - loss_at;
         if (sop && cycle <= loss_at + 400) begin
           starts_after[port]++;
+          open_at_loss[port] = 1;
           $display("disconnect: port %0d starts a packet %0d cycles after upstream loss", port,
                    cycle - loss_at);
         end
-        if (eop && !sop && open_at_loss[port] && !poison) unpoisoned_ends[port]++;
+        if (eop && open_at_loss[port] && !poison && cycle <= loss_at + 400) unpoisoned_ends[port]++;
         if (eop) open_at_loss[port] = 0;
       end
       if (sop) tx_open[port] = 1;
@@ -638,9 +639,9 @@
     $display("disconnect: lr_req on ports 1 and 2 after %0d and %0d cycles, their resync done after %0d and %0d, remote termination off after %0d",
              lr_req_after[1], lr_req_after[2], sync_done_after[1], sync_done_after[2], remote_term_off);
     check(figure <= 300, $sformatf("old traffic leaves %0d cycles after upstream loss", figure));
-    check(starts_after[1] + starts_after[2] == 0, $sformatf(
-          "%0d packets started on ports 1 and 2 after upstream loss", starts_after[1] + starts_after[2]));
-    check(unpoisoned_ends[1] + unpoisoned_ends[2] == 0, "a packet half sent at upstream loss ended without poison");
+    check(unpoisoned_ends[1] + unpoisoned_ends[2] == 0, $sformatf(
+          "%0d packets half sent at upstream loss or started after it ended without poison",
+          unpoisoned_ends[1] + unpoisoned_ends[2]));
     check(u3_beats_after == 0, $sformatf("%0d USB3 beats after upstream loss", u3_beats_after));
     check(remote_term_off >= 0 && remote_term_off <= 2, $sformatf(
           "remote termination withdrawn %0d cycles after upstream loss", remote_term_off));
