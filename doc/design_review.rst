@@ -32,8 +32,8 @@ First review
      - Data corruption
      - HEC in 7:0 and Length in 15:8, the only order in which the coverage
        statement holds. The specification gives the reason.
-     - ``lane_rx.hec_single``, ``lane_rx.hec_double``, ``top.hec``;
-       campaign of 100,000 faults planned
+     - ``lane_rx.hec_single``, ``lane_rx.hec_double``, ``top.hec_100k``,
+       ``dev.hec_s1`` to ``dev.hec_s4``
    * - 2
      - An egress debits a credit, then loses the ingress grant to another
        egress or finds the queue drained by its previous pick. Nothing
@@ -42,8 +42,7 @@ First review
      - One enqueue event per packet and a packet count per flow at the
        egress. A lost or refused request refunds the credit, and only a
        granted packet counts toward Weight.
-     - ``xbar.contention``; 20,000-cycle contention with a credit balance
-       check planned
+     - ``xbar.contention``, ``top.contend``
    * - 3
      - Two ESE paths share one shared credit. The second decision reads a
        stale shared count and both packets go, so the partner drops one.
@@ -84,8 +83,8 @@ First review
      - Credit inflation
      - SYNC subtracts what is pending for the HopID. Recovery holds flows
        instead of discarding them.
-     - ``lane_tx.lane_tx_sync``, ``lane_tx.lane_tx_recovery``, credit
-       model; Recovery with a full egress buffer at the top level planned
+     - ``lane_tx.lane_tx_sync``, ``lane_tx.lane_tx_recovery``,
+       ``top.recovery``, credit model
    * - 8
      - Cut-through shows a packet before its end. A packet shorter than its
        Length leaves the reader waiting for a word that never comes.
@@ -94,7 +93,7 @@ First review
        read. The egress completes a short packet with zeros and poisons it.
        A link drop in mid-packet takes the same path.
      - ``lane_rx.framing``, ``lane_rx.link_drop``, ``buf.lane_early_end``,
-       ``top.eop``
+       ``top.eop``, ``top.linkdrop``
    * - 9
      - With two maximum packets of egress buffer and a reservation of a
        maximum packet per decision, 64-byte payloads reach only 61 to 70
@@ -102,7 +101,8 @@ First review
      - Throughput target missed
      - The grant returns the packet's length and the reservation is trimmed
        to it. The lane egress buffer holds 32 beats.
-     - ``xbar.b2b64``; throughput at 64 bytes and on the mix planned
+     - ``xbar.b2b64``, ``top.throughput``, ``top.throughput_64``,
+       ``dev.throughput``, ``dev.throughput_64``
    * - 10
      - On an upstream disconnect, packets held in a stalled downstream
        egress and a part-built USB3 data packet outlive the 300-cycle
@@ -111,7 +111,7 @@ First review
      - Upstream loss empties every egress buffer and reassembly buffer in
        the same cycle. A half-sent packet is completed with zeros and
        poisoned.
-     - Disconnect with a downstream ready held low, device build, planned
+     - ``dev.disconnect``, ``dev.disconnect_s5``
    * - 11
      - The plan claimed that a CM misordering a revalidation affects no
        other path. Excess packets on an ISE path can take shared cells and
@@ -120,7 +120,7 @@ First review
      - The claim is narrowed: with returns by HopID no credit is lost, but
        a path whose allocation shrinks while its packets are in flight can
        cause counted overflow drops on itself and on pool users.
-     - Revalidation with a smaller allocation under traffic, planned
+     - ``dev.revalid_shrink``
 
 Second review
 =============
@@ -143,8 +143,8 @@ Second review
      - A poisoned packet never reaches the partner's receiver, and the
        sender refunds the credit it debited when the logical layer takes
        the poisoned last beat.
-     - ``lane_tx.lane_tx_poison``, credit model; more poisoned packets
-       than credits on the USB3 path at the top level planned
+     - ``lane_tx.lane_tx_poison``, ``dev.poison_refund``,
+       ``dev.usb3_poison``, credit model
    * - 13
      - The CM clears Valid at the receiving hop while the sender still
        sends. Packets are dropped without a cell and no grant comes back,
@@ -154,7 +154,8 @@ Second review
      - The receiver returns every dropped packet by HopID at once, and the
        sender keeps a signed credit per HopID, so it puts each return back
        into the right class.
-     - ``lane_rx.credit``, credit model; top-level case planned
+     - ``lane_rx.credit``, ``dev.drop_return``, ``dev.valid_clear_live``,
+       credit model
    * - 14
      - Sender and receiver charge one packet to different classes (the
        sender to the pool, the receiver to a dedicated cell freed in the
@@ -162,7 +163,7 @@ Second review
      - Deadlock
      - Both ends classify from occupancy per HopID against the allocation,
        no class is stored per cell, and every cell is returned by HopID.
-     - ``buf.lane_overflow``, credit model; top-level case planned
+     - ``buf.lane_overflow``, ``dev.class_agree``, credit model
    * - 15
      - Link Recovery in the middle of a packet. The tail of the packet is
        sent afterwards and the partner reads payload as a header, and about
@@ -171,7 +172,7 @@ Second review
      - On Recovery the sender discards and counts the rest of a partly
        handed-over packet, treats it as not pending and resumes at a packet
        boundary.
-     - ``lane_tx.lane_tx_recovery``, credit model; top-level case planned
+     - ``lane_tx.lane_tx_recovery``, ``dev.recovery_mid``, credit model
    * - 16
      - Upstream loss empties a downstream egress buffer on a link that
        stays up. The packets never reach the partner, so their shared
@@ -179,7 +180,7 @@ Second review
      - Credit leak
      - After upstream loss the router pulses ``lr_req`` on every
        downstream port whose link stays up, so both ends resynchronize.
-     - Credit model; device-build case planned
+     - Credit model; ``dev.loss_credits`` planned
 
 Protocol models
 ===============
@@ -205,20 +206,21 @@ written, as counterexamples to the rules first drafted.
      - Credit inflation
      - The sender hands over no flow-controlled packet from the moment it
        sees Recovery or link down until SYNC_DONE.
-     - Credit model; top-level case planned
+     - Credit model; ``dev.resync_pending`` planned
    * - 18
      - The sender keeps its synced state until SHARED_SET arrives, so right
        after Recovery it schedules with stale credits and sends before the
        resynchronization.
      - Credit inflation
      - The sender leaves the synced state when ``link_recovery`` rises.
-     - Credit model; top-level case planned
+     - Credit model; ``dev.resync_early`` planned
    * - 19
-     - Part of a resynchronization sequence is lost around a Recovery and a
-       later SYNC_DONE releases flows whose credits were never set.
+     - Credit records of a resynchronization sequence cut by Link Recovery
+       reach the sender after it has left the synced state, and a late
+       SYNC_DONE releases flows whose credits were never set.
      - Credit inflation
      - The sender takes SYNC only after SHARED_SET, once per HopID, and
        SYNC_DONE only when every SYNC of the sequence was taken. The
        logical layer settles credit records like packets before it
        reports Recovery.
-     - Credit model; top-level case planned
+     - Credit model; ``dev.resync_cut`` planned

@@ -1,0 +1,269 @@
+=========
+Test plan
+=========
+
+Every test is written from ``doc/interface.rst`` and checks the design
+against an independent model: the transaction-level reference model in
+``dv/ref`` at the top level, and a model inside each unit testbench. Expected
+values never come from the RTL. ``make test`` runs every line of every
+``tests.txt`` under ``dv`` with assertions on, and a test passes only when
+the simulator exits cleanly and the log has a ``TEST PASSED`` line with a
+nonzero check count. Bound checker modules (``rtl/chk``) watch every
+handshake, FIFO and invariant in every test.
+
+The invariants below are checked in every top-level test:
+
+* per-path order is kept;
+* every packet that enters a lane receiver ends exactly once, as given in
+  the counters section of the specification (delivered, delivered
+  poisoned, or dropped and counted once);
+* cells in use never exceed Path Credits Allocated plus the shared pool,
+  and the sender never sends a flow-controlled packet without a credit;
+* each notification and Hot Plug Event is retired exactly once.
+
+Test names are ``<folder>.<test>`` as ``make test`` prints them, where
+``top`` is the host build testbench and ``dev`` the device build testbench.
+The status column says "listed" for a test that is in a ``tests.txt`` and
+"planned" for one that is not written yet. Whether a listed test passes is
+what ``make test`` says, and failing tests are in ``doc/known_issues.rst``.
+
+Unit tests
+==========
+
+Only the harder units have testbenches of their own. Each runs directed
+and random traffic on fixed seeds, with backpressure, errors, ``clear`` and
+reset in mid-traffic, and a transfer in the first cycle after each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Tests
+     - Cover points
+   * - lane_rx
+     - ``hec_single``, ``hec_double``, ``lengths``, ``framing``, ``link_drop``, ``credit``, ``random_*``, ``clear``
+     - syndrome of each of the 32 bits corrected; two-bit faults on every pair class dropped with ``lr_req``; each ingress outcome of the checks table; Length 00h; each resync record with nonzero held; return by dequeue, flush and drop; ADD of more than one credit
+   * - path_tab
+     - ``directed``, ``random_*``, ``unplug``, ``clear``
+     - two-DW commit, one-DW merge of each DW, entry 0 write ignored, each Priority class, event on each field, no event on no change, lookup in the commit cycle and the next, unplug walk
+   * - buf
+     - ``lane_*``, ``proto_*``, ``ctl_*``
+     - dedicated, shared and reserve enqueue; overflow; refusal for detached, empty and poisoned head; flush while reading; short and long packets; free list empty; clear and reset mid-packet
+   * - xbar
+     - ``weights``, ``priority``, ``ese_shared``, ``contention``, ``removal``, ``b2b64``, ``discard``, ``hold``, ``random_*``, ``clear``, ``reset``, ``*_device``
+     - each Priority level; Weight 0, 1 and 15; loser of an ingress decides again; refund on refusal; ESE flow on the last shared credit; room exhausted; discard and hold
+   * - lane_tx
+     - ``lane_tx_frame``, ``lane_tx_frame_backpressure``, ``lane_tx_credit``, ``lane_tx_shared``, ``lane_tx_sync``, ``lane_tx_poison``, ``lane_tx_down``, ``lane_tx_recovery``, ``lane_tx_all``, ``lane_tx_clear``
+     - padding for 1 to 8 DWs; HEC regenerated; each record kind; SYNC with pending; poisoned refund; Recovery with a half-sent packet; hold until SYNC_DONE; link down with a full buffer
+   * - ctl
+     - ``crc_*``, ``route_*``, ``request_*``, ``dup_*``, ``notif_*``, ``clear_*``, ``mix_*``
+     - each PDF local and forwarded; each error code; bad CRC and bad Length; duplicate hit and miss after wrap; retransmit; stale, repeated and wrong-kind acknowledgements; event queue full
+   * - cfg
+     - ``regs_*``, ``state_*``, ``counters_*``, ``path_*``, ``reset_*``
+     - every register read after reset; every RW field written; every write restriction; each router state transition; counter saturation and clear with increment in one cycle
+   * - usb3
+     - ``usb3_tx``, ``usb3_rx``, ``usb3_seq``, ``usb3_enable``, ``usb3_tx_bad``, ``usb3_abort``, ``usb3_term``, ``usb3_clear``, ``usb3_all_backpressure``
+     - each item kind; data packets of 17, 256, 257, 512 and 1044 bytes; each reassembly discard case; remote termination on each of its inputs
+   * - hia
+     - ``basic``, ``traffic*``, ``lengths``, ``flags``, ``irq``, ``err_*``, ``inflight``, ``restart``
+     - as given in the host interface adapter section
+   * - link
+     - ``link_states``
+     - Down, Up, Recovery and back; plug and unplug events with DHP set and clear; upstream loss pulse
+
+Top-level tests
+===============
+
+Each top-level test checks the invariants above, and ends with every
+buffer empty and the credit balance check (for every path, the sender's
+credits, the pending packets and the occupied cells add up to the
+allocation).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - What it does and checks
+     - Status
+   * - ``top.enum``, ``dev.enum``
+     - both
+     - enumerate through the HIA (host) or the upstream lane (device), read every register, set TopologyID
+     - listed
+   * - ``top.usb3``, ``dev.usb3``
+     - both
+     - one USB3 tunnel across a lane, every item kind, data packets of every size class
+     - listed
+   * - ``top.lane``, ``top.priority``
+     - host
+     - lane-to-lane traffic on several paths; measured service ratio against Priority and Weight (for example Weights 4 and 1)
+     - listed
+   * - ``top.latency``, ``dev.latency``
+     - both
+     - idle header latency lane to lane, at most 14 cycles
+     - listed
+   * - ``top.reset``, ``dev.reset``
+     - both
+     - reset in mid-traffic, then a control packet and a tunneled packet in the first cycle after reset
+     - listed
+   * - ``top.len256``
+     - host
+     - Length 00h carries 256 bytes
+     - listed
+   * - ``top.back2back``, ``dev.back2back``
+     - both
+     - a 256-byte packet followed directly by a 4-byte one
+     - listed
+   * - ``top.read60``
+     - host
+     - 60-DW read of path space; reads that cross the end of a capability; 60-DW read of router space answered with EvErrAddr
+     - listed
+   * - ``top.hec``, ``top.hec_100k``, ``dev.hec_s*``
+     - both
+     - header fault campaign, 100,000 one- and two-bit faults over all 32 header bits: every one-bit fault delivered on its path, every other dropped and counted, nothing on a wrong path
+     - listed
+   * - ``top.throughput``, ``top.throughput_64``, ``dev.*``
+     - both
+     - four paths per port, all ports on a permutation, 20,000 cycles; at least 22.2 bytes per cycle per port, also at 64 bytes only
+     - listed
+   * - ``dev.disconnect``
+     - device
+     - upstream loss with traffic and a downstream ready held low; all paths gone and all buffers free within 300 cycles
+     - listed
+   * - ``top.notify``, ``top.retry``
+     - host
+     - notification retry with lost and repeated acknowledgements, CM retries of requests
+     - listed
+   * - ``top.path_writes``, ``top.shared_revalid``
+     - host
+     - path writes under traffic, one-DW and two-DW; Weight and ESE changes; Valid cleared and rewritten with old packets in the shared buffer
+     - listed
+   * - ``dev.unplug_sme``
+     - device
+     - unplug during a Start-Middle-End sequence with a notification outstanding
+     - listed
+   * - ``dev.sleep``
+     - device
+     - Sleep entry with buffers empty, wake
+     - listed
+   * - ``dev.counter_sets``
+     - device
+     - every counter set field against the reference model
+     - listed
+   * - ``top.axi_err``
+     - host
+     - AXI error response stops a ring
+     - listed
+
+Review cases
+------------
+
+Each row of ``doc/design_review.rst`` has a test. The ones not listed above
+are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Review
+     - What it does and checks
+     - Status
+   * - ``top.contend``
+     - 2
+     - two egresses contend for one ingress with credit-limited paths for 20,000 cycles, then the credit balance check
+     - listed
+   * - ``top.ese_shared``
+     - 3
+     - two ESE paths on a single shared credit
+     - listed
+   * - ``top.updown``
+     - 5
+     - a downward request and an upward response issued together
+     - listed
+   * - ``top.dup_write``
+     - 6
+     - write, three reads, then the same register written with the same sequence number and new data
+     - listed
+   * - ``top.recovery``
+     - 7
+     - Link Recovery with a full egress buffer, then the balance check
+     - listed
+   * - ``top.eop``, ``top.linkdrop``
+     - 8
+     - early and late end from the logical layer; link drop in mid-packet during cut-through
+     - listed
+   * - ``dev.revalid_shrink``
+     - 11
+     - revalidation with a smaller allocation under traffic; drops only counted, balance holds
+     - listed
+   * - ``dev.poison_refund``, ``dev.usb3_poison``
+     - 12
+     - more poisoned packets than the path has credits, then the path still carries traffic
+     - listed
+   * - ``dev.drop_return``, ``dev.valid_clear_live``
+     - 13
+     - Valid cleared at the receiving hop under traffic on a shared-only path; other pool users keep their throughput
+     - listed
+   * - ``dev.class_agree``
+     - 14
+     - sender and receiver classes disagree on a packet; pool is intact at quiescence
+     - listed
+   * - ``dev.recovery_mid``
+     - 15
+     - Link Recovery with four of nine beats handed over; the tail is never sent and the packet is not charged twice
+     - listed
+   * - ``dev.loss_credits``
+     - 16
+     - upstream loss with shared-credit packets in a downstream egress buffer; ``lr_req`` pulsed; pool intact after resync
+     - planned
+
+Model counterexamples
+---------------------
+
+Each counterexample that the protocol models found becomes a test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Review
+     - What it does and checks
+     - Status
+   * - ``dev.resync_pending``
+     - 17
+     - packets in the egress buffer at Recovery; the logical layer takes beats at once after Recovery; no flow-controlled packet leaves before SYNC_DONE and the balance holds
+     - planned
+   * - ``dev.resync_early``
+     - 18
+     - Recovery with flows eligible; nothing is scheduled between the rise of ``link_recovery`` and SYNC_DONE
+     - planned
+   * - ``dev.resync_cut``
+     - 19
+     - Recovery during a resync sequence and a SYNC_DONE without its SYNCs; the sender stays unsynced until a whole sequence arrives
+     - planned
+
+Protocol models
+===============
+
+``make model`` runs the two Murphi models in ``model/`` outside CI. Each
+must finish in under five minutes and find no error. ``model/README.rst``
+says what each one checks and leaves out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Configuration
+     - States
+   * - notify
+     - six events, Path 0 of depth 3 each way, loss and duplication
+     - 54,199
+   * - credit_recovery
+     - Link Recovery once, output buffer of 2
+     - 1,644,844
+   * - credit_down
+     - link down once
+     - 654,059
+   * - credit_loss
+     - upstream loss once at either end
+     - 1,572,913
