@@ -41,7 +41,8 @@ its Lane 0 adapter, and the Lane 1 adapter exists in configuration space
 only, with no path table and no buffer.
 
 The adapters with a crossbar port are the control unit, the Lane 0 adapters
-and the protocol adapters (host: 0, 1, 3, 5, 6, 7; device: 0, 1, 3, 5, 7).
+and the protocol adapters (0, 1, 3, 5, 6 and 7 in the host build, 0, 1, 3,
+5 and 7 in the device build).
 Adapters with a path table are the Lane 0 adapters and the protocol
 adapters.
 
@@ -134,18 +135,62 @@ Port                       Dir    Bits   Meaning
 Host interface ports
 --------------------
 
-The host build has an AXI4 master ``m_axi_*`` (ar, r, aw, w and b channels
-with 64-bit addresses, 4-bit IDs and 256-bit data: ``arvalid``,
-``arready``, ``arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``,
-``rvalid``, ``rready``, ``rid``, ``rdata``, ``rresp``, ``rlast``,
-``awvalid``, ``awready``, ``awid``, ``awaddr``, ``awlen``, ``awsize``,
-``awburst``, ``wvalid``, ``wready``, ``wdata``, ``wstrb`` (32 bits),
-``wlast``, ``bvalid``, ``bready``, ``bid``, ``bresp``), an AXI4-Lite slave
-``s_axil_*`` (12-bit address, 32-bit data: ``awvalid``, ``awready``,
-``awaddr``, ``wvalid``, ``wready``, ``wdata``, ``wstrb`` (4 bits),
-``bvalid``, ``bready``, ``bresp``, ``arvalid``, ``arready``, ``araddr``,
-``rvalid``, ``rready``, ``rdata``, ``rresp``) and an interrupt output
-``irq``. Their use is given in the host interface adapter section.
+The host build has an AXI4 master with 64-bit addresses, 4-bit IDs and
+256-bit data, an AXI4-Lite register slave with 12-bit addresses and 32-bit
+data, and one interrupt. Their use is given in the host interface adapter
+section.
+
+========================  =====  =====  ==============================
+Port                      Dir    Bits   Channel
+========================  =====  =====  ==============================
+``m_axi_arvalid``         out    1      AXI4 read address
+``m_axi_arready``         in     1      AXI4 read address
+``m_axi_arid``            out    4      AXI4 read address
+``m_axi_araddr``          out    64     AXI4 read address
+``m_axi_arlen``           out    8      AXI4 read address
+``m_axi_arsize``          out    3      AXI4 read address
+``m_axi_arburst``         out    2      AXI4 read address
+``m_axi_rvalid``          in     1      AXI4 read data
+``m_axi_rready``          out    1      AXI4 read data
+``m_axi_rid``             in     4      AXI4 read data
+``m_axi_rdata``           in     256    AXI4 read data
+``m_axi_rresp``           in     2      AXI4 read data
+``m_axi_rlast``           in     1      AXI4 read data
+``m_axi_awvalid``         out    1      AXI4 write address
+``m_axi_awready``         in     1      AXI4 write address
+``m_axi_awid``            out    4      AXI4 write address
+``m_axi_awaddr``          out    64     AXI4 write address
+``m_axi_awlen``           out    8      AXI4 write address
+``m_axi_awsize``          out    3      AXI4 write address
+``m_axi_awburst``         out    2      AXI4 write address
+``m_axi_wvalid``          out    1      AXI4 write data
+``m_axi_wready``          in     1      AXI4 write data
+``m_axi_wdata``           out    256    AXI4 write data
+``m_axi_wstrb``           out    32     AXI4 write data
+``m_axi_wlast``           out    1      AXI4 write data
+``m_axi_bvalid``          in     1      AXI4 write response
+``m_axi_bready``          out    1      AXI4 write response
+``m_axi_bid``             in     4      AXI4 write response
+``m_axi_bresp``           in     2      AXI4 write response
+``s_axil_awvalid``        in     1      AXI4-Lite write address
+``s_axil_awready``        out    1      AXI4-Lite write address
+``s_axil_awaddr``         in     12     AXI4-Lite write address
+``s_axil_wvalid``         in     1      AXI4-Lite write data
+``s_axil_wready``         out    1      AXI4-Lite write data
+``s_axil_wdata``          in     32     AXI4-Lite write data
+``s_axil_wstrb``          in     4      AXI4-Lite write data
+``s_axil_bvalid``         out    1      AXI4-Lite write response
+``s_axil_bready``         in     1      AXI4-Lite write response
+``s_axil_bresp``          out    2      AXI4-Lite write response
+``s_axil_arvalid``        in     1      AXI4-Lite read address
+``s_axil_arready``        out    1      AXI4-Lite read address
+``s_axil_araddr``         in     12     AXI4-Lite read address
+``s_axil_rvalid``         out    1      AXI4-Lite read data
+``s_axil_rready``         in     1      AXI4-Lite read data
+``s_axil_rdata``          out    32     AXI4-Lite read data
+``s_axil_rresp``          out    2      AXI4-Lite read data
+``irq``                   out    1      Interrupt, level
+========================  =====  =====  ==============================
 
 Device-only ports
 -----------------
@@ -270,9 +315,10 @@ gives 01h, bit 8 gives 07h, bit 16 gives 15h and bit 31 gives 0Bh.
 Ingress
 =======
 
-A lane receiver takes each packet through the checks below, in order. The
-first one that applies decides. Counters are the adapter's error counters
-(see the counters space).
+A lane receiver checks each packet in the order below, and a drop ends the
+checks for that packet. A packet of L payload bytes must have exactly
+1 + ceil(L/4) DWs. Counters are the adapter's error counters (see the
+counters space).
 
 ====  ======================================  ===========================================  ================
 #     Check                                   Outcome                                      Counter
@@ -383,13 +429,13 @@ free count S. It keeps S = 32 - sum over h of max(0, -c(h)) at all times.
 ==================  =========================================================
 Event               Effect
 ==================  =========================================================
-Debit of h          if c(h) > 0 the debit is dedicated, else shared (S -= 1); then c(h) -= 1
-ADD(h, n)           if h is synced: S += min(n, max(0, -c(h))); c(h) += n
+Debit of h          if c(h) > 0 the debit is dedicated, else shared (S -= 1), then c(h) -= 1
+ADD(h, n)           if h is synced, S += min(n, max(0, -c(h))), then c(h) += n
 Refund of h         as ADD(h, 1), and pending(h) -= 1 in every case
-SET(h, a)           if h is synced: c(h) += a - a(h); a(h) = a; S recomputed from the c values
-SHARED_SET(p)       S = p; the sender enters the syncing state and no HopID is synced
-SYNC(h, a, held)    only while syncing and h not yet synced: a(h) = a; c(h) = a - (held + pending(h)); S -= max(0, -c(h)); h is synced
-SYNC_DONE           only while syncing and every HopID 1 to 127 is synced: the sender is synced
+SET(h, a)           if h is synced, c(h) += a - a(h) and a(h) = a, then S = 32 - sum of max(0, -c)
+SHARED_SET(p)       S = p, the sender enters the syncing state and no HopID is synced
+SYNC(h, a, held)    only while syncing and h is not yet synced, a(h) = a and c(h) = a - (held + pending(h)), then S -= max(0, -c(h)) and h is synced
+SYNC_DONE           only while syncing and every HopID 1 to 127 is synced, the sender is synced
 ==================  =========================================================
 
 The crossbar may schedule a flow on HopID h when the sender is synced and
@@ -559,8 +605,9 @@ a change to an entry that stays invalid.
 
 When a downstream port is unplugged, the router clears Valid of every entry
 of that port's Lane 0 adapter, one entry per cycle in HopID order, with one
-path change event per entry that was valid. The walk takes at most 128
-cycles. Other fields keep their values. Paths of other adapters that lead
+path change event per entry that was valid. A configuration access to the
+table takes precedence and delays the walk by a cycle, so the walk takes 128
+cycles plus one per access. Other fields keep their values. Paths of other adapters that lead
 to the unplugged port stay valid, and that egress discards what it is
 offered. After upstream loss all paths of all adapters are invalid at once
 and no events are emitted.
@@ -1086,9 +1133,9 @@ Acknowledgement and retransmit timer in one cycle   The event is retired. One mo
                                                     acknowledgement is ignored.
 Hot Plug Events of two ports in one cycle           Both are queued, in an order that is free.
 Counter increment and clear in one cycle            The counter reads 1.
-Counter increment and read in one cycle             The read returns the value before or after; the increment is kept.
-Path write and unplug walk on one entry             The entry ends as whichever of the two took effect last; the order
-                                                    is free.
+Counter increment and read in one cycle             The read returns the value before or after the increment, which is kept.
+Path write and unplug walk on one entry             The order is free, and the entry ends as whichever of the two took
+                                                    effect last.
 Upstream loss and anything else                     Upstream loss wins. Everything it clears is cleared in that cycle.
 Link Recovery and a packet half handed over         The rest is discarded and counted, the packet is not pending.
 Link down and a packet half received                The packet is poisoned at its delivered end (Framing).
