@@ -105,7 +105,13 @@ module hu_lane_tx_credit
 
       hit_crec = (crec_q.hopid == hopid_t'(h));
       hit_debit = debit_valid && (debit_hopid == hopid_t'(h));
-      hit_refund = refund_valid && (refund_hopid == hopid_t'(h));
+      // A refund with nothing pending belongs to a debit that a link drop
+      // has already written off, so it is ignored. The crossbar settles
+      // every request within a few dozen cycles, long before the resync
+      // lets a new debit of the HopID through, so a refund that meets a
+      // debit in its cycle is always a live one.
+      hit_refund = refund_valid && (refund_hopid == hopid_t'(h))
+          && ((pending[h] != '0) || hit_debit);
       hit_self = self_refund_valid && (self_refund_hopid == hopid_t'(h));
       hit_handover = handover_valid && (handover_hopid == hopid_t'(h));
 

@@ -198,6 +198,14 @@ module tb_hu_lane_tx;
     pending[h]--;
   endtask
 
+  // refund of a debit that a link drop has already written off
+  task automatic stale_refund(input int h);
+    egr.refund_valid = 1'b1;
+    egr.refund_hopid = hopid_t'(h);
+    @(negedge clk);
+    egr.refund_valid = 1'b0;
+  endtask
+
   // DUT eligibility against the model, once the last event has settled
   task automatic compare_credits(input string where);
     repeat (3) @(negedge clk);
@@ -656,6 +664,40 @@ module tb_hu_lane_tx;
     wait_drained();
   endtask
 
+  // A refund from the crossbar can come after a link drop for a debit made
+  // before it. The drop has already cleared that credit, so the late refund
+  // must leave the cleared state alone, and the next resync starts clean.
+  task automatic phase_stale_refund();
+    int count_of[NumHopIds];
+    int held_of [NumHopIds];
+    ready_pct = 100;
+    probe(23, "HopID 23 before the drop");
+    debit(23);
+    debit(23);
+    debit(24);
+    link_go_down();
+    repeat (2) @(negedge clk);
+    stale_refund(23);
+    repeat (5) @(negedge clk);
+    link_come_up();
+    stale_refund(23);
+    stale_refund(24);
+    repeat (3) @(negedge clk);
+    compare_credits("late refunds after the link came back");
+    for (int h = 0; h < NumHopIds; h++) begin
+      count_of[h] = 6;
+      held_of[h]  = (h == 24) ? 2 : 0;
+    end
+    resync(count_of, held_of);
+    compare_credits("resync after late refunds");
+    probe(23, "HopID 23 after late refunds");
+    probe(24, "HopID 24 after late refunds");
+    send_flow(random_pkt(23, 32));
+    send_flow(random_pkt(24, 32));
+    wait_drained();
+    probe(23, "HopID 23 once drained");
+  endtask
+
   initial begin
     string test;
     if (!$value$plusargs("test=%s", test)) test = "all";
@@ -677,6 +719,7 @@ module tb_hu_lane_tx;
     if (test == "down" || test == "all") phase_down();
     if (test == "recovery" || test == "all") phase_recovery();
     if (test == "clear" || test == "all") phase_clear();
+    if (test == "stale_refund" || test == "all") phase_stale_refund();
 
     wait_drained();
     $display("checks %0d errors %0d, %0d packets sent, %0d received", checks, errors, sent,
