@@ -726,7 +726,8 @@ A local Read or Write Request is checked before it is executed:
 =============================================  ===================================  ======
 Fault                                          Outcome                              Counter
 =============================================  ===================================  ======
-Size 0 or above 60, or Length does not match   error Notification EvErrLen          Ctl
+Size 0 or above 60, or a Length other than     error Notification EvErrLen          Ctl
+the layout gives
 Adapter Num above 7, or the space of that      error Notification EvErrAddr         Ctl
 adapter is empty
 Address + Size runs past the last DW of the    error Notification EvErrAddr         Ctl
@@ -774,8 +775,9 @@ counted as Ctl. Events from two sources in one cycle are queued in an order
 that is free.
 
 One event at a time is outstanding. The router gives each new event the
-next 2-bit sequence number (0 after reset and after upstream loss, counting
-Notifications and Hot Plug Events together), sends it, and sends it again
+next 2-bit sequence number, counting Notifications and Hot Plug Events
+together, so the first event after reset or upstream loss gets 0, the next
+1, and so on modulo 4. It sends the event, and sends it again
 every Notification Timeout x 256 cycles until it is acknowledged. A
 Notification Timeout of 0 sends it once. A Notification is acknowledged by
 a local Notification Acknowledgement (4h) with the same sequence number. A
@@ -786,6 +788,9 @@ of the other kind, or with nothing outstanding, is ignored, so each event
 is retired exactly once. If an acknowledgement arrives in the cycle the
 timer expires, one more copy may be sent, and its acknowledgement is then
 ignored.
+
+Acknowledgements from the CM travel down like any other packet, so they
+carry the router's route string.
 
 Because Path 0 keeps order, every copy of an event reaches the CM before
 the next event, so the CM can treat an event with the sequence number of
