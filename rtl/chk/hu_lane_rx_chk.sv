@@ -103,6 +103,10 @@ module hu_lane_rx_chk #(
   assert property (crec_valid |-> $past(link_ok))
   else $error("lane ingress: credit record while the link is down");
 
+  a_crec_up :
+  assert property (crec_valid |-> link_up)
+  else $error("lane ingress: credit record in the cycle the link went down");
+
   a_crec_add :
   assert property (crec_valid && crec.op == CrecAdd |-> crec.hopid != '0 && crec.count != '0)
   else $error("lane ingress: empty or HopID 0 ADD");

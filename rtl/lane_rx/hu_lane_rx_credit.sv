@@ -116,7 +116,10 @@ module hu_lane_rx_credit #(
   hopid_t sync_hopid_q;
   logic [6:0] sync_credits_q;
 
-  assign rs_issue = rs_active_q && rs_step_q >= step_t'(SyncFirst) && rs_step_q <= step_t'(SyncLast);
+  // The walker stops a cycle after the link does, so its last step is
+  // masked here to keep the occupancy read off a link that is not working.
+  assign rs_issue = rs_active_q && link_ok && rs_step_q >= step_t'(SyncFirst) &&
+      rs_step_q <= step_t'(SyncLast);
 
   always_ff @(posedge clk) begin
     if (rst || clear || link.went_down || !link_ok) begin
@@ -286,7 +289,10 @@ module hu_lane_rx_credit #(
     end
   end
 
-  assign crec.valid = rec_valid_q;
+  // The record register was loaded a cycle earlier, so a record is
+  // withdrawn in the first cycle of link down; the partner's sender clears
+  // its credit state then anyway.
+  assign crec.valid = rec_valid_q && link.up;
   assign crec.rec   = rec_q;
 
 endmodule

@@ -461,6 +461,14 @@ module tb_lane_rx;
     endcase
   endtask
 
+  // A record is sent in the cycles where the partner's sender samples it,
+  // so none may be present in a cycle where the link is down.
+  always @(posedge clk) begin
+    if (!rst && crec.valid && !link.up) begin
+      fail($sformatf("cycle %0d: credit record %p while the link is down", cycle, crec.rec));
+    end
+  end
+
   // Occupancy read port of the buffer: value before this cycle's frees
   task automatic answer_occ(output logic due, output logic [7:0] value);
     due   = 1'b0;
@@ -780,6 +788,47 @@ module tb_lane_rx;
     drain();
   endtask
 
+  // The link drops right behind an ADD and in the middle of a resync, so a
+  // record is ready in the cycle the link goes down
+  int unsigned drops_behind_record = 0;
+
+  task automatic test_drop_record();
+    setup_paths(6, 0);
+    for (int round = 0; round < 8; round++) begin
+      int unsigned wait_cycles;
+      returns_on = 1'b0;
+      for (int i = 0; i < 12; i++) queue_frame(new_frame(pick_hop(), random_len()));
+      drain();
+      returns_on  = 1'b1;
+      wait_cycles = 0;
+      if (round % 2 == 0) begin
+        while (!(crec.valid && crec.rec.op == CrecAdd) && wait_cycles < 200) begin
+          step();
+          wait_cycles++;
+        end
+      end else begin
+        link_rec_drv = 1'b1;
+        run(4);
+        link_rec_drv = 1'b0;
+        step();
+        resync_drv = 1'b1;
+        run($urandom_range(3, 100));
+        in_resync = 1'b0;
+      end
+      if (crec.valid) drops_behind_record++;
+      link_goes_down();
+      for (int h = 0; h < NumHopIds; h++) owed[h] = 0;
+      run($urandom_range(3, 10));
+      link_comes_up();
+    end
+    returns_on = 1'b0;
+    drain();
+    checks++;
+    if (drops_behind_record < 8) begin
+      fail($sformatf("only %0d link drops came right behind a record", drops_behind_record));
+    end
+  endtask
+
   // Returns become ADDs, own drops too, and SETs follow revalidation
   task automatic test_credit();
     setup_paths(8, 4);
@@ -1037,6 +1086,7 @@ module tb_lane_rx;
       "lengths": test_lengths();
       "framing": test_framing();
       "link_drop": test_link_drop();
+      "drop_record": test_drop_record();
       "credit": begin
         test_credit();
         if (adds_seen == 0 || sets_seen == 0) fail("credit test saw no ADD or no SET");
