@@ -57,13 +57,17 @@ def main():
     rows = candidates(args.units.split(","))
     control = [r for r in rows if CONTROL.search(r[3])]
     data = [r for r in rows if not CONTROL.search(r[3])]
-    listing = "\n".join(f"{i}" for i in range(len(control))) + "\n"
+    # shuf draws from a byte stream made from the seed, so a draw repeats
+    source = os.path.join(os.path.dirname(args.table), ".random_source")
+    with open(source, "wb") as handle:
+        handle.write(random.Random(args.seed).randbytes(1 << 20))
     picks = []
     for group, share in ((control, (args.count + 1) // 2), (data, args.count // 2)):
         listing = "\n".join(str(i) for i in range(len(group))) + "\n"
-        drawn = subprocess.run(["shuf", "-n", str(share), "--random-source=/dev/zero"],
+        drawn = subprocess.run(["shuf", "-n", str(share), f"--random-source={source}"],
                                input=listing, text=True, capture_output=True, check=True).stdout.split()
         picks += [group[int(i)] for i in drawn]
+    os.remove(source)
 
     existing = 0
     if os.path.exists(args.table):
@@ -81,7 +85,7 @@ def main():
                     new = re.sub(pattern, replacement, text, count=1)
                     break
             handle.write(f"M{existing + offset + 1:02d}\t{unit}\t{path}\t{number}\t{name}\t"
-                         f"{text.strip()}\t{new.strip()}\t-\n")
+                         f"{text.strip()}\t{new.strip()}\t{unit}.*\n")
     print(f"appended {len(picks)} rows to {args.table}")
 
 
