@@ -87,6 +87,7 @@ module hu_buf #(
   logic                                   wst_flush;
   logic                                   wst_eop;
   logic                                   wst_poison;
+  logic                                   wst_poison_in;
   cell_t                                  wst_cell;
   logic        [                     2:0] wst_beat;
   logic        [                     3:0] wst_end;
@@ -114,6 +115,7 @@ module hu_buf #(
   queue_t                                 cell_queue       [    Cells];
   logic        [               Cells-1:0] cell_done;
   logic        [               Cells-1:0] cell_poison;
+  logic        [               Cells-1:0] cell_poison_in;
   logic        [                     3:0] cell_end         [    Cells];
 
   // Per queue
@@ -339,6 +341,7 @@ module hu_buf #(
       wst_data <= head_data;
       wst_poison <= (head_eop && head_poison) || beat_over ||
           (head_eop && (beat_index + 4'd1 < 4'(beat_limit)));
+      wst_poison_in <= head_eop && head_poison;
       wst_end <= (beat_index >= 4'(beat_limit)) ? 4'(beat_limit) : beat_index + 4'd1;
       wst_ev_adp <= head_sop ? head_desc.out_adp : wst_ev_adp;
       wst_ev_out_hopid <= head_sop ? head_desc.out_hopid : wst_ev_out_hopid;
@@ -424,12 +427,14 @@ module hu_buf #(
 
   always_ff @(posedge clk) begin
     if (admit) begin
-      cell_queue[free_head]  <= sop_queue;
+      cell_queue[free_head] <= sop_queue;
       cell_poison[free_head] <= head_poison;
+      cell_poison_in[free_head] <= head_poison;
     end
     if (wst_valid && wst_eop) begin
       cell_end[wst_cell] <= wst_end;
       cell_poison[wst_cell] <= cell_poison[wst_cell] || wst_poison;
+      cell_poison_in[wst_cell] <= cell_poison_in[wst_cell] || wst_poison_in;
     end
   end
 
@@ -805,7 +810,15 @@ module hu_buf #(
     cret.occ_count  <= occ[queue_t'(cret.occ_hopid)];
   end
 
-  // Walker frees count as NoPath too; the walker yields to a no-path drop
+  // Walker frees count as NoPath too; the walker yields to a no-path drop.
+  // The lane ingress has already counted a packet it poisoned in the path's
+  // counter set, so a lane discard adds to the set only when the poison is
+  // the buffer's own.
+  logic discard_counted;
+
+  assign discard_counted = dq_done && dq_discard && path_set_on[dq_queue] &&
+      !(IsLane && cell_poison_in[dq_cell]);
+
   hu_buf_cnt u_cnt (
       .clk             (clk),
       .rst             (rst),
@@ -815,7 +828,7 @@ module hu_buf #(
       .overflow_set    (path_set[sop_queue]),
       .nopath          (drop_nopath || walk_step),
       .discard         (dq_done && dq_discard),
-      .discard_counted (dq_done && dq_discard && path_set_on[dq_queue]),
+      .discard_counted (discard_counted),
       .discard_set     (path_set[dq_queue]),
       .cnt             (cnt)
   );

@@ -351,7 +351,10 @@ module tb_buf #(
           m_deq_pend[q]++;
           if (discard) begin
             exp_err[ErrPoisoned] = 1'b1;
-            if (m_set_on[q]) exp_set_poison[m_set[q]]++;
+            // a lane packet poisoned by the lane ingress is in its set already
+            if (m_set_on[q] && !(IsLane && (p.poison_sop || p.poison_eop))) begin
+              exp_set_poison[m_set[q]]++;
+            end
             n_discard++;
           end else begin
             check(o_resp_len == int'(p.desc.len), $sformatf(
