@@ -83,6 +83,9 @@ module hu_ctl
 
   localparam logic [31:0] PolyRefl = reflect32(Crc32Poly);
 
+  typedef logic [31:0][2*32-1:0] step_rows_t;
+
+  // Only the matrix below is built with this bitwise step
   function automatic logic [31:0] feed_dw(input logic [31:0] state, input logic [31:0] dw);
     logic [31:0] s;
     s = state;
@@ -94,6 +97,23 @@ module hu_ctl
     end
     return s;
   endfunction
+
+  // One DW step as an XOR tree per bit over {state, DW}
+  function automatic step_rows_t step_rows();
+    step_rows_t rows;
+    logic [2*32-1:0] unit;
+    logic [31:0] s;
+    rows = '0;
+    for (int b = 0; b < 2 * 32; b++) begin
+      unit = '0;
+      unit[b] = 1'b1;
+      s = feed_dw(unit[63:32], unit[31:0]);
+      for (int i = 0; i < 32; i++) rows[i][b] = s[i];
+    end
+    return rows;
+  endfunction
+
+  localparam step_rows_t StepRows = step_rows();
 
   // Size of a configuration space in DWs, zero where it does not exist
   function automatic cfg_addr_t space_limit(input cfg_space_e space, input adp_field_t adp);
@@ -618,7 +638,7 @@ module hu_ctl
       resp_crc_q <= Crc32Init;
     end else if (append) begin
       wptr_q <= wptr_q + 1'b1;
-      resp_crc_q <= feed_dw(resp_crc_q, append_dw);
+      for (int i = 0; i < 32; i++) resp_crc_q[i] <= ^(StepRows[i] &{resp_crc_q, append_dw});
     end
   end
 

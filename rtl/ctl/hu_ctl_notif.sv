@@ -69,6 +69,9 @@ module hu_ctl_notif
 
   localparam logic [31:0] PolyRefl = reflect32(Crc32Poly);
 
+  typedef logic [31:0][3*32-1:0] packet_rows_t;
+
+  // Only the matrix below is built with this bitwise step
   function automatic logic [31:0] feed_dw(input logic [31:0] state, input logic [31:0] dw);
     logic [31:0] s;
     s = state;
@@ -80,6 +83,28 @@ module hu_ctl_notif
     end
     return s;
   endfunction
+
+  // CRC of route high, route low and DW3 as one XOR tree per bit: row i
+  // holds the packet bits that reach bit i from a zero state, and the
+  // initial value's share is a constant.
+  function automatic packet_rows_t packet_rows();
+    packet_rows_t rows;
+    logic [3*32-1:0] unit;
+    logic [31:0] s;
+    rows = '0;
+    for (int b = 0; b < 3 * 32; b++) begin
+      unit = '0;
+      unit[b] = 1'b1;
+      s = feed_dw(feed_dw(feed_dw('0, unit[95:64]), unit[63:32]), unit[31:0]);
+      for (int i = 0; i < 32; i++) rows[i][b] = s[i];
+    end
+    return rows;
+  endfunction
+
+  localparam packet_rows_t PacketRows = packet_rows();
+  localparam logic [31:0] PacketConst = feed_dw(
+      feed_dw(feed_dw(Crc32Init, '0), '0), '0
+  ) ^ Crc32XorOut;
 
   event_t in_event;
   logic in_valid;
@@ -207,7 +232,9 @@ module hu_ctl_notif
         dw3_q <= notif_dw3_t'{seq: seq_q, rsvd29: '0, adapter: head.adapter, code: head.code};
     end
     if (state_q == NsBuild) begin
-      crc_q <= feed_dw(feed_dw(feed_dw(Crc32Init, route_high_q), route_low_q), dw3_q) ^ Crc32XorOut;
+      for (int i = 0; i < 32; i++) begin
+        crc_q[i] <= PacketConst[i] ^ (^(PacketRows[i] &{route_high_q, route_low_q, dw3_q}));
+      end
     end
   end
 

@@ -36,7 +36,13 @@ module hu_ctl_rxcrc
 
   localparam logic [31:0] PolyRefl = reflect32(Crc32Poly);
 
-  // One DW, byte 0 (bits 31:24) first and each byte least significant bit first
+  typedef logic [31:0][31:0] state_rows_t;
+  typedef logic [BeatDws:0][31:0][31:0] zero_rows_t;
+  typedef logic [31:0][BeatBits-1:0] beat_rows_t;
+  typedef logic [BeatDws:0][31:0] zero_terms_t;
+
+  // One DW, byte 0 (bits 31:24) first and each byte least significant bit
+  // first. Only the matrices below are built with it.
   function automatic logic [31:0] feed_dw(input logic [31:0] state, input logic [31:0] dw);
     logic [31:0] s;
     s = state;
@@ -49,24 +55,54 @@ module hu_ctl_rxcrc
     return s;
   endfunction
 
-  // Data term of a whole beat, DW 0 first, from a zero state
-  function automatic logic [31:0] data_term(input beat_t beat);
-    logic [31:0] s;
-    s = '0;
-    for (int j = 0; j < BeatDws; j++) s = feed_dw(s, beat[DwBits*j+:DwBits]);
-    return s;
+  // Data term of a whole beat from a zero state: bit i is the parity of the
+  // beat bits set in row i
+  function automatic beat_rows_t data_rows();
+    beat_rows_t        rows;
+    beat_t             unit;
+    logic       [31:0] s;
+    rows = '0;
+    for (int b = 0; b < BeatBits; b++) begin
+      unit = '0;
+      unit[b] = 1'b1;
+      s = '0;
+      for (int j = 0; j < BeatDws; j++) s = feed_dw(s, unit[DwBits*j+:DwBits]);
+      for (int i = 0; i < 32; i++) rows[i][b] = s[i];
+    end
+    return rows;
   endfunction
 
-  // State term after k zero DWs
-  function automatic logic [31:0] state_term(input logic [31:0] state, input logic [KBits-1:0] k);
-    logic [31:0] steps  [BeatDws+1];
+  // State term after k zero DWs, k = 0 to BeatDws
+  function automatic zero_rows_t zero_rows();
+    zero_rows_t rows;
+    logic [31:0] s;
+    for (int j = 0; j < 32; j++) begin
+      s = 32'd1 << j;
+      for (int k = 0; k <= BeatDws; k++) begin
+        for (int i = 0; i < 32; i++) rows[k][i][j] = s[i];
+        s = feed_dw(s, '0);
+      end
+    end
+    return rows;
+  endfunction
+
+  localparam beat_rows_t DataRows = data_rows();
+  localparam zero_rows_t ZeroRows = zero_rows();
+
+  function automatic logic [31:0] state_step(input state_rows_t rows, input logic [31:0] state);
     logic [31:0] result;
-    steps[0] = state;
-    for (int j = 0; j < BeatDws; j++) steps[j+1] = feed_dw(steps[j], '0);
-    result = steps[BeatDws];
-    for (int j = 0; j < BeatDws; j++) if (k == KBits'(j)) result = steps[j];
+    for (int i = 0; i < 32; i++) result[i] = ^(rows[i] & state);
     return result;
   endfunction
+
+  // Initial value moved through k zero DWs
+  function automatic zero_terms_t init_terms();
+    zero_terms_t terms;
+    for (int k = 0; k <= BeatDws; k++) terms[k] = state_step(ZeroRows[k], Crc32Init);
+    return terms;
+  endfunction
+
+  localparam zero_terms_t InitTerms = init_terms();
 
   logic unused_len_bits;
   logic [6:0] dws_q;
@@ -77,7 +113,7 @@ module hu_ctl_rxcrc
   logic s1_valid_q;
   logic s1_first_q;
   logic s1_last_q;
-  logic [KBits-1:0] s1_k_q;
+  logic [BeatDws:0] s1_zeros_q;
   beat_t s1_data_q;
   logic [31:0] s1_crc_q;
   logic [TagBits-1:0] s1_tag_q;
@@ -85,7 +121,7 @@ module hu_ctl_rxcrc
   logic s2_valid_q;
   logic s2_first_q;
   logic s2_last_q;
-  logic [KBits-1:0] s2_k_q;
+  logic [BeatDws:0] s2_zeros_q;
   logic [31:0] s2_term_q;
   logic [31:0] s2_crc_q;
   logic [TagBits-1:0] s2_tag_q;
@@ -94,7 +130,8 @@ module hu_ctl_rxcrc
   logic [31:0] s3_state_q;
   logic [31:0] s3_crc_q;
   logic [TagBits-1:0] s3_tag_q;
-  logic [31:0] state_in;
+  logic [31:0] init_term;
+  logic [31:0] state_next;
 
   // Stage 0: DWs of the packet, covered DWs on this beat, CRC lane
   always_ff @(posedge clk) begin
@@ -117,14 +154,21 @@ module hu_ctl_rxcrc
 
   always_ff @(posedge clk) begin
     s1_first_q <= in_sop;
-    s1_last_q <= in_eop;
-    s1_k_q <= k;
-    s1_data_q <= in_data << (DwBits * (BeatDws - int'(k)));
-    s1_crc_q <= in_data[DwBits*last_lane+:DwBits];
-    s1_tag_q <= in_tag;
+    s1_last_q  <= in_eop;
+    s1_zeros_q <= (BeatDws + 1)'(1) << k;
+    s1_data_q  <= in_data << (DwBits * (BeatDws - int'(k)));
+    s1_crc_q   <= in_data[DwBits*last_lane+:DwBits];
+    s1_tag_q   <= in_tag;
   end
 
-  // Stage 1: data term
+  // Stage 1: data term, with the initial value's share on a first beat
+  always_comb begin
+    init_term = '0;
+    for (int j = 0; j <= BeatDws; j++) begin
+      if (s1_zeros_q[j]) init_term = init_term | InitTerms[j];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst || flush) begin
       s2_valid_q <= 1'b0;
@@ -135,15 +179,25 @@ module hu_ctl_rxcrc
 
   always_ff @(posedge clk) begin
     s2_first_q <= s1_first_q;
-    s2_last_q <= s1_last_q;
-    s2_k_q <= s1_k_q;
-    s2_term_q <= data_term(s1_data_q);
+    s2_last_q  <= s1_last_q;
+    s2_zeros_q <= s1_zeros_q;
+    for (int i = 0; i < 32; i++) begin
+      s2_term_q[i] <= (^(DataRows[i] & s1_data_q)) ^ (s1_first_q && init_term[i]);
+    end
     s2_crc_q <= s1_crc_q;
     s2_tag_q <= s1_tag_q;
   end
 
   // Stage 2: running state
-  assign state_in = s2_first_q ? Crc32Init : s3_state_q;
+  // The zero-DW count is one-hot and the first beat's state share is
+  // already in the term, so this loop is one XOR tree and an AND-OR.
+  always_comb begin
+    state_next = '0;
+    for (int j = 0; j <= BeatDws; j++) begin
+      if (s2_zeros_q[j] && !s2_first_q)
+        state_next = state_next | state_step(ZeroRows[j], s3_state_q);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst || flush) begin
@@ -154,7 +208,7 @@ module hu_ctl_rxcrc
   end
 
   always_ff @(posedge clk) begin
-    if (s2_valid_q) s3_state_q <= state_term(state_in, s2_k_q) ^ s2_term_q;
+    if (s2_valid_q) s3_state_q <= state_next ^ s2_term_q;
     if (s2_valid_q && s2_last_q) begin
       s3_crc_q <= s2_crc_q;
       s3_tag_q <= s2_tag_q;
