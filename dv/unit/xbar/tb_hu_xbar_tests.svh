@@ -488,6 +488,45 @@ task automatic test_latency();
   finish_traffic(2000);
 endtask
 
+// The egress units empty their output buffers on a clear without returning
+// room, so every egress must take exactly its whole buffer again after one.
+// Sinks that never drain show the room count: 256-byte packets fill it to
+// the beat, and any beat beyond it fails the sink's room check.
+task automatic room_fill(input int round);
+  for (int e = 0; e < N; e++) begin
+    int ing;
+    drain_pct[e] = 0;
+    ing = (e == N - 1) ? 1 : e + 1;
+    if (e != 0) set_path(ing, 40 + e, e, 50 + e, 2, 1, 1'b0, 100);
+    for (int k = 0; k < cap[e] / 8 + 2; k++) offer(ing, (e == 0) ? 0 : 40 + e, 256);
+  end
+  wait_cycles(600);
+  for (int e = 0; e < N; e++) begin
+    check(occ[e] == cap[e], $sformatf(
+          "round %0d: egress %0d took %0d beats into a %0d-beat buffer", round, e, occ[e], cap[e]));
+  end
+endtask
+
+task automatic test_room_clear();
+  for (int round = 0; round < 4; round++) begin
+    room_fill(round);
+    // more traffic in flight, then the clear at a random point of it
+    for (int e = 1; e < N; e++) begin
+      for (int k = 0; k < 3; k++) offer((e == N - 1) ? 1 : e + 1, 40 + e, $urandom_range(256, 1));
+    end
+    for (int e = 0; e < N; e++) drain_pct[e] = (round % 2 == 0) ? 100 : 30;
+    wait_cycles($urandom_range(40));
+    @(posedge clk);
+    clear <= 1'b1;
+    @(posedge clk);
+    clear <= 1'b0;
+    wait_cycles(5);
+  end
+  room_fill(4);
+  for (int e = 0; e < N; e++) drain_pct[e] = 100;
+  finish_traffic(5000);
+endtask
+
 task automatic run_test(input string name);
   stop_feed = 1'b0;
   case (name)
@@ -506,6 +545,7 @@ task automatic run_test(input string name);
     "latency": test_latency();
     "clear": test_flush(1'b0);
     "reset": test_flush(1'b1);
+    "room_clear": test_room_clear();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
