@@ -78,165 +78,218 @@ package hu_ref_pkg;
   typedef byte unsigned bytes_t[$];
   typedef bit [31:0] dws_t[$];
 
-  // CRC-8 over a byte stream, most significant bit of each byte first
+  // The code functions sit in a class so that a simulator that inlines
+  // package functions keeps a single copy of them
+  class ref_code;
+    // CRC-8 over a byte stream, most significant bit of each byte first
+    static function bit [7:0] hec_over(bytes_t data);
+      bit [7:0] state;
+      bit feedback;
+      state = RefHecInit;
+      foreach (data[i]) begin
+        for (int b = 7; b >= 0; b--) begin
+          feedback = state[7] ^ data[i][b];
+          state = {state[6:0], 1'b0};
+          if (feedback) state = state ^ RefHecPoly;
+        end
+      end
+      return state ^ RefHecXorOut;
+    endfunction
+
+    // HEC of header bits 31:8
+    static function bit [7:0] hec_of(bit [31:0] header);
+      bytes_t covered;
+      covered = '{header[31:24], header[23:16], header[15:8]};
+      return hec_over(covered);
+    endfunction
+
+    static function bit [31:0] reflect32(bit [31:0] value);
+      bit [31:0] result;
+      for (int i = 0; i < 32; i++) result[i] = value[31-i];
+      return result;
+    endfunction
+
+    // CRC-32C, reflected, each byte least significant bit first
+    static function bit [31:0] crc_over(bytes_t data);
+      bit [31:0] state;
+      bit [31:0] poly;
+      poly  = reflect32(RefCrcPoly);
+      state = RefCrcInit;
+      foreach (data[i]) begin
+        state = state ^ {24'h0, data[i]};
+        for (int b = 0; b < 8; b++) begin
+          if (state[0]) state = (state >> 1) ^ poly;
+          else state = state >> 1;
+        end
+      end
+      return state ^ RefCrcXorOut;
+    endfunction
+
+    // DWs to bytes, byte 0 of a DW in its bits 31:24
+    static function bytes_t dws_to_bytes(dws_t dws);
+      bytes_t result;
+      foreach (dws[i]) begin
+        result.push_back(dws[i][31:24]);
+        result.push_back(dws[i][23:16]);
+        result.push_back(dws[i][15:8]);
+        result.push_back(dws[i][7:0]);
+      end
+      return result;
+    endfunction
+
+    static function dws_t bytes_to_dws(bytes_t data);
+      dws_t result;
+      bit [31:0] word;
+      for (int i = 0; i < data.size(); i += 4) begin
+        word = '0;
+        for (int j = 0; j < 4; j++) if (i + j < data.size()) word[31-8*j-:8] = data[i+j];
+        result.push_back(word);
+      end
+      return result;
+    endfunction
+
+    static function bit [31:0] crc_of_dws(dws_t dws);
+      return crc_over(dws_to_bytes(dws));
+    endfunction
+
+    static function int expect32(string what, bit [31:0] seen, bit [31:0] wanted);
+      if (seen == wanted) return 0;
+      $error("reference model: %s is %08h, the specification gives %08h", what, seen, wanted);
+      return 1;
+    endfunction
+
+    // Check values over ASCII "123456789"; returns the number of failures
+    static function int selfcheck();
+      bytes_t text;
+      int failures;
+      bit [31:0] header;
+      failures = 0;
+      text = '{8'h31, 8'h32, 8'h33, 8'h34, 8'h35, 8'h36, 8'h37, 8'h38, 8'h39};
+      if (hec_over(text) !== RefHecCheck) begin
+        $error("reference HEC check value %02h, expected %02h", hec_over(text), RefHecCheck);
+        failures++;
+      end
+      if (crc_over(text) !== RefCrcCheck) begin
+        $error("reference CRC-32 check value %08h, expected %08h", crc_over(text), RefCrcCheck);
+        failures++;
+      end
+
+      // Worked examples of the interface specification
+      failures += expect32("Read Request header", make_header(4'h1, 1'b0, 7'd0, 16), 32'h1000_1087);
+      failures += expect32("Write Request header", make_header(4'h2, 1'b0, 7'd0, 24), 32'h2000_185E);
+      failures += expect32("USB3 header packet", make_header(4'h3, 1'b0, 7'd8, 20), 32'h3008_1470);
+      failures += expect32("USB3 Start header", make_header(4'h4, 1'b0, 7'd8, 256), 32'h4008_007B);
+      failures += expect32("syndrome of bit 0", 32'(syndrome(make_header(4'h1, 1'b0, 7'd0, 16) ^ 32'h1)), 32'h01);
+      failures += expect32("syndrome of bit 8", 32'(syndrome(make_header(4'h1, 1'b0, 7'd0, 16) ^ 32'h100)), 32'h07);
+      failures += expect32("syndrome of bit 16", 32'(syndrome(make_header(4'h1, 1'b0, 7'd0, 16) ^ 32'h1_0000)), 32'h15);
+      failures += expect32("syndrome of bit 31", 32'(syndrome(make_header(4'h1, 1'b0, 7'd0, 16) ^ 32'h8000_0000)), 32'h0B);
+      failures += expect32("Read Request CRC", crc_of_dws('{32'h0, 32'h0, 32'h0400_2000}), 32'h2FC9_67AC);
+      failures += expect32("second Read Request CRC", crc_of_dws('{32'h0, 32'h1, 32'h0C00_4001}), 32'h936B_CDE3);
+
+      // The code must have distance 4 over the 32 header bits.
+      header = make_header(4'h1, 1'b0, 7'd0, 16);
+      for (int i = 0; i < 32; i++) begin
+        if (syndrome(header ^ (32'd1 << i)) == 8'h00) failures++;
+        for (int j = i + 1; j < 32; j++) begin
+          if (single_bit_of(syndrome(header ^ (32'd1 << i) ^ (32'd1 << j))) >= 0) begin
+            $error("two-bit error %0d,%0d looks correctable", i, j);
+            failures++;
+          end
+        end
+      end
+      return failures;
+    endfunction
+
+    // Header build and parse
+    static function bit [31:0] make_header(bit [3:0] pdf, bit suppid, bit [6:0] hopid, int len);
+      bit [31:0] header;
+      header = '0;
+      header[31:28] = pdf;
+      header[27] = suppid;
+      header[22:16] = hopid;
+      header[15:8] = (len == 256) ? 8'h00 : len[7:0];
+      header[7:0] = hec_of(header);
+      return header;
+    endfunction
+
+    static function int length_of(bit [31:0] header);
+      return (header[15:8] == 8'h00) ? 256 : int'(header[15:8]);
+    endfunction
+
+    static function bit [7:0] syndrome(bit [31:0] header);
+      return hec_of(header) ^ header[7:0];
+    endfunction
+
+    // Bit position whose single error gives this syndrome, or -1
+    static function int single_bit_of(bit [7:0] syn);
+      bit [31:0] clean;
+      clean = make_header(4'h0, 1'b0, 7'd0, 4);
+      if (syn == 8'h00) return -1;
+      for (int i = 0; i < 32; i++) begin
+        if (syndrome(clean ^ (32'd1 << i)) == syn) return i;
+      end
+      return -1;
+    endfunction
+
+    // Header as the receiver sees it: 0 clean, 1 corrected, 2 uncorrectable
+    static function int classify_header(bit [31:0] received, output bit [31:0] fixed);
+      int position;
+      fixed = received;
+      if (syndrome(received) == 8'h00) return 0;
+      position = single_bit_of(syndrome(received));
+      if (position < 0) return 2;
+      fixed = received ^ (32'd1 << position);
+      return 1;
+    endfunction
+
+  endclass
+
   function automatic bit [7:0] hec_over(bytes_t data);
-    bit [7:0] state;
-    bit feedback;
-    state = RefHecInit;
-    foreach (data[i]) begin
-      for (int b = 7; b >= 0; b--) begin
-        feedback = state[7] ^ data[i][b];
-        state = {state[6:0], 1'b0};
-        if (feedback) state = state ^ RefHecPoly;
-      end
-    end
-    return state ^ RefHecXorOut;
+    return ref_code::hec_over(data);
   endfunction
 
-  // HEC of header bits 31:8
   function automatic bit [7:0] hec_of(bit [31:0] header);
-    bytes_t covered;
-    covered = '{header[31:24], header[23:16], header[15:8]};
-    return hec_over(covered);
+    return ref_code::hec_of(header);
   endfunction
 
-  function automatic bit [31:0] reflect32(bit [31:0] value);
-    bit [31:0] result;
-    for (int i = 0; i < 32; i++) result[i] = value[31-i];
-    return result;
-  endfunction
-
-  // CRC-32C, reflected, each byte least significant bit first
   function automatic bit [31:0] crc_over(bytes_t data);
-    bit [31:0] state;
-    bit [31:0] poly;
-    poly  = reflect32(RefCrcPoly);
-    state = RefCrcInit;
-    foreach (data[i]) begin
-      state = state ^ {24'h0, data[i]};
-      for (int b = 0; b < 8; b++) begin
-        if (state[0]) state = (state >> 1) ^ poly;
-        else state = state >> 1;
-      end
-    end
-    return state ^ RefCrcXorOut;
+    return ref_code::crc_over(data);
   endfunction
 
-  // DWs to bytes, byte 0 of a DW in its bits 31:24
   function automatic bytes_t dws_to_bytes(dws_t dws);
-    bytes_t result;
-    foreach (dws[i]) begin
-      result.push_back(dws[i][31:24]);
-      result.push_back(dws[i][23:16]);
-      result.push_back(dws[i][15:8]);
-      result.push_back(dws[i][7:0]);
-    end
-    return result;
+    return ref_code::dws_to_bytes(dws);
   endfunction
 
   function automatic dws_t bytes_to_dws(bytes_t data);
-    dws_t result;
-    bit [31:0] word;
-    for (int i = 0; i < data.size(); i += 4) begin
-      word = '0;
-      for (int j = 0; j < 4; j++) if (i + j < data.size()) word[31-8*j-:8] = data[i+j];
-      result.push_back(word);
-    end
-    return result;
+    return ref_code::bytes_to_dws(data);
   endfunction
 
   function automatic bit [31:0] crc_of_dws(dws_t dws);
-    return crc_over(dws_to_bytes(dws));
+    return ref_code::crc_of_dws(dws);
   endfunction
 
-  function automatic int expect32(string what, bit [31:0] seen, bit [31:0] wanted);
-    if (seen == wanted) return 0;
-    $error("reference model: %s is %08h, the specification gives %08h", what, seen, wanted);
-    return 1;
-  endfunction
-
-  // Check values over ASCII "123456789"; returns the number of failures
   function automatic int selfcheck();
-    bytes_t text;
-    int failures;
-    bit [31:0] header;
-    failures = 0;
-    text = '{8'h31, 8'h32, 8'h33, 8'h34, 8'h35, 8'h36, 8'h37, 8'h38, 8'h39};
-    if (hec_over(text) !== RefHecCheck) begin
-      $error("reference HEC check value %02h, expected %02h", hec_over(text), RefHecCheck);
-      failures++;
-    end
-    if (crc_over(text) !== RefCrcCheck) begin
-      $error("reference CRC-32 check value %08h, expected %08h", crc_over(text), RefCrcCheck);
-      failures++;
-    end
-
-    // Worked examples of the interface specification
-    failures += expect32("Read Request header", make_header(4'h1, 1'b0, 7'd0, 16), 32'h1000_1087);
-    failures += expect32("Write Request header", make_header(4'h2, 1'b0, 7'd0, 24), 32'h2000_185E);
-    failures += expect32("USB3 header packet", make_header(4'h3, 1'b0, 7'd8, 20), 32'h3008_1470);
-    failures += expect32("USB3 Start header", make_header(4'h4, 1'b0, 7'd8, 256), 32'h4008_007B);
-    failures += expect32("syndrome of bit 0", 32'(syndrome(make_header(4'h1, 1'b0, 7'd0, 16) ^ 32'h1)), 32'h01);
-    failures += expect32("syndrome of bit 8", 32'(syndrome(make_header(4'h1, 1'b0, 7'd0, 16) ^ 32'h100)), 32'h07);
-    failures += expect32("syndrome of bit 16", 32'(syndrome(make_header(4'h1, 1'b0, 7'd0, 16) ^ 32'h1_0000)), 32'h15);
-    failures += expect32("syndrome of bit 31", 32'(syndrome(make_header(4'h1, 1'b0, 7'd0, 16) ^ 32'h8000_0000)), 32'h0B);
-    failures += expect32("Read Request CRC", crc_of_dws('{32'h0, 32'h0, 32'h0400_2000}), 32'h2FC9_67AC);
-    failures += expect32("second Read Request CRC", crc_of_dws('{32'h0, 32'h1, 32'h0C00_4001}), 32'h936B_CDE3);
-
-    // The code must have distance 4 over the 32 header bits.
-    header = make_header(4'h1, 1'b0, 7'd0, 16);
-    for (int i = 0; i < 32; i++) begin
-      if (syndrome(header ^ (32'd1 << i)) == 8'h00) failures++;
-      for (int j = i + 1; j < 32; j++) begin
-        if (single_bit_of(syndrome(header ^ (32'd1 << i) ^ (32'd1 << j))) >= 0) begin
-          $error("two-bit error %0d,%0d looks correctable", i, j);
-          failures++;
-        end
-      end
-    end
-    return failures;
+    return ref_code::selfcheck();
   endfunction
 
-  // Header build and parse
   function automatic bit [31:0] make_header(bit [3:0] pdf, bit suppid, bit [6:0] hopid, int len);
-    bit [31:0] header;
-    header = '0;
-    header[31:28] = pdf;
-    header[27] = suppid;
-    header[22:16] = hopid;
-    header[15:8] = (len == 256) ? 8'h00 : len[7:0];
-    header[7:0] = hec_of(header);
-    return header;
+    return ref_code::make_header(pdf, suppid, hopid, len);
   endfunction
 
   function automatic int length_of(bit [31:0] header);
-    return (header[15:8] == 8'h00) ? 256 : int'(header[15:8]);
+    return ref_code::length_of(header);
   endfunction
 
   function automatic bit [7:0] syndrome(bit [31:0] header);
-    return hec_of(header) ^ header[7:0];
+    return ref_code::syndrome(header);
   endfunction
 
-  // Bit position whose single error gives this syndrome, or -1
   function automatic int single_bit_of(bit [7:0] syn);
-    bit [31:0] clean;
-    clean = make_header(4'h0, 1'b0, 7'd0, 4);
-    if (syn == 8'h00) return -1;
-    for (int i = 0; i < 32; i++) begin
-      if (syndrome(clean ^ (32'd1 << i)) == syn) return i;
-    end
-    return -1;
+    return ref_code::single_bit_of(syn);
   endfunction
 
-  // Header as the receiver sees it: 0 clean, 1 corrected, 2 uncorrectable
   function automatic int classify_header(bit [31:0] received, output bit [31:0] fixed);
-    int position;
-    fixed = received;
-    if (syndrome(received) == 8'h00) return 0;
-    position = single_bit_of(syndrome(received));
-    if (position < 0) return 2;
-    fixed = received ^ (32'd1 << position);
-    return 1;
+    return ref_code::classify_header(received, fixed);
   endfunction
 
   // One packet as the model sees it

@@ -374,6 +374,8 @@
     end
     repeat (200) @(posedge clk);
     check(outstanding() == 0, $sformatf("%0d expected packets never arrived", outstanding()));
+    check(lane0.idle() && lane1.idle() && usb0.idle() && usb1.idle(),
+          "stimulus still queued at the end of the drain");
     foreach (expected[key]) begin
       for (int i = 0; i < expected[key].size(); i++) begin
         if (!expected[key][i].may_drop && i < 4)

@@ -36,6 +36,7 @@ module hu_tb_lane #(
   bit auto_recovery = 1;
   int recovery_cycles = 20;
   bit send_shared[128];
+  bit ignore_credit[128];
 
   // What went out and came back
   ref_pkt received[$];
@@ -86,6 +87,7 @@ module hu_tb_lane #(
     tx_credit = new({Name, " sender"});
     for (int h = 0; h < 128; h++) begin
       send_shared[h] = 0;
+      ignore_credit[h] = 0;
       rx_alloc[h] = 0;
       rx_ise[h] = 0;
       rx_occ[h] = 0;
@@ -196,7 +198,8 @@ module hu_tb_lane #(
       if (send_q.size() != 0 && !rst && link_up && !link_recovery && !stopping) begin
         send_item_t item;
         item = send_q[0];
-        if (tx_credit.can_send(item.packet.hopid, send_shared[item.packet.hopid]) &&
+        if ((ignore_credit[item.packet.hopid] ||
+             tx_credit.can_send(item.packet.hopid, send_shared[item.packet.hopid])) &&
             (full_rate || cycle >= next_start)) begin
           void'(send_q.pop_front());
           drive_packet(item);

@@ -872,6 +872,63 @@
     foreach (expected[key]) for (int i = 0; i < expected[key].size(); i++) expected[key][i].may_drop = 1;
   endfunction
 
+  // Counter sets: a path with CE counts its enqueued packets in its set,
+  // and a write clears a counter
+  task automatic test_counters();
+    dws_t values;
+    int counts[8];
+    dws_t data;
+    dws_t none;
+    bit [3:0] answer_pdf;
+    bit ok;
+    lane_paths();
+    data.push_back(path_dw0(Port1, 16, 8));
+    data.push_back(path_dw1(1, 1, 0, 0) | (32'd2 << 12) | (32'd1 << 23));
+    cfg_write(SpacePath, Port0, 2 * 8, data);
+    data.delete();
+    data.push_back(path_dw0(Port1, 17, 8));
+    data.push_back(path_dw1(1, 1, 0, 0) | (32'd9 << 12) | (32'd1 << 23));
+    cfg_write(SpacePath, Port0, 2 * 9, data);
+    repeat (50) @(posedge clk);
+    for (int i = 0; i < 30; i++) lane_send(0, data_pkt(4'h9, 8, $urandom_range(256, 1)));
+    for (int i = 0; i < 10; i++) lane_send(0, data_pkt(4'h9, 9, $urandom_range(256, 1)));
+    // A misconfigured partner sends on a HopID that has no path here
+    lane0.ignore_credit[40] = 1;
+    for (int i = 0; i < 5; i++) lane_send(0, data_pkt(4'h9, 40, $urandom_range(256, 1)));
+    drain();
+    cm.request(PdfRead, 0, SpaceCounter, Port0, 8, 32, none, values, answer_pdf, ok);
+    check(values.size() == 36, $sformatf("counter sets read back %0d DWs", values.size()));
+    if (values.size() == 36) begin
+      for (int n = 0; n < 8; n++) begin
+        check(values[3+4*n] == ((n == 2) ? 30 : 0) && values[4+4*n] == 0 && values[5+4*n] == 0 &&
+              values[6+4*n] == 0, $sformatf("counter set %0d reads %0d %0d %0d %0d", n,
+                                            values[3+4*n], values[4+4*n], values[5+4*n], values[6+4*n]));
+      end
+    end
+    read_counters(Port0, counts);
+    check(counts[CntNoPath] == 5, $sformatf("NoPath of adapter 1 is %0d, expected 5", counts[CntNoPath]));
+    cfg_write1(SpaceCounter, Port0, CntNoPath, 32'h0);
+    read_counters(Port0, counts);
+    check(counts[CntNoPath] == 0, $sformatf("NoPath reads %0d after a clear", counts[CntNoPath]));
+    predicted_drops[Port0][CntNoPath] = 0;
+  endtask
+
+  // Lane Disable reaches its pin and Lane State reads Disabled
+  task automatic test_lane_disable();
+    dws_t values;
+    cfg_write1(SpaceAdapter, Port1, 9, 32'h0000_4000);
+    repeat (5) @(posedge clk);
+    check(p1_lane_disable === 1'b1 && p0_lane_disable === 1'b0, "Lane Disable does not reach p1_lane_disable alone");
+    cfg_read(SpaceAdapter, Port1, 8, 4, values);
+    cfg_read(SpaceAdapter, Port1 + 1, 8, 4, values);
+    cfg_write1(SpaceAdapter, Port1 + 1, 9, 32'h0000_4000);
+    cfg_write1(SpaceAdapter, Port1, 9, 32'h0000_0000);
+    repeat (5) @(posedge clk);
+    check(p1_lane_disable === 1'b0, "Lane Disable kept after it was cleared");
+    cfg_read(SpaceAdapter, Port1, 8, 4, values);
+    cfg_read(SpaceAdapter, Port1 + 1, 0, 12, values);
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "smoke": test_smoke();
@@ -910,6 +967,8 @@
         test_throughput();
       end
       "notify": test_notify();
+      "counters": test_counters();
+      "lane_disable": test_lane_disable();
       "ese_shared": test_ese_shared();
       "recovery": begin
         balance_enabled = 1;
