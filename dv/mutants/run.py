@@ -49,7 +49,7 @@ def suite_tests(copy, test):
 
 
 def run_one(row, sim, build, out):
-    copy = os.path.join(out, row["id"])
+    copy = os.path.abspath(os.path.join(out, row["id"]))
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", ".git"))
     try:
