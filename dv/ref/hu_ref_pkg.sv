@@ -732,6 +732,17 @@ package hu_ref_pkg;
       end
       notif_seq = 0;
       dup_valid = 0;
+      sleeping = 0;
+    endfunction
+
+    // Sleep and wake of the device build
+    bit sleeping;
+
+    function void wake();
+      sleeping = 0;
+      router_space[5][0] = 1'b0;
+      router_space[5][31] = 1'b0;
+      router_space[3][31] = 1'b0;
     endfunction
 
     // Unplug of a downstream port: its Lane 0 adapter's paths become invalid
@@ -797,7 +808,9 @@ package hu_ref_pkg;
           value = router_space[addr];
           if (addr == 6) begin
             value = '0;
-            value[5:4] = topology_valid() ? 2'd2 : (device && !link_up[1]) ? 2'd0 : 2'd1;
+            value[5:4] = sleeping ? 2'd3 : topology_valid() ? 2'd2 :
+                (device && !link_up[1]) ? 2'd0 : 2'd1;
+            value[0] = sleeping;
             value[8] = router_space[5][31];
           end
           return value;

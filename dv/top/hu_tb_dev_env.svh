@@ -248,12 +248,17 @@
     bit ok;
     bit [3:0] pdf;
     string what;
+    bit [55:0] route;
     pdf = write ? PdfWrite : PdfRead;
     what = $sformatf("%s space %0d adapter %0d DW %0h size %0d", write ? "write" : "read", space,
                      adp, addr, size);
-    body = make_ctl(0, req_dw3(space, adp, addr, size, seq), write ? data : none);
+
+    // Once enumerated the router is addressed by its own TopologyID
+    route = model.topology_valid() ? model.topology() : 56'h0;
+    body = make_ctl(route, req_dw3(space, adp, addr, size, seq), write ? data : none);
     want = model.control_down(pdf, body, action, out_adp);
-    request(pdf, 0, space, adp, addr, size, write ? data : none, got, got_pdf, ok);
+    check(action <= 1, $sformatf("%s: the model does not answer it locally", what));
+    request(pdf, route, space, adp, addr, size, write ? data : none, got, got_pdf, ok);
     result.delete();
     if (!ok) begin
       fail($sformatf("%s: no answer", what));
@@ -266,8 +271,8 @@
       return;
     end
     check(got_pdf == pdf && got.size() == want.size(),
-          $sformatf("%s: PDF %0h with %0d DWs, expected %0h with %0d", what, got_pdf, got.size(),
-                    pdf, want.size()));
+          $sformatf("%s: PDF %0h with %0d DWs (DW3 %08h), expected %0h with %0d", what, got_pdf,
+                    got.size(), got.size() > 2 ? got[2] : 0, pdf, want.size()));
     if (got_pdf != pdf || got.size() != want.size()) return;
     for (int i = 0; i < want.size(); i++) begin
       if (space == SpaceCounter && !write && i >= 3) continue;
@@ -428,6 +433,38 @@
     drain();
   endtask
 
+  // Sleep once the buffers are empty, then wake to Uninitialized Plugged
+  task automatic test_dev_sleep();
+    dws_t values;
+    int waited;
+    start();
+    enumerate();
+    lane_paths();
+    for (int i = 0; i < 40; i++) lane_send(1, data_pkt(4'h9, 8 + (i % 4), $urandom_range(256, 1)));
+    drain();
+    check(sleep_ready === 1'b0, "sleep_ready high before Sleep was requested");
+    cfg_write1(SpaceRouter, 0, 5, 32'h8000_0001);
+    waited = 0;
+    while (sleep_ready !== 1'b1 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(sleep_ready === 1'b1, "sleep_ready not set within 2,000 cycles of the Sleep request");
+    model.sleeping = 1;
+    cfg_read(SpaceRouter, 0, 0, 8, values);
+    @(posedge clk);
+    wake <= 1;
+    @(posedge clk);
+    wake <= 0;
+    repeat (20) @(posedge clk);
+    model.wake();
+    check(sleep_ready === 1'b0, "sleep_ready still high after wake");
+    cfg_read(SpaceRouter, 0, 0, 8, values);
+    cfg_read(SpacePath, Down1, 16, 8, values);
+    for (int i = 0; i < 20; i++) lane_send(2, data_pkt(4'h9, 8 + (i % 4), $urandom_range(256, 1)));
+    drain();
+  endtask
+
   task automatic start();
     rst <= 1;
     repeat (8) @(posedge clk);
@@ -445,6 +482,7 @@
     case (test_name)
       "dev_enum": test_dev_enum();
       "dev_loss": test_dev_loss();
+      "dev_sleep": test_dev_sleep();
       default: fail($sformatf("no test named %s", test_name));
     endcase
     repeat (100) @(posedge clk);
