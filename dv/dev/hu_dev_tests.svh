@@ -60,6 +60,17 @@
     cfg_read(SpaceAdapter, Down1, 8, 4, values);
     cfg_read(SpaceAdapter, Down2, 8, 4, values);
 
+    // Lane Disable drives the pin and reads back as Lane State Disabled
+    cfg_write1(SpaceAdapter, Down2, 9, 32'h0000_4000);
+    repeat (4) @(posedge clk);
+    check(p2_lane_disable === 1'b1 && p1_lane_disable === 1'b0 && p0_lane_disable === 1'b0,
+          "Lane Disable of adapter 5 not on p2_lane_disable alone");
+    cfg_read(SpaceAdapter, Down2, 8, 4, values);
+    cfg_read(SpaceAdapter, 6, 8, 4, values);
+    cfg_write1(SpaceAdapter, Down2, 9, 32'h0);
+    repeat (4) @(posedge clk);
+    check(p2_lane_disable === 1'b0, "p2_lane_disable stays high after Lane Disable is cleared");
+
     // TopologyID, Valid, Configuration Valid: Enumerated
     enumerate();
     cfg_read(SpaceRouter, 0, 0, 8, values);
