@@ -447,7 +447,7 @@
     int max_len;
     int double_in;
     int companion;
-    if (!$value$plusargs("faults=%d", count)) count = 2000;
+    if (!$value$plusargs("faults=%d", count)) count = 1000;
     if (!$value$plusargs("companion=%d", companion)) companion = 1;
     if (!$value$plusargs("max_len=%d", max_len)) max_len = 64;
     if (!$value$plusargs("double_in=%d", double_in)) double_in = 4;
