@@ -18,6 +18,7 @@ const
   MaxLoss     : 1;    -- upstream losses, at either end
   MaxPoison   : 1;    -- poisoned packets
   MaxRemove   : 1;    -- CM removals per path and end
+  Realloc     : 0;    -- 1 lets the CM revalidate path A with one more or one less cell
 
 type
   hop_t    : 1 .. NumHops;
@@ -62,6 +63,10 @@ var
 
   -- receiver
   valid    : array [hop_t] of boolean;
+  rx_cfg   : array [hop_t] of cnt_t;     -- Path Credits Allocated as written
+  rx_pca   : array [hop_t] of cnt_t;     -- the value classification uses
+  shared_cnt : cnt_t;                    -- shared cells, kept by increments as the RTL does
+  overflows : 0 .. 3;                    -- counted overflow drops
   live     : array [hop_t] of cnt_t;     -- cells on the path's queue
   detached : array [hop_t] of cnt_t;     -- cells of a removed queue not yet freed
   ret      : array [hop_t] of cnt_t;     -- credits waiting to be returned
@@ -78,7 +83,7 @@ var
 
 function pca(h : hop_t) : cnt_t;
 begin
-  if h = 1 then return PcaA; else return PcaB; end;
+  return rx_pca[h];
 end;
 
 function occ(h : hop_t) : cnt_t;
@@ -203,6 +208,12 @@ begin
   lr_pending := false;
   sender_clear();
   -- both paths set up at both ends before the link first comes up
+  shared_cnt := 0;
+  rx_pca[1] := PcaA;
+  rx_pca[2] := PcaB;
+  rx_cfg[1] := PcaA;
+  rx_cfg[2] := PcaB;
+  overflows := 0;
   for h : hop_t do
     flow[h] := true;
     valid[h] := true;
@@ -327,6 +338,7 @@ begin
     ret[h] := 0;
     set_due[h] := false;
   end;
+  shared_cnt := 0;
   lr_pending := true;
 end;
 
@@ -437,11 +449,15 @@ begin
     ret[h] := ret[h] + 1;
   elsif occ(h) < pca(h) then
     live[h] := live[h] + 1;
-  elsif shared_used() < Pool then
+  elsif shared_cnt < Pool then
     -- ISE is set on both paths, equal to ESE at the sender
     live[h] := live[h] + 1;
+    shared_cnt := shared_cnt + 1;
   else
-    error "overflow drop: the sender sent without a credit";
+    -- only a changed allocation with packets still in flight can get here
+    assert Realloc = 1 "overflow drop: the sender sent without a credit";
+    if overflows < 3 then overflows := overflows + 1; end;
+    ret[h] := ret[h] + 1;
   end;
 end;
 
@@ -450,16 +466,20 @@ ruleset h : hop_t do
     live[h] > 0
   ==>
   begin
+    if occ(h) > pca(h) then shared_cnt := shared_cnt - 1; end;
     live[h] := live[h] - 1;
     ret[h] := ret[h] + 1;
+    if occ(h) = 0 then rx_pca[h] := rx_cfg[h]; end;
   end;
 
   rule "flush frees a cell"
     detached[h] > 0
   ==>
   begin
+    if occ(h) > pca(h) then shared_cnt := shared_cnt - 1; end;
     detached[h] := detached[h] - 1;
     ret[h] := ret[h] + 1;
+    if occ(h) = 0 then rx_pca[h] := rx_cfg[h]; end;
   end;
 
   rule "receiver sends ADD"
@@ -474,7 +494,7 @@ ruleset h : hop_t do
     link = Up & resync = 0 & set_due[h] & detached[h] = 0 & rec_len < RecDepth
   ==>
   begin
-    rec_push(Set, h, pca(h), 0);
+    rec_push(Set, h, rx_cfg[h], 0);
     set_due[h] := false;
   end;
 end;
@@ -493,7 +513,7 @@ ruleset h : hop_t do
   ==>
   var a : cnt_t;
   begin
-    if valid[h] then a := pca(h); else a := 0; end;
+    if valid[h] then a := rx_cfg[h]; else a := 0; end;
     rec_push(Sync, h, a, occ(h));
     ret[h] := 0;
     resync := resync + 1;
@@ -521,12 +541,19 @@ ruleset h : hop_t do
     receiver_remove(h);
   end;
 
-  rule "CM validates the receiving hop"
-    !valid[h] & !flow[h] & !lr_pending
-  ==>
-  begin
-    valid[h] := true;
-    set_due[h] := true;
+  ruleset delta : -1 .. 1 do
+    rule "CM validates the receiving hop"
+      !valid[h] & !flow[h] & !lr_pending &
+      (delta = 0 | (Realloc = 1 & h = 1 & rx_cfg[h] + delta >= 0 & rx_cfg[h] + delta <= PcaA + 1))
+    ==>
+    begin
+      -- classification keeps the old allocation until the HopID holds no
+      -- cell, so the shared count never has to be recomputed
+      rx_cfg[h] := rx_cfg[h] + delta;
+      if occ(h) = 0 then rx_pca[h] := rx_cfg[h]; end;
+      valid[h] := true;
+      set_due[h] := true;
+    end;
   end;
 
   rule "CM removes the sending hop"
@@ -550,6 +577,9 @@ end;
 
 invariant "shared cells within the pool"
   shared_used() <= Pool;
+
+invariant "the shared count kept by increments matches the occupancy"
+  shared_cnt = shared_used();
 
 invariant "sender keeps the shared count consistent"
   synced ->
@@ -600,7 +630,7 @@ invariant "at quiescence the sender's view equals the allocation"
   quiet() ->
     (shared = Pool &
      forall h : hop_t do
-       c[h] = alloc[h] & (valid[h] -> alloc[h] = pca(h))
+       c[h] = alloc[h] & (valid[h] -> alloc[h] = rx_cfg[h])
      end);
 
 liveness "the link can always drain to quiescence"
