@@ -6,7 +6,7 @@ The architecture was reviewed before any RTL was written, by working
 concrete cases through it: operations that meet on the same state, full
 queues, and errors and resets in the middle of an operation. The plan was
 then fixed. A second review of the fixed plan found five more cases, and
-writing the protocol models found three more. Every row below gives the
+writing the protocol models found four more. Every row below gives the
 failing case, its severity, the fix that is now in the specification
 (``doc/interface.rst``) and the test or run that covers it. Test names are
 ``<folder>.<test>`` as ``make test`` prints them. "planned" marks a test that
@@ -224,3 +224,13 @@ written, as counterexamples to the rules first drafted.
        logical layer settles credit records like packets before it
        reports Recovery.
      - Credit model; ``dev.resync_cut`` planned
+   * - 20
+     - The CM revalidates a path with a different Path Credits Allocated
+       while cells of its old queue are still being flushed. The shared
+       count that the receiver keeps by increments no longer matches the
+       occupancy, so it drifts and pool cells are lost for good or the
+       counter wraps.
+     - Credit leak
+     - Classification keeps the old allocation until the HopID holds no
+       cell. SYNC and SET report the written value.
+     - Credit model (``credit_realloc``); ``dev.realloc_flush`` planned

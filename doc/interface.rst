@@ -419,6 +419,12 @@ occ(h) > PCA(h) before the free. No class is stored per cell, so a cell
 taken as shared can come back as dedicated and the other way round, and
 both ends still agree once the traffic settles.
 
+The PCA(h) that classification uses follows a written Path Credits Allocated
+only in a cycle where h holds no cell. Until then the old value stays in
+use. Changing it while h holds cells would change shared_used without an
+enqueue or a free, and the counter above would drift and lose pool cells
+for good. SYNC and SET report the written value.
+
 Sender
 ------
 
@@ -492,7 +498,9 @@ Path setup and removal
 ----------------------
 
 SET(h, PCA) is sent when a path becomes valid, once the flush of its old
-queue has finished. Nothing is sent when a path is removed, because every
+queue has finished. The sender's S can go below zero after a SET that
+shrinks an allocation while packets of that HopID are outstanding, and it
+then sends nothing on shared credits until S is positive again. Nothing is sent when a path is removed, because every
 cell of it is returned by ADD as the flush frees it, and every packet that
 arrives while it is invalid is returned at once. A write that changes the
 Output Adapter, Output HopID or Path Credits Allocated of a valid entry is a

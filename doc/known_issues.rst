@@ -35,7 +35,8 @@ Failing tests
 Not built yet
 =============
 
-* ``dev.loss_credits``, ``dev.resync_pending``, ``dev.resync_early`` and
-  ``dev.resync_cut``: planned tests for review cases 16 to 19, not written.
+* ``dev.loss_credits``, ``dev.resync_pending``, ``dev.resync_early``,
+  ``dev.resync_cut`` and ``dev.realloc_flush``: planned tests for review
+  cases 16 to 20, not written.
 * The sender takes SYNC records outside a resynchronization sequence and
   SYNC_DONE without every SYNC, which the specification no longer allows.

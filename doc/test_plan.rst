@@ -241,6 +241,11 @@ Each counterexample that the protocol models found becomes a test.
      - 19
      - Recovery during a resync sequence and a SYNC_DONE without its SYNCs; the sender stays unsynced until a whole sequence arrives
      - planned
+   * - ``dev.realloc_flush``
+     - 20
+     - revalidate a shared-using path with one more and one fewer cell while its old queue is still flushing; the pool is whole at quiescence
+     - planned
+
 
 Protocol models
 ===============
@@ -267,3 +272,6 @@ says what each one checks and leaves out.
    * - credit_loss
      - upstream loss once at either end
      - 1,572,913
+   * - credit_realloc
+     - path A revalidated with one cell more or fewer
+     - 281,970
