@@ -103,9 +103,9 @@ module hu_lane_rx_chk #(
   assert property (crec_valid |-> $past(link_ok))
   else $error("lane ingress: credit record while the link is down");
 
-  a_crec_up :
-  assert property (crec_valid |-> link_up)
-  else $error("lane ingress: credit record in the cycle the link went down");
+  a_crec_now :
+  assert property (crec_valid |-> link_ok)
+  else $error("lane ingress: credit record in the cycle the link went down or entered Recovery");
 
   a_crec_add :
   assert property (crec_valid && crec.op == CrecAdd |-> crec.hopid != '0 && crec.count != '0)

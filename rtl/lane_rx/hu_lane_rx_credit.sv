@@ -290,9 +290,10 @@ module hu_lane_rx_credit #(
   end
 
   // The record register was loaded a cycle earlier, so a record is
-  // withdrawn in the first cycle of link down; the partner's sender clears
-  // its credit state then anyway.
-  assign crec.valid = rec_valid_q && link.up;
+  // withdrawn in the first cycle of link down or Recovery. Nothing is lost,
+  // because the partner's sender clears its credit state on a drop, and the
+  // resync that ends Recovery recounts every cell.
+  assign crec.valid = rec_valid_q && link_ok;
   assign crec.rec   = rec_q;
 
 endmodule

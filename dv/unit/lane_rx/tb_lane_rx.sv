@@ -461,11 +461,12 @@ module tb_lane_rx;
     endcase
   endtask
 
-  // A record is sent in the cycles where the partner's sender samples it,
-  // so none may be present in a cycle where the link is down.
+  // A record counts in every cycle where valid is high, so none may be
+  // present in a cycle where the link is down or in Recovery.
   always @(posedge clk) begin
-    if (!rst && crec.valid && !link.up) begin
-      fail($sformatf("cycle %0d: credit record %p while the link is down", cycle, crec.rec));
+    if (!rst && crec.valid && !(link.up && !link.recovery)) begin
+      fail($sformatf(
+           "cycle %0d: credit record %p while the link is down or in Recovery", cycle, crec.rec));
     end
   end
 
@@ -788,13 +789,13 @@ module tb_lane_rx;
     drain();
   endtask
 
-  // The link drops right behind an ADD and in the middle of a resync, so a
-  // record is ready in the cycle the link goes down
+  // The link drops or enters Recovery right behind an ADD and in the middle
+  // of a resync, so a record is ready in the cycle the link stops
   int unsigned drops_behind_record = 0;
 
   task automatic test_drop_record();
     setup_paths(6, 0);
-    for (int round = 0; round < 8; round++) begin
+    for (int round = 0; round < 12; round++) begin
       int unsigned wait_cycles;
       returns_on = 1'b0;
       for (int i = 0; i < 12; i++) queue_frame(new_frame(pick_hop(), random_len()));
@@ -813,19 +814,28 @@ module tb_lane_rx;
         step();
         resync_drv = 1'b1;
         run($urandom_range(3, 100));
-        in_resync = 1'b0;
       end
+      in_resync = 1'b0;
       if (crec.valid) drops_behind_record++;
-      link_goes_down();
-      for (int h = 0; h < NumHopIds; h++) owed[h] = 0;
-      run($urandom_range(3, 10));
-      link_comes_up();
+      if (round % 4 < 2) begin
+        link_goes_down();
+        for (int h = 0; h < NumHopIds; h++) owed[h] = 0;
+        run($urandom_range(3, 10));
+        link_comes_up();
+      end else begin
+        link_rec_drv = 1'b1;
+        run($urandom_range(3, 10));
+        link_rec_drv = 1'b0;
+        step();
+        resync_drv = 1'b1;
+        run(140);
+      end
     end
     returns_on = 1'b0;
     drain();
     checks++;
-    if (drops_behind_record < 8) begin
-      fail($sformatf("only %0d link drops came right behind a record", drops_behind_record));
+    if (drops_behind_record < 12) begin
+      fail($sformatf("only %0d link stops came right behind a record", drops_behind_record));
     end
   endtask
 
