@@ -33,9 +33,9 @@ module hu_tb_axi_mem (
     output logic [  1:0] bresp
 );
   // Knobs
-  int ready_percent = 100;
+  int ready_percent = 75;
   int latency_min = 2;
-  int latency_max = 10;
+  int latency_max = 24;
   longint error_lo = -1;
   longint error_hi = -1;
   int errors;
@@ -193,24 +193,39 @@ module hu_tb_axi_mem (
     end
   end
 
-  // Write data follows the write addresses in order
+  // Write data follows the write addresses in order; AXI lets a data beat
+  // come before its address, so beats wait here for theirs
+  typedef struct {
+    bit [255:0] data;
+    bit [31:0] strb;
+    bit last;
+  } wbeat_t;
+  wbeat_t wbeats[$];
   int write_beat = 0;
   bit write_err = 0;
   always @(posedge clk) begin
-    if (rst) write_beat = 0;
-    else if (wvalid && wready) begin
-      if (write_q.size() == 0) begin
-        $error("axi: write data before its address");
-        errors++;
-      end else begin
+    if (rst) begin
+      write_beat = 0;
+      wbeats.delete();
+    end else begin
+      if (wvalid && wready) begin
+        wbeat_t beat;
+        beat.data = wdata;
+        beat.strb = wstrb;
+        beat.last = wlast;
+        wbeats.push_back(beat);
+      end
+      while (wbeats.size() != 0 && write_q.size() != 0) begin
         burst_t burst;
         longint addr;
+        wbeat_t beat;
+        beat  = wbeats.pop_front();
         burst = write_q[0];
         addr  = beat_addr(burst, write_beat) & ~longint'(31);
         if (in_error(addr)) write_err = 1;
-        else for (int i = 0; i < 32; i++) if (wstrb[i]) mem[addr+i] = wdata[8*i+:8];
-        if (wlast != (write_beat == burst.beats - 1)) begin
-          $error("axi: wlast %0d on beat %0d of %0d", wlast, write_beat, burst.beats);
+        else for (int i = 0; i < 32; i++) if (beat.strb[i]) mem[addr+i] = beat.data[8*i+:8];
+        if (beat.last != (write_beat == burst.beats - 1)) begin
+          $error("axi: wlast %0d on beat %0d of %0d", beat.last, write_beat, burst.beats);
           errors++;
         end
         if (write_beat == burst.beats - 1) begin

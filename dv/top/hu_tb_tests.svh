@@ -174,7 +174,9 @@
     check(u0_remote_term === 1'b1, "remote termination not presented after Path Enable and Valid");
     cfg_read(SpaceAdapter, Usb0, 8, 2, values);
 
-    // Link to router: every kind, data packets up to 1,024 bytes
+    // Link to router: every kind, data packets up to 1,024 bytes, with the
+    // link taking items from the router at half rate
+    usb0.ready_percent = 50;
     foreach (usb3_kinds[k]) begin
       item = random_pkt(usb3_kinds[k], 7'd0, (usb3_kinds[k] == 4'h4) ? 16 + 4 * $urandom_range(256, 1) : 4 * $urandom_range(5, 1));
       usb3_send(Usb0, item);
