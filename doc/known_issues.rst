@@ -6,28 +6,18 @@ Each line names a failing test, a missed target or a missing feature, with
 its reason. A failing test stays in its ``tests.txt`` under a ``# known:``
 line until it passes.
 
-Missed targets
-==============
-
-* ``top.latency``: idle lane-to-lane header latency measures 19 cycles
-  against the 14-cycle target.
-
 Failing tests
 =============
 
-* ``top.reset``: a control packet arriving at a lane in the first or second
-  cycle after reset never reaches the host, although the first cycle after
-  reset must accept a transfer.
-* ``top.recovery``: the port checker asserts that ``tx_valid`` holds until
-  ``tx_ready``, but the specification lets Link Recovery withdraw an
-  unaccepted transmit beat, so the checker is wrong here.
-* ``top.linkdrop``: the port checker requires consecutive receive beats
-  after a link drop has ended the packet early, which the specification
-  allows, and port 0 sends an ADD one cycle after its link went down, which
-  it does not.
+* ``top.dev_loss``: at upstream loss ports 1 and 2 withdraw an unaccepted
+  transmit beat, where the specification completes a presented packet with
+  zeros and poisons it, and the lane ingress and buffer checkers of port 2
+  fire in the clear cycle.
+* ``top.lane_disable``: Link Up in the USB4 Port capability reads 0 while
+  Lane Disable is set, though it must follow ``p<n>_link_up``.
 * ``dev.recovery_mid``: the port checker flags the withdrawn beat and the
-  fresh sop at Link Recovery (both allowed), and the lane ingress checker's
-  occupancy assertion fires during Recovery.
+  fresh sop at Link Recovery, both of which the specification allows, and
+  the lane ingress checker's occupancy assertion fires during Recovery.
 * ``dev.counter_sets``: overflow drops are also counted as packets of the
   counter set, and an early-ended packet counts twice as poisoned, where
   the specification counts it once at the ingress.
