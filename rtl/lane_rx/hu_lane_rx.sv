@@ -373,9 +373,12 @@ module hu_lane_rx #(
   // same cycle, so poisoned counts wait per set and go out in cycles with
   // no enqueue to count.
   logic                   count_now;
+  logic                   count_wait_q;
+  logic     [        2:0] count_wait_set_q;
+  logic                   count_take;
   logic     [        2:0] count_set;
   logic                   poison_now;
-  logic     [        7:0] owed_q      [CntSets];
+  logic     [        7:0] owed_q           [CntSets];
   logic     [CntSets-1:0] owed_any;
   logic     [        2:0] owed_pick;
   logic                   set_valid_q;
@@ -384,6 +387,20 @@ module hu_lane_rx #(
 
   assign count_now = emit && start && s3_entry_q.dw1.ce && (s3_entry_q.dw1.counter_id < 11'(CntSets));
   assign count_set = start ? s3_entry_q.dw1.counter_id[2:0] : set_q;
+
+  // A packet counts once the buffer has kept it. The buffer answers a first
+  // beat with its drop report in the next cycle, and a packet it drops for
+  // overflow counts only as a drop, which the buffer sends itself.
+  always_ff @(posedge clk) begin
+    if (rst || clear) count_wait_q <= 1'b0;
+    else count_wait_q <= count_now;
+  end
+
+  always_ff @(posedge clk) begin
+    count_wait_set_q <= count_set;
+  end
+
+  assign count_take = count_wait_q && !cret.drop_valid;
   assign poison_now = emit && int_eop && (short_end || long_end) &&
       (start ? (s3_entry_q.dw1.ce && (s3_entry_q.dw1.counter_id < 11'(CntSets))) : count_q);
 
@@ -400,11 +417,11 @@ module hu_lane_rx #(
       for (int n = 0; n < CntSets; n++) owed_q[n] <= '0;
       set_valid_q <= 1'b0;
     end else begin
-      set_valid_q <= count_now || (owed_any != '0);
+      set_valid_q <= count_take || (owed_any != '0);
       for (int n = 0; n < CntSets; n++) begin
         logic take;
         logic add;
-        take = !count_now && (owed_any != '0) && (owed_pick == 3'(n));
+        take = !count_take && (owed_any != '0) && (owed_pick == 3'(n));
         add  = poison_now && (count_set == 3'(n)) && (owed_q[n] != 8'hFF);
         owed_q[n] <= owed_q[n] + 8'(add) - 8'(take);
       end
@@ -412,8 +429,8 @@ module hu_lane_rx #(
   end
 
   always_ff @(posedge clk) begin
-    set_id_q   <= count_now ? count_set : owed_pick;
-    set_kind_q <= count_now ? SetPackets : SetPoisoned;
+    set_id_q   <= count_take ? count_wait_set_q : owed_pick;
+    set_kind_q <= count_take ? SetPackets : SetPoisoned;
   end
 
   assign cnt.set_valid = set_valid_q;

@@ -112,6 +112,7 @@ module tb_lane_rx;
     beat_t       beats[$];
     logic        poison;
     int unsigned sop_cycle;
+    int          count_set;  // counter set of the path, -1 for none
   } expect_t;
 
   expect_t expect_pkt[$];
@@ -138,6 +139,7 @@ module tb_lane_rx;
   bit returns_on = 1'b0;
   int unsigned drop_rate = 0;
   hopid_t drop_queue[$];
+  int unsigned drop_cycle[$];
 
   // Resync tracking
   bit in_resync = 1'b0;
@@ -270,6 +272,7 @@ module tb_lane_rx;
       x.beats.push_back(beat);
     end
     x.sop_cycle = 0;
+    x.count_set = (entry.dw1.ce && entry.dw1.counter_id < CntSets) ? int'(entry.dw1.counter_id) : -1;
     expect_pkt.push_back(x);
     expect_sop_number.push_back(sop_number);
 
@@ -351,9 +354,15 @@ module tb_lane_rx;
         fail($sformatf("cycle %0d: enqueue latency is not %0d cycles", cycle, Latency));
       end
       if (cur.desc.in_hopid != '0) begin
-        if (drop_rate != 0 && $urandom_range(0, 99) < drop_rate)
+        // A packet the buffer drops is not enqueued, so it leaves the
+        // packets count of its set
+        if (drop_rate != 0 && $urandom_range(0, 99) < drop_rate) begin
           drop_queue.push_back(cur.desc.in_hopid);
-        else occ[cur.desc.in_hopid]++;
+          drop_cycle.push_back(cycle);
+          if (cur.count_set >= 0) want_set_packets[cur.count_set]--;
+        end else begin
+          occ[cur.desc.in_hopid]++;
+        end
       end
     end
     if (!cur_open) begin
@@ -488,9 +497,11 @@ module tb_lane_rx;
     cret.deq_valid   = 1'b0;
     cret.flush_valid = 1'b0;
     cret.drop_valid  = 1'b0;
-    if (drop_queue.size() != 0) begin
+    // the buffer reports a drop in the cycle after the first beat
+    if (drop_queue.size() != 0 && drop_cycle[0] < cycle) begin
       cret.drop_valid = 1'b1;
       cret.drop_hopid = drop_queue.pop_front();
+      void'(drop_cycle.pop_front());
       owed[cret.drop_hopid]++;
     end
     if (!returns_on) return;
@@ -941,6 +952,7 @@ module tb_lane_rx;
         paths[h] = '0;
       end
       drop_queue.delete();
+      drop_cycle.delete();
       want_err[ErrFraming] = lane_queue.size();
       drain();
       // Stray beats only, nothing enqueued
