@@ -1,0 +1,188 @@
+// Proof wrapper of one crossbar ingress: one grant at a time, round-robin
+// fairness, and a bound on the wait of an egress that keeps asking while
+// the buffer and the stream behave within their own bounds.
+module hu_xbar_ingress_prop
+  import hu_pkg::*;
+  import hu_build_pkg::*;
+#(
+    parameter build_e Build = BuildHost,
+    parameter bit CheckProgress = 1'b0,
+    parameter int unsigned ReadyMax = 2,
+    parameter int unsigned AnswerMax = 2,
+    parameter int unsigned PopMax = 3,
+    parameter int unsigned FullBound = 6,
+    localparam int unsigned NumXp = num_xbar_ports(Build),
+    localparam int unsigned XpBits = $clog2(NumXp)
+) (
+    input logic                               clk,
+    input logic                               rst,
+    input logic                               clear,
+    input logic   [NumXp-1:0]                 req_valid_in,
+    input logic   [NumXp-1:0][XpBits-1:0]     req_src_in,
+    input logic   [NumXp-1:0][$bits(hopid_t)-1:0] req_queue_in,
+    input logic   [NumXp-1:0][1:0]            req_slot_in,
+    input logic   [NumXp-1:0]                 req_discard_in,
+    input logic                               deq_req_ready,
+    input logic                               deq_resp_valid,
+    input logic                               deq_resp_grant,
+    input len_t                               deq_resp_len,
+    input logic                               head_pop
+);
+
+  localparam int unsigned CountBits = 8;
+
+  typedef logic [CountBits-1:0] count_t;
+
+  logic                  req_valid  [NumXp];
+  logic   [  XpBits-1:0] req_src    [NumXp];
+  hopid_t                req_queue  [NumXp];
+  logic   [         1:0] req_slot   [NumXp];
+  logic                  req_discard[NumXp];
+  logic   [   NumXp-1:0] win;
+  logic                  deq_req_valid;
+  hopid_t                deq_req_queue;
+  adp_t                  deq_req_egress;
+  logic                  res_valid;
+  logic   [  XpBits-1:0] res_egress;
+  logic   [         1:0] res_slot;
+  logic                  res_grant;
+  len_t                  res_len;
+  logic                  head_valid;
+  logic   [  XpBits-1:0] head_egress;
+  logic                  head_discard;
+
+  always_comb begin
+    for (int e = 0; e < NumXp; e++) begin
+      req_valid[e]   = req_valid_in[e];
+      req_src[e]     = req_src_in[e];
+      req_queue[e]   = req_queue_in[e];
+      req_slot[e]    = req_slot_in[e];
+      req_discard[e] = req_discard_in[e];
+    end
+  end
+
+  hu_xbar_ingress #(
+      .Build(Build),
+      .Xp   (0)
+  ) u_dut (
+      .clk           (clk),
+      .rst           (rst),
+      .clear         (clear),
+      .req_valid     (req_valid),
+      .req_src       (req_src),
+      .req_queue     (req_queue),
+      .req_slot      (req_slot),
+      .req_discard   (req_discard),
+      .win           (win),
+      .deq_req_valid (deq_req_valid),
+      .deq_req_ready (deq_req_ready),
+      .deq_req_queue (deq_req_queue),
+      .deq_req_egress(deq_req_egress),
+      .deq_resp_valid(deq_resp_valid),
+      .deq_resp_grant(deq_resp_grant),
+      .deq_resp_len  (deq_resp_len),
+      .res_valid     (res_valid),
+      .res_egress    (res_egress),
+      .res_slot      (res_slot),
+      .res_grant     (res_grant),
+      .res_len       (res_len),
+      .head_valid    (head_valid),
+      .head_egress   (head_egress),
+      .head_discard  (head_discard),
+      .head_pop      (head_pop)
+  );
+
+  // start in reset
+  logic initial_cycle = 1'b1;
+
+  always_ff @(posedge clk) initial_cycle <= 1'b0;
+
+  always_comb begin
+    if (initial_cycle) assume (rst);
+  end
+
+  // Buffer side: it answers each request once and in order, takes a
+  // waiting request within ReadyMax cycles and answers within AnswerMax.
+  // The stream pops its head within PopMax cycles.
+  count_t owed;
+  count_t ready_wait;
+  count_t answer_wait;
+  count_t pop_wait;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      owed <= '0;
+      ready_wait <= '0;
+      answer_wait <= '0;
+      pop_wait <= '0;
+    end else begin
+      owed <= owed + count_t'(deq_req_valid && deq_req_ready) - count_t'(deq_resp_valid);
+      ready_wait <= (deq_req_valid && !deq_req_ready) ? ready_wait + 1'b1 : '0;
+      answer_wait <= (owed != '0 && !deq_resp_valid) ? answer_wait + 1'b1 : '0;
+      pop_wait <= (head_valid && !head_pop) ? pop_wait + 1'b1 : '0;
+    end
+  end
+
+  always_comb begin
+    if (deq_resp_valid) assume (owed != '0);
+    if (head_pop) assume (head_valid);
+    if (CheckProgress) begin
+      assume (ready_wait < count_t'(ReadyMax));
+      assume (answer_wait < count_t'(AnswerMax));
+      assume (pop_wait < count_t'(PopMax));
+    end
+  end
+
+  // Waits of each egress that keeps asking
+  logic [NumXp-1:0] asking;
+  logic [NumXp-1:0] others_won;
+  count_t [NumXp-1:0] lost;
+
+  always_comb begin
+    for (int e = 0; e < NumXp; e++) begin
+      asking[e] = req_valid[e] && (req_src[e] == '0);
+      others_won[e] = (win & ~(NumXp'(1) << e)) != '0;
+    end
+  end
+
+  // cycles in a row that the request queue has been full
+  count_t full;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear || u_dut.q_in_ready) full <= '0;
+    else full <= full + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < NumXp; e++) begin
+      if (rst || clear || !asking[e] || win[e]) begin
+        lost[e] <= '0;
+      end else begin
+        lost[e] <= lost[e] + count_t'(others_won[e]);
+      end
+    end
+  end
+
+  // one grant at a time, and only to an egress that asks
+  a_one_grant :
+  assert property (@(posedge clk) rst || clear || (win & (win - 1'b1)) == '0);
+
+  a_grant_asked :
+  assert property (@(posedge clk) rst || clear || (win & ~asking) == '0);
+
+  for (genvar e = 0; e < NumXp; e++) begin : g_egress
+    // round robin: every other egress wins at most once ahead of this one
+    a_fair :
+    assert property (@(posedge clk) rst || lost[e] < count_t'(NumXp));
+
+  end
+
+  // The queue takes a new request within a bound. Each cycle with room and
+  // an asking egress is a win, so with a_fair an egress that keeps asking
+  // wins within NumXp * FullBound cycles.
+  if (CheckProgress) begin : g_progress
+    a_queue_room :
+    assert property (@(posedge clk) rst || full < count_t'(FullBound));
+  end
+
+endmodule
