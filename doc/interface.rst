@@ -357,7 +357,9 @@ Credits
 
 One credit is one buffer cell. A Lane 0 adapter's receiver grants credits
 to the partner's sender, and the sender sends a flow-controlled packet only
-with a credit. Path 0 (HopID 0) is not flow controlled.
+with a credit. Path 0 (HopID 0) is not flow controlled. The rules of this
+section are checked by the credit model in ``model/``, which found the
+sync and allocation rules below.
 
 Credit records
 --------------
@@ -472,12 +474,13 @@ Link up and Link Recovery
 When the link comes up, first or at the end of Link Recovery, the receiver
 sends SHARED_SET(32), then SYNC(h, PCA(h) if the entry is valid else 0,
 occ(h)) for every h from 1 to 127 in order, then SYNC_DONE. At one record
-per cycle the sequence takes at least 129 cycles. The return counter of h is cleared in the cycle SYNC(h)
-is sent, and held is occ(h) in that same cycle, so every cell is either in
-held or returned later by an ADD, never both. No ADD is sent during the
-sequence. If the link goes down or enters Recovery during the sequence, the
-sequence starts again at the next link up. While ``link_recovery`` is high
-the receiver sends no record, and its returns wait in the counters.
+per cycle the sequence takes at least 129 cycles. The return counter of h is
+cleared in the cycle SYNC(h) is sent, and held is occ(h) in that same cycle,
+so every cell is either in held or returned later by an ADD, never both. No
+ADD is sent during the sequence. If the link goes down or enters Recovery
+during the sequence, the sequence starts again at the next link up. While
+``link_recovery`` is high the receiver sends no record, and its returns wait
+in the counters.
 
 When a link goes down, the sender clears all credit state (c = 0, S = 0,
 not synced) and drops its output buffer, counting each dropped packet as
@@ -500,12 +503,12 @@ Path setup and removal
 SET(h, PCA) is sent when a path becomes valid, once the flush of its old
 queue has finished. The sender's S can go below zero after a SET that
 shrinks an allocation while packets of that HopID are outstanding, and it
-then sends nothing on shared credits until S is positive again. Nothing is sent when a path is removed, because every
-cell of it is returned by ADD as the flush frees it, and every packet that
-arrives while it is invalid is returned at once. A write that changes the
-Output Adapter, Output HopID or Path Credits Allocated of a valid entry is a
-removal followed by a setup. Weight, ESE and ISE changes take effect at
-once.
+then sends nothing on shared credits until S is positive again. Nothing is
+sent when a path is removed, because every cell of it is returned by ADD as
+the flush frees it, and every packet that arrives while it is invalid is
+returned at once. A write that changes the Output Adapter, Output HopID or
+Path Credits Allocated of a valid entry is a removal followed by a setup.
+Weight, ESE and ISE changes take effect at once.
 
 Upstream loss
 -------------
@@ -798,7 +801,8 @@ timer expires, one more copy may be sent, and its acknowledgement is then
 ignored.
 
 Acknowledgements from the CM travel down like any other packet, so they
-carry the router's route string.
+carry the router's route string. The notification model in ``model/``
+checks these rules over a Path 0 that loses and repeats packets.
 
 Because Path 0 keeps order, every copy of an event reaches the CM before
 the next event, so the CM can treat an event with the sequence number of
