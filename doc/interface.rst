@@ -349,8 +349,11 @@ Reserved header bits and SuppID are carried but not checked. Padding bytes
 are discarded without a check.
 
 A protocol adapter (USB3 or HIA) looks up its own path table in the same
-way. A packet whose entry is not valid is dropped and counted as NoPath, and
-a full store holds the port's ready low instead of dropping.
+way. A packet whose entry is not valid is dropped and counted as NoPath.
+Instead of dropping for lack of room, the adapter holds its input back while
+its store has no free cell or the packet's path already holds Path Credits
+Allocated cells, so the CM must give every path of a protocol adapter at
+least one cell. HopID 0 is limited only by the free cells.
 
 Credits
 =======
