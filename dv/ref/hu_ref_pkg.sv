@@ -4,12 +4,6 @@
 // "USB4 v2 configuration space and tunneling", sections 1, 5 and 6.
 package hu_ref_pkg;
 
-  // Transport header
-  localparam int HdrPdfLsb = 28;
-  localparam int HdrSuppId = 27;
-  localparam int HdrHopIdLsb = 16;
-  localparam int HdrLengthLsb = 8;
-
   // HEC and CRC-32 parameters
   localparam bit [7:0] RefHecPoly = 8'h07;
   localparam bit [7:0] RefHecInit = 8'h00;
@@ -26,9 +20,6 @@ package hu_ref_pkg;
   localparam bit [3:0] PdfNotif = 4'h3;
   localparam bit [3:0] PdfNotifAck = 4'h4;
   localparam bit [3:0] PdfHotPlug = 4'h5;
-  localparam bit [3:0] PdfIdomReq = 4'h6;
-  localparam bit [3:0] PdfIdomResp = 4'h7;
-  localparam bit [3:0] PdfEnhAck = 4'h8;
 
   // Configuration spaces selected by request DW3 bits 26:25
   localparam int SpacePath = 0;
@@ -379,10 +370,6 @@ package hu_ref_pkg;
     words = bytes_to_dws(body);
     foreach (words[i]) result.push_back(words[i]);
     return result;
-  endfunction
-
-  function automatic int lane_beats_of(int len);
-    return (1 + (len + 3) / 4 + 7) / 8;
   endfunction
 
   // Control packets: route string, DW3, data, CRC

@@ -87,7 +87,6 @@ module hu_tb_cm (
 
   int errors;
   int tx_prod;
-  int tx_done_seen;
   int rx_prod;
   int rx_next;
   int irq_count;

@@ -443,11 +443,6 @@
     $finish;
   endtask
 
-  // Model predictions of counter values are kept in the model for reads
-  function automatic void sync_model_counters();
-    for (int a = 0; a < 8; a++) for (int c = 0; c < 8; c++) model.counters[a][c] = predicted_drops[a][c];
-  endfunction
-
   `include "hu_tb_tests.svh"
 
   initial begin
