@@ -931,6 +931,33 @@
     cfg_read(SpaceAdapter, Port1 + 1, 0, 12, values);
   endtask
 
+  // Control packets the router drops and counts: Inter-Domain and Enhanced
+  // Notification Acknowledgement packets addressed to it, and a bad CRC
+  task automatic test_ctl_drops();
+    dws_t values;
+    dws_t none;
+    dws_t body;
+    int counts[8];
+    int action;
+    int out_adp;
+    for (int pdf = 6; pdf <= 8; pdf++) begin
+      body = make_ctl(0, 32'h0000_0000, none);
+      void'(model.control_down(4'(pdf), body, action, out_adp));
+      cm.send(ctl_pkt(4'(pdf), body));
+    end
+    body = make_ctl(0, req_dw3(SpaceRouter, 0, 0, 1, 2), none);
+    body[3] = ~body[3];
+    void'(model.control_down(PdfRead, body, action, out_adp));
+    cm.send(ctl_pkt(PdfRead, body));
+    repeat (2000) @(posedge clk);
+    check(cm.ctl_rx.size() == 0, $sformatf("%0d answers to packets that must be dropped", cm.ctl_rx.size()));
+    cfg_read(SpaceRouter, 0, 0, 0, values);
+    cfg_read(SpaceRouter, 0, 14, 3, values);
+    read_counters(0, counts);
+    check(counts[CntCtl] == model.counters[0][CntCtl], $sformatf(
+          "Ctl counter reads %0d, the model counts %0d", counts[CntCtl], model.counters[0][CntCtl]));
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "smoke": test_smoke();
@@ -969,6 +996,7 @@
         test_throughput();
       end
       "notify": test_notify();
+      "ctl_drops": test_ctl_drops();
       "counters": test_counters();
       "lane_disable": test_lane_disable();
       "ese_shared": test_ese_shared();
