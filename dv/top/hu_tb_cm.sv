@@ -242,7 +242,8 @@ module hu_tb_cm (
     @(posedge clk);
     s_axil_bready <= 0;
     if (guard >= 1000) begin
-      $error("cm: register write %03h got no response", addr);
+      $error("cm: register write %03h got no response (address %0s, data %0s)", addr,
+             aw_done ? "taken" : "not taken", w_done ? "taken" : "not taken");
       errors++;
     end
     bus_busy = 0;

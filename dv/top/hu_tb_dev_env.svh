@@ -488,6 +488,10 @@
     repeat (100) @(posedge clk);
     checks++;
     failures += lane1.end_check() + lane2.end_check() + usb0.errors;
+
+    // The upstream port carries control packets only, and upstream loss
+    // clears its credits, so its balance is not checked
+    failures += lane0.errors + lane0.tx_credit.errors;
     if (failures == 0 && checks > 0) $display("TEST PASSED %s: %0d checks", test_name, checks);
     else $display("TEST FAILED %s: %0d failures in %0d checks", test_name, failures, checks);
     $finish;
