@@ -958,6 +958,44 @@
           "Ctl counter reads %0d, the model counts %0d", counts[CntCtl], model.counters[0][CntCtl]));
   endtask
 
+  // Everything at once: lane traffic both ways, the host interface in and
+  // out, and a USB3 tunnel across port 0, all with backpressure
+  task automatic test_mixed();
+    watchdog_limit = 400000;
+    lane_paths(12, 24);
+    path_setup(Port0, 30, Hia, 30, 8);
+    path_setup(Hia, 31, Port1, 31, 8, 1, 0, 0, 16);
+    path_setup(Port0, 12, Usb0, 8, 8);
+    path_setup(Usb0, 8, Port0, 12, 8, 1, 0, 0, 16);
+    cfg_write1(SpaceAdapter, Usb0, 9, 32'hC000_0000);
+    lane0.ready_percent = 60;
+    lane1.ready_percent = 70;
+    usb0.ready_percent = 60;
+    repeat (50) @(posedge clk);
+    for (int round = 0; round < 20; round++) begin
+      for (int i = 0; i < 15; i++) lane_send($urandom_range(1), data_pkt(4'($urandom_range(15)), 8 + $urandom_range(3), $urandom_range(256, 1)));
+      for (int i = 0; i < 3; i++) lane_send(0, data_pkt(4'h9, 30, $urandom_range(256, 1)));
+      for (int i = 0; i < 2; i++) hia_send(data_pkt(4'h9, 31, $urandom_range(256, 1)));
+      usb3_send(Usb0, random_pkt(4'h4, 7'd0, 16 + $urandom_range(1024, 1)));
+      usb3_send(Usb0, random_pkt(4'h3, 7'd0, 20));
+      begin
+        bytes_t parts[$];
+        bit [3:0] pdfs[$];
+        ref_pkt item;
+        item = random_pkt(4'h4, 7'd0, 16 + $urandom_range(1024, 1));
+        usb3_segments(item.data, parts, pdfs);
+        foreach (parts[j]) begin
+          ref_pkt segment;
+          segment = new(pdfs[j], 7'd12, parts[j].size());
+          segment.data = parts[j];
+          lane_send(0, segment);
+        end
+      end
+      repeat ($urandom_range(400, 100)) @(posedge clk);
+    end
+    drain(100000);
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "smoke": test_smoke();
@@ -996,6 +1034,7 @@
         test_throughput();
       end
       "notify": test_notify();
+      "mixed": test_mixed();
       "ctl_drops": test_ctl_drops();
       "counters": test_counters();
       "lane_disable": test_lane_disable();
