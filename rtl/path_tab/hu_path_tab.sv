@@ -138,6 +138,8 @@ module hu_path_tab #(
   hopid_t            s2_hopid_q;
   logic        [1:0] s2_mask_q;
   path_entry_t       s2_wdata_q;
+  logic              s2_written_q;
+  logic              s2_valid_q;
   path_entry_t       cfg_rdata;
 
   assign walk_issue = walk_active_q && !cfg.wr_valid && !cfg.rd_valid;
@@ -209,12 +211,22 @@ module hu_path_tab #(
   logic        walk_clear;
   logic        changed;
 
+  // Written and Valid of the entry are picked from the vectors with the RAM
+  // read, to keep the 128-way selects apart from the merge. The commit or
+  // walk clear of the entry ahead lands at that same edge, so it is bypassed.
+  always_ff @(posedge clk) begin
+    s2_written_q <= written_q[s1_hopid] || (commit && (commit_hopid == s1_hopid));
+    if (commit && (commit_hopid == s1_hopid)) s2_valid_q <= merged.dw1.valid;
+    else if (walk_clear && (s2_hopid_q == s1_hopid)) s2_valid_q <= 1'b0;
+    else s2_valid_q <= valid_q[s1_hopid];
+  end
+
   always_comb begin
     current = DefaultEntry;
-    if (written_q[s2_hopid_q]) begin
+    if (s2_written_q) begin
       current = (last_valid_q && last_hopid_q == s2_hopid_q) ? last_entry_q : cfg_rdata;
     end
-    current.dw1.valid = valid_q[s2_hopid_q];
+    current.dw1.valid = s2_valid_q;
   end
 
   always_comb begin
