@@ -379,22 +379,30 @@
     dws_t values;
     longint lost_at;
     longint lr_at[2];
+    int ready;
+    if (!$value$plusargs("ready=%d", ready)) ready = 30;
     start();
     enumerate();
     lane_paths();
-    lane1.ready_percent = 30;
-    lane2.ready_percent = 30;
+    lane1.ready_percent = ready;
+    lane2.ready_percent = ready;
     for (int i = 0; i < 300; i++)
       lane_send(1 + $urandom_range(1), data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(256, 1)));
     repeat (600) @(posedge clk);
 
-    forgive_all();
     lane1.send_q.delete();
     lane2.send_q.delete();
     lane1.held_at_sync = -1;
     lane2.held_at_sync = -1;
     lost_at = cycle;
     lane0.take_down();
+
+    // Nothing sent before the loss may be delivered intact after it; a
+    // packet half sent is completed poisoned and dropped by the logical layer
+    repeat (2) @(posedge clk);
+    expected.delete();
+    lane1.ready_percent = 100;
+    lane2.ready_percent = 100;
     model.reset();
     model.link_up[Down1] = 1;
     model.link_up[Down2] = 1;
