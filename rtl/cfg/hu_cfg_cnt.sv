@@ -25,10 +25,20 @@ module hu_cfg_cnt
   localparam int unsigned SetKinds = 3;
   localparam int unsigned Sources = 3;
 
+  // The step is decoded from other units' registers and arrives late, so
+  // the increment of bits 31:2 is built from the counter alone, with a
+  // log-depth carry, and the step only picks the result.
   function automatic logic [31:0] sat_add(input logic [31:0] value, input logic [1:0] step);
-    logic [32:0] sum;
-    sum = {1'b0, value} + 33'(step);
-    return sum[32] ? 32'hFFFF_FFFF : sum[31:0];
+    logic [29:0] high;
+    logic [29:0] carry;
+    logic [ 2:0] low;
+    high  = value[31:2];
+    carry = {high[28:0], 1'b1};
+    for (int d = 1; d < 30; d = d * 2) carry = carry & ((carry << d) | 30'((1 << d) - 1));
+    low = 3'(value[1:0]) + 3'(step);
+    if (!low[2]) return {high, low[1:0]};
+    if (&high) return 32'hFFFF_FFFF;
+    return {high ^ carry, low[1:0]};
   endfunction
 
   if (Present) begin : g_counters
