@@ -1,0 +1,59 @@
+#!/usr/bin/env python3
+"""Prove a mutant of table.tsv equivalent to the product: the row's fault is
+applied to a copy of its file, and ID.eqy compares the two."""
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "dv", "mutants"))
+import run  # noqa: E402
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("ids", nargs="+")
+    parser.add_argument("--out", default=os.path.join(ROOT, "build", "flow", "mutants_eqy"))
+    parser.add_argument("--table", default=os.path.join(ROOT, "dv", "mutants", "table.tsv"))
+    args = parser.parse_args()
+    rows = {r["id"]: r for r in run.load(args.table)}
+    failed = 0
+    for ident in args.ids:
+        row = rows[ident]
+        work = os.path.abspath(os.path.join(args.out, ident))
+        shutil.rmtree(work, ignore_errors=True)
+        os.makedirs(work)
+
+        # Mutant copy of the one file
+        with open(os.path.join(ROOT, row["file"])) as handle:
+            lines = handle.readlines()
+        number = run.locate(lines, row)
+        if number is None:
+            print(f"{ident} line gone")
+            failed += 1
+            continue
+        lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
+        mutant = os.path.join(work, "mutant.sv")
+        with open(mutant, "w") as handle:
+            handle.writelines(lines)
+
+        with open(os.path.join(HERE, f"{ident}.eqy")) as handle:
+            config = handle.read().replace("@ROOT@", ROOT).replace("@MUTANT@", mutant)
+        with open(os.path.join(work, "proof.eqy"), "w") as handle:
+            handle.write(config)
+        result = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "eqy"), "proof.eqy"],
+                                cwd=work, capture_output=True, text=True, errors="replace")
+        with open(os.path.join(work, "eqy.log"), "w") as handle:
+            handle.write(result.stdout + result.stderr)
+        proved = result.returncode == 0 and "DONE (PASS" in result.stdout
+        print(f"{ident} {row['file']}:{number} {'equivalent' if proved else 'not proved'}",
+              flush=True)
+        failed += 0 if proved else 1
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
