@@ -2,7 +2,7 @@
 // of a packet is its CRC and every DW before it is covered. Because the CRC
 // is linear, a last beat with k covered DWs is moved to the end of a zeroed
 // beat, the 256-bit data term is taken as for a full beat, and only the
-// state term uses k. The result comes out four cycles after the last beat.
+// state term uses k. The result comes out five cycles after the last beat.
 module hu_ctl_rxcrc
   import hu_pkg::*;
 #(
@@ -27,6 +27,8 @@ module hu_ctl_rxcrc
 
   localparam int unsigned DwBits = 32;
   localparam int unsigned KBits = $clog2(BeatDws + 1);
+  localparam int unsigned PartDws = 4;
+  localparam int unsigned Wholes = BeatDws / PartDws + 1;
 
   function automatic logic [31:0] reflect32(input logic [31:0] value);
     logic [31:0] result;
@@ -126,12 +128,25 @@ module hu_ctl_rxcrc
   logic [31:0] s2_crc_q;
   logic [TagBits-1:0] s2_tag_q;
 
+  logic [31:0] run_q;
+  logic [31:0] base;
+  logic [PartDws-1:0] part_sel;
+  logic [Wholes-1:0] whole_sel;
+  logic [31:0] part;
+
   logic s3_last_q;
-  logic [31:0] s3_state_q;
+  logic [31:0] s3_part_q;
+  logic [Wholes-1:0] s3_whole_q;
+  logic [31:0] s3_term_q;
   logic [31:0] s3_crc_q;
   logic [TagBits-1:0] s3_tag_q;
+  logic [31:0] shifted;
+
+  logic s4_last_q;
+  logic [31:0] s4_state_q;
+  logic [31:0] s4_crc_q;
+  logic [TagBits-1:0] s4_tag_q;
   logic [31:0] init_term;
-  logic [31:0] state_next;
 
   // Stage 0: DWs of the packet, covered DWs on this beat, CRC lane
   always_ff @(posedge clk) begin
@@ -188,14 +203,30 @@ module hu_ctl_rxcrc
     s2_tag_q <= s1_tag_q;
   end
 
-  // Stage 2: running state
-  // The zero-DW count is one-hot and the first beat's state share is
-  // already in the term, so this loop is one XOR tree and an AND-OR.
+  // Stage 2: the state over whole beats runs in a loop of one matrix step.
+  // A last beat moves the state by k zero DWs in two parts instead, k mod 4
+  // here and the multiple of 4 in stage 3, to keep both stages short.
+  always_ff @(posedge clk) begin
+    if (s2_valid_q && !s2_last_q) begin
+      if (s2_first_q) run_q <= s2_term_q;
+      else run_q <= state_step(ZeroRows[BeatDws], run_q) ^ s2_term_q;
+    end
+  end
+
+  assign base = s2_first_q ? '0 : run_q;
   always_comb begin
-    state_next = '0;
-    for (int j = 0; j <= BeatDws; j++) begin
-      if (s2_zeros_q[j] && !s2_first_q)
-        state_next = state_next | state_step(ZeroRows[j], s3_state_q);
+    part_sel  = '0;
+    whole_sel = '0;
+    for (int m = 0; m <= BeatDws; m++) begin
+      part_sel[m%PartDws]  = part_sel[m%PartDws] || s2_zeros_q[m];
+      whole_sel[m/PartDws] = whole_sel[m/PartDws] || s2_zeros_q[m];
+    end
+  end
+
+  always_comb begin
+    part = '0;
+    for (int j = 0; j < PartDws; j++) begin
+      if (part_sel[j]) part = part | state_step(ZeroRows[j], base);
     end
   end
 
@@ -208,26 +239,52 @@ module hu_ctl_rxcrc
   end
 
   always_ff @(posedge clk) begin
-    if (s2_valid_q) s3_state_q <= state_next ^ s2_term_q;
     if (s2_valid_q && s2_last_q) begin
-      s3_crc_q <= s2_crc_q;
-      s3_tag_q <= s2_tag_q;
+      s3_part_q  <= part;
+      s3_whole_q <= whole_sel;
+      s3_term_q  <= s2_term_q;
+      s3_crc_q   <= s2_crc_q;
+      s3_tag_q   <= s2_tag_q;
     end
   end
 
-  // Stage 3: compare
+  // Stage 3: the rest of the shift, a multiple of PartDws zero DWs
+  always_comb begin
+    shifted = '0;
+    for (int j = 0; j < Wholes; j++) begin
+      if (s3_whole_q[j]) shifted = shifted | state_step(ZeroRows[j*PartDws], s3_part_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || flush) begin
+      s4_last_q <= 1'b0;
+    end else begin
+      s4_last_q <= s3_last_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_last_q) begin
+      s4_state_q <= shifted ^ s3_term_q;
+      s4_crc_q   <= s3_crc_q;
+      s4_tag_q   <= s3_tag_q;
+    end
+  end
+
+  // Stage 4: compare
   always_ff @(posedge clk) begin
     if (rst || flush) begin
       out_valid <= 1'b0;
     end else begin
-      out_valid <= s3_last_q;
+      out_valid <= s4_last_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    out_ok  <= ((s3_state_q ^ Crc32XorOut) == s3_crc_q);
-    out_crc <= s3_crc_q;
-    out_tag <= s3_tag_q;
+    out_ok  <= ((s4_state_q ^ Crc32XorOut) == s4_crc_q);
+    out_crc <= s4_crc_q;
+    out_tag <= s4_tag_q;
   end
 
 endmodule
