@@ -36,7 +36,7 @@ package hu_hia_pkg;
 
   // Ring geometry
   localparam int unsigned DescBytes = 32;
-  localparam int unsigned DescShift = 5;
+  localparam int unsigned DescShift = $clog2(DescBytes);
   typedef logic [15:0] ring_idx_t;
 
   // Depths
@@ -213,13 +213,22 @@ package hu_hia_pkg;
     return 8'(PageBeats) - {1'b0, offset};
   endfunction
 
+  // Increment with the carry into each bit built as a log-depth AND prefix,
+  // because synthesis otherwise leaves a 32-stage ripple chain here
+  function automatic logic [31:0] increment(input logic [31:0] value);
+    logic [31:0] carry;
+    carry = {value[30:0], 1'b1};
+    for (int d = 1; d < 32; d = d * 2) carry = carry & ((carry << d) | 32'((1 << d) - 1));
+    return value ^ carry;
+  endfunction
+
   // Start of the next 4 KiB page. The upper word increments beside the page
   // number instead of behind it, to keep the carry chain short.
   function automatic axi_addr_t next_page(input logic [AxiAddrBits-1:12] page);
     logic [31:12] low;
     logic [AxiAddrBits-1:32] high;
-    low  = page[31:12] + 1'b1;
-    high = (&page[31:12]) ? page[AxiAddrBits-1:32] + 1'b1 : page[AxiAddrBits-1:32];
+    low  = 20'(increment(32'(page[31:12])));
+    high = (&page[31:12]) ? increment(page[AxiAddrBits-1:32]) : page[AxiAddrBits-1:32];
     return {high, low, 12'h000};
   endfunction
 
@@ -231,9 +240,17 @@ package hu_hia_pkg;
   endfunction
 
   function automatic ring_idx_t ring_next(input ring_idx_t idx, input ring_idx_t size);
-    ring_idx_t inc;
-    inc = idx + 1'b1;
-    return (inc == size) ? '0 : inc;
+    return (idx == size - 1'b1) ? '0 : ring_idx_t'(increment(32'(idx)));
+  endfunction
+
+  // Whether ring_next gives entry 0, without waiting for its increment
+  function automatic logic ring_next_zero(input ring_idx_t idx, input ring_idx_t size);
+    return (idx == size - 1'b1) || (&idx);
+  endfunction
+
+  // Address of the next descriptor
+  function automatic logic [31:0] next_desc(input logic [31:0] addr);
+    return {(32 - DescShift)'(increment(32'(addr[31:DescShift]))), addr[DescShift-1:0]};
   endfunction
 
 endpackage

@@ -248,7 +248,7 @@ module hu_hia_tx
       fetch_lo  <= base[31:0] + {11'd0, cons, 5'd0};
     end else if (rdd_valid && rdd_ready) begin
       fetch_idx <= ring_next(fetch_idx, size);
-      fetch_lo  <= (ring_next(fetch_idx, size) == '0) ? base[31:0] : fetch_lo + DescBytes;
+      fetch_lo  <= ring_next_zero(fetch_idx, size) ? base[31:0] : next_desc(fetch_lo);
     end
   end
 
