@@ -1,0 +1,28 @@
+# Proofs at reduced sizes, and the same properties as bound checkers in the
+# simulator. SIM_RUN comes from the flow include.
+FORMAL_OUT := build/formal/make
+
+FORMAL_PROOFS := \
+  hu_fifo:depth3 \
+  hu_fifo:depth4 \
+  hu_xbar_ingress:grant \
+  hu_xbar_ingress:progress \
+  hu_lane_tx_credit:prove \
+  hu_lane_tx_credit:cutlate:known
+
+FORMAL_SVA_TESTS := \
+  dv/unit/xbar:random_1 \
+  dv/unit/xbar:contention \
+  dv/unit/lane_tx:lane_tx_all \
+  dv/unit/lane_tx:lane_tx_stale_refund \
+  dv/top:ese_shared
+
+.PHONY: formal formal-proofs formal-sva
+
+formal: formal-proofs formal-sva
+
+formal-proofs:
+	formal/run_proofs.sh $(FORMAL_OUT)/proofs $(FORMAL_PROOFS)
+
+formal-sva:
+	formal/run_sva.sh $(SIM_RUN) $(FORMAL_OUT)/sva $(FORMAL_SVA_TESTS)
