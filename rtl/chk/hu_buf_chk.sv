@@ -98,10 +98,20 @@ module hu_buf_chk #(
     else outstanding <= outstanding + ((req_valid && req_ready) ? 1 : 0) - (resp_valid ? 1 : 0);
   end
 
+  // A disable condition reads current values, and clear has already fallen
+  // at the edge that closes its cycle, so a registered copy masks the clear
+  // cycle itself, whose beats are dropped.
+  logic clear_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) clear_q <= 1'b0;
+    else clear_q <= clear;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (rst || clear);
+  default disable iff (rst || clear || clear_q);
 
   // Handshakes
   a_ready_in_reset :

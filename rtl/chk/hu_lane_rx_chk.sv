@@ -27,10 +27,20 @@ module hu_lane_rx_chk #(
 
   localparam hopid_t LastHopId = hopid_t'(NumHopIds - 1);
 
+  // A disable condition reads current values, and clear has already fallen
+  // at the edge that closes its cycle, so a registered copy masks the clear
+  // cycle itself, whose beats are dropped.
+  logic clear_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) clear_q <= 1'b0;
+    else clear_q <= clear;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (rst || clear);
+  default disable iff (rst || clear || clear_q);
 
   logic     link_ok;
   logic     open_q;
@@ -117,13 +127,13 @@ module hu_lane_rx_chk #(
   else $error("lane ingress: unknown credit record");
 
   a_resync_first :
-  assert property (disable iff (rst || clear || !link_ok)
+  assert property (disable iff (rst || clear || clear_q || !link_ok)
                    crec_valid && crec.op == CrecSharedSet |=> crec_valid && crec.op == CrecSync &&
                    crec.hopid == hopid_t'(1))
   else $error("lane ingress: SHARED_SET not followed by SYNC of HopID 1");
 
   a_resync_next :
-  assert property (disable iff (rst || clear || !link_ok)
+  assert property (disable iff (rst || clear || clear_q || !link_ok)
                    crec_valid && crec.op == CrecSync && crec.hopid != LastHopId |=>
                    crec_valid && crec.op == CrecSync && crec.hopid == $past(
       crec.hopid
@@ -131,7 +141,7 @@ module hu_lane_rx_chk #(
   else $error("lane ingress: SYNC records out of order");
 
   a_resync_done :
-  assert property (disable iff (rst || clear || !link_ok)
+  assert property (disable iff (rst || clear || clear_q || !link_ok)
                    crec_valid && crec.op == CrecSync && crec.hopid == LastHopId |=>
                    crec_valid && crec.op == CrecSyncDone)
   else $error("lane ingress: SYNC_DONE missing after the last SYNC");
