@@ -41,7 +41,15 @@ def main():
             handle.writelines(lines)
 
         with open(os.path.join(HERE, f"{ident}.eqy")) as handle:
-            config = handle.read().replace("@ROOT@", ROOT).replace("@MUTANT@", mutant)
+            config = handle.read()
+
+        # Plain-port wrapper for a module with interface ports
+        for line in config.splitlines():
+            if line.startswith("# wrap "):
+                source, top = line.split()[2:4]
+                subprocess.run([sys.executable, os.path.join(HERE, "wrap.py"), source, top,
+                                os.path.join(work, "wrap.sv")], cwd=ROOT, check=True)
+        config = config.replace("@ROOT@", ROOT).replace("@MUTANT@", mutant).replace("@WORK@", work)
         with open(os.path.join(work, "proof.eqy"), "w") as handle:
             handle.write(config)
         result = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "eqy"), "proof.eqy"],
