@@ -146,11 +146,16 @@ module hu_tb_cm (
     s_axil_wvalid = 0;
     s_axil_wdata = '0;
     s_axil_wstrb = '0;
-    s_axil_bready = 0;
     s_axil_arvalid = 0;
     s_axil_araddr = '0;
-    s_axil_rready = 0;
     seq = 0;
+  end
+
+  // Responses are always taken, so a response is never left waiting
+  // between two accesses
+  always_comb begin
+    s_axil_bready = !rst;
+    s_axil_rready = !rst;
   end
 
   // Register access, one at a time
@@ -219,7 +224,6 @@ module hu_tb_cm (
     s_axil_wvalid <= 1;
     s_axil_wdata <= data;
     s_axil_wstrb <= 4'hF;
-    s_axil_bready <= 1;
     aw_done = 0;
     w_done = 0;
     guard = 0;
@@ -239,8 +243,6 @@ module hu_tb_cm (
       @(posedge clk);
       guard++;
     end
-    @(posedge clk);
-    s_axil_bready <= 0;
     if (guard >= 1000) begin
       $error("cm: register write %03h got no response (address %0s, data %0s)", addr,
              aw_done ? "taken" : "not taken", w_done ? "taken" : "not taken");
@@ -255,7 +257,6 @@ module hu_tb_cm (
     bus_busy = 1;
     s_axil_arvalid <= 1;
     s_axil_araddr <= addr;
-    s_axil_rready <= 1;
     guard = 0;
     do begin
       @(posedge clk);
@@ -267,8 +268,6 @@ module hu_tb_cm (
       guard++;
     end
     data = s_axil_rdata;
-    @(posedge clk);
-    s_axil_rready <= 0;
     if (guard >= 1000) begin
       $error("cm: register read %03h got no response", addr);
       errors++;

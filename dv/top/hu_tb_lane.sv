@@ -189,7 +189,10 @@ module hu_tb_lane #(
   // 80 Gb/s and 450 MHz the link carries 200/9 bytes a cycle.
   longint next_start = 0;
 
-  // A packet may start in the cycle after the previous eop beat
+  // A packet may start in the cycle after the previous eop beat. The lines
+  // are cleared only in a cycle where no packet starts, so no signal gets
+  // two nonblocking assignments in one time step.
+  bit external_drive = 0;
   initial begin
     @(posedge clk);
     forever begin
@@ -206,9 +209,20 @@ module hu_tb_lane #(
           started = 1;
         end
       end
-      if (!started) @(posedge clk);
+      if (!started) begin
+        if (!external_drive) clear_lines();
+        @(posedge clk);
+      end
     end
   end
+
+  task automatic clear_lines();
+    rx_valid <= 0;
+    rx_sop <= 0;
+    rx_eop <= 0;
+    rx_data <= '0;
+    rx_dws <= '0;
+  endtask
 
   // Drive at once, bypassing the queue and the credit gate
   task automatic drive_packet_now(ref_pkt packet);
@@ -216,7 +230,10 @@ module hu_tb_lane #(
     item.packet = packet;
     item.fault = 0;
     item.dw_delta = 0;
+    external_drive = 1;
     drive_packet(item);
+    clear_lines();
+    external_drive = 0;
   endtask
 
   task automatic drive_packet(send_item_t item);
@@ -242,11 +259,6 @@ module hu_tb_lane #(
       for (int d = 0; d < 8; d++) rx_data[32*d+:32] <= (8 * b + d < total) ? words[8*b+d] : 32'h0;
       @(posedge clk);
     end
-    rx_valid <= 0;
-    rx_sop <= 0;
-    rx_eop <= 0;
-    rx_data <= '0;
-    rx_dws <= '0;
     sending = 0;
   endtask
 
