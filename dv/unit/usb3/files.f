@@ -15,3 +15,4 @@ rtl/usb3/hu_usb3.sv
 rtl/chk/hu_usb3_chk.sv
 rtl/chk/hu_usb3_bind.sv
 dv/unit/usb3/tb_hu_usb3.sv
+dv/unit/usb3/tb_hu_usb3_reset.sv
