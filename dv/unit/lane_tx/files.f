@@ -14,3 +14,4 @@ rtl/lane_tx/hu_lane_tx.sv
 rtl/chk/hu_lane_tx_chk.sv
 rtl/chk/hu_lane_tx_bind.sv
 dv/unit/lane_tx/tb_hu_lane_tx.sv
+dv/unit/lane_tx/tb_hu_lane_tx_sets.sv
