@@ -22,3 +22,4 @@ rtl/chk/hu_hia_bind.sv
 dv/unit/hia/hu_hia_tb_pkg.sv
 dv/unit/hia/hu_hia_tb_mem.sv
 dv/unit/hia/hu_hia_tb.sv
+dv/unit/hia/hu_hia_tb_busy.sv
