@@ -7,12 +7,17 @@ FORMAL_PROOFS := \
   hu_fifo:depth4 \
   hu_xbar_ingress:grant \
   hu_xbar_ingress:progress \
-  hu_lane_tx_credit:prove \
+  hu_path_tab:prove \
+  hu_lane_tx_credit:lemmas \
+  hu_lane_tx_credit:shared \
+  hu_lane_tx_credit:balance \
   hu_lane_tx_credit:cutlate:known
 
 FORMAL_SVA_TESTS := \
   dv/unit/xbar:random_1 \
   dv/unit/xbar:contention \
+  dv/unit/path_tab:random_1 \
+  dv/unit/path_tab:unplug \
   dv/unit/lane_tx:lane_tx_all \
   dv/unit/lane_tx:lane_tx_stale_refund \
   dv/top:ese_shared
