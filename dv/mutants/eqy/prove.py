@@ -1,8 +1,11 @@
 #!/usr/bin/env python3
-"""Prove a mutant of table.tsv equivalent to the product: the row's fault is
-applied to a copy of its file, and ID.eqy compares the two."""
+"""Prove a mutant of table.tsv equivalent to the product. The row's fault is
+applied to a copy of its file, then ID.eqy compares the two with eqy, or
+ID.sby runs a SymbiYosys proof on them (a miter with the mutant renamed, or a
+checker bound into the mutant)."""
 import argparse
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -39,8 +42,13 @@ def main():
         mutant = os.path.join(work, "mutant.sv")
         with open(mutant, "w") as handle:
             handle.writelines(lines)
+        renamed = os.path.join(work, "mutant_renamed.sv")
+        with open(renamed, "w") as handle:
+            handle.write(re.sub(r"^module (\w+)", r"module \1_mutant", "".join(lines), count=1,
+                                flags=re.M))
 
-        with open(os.path.join(HERE, f"{ident}.eqy")) as handle:
+        kind = "eqy" if os.path.exists(os.path.join(HERE, f"{ident}.eqy")) else "sby"
+        with open(os.path.join(HERE, f"{ident}.{kind}")) as handle:
             config = handle.read()
 
         # Plain-port wrapper for a module with interface ports
@@ -49,12 +57,14 @@ def main():
                 source, top = line.split()[2:4]
                 subprocess.run([sys.executable, os.path.join(HERE, "wrap.py"), source, top,
                                 os.path.join(work, "wrap.sv")], cwd=ROOT, check=True)
-        config = config.replace("@ROOT@", ROOT).replace("@MUTANT@", mutant).replace("@WORK@", work)
-        with open(os.path.join(work, "proof.eqy"), "w") as handle:
+        for name, value in (("@ROOT@", ROOT), ("@HERE@", HERE), ("@MUTANT@", mutant),
+                            ("@RENAMED@", renamed), ("@WORK@", work)):
+            config = config.replace(name, value)
+        with open(os.path.join(work, f"proof.{kind}"), "w") as handle:
             handle.write(config)
-        result = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "eqy"), "proof.eqy"],
+        result = subprocess.run([kind, "-f", "-d", os.path.join(work, kind), f"proof.{kind}"],
                                 cwd=work, capture_output=True, text=True, errors="replace")
-        with open(os.path.join(work, "eqy.log"), "w") as handle:
+        with open(os.path.join(work, f"{kind}.log"), "w") as handle:
             handle.write(result.stdout + result.stderr)
         proved = result.returncode == 0 and "DONE (PASS" in result.stdout
         print(f"{ident} {row['file']}:{number} {'equivalent' if proved else 'not proved'}",
