@@ -23,7 +23,7 @@ module hu_fifo_chk #(
   logic ref_pop;
 
   assign ref_push = in_valid && (ref_count != CountBits'(Depth));
-  assign ref_pop = out_ready && (ref_count != '0);
+  assign ref_pop  = out_ready && (ref_count != '0);
 
   // reference queue, oldest entry first
   always_ff @(posedge clk) begin
@@ -41,9 +41,7 @@ module hu_fifo_chk #(
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (rst);
-
-  a_count :
+  default disable iff (rst); a_count :
   assert property (count == ref_count)
   else $error("fifo: count %0d, expected %0d", count, ref_count);
 

@@ -15,7 +15,7 @@ module hu_fifo_prop #(
 
   logic                 in_ready;
   logic                 out_valid;
-  logic [Width-1:0]     out_data;
+  logic [    Width-1:0] out_data;
   logic [CountBits-1:0] count;
 
   hu_fifo #(
@@ -52,7 +52,7 @@ module hu_fifo_prop #(
   logic [CountBits-1:0] ref_slot;
 
   assign ref_push = in_valid && (ref_count != CountBits'(Depth));
-  assign ref_pop = out_ready && (ref_count != '0);
+  assign ref_pop  = out_ready && (ref_count != '0);
   assign ref_slot = ref_pop ? ref_count - 1'b1 : ref_count;
 
   always_ff @(posedge clk) begin
@@ -65,7 +65,7 @@ module hu_fifo_prop #(
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < Depth; i++) begin
-      if (ref_pop && i < Depth - 1) ref_data[i] <= ref_data[(i < Depth-1) ? i+1 : i];
+      if (ref_pop && i < Depth - 1) ref_data[i] <= ref_data[(i<Depth-1)?i+1 : i];
       if (ref_push && ref_slot == CountBits'(i)) ref_data[i] <= in_data;
     end
   end

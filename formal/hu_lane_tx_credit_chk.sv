@@ -4,30 +4,29 @@ module hu_lane_tx_credit_chk
   import hu_own_pkg::*;
 #(
     parameter int unsigned CreditBits = 10,
-    parameter int unsigned PendBits = 8,
+    parameter int unsigned PendBits   = 8,
     parameter int unsigned SharedBits = 10,
-    parameter int unsigned DeltaBits = 11
+    parameter int unsigned DeltaBits  = 11
 ) (
-    input logic                                clk,
-    input logic                                rst,
-    input logic                                clear,
-    input logic                                link_up,
-    input logic                                link_recovery,
-    input logic                                crec_q_valid,
-    input crec_t                               crec_q,
-    input logic                                debit_valid,
-    input hopid_t                              debit_hopid,
-    input logic                                refund_valid,
-    input hopid_t                              refund_hopid,
-    input logic                                self_refund_valid,
-    input logic                                handover_valid,
-    input hopid_t                              handover_hopid,
-    input logic                                synced,
-    input logic signed [       CreditBits-1:0] credit     [NumHopIds],
-    input logic        [         PendBits-1:0] pending    [NumHopIds],
-    input logic        [                  7:0] alloc      [NumHopIds],
-    input logic signed [       SharedBits-1:0] shared_free,
-    input logic signed [        DeltaBits-1:0] ev_delta_q [        3]
+    input logic                         clk,
+    input logic                         rst,
+    input logic                         clear,
+    input logic                         link_up,
+    input logic                         crec_q_valid,
+    input crec_t                        crec_q,
+    input logic                         debit_valid,
+    input hopid_t                       debit_hopid,
+    input logic                         refund_valid,
+    input hopid_t                       refund_hopid,
+    input logic                         self_refund_valid,
+    input logic                         handover_valid,
+    input hopid_t                       handover_hopid,
+    input logic                         synced,
+    input logic signed [CreditBits-1:0] credit           [NumHopIds],
+    input logic        [  PendBits-1:0] pending          [NumHopIds],
+    input logic        [           7:0] alloc            [NumHopIds],
+    input logic signed [SharedBits-1:0] shared_free,
+    input logic signed [ DeltaBits-1:0] ev_delta_q       [        3]
 );
 
   typedef logic signed [15:0] sum_t;
@@ -73,7 +72,7 @@ module hu_lane_tx_credit_chk
       end else begin
         logic hit_rec;
         logic hit_debit;
-        hit_rec = crec_q_valid && (crec_q.hopid == hopid_t'(h));
+        hit_rec   = crec_q_valid && (crec_q.hopid == hopid_t'(h));
 
         hit_debit = debit_valid && debit_hopid == hopid_t'(h);
 
@@ -115,12 +114,15 @@ module hu_lane_tx_credit_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (rst);
-
-  a_shared_identity :
+  default disable iff (rst); a_shared_identity :
   assert property (shared_pipe == pool - overdraft_sum)
-  else $error("lane credit: shared count %0d, pool %0d less overdraft %0d", shared_pipe, pool,
-              overdraft_sum);
+  else
+    $error(
+        "lane credit: shared count %0d, pool %0d less overdraft %0d",
+        shared_pipe,
+        pool,
+        overdraft_sum
+    );
 
   a_pending :
   assert property (pend_bad == '0)

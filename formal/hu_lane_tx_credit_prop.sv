@@ -185,8 +185,9 @@ module hu_lane_tx_credit_prop
       assume (crec.op inside {CrecAdd, CrecSet, CrecSharedSet, CrecSync, CrecSyncDone});
       if (phase == PhaseIdle) assume (crec.op == CrecSharedSet);
       if (phase == PhaseSync) begin
-        if (sync_next == hopid_t'(Flows)) assume (crec.op == CrecSyncDone);
-        else assume (crec.op == CrecSync && crec.hopid == sync_next);
+        if (sync_next == hopid_t'(Flows))
+          assume (crec.op == CrecSyncDone);
+          else assume (crec.op == CrecSync && crec.hopid == sync_next);
       end
       if (phase == PhaseUp) assume (crec.op inside {CrecAdd, CrecSet} && crec.hopid != '0);
       if (crec.op == CrecSharedSet) assume (crec.count <= 8'(MaxPool));
@@ -270,7 +271,7 @@ module hu_lane_tx_credit_prop
     logic alloc_ok;
 
     assign pending_ok = rst || pending[h] == pend[h];
-    assign alloc_ok = rst || !synced || stale || granted[h] == alloc[h];
+    assign alloc_ok   = rst || !synced || stale || granted[h] == alloc[h];
 
     if (CheckLemmas) begin : g_lemma
       a_pending :
@@ -292,8 +293,7 @@ module hu_lane_tx_credit_prop
           credit[h] + sum_t'(pend[h]) + sum_t'(owed[h]) == sum_t'(alloc[h]));
 
       a_credit_bound :
-      assert property (@(posedge clk) rst || !synced || stale ||
-          credit[h] <= sum_t'(alloc[h]));
+      assert property (@(posedge clk) rst || !synced || stale || credit[h] <= sum_t'(alloc[h]));
     end
   end
 

@@ -4,17 +4,17 @@ module hu_path_tab_prop
   import hu_pkg::*;
   import hu_own_pkg::*;
 (
-    input logic        clk,
-    input logic        rst,
-    input logic        clear,
-    input logic        look_req,
-    input hopid_t      look_hopid,
-    input logic        wr_valid,
-    input hopid_t      wr_hopid,
-    input logic [1:0]  wr_mask,
-    input path_entry_t wr_entry,
-    input logic        rd_valid,
-    input hopid_t      rd_hopid
+    input logic              clk,
+    input logic              rst,
+    input logic              clear,
+    input logic              look_req,
+    input hopid_t            look_hopid,
+    input logic              wr_valid,
+    input hopid_t            wr_hopid,
+    input logic        [1:0] wr_mask,
+    input path_entry_t       wr_entry,
+    input logic              rd_valid,
+    input hopid_t            rd_hopid
 );
 
   localparam int unsigned Entries = NumHopIds;
@@ -23,11 +23,11 @@ module hu_path_tab_prop
   hu_ptcfg_if cfg ();
   hu_pathev_if ev ();
 
-  assign lookup.req = look_req;
+  assign lookup.req   = look_req;
   assign lookup.hopid = look_hopid;
   assign cfg.wr_valid = wr_valid;
   assign cfg.wr_hopid = wr_hopid;
-  assign cfg.wr_mask = wr_mask;
+  assign cfg.wr_mask  = wr_mask;
   assign cfg.wr_entry = wr_entry;
   assign cfg.rd_valid = rd_valid;
   assign cfg.rd_hopid = rd_hopid;

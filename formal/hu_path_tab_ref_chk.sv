@@ -7,27 +7,27 @@ module hu_path_tab_ref_chk
     parameter build_e Build = BuildHost,
     parameter int unsigned Adp = 1
 ) (
-    input logic        clk,
-    input logic        rst,
-    input logic        clear,
-    input logic        look_req,
-    input hopid_t      look_hopid,
-    input logic        look_valid,
-    input path_entry_t look_entry,
-    input logic        wr_valid,
-    input hopid_t      wr_hopid,
-    input logic [1:0]  wr_mask,
-    input path_entry_t wr_entry,
-    input logic        rd_valid,
-    input hopid_t      rd_hopid,
-    input logic        rd_resp_valid,
-    input path_entry_t rd_entry,
-    input logic        ev_valid,
-    input hopid_t      ev_hopid,
-    input path_entry_t ev_old,
-    input path_entry_t ev_new,
-    input logic        walk_clear,
-    input hopid_t      walk_hopid
+    input logic              clk,
+    input logic              rst,
+    input logic              clear,
+    input logic              look_req,
+    input hopid_t            look_hopid,
+    input logic              look_valid,
+    input path_entry_t       look_entry,
+    input logic              wr_valid,
+    input hopid_t            wr_hopid,
+    input logic        [1:0] wr_mask,
+    input path_entry_t       wr_entry,
+    input logic              rd_valid,
+    input hopid_t            rd_hopid,
+    input logic              rd_resp_valid,
+    input path_entry_t       rd_entry,
+    input logic              ev_valid,
+    input hopid_t            ev_hopid,
+    input path_entry_t       ev_old,
+    input path_entry_t       ev_new,
+    input logic              walk_clear,
+    input hopid_t            walk_hopid
 );
 
   function automatic int unsigned role_priority(input int unsigned adapter);
@@ -141,9 +141,7 @@ module hu_path_tab_ref_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (rst);
-
-  a_lookup_entry :
+  default disable iff (rst); a_lookup_entry :
   assert property (look_q |-> look_valid && look_entry == look_expect)
   else $error("path table: lookup %h, reference %h", look_entry, look_expect);
 

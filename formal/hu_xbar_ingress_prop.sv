@@ -14,42 +14,42 @@ module hu_xbar_ingress_prop
     localparam int unsigned NumXp = num_xbar_ports(Build),
     localparam int unsigned XpBits = $clog2(NumXp)
 ) (
-    input logic                               clk,
-    input logic                               rst,
-    input logic                               clear,
-    input logic   [NumXp-1:0]                 req_valid_in,
-    input logic   [NumXp-1:0][XpBits-1:0]     req_src_in,
-    input logic   [NumXp-1:0][$bits(hopid_t)-1:0] req_queue_in,
-    input logic   [NumXp-1:0][1:0]            req_slot_in,
-    input logic   [NumXp-1:0]                 req_discard_in,
-    input logic                               deq_req_ready,
-    input logic                               deq_resp_valid,
-    input logic                               deq_resp_grant,
-    input len_t                               deq_resp_len,
-    input logic                               head_pop
+    input logic                                 clk,
+    input logic                                 rst,
+    input logic                                 clear,
+    input logic [NumXp-1:0]                     req_valid_in,
+    input logic [NumXp-1:0][        XpBits-1:0] req_src_in,
+    input logic [NumXp-1:0][$bits(hopid_t)-1:0] req_queue_in,
+    input logic [NumXp-1:0][               1:0] req_slot_in,
+    input logic [NumXp-1:0]                     req_discard_in,
+    input logic                                 deq_req_ready,
+    input logic                                 deq_resp_valid,
+    input logic                                 deq_resp_grant,
+    input len_t                                 deq_resp_len,
+    input logic                                 head_pop
 );
 
   localparam int unsigned CountBits = 8;
 
   typedef logic [CountBits-1:0] count_t;
 
-  logic                  req_valid  [NumXp];
-  logic   [  XpBits-1:0] req_src    [NumXp];
-  hopid_t                req_queue  [NumXp];
-  logic   [         1:0] req_slot   [NumXp];
-  logic                  req_discard[NumXp];
-  logic   [   NumXp-1:0] win;
-  logic                  deq_req_valid;
-  hopid_t                deq_req_queue;
-  adp_t                  deq_req_egress;
-  logic                  res_valid;
-  logic   [  XpBits-1:0] res_egress;
-  logic   [         1:0] res_slot;
-  logic                  res_grant;
-  len_t                  res_len;
-  logic                  head_valid;
-  logic   [  XpBits-1:0] head_egress;
-  logic                  head_discard;
+  logic                req_valid      [NumXp];
+  logic   [XpBits-1:0] req_src        [NumXp];
+  hopid_t              req_queue      [NumXp];
+  logic   [       1:0] req_slot       [NumXp];
+  logic                req_discard    [NumXp];
+  logic   [ NumXp-1:0] win;
+  logic                deq_req_valid;
+  hopid_t              deq_req_queue;
+  adp_t                deq_req_egress;
+  logic                res_valid;
+  logic   [XpBits-1:0] res_egress;
+  logic   [       1:0] res_slot;
+  logic                res_grant;
+  len_t                res_len;
+  logic                head_valid;
+  logic   [XpBits-1:0] head_egress;
+  logic                head_discard;
 
   always_comb begin
     for (int e = 0; e < NumXp; e++) begin
@@ -134,8 +134,8 @@ module hu_xbar_ingress_prop
   end
 
   // Waits of each egress that keeps asking
-  logic [NumXp-1:0] asking;
-  logic [NumXp-1:0] others_won;
+  logic   [NumXp-1:0] asking;
+  logic   [NumXp-1:0] others_won;
   count_t [NumXp-1:0] lost;
 
   always_comb begin

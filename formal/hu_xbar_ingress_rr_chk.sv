@@ -83,9 +83,7 @@ module hu_xbar_ingress_rr_chk #(
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (rst || clear);
-
-  a_fair :
+  default disable iff (rst || clear); a_fair :
   assert property (lost_bad == '0)
   else $error("crossbar ingress: egresses %b lost %0d times in a row", lost_bad, NumXp);
 
