@@ -69,8 +69,9 @@ module hu_lane_tx_chk
   assert property (@(posedge clk) disable iff (rst) discard == !link_up);
 
   // lane side
+  // a clear completes packets and keeps a waiting beat, so it lifts neither rule
   a_lane_stable :
-  assert property (@(posedge clk) disable iff (rst || clear || !link_up || link_recovery)
+  assert property (@(posedge clk) disable iff (rst || !link_up || link_recovery)
       lane_valid && !lane_ready |=> lane_valid && $stable(
       lane_data
   ) && $stable(
@@ -88,7 +89,7 @@ module hu_lane_tx_chk
   a_lane_poison_eop :
   assert property (@(posedge clk) disable iff (rst) lane_valid && lane_poison |-> lane_eop);
   a_lane_framing :
-  assert property (@(posedge clk) disable iff (rst || clear || !link_up || link_recovery)
+  assert property (@(posedge clk) disable iff (rst || !link_up || link_recovery)
       lane_valid |-> (lane_sop == !lane_in_pkt));
   a_lane_quiet_down :
   assert property (@(posedge clk) disable iff (rst) !link_up |-> !lane_valid);

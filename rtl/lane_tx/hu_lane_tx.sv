@@ -155,6 +155,10 @@ module hu_lane_tx
   logic o_fc;
   logic present;
   logic accept;
+  logic shown;
+  logic complete;
+  logic fill;
+  lane_beat_t fill_beat;
   logic tx_in_pkt;
   logic cut;
 
@@ -418,7 +422,7 @@ module hu_lane_tx
   // ---------------------------------------------------------------------
   // Output register with a small queue behind it
 
-  assign out_fifo_in_valid = fmt_valid && !(o_load && !out_fifo_valid);
+  assign out_fifo_in_valid = fmt_valid && !(o_load && !out_fifo_valid && !fill);
 
   hu_fifo #(
       .Width($bits(lane_beat_t)),
@@ -442,33 +446,60 @@ module hu_lane_tx
   // only what it has already received.
   assign o_fc = (o_beat.hopid != '0) && !o_beat.filler;
   assign o_drop = o_valid && (!link.up || (o_beat.epoch != epoch) || cut);
-  assign present = o_valid && !o_drop && !clear && !link.recovery && !(o_beat.sop && o_fc && !synced);
+
+  // In a clear cycle only a beat already on the lane stays up, so nothing
+  // new starts while the buffers empty.
+  assign present = o_valid && !o_drop && (!clear || shown) && !link.recovery
+      && !(o_beat.sop && o_fc && !synced);
   assign accept = present && lane.ready;
   assign o_load = !o_valid || accept || o_drop;
-  assign out_fifo_pop = o_load && out_fifo_valid && !clear;
+  assign fill = complete && link.up;
+  assign out_fifo_pop = o_load && out_fifo_valid && !clear && !fill;
 
+  always_comb begin
+    fill_beat = '0;
+    fill_beat.eop = 1'b1;
+    fill_beat.dws = dwcnt_t'(BeatDws);
+    fill_beat.poison = 1'b1;
+    fill_beat.filler = 1'b1;
+    fill_beat.epoch = epoch;
+  end
+
+  // beat on the lane and not taken
+  always_ff @(posedge clk) begin
+    if (rst) shown <= 1'b0;
+    else shown <= present && !lane.ready;
+  end
+
+  // A clear completes a started packet with a poisoned zero beat, so the
+  // logical layer drops it. A beat still waiting on the lane must stay as it
+  // is, so it is kept and the zero beat follows it. Kept beats are marked as
+  // filler because the clear has already settled their credit.
   always_ff @(posedge clk) begin
     if (rst) begin
-      o_valid <= 1'b0;
-      o_beat  <= '0;
+      o_valid  <= 1'b0;
+      o_beat   <= '0;
+      complete <= 1'b0;
     end else if (clear) begin
-      // Complete a half-sent packet with a zero beat and poison it, so the
-      // logical layer drops it; anything not yet started is withdrawn.
-      o_valid <= tx_in_pkt && !cut && link.up;
-      o_beat <= '0;
-      o_beat.eop <= 1'b1;
-      o_beat.dws <= dwcnt_t'(BeatDws);
-      o_beat.poison <= 1'b1;
-      o_beat.filler <= 1'b1;
-      o_beat.epoch <= epoch;
+      if (present && !lane.ready) begin
+        o_beat.filler <= 1'b1;
+        complete <= !o_beat.eop && link.up;
+      end else begin
+        o_valid  <= (accept ? !o_beat.eop : (tx_in_pkt && !cut)) && link.up;
+        o_beat   <= fill_beat;
+        complete <= 1'b0;
+      end
     end else if (o_load) begin
-      o_valid <= out_fifo_valid || fmt_valid;
-      o_beat  <= out_fifo_valid ? out_fifo_data : f_out;
+      o_valid  <= fill || out_fifo_valid || fmt_valid;
+      o_beat   <= fill ? fill_beat : (out_fifo_valid ? out_fifo_data : f_out);
+      complete <= 1'b0;
+    end else if (!link.up) begin
+      complete <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rst || clear || !link.up) begin
+    if (rst || !link.up || (clear && cut)) begin
       tx_in_pkt <= 1'b0;
       cut <= 1'b0;
     end else begin
@@ -532,6 +563,8 @@ module hu_lane_tx
   // ---------------------------------------------------------------------
   // Counters
 
+  // Beats left over from a clear are not counted, since the counters were
+  // cleared with everything else.
   assign discard_event_out = o_drop && o_beat.eop && !o_beat.filler;
 
   always_ff @(posedge clk) begin
@@ -546,7 +579,7 @@ module hu_lane_tx
   always_comb begin
     cnt.err_inc = '0;
     cnt.err_inc[ErrLinkDiscard] = (discard_owed != '0);
-    cnt.err_inc[ErrPoisoned] = accept && o_beat.eop && o_beat.poison;
+    cnt.err_inc[ErrPoisoned] = accept && o_beat.eop && o_beat.poison && !o_beat.filler;
   end
 
   assign cnt.set_valid = 1'b0;

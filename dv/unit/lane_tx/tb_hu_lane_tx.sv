@@ -314,6 +314,10 @@ module tb_hu_lane_tx;
   int rx_dws;
   bit rx_mid = 1'b0;
   bit rx_cut = 1'b0;
+  bit rx_held = 1'b0;
+  logic [260:0] held_beat;
+  bit hold_q = 1'b0;
+  logic [260:0] hold_beat_q;
   int unsigned received = 0;
   int unsigned discard_count = 0;
   int unsigned poison_count = 0;
@@ -327,6 +331,21 @@ module tb_hu_lane_tx;
       discard_count += cnt.err_inc[ErrLinkDiscard];
       poison_count += cnt.err_inc[ErrPoisoned];
     end
+  end
+
+  function automatic logic [260:0] lane_beat();
+    return {lane.sop, lane.eop, lane.poison, lane.dws, lane.data};
+  endfunction
+
+  // A beat on the lane stays, unchanged, until it is taken, unless the link
+  // goes down or enters Recovery in that cycle.
+  always @(posedge clk) begin
+    if (!rst && hold_q && link.up && !link.recovery) begin
+      check(lane.valid && lane_beat() == hold_beat_q,
+            "transmit beat withdrawn or changed before it was taken");
+    end
+    hold_q = !rst && lane.valid && !lane.ready;
+    hold_beat_q = lane_beat();
   end
 
   always @(posedge clk) begin
@@ -349,12 +368,21 @@ module tb_hu_lane_tx;
         rx_mid = 1'b0;
         if (rx_cut) begin
           rx_cut = 1'b0;
-          check(lane.poison && lane.data == '0 && !lane.sop,
-                "packet cut by clear does not end with a poisoned zero beat");
+          check((lane.poison && lane.data == '0 && !lane.sop) || (rx_held && lane_beat() == held_beat),
+                "packet cut by clear does not end with a poisoned zero beat or its kept beat");
+          rx_held = 1'b0;
         end else begin
           finish_packet(lane.poison);
         end
       end
+    end
+
+    // A packet under way after the clear, or whose beat waits on the lane,
+    // must be completed.
+    if (!rst && clear) begin
+      rx_held = lane.valid && !lane.ready;
+      held_beat = lane_beat();
+      rx_cut = rx_mid || rx_held;
     end
   end
 
@@ -633,20 +661,22 @@ module tb_hu_lane_tx;
     int count_of [NumHopIds];
     int held_of  [NumHopIds];
     int discards;
+    int poisons;
     ready_pct = 20;
     for (int i = 0; i < 6; i++) send_flow(random_pkt(17, $urandom_range(256, 100)));
     while (!rx_mid) @(negedge clk);
     discards = discard_count;
     clear = 1'b1;
-    expect_q.delete();
-    rx_cut = 1'b1;
     @(negedge clk);
     clear = 1'b0;
+    expect_q.delete();
     for (int h = 0; h < NumHopIds; h++) pending[h] = 0;
+    poisons = poison_count;
     ready_pct = 100;
     repeat (40) @(negedge clk);
     check(!rx_cut && !rx_mid, "half-sent packet not completed after clear");
     check(discard_count == discards, "clear counted discards");
+    check(poison_count == poisons, "the completion after clear counted as poisoned");
     check(room == RoomBeats, "room not restored by clear");
     // the credits are settled by the Link Recovery that follows
     link.recovery = 1'b1;
@@ -661,6 +691,57 @@ module tb_hu_lane_tx;
     compare_credits("after clear and resync");
     probe(17, "HopID 17 after clear");
     send_flow(random_pkt(17, 64));
+    wait_drained();
+  endtask
+
+  // A clear while the logical layer holds off a beat, at the first beat of a
+  // packet or inside one. The beat stays on the lane until it is taken, and
+  // the packet then ends with a poisoned zero beat unless that beat was its
+  // last.
+  task automatic phase_clear_hold(input bit mid_packet);
+    int count_of[NumHopIds];
+    int held_of [NumHopIds];
+    int discards;
+    int poisons;
+    ready_pct = mid_packet ? 100 : 0;
+    fork
+      for (int i = 0; i < 2; i++) send_flow(random_pkt(19, $urandom_range(224, 160)));
+    join_none
+    if (mid_packet) begin
+      while (!rx_mid) @(negedge clk);
+      ready_pct = 0;
+    end
+    wait fork;
+    while (!(lane.valid && !lane.ready)) @(negedge clk);
+    repeat ($urandom_range(3)) @(negedge clk);
+    discards = discard_count;
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    expect_q.delete();
+    for (int h = 0; h < NumHopIds; h++) pending[h] = 0;
+    poisons = poison_count;
+    check(rx_held, "no beat waiting on the lane at the clear");
+    check(rx_cut == 1'b1, "no packet to complete after the clear");
+    repeat (10) @(negedge clk);
+    ready_pct = 100;
+    repeat (40) @(negedge clk);
+    check(!rx_cut && !rx_mid, "packet not completed after the clear");
+    check(discard_count == discards, "clear counted discards");
+    check(poison_count == poisons, "the completion after clear counted as poisoned");
+    check(room == RoomBeats, "room not restored by clear");
+    link.recovery = 1'b1;
+    synced = 1'b0;
+    repeat (5) @(negedge clk);
+    link.recovery = 1'b0;
+    for (int h = 0; h < NumHopIds; h++) begin
+      count_of[h] = 9;
+      held_of[h]  = 0;
+    end
+    resync(count_of, held_of);
+    compare_credits("after clear with a beat held");
+    probe(19, "HopID 19 after clear with a beat held");
+    send_flow(random_pkt(19, 64));
     wait_drained();
   endtask
 
@@ -720,6 +801,8 @@ module tb_hu_lane_tx;
     if (test == "recovery" || test == "all") phase_recovery();
     if (test == "clear" || test == "all") phase_clear();
     if (test == "stale_refund" || test == "all") phase_stale_refund();
+    if (test == "clear_hold_first" || test == "all") phase_clear_hold(1'b0);
+    if (test == "clear_hold_inside" || test == "all") phase_clear_hold(1'b1);
 
     wait_drained();
     $display("checks %0d errors %0d, %0d packets sent, %0d received", checks, errors, sent,
