@@ -41,6 +41,12 @@ module hu_lane_tx_credit
   typedef logic [PendBits-1:0] pend_t;
   typedef logic signed [SharedBits-1:0] shared_t;
 
+  typedef enum logic [1:0] {
+    SyncNone,
+    SyncBusy,
+    SyncDone
+  } sync_e;
+
   // event order in the per-cycle arrays
   localparam int unsigned EvCrec = 0;
   localparam int unsigned EvRefund = 1;
@@ -70,6 +76,9 @@ module hu_lane_tx_credit
   logic rec_shared_set;
   logic rec_sync;
   logic rec_sync_done;
+  sync_e sync_state;
+  logic [NumHopIds-1:0] hop_synced;
+  logic all_synced;
 
   function automatic delta_t overdraft(input credit_t value);
     return (value < 0) ? -delta_t'(value) : '0;
@@ -86,17 +95,23 @@ module hu_lane_tx_credit
     end
   end
 
-  // ADD and SET count only once the partner's resync has finished
-  assign rec_add = crec_q_valid && (crec_q.op == CrecAdd) && synced;
-  assign rec_set = crec_q_valid && (crec_q.op == CrecSet) && synced;
+  // Records that do not fit the sync state are ignored. A sequence cut by
+  // Recovery can still deliver its tail, and a late SYNC or SYNC_DONE must
+  // not release flows whose credits were never set. Each entry checks its
+  // own synced bit below, so these decodes need no HopID select.
+  assign all_synced = &hop_synced[NumHopIds-1:1];
+  assign rec_add = crec_q_valid && (crec_q.op == CrecAdd);
+  assign rec_set = crec_q_valid && (crec_q.op == CrecSet);
   assign rec_shared_set = crec_q_valid && (crec_q.op == CrecSharedSet);
-  assign rec_sync = crec_q_valid && (crec_q.op == CrecSync);
-  assign rec_sync_done = crec_q_valid && (crec_q.op == CrecSyncDone);
+  assign rec_sync = crec_q_valid && (crec_q.op == CrecSync) && (sync_state == SyncBusy);
+  assign rec_sync_done = crec_q_valid && (crec_q.op == CrecSyncDone) && (sync_state == SyncBusy)
+      && all_synced;
 
   // per-entry update
   always_comb begin
     for (int h = 0; h < NumHopIds; h++) begin
       logic hit_crec;
+      logic hit_crec_synced;
       logic hit_debit;
       logic hit_refund;
       logic hit_self;
@@ -104,6 +119,7 @@ module hu_lane_tx_credit
       credit_t summed;
 
       hit_crec = (crec_q.hopid == hopid_t'(h));
+      hit_crec_synced = hit_crec && hop_synced[h];
       hit_debit = debit_valid && (debit_hopid == hopid_t'(h));
       // A refund with nothing pending belongs to a debit that a link drop
       // has already written off, so it is ignored. The crossbar settles
@@ -112,21 +128,24 @@ module hu_lane_tx_credit
       // debit in its cycle is always a live one.
       hit_refund = refund_valid && (refund_hopid == hopid_t'(h))
           && ((pending[h] != '0) || hit_debit);
-      hit_self = self_refund_valid && (self_refund_hopid == hopid_t'(h));
+      hit_self = self_refund_valid && (self_refund_hopid == hopid_t'(h)) && hop_synced[h];
       hit_handover = handover_valid && (handover_hopid == hopid_t'(h));
 
       pending_next[h] = pending[h] + pend_t'(hit_debit) - pend_t'(hit_refund)
           - pend_t'(hit_handover);
 
-      summed = credit[h] + credit_t'(hit_refund) + credit_t'(hit_self) - credit_t'(hit_debit);
-      if (rec_add && hit_crec) summed = summed + credit_t'(crec_q.count);
+      // a refund of a HopID that is not synced only lowers pending, since
+      // its SYNC recomputes the credit from pending
+      summed = credit[h] + credit_t'(hit_refund && hop_synced[h]) + credit_t'(hit_self)
+          - credit_t'(hit_debit);
+      if (rec_add && hit_crec_synced) summed = summed + credit_t'(crec_q.count);
 
       credit_next[h] = summed;
       alloc_next[h]  = alloc[h];
-      if (rec_set && hit_crec) begin
+      if (rec_set && hit_crec_synced) begin
         credit_next[h] = summed + credit_t'(crec_q.count) - credit_t'(alloc[h]);
         alloc_next[h]  = crec_q.count;
-      end else if (rec_sync && hit_crec) begin
+      end else if (rec_sync && hit_crec && !hop_synced[h]) begin
         credit_next[h] = credit_t'(crec_q.count) - credit_t'(crec_q.held)
             - credit_t'(pending_next[h]);
         alloc_next[h] = crec_q.count;
@@ -192,7 +211,6 @@ module hu_lane_tx_credit
     if (rst || !link_up) begin
       for (int k = 0; k < NumEvents; k++) ev_delta_q[k] <= '0;
       shared_free <= '0;
-      synced <= 1'b0;
     end else begin
       for (int k = 0; k < NumEvents; k++) begin
         ev_delta_q[k] <= (ev_first[k] && !rec_shared_set) ? delta[ev_hopid[k]] : '0;
@@ -207,12 +225,27 @@ module hu_lane_tx_credit
             + shared_t'(ev_delta_q[EvRefund]) + shared_t'(ev_delta_q[EvSelf])
             - shared_t'(debit_shared);
 
-      // Recovery drops the sync at once, so a packet cannot start between
-      // the end of Recovery and the partner's SHARED_SET.
-      if (rec_shared_set || link_recovery) synced <= 1'b0;
-      else if (rec_sync_done) synced <= 1'b1;
     end
   end
+
+  // Sync state. Recovery drops it at once, so a packet cannot start between
+  // the end of Recovery and the partner's SHARED_SET.
+  always_ff @(posedge clk) begin
+    if (rst || !link_up || link_recovery) begin
+      sync_state <= SyncNone;
+      hop_synced <= '0;
+    end else if (rec_shared_set) begin
+      sync_state <= SyncBusy;
+      hop_synced <= '0;
+    end else begin
+      for (int h = 1; h < NumHopIds; h++) begin
+        if (rec_sync && (crec_q.hopid == hopid_t'(h))) hop_synced[h] <= 1'b1;
+      end
+      if (rec_sync_done) sync_state <= SyncDone;
+    end
+  end
+
+  assign synced = (sync_state == SyncDone);
 
   always_comb begin
     ded_ok[0] = 1'b0;

@@ -98,6 +98,8 @@ module tb_hu_lane_tx;
   int pending[NumHopIds];
   int shared_free;
   bit synced;
+  bit syncing;
+  bit hop_synced[NumHopIds];
   bit ese[NumHopIds];
 
   function automatic int overdraft(input int value);
@@ -109,6 +111,18 @@ module tb_hu_lane_tx;
     credit[h] += n;
   endfunction
 
+  // sender leaves the synced state: link down or Recovery
+  function automatic void model_unsync();
+    synced  = 1'b0;
+    syncing = 1'b0;
+    for (int h = 0; h < NumHopIds; h++) hop_synced[h] = 1'b0;
+  endfunction
+
+  function automatic bit model_all_synced();
+    for (int h = 1; h < NumHopIds; h++) if (!hop_synced[h]) return 1'b0;
+    return 1'b1;
+  endfunction
+
   function automatic void model_clear();
     for (int h = 0; h < NumHopIds; h++) begin
       credit[h]  = 0;
@@ -116,7 +130,7 @@ module tb_hu_lane_tx;
       pending[h] = 0;
     end
     shared_free = 0;
-    synced = 1'b0;
+    model_unsync();
   endfunction
 
   // -----------------------------------------------------------------------
@@ -148,9 +162,9 @@ module tb_hu_lane_tx;
     @(negedge clk);
     crec.valid = 1'b0;
     unique case (op)
-      CrecAdd: if (synced) model_add(h, count);
+      CrecAdd: if (hop_synced[h]) model_add(h, count);
       CrecSet:
-      if (synced) begin
+      if (hop_synced[h]) begin
         credit[h] += count - alloc[h];
         alloc[h] = count;
         shared_free = Pool;
@@ -162,14 +176,21 @@ module tb_hu_lane_tx;
           alloc[i]  = 0;
         end
         shared_free = count;
-        synced = 1'b0;
+        model_unsync();
+        syncing = 1'b1;
       end
-      CrecSync: begin
+      CrecSync:
+      if (syncing && h != 0 && !hop_synced[h]) begin
         credit[h] = count - held - pending[h];
         alloc[h]  = count;
         shared_free -= overdraft(credit[h]);
+        hop_synced[h] = 1'b1;
       end
-      default: synced = 1'b1;
+      default:
+      if (syncing && model_all_synced()) begin
+        syncing = 1'b0;
+        synced  = 1'b1;
+      end
     endcase
   endtask
 
@@ -194,7 +215,7 @@ module tb_hu_lane_tx;
     egr.refund_hopid = hopid_t'(h);
     @(negedge clk);
     egr.refund_valid = 1'b0;
-    model_add(h, 1);
+    if (hop_synced[h]) model_add(h, 1);
     pending[h]--;
   endtask
 
@@ -401,7 +422,7 @@ module tb_hu_lane_tx;
     check(poison == exp.poison, $sformatf("poison %0b, expected %0b", poison, exp.poison));
     if (exp.hopid != 0) begin
       pending[exp.hopid]--;
-      if (poison) model_add(exp.hopid, 1);
+      if (poison && hop_synced[exp.hopid]) model_add(exp.hopid, 1);
     end
     if (exp.poison) return;
     check(
@@ -551,7 +572,7 @@ module tb_hu_lane_tx;
     for (int i = 0; i < 3; i++) send_flow(random_pkt(9, 200));
     repeat (20) @(negedge clk);
     link.recovery = 1'b1;
-    synced = 1'b0;
+    model_unsync();
     repeat (10) @(negedge clk);
     compare_credits("in Recovery");
     link.recovery = 1'b0;
@@ -632,7 +653,7 @@ module tb_hu_lane_tx;
     wait (rx_mid == 1'b1);
     @(negedge clk);
     link.recovery = 1'b1;
-    synced = 1'b0;
+    model_unsync();
     count_before = discard_count;
     void'(expect_q.pop_front());
     pending[13]--;
@@ -680,7 +701,7 @@ module tb_hu_lane_tx;
     check(room == RoomBeats, "room not restored by clear");
     // the credits are settled by the Link Recovery that follows
     link.recovery = 1'b1;
-    synced = 1'b0;
+    model_unsync();
     repeat (5) @(negedge clk);
     link.recovery = 1'b0;
     for (int h = 0; h < NumHopIds; h++) begin
@@ -731,7 +752,7 @@ module tb_hu_lane_tx;
     check(poison_count == poisons, "the completion after clear counted as poisoned");
     check(room == RoomBeats, "room not restored by clear");
     link.recovery = 1'b1;
-    synced = 1'b0;
+    model_unsync();
     repeat (5) @(negedge clk);
     link.recovery = 1'b0;
     for (int h = 0; h < NumHopIds; h++) begin
@@ -743,6 +764,102 @@ module tb_hu_lane_tx;
     probe(19, "HopID 19 after clear with a beat held");
     send_flow(random_pkt(19, 64));
     wait_drained();
+  endtask
+
+  // Records out of sequence. SYNC counts only after SHARED_SET and once per
+  // HopID, SYNC_DONE only once every HopID is synced, and ADD and SET only
+  // for a synced HopID. A refund of a HopID that is not synced yet only
+  // lowers its pending count.
+  task automatic phase_sync_order();
+    ready_pct = 100;
+    wait_drained();
+
+    // synced: a stray SYNC and SYNC_DONE change nothing
+    send_rec(CrecSync, 30, 5, 0);
+    send_rec(CrecSyncDone, 0, 0, 0);
+    compare_credits("stray SYNC while synced");
+    probe(30, "HopID 30 after a stray SYNC");
+
+    // the tail of a sequence cut by Recovery
+    debit(40);
+    debit(40);
+    link.recovery = 1'b1;
+    model_unsync();
+    repeat (5) @(negedge clk);
+    link.recovery = 1'b0;
+    send_rec(CrecSync, 41, 3, 0);
+    send_rec(CrecSyncDone, 0, 0, 0);
+    compare_credits("late SYNC and SYNC_DONE after Recovery");
+
+    // a new sequence with records out of place
+    send_rec(CrecSharedSet, 0, Pool, 0);
+    refund(40);
+    send_rec(CrecSet, 127, 5, 0);
+    for (int h = 1; h < NumHopIds - 1; h++) begin
+      send_rec(CrecSync, h, 8, 0);
+      if (h == 40) begin
+        send_rec(CrecAdd, 40, 2, 0);
+        send_rec(CrecSync, 40, 20, 0);
+      end
+      if (h == 41) send_rec(CrecSet, 41, 12, 0);
+    end
+    send_rec(CrecSyncDone, 0, 0, 0);
+    compare_credits("SYNC_DONE before the last SYNC");
+    send_rec(CrecSync, 127, 8, 0);
+    send_rec(CrecSyncDone, 0, 0, 0);
+    check(synced, "model not synced at the end of the sequence");
+    compare_credits("after the sequence out of order");
+    probe(40, "HopID 40 after the sequence out of order");
+    probe(41, "HopID 41 after the sequence out of order");
+    probe(127, "HopID 127 after the sequence out of order");
+    refund(40);
+    compare_credits("refund after the sequence");
+  endtask
+
+  // Packets waiting through Recovery stay in the buffer until SYNC_DONE,
+  // even with the logical layer ready, and a HopID 0 packet behind them
+  // waits too. Recovery takes the sender out of the synced state at once.
+  task automatic phase_resync_hold();
+    int count_of[NumHopIds];
+    int seen;
+    ready_pct = 0;
+    for (int i = 0; i < 3; i++) send_flow(random_pkt(7, $urandom_range(200, 1)));
+    send_flow(random_pkt(0, 40));
+    repeat (20) @(negedge clk);
+    link.recovery = 1'b1;
+    model_unsync();
+    @(negedge clk);
+    for (int h = 1; h < NumHopIds; h++) check(!egr.ded_ok[h], "ded_ok in the first cycle of Recovery");
+    check(!egr.shared_ok, "shared_ok in the first cycle of Recovery");
+    repeat (5) @(negedge clk);
+    link.recovery = 1'b0;
+    ready_pct = 100;
+    seen = 0;
+    repeat (30) begin
+      @(negedge clk);
+      seen += lane.valid;
+    end
+    compare_credits("after Recovery before SHARED_SET");
+    for (int h = 0; h < NumHopIds; h++) count_of[h] = 6;
+    fork
+      begin
+        send_rec(CrecSharedSet, 0, Pool, 0);
+        for (int h = 1; h < NumHopIds; h++) send_rec(CrecSync, h, count_of[h], 0);
+      end
+      while (!synced) begin
+        @(negedge clk);
+        seen += lane.valid;
+        if (syncing && hop_synced[NumHopIds-1]) break;
+      end
+    join
+    repeat (3) @(negedge clk);
+    seen += lane.valid;
+    check(seen == 0, $sformatf("%0d beats offered between Recovery and SYNC_DONE", seen));
+    check(expect_q.size() == 4, "packets left the buffer before SYNC_DONE");
+    send_rec(CrecSyncDone, 0, 0, 0);
+    wait_drained();
+    compare_credits("after the held packets left");
+    probe(7, "HopID 7 after the held packets left");
   endtask
 
   // A refund from the crossbar can come after a link drop for a debit made
@@ -801,6 +918,8 @@ module tb_hu_lane_tx;
     if (test == "recovery" || test == "all") phase_recovery();
     if (test == "clear" || test == "all") phase_clear();
     if (test == "stale_refund" || test == "all") phase_stale_refund();
+    if (test == "sync_order" || test == "all") phase_sync_order();
+    if (test == "resync_hold" || test == "all") phase_resync_hold();
     if (test == "clear_hold_first" || test == "all") phase_clear_hold(1'b0);
     if (test == "clear_hold_inside" || test == "all") phase_clear_hold(1'b1);
 
