@@ -1,5 +1,7 @@
 # Huahine-USB4 build and check targets
 include tools/flow.mk
+include mk/coverage.mk
+include mk/formal.mk
 
 BUILDS := host device
 TOP_host := hu_host_router
