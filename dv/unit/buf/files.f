@@ -24,3 +24,4 @@ rtl/chk/hu_buf_bind.sv
 dv/unit/buf/tb_buf.sv
 dv/unit/buf/tb_buf_top.sv
 dv/unit/buf/tb_buf_pca.sv
+dv/unit/buf/tb_buf_progress.sv
