@@ -1,5 +1,10 @@
 // Top-level tests of the device build
 
+  // Control packet types the reference model does not build itself
+  localparam bit [3:0] PdfIdomReq = 4'h6;
+  localparam bit [3:0] PdfIdomResp = 4'h7;
+  localparam bit [3:0] PdfEnhAck = 4'h8;
+
   // Enumeration through port 0: every space the CM walks
   task automatic test_enum();
     dws_t values;
