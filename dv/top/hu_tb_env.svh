@@ -24,7 +24,12 @@
 
   // Watchdog
   always @(posedge clk) begin
-    if (cycle > watchdog_limit) $fatal(1, "%s: watchdog at cycle %0d", test_name, cycle);
+    if (cycle > watchdog_limit) begin
+      $display("watchdog: %0d packets expected, port queues %0d and %0d, synced %0d %0d",
+               outstanding(), lane0.send_q.size(), lane1.send_q.size(), lane0.tx_credit.synced,
+               lane1.tx_credit.synced);
+      $fatal(1, "%s: watchdog at cycle %0d", test_name, cycle);
+    end
   end
 
   function automatic void fail(string text);

@@ -210,7 +210,7 @@ module hu_tb_lane #(
         end
       end
       if (!started) begin
-        if (!external_drive) clear_lines();
+        if (!external_drive && rx_valid) clear_lines();
         @(posedge clk);
       end
     end
