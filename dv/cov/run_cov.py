@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Line and branch coverage of the RTL, from every listed test built under Verilator."""
 import argparse
-import concurrent.futures
+import itertools
 import os
+import queue
 import re
 import subprocess
 import sys
@@ -92,13 +93,14 @@ def build_and_run(tests, args):
                                          "files": test["files"], "tests": []})
         group["tests"].append(test)
 
-    # The top-level builds take longest, so they start first
+    # Top-level builds and their runs take longest, so they go first, and a
+    # run always goes ahead of a build that has not started
     order = sorted(groups.values(), key=lambda g: (not g["name"].startswith(("top", "dev")),
                                                    -len(g["tests"]), g["name"]))
-    results = {"builds": [], "runs": []}
+    results = {"builds": [], "runs": [], "errors": []}
     lock = threading.Lock()
-    pending = []
-    pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs))
+    work = queue.PriorityQueue()
+    sequence = itertools.count()
 
     def one_run(test, binary):
         passed, code, data, log_path, seconds = run(test, binary, args.out, args.timeout)
@@ -123,24 +125,33 @@ def build_and_run(tests, args):
             if not ok:
                 print(log_tail(log_path), flush=True)
                 return
-            for test in group["tests"]:
-                pending.append(pool.submit(one_run, test, binary))
+        for test in group["tests"]:
+            work.put((0, next(sequence), one_run, (test, binary)))
 
-    with lock:
-        for group in order:
-            pending.append(pool.submit(one_build, group))
+    def worker():
+        while True:
+            _, _, task, task_args = work.get()
+            try:
+                if task is not None:
+                    task(*task_args)
+            except Exception as error:  # noqa: BLE001, reported as a failure below
+                with lock:
+                    results["errors"].append(f"{task.__name__}: {error!r}")
+            finally:
+                work.task_done()
+            if task is None:
+                return
 
-    # Runs are queued by the builds, so wait until the list stops growing
-    done = 0
-    while True:
-        with lock:
-            waiting = pending[done:]
-        if not waiting:
-            break
-        for future in waiting:
-            future.result()
-        done += len(waiting)
-    pool.shutdown()
+    for group in order:
+        work.put((1, next(sequence), one_build, (group,)))
+    threads = [threading.Thread(target=worker) for _ in range(max(1, args.jobs))]
+    for thread in threads:
+        thread.start()
+    work.join()
+    for _ in threads:
+        work.put((2, next(sequence), None, ()))
+    for thread in threads:
+        thread.join()
     return results
 
 
@@ -177,14 +188,14 @@ def read_points(path):
                 continue
             fields = parse_point(match.group(1))
             kind = fields.get("t")
-            if kind not in ("line", "branch"):
+            if kind not in ("line", "branch", "user", "covergroup"):
                 continue
             source = os.path.normpath(fields.get("f", ""))
             line = int(fields.get("l", "0"))
-            key = (source, line, fields.get("n", ""), kind, fields.get("o", ""))
+            what = fields.get("o") or fields.get("bin", "")
+            key = (source, line, fields.get("n", ""), kind, what)
             point = points.setdefault(key, {"file": source, "line": line, "kind": kind,
-                                            "what": fields.get("o", ""), "count": 0,
-                                            "lines": set()})
+                                            "what": what, "count": 0, "lines": set()})
             point["count"] += int(match.group(2))
             # An implicit else spans no line of its own
             if "S" in fields:
@@ -192,6 +203,14 @@ def read_points(path):
             elif kind == "line":
                 point["lines"].add(line)
     return points
+
+
+def cover_points(points):
+    """Cover properties and covergroup bins, wherever they are written."""
+    covers = [p for p in points.values() if p["kind"] in ("user", "covergroup")]
+    missed = sorted((p["file"], p["line"], p["kind"], p["what"]) for p in covers
+                    if p["count"] == 0)
+    return len(covers), len(covers) - len(missed), missed
 
 
 def is_rtl(path):
@@ -258,7 +277,7 @@ def summarize(points, rules, root):
     excluded = {"lines": set(), "branches": 0}
     for point in points.values():
         source = point["file"]
-        if not is_rtl(source):
+        if not is_rtl(source) or point["kind"] not in ("line", "branch"):
             continue
         if point["kind"] == "branch":
             rule = exclude.get((source, point["line"]))
@@ -385,6 +404,7 @@ def main():
     else:
         print(f"run_cov: {len(tests)} tests, Verilator with line and branch coverage")
         results = build_and_run(tests, args)
+        failed += [f"runner {error}" for error in results["errors"]]
         for entry in results["builds"]:
             if not entry["ok"]:
                 failed.append(f"build {entry['group']['name']} (log {entry['log']})")
@@ -418,7 +438,8 @@ def main():
     for rule in rules:
         if rule["used"] == 0:
             errors.append(f"{rule['where']}: exclusion matches no coverage point")
-    write_missed(os.path.join(args.out, "missed.txt"), missed, sources)
+    cover_total, cover_hit, cover_missed = cover_points(points)
+    write_missed(os.path.join(args.out, "missed.txt"), missed + cover_missed, sources)
     table, below = report(units, rtl_units(root), args.target,
                           os.path.join(args.out, "summary.txt"))
 
@@ -428,7 +449,11 @@ def main():
     print(table, end="")
     print(f"excluded: {len(excluded['lines'])} lines and {excluded['branches']} branches "
           f"by {len(rules)} rules in dv/cov/exclusions")
-    print(f"missed lines and branches: {os.path.join(args.out, 'missed.txt')}")
+    if cover_total:
+        print(f"cover points hit: {cover_hit} of {cover_total}")
+    else:
+        print("cover points: none written")
+    print(f"missed lines, branches and cover points: {os.path.join(args.out, 'missed.txt')}")
     if known:
         print(f"known issues failing, not counted: {' '.join(sorted(known))}")
     if below:
