@@ -170,6 +170,7 @@ module hu_tb_cm (
     bit [31:0] data;
   } bus_job_t;
   bus_job_t bus_jobs[$];
+  event bus_kick;
   int bus_issued = 0;
   int bus_done = 0;
   bit [31:0] bus_result[int];
@@ -178,7 +179,9 @@ module hu_tb_cm (
     forever begin
       bus_job_t job;
       bit [31:0] value;
-      wait (bus_jobs.size() != 0);
+      // A queued job starts in its own time step, so an access can be made
+      // in the first cycle after reset
+      while (bus_jobs.size() == 0) @(bus_kick or posedge clk);
       job = bus_jobs.pop_front();
       if (job.write) bus_write(job.addr, job.data);
       else begin
@@ -197,7 +200,8 @@ module hu_tb_cm (
     job.data = data;
     ticket = bus_issued++;
     bus_jobs.push_back(job);
-    wait (bus_done > ticket);
+    ->bus_kick;
+    while (bus_done <= ticket) @(posedge clk);
   endtask
 
   task automatic reg_read(bit [11:0] addr, output bit [31:0] data);
@@ -208,7 +212,8 @@ module hu_tb_cm (
     job.data = 0;
     ticket = bus_issued++;
     bus_jobs.push_back(job);
-    wait (bus_done > ticket);
+    ->bus_kick;
+    while (bus_done <= ticket) @(posedge clk);
     data = bus_result[ticket];
     bus_result.delete(ticket);
   endtask
@@ -329,7 +334,7 @@ module hu_tb_cm (
   initial begin
     forever begin
       ref_pkt packet;
-      wait (tx_jobs.size() != 0);
+      while (tx_jobs.size() == 0) @(posedge clk);
       tx_posting = 1;
       packet = tx_jobs.pop_front();
       post(packet);
@@ -503,7 +508,7 @@ module hu_tb_cm (
       dws_t answer;
       bit [3:0] answer_pdf;
       bit ok;
-      wait (req_jobs.size() != 0);
+      while (req_jobs.size() == 0) @(posedge clk);
       job = req_jobs.pop_front();
       run_request(job.pdf, job.route, job.space, job.adapter, job.addr, job.size, job.data, answer,
                   answer_pdf, ok);
@@ -528,7 +533,7 @@ module hu_tb_cm (
     job.data = data;
     ticket = req_issued++;
     req_jobs.push_back(job);
-    wait (req_done > ticket);
+    while (req_done <= ticket) @(posedge clk);
     answer = req_answer[ticket];
     answer_pdf = req_answer_pdf[ticket];
     ok = req_ok[ticket];

@@ -228,7 +228,7 @@
     forever begin
       cfg_job_t job;
       dws_t result;
-      wait (cfg_jobs.size() != 0);
+      while (cfg_jobs.size() == 0) @(posedge clk);
       job = cfg_jobs.pop_front();
       run_cfg(job.write, job.space, job.adp, job.addr, job.size, job.data, result, job.route);
       cfg_result[cfg_done] = result;
@@ -249,7 +249,7 @@
     job.route = route;
     ticket = cfg_issued++;
     cfg_jobs.push_back(job);
-    wait (cfg_done > ticket);
+    while (cfg_done <= ticket) @(posedge clk);
     result = cfg_result[ticket];
     cfg_result.delete(ticket);
   endtask

@@ -149,7 +149,7 @@ module hu_tb_lane #(
   task automatic recover();
     recoveries++;
     stopping = 1;
-    wait (!sending);
+    while (sending) @(posedge clk);
     @(posedge clk);
     tx_credit.synced = 0;
     link_recovery <= 1;

@@ -109,7 +109,7 @@
       lane_send(0, data_pkt(4'h9, 20, 64));
       lane_send(0, data_pkt(4'h9, 21, 64));
     end
-    wait (lane0.idle());
+    while (!lane0.idle()) @(posedge clk);
     repeat (100) @(posedge clk);
     order_log.delete();
     lane1.ready_percent = 100;
@@ -227,7 +227,7 @@
     foreach (expected[key]) for (int i = 0; i < expected[key].size(); i++) expected[key][i].may_drop = 1;
     lane0.send_q.delete();
     lane1.send_q.delete();
-    wait (!cm.bus_busy);
+    while (cm.bus_busy) @(posedge clk);
     rst <= 1;
     repeat (6) @(posedge clk);
     model.reset();
@@ -326,7 +326,7 @@
       cfg_write1(SpacePath, Port1, 2 * 9 + 1, path_dw1(1, 5 + round, 0, 0));
 
       // Quiesce HopID 11 at its source, then move it
-      wait (lane0.idle());
+      while (!lane0.idle()) @(posedge clk);
       foreach (expected[key]) if (key % 128 == 19 || key % 128 == 25 + round - 1)
         for (int i = 0; i < expected[key].size(); i++) expected[key][i].may_drop = 1;
       path_remove(Port0, 11);
@@ -470,7 +470,7 @@
       end else if ($urandom_range(7) == 0) fault = 32'd1 << 16;
       lane_send(0, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(max_len, 1)), fault);
       if (companion != 0) lane_send(0, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(max_len, 1)));
-      if (i % 50 == 49) wait (lane0.idle());
+      if (i % 50 == 49) while (!lane0.idle()) @(posedge clk);
     end
     drain(200000);
     $display("hec: %0d faults, %0d of two bits, %0d Link Recovery requests", count, doubles,
@@ -631,7 +631,7 @@
     lane1.ready_percent = 0;
     repeat (50) @(posedge clk);
     for (int i = 0; i < 40; i++) lane_send(0, data_pkt(4'h9, 20, 64));
-    wait (lane0.idle());
+    while (!lane0.idle()) @(posedge clk);
     for (int i = 0; i < 8; i++) hia_send(data_pkt(4'h9, 40, 64));
     repeat (1500) @(posedge clk);
     order_log.delete();
@@ -705,7 +705,7 @@
     repeat (50) @(posedge clk);
     for (int round = 0; round < 3; round++) begin
       for (int i = 0; i < 24; i++) lane_send(0, data_pkt(4'h9, 8, $urandom_range(256, 1)));
-      wait (lane0.idle());
+      while (!lane0.idle()) @(posedge clk);
       repeat (100) @(posedge clk);
 
       // Packets still in the router may be flushed, counted as NoPath
@@ -759,7 +759,7 @@
       segment.data = parts[j];
       lane_send(0, segment);
     end
-    wait (lane0.idle());
+    while (!lane0.idle()) @(posedge clk);
     repeat (60) @(posedge clk);
     lane0.take_down();
     model.unplug(Port0);
@@ -820,7 +820,7 @@
     lane_paths(20, 32);
     lane1.ready_percent = 0;
     for (int i = 0; i < 60; i++) lane_send(0, data_pkt(4'h9, 8 + (i % 4), $urandom_range(256, 1)));
-    wait (lane0.idle());
+    while (!lane0.idle()) @(posedge clk);
     repeat (300) @(posedge clk);
     lane1.recover();
     repeat (400) @(posedge clk);
@@ -865,7 +865,7 @@
     while (cycle < 24000) begin
       for (int i = 0; i < 20; i++) lane_send(0, data_pkt(4'h9, 8 + $urandom_range(2), $urandom_range(256, 1)));
       for (int i = 0; i < 4; i++) lane_send(1, data_pkt(4'h9, 8, $urandom_range(256, 1)));
-      wait (lane0.send_q.size() < 10);
+      while (lane0.send_q.size() >= 10) @(posedge clk);
     end
     drain(100000);
   endtask
