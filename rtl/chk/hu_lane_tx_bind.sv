@@ -23,5 +23,9 @@ bind hu_lane_tx hu_lane_tx_chk #(
     .lane_poison     (lane.poison),
     .count           (count),
     .handover_valid  (handover_valid),
-    .handover_pending(u_credit.pending[handover_hopid] != '0)
+    .handover_pending(u_credit.pending[handover_hopid] != '0),
+    .out_valid       (o_valid),
+    .complete        (complete),
+    .synced          (synced),
+    .all_hops_synced (u_credit.all_synced)
 );

@@ -25,7 +25,11 @@ module hu_lane_tx_chk
     input logic lane_poison,
     input logic [$clog2(BufBeats+1)-1:0] count,
     input logic handover_valid,
-    input logic handover_pending
+    input logic handover_pending,
+    input logic out_valid,
+    input logic complete,
+    input logic synced,
+    input logic all_hops_synced
 );
 
   int   occupancy;
@@ -100,6 +104,15 @@ module hu_lane_tx_chk
   a_pending_handover :
   assert property (@(posedge clk) disable iff (rst || clear || !link_up)
       handover_valid |-> handover_pending);
+
+  a_synced_all_hops :
+  assert property (@(posedge clk) disable iff (rst) synced |-> all_hops_synced);
+  a_synced_quiet_recovery :
+  assert property (@(posedge clk) disable iff (rst) link_recovery |=> !synced);
+
+  // a beat kept over a clear owes its zero beat
+  a_complete_kept :
+  assert property (@(posedge clk) disable iff (rst) complete |-> out_valid);
 
   a_lane_reset :
   assert property (@(posedge clk) rst |=> !lane_valid);

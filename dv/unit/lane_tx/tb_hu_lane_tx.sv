@@ -389,8 +389,9 @@ module tb_hu_lane_tx;
         rx_mid = 1'b0;
         if (rx_cut) begin
           rx_cut = 1'b0;
-          check((lane.poison && lane.data == '0 && !lane.sop) || (rx_held && lane_beat() == held_beat),
-                "packet cut by clear does not end with a poisoned zero beat or its kept beat");
+          check(
+              (lane.poison && lane.data == '0 && !lane.sop) || (rx_held && lane_beat() == held_beat),
+              "packet cut by clear does not end with a poisoned zero beat or its kept beat");
           rx_held = 1'b0;
         end else begin
           finish_packet(lane.poison);
@@ -692,7 +693,7 @@ module tb_hu_lane_tx;
     clear = 1'b0;
     expect_q.delete();
     for (int h = 0; h < NumHopIds; h++) pending[h] = 0;
-    poisons = poison_count;
+    poisons   = poison_count;
     ready_pct = 100;
     repeat (40) @(negedge clk);
     check(!rx_cut && !rx_mid, "half-sent packet not completed after clear");
@@ -720,8 +721,8 @@ module tb_hu_lane_tx;
   // the packet then ends with a poisoned zero beat unless that beat was its
   // last.
   task automatic phase_clear_hold(input bit mid_packet);
-    int count_of[NumHopIds];
-    int held_of [NumHopIds];
+    int count_of [NumHopIds];
+    int held_of  [NumHopIds];
     int discards;
     int poisons;
     ready_pct = mid_packet ? 100 : 0;
@@ -829,7 +830,8 @@ module tb_hu_lane_tx;
     link.recovery = 1'b1;
     model_unsync();
     @(negedge clk);
-    for (int h = 1; h < NumHopIds; h++) check(!egr.ded_ok[h], "ded_ok in the first cycle of Recovery");
+    for (int h = 1; h < NumHopIds; h++)
+      check(!egr.ded_ok[h], "ded_ok in the first cycle of Recovery");
     check(!egr.shared_ok, "shared_ok in the first cycle of Recovery");
     repeat (5) @(negedge clk);
     link.recovery = 1'b0;
