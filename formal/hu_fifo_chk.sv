@@ -54,7 +54,7 @@ module hu_fifo_chk #(
   else $error("fifo: out_valid wrong at count %0d", ref_count);
 
   a_order :
-  assert property (out_valid |-> out_data == ref_data[0])
+  assert property (out_valid |-> out_data === ref_data[0])
   else $error("fifo: head %0h, expected %0h", out_data, ref_data[0]);
 
   a_flush_empties :

@@ -9,6 +9,7 @@ bind hu_lane_tx_credit hu_lane_tx_credit_chk #(
     .rst              (rst),
     .clear            (clear),
     .link_up          (link_up),
+    .link_recovery    (link_recovery),
     .crec_q_valid     (crec_q_valid),
     .crec_q           (crec_q),
     .debit_valid      (debit_valid),

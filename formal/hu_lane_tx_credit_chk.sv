@@ -12,6 +12,7 @@ module hu_lane_tx_credit_chk
     input logic                         rst,
     input logic                         clear,
     input logic                         link_up,
+    input logic                         link_recovery,
     input logic                         crec_q_valid,
     input crec_t                        crec_q,
     input logic                         debit_valid,
@@ -38,6 +39,9 @@ module hu_lane_tx_credit_chk
   logic stale;
   logic delivered;
   logic [NumHopIds-1:0] rogue;
+  logic sync_busy;
+  logic [NumHopIds-1:0] hop_synced;
+  logic all_synced;
 
   sum_t shared_pipe;
   sum_t overdraft_sum;
@@ -47,7 +51,24 @@ module hu_lane_tx_credit_chk
 
   // A packet reaches the partner when its last beat is taken while the
   // credits are in step and it is not poisoned.
-  assign delivered = handover_valid && !self_refund_valid && synced;
+  assign delivered  = handover_valid && !self_refund_valid && synced;
+
+  // Resync state. SHARED_SET opens it, each HopID's first SYNC sets that
+  // HopID, and only then do its ADD and SET records count.
+  assign all_synced = &hop_synced[NumHopIds-1:1];
+
+  always_ff @(posedge clk) begin
+    if (rst || !link_up || link_recovery) begin
+      sync_busy  <= 1'b0;
+      hop_synced <= '0;
+    end else if (crec_q_valid && crec_q.op == CrecSharedSet) begin
+      sync_busy  <= 1'b1;
+      hop_synced <= '0;
+    end else if (crec_q_valid && sync_busy) begin
+      if (crec_q.op == CrecSync && crec_q.hopid != '0) hop_synced[crec_q.hopid] <= 1'b1;
+      if (crec_q.op == CrecSyncDone && all_synced) sync_busy <= 1'b0;
+    end
+  end
 
   // ghost counters
   always_ff @(posedge clk) begin
@@ -72,9 +93,12 @@ module hu_lane_tx_credit_chk
       end else begin
         logic hit_rec;
         logic hit_debit;
-        hit_rec   = crec_q_valid && (crec_q.hopid == hopid_t'(h));
-
+        logic first_sync;
+        logic counted;
+        hit_rec = crec_q_valid && (crec_q.hopid == hopid_t'(h));
         hit_debit = debit_valid && debit_hopid == hopid_t'(h);
+        first_sync = hit_rec && crec_q.op == CrecSync && sync_busy && !hop_synced[h];
+        counted = hit_rec && hop_synced[h];
 
         // a refund that finds nothing pending was written off by a link drop
         pend[h] <= clear ? '0 : pend[h] + sum_t'(hit_debit)
@@ -83,17 +107,16 @@ module hu_lane_tx_credit_chk
 
         // An ADD of more than the partner holds is the partner's fault, so
         // the balance of that HopID is not checked until its next SYNC.
-        if (hit_rec && crec_q.op == CrecSync) rogue[h] <= 1'b0;
-        else if (hit_rec && crec_q.op == CrecAdd && synced && sum_t'(crec_q.count) > owed[h])
+        if (first_sync) rogue[h] <= 1'b0;
+        else if (counted && crec_q.op == CrecAdd && sum_t'(crec_q.count) > owed[h])
           rogue[h] <= 1'b1;
 
-        if (hit_rec && crec_q.op == CrecSync) owed[h] <= sum_t'(crec_q.held);
+        if (first_sync) owed[h] <= sum_t'(crec_q.held);
         else
           owed[h] <= owed[h] + sum_t'(delivered && handover_hopid == hopid_t'(h))
-              - ((hit_rec && crec_q.op == CrecAdd && synced) ? sum_t'(crec_q.count) : '0);
+              - ((counted && crec_q.op == CrecAdd) ? sum_t'(crec_q.count) : '0);
 
-        if (hit_rec && crec_q.op == CrecSync) granted[h] <= sum_t'(crec_q.count);
-        if (hit_rec && crec_q.op == CrecSet && synced) granted[h] <= sum_t'(crec_q.count);
+        if (first_sync || (counted && crec_q.op == CrecSet)) granted[h] <= sum_t'(crec_q.count);
         if (crec_q_valid && crec_q.op == CrecSharedSet) granted[h] <= '0;
       end
     end
@@ -106,8 +129,8 @@ module hu_lane_tx_credit_chk
     for (int h = 0; h < NumHopIds; h++) begin
       if (credit[h] < 0) overdraft_sum = overdraft_sum - sum_t'(credit[h]);
       pend_bad[h] = (h != 0) && (sum_t'(pending[h]) != pend[h]);
-      conserve_bad[h] = (h != 0) && !rogue[h] && (sum_t'(credit[h]) + pend[h] + owed[h] != granted[h]);
-      above_bad[h] = (h != 0) && !rogue[h] && (sum_t'(credit[h]) > sum_t'(alloc[h]));
+      conserve_bad[h] = (h != 0) && hop_synced[h] && !rogue[h] && (sum_t'(credit[h]) + pend[h] + owed[h] != granted[h]);
+      above_bad[h] = (h != 0) && hop_synced[h] && !rogue[h] && (sum_t'(credit[h]) > sum_t'(alloc[h]));
     end
   end
 

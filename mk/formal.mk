@@ -8,6 +8,7 @@ FORMAL_PROOFS := \
   hu_xbar_ingress:grant \
   hu_xbar_ingress:progress \
   hu_path_tab:prove \
+  hu_buf_free:cells4 \
   hu_lane_tx_credit:lemmas \
   hu_lane_tx_credit:shared \
   hu_lane_tx_credit:balance \
@@ -18,7 +19,10 @@ FORMAL_SVA_TESTS := \
   dv/unit/xbar:contention \
   dv/unit/path_tab:random_1 \
   dv/unit/path_tab:unplug \
+  dv/unit/buf:lane_path_removal \
+  dv/unit/buf:proto_clear_reset \
   dv/unit/lane_tx:lane_tx_all \
+  dv/unit/lane_tx:lane_tx_sync_order \
   dv/unit/lane_tx:lane_tx_stale_refund \
   dv/top:ese_shared
 
