@@ -75,14 +75,14 @@ module hu_core
   // Upstream loss
   assign upstream_loss = |port_upstream_loss;
 
+  // The clear goes out in the cycle the link unit sees the loss, so nothing
+  // that arrives after it is taken. It is a short decode of registers, like a
+  // reset, and synthesis buffers its fan-out.
+  assign clear = upstream_loss;
+
   always_ff @(posedge clk) begin
-    if (rst) begin
-      upstream_loss_q <= 1'b0;
-      clear <= 1'b0;
-    end else begin
-      upstream_loss_q <= upstream_loss;
-      clear <= upstream_loss;
-    end
+    if (rst) upstream_loss_q <= 1'b0;
+    else upstream_loss_q <= upstream_loss;
   end
 
   // Links and lane adapters
