@@ -62,11 +62,13 @@ def main():
             config = config.replace(name, value)
         with open(os.path.join(work, f"proof.{kind}"), "w") as handle:
             handle.write(config)
-        result = subprocess.run([kind, "-f", "-d", os.path.join(work, kind), f"proof.{kind}"],
+        place = ["-d"] if kind == "eqy" else ["--prefix"]
+        result = subprocess.run([kind, "-f"] + place + [os.path.join(work, kind), f"proof.{kind}"],
                                 cwd=work, capture_output=True, text=True, errors="replace")
         with open(os.path.join(work, f"{kind}.log"), "w") as handle:
             handle.write(result.stdout + result.stderr)
-        proved = result.returncode == 0 and "DONE (PASS" in result.stdout
+        done = re.findall(r"DONE \((\w+)", result.stdout)
+        proved = result.returncode == 0 and done and all(state == "PASS" for state in done)
         print(f"{ident} {row['file']}:{number} {'equivalent' if proved else 'not proved'}",
               flush=True)
         failed += 0 if proved else 1
