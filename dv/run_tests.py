@@ -48,11 +48,19 @@ def collect(root):
 
 def run(test, sim, out, timeout):
     log_path = os.path.join(out, test["name"] + ".log")
-    command = [sim, test["files"], test["top"], test["seed"]] + test["plusargs"]
+    # random_init=MODULE starts MODULE's state from random values drawn from the seed
+    environment = dict(os.environ)
+    plusargs = []
+    for word in test["plusargs"]:
+        if word.startswith("random_init="):
+            environment["SIM_RANDOM_INIT"] = test["seed"] + ":" + word.split("=", 1)[1]
+        else:
+            plusargs.append(word)
+    command = [sim, test["files"], test["top"], test["seed"]] + plusargs
     start = time.time()
     try:
         result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                timeout=timeout, text=True, errors="replace")
+                                timeout=timeout, text=True, errors="replace", env=environment)
         text = result.stdout
         code = result.returncode
     except subprocess.TimeoutExpired as expired:
