@@ -20,6 +20,7 @@ module hu_cfg
     output rtr_ctl_t                  rtr,
     output adp_ctl_t                  adp_ctl    [  NumAdp],
     input  lane_state_e               lane_state [  NumAdp],
+    input  logic         [NumAdp-1:0] link_up,
     input  logic         [NumAdp-1:0] remote_term,
            hu_cnt_if.dst              cnt        [3*NumAdp],
 
@@ -233,6 +234,7 @@ module hu_cfg
         .rd_addr      (req.req_addr[3:0]),
         .rd_data      (adp_rd[a]),
         .lane_state   (lane_state[a]),
+        .link_up      (link_up[a]),
         .remote_term  (remote_term[a]),
         .ctl          (adp_ctl[a])
     );

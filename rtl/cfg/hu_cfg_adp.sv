@@ -21,6 +21,7 @@ module hu_cfg_adp
     output logic [31:0] rd_data,
 
     input  lane_state_e lane_state,
+    input  logic        link_up,
     input  logic        remote_term,
     output adp_ctl_t    ctl
 );
@@ -54,7 +55,6 @@ module hu_cfg_adp
   logic dhp_q;
   logic path_enable_q;
   logic u3_valid_q;
-  logic link_up;
   // Written words keep only their writable fields
   /* verilator lint_off UNUSEDSIGNAL */
   lane_cs1_t lane_view;
@@ -63,7 +63,6 @@ module hu_cfg_adp
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign defaults = rst || upstream_loss;
-  assign link_up = (lane_state == LsUp) || (lane_state == LsRecovery);
   assign lane_view = lane_cs1_t'(wr_data);
   assign port_view = port_cs1_t'(wr_data);
   assign usb3_view = usb3_cs1_t'(wr_data);

@@ -60,6 +60,7 @@ module hu_core
   rtr_ctl_t rtr;
   adp_ctl_t adp_ctl[NumAdp];
   lane_state_e lane_state[NumAdp];
+  logic [NumAdp-1:0] adp_link_up;
   logic [NumAdp-1:0] remote_term;
   logic [NumP-1:0] remove_paths;
   logic [NumP-1:0] port_upstream_loss;
@@ -186,6 +187,8 @@ module hu_core
     assign lane_state[Adp+1] = lane_state[Adp];
     assign adp_up[Adp] = link_st[p].up;
     assign adp_up[Adp+1] = 1'b0;
+    assign adp_link_up[Adp] = link_st[p].up;
+    assign adp_link_up[Adp+1] = link_st[p].up;
     assign remote_term[Adp] = 1'b0;
     assign remote_term[Adp+1] = 1'b0;
   end
@@ -281,6 +284,7 @@ module hu_core
     assign proto_ctl[k] = adp_ctl[Adp];
     assign lane_state[Adp] = LsDisabled;
     assign adp_up[Adp] = 1'b0;
+    assign adp_link_up[Adp] = 1'b0;
     assign remote_term[Adp] = proto_remote_term[k];
   end
 
@@ -327,6 +331,7 @@ module hu_core
       .rtr          (rtr),
       .adp_ctl      (adp_ctl),
       .lane_state   (lane_state),
+      .link_up      (adp_link_up),
       .remote_term  (remote_term),
       .cnt          (cnt),
       .upstream_loss(upstream_loss),
@@ -346,6 +351,7 @@ module hu_core
   assign cnt[2].set_kind = SetPackets;
   assign lane_state[0] = LsDisabled;
   assign adp_up[0] = 1'b0;
+  assign adp_link_up[0] = 1'b0;
   assign remote_term[0] = 1'b0;
 
   // Adapters with neither paths nor a buffer

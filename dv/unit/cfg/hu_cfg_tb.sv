@@ -21,6 +21,14 @@ module hu_cfg_tb
   rtr_ctl_t rtr;
   adp_ctl_t adp_ctl[NumAdp];
   lane_state_e lane_state[NumAdp];
+  logic [NumAdp-1:0] link_up;
+  logic [NumAdp-1:0] link_force = '0;
+
+  // The link pin follows the lane state, and a random test also raises it
+  // under Lane Disable, where Link Up must still show the pin
+  for (genvar a = 0; a < NumAdp; a++) begin : g_link
+    assign link_up[a] = (lane_state[a] inside {LsUp, LsRecovery}) || link_force[a];
+  end
   logic [NumAdp-1:0] remote_term = '0;
 
   hu_cfg_if req ();
@@ -49,6 +57,7 @@ module hu_cfg_tb
       .rtr          (rtr),
       .adp_ctl      (adp_ctl),
       .lane_state   (lane_state),
+      .link_up      (link_up),
       .remote_term  (remote_term),
       .cnt          (cnt),
       .upstream_loss(upstream_loss),
@@ -184,7 +193,7 @@ module hu_cfg_tb
       8: return lane ? 32'h0000_010A : (usb3 ? 32'h0000_0400 : 32'h0);
       9: return lane ? (32'(ls) << 27) : (usb3 ? 32'(remote_term[a]) : 32'h0);
       10: return lane ? 32'h0000_0600 : 32'h0;
-      11: return lane ? (32'(ls inside {3'd2, 3'd3}) << 31) : 32'h0;
+      11: return lane ? (32'(link_up[a]) << 31) : 32'h0;
       default: return 32'h0;
     endcase
   endfunction
@@ -551,6 +560,7 @@ module hu_cfg_tb
 
     // Dynamic read-only fields
     for (int a = 0; a < 8; a++) lane_state[a] = lane_state_e'($urandom_range(0, 3));
+    for (int a = 0; a < 8; a++) link_force[a] = (lane_state[a] == LsDisabled) && ($urandom_range(0, 1) == 1);
     if (IsDevice) lane_state[1] = LsUp;
     remote_term = 8'($urandom());
     repeat (2) @(posedge clk);
