@@ -180,7 +180,8 @@ Second review
      - Credit leak
      - After upstream loss the router pulses ``lr_req`` on every
        downstream port whose link stays up, so both ends resynchronize.
-     - Credit model; ``dev.loss_credits`` planned
+     - Credit model; ``dev.disconnect`` (``lr_req`` on both ports that
+       stay up and their resynchronization)
 
 Protocol models
 ===============
@@ -206,14 +207,14 @@ written, as counterexamples to the rules first drafted.
      - Credit inflation
      - The sender hands over no flow-controlled packet from the moment it
        sees Recovery or link down until SYNC_DONE.
-     - Credit model; ``dev.resync_pending`` planned
+     - Credit model; ``lane_tx.lane_tx_resync_hold``
    * - 18
      - The sender keeps its synced state until SHARED_SET arrives, so right
        after Recovery it schedules with stale credits and sends before the
        resynchronization.
      - Credit inflation
      - The sender leaves the synced state when ``link_recovery`` rises.
-     - Credit model; ``dev.resync_early`` planned
+     - Credit model; ``lane_tx.lane_tx_resync_hold``
    * - 19
      - Credit records of a resynchronization sequence cut by Link Recovery
        reach the sender after it has left the synced state, and a late
@@ -223,7 +224,7 @@ written, as counterexamples to the rules first drafted.
        SYNC_DONE only when every SYNC of the sequence was taken. The
        logical layer settles credit records like packets before it
        reports Recovery.
-     - Credit model; ``dev.resync_cut`` planned
+     - Credit model; ``lane_tx.lane_tx_sync_order``
    * - 20
      - The CM revalidates a path with a different Path Credits Allocated
        while cells of its old queue are still being flushed. The shared
@@ -233,4 +234,4 @@ written, as counterexamples to the rules first drafted.
      - Credit leak
      - Classification keeps the old allocation until the HopID holds no
        cell. SYNC and SET report the written value.
-     - Credit model (``credit_realloc``); ``dev.realloc_flush`` planned
+     - Credit model (``credit_realloc``); ``dev.revalid_shrink``

@@ -212,10 +212,10 @@ are these.
      - 15
      - Link Recovery with four of nine beats handed over; the tail is never sent and the packet is not charged twice
      - listed
-   * - ``dev.loss_credits``
+   * - ``dev.disconnect``
      - 16
-     - upstream loss with shared-credit packets in a downstream egress buffer; ``lr_req`` pulsed; pool intact after resync
-     - planned
+     - upstream loss with a downstream ready held low; ``lr_req`` pulsed on both ports that stay up and their resync ends with no cells held (shared-credit packets in the egress buffer at the loss are not forced yet)
+     - listed
 
 Model counterexamples
 ---------------------
@@ -229,22 +229,22 @@ Each counterexample that the protocol models found becomes a test.
      - Review
      - What it does and checks
      - Status
-   * - ``dev.resync_pending``
+   * - ``lane_tx.lane_tx_resync_hold``
      - 17
-     - packets in the egress buffer at Recovery; the logical layer takes beats at once after Recovery; no flow-controlled packet leaves before SYNC_DONE and the balance holds
-     - planned
-   * - ``dev.resync_early``
+     - packets held in the egress buffer through Recovery with the logical layer ready; no beat is offered until SYNC_DONE, HopID 0 included
+     - listed
+   * - ``lane_tx.lane_tx_resync_hold``
      - 18
-     - Recovery with flows eligible; nothing is scheduled between the rise of ``link_recovery`` and SYNC_DONE
-     - planned
-   * - ``dev.resync_cut``
+     - ``ded_ok`` and ``shared_ok`` are low from the first Recovery cycle until SYNC_DONE
+     - listed
+   * - ``lane_tx.lane_tx_sync_order``
      - 19
-     - Recovery during a resync sequence and a SYNC_DONE without its SYNCs; the sender stays unsynced until a whole sequence arrives
-     - planned
-   * - ``dev.realloc_flush``
+     - records out of sequence: a stray SYNC and SYNC_DONE while synced, the tail of a sequence cut by Recovery, SYNC_DONE before the last SYNC, a repeated SYNC, ADD and SET before a HopID's SYNC; the sender stays unsynced until a whole sequence arrives
+     - listed
+   * - ``dev.revalid_shrink``
      - 20
-     - revalidate a shared-using path with one more and one fewer cell while its old queue is still flushing; the pool is whole at quiescence
-     - planned
+     - revalidation with a smaller allocation; the credit balance holds at quiescence (a larger allocation while the old queue still flushes is not tested yet)
+     - listed
 
 
 Protocol models
