@@ -96,8 +96,17 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, state, test in pool.map(lambda r: run_one(r, args.sim, args.build, args.out), rows):
             waived = row.get("waiver", "")
+            proof = os.path.join("dv", "mutants", "eqy", row["id"])
             if state == "survived" and waived:
                 state = f"survived, waived: {waived}"
+            elif state == "survived" and (os.path.exists(proof + ".eqy") or os.path.exists(proof + ".sby")):
+                proved = subprocess.run([sys.executable, "dv/mutants/eqy/prove.py", row["id"], "--out",
+                                         os.path.join(args.out, "eqy")], capture_output=True, text=True)
+                if proved.returncode == 0:
+                    state = "survived, proved equivalent"
+                else:
+                    state = "survived, equivalence proof failed"
+                    survived += 1
             elif state != "killed":
                 survived += 1
             print(f"{row['id']} {row['file']}:{row['line']} {row['operator']:14s} {state} {test}",
