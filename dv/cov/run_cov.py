@@ -15,10 +15,15 @@ sys.path.insert(0, os.path.dirname(HERE))
 from run_tests import PASS_MARK, collect  # noqa: E402
 
 VERILATOR_OPTIONS = [
-    "--binary", "--timing", "--assert",
+    "--main", "--exe", "--timing", "--assert",
     "--coverage-line", "--coverage-user",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
 ]
+
+# gcc takes several times longer at -O1 than at -O0 on the very large
+# functions that the testbench initial blocks become, so files past this size
+# are compiled at -O0, while the design's own code keeps -O1 for run time
+LARGE_FILE = 3 << 20
 
 # Code that is not counted: checkers and the simulation models of the macros
 RTL_ROOT = "rtl/"
@@ -38,23 +43,53 @@ def log_tail(path, count=15):
 
 # Build and run
 
+def compile_makefile(folder, top, opt, large):
+    """Compile the models at opt, but each very large file at -O0."""
+    model = f"V{top}"
+    big = []
+    for name in sorted(os.listdir(folder)):
+        path = os.path.join(folder, name)
+        if name.endswith(".cpp") and os.path.getsize(path) > large:
+            big.append(name[:-len(".cpp")] + ".o")
+    path = os.path.join(folder, "coverage.mk")
+    with open(path, "w") as handle:
+        handle.write(f"include {model}.mk\n")
+        handle.write(f"OPT_FAST = {opt}\nOPT_SLOW = -O0\nOPT_GLOBAL = {opt}\n")
+        # The precompiled header holds the -O1 flags, so these take the plain one
+        for name in big:
+            handle.write(f"{name}: OPT_FAST = -O0\n")
+            handle.write(f"{name}: VK_PCH_I_FAST = -include {model}__pch.h\n")
+    return path, big
+
+
 def build(group, out, build_jobs, opt, timeout):
     folder = os.path.join(out, "obj", group["name"])
     log_path = os.path.join(out, "log", group["name"] + ".build.log")
-    command = ["verilator"] + VERILATOR_OPTIONS + [
-        "-MAKEFLAGS", f"OPT_FAST={opt} OPT_SLOW={opt} OPT_GLOBAL=-O1",
+    verilate = ["verilator"] + VERILATOR_OPTIONS + [
         "--top-module", group["top"], os.path.join(HERE, "coverage.vlt"), "-f", group["files"],
-        "--Mdir", folder, "--build-jobs", str(build_jobs)]
+        "--Mdir", folder]
     start = time.time()
+    code = 0
     with open(log_path, "w") as log:
-        log.write(" ".join(command) + "\n")
-        log.flush()
-        try:
-            code = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
-            log.write(f"\nrun_cov: build time-out after {timeout} s\n")
-            code = -1
+        for step in ("verilate", "compile"):
+            if step == "compile":
+                makefile, big = compile_makefile(folder, group["top"], opt, LARGE_FILE)
+                log.write(f"run_cov: at -O0 for size: {' '.join(big) or 'none'}\n")
+                command = ["make", "-C", folder, "-f", os.path.basename(makefile),
+                           f"-j{build_jobs}"]
+            else:
+                command = verilate
+            log.write(" ".join(command) + "\n")
+            log.flush()
+            remaining = max(1, timeout - (time.time() - start))
+            try:
+                code = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                                      timeout=remaining).returncode
+            except subprocess.TimeoutExpired:
+                log.write(f"\nrun_cov: build time-out after {timeout} s\n")
+                code = -1
+            if code != 0:
+                break
     binary = os.path.join(folder, "V" + group["top"])
     ok = code == 0 and os.path.exists(binary)
     return ok, binary, log_path, time.time() - start
@@ -369,9 +404,7 @@ def main():
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--build-jobs", type=int, default=2)
-    # The testbenches compile to a few very large functions, which take gcc
-    # several times longer at -O1 than the tests take to run at -O0
-    parser.add_argument("--opt", default="-O0", help="C++ optimization of the models")
+    parser.add_argument("--opt", default="-O1", help="C++ optimization of the models")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--build-timeout", type=int, default=1500)
     parser.add_argument("--only", default="")
