@@ -25,20 +25,31 @@ module hu_cfg_cnt
   localparam int unsigned SetKinds = 3;
   localparam int unsigned Sources = 3;
 
-  // The step is decoded from other units' registers and arrives late, so
-  // the increment of bits 31:2 is built from the counter alone, with a
-  // log-depth carry, and the step only picks the result.
+  localparam int unsigned Bytes = 4;
+
+  // Add a step of 0 to 3 with saturation. The step is decoded from other
+  // units' registers and arrives late, so it only adds into bits 1:0 and
+  // picks the incremented upper bits. We build that increment byte by byte,
+  // each byte carrying in when the bits below it are all ones, because
+  // synthesis flattened a 30-bit carry lookahead into one ripple chain.
   function automatic logic [31:0] sat_add(input logic [31:0] value, input logic [1:0] step);
-    logic [29:0] high;
-    logic [29:0] carry;
-    logic [ 2:0] low;
-    high  = value[31:2];
-    carry = {high[28:0], 1'b1};
-    for (int d = 1; d < 30; d = d * 2) carry = carry & ((carry << d) | 30'((1 << d) - 1));
+    logic [      2:0] low;
+    logic [     31:2] high;
+    logic [Bytes-1:0] ones;
+    logic             carry;
+    ones[0] = &value[7:2];
+    for (int b = 1; b < Bytes; b++) ones[b] = &value[8*b+:8];
+    high      = value[31:2];
+    high[7:2] = value[7:2] + 6'd1;
+    carry = ones[0];
+    for (int b = 1; b < Bytes; b++) begin
+      if (carry) high[8*b+:8] = value[8*b+:8] + 8'd1;
+      carry = carry && ones[b];
+    end
     low = 3'(value[1:0]) + 3'(step);
-    if (!low[2]) return {high, low[1:0]};
-    if (&high) return 32'hFFFF_FFFF;
-    return {high ^ carry, low[1:0]};
+    if (!low[2]) return {value[31:2], low[1:0]};
+    if (&value[31:2]) return 32'hFFFF_FFFF;
+    return {high, low[1:0]};
   endfunction
 
   if (Present) begin : g_counters
