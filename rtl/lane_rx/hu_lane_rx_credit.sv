@@ -173,11 +173,14 @@ module hu_lane_rx_credit #(
   hop_vec_t set_pick;
   hop_vec_t add_taken;
 
+  // Decide between SET and ADD from the candidate vectors themselves, which
+  // is shallower than testing the round-robin results, and mask with
+  // settled_q only here to keep its fan-out small.
   assign pick_ok = link_ok && synced_q && !rs_active_q && !resync_start && !clear;
   assign add_pick = rr_first(nonzero_q, add_above_q);
-  assign set_pick = rr_first(set_pending_q & {NumHopIds{settled_q}}, set_above_q);
-  assign take_set_pick = pick_ok && (set_pick != '0);
-  assign take_add_pick = pick_ok && !take_set_pick && (add_pick != '0);
+  assign set_pick = rr_first(set_pending_q, set_above_q);
+  assign take_set_pick = pick_ok && settled_q && (set_pending_q != '0);
+  assign take_add_pick = pick_ok && !take_set_pick && (nonzero_q != '0);
   assign add_taken = take_add_pick ? add_pick : '0;
 
   always_ff @(posedge clk) begin
@@ -195,7 +198,7 @@ module hu_lane_rx_credit #(
   end
 
   always_ff @(posedge clk) begin
-    b_hopid_q <= encode(take_set_pick ? set_pick : add_pick);
+    b_hopid_q <= take_set_pick ? encode(set_pick) : encode(add_pick);
   end
 
   // Return counters
