@@ -24,6 +24,8 @@ module hu_path_tab #(
   localparam int unsigned EntryBits = $bits(path_entry_t);
   localparam hopid_t LastHopId = hopid_t'(NumHopIds - 1);
 
+  typedef logic [NumHopIds-1:0] hop_vec_t;
+
   // Priority from the adapters at both ends of the path
   function automatic logic [2:0] path_priority(input adp_field_t out_adapter);
     adp_role_e in_role;
@@ -140,6 +142,9 @@ module hu_path_tab #(
   path_entry_t       s2_wdata_q;
   logic              s2_written_q;
   logic              s2_valid_q;
+  logic              s2_bypass_q;
+  logic              s2_hop0_q;
+  hop_vec_t          s2_select_q;
   path_entry_t       cfg_rdata;
 
   assign walk_issue = walk_active_q && !cfg.wr_valid && !cfg.rd_valid;
@@ -180,28 +185,32 @@ module hu_path_tab #(
     end
   end
 
+  // The write decode of the HopID and its test for zero are registered
+  // with the stage, because they drive every bit of both flop vectors.
   always_ff @(posedge clk) begin
-    s2_hopid_q <= s1_hopid;
-    s2_mask_q  <= cfg.wr_mask;
-    s2_wdata_q <= cfg.wr_entry;
+    s2_hopid_q  <= s1_hopid;
+    s2_hop0_q   <= (s1_hopid == '0);
+    s2_select_q <= hop_vec_t'(1) << s1_hopid;
+    s2_mask_q   <= cfg.wr_mask;
+    s2_wdata_q  <= cfg.wr_entry;
   end
 
   // The RAM read misses a commit made in the same cycle, so that commit is
-  // bypassed to the next stage.
-  logic        last_valid_q;
-  hopid_t      last_hopid_q;
+  // bypassed to the next stage. The HopID match is made in stage 1.
+  logic        same_hopid;
   path_entry_t last_entry_q;
+
+  assign same_hopid = commit && (commit_hopid == s1_hopid);
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
-      last_valid_q <= 1'b0;
+      s2_bypass_q <= 1'b0;
     end else begin
-      last_valid_q <= commit;
+      s2_bypass_q <= same_hopid;
     end
   end
 
   always_ff @(posedge clk) begin
-    last_hopid_q <= commit_hopid;
     last_entry_q <= commit_entry;
   end
 
@@ -215,8 +224,8 @@ module hu_path_tab #(
   // read, to keep the 128-way selects apart from the merge. The commit or
   // walk clear of the entry ahead lands at that same edge, so it is bypassed.
   always_ff @(posedge clk) begin
-    s2_written_q <= written_q[s1_hopid] || (commit && (commit_hopid == s1_hopid));
-    if (commit && (commit_hopid == s1_hopid)) s2_valid_q <= merged.dw1.valid;
+    s2_written_q <= written_q[s1_hopid] || same_hopid;
+    if (same_hopid) s2_valid_q <= merged.dw1.valid;
     else if (walk_clear && (s2_hopid_q == s1_hopid)) s2_valid_q <= 1'b0;
     else s2_valid_q <= valid_q[s1_hopid];
   end
@@ -224,7 +233,7 @@ module hu_path_tab #(
   always_comb begin
     current = DefaultEntry;
     if (s2_written_q) begin
-      current = (last_valid_q && last_hopid_q == s2_hopid_q) ? last_entry_q : cfg_rdata;
+      current = s2_bypass_q ? last_entry_q : cfg_rdata;
     end
     current.dw1.valid = s2_valid_q;
   end
@@ -236,7 +245,7 @@ module hu_path_tab #(
     merged = entry_clean(merged);
   end
 
-  assign commit = (s2_op_q == OpWrite) && (s2_hopid_q != '0);
+  assign commit = (s2_op_q == OpWrite) && !s2_hop0_q;
   assign commit_hopid = s2_hopid_q;
   assign commit_entry = merged;
   assign walk_clear = (s2_op_q == OpWalk) && current.dw1.valid;
@@ -247,11 +256,13 @@ module hu_path_tab #(
       valid_q   <= '0;
       written_q <= '0;
     end else begin
-      if (commit) begin
-        valid_q[commit_hopid]   <= merged.dw1.valid;
-        written_q[commit_hopid] <= 1'b1;
+      for (int h = 0; h < NumHopIds; h++) begin
+        if (commit && s2_select_q[h]) begin
+          valid_q[h]   <= merged.dw1.valid;
+          written_q[h] <= 1'b1;
+        end
+        if (walk_clear && s2_select_q[h]) valid_q[h] <= 1'b0;
       end
-      if (walk_clear) valid_q[s2_hopid_q] <= 1'b0;
     end
   end
 
@@ -295,7 +306,7 @@ module hu_path_tab #(
     end else begin
       ev_new_q <= merged;
     end
-    rd_entry_q <= (s2_hopid_q == '0) ? ControlEntry : current;
+    rd_entry_q <= s2_hop0_q ? ControlEntry : current;
   end
 
   assign ev.valid = ev_valid_q;
