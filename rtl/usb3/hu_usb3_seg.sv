@@ -80,6 +80,14 @@ module hu_usb3_seg
   logic commit;
   logic rollback;
 
+  // registered RAM writes
+  logic store_we_q;
+  logic [AddrBits-1:0] store_waddr_q;
+  beat_t store_wdata_q;
+  logic item_we_q;
+  logic [AddrBits-1:0] item_waddr_q;
+  item_t item_wdata_q;
+
   // committed item list
   logic [AddrBits-1:0] iw_ptr;
   logic [AddrBits-1:0] ir_ptr;
@@ -199,14 +207,35 @@ module hu_usb3_seg
     end
   end
 
+  // Both RAM writes are registered, because the input port arrives late in
+  // the cycle and the write enable and data reach all 128 entries. An item
+  // is counted only once its write has landed, and the reader starts at
+  // least two cycles later, so nothing reads an entry before it is written.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      store_we_q <= 1'b0;
+      item_we_q  <= 1'b0;
+    end else begin
+      store_we_q <= accept;
+      item_we_q  <= commit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    store_waddr_q <= wr_ptr[AddrBits-1:0];
+    store_wdata_q <= in_data;
+    item_waddr_q  <= iw_ptr;
+    item_wdata_q  <= {(item_start ? in_kind : w_kind), len_now};
+  end
+
   hu_ram_1r1w #(
       .Depth(StoreBeats),
       .Width(BeatBits)
   ) u_store (
       .clk  (clk),
-      .we   (accept),
-      .waddr(wr_ptr[AddrBits-1:0]),
-      .wdata(in_data),
+      .we   (store_we_q),
+      .waddr(store_waddr_q),
+      .wdata(store_wdata_q),
       .re   (issue_read),
       .raddr(issue_addr),
       .rdata(rdata)
@@ -223,9 +252,9 @@ module hu_usb3_seg
       .Width($bits(item_t))
   ) u_items (
       .clk  (clk),
-      .we   (commit),
-      .waddr(iw_ptr),
-      .wdata({(item_start ? in_kind : w_kind), len_now}),
+      .we   (item_we_q),
+      .waddr(item_waddr_q),
+      .wdata(item_wdata_q),
       .re   (info_re),
       .raddr(ir_ptr),
       .rdata(info_rdata)
@@ -247,7 +276,7 @@ module hu_usb3_seg
     end else begin
       if (commit) iw_ptr <= iw_ptr + 1'b1;
       if (info_re) ir_ptr <= ir_ptr + 1'b1;
-      items <= items + (AddrBits + 1)'(commit) - (AddrBits + 1)'(info_re);
+      items <= items + (AddrBits + 1)'(item_we_q) - (AddrBits + 1)'(info_re);
       info_pending <= info_re;
       next_valid <= next_avail && !next_take;
       next_item <= next_cur;
