@@ -77,6 +77,9 @@ module hu_usb3_rsm
 
   // output buffer
   in_t in_entry;
+  in_t fifo_head;
+  logic fifo_valid;
+  logic fifo_pop;
   in_t head;
   logic head_valid;
   logic head_pop;
@@ -177,13 +180,30 @@ module hu_usb3_rsm
       .in_valid (in_valid && !clear),
       .in_ready (in_ready),
       .in_data  (in_entry),
-      .out_valid(head_valid),
-      .out_ready(head_pop),
-      .out_data (head),
+      .out_valid(fifo_valid),
+      .out_ready(fifo_pop),
+      .out_data (fifo_head),
       .count    (in_count)
   );
 
-  assign room_ret = head_pop;
+  // Head register. The FIFO read mux is kept off the writer's decisions,
+  // which reach the side memory write in the same cycle.
+  assign fifo_pop = fifo_valid && (!head_valid || head_pop) && !clear;
+  assign room_ret = fifo_pop;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      head_valid <= 1'b0;
+    end else if (fifo_pop) begin
+      head_valid <= 1'b1;
+    end else if (head_pop) begin
+      head_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fifo_pop) head <= fifo_head;
+  end
 
   // ---------------------------------------------------------------------
   // Writer
