@@ -59,5 +59,7 @@ bind hu_xbar_sched hu_xbar_sched_chk #(
     .sl_busy     (sl_busy),
     .debit_valid (debit_valid),
     .refund_valid(refund_valid),
-    .req_valid   (req_valid)
+    .req_valid   (req_valid),
+    .k_valid     (k_valid),
+    .k_onehot    (k_onehot)
 );

@@ -22,7 +22,9 @@ module hu_xbar_sched_chk #(
     input logic [ NumSlots-1:0] sl_busy,
     input logic                 debit_valid,
     input logic                 refund_valid,
-    input logic                 req_valid
+    input logic                 req_valid,
+    input logic                 k_valid,
+    input logic [    Flows-1:0] k_onehot
 );
 
   localparam int unsigned MaxBeats = 8;
@@ -58,6 +60,11 @@ module hu_xbar_sched_chk #(
   // No credit is moved while discarding
   a_no_debit_discarding :
   assert property (@(posedge clk) disable iff (rst || clear) p_commit && discard |=> !debit_valid);
+
+  // The select reads the kill vector without k_valid
+  a_kill_onehot :
+  assert property (@(posedge clk) disable iff (rst || clear)
+      k_valid ? $onehot(k_onehot) : (k_onehot == '0));
 
   a_idle_in_reset :
   assert property (@(posedge clk) rst |=> !(debit_valid || refund_valid || req_valid));

@@ -196,7 +196,8 @@ module hu_xbar_sched
 
   // Select stage: level, then group from the start point. The previous
   // pick is killed here when it took the flow's last packet, because the
-  // vector was sampled before its count came down.
+  // vector was sampled before its count came down. The kill one-hot is zero
+  // unless k_valid, so k_valid itself stays off this path.
   logic [Flows-1:0] lvk[Levels];
   logic [Groups-1:0] gany[Levels];
   logic [Levels-1:0] lany;
@@ -212,7 +213,7 @@ module hu_xbar_sched
       group_t   gs;
       ingroup_t is;
       slice_t   slice;
-      lvk[p] = lv[p] & ~(k_valid ? k_onehot : '0);
+      lvk[p] = lv[p] & ~k_onehot;
       for (int g = 0; g < Groups; g++) gany[p][g] = |lvk[p][g*GroupW+:GroupW];
       lany[p] = |gany[p];
       gs = (Groups > 1) ? group_t'(start[p] >> InGroupBits) : '0;
@@ -323,7 +324,7 @@ module hu_xbar_sched
       s_mask <= sel_mask;
       k_valid <= p_commit && p_last;
       k_onehot <= '0;
-      k_onehot[p_flow] <= 1'b1;
+      if (p_commit && p_last) k_onehot[p_flow] <= 1'b1;
     end
   end
 
