@@ -14,6 +14,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.dirname(HERE))
 from run_tests import PASS_MARK, collect  # noqa: E402
 
+# Warnings are left to the lint target, so here they never stop a build
 VERILATOR_OPTIONS = [
     "--main", "--exe", "--timing", "--assert",
     "--coverage-line", "--coverage-user",
