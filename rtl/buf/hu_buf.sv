@@ -155,6 +155,7 @@ module hu_buf #(
   cell_t                                  req_head;
   logic                                   dq_valid;
   queue_t                                 dq_queue;
+  logic        [           NumQueues-1:0] dq_select;
   logic                                   dq_bad;
   logic                                   dq_seen;
   logic                                   dq_stale;
@@ -474,7 +475,7 @@ module hu_buf #(
           queue_count[q] <= '0;
         end else begin
           queue_count[q] <= queue_count[q] + CountBits'(admit && (sop_queue == queue_t'(q))) -
-              CountBits'(pop && (dq_queue == queue_t'(q)));
+              CountBits'(pop && dq_select[q]);
         end
       end
     end
@@ -485,12 +486,12 @@ module hu_buf #(
       if (admit && (sop_queue == queue_t'(q))) begin
         queue_tail[q] <= free_head;
         if ((queue_count[q] == '0) ||
-            (pop && (dq_queue == queue_t'(q)) && (queue_count[q] == CountBits'(1)))) begin
+            (pop && dq_select[q] && (queue_count[q] == CountBits'(1)))) begin
           queue_head[q] <= free_head;
-        end else if (pop && (dq_queue == queue_t'(q))) begin
+        end else if (pop && dq_select[q]) begin
           queue_head[q] <= pop_next;
         end
-      end else if (pop && (dq_queue == queue_t'(q))) begin
+      end else if (pop && dq_select[q]) begin
         queue_head[q] <= pop_next;
       end
     end
@@ -619,9 +620,12 @@ module hu_buf #(
     else dq_valid <= req_take || (dq_valid && !dq_done);
   end
 
+  // The queue is also kept one-hot, because it selects among every queue's
+  // count and head in the cycle of the pop.
   always_ff @(posedge clk) begin
     if (req_take) begin
       dq_queue <= req_queue;
+      dq_select <= NumQueues'(1) << req_queue;
       dq_bad   <= 32'(deq.req_queue) >= NumQueues;
       dq_cell  <= req_head;
       dq_seen  <= (queue_count[req_queue] != '0) && (IsLane || cell_done[req_head]);
@@ -640,9 +644,22 @@ module hu_buf #(
 
   // Protocol and control packets are linked before they are complete, so a
   // request that finds an incomplete head is early and is refused
-  assign dq_ok = dq_valid && !dq_bad && dq_seen && !dq_stale && path_valid[dq_queue] &&
-      (queue_count[dq_queue] != '0) && (queue_head[dq_queue] == dq_cell) &&
-      !(detach && (pev_queue == dq_queue));
+  logic  dq_path_valid;
+  logic  dq_count_nz;
+  cell_t dq_head;
+
+  always_comb begin
+    dq_path_valid = |(path_valid & dq_select);
+    dq_count_nz = 1'b0;
+    dq_head = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      dq_count_nz |= dq_select[q] && (queue_count[q] != '0);
+      dq_head |= queue_head[q] & {CellBits{dq_select[q]}};
+    end
+  end
+
+  assign dq_ok = dq_valid && !dq_bad && dq_seen && !dq_stale && dq_path_valid && dq_count_nz &&
+      (dq_head == dq_cell) && !(detach && (pev_queue == dq_queue));
   assign dq_discard = dq_ok && cell_done[dq_cell] && cell_poison[dq_cell];
   assign dq_grant = dq_ok && !dq_discard;
   assign dq_direct = dq_grant && direct_ready;
