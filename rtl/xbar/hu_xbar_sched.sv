@@ -133,7 +133,11 @@ module hu_xbar_sched
   group_t s_group;
   slice_t s_mask;
 
+  // k_valid is read only by the bound checker, which asserts the kill
+  // one-hot against it.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic k_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [Flows-1:0] k_onehot;
 
   flow_t cur[Levels];
