@@ -195,8 +195,6 @@ module hu_buf #(
   // Shared pool accounting
   logic                                   shared_dec_deq;
   logic                                   shared_dec_walk;
-  occ_t                                   occ_before_deq;
-  occ_t                                   occ_before_walk;
 
   //--------------------------------------------------------------------------
   // Input. A lane beat is classified in the cycle it arrives, because the
@@ -240,11 +238,18 @@ module hu_buf #(
     logic nfc_room;
     logic ded_room;
     logic shared_room;
+    logic [NumQueues-1:0] below_pca;
+
+    // Every queue is compared with its allocation before the HopID of the
+    // beat arrives, which is late in the cycle, so only a bit select follows.
+    always_comb begin
+      for (int q = 0; q < NumQueues; q++) below_pca[q] = occ[q] < occ_t'(pca[q]);
+    end
 
     // Cells left for the HopID 0 reserve stay out of reach of other paths
     assign reserve_ok = (32'(free_count) + 32'(occ[0])) > NfcCells;
     assign nfc_room = (32'(occ[0]) < NfcCells) && (free_count != '0);
-    assign ded_room = (occ[sop_queue] < occ_t'(pca[sop_queue])) && reserve_ok;
+    assign ded_room = below_pca[sop_queue] && reserve_ok;
     assign shared_room = path_ise[sop_queue] && (32'(shared_used) < PoolCells) && reserve_ok;
 
     always_comb begin
@@ -504,10 +509,12 @@ module hu_buf #(
         occ[q] <= '0;
       end
     end else begin
+      // The late admission only picks between two sums formed early
       for (int q = 0; q < NumQueues; q++) begin
-        occ[q] <= occ[q] + occ_t'(admit && (sop_queue == queue_t'(q))) -
-            occ_t'(dfree_valid && (dfree_queue == queue_t'(q))) -
+        occ_t freed;
+        freed = occ[q] - occ_t'(dfree_valid && (dfree_queue == queue_t'(q))) -
             occ_t'(wfree_valid && (wfree_queue == queue_t'(q)));
+        occ[q] <= (admit && (sop_queue == queue_t'(q))) ? occ_t'(freed + occ_t'(1)) : freed;
       end
     end
   end
@@ -762,14 +769,28 @@ module hu_buf #(
       .cell_b(wfree_cell)
   );
 
-  // Frees count as if applied after this cycle's admission, deq before walk
-  assign occ_before_deq = occ[dfree_queue] + occ_t'(admit && (sop_queue == dfree_queue));
-  assign occ_before_walk = occ[wfree_queue] + occ_t'(admit && (sop_queue == wfree_queue)) -
-      occ_t'(dfree_valid && (dfree_queue == wfree_queue));
+  // Frees count as if applied after this cycle's admission, deq before walk.
+  // Admission is decided late, so each free is compared against its
+  // allocation for both outcomes, and admit only picks the result.
+  logic deq_over_kept;
+  logic deq_over_admit;
+  logic walk_over_kept;
+  logic walk_over_admit;
+  logic walk_after_deq;
+  occ_t occ_deq;
+  occ_t occ_walk;
+
+  assign occ_deq = occ[dfree_queue];
+  assign walk_after_deq = dfree_valid && (dfree_queue == wfree_queue);
+  assign occ_walk = occ[wfree_queue] - occ_t'(walk_after_deq);
+  assign deq_over_kept = occ_deq > occ_t'(pca[dfree_queue]);
+  assign deq_over_admit = occ_t'(occ_deq + occ_t'(1)) > occ_t'(pca[dfree_queue]);
+  assign walk_over_kept = occ_walk > occ_t'(pca[wfree_queue]);
+  assign walk_over_admit = occ_t'(occ_walk + occ_t'(1)) > occ_t'(pca[wfree_queue]);
   assign shared_dec_deq = dfree_valid && (dfree_queue != '0) &&
-      (occ_before_deq > occ_t'(pca[dfree_queue]));
+      ((admit && (sop_queue == dfree_queue)) ? deq_over_admit : deq_over_kept);
   assign shared_dec_walk = wfree_valid && (wfree_queue != '0) &&
-      (occ_before_walk > occ_t'(pca[wfree_queue]));
+      ((admit && (sop_queue == wfree_queue)) ? walk_over_admit : walk_over_kept);
 
   always_ff @(posedge clk) begin
     if (rst || clear || !IsLane) begin
