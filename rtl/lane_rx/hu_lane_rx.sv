@@ -257,9 +257,11 @@ module hu_lane_rx #(
   assign ends_here = s3_eop_q || !next_follows;
   assign path_missing = !s3_entry_q.dw1.valid;
 
+  // The descriptor is read only with a valid first beat, so its select
+  // skips s3_valid_q, which already drives most of this stage.
   always_comb begin
     desc = desc_q;
-    if (start) begin
+    if (s3_sop_q) begin
       desc.pdf = s3_pdf_q;
       desc.suppid = s3_suppid_q;
       desc.len = s3_len_q;
