@@ -165,6 +165,7 @@ module hu_lane_rx_credit #(
   logic     b_valid_q;
   logic     b_set_q;
   hopid_t   b_hopid_q;
+  hop_vec_t b_onehot_q;
   hop_vec_t add_above_q;
   hop_vec_t set_above_q;
   hop_vec_t nonzero_q;
@@ -197,8 +198,10 @@ module hu_lane_rx_credit #(
     end
   end
 
+  // The pick is also kept one-hot, for the count select and the restart
   always_ff @(posedge clk) begin
-    b_hopid_q <= take_set_pick ? encode(set_pick) : encode(add_pick);
+    b_hopid_q  <= take_set_pick ? encode(set_pick) : encode(add_pick);
+    b_onehot_q <= take_set_pick ? set_pick : add_pick;
   end
 
   // Return counters
@@ -207,7 +210,13 @@ module hu_lane_rx_credit #(
   logic [7:0] b_count;
 
   assign take_add = b_valid_q && !b_set_q;
-  assign b_count  = b_set_q ? 8'(path_credits_q[b_hopid_q]) : count_q[b_hopid_q];
+
+  always_comb begin
+    b_count = '0;
+    for (int h = 0; h < NumHopIds; h++) begin
+      if (b_onehot_q[h]) b_count |= b_set_q ? 8'(path_credits_q[h]) : count_q[h];
+    end
+  end
 
   // A counter restarts when its count is taken by an ADD or when SYNC
   // samples the occupancy; this cycle's returns are kept either way.
@@ -223,7 +232,7 @@ module hu_lane_rx_credit #(
     inc_flush = cret.flush_valid ? (hop_vec_t'(1) << cret.flush_hopid) : '0;
     inc_drop = cret.drop_valid ? (hop_vec_t'(1) << cret.drop_hopid) : '0;
     inc_own = own_drop_valid ? (hop_vec_t'(1) << own_drop_hopid) : '0;
-    restart = (take_add ? (hop_vec_t'(1) << b_hopid_q) : '0) |
+    restart = (take_add ? b_onehot_q : '0) |
         (rs_issue ? (hop_vec_t'(1) << hopid_t'(rs_step_q)) : '0);
     for (int h = 0; h < NumHopIds; h++) begin
       logic [8:0] sum;
