@@ -2,7 +2,6 @@
 lemmas
 shared
 balance
-cutlate
 
 [options]
 lemmas: mode prove
@@ -10,20 +9,16 @@ shared: mode bmc
 shared: depth 14
 balance: mode bmc
 balance: depth 20
-cutlate: mode bmc
-cutlate: depth 14
 
 [engines]
 lemmas: abc pdr
 shared: abc bmc3
 balance: abc bmc3
-cutlate: smtbmc yices
 
 [script]
 lemmas: read_slang hu_pkg.sv hu_own_pkg.sv hu_lane_tx_credit.sv hu_lane_tx_credit_prop.sv --top hu_lane_tx_credit_prop -G Part=1
 shared: read_slang hu_pkg.sv hu_own_pkg.sv hu_lane_tx_credit.sv hu_lane_tx_credit_prop.sv --top hu_lane_tx_credit_prop -G Part=2
 balance: read_slang hu_pkg.sv hu_own_pkg.sv hu_lane_tx_credit.sv hu_lane_tx_credit_prop.sv --top hu_lane_tx_credit_prop -G Part=3
-cutlate: read_slang hu_pkg.sv hu_own_pkg.sv hu_lane_tx_credit.sv hu_lane_tx_credit_prop.sv --top hu_lane_tx_credit_prop -G CutBeforeSync=0 -G Part=3
 prep -top hu_lane_tx_credit_prop
 
 [files]

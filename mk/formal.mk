@@ -11,8 +11,7 @@ FORMAL_PROOFS := \
   hu_buf_free:cells4 \
   hu_lane_tx_credit:lemmas \
   hu_lane_tx_credit:shared \
-  hu_lane_tx_credit:balance \
-  hu_lane_tx_credit:cutlate:known
+  hu_lane_tx_credit:balance
 
 FORMAL_SVA_TESTS := \
   dv/unit/xbar:random_1 \

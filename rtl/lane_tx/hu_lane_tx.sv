@@ -161,6 +161,9 @@ module hu_lane_tx
   lane_beat_t fill_beat;
   logic tx_in_pkt;
   logic cut;
+  logic cut_now;
+  hopid_t pkt_hopid;
+  logic pkt_fc;
 
   // credits
   logic handover_valid;
@@ -498,6 +501,16 @@ module hu_lane_tx
     end
   end
 
+  // The packet on the lane, whose pending count Recovery releases
+  always_ff @(posedge clk) begin
+    if (accept && o_beat.sop) begin
+      pkt_hopid <= o_beat.hopid;
+      pkt_fc <= o_fc;
+    end
+  end
+
+  assign cut_now = link.up && link.recovery && tx_in_pkt && !cut;
+
   always_ff @(posedge clk) begin
     if (rst || !link.up || (clear && cut)) begin
       tx_in_pkt <= 1'b0;
@@ -522,9 +535,11 @@ module hu_lane_tx
   // ---------------------------------------------------------------------
   // Credits
 
-  assign handover_valid = ((accept && o_beat.eop) || (o_drop && cut && o_beat.eop && link.up
-      && (o_beat.epoch == epoch))) && o_fc;
-  assign handover_hopid = o_beat.hopid;
+  // A packet cut by Recovery stops being pending as Recovery starts, before
+  // the partner's SYNC counts what it holds. accept needs the link out of
+  // Recovery, so the two never meet.
+  assign handover_valid = (accept && o_beat.eop && o_fc) || (cut_now && pkt_fc);
+  assign handover_hopid = cut_now ? pkt_hopid : o_beat.hopid;
   assign self_refund_valid = accept && o_beat.eop && o_beat.poison && o_fc;
 
   hu_lane_tx_credit u_credit (
