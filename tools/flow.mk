@@ -6,3 +6,5 @@ ELAB_RUN := tools/elab.sh
 TOOL_VERSIONS := tools/versions.sh
 SYNTH_RUN := tools/synth.sh
 SIM_BUILD := tools/sim_build.sh
+SYNTH_REPORT := tools/synth_report.tcl
+SYNTH_TOOL := gatesyn
