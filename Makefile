@@ -9,7 +9,7 @@ TOP_device := hu_device_router
 OUT := build/flow
 JOBS ?= $(shell nproc)
 
-.PHONY: ci lint test elab mutants model synth tool-versions format clean
+.PHONY: ci lint test elab mutants model synth timing tool-versions format clean
 
 ci: lint test elab
 
@@ -43,6 +43,10 @@ synth:
 	  top=$$( [ $$b = host ] && echo $(TOP_host) || echo $(TOP_device) ); \
 	  $(SYNTH_RUN) rtl/$$b.f $$top $(OUT)/synth/$$b; \
 	done
+
+# Synthesis of the host build with its worst endpoints and paths
+timing:
+	$(SYNTH_TOOL) $(SYNTH_REPORT) rtl/host.f $(TOP_host) $(OUT)/timing
 
 tool-versions:
 	@$(TOOL_VERSIONS)
