@@ -633,9 +633,9 @@ module hu_buf #(
     if (req_take) begin
       dq_queue <= req_queue;
       dq_select <= NumQueues'(1) << req_queue;
-      dq_bad   <= 32'(deq.req_queue) >= NumQueues;
-      dq_cell  <= req_head;
-      dq_seen  <= (queue_count[req_queue] != '0) && (IsLane || cell_done[req_head]);
+      dq_bad <= 32'(deq.req_queue) >= NumQueues;
+      dq_cell <= req_head;
+      dq_seen <= (queue_count[req_queue] != '0) && (IsLane || cell_done[req_head]);
     end
   end
 

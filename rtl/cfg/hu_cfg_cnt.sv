@@ -41,7 +41,7 @@ module hu_cfg_cnt
     for (int b = 1; b < Bytes; b++) ones[b] = &value[8*b+:8];
     high      = value[31:2];
     high[7:2] = value[7:2] + 6'd1;
-    carry = ones[0];
+    carry     = ones[0];
     for (int b = 1; b < Bytes; b++) begin
       if (carry) high[8*b+:8] = value[8*b+:8] + 8'd1;
       carry = carry && ones[b];

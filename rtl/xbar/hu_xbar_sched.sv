@@ -322,11 +322,11 @@ module hu_xbar_sched
       k_valid  <= 1'b0;
       k_onehot <= '0;
     end else begin
-      s_valid <= !s_valid && sel_found;
-      s_level <= sel_level;
-      s_group <= sel_group;
-      s_mask <= sel_mask;
-      k_valid <= p_commit && p_last;
+      s_valid  <= !s_valid && sel_found;
+      s_level  <= sel_level;
+      s_group  <= sel_group;
+      s_mask   <= sel_mask;
+      k_valid  <= p_commit && p_last;
       k_onehot <= '0;
       if (p_commit && p_last) k_onehot[p_flow] <= 1'b1;
     end
