@@ -63,8 +63,10 @@ module hu_xbar_sched_chk #(
 
   // The select reads the kill vector without k_valid
   a_kill_onehot :
-  assert property (@(posedge clk) disable iff (rst || clear)
-      k_valid ? $onehot(k_onehot) : (k_onehot == '0));
+  assert property (@(posedge clk) disable iff (rst || clear) k_valid |-> $onehot(k_onehot));
+
+  a_kill_idle :
+  assert property (@(posedge clk) disable iff (rst || clear) !k_valid |-> k_onehot == '0);
 
   a_idle_in_reset :
   assert property (@(posedge clk) rst |=> !(debit_valid || refund_valid || req_valid));
