@@ -200,7 +200,6 @@ module hu_path_tab #(
   logic        same_hopid;
   path_entry_t last_entry_q;
 
-  assign same_hopid = commit && (commit_hopid == s1_hopid);
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
@@ -223,11 +222,39 @@ module hu_path_tab #(
   // Written and Valid of the entry are picked from the vectors with the RAM
   // read, to keep the 128-way selects apart from the merge. The commit or
   // walk clear of the entry ahead lands at that same edge, so it is bypassed.
+  // Each request's HopID looks up its own bits, because the request valids
+  // arrive late and should only choose among the results.
+  localparam int unsigned Sources = 4;
+
+  hopid_t               source_hopid   [Sources];
+  logic   [Sources-1:0] source_written;
+  logic   [Sources-1:0] source_valid;
+  logic   [Sources-1:0] source_same;
+  logic   [Sources-1:0] source_walked;
+  logic   [Sources-1:0] source_pick;
+
+  assign source_hopid[0] = cfg.wr_hopid;
+  assign source_hopid[1] = cfg.rd_hopid;
+  assign source_hopid[2] = walk_hopid_q;
+  assign source_hopid[3] = '0;
+  assign source_pick = {s1_op == OpNone, s1_op == OpWalk, s1_op == OpRead, s1_op == OpWrite};
+
+  always_comb begin
+    for (int i = 0; i < Sources; i++) begin
+      source_written[i] = written_q[source_hopid[i]];
+      source_valid[i]   = valid_q[source_hopid[i]];
+      source_same[i]    = commit && (commit_hopid == source_hopid[i]);
+      source_walked[i]  = walk_clear && (s2_hopid_q == source_hopid[i]);
+    end
+  end
+
+  assign same_hopid = |(source_same & source_pick);
+
   always_ff @(posedge clk) begin
-    s2_written_q <= written_q[s1_hopid] || same_hopid;
+    s2_written_q <= |((source_written | source_same) & source_pick);
     if (same_hopid) s2_valid_q <= merged.dw1.valid;
-    else if (walk_clear && (s2_hopid_q == s1_hopid)) s2_valid_q <= 1'b0;
-    else s2_valid_q <= valid_q[s1_hopid];
+    else if (|(source_walked & source_pick)) s2_valid_q <= 1'b0;
+    else s2_valid_q <= |(source_valid & source_pick);
   end
 
   always_comb begin
