@@ -260,7 +260,7 @@ def unit_of(path):
 # Exclusions
 
 def read_exclusions(path):
-    """Each line: file, lines (N, N-M, * or /regex/) and the reason."""
+    """Each line: file, lines (N, N-M, *, /regex/ or function:NAME) and the reason."""
     rules = []
     errors = []
     if not os.path.exists(path):
@@ -286,6 +286,17 @@ def excluded_lines(rule, sources):
     spec = rule["lines"]
     if spec == "*":
         return set(range(1, len(text) + 1))
+    if spec.startswith("function:"):
+        start = re.compile(r"\bfunction\b.*\b" + re.escape(spec[len("function:"):]) + r"\s*\(")
+        lines = set()
+        inside = False
+        for number, line in enumerate(text, 1):
+            inside = inside or bool(start.search(line))
+            if inside:
+                lines.add(number)
+                if re.search(r"\bendfunction\b", line):
+                    inside = False
+        return lines
     if spec.startswith("/") and spec.endswith("/") and len(spec) > 2:
         pattern = re.compile(spec[1:-1])
         return {number for number, line in enumerate(text, 1) if pattern.search(line)}
