@@ -479,8 +479,13 @@ module hu_buf #(
         if (detach && (pev_queue == queue_t'(q))) begin
           queue_count[q] <= '0;
         end else begin
-          queue_count[q] <= queue_count[q] + CountBits'(admit && (sop_queue == queue_t'(q))) -
-              CountBits'(pop && dq_select[q]);
+          // Push and pop are both late, so they pick among sums formed early
+          logic pushed;
+          logic popped;
+          pushed = admit && (sop_queue == queue_t'(q));
+          popped = pop && dq_select[q];
+          if (pushed && !popped) queue_count[q] <= queue_count[q] + CountBits'(1);
+          else if (popped && !pushed) queue_count[q] <= queue_count[q] - CountBits'(1);
         end
       end
     end
