@@ -432,14 +432,39 @@ module hu_usb3_rsm
     hold <= n_hold;
   end
 
+  // Both RAM writes are registered, because the writer's decisions take
+  // most of the cycle before the write enable reaches every entry. The
+  // reader sees a commit a cycle later, once its last write has landed.
+  logic store_we_q;
+  logic [PtrBits-2:0] store_waddr_q;
+  beat_t store_wdata_q;
+  side_t side_wdata_q;
+  ptr_t read_limit_q;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      store_we_q   <= 1'b0;
+      read_limit_q <= '0;
+    end else begin
+      store_we_q   <= wr_en;
+      read_limit_q <= commit_ptr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    store_waddr_q <= wr_addr;
+    store_wdata_q <= wr_data;
+    side_wdata_q  <= wr_side;
+  end
+
   hu_ram_1r1w #(
       .Depth(StoreBeats),
       .Width(BeatBits)
   ) u_store (
       .clk  (clk),
-      .we   (wr_en),
-      .waddr(wr_addr),
-      .wdata(wr_data),
+      .we   (store_we_q),
+      .waddr(store_waddr_q),
+      .wdata(store_wdata_q),
       .re   (re),
       .raddr(rd_ptr[PtrBits-2:0]),
       .rdata(rdata)
@@ -450,9 +475,9 @@ module hu_usb3_rsm
       .Width($bits(side_t))
   ) u_side (
       .clk  (clk),
-      .we   (wr_en),
-      .waddr(wr_addr),
-      .wdata(wr_side),
+      .we   (store_we_q),
+      .waddr(store_waddr_q),
+      .wdata(side_wdata_q),
       .re   (re),
       .raddr(rd_ptr[PtrBits-2:0]),
       .rdata(rside)
@@ -484,7 +509,7 @@ module hu_usb3_rsm
   // Link reader
 
   assign space = (out_count + 3'(f_valid)) < 3'(OutDepth);
-  assign re = (rd_ptr != commit_ptr) && space && !clear && !term_pending;
+  assign re = (rd_ptr != read_limit_q) && space && !clear && !term_pending;
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
