@@ -166,6 +166,7 @@ module hu_lane_rx_credit #(
   logic     b_set_q;
   hopid_t   b_hopid_q;
   hop_vec_t b_onehot_q;
+  hop_vec_t b_taken_q;
   hop_vec_t add_above_q;
   hop_vec_t set_above_q;
   hop_vec_t nonzero_q;
@@ -202,20 +203,25 @@ module hu_lane_rx_credit #(
   always_ff @(posedge clk) begin
     b_hopid_q  <= take_set_pick ? encode(set_pick) : encode(add_pick);
     b_onehot_q <= take_set_pick ? set_pick : add_pick;
+    b_taken_q  <= add_taken;
   end
 
   // Return counters
-  logic [7:0] count_q  [NumHopIds];
-  logic       take_add;
+  logic [7:0] count_q [NumHopIds];
   logic [7:0] b_count;
 
-  assign take_add = b_valid_q && !b_set_q;
-
   always_comb begin
-    b_count = '0;
+    logic [7:0] credits;
+    logic [7:0] count;
+    credits = '0;
+    count   = '0;
     for (int h = 0; h < NumHopIds; h++) begin
-      if (b_onehot_q[h]) b_count |= b_set_q ? 8'(path_credits_q[h]) : count_q[h];
+      if (b_onehot_q[h]) begin
+        credits |= 8'(path_credits_q[h]);
+        count |= count_q[h];
+      end
     end
+    b_count = b_set_q ? credits : count;
   end
 
   // A counter restarts when its count is taken by an ADD or when SYNC
@@ -228,12 +234,11 @@ module hu_lane_rx_credit #(
   hop_vec_t restart;
 
   always_comb begin
-    inc_deq = cret.deq_valid ? (hop_vec_t'(1) << cret.deq_hopid) : '0;
+    inc_deq   = cret.deq_valid ? (hop_vec_t'(1) << cret.deq_hopid) : '0;
     inc_flush = cret.flush_valid ? (hop_vec_t'(1) << cret.flush_hopid) : '0;
-    inc_drop = cret.drop_valid ? (hop_vec_t'(1) << cret.drop_hopid) : '0;
-    inc_own = own_drop_valid ? (hop_vec_t'(1) << own_drop_hopid) : '0;
-    restart = (take_add ? b_onehot_q : '0) |
-        (rs_issue ? (hop_vec_t'(1) << hopid_t'(rs_step_q)) : '0);
+    inc_drop  = cret.drop_valid ? (hop_vec_t'(1) << cret.drop_hopid) : '0;
+    inc_own   = own_drop_valid ? (hop_vec_t'(1) << own_drop_hopid) : '0;
+    restart   = b_taken_q | (rs_issue ? (hop_vec_t'(1) << hopid_t'(rs_step_q)) : '0);
     for (int h = 0; h < NumHopIds; h++) begin
       logic [8:0] sum;
       sum = (restart[h] ? 9'd0 : {1'b0, count_q[h]}) + 9'(inc_deq[h]) + 9'(inc_flush[h]) +
