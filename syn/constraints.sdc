@@ -12,3 +12,7 @@ set_input_delay -max $io_max -clock clk $data_inputs
 set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
+
+# The reset is not buffered until placement, so before placement only data
+# pins are timed
+set_false_path -from [get_ports rst]
