@@ -72,7 +72,8 @@ def main():
     existing = 0
     if os.path.exists(args.table):
         with open(args.table) as handle:
-            existing = sum(1 for line in handle if line.strip() and not line.startswith("#"))
+            rows = [line.split("\t")[0] for line in handle if line.strip() and not line.startswith("#")]
+            existing = max(int(r[1:]) for r in rows) if rows else 0
     rng = random.Random(args.seed)
     with open(args.table, "a") as handle:
         if existing == 0:
