@@ -16,30 +16,78 @@ one upstream USB3 adapter).
               hu_path_tab (per adapter)     hu_link (per USB4 port), counters, TMU registers
 ```
 
+## Features
+
+- Transport header with HEC check and single-bit correction ahead of the
+  path lookup, Length 00h as 256 bytes, padding removal and insertion.
+- 128 HopIDs per adapter in path tables that traffic never sees torn, with
+  path change events to every unit that keeps a copy.
+- 32 KiB of cells per lane adapter with per-HopID queues, dedicated
+  credits, a shared pool gated by ISE and ESE, cut-through for lane ingress
+  and a background flush of removed paths.
+- Crossbar with strict Priority then weighted round robin per egress,
+  credit debit and refund per decision, and room reservation per packet.
+- Credit grant records returned by HopID, resynchronization at link up and
+  after Link Recovery, Link Recovery requests on uncorrectable headers.
+- Control packets with CRC-32C, routing up, down and local, Read and Write
+  Requests of 1 to 60 DWs, a duplicate filter for retries, notifications
+  and Hot Plug Events with retransmission until acknowledged.
+- Router, adapter, path and counters configuration spaces, the TMU
+  capability with the HiFi values, a VSEC, the CM write restrictions and
+  the router state machine with reset to defaults on upstream loss.
+- USB3 Gen X tunneling with Start, Middle and End segmentation and
+  reassembly of data packets up to 1,024 bytes.
+- Host interface adapter (host build) with AXI4 descriptor rings, AXI4-Lite
+  registers and one interrupt. Register headers are in `sw/`.
+
+The specification is `doc/interface.rst`. The design review is
+`doc/design_review.rst`, the test plan `doc/test_plan.rst` and what is
+missing or failing `doc/known_issues.rst`.
+
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, one folder per unit; `host.f` and `device.f` list each build, `chk.f` the bound checkers |
+| `rtl/` | RTL, one folder per unit; `host.f` and `device.f` list each build |
 | `rtl/pkg/` | `hu_pkg` (standard layouts), `hu_own_pkg` (this router's own layouts), `hu_build_pkg` (adapter tables) |
 | `rtl/if/` | One interface with modports per unit boundary |
-| `dv/` | Unit testbenches (`dv/unit/`), top-level testbench and reference model (`dv/top/`, `dv/ref/`), test inputs (`dv/tests/`) |
-| `doc/` | Specification (`interface.rst`), design review, test plan, known issues |
+| `rtl/chk/` | Checker modules with the concurrent assertions, bound to the units |
+| `dv/unit/` | Unit testbenches with their own models |
+| `dv/ref/`, `dv/top/`, `dv/dev/` | Reference model and the top-level testbenches of both builds |
+| `dv/mutants/` | Mutant table, draw and run scripts, equivalence proofs |
+| `dv/cov/` | Line and branch coverage flow |
+| `formal/` | Proofs at reduced sizes |
 | `model/` | Protocol models in Murphi |
-| `syn/` | Constraints |
-| `sw/` | Register header for software |
-| `tools/` | Everything specific to the simulator, synthesis and layout tools |
+| `doc/` | Specification, design review, test plan, known issues |
+| `syn/` | Clock and port constraints |
+| `sw/` | Register headers for software |
+| `tools/` | Everything specific to the simulator and synthesis tools |
 
 ## Running
 
-The test command is `make ci`, which runs `make lint` (Verilator `-Wall`
-and slang on both builds), `make test` (every unit and top-level test on
-fixed seeds, with assertions on) and `make elab` (each build read as
-synthesis reads it, refusing latches, combinational loops, undriven and
-multiply driven nets). `make model` runs the protocol models and `make
-synth` synthesizes both builds; neither is part of CI. The tools behind
-each target are described in `tools/README.rst`.
+The test command is `make ci`. It runs `make lint` (Verilator `-Wall` and
+slang on both builds), `make test` (every unit and top-level test on fixed
+seeds with assertions on, some from a random start state), `make elab`
+(each build read as synthesis reads it, refusing latches, combinational
+loops, undriven and multiply driven nets), `make mutants` and `make formal`.
 
-## Status
+Outside CI, `make model` runs the protocol models, `make coverage` the
+coverage flow, `make synth` synthesizes both builds and `make timing`
+writes the host build's synthesis and timing reports. The tools behind each
+target are described in `tools/README.rst`.
 
-See `doc/known_issues.rst` for what is missing or failing.
+## Measured results
+
+| Figure | Target | Measured | Where |
+|---|---|---|---|
+| Idle header latency, lane ingress to lane egress | 14 cycles | 14 cycles | `make test` (`top.latency`, `dev.latency`) |
+| Throughput per USB4 port, 64 to 256-byte payloads, all ports loaded | 22.2 bytes/cycle (80 Gb/s) | 29.5 (host), 29.2 (device) | `make test` (`top.throughput`, `dev.throughput`) |
+| Throughput per USB4 port, 64-byte payloads | 22.2 bytes/cycle | 22.67 (host), 22.66 (device) | `make test` (`top.throughput_64`, `dev.throughput_64`) |
+| Header faults over all 32 bits, one- and two-bit | every one-bit fault delivered, every other dropped and counted | 100,000 injected, all as required | `make test` (`dev.hec_s1` to `dev.hec_s4`, `top.hec_100k`) |
+| Upstream disconnect, paths gone and buffers free | 300 cycles | last old beat 1 to 3 cycles after the loss, resync of the ports that stay up done after 155 cycles | `make test` (`dev.disconnect`) |
+| Weight 4 against Weight 1 | 4:1 | 4.00 | `make test` (`xbar.weights`) |
+| Line and branch coverage of the RTL | 90% | 98.2% of lines and 97.4% of branches over 174 tests; the target still fails (see `doc/known_issues.rst`) | `make coverage` |
+| Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | 26 killed, 2 proved equivalent, 2 waived as equivalent | `make mutants` |
+| Clock, slow corner | 2222 ps | met by synthesis's layout estimate (6 ps to spare); static timing of the unplaced netlist -552 ps | `make timing` |
+
+Place and route (`make pnr`) is not built yet.
