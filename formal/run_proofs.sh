@@ -4,11 +4,12 @@
 set -u
 out=$1
 shift
-mkdir -p "$out/pkg"
-
-# Reduced HopID count for the credit proof
-sed 's/NumHopIds = 128;/NumHopIds = 3;/' rtl/pkg/hu_pkg.sv >"$out/pkg/hu_pkg.sv"
-if ! grep -q 'NumHopIds = 3;' "$out/pkg/hu_pkg.sv"; then
+# Reduced HopID count for the credit and path table proofs, at the path
+# their .sby files name
+pkg=build/formal/pkg
+mkdir -p "$out" "$pkg"
+sed 's/NumHopIds = 128;/NumHopIds = 3;/' rtl/pkg/hu_pkg.sv >"$pkg/hu_pkg.sv"
+if ! grep -q 'NumHopIds = 3;' "$pkg/hu_pkg.sv"; then
   echo "formal: could not reduce NumHopIds in hu_pkg" >&2
   exit 1
 fi
