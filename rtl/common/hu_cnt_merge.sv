@@ -1,6 +1,6 @@
 // Merges the counter pulses of two sources into one. A pulse that meets
-// another on the same counter waits in a small backlog and goes out on a
-// later idle cycle, so no count is lost.
+// another on the same counter waits in a backlog of up to seven and goes out
+// on a later idle cycle; a pulse that finds the backlog full is lost.
 module hu_cnt_merge
   import hu_own_pkg::*;
 (
