@@ -2,7 +2,10 @@
 module hu_lane_tx_chk
   import hu_pkg::*;
 #(
-    parameter int unsigned BufBeats = 32
+    parameter int unsigned BufBeats   = 32,
+    parameter int unsigned CreditBits = 10,
+    parameter int unsigned PendBits   = 8,
+    parameter int unsigned SharedBits = 10
 ) (
     input logic clk,
     input logic rst,
@@ -29,12 +32,27 @@ module hu_lane_tx_chk
     input logic out_valid,
     input logic complete,
     input logic synced,
-    input logic all_hops_synced
+    input logic all_hops_synced,
+    input logic empty,
+    input logic staged,
+    input logic part_sent,
+    input logic credits_clear,
+    input logic signed [CreditBits-1:0] credit[NumHopIds],
+    input logic [PendBits-1:0] pending[NumHopIds],
+    input logic signed [SharedBits-1:0] shared_free
 );
 
   int   occupancy;
   logic egr_in_pkt;
   logic lane_in_pkt;
+  logic counters_zero;
+
+  always_comb begin
+    counters_zero = (shared_free == '0);
+    for (int h = 0; h < NumHopIds; h++) begin
+      if (credit[h] != '0 || pending[h] != '0) counters_zero = 1'b0;
+    end
+  end
 
   // beats the crossbar has put in and not had back
   always_ff @(posedge clk) begin
@@ -113,6 +131,20 @@ module hu_lane_tx_chk
   // a beat kept over a clear owes its zero beat
   a_complete_kept :
   assert property (@(posedge clk) disable iff (rst) complete |-> out_valid);
+
+  // status
+  a_empty :
+  assert property (@(posedge clk) disable iff (rst)
+      empty |-> count == '0 && !staged && !part_sent && !lane_valid);
+  a_empty_rises :
+  assert property (@(posedge clk) disable iff (rst)
+      count == '0 && !staged && !part_sent && !egr_valid |=> empty);
+  a_credits_clear :
+  assert property (@(posedge clk) disable iff (rst) credits_clear |-> counters_zero);
+  a_credits_clear_down :
+  assert property (@(posedge clk) disable iff (rst) !link_up |=> credits_clear);
+  a_status_reset :
+  assert property (@(posedge clk) rst |=> empty && credits_clear);
 
   a_lane_reset :
   assert property (@(posedge clk) rst |=> !lane_valid);

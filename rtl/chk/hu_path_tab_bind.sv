@@ -13,5 +13,8 @@ bind hu_path_tab hu_path_tab_chk u_path_tab_chk (
     .ev_valid     (ev.valid),
     .ev_hopid     (ev.hopid),
     .ev_old       (ev.old_entry),
-    .ev_new       (ev.new_entry)
+    .ev_new       (ev.new_entry),
+    .none_valid   (none_valid),
+    .valid_bits   (valid_q[hu_pkg::NumHopIds-1:1]),
+    .commit       (commit)
 );

@@ -1,19 +1,22 @@
 // Path table checker
 module hu_path_tab_chk (
-    input logic                clk,
-    input logic                rst,
-    input logic                clear,
-    input logic                look_req,
-    input hu_pkg::hopid_t      look_hopid,
-    input logic                look_valid,
-    input hu_pkg::path_entry_t look_entry,
-    input logic                wr_valid,
-    input logic                rd_valid,
-    input logic                rd_resp_valid,
-    input logic                ev_valid,
-    input hu_pkg::hopid_t      ev_hopid,
-    input hu_pkg::path_entry_t ev_old,
-    input hu_pkg::path_entry_t ev_new
+    input logic                                        clk,
+    input logic                                        rst,
+    input logic                                        clear,
+    input logic                                        look_req,
+    input hu_pkg::hopid_t                              look_hopid,
+    input logic                                        look_valid,
+    input hu_pkg::path_entry_t                         look_entry,
+    input logic                                        wr_valid,
+    input logic                                        rd_valid,
+    input logic                                        rd_resp_valid,
+    input logic                                        ev_valid,
+    input hu_pkg::hopid_t                              ev_hopid,
+    input hu_pkg::path_entry_t                         ev_old,
+    input hu_pkg::path_entry_t                         ev_new,
+    input logic                                        none_valid,
+    input logic                [hu_pkg::NumHopIds-1:1] valid_bits,
+    input logic                                        commit
 );
 
   import hu_pkg::*;
@@ -56,6 +59,19 @@ module hu_path_tab_chk (
   a_event_hopid :
   assert property (ev_valid |-> ev_hopid != '0)
   else $error("path table: event on HopID 0");
+
+  // None-valid status
+  a_none_valid :
+  assert property (none_valid |-> valid_bits == '0)
+  else $error("path table: none_valid with a valid path");
+
+  a_none_valid_rises :
+  assert property (valid_bits == '0 && !commit |=> none_valid)
+  else $error("path table: none_valid low after a cycle with no valid path and no commit");
+
+  a_none_valid_reset :
+  assert property (@(posedge clk) disable iff (1'b0) rst |=> none_valid)
+  else $error("path table: none_valid low after reset");
 
   a_event_clear :
   assert property (clear |=> !ev_valid)

@@ -19,7 +19,9 @@ module hu_lane_tx
     hu_lane_tx_if.src lane,
     hu_crec_if.dst crec,
     hu_link_if.user link,
-    hu_cnt_if.src cnt
+    hu_cnt_if.src cnt,
+    output logic empty,
+    output logic credits_clear
 );
 
   localparam int unsigned BufBeats = tx_buf_beats(Build, Adp);
@@ -174,6 +176,9 @@ module hu_lane_tx
 
   // counters
   logic [2:0] discard_owed;
+
+  // status
+  logic quiet;
   logic discard_event_seq;
   logic discard_event_out;
 
@@ -560,7 +565,8 @@ module hu_lane_tx
       .handover_hopid   (handover_hopid),
       .ded_ok           (ded_credit),
       .shared_ok        (egr.shared_ok),
-      .synced           (synced)
+      .synced           (synced),
+      .credits_clear    (credits_clear)
   );
 
   // HopID 0 needs no credit and waits only for Recovery to end
@@ -595,6 +601,20 @@ module hu_lane_tx
     cnt.err_inc = '0;
     cnt.err_inc[ErrLinkDiscard] = (discard_owed != '0);
     cnt.err_inc[ErrPoisoned] = accept && o_beat.eop && o_beat.poison && !o_beat.filler;
+  end
+
+  // ---------------------------------------------------------------------
+  // Empty status
+
+  // Nothing moves in a quiet unit without a new beat, so a quiet cycle
+  // without egr.valid leaves the next one quiet as well. The flag rises a
+  // cycle after the last beat leaves.
+  assign quiet = (count == '0) && !seq_in_pkt && !seq_tail && !f_valid && (out_fifo_count == '0)
+      && !o_valid && !complete && !tx_in_pkt && !cut;
+
+  always_ff @(posedge clk) begin
+    if (rst) empty <= 1'b1;
+    else empty <= quiet && !egr.valid;
   end
 
   assign cnt.set_valid = 1'b0;

@@ -27,7 +27,8 @@ module hu_lane_tx_credit
 
     output logic [NumHopIds-1:0] ded_ok,
     output logic                 shared_ok,
-    output logic                 synced
+    output logic                 synced,
+    output logic                 credits_clear
 );
 
   localparam int unsigned CreditBits = 10;
@@ -79,6 +80,9 @@ module hu_lane_tx_credit
   sync_e sync_state;
   logic [NumHopIds-1:0] hop_synced;
   logic all_synced;
+  logic [NumHopIds-1:0] entry_zero;
+  logic at_zero;
+  logic any_event;
 
   function automatic delta_t overdraft(input credit_t value);
     return (value < 0) ? -delta_t'(value) : '0;
@@ -252,6 +256,23 @@ module hu_lane_tx_credit
     for (int h = 1; h < NumHopIds; h++) ded_credit[h] = (credit[h] > 0);
     ded_credit[0] = 1'b0;
     for (int h = 1; h < NumHopIds; h++) ded_ok[h] = synced && ded_credit[h];
+  end
+
+  // Link-down status. Counters at zero stay there unless some event comes
+  // in, so the flag follows the state a cycle late on the way up and never
+  // on the way down.
+  always_comb begin
+    for (int h = 0; h < NumHopIds; h++) entry_zero[h] = (credit[h] == '0) && (pending[h] == '0);
+  end
+
+  assign at_zero = (&entry_zero) && (shared_free == '0) && (ev_delta_q[EvCrec] == '0)
+      && (ev_delta_q[EvRefund] == '0) && (ev_delta_q[EvSelf] == '0);
+  assign any_event = crec_q_valid || debit_valid || refund_valid || self_refund_valid
+      || handover_valid;
+
+  always_ff @(posedge clk) begin
+    if (rst || !link_up) credits_clear <= 1'b1;
+    else credits_clear <= at_zero && !any_event;
   end
 
   assign debit_shared = debit_valid && (debit_hopid != '0) && !ded_credit[debit_hopid];

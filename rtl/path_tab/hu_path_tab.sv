@@ -8,13 +8,14 @@ module hu_path_tab #(
     parameter hu_build_pkg::build_e Build = hu_build_pkg::BuildHost,
     parameter int unsigned Adp = 1
 ) (
-    input logic               clk,
-    input logic               rst,
-    input logic               clear,
-          hu_lookup_if.table_ lookup,
-          hu_ptcfg_if.table_  cfg,
-          hu_pathev_if.src    ev,
-    input logic               remove_all
+    input  logic               clk,
+    input  logic               rst,
+    input  logic               clear,
+           hu_lookup_if.table_ lookup,
+           hu_ptcfg_if.table_  cfg,
+           hu_pathev_if.src    ev,
+    input  logic               remove_all,
+    output logic               none_valid
 );
 
   import hu_pkg::*;
@@ -304,6 +305,13 @@ module hu_path_tab #(
       walk_active_q <= (walk_hopid_q != LastHopId);
       walk_hopid_q  <= walk_hopid_q + 7'd1;
     end
+  end
+
+  // Only a commit can set Valid, so a table with no valid path and no
+  // commit under way stays that way for the next cycle.
+  always_ff @(posedge clk) begin
+    if (rst || clear) none_valid <= 1'b1;
+    else none_valid <= (valid_q[NumHopIds-1:1] == '0) && !commit;
   end
 
   // Events and read responses

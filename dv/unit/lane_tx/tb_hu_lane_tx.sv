@@ -28,19 +28,23 @@ module tb_hu_lane_tx;
   hu_crec_if crec ();
   hu_link_if link ();
   hu_cnt_if cnt ();
+  logic empty;
+  logic credits_clear;
 
   hu_lane_tx #(
       .Build(BuildHost),
       .Adp  (Adp)
   ) dut (
-      .clk  (clk),
-      .rst  (rst),
+      .clk(clk),
+      .rst(rst),
       .clear(clear),
-      .egr  (egr),
-      .lane (lane),
-      .crec (crec),
-      .link (link),
-      .cnt  (cnt)
+      .egr(egr),
+      .lane(lane),
+      .crec(crec),
+      .link(link),
+      .cnt(cnt),
+      .empty(empty),
+      .credits_clear(credits_clear)
   );
 
   always #1 clk = !clk;
@@ -120,6 +124,12 @@ module tb_hu_lane_tx;
 
   function automatic bit model_all_synced();
     for (int h = 1; h < NumHopIds; h++) if (!hop_synced[h]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit model_at_zero();
+    if (shared_free != 0) return 1'b0;
+    for (int h = 1; h < NumHopIds; h++) if (credit[h] != 0 || pending[h] != 0) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -237,6 +247,8 @@ module tb_hu_lane_tx;
     check(egr.shared_ok == (synced && shared_free > 0), $sformatf(
           "%s: shared_ok %0b, model shared count %0d", where, egr.shared_ok, shared_free));
     check(egr.hold == (link.up && link.recovery), $sformatf("%s: hold", where));
+    check(credits_clear == model_at_zero(), $sformatf(
+          "%s: credits_clear %0b against the model", where, credits_clear));
     check(egr.discard == !link.up, $sformatf("%s: discard", where));
   endtask
 
@@ -447,7 +459,16 @@ module tb_hu_lane_tx;
       if (expect_q.size() == 0 && !lane.valid) quiet++;
       else quiet = 0;
     end
+    check(empty, "empty low with every packet sent");
   endtask
+
+  // An empty egress has returned all its room and shows nothing on the lane
+  always @(posedge clk) begin
+    if (!rst && empty) begin
+      check(room == RoomBeats && !lane.valid, $sformatf(
+            "empty with room %0d and lane valid %0b", room, lane.valid));
+    end
+  end
 
   // -----------------------------------------------------------------------
   // Link stand-in

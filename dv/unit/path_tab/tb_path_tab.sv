@@ -11,6 +11,7 @@ module tb_path_tab;
   localparam int unsigned Watchdog = 200000;
   localparam int unsigned LookupSlack = 3;
 
+  logic none_valid_of[NumDut];
   logic clk = 1'b0;
   logic rst = 1'b1;
   logic clear = 1'b0;
@@ -33,7 +34,8 @@ module tb_path_tab;
         .lookup    (lookup[d]),
         .cfg       (cfg[d]),
         .ev        (ev[d]),
-        .remove_all(remove_all)
+        .remove_all(remove_all),
+        .none_valid(none_valid_of[d])
     );
   end
 
@@ -300,6 +302,21 @@ module tb_path_tab;
     repeat (cycles) step();
   endtask
 
+  // none_valid against the model, once the table is quiet
+  task automatic check_none_valid(string where);
+    for (int d = 0; d < NumDut; d++) begin
+      bit any_valid;
+      any_valid = 1'b0;
+      for (int h = 1; h < NumHopIds; h++) any_valid |= model[d][h].dw1.valid;
+      checks++;
+      if (none_valid_of[d] !== !any_valid) begin
+        $error("table %0d: none_valid %0b %s, model has %s valid path", d, none_valid_of[d], where,
+               any_valid ? "a" : "no");
+        errors++;
+      end
+    end
+  endtask
+
   function automatic path_entry_t random_entry();
     path_entry_t e;
     e = {$urandom, $urandom};
@@ -403,6 +420,7 @@ module tb_path_tab;
     step();
     do_write(7'd10, 2'b10, e);
     settle(4);
+    check_none_valid("after the directed writes");
   endtask
 
   // Unplug walk: every valid entry loses Valid with one event, in order
@@ -417,6 +435,7 @@ module tb_path_tab;
       end
     end
     settle(4);
+    check_none_valid("before the unplug");
     for (int d = 0; d < NumDut; d++) begin
       for (int h = 1; h < NumHopIds; h++) begin
         if (model[d][h].dw1.valid) begin
@@ -432,6 +451,7 @@ module tb_path_tab;
     step();
     remove_all = 1'b1;
     settle(130);
+    check_none_valid("after the unplug walk");
     for (int h = 0; h < NumHopIds; h++) begin
       step();
       do_read(hopid_t'(h));
@@ -451,6 +471,8 @@ module tb_path_tab;
     step();
     clear = 1'b1;
     model_reset();
+    step();
+    check_none_valid("after clear");
     for (int h = 0; h < 48; h++) begin
       step();
       do_read(hopid_t'(h));
@@ -475,6 +497,7 @@ module tb_path_tab;
       if ($urandom_range(0, 3) != 0) do_lookup(random_hopid(spread));
     end
     settle(4);
+    check_none_valid("after random traffic");
   endtask
 
   initial begin
@@ -487,6 +510,7 @@ module tb_path_tab;
     rst   = 1'b0;
     cycle = 0;
     model_reset();
+    check_none_valid("after reset");
 
     if (mode == "directed") begin
       directed();
