@@ -451,8 +451,11 @@ SYNC_DONE           only while syncing and every HopID 1 to 127 is synced, the s
 
 The crossbar may schedule a flow on HopID h when the sender is synced and
 c(h) > 0 (``ded_ok``), or when its path has ESE set, the sender is synced
-and S > 0 (``shared_ok``). A debit and an ADD, SET or refund of the same
-HopID in the same cycle both apply. All of these operations commute, so the
+and S > 0 (``shared_ok``). ``shared_ok`` is also held low in the cycle a
+SET is applied and in the next one, while a deeper overdraft from that SET
+is still on its way into S, so no decision can spend a shared credit the SET
+has taken. A debit and an ADD, SET or refund of the same HopID in the same
+cycle both apply. All of these operations commute, so the
 order in which ADD and SET records of one HopID arrive does not matter.
 
 pending(h) counts packets of h that were debited but whose last beat the

@@ -34,5 +34,15 @@ bind hu_lane_tx hu_lane_tx_chk #(
     .credits_clear(credits_clear),
     .credit(u_credit.credit),
     .pending(u_credit.pending),
-    .shared_free(u_credit.shared_free)
+    .shared_free(u_credit.shared_free),
+    .shared_change(u_credit.ev_delta_q),
+    .debit_valid(egr.debit_valid),
+    .debit_hopid(egr.debit_hopid),
+    .ded_ok(egr.ded_ok),
+    .refund_valid(egr.refund_valid),
+    .refund_hopid(egr.refund_hopid),
+    .self_refund_valid(self_refund_valid),
+    .self_refund_hopid(o_beat.hopid),
+    .rec_valid(u_credit.crec_q_valid),
+    .rec(u_credit.crec_q)
 );

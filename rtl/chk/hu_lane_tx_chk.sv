@@ -1,6 +1,7 @@
 // Assertions of the lane egress
 module hu_lane_tx_chk
   import hu_pkg::*;
+  import hu_own_pkg::*;
 #(
     parameter int unsigned BufBeats   = 32,
     parameter int unsigned CreditBits = 10,
@@ -39,13 +40,27 @@ module hu_lane_tx_chk
     input logic credits_clear,
     input logic signed [CreditBits-1:0] credit[NumHopIds],
     input logic [PendBits-1:0] pending[NumHopIds],
-    input logic signed [SharedBits-1:0] shared_free
+    input logic signed [SharedBits-1:0] shared_free,
+    input logic signed [CreditBits:0] shared_change[3],
+    input logic debit_valid,
+    input hopid_t debit_hopid,
+    input logic [NumHopIds-1:0] ded_ok,
+    input logic refund_valid,
+    input hopid_t refund_hopid,
+    input logic self_refund_valid,
+    input hopid_t self_refund_hopid,
+    input logic rec_valid,
+    input crec_t rec
 );
 
-  int   occupancy;
+  int occupancy;
   logic egr_in_pkt;
   logic lane_in_pkt;
   logic counters_zero;
+  logic [NumHopIds-1:0] ded_ok_q;
+  logic shared_debit;
+  logic returned;
+  int shared_now;
 
   always_comb begin
     counters_zero = (shared_free == '0);
@@ -72,6 +87,18 @@ module hu_lane_tx_chk
     if (rst || !link_up || link_recovery) lane_in_pkt <= 1'b0;
     else if (lane_valid && lane_ready) lane_in_pkt <= !lane_eop;
   end
+
+  // Shared count with the changes still in its pipeline, as the credit
+  // rules define it
+  assign shared_now = int'(shared_free) + int'(shared_change[0]) + int'(shared_change[1])
+      + int'(shared_change[2]);
+
+  always_ff @(posedge clk) ded_ok_q <= ded_ok;
+
+  assign shared_debit = debit_valid && (debit_hopid != '0) && (credit[debit_hopid] <= 0);
+  assign returned = (rec_valid && (rec.op inside {CrecAdd, CrecSet}) && (rec.hopid == debit_hopid))
+      || (refund_valid && (refund_hopid == debit_hopid))
+      || (self_refund_valid && (self_refund_hopid == debit_hopid));
 
   // crossbar side
   a_room_bound :
@@ -131,6 +158,15 @@ module hu_lane_tx_chk
   // a beat kept over a clear owes its zero beat
   a_complete_kept :
   assert property (@(posedge clk) disable iff (rst) complete |-> out_valid);
+
+  // Packets outstanding on a HopID stay within its allocation plus the
+  // shared credits it holds. A debit past the allocation must find a shared
+  // credit free, with every applied SET counted, unless the crossbar decided
+  // on dedicated credit a cycle earlier or a grant of the HopID meets the
+  // debit in its cycle.
+  a_outstanding_within_credit :
+  assert property (@(posedge clk) disable iff (rst || !link_up)
+      shared_debit && !returned && !ded_ok_q[debit_hopid] |-> synced && shared_now > 0);
 
   // status
   a_empty :

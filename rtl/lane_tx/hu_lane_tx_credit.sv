@@ -83,6 +83,7 @@ module hu_lane_tx_credit
   logic [NumHopIds-1:0] entry_zero;
   logic at_zero;
   logic any_event;
+  logic set_shrink;
 
   function automatic delta_t overdraft(input credit_t value);
     return (value < 0) ? -delta_t'(value) : '0;
@@ -276,6 +277,11 @@ module hu_lane_tx_credit
   end
 
   assign debit_shared = debit_valid && (debit_hopid != '0) && !ded_credit[debit_hopid];
-  assign shared_ok = synced && (shared_free > 0);
+  // A SET that deepens an overdraft reaches the shared count two cycles
+  // after its record, so shared_ok is held low in the record's cycle and
+  // while the negative change is on its way. A crossbar decision in either
+  // cycle would otherwise spend a shared credit that the SET has taken.
+  assign set_shrink = rec_set || ev_delta_q[EvCrec][DeltaBits-1];
+  assign shared_ok = synced && (shared_free > 0) && !set_shrink;
 
 endmodule

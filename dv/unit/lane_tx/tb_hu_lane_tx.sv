@@ -919,6 +919,57 @@ module tb_hu_lane_tx;
     probe(23, "HopID 23 once drained");
   endtask
 
+  // A SET lowers the allocation of a path with packets outstanding, so the
+  // HopID runs into the shared pool and S falls below zero. From the SET on,
+  // a crossbar acting on shared_ok must find no shared credit it could
+  // spend, and S recovers only as the partner returns cells.
+  task automatic phase_set_shrink();
+    int loaded;
+    int spenders;
+    ready_pct = 100;
+    ese[31]   = 1'b1;
+    send_rec(CrecSet, 31, 0, 0);
+    loaded = credit[30] - 2;
+    for (int i = 0; i < loaded; i++) begin
+      debit(30);
+      xbar_send(random_pkt(30, $urandom_range(64, 1)), 1'b1);
+    end
+    spenders = 0;
+    while (shared_free > 2) begin
+      debit(31);
+      xbar_send(random_pkt(31, $urandom_range(32, 1)), 1'b1);
+      spenders++;
+    end
+    wait_drained();
+    compare_credits("loaded path before the SET");
+
+    send_rec(CrecSet, 30, alloc[30] - 5, 0);
+    check(shared_free < 0, $sformatf("model shared count %0d after the SET", shared_free));
+    for (int i = 0; i < 6; i++) begin
+      check(!egr.shared_ok, $sformatf(
+            "shared_ok high %0d cycles after a SET took the pool to %0d", i + 1, shared_free));
+      // the crossbar spends what shared_ok offers, so a wrong offer also
+      // reaches the checker
+      if (egr.shared_ok) begin
+        @(negedge clk);
+        debit(31);
+        refund(31);
+      end else begin
+        @(negedge clk);
+      end
+    end
+    compare_credits("after the SET under load");
+
+    send_rec(CrecAdd, 30, 3, 0);
+    compare_credits("overdraft of the lowered path returned");
+    check(egr.shared_ok, "shared_ok low once the pool is positive again");
+    send_rec(CrecAdd, 30, loaded - 3, 0);
+    send_rec(CrecAdd, 31, spenders, 0);
+    compare_credits("every packet of the loaded path returned");
+    probe(30, "HopID 30 after its allocation was lowered");
+    probe(31, "HopID 31 after the pool came back");
+  endtask
+
   initial begin
     string test;
     if (!$value$plusargs("test=%s", test)) test = "all";
@@ -943,6 +994,7 @@ module tb_hu_lane_tx;
     if (test == "stale_refund" || test == "all") phase_stale_refund();
     if (test == "sync_order" || test == "all") phase_sync_order();
     if (test == "resync_hold" || test == "all") phase_resync_hold();
+    if (test == "set_shrink" || test == "all") phase_set_shrink();
     if (test == "clear_hold_first" || test == "all") phase_clear_hold(1'b0);
     if (test == "clear_hold_inside" || test == "all") phase_clear_hold(1'b1);
 
