@@ -622,9 +622,15 @@ a change to an entry that stays invalid.
 
 When a downstream port is unplugged, the router clears Valid of every entry
 of that port's Lane 0 adapter, one entry per cycle in HopID order, with one
-path change event per entry that was valid. A configuration access to the
-table takes precedence and delays the walk by a cycle, so the walk takes 128
-cycles plus one per access. Other fields keep their values. Paths of other adapters that lead
+path change event per entry that was valid. The walk reads each entry for
+its event through the configuration copy when no configuration access is
+made, and through the lookup copy beside a configuration read. Valid of
+HopID h is clear at the end of cycle h + 1 after ``remove_all`` (entry 127
+in cycle 128), and its event follows a cycle later. Two cases delay the walk
+by a cycle each: a configuration write, whose event needs the same slot,
+and a cycle with both a configuration read and a lookup. The unplugged
+port's link is down, so its lane ingress makes no lookups, and back-to-back
+configuration reads keep the 128-cycle bound. Other fields keep their values. Paths of other adapters that lead
 to the unplugged port stay valid, and that egress discards what it is
 offered. After upstream loss all paths of all adapters are invalid at once
 and no events are emitted.

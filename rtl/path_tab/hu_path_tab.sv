@@ -3,7 +3,9 @@
 // read half of one-DW writes. Every write commits a whole entry to both
 // copies in one cycle, so a lookup sees an entry whole before or after it.
 // Valid and written live in flop vectors, so clear empties the table in one
-// cycle, and an unplug walks the entries clearing Valid one per cycle.
+// cycle, and an unplug walks the entries clearing Valid one per cycle. The
+// walk reads each entry for its event through whichever copy has a free read
+// port, so configuration reads do not hold it up.
 module hu_path_tab #(
     parameter hu_build_pkg::build_e Build = hu_build_pkg::BuildHost,
     parameter int unsigned Adp = 1
@@ -77,6 +79,13 @@ module hu_path_tab #(
   hopid_t                      commit_hopid;
   path_entry_t                 commit_entry;
 
+  // Unplug walk
+  logic                        walk_active_q;
+  hopid_t                      walk_hopid_q;
+  logic                        walk_issue;
+  logic                        walk_on_config;
+  logic                        walk_on_lookup;
+
   // Lookup copy
   logic                        look_req_q;
   logic                        look_hop0_q;
@@ -93,8 +102,8 @@ module hu_path_tab #(
       .we   (commit),
       .waddr(commit_hopid),
       .wdata(commit_entry),
-      .re   (lookup.req),
-      .raddr(lookup.hopid),
+      .re   (lookup.req || walk_on_lookup),
+      .raddr(lookup.req ? lookup.hopid : walk_hopid_q),
       .rdata(look_rdata)
   );
 
@@ -123,18 +132,13 @@ module hu_path_tab #(
   assign lookup.valid = look_req_q;
   assign lookup.entry = look_entry;
 
-  // Configuration stage 1: read the configuration copy. The unplug walker
-  // takes the cycles that configuration leaves free.
+  // Configuration stage 1: read the configuration copy
   typedef enum logic [1:0] {
     OpNone,
     OpRead,
-    OpWrite,
-    OpWalk
+    OpWrite
   } op_e;
 
-  logic              walk_active_q;
-  hopid_t            walk_hopid_q;
-  logic              walk_issue;
   op_e               s1_op;
   hopid_t            s1_hopid;
   op_e               s2_op_q;
@@ -148,20 +152,22 @@ module hu_path_tab #(
   hop_vec_t          s2_select_q;
   path_entry_t       cfg_rdata;
 
-  assign walk_issue = walk_active_q && !cfg.wr_valid && !cfg.rd_valid;
+  // The walk takes the configuration port when configuration leaves it free,
+  // and the lookup port beside a configuration read. A write stops it for
+  // the cycle, because the write's event needs the event slot.
+  assign walk_on_config = walk_active_q && !cfg.wr_valid && !cfg.rd_valid;
+  assign walk_on_lookup = walk_active_q && !cfg.wr_valid && cfg.rd_valid && !lookup.req;
+  assign walk_issue = walk_on_config || walk_on_lookup;
 
   always_comb begin
     s1_op = OpNone;
-    s1_hopid = '0;
+    s1_hopid = walk_hopid_q;
     if (cfg.wr_valid) begin
       s1_op = OpWrite;
       s1_hopid = cfg.wr_hopid;
     end else if (cfg.rd_valid) begin
       s1_op = OpRead;
       s1_hopid = cfg.rd_hopid;
-    end else if (walk_issue) begin
-      s1_op = OpWalk;
-      s1_hopid = walk_hopid_q;
     end
   end
 
@@ -173,7 +179,7 @@ module hu_path_tab #(
       .we   (commit),
       .waddr(commit_hopid),
       .wdata(commit_entry),
-      .re   (s1_op != OpNone),
+      .re   ((s1_op != OpNone) || walk_on_config),
       .raddr(s1_hopid),
       .rdata(cfg_rdata)
   );
@@ -220,42 +226,85 @@ module hu_path_tab #(
   logic        walk_clear;
   logic        changed;
 
+  // Walk stage 2
+  logic        walk_s2_q;
+  hopid_t      walk_s2_hopid_q;
+  logic        walk_s2_lookup_q;
+  logic        walk_s2_valid_q;
+  logic        walk_s2_written_q;
+  logic        walk_s2_bypass_q;
+  hop_vec_t    walk_s2_select_q;
+  path_entry_t walk_entry;
+
   // Written and Valid of the entry are picked from the vectors with the RAM
   // read, to keep the 128-way selects apart from the merge. The commit or
   // walk clear of the entry ahead lands at that same edge, so it is bypassed.
   // Each request's HopID looks up its own bits, because the request valids
   // arrive late and should only choose among the results.
-  localparam int unsigned Sources = 4;
+  localparam int unsigned Sources = 3;
 
   hopid_t               source_hopid   [Sources];
   logic   [Sources-1:0] source_written;
   logic   [Sources-1:0] source_valid;
   logic   [Sources-1:0] source_same;
-  logic   [Sources-1:0] source_walked;
-  logic   [Sources-1:0] source_pick;
+  logic   [        1:0] source_walked;
+  logic   [        1:0] source_pick;
 
   assign source_hopid[0] = cfg.wr_hopid;
   assign source_hopid[1] = cfg.rd_hopid;
   assign source_hopid[2] = walk_hopid_q;
-  assign source_hopid[3] = '0;
-  assign source_pick = {s1_op == OpNone, s1_op == OpWalk, s1_op == OpRead, s1_op == OpWrite};
+  assign source_pick = {s1_op == OpRead, s1_op == OpWrite};
 
   always_comb begin
     for (int i = 0; i < Sources; i++) begin
       source_written[i] = written_q[source_hopid[i]];
       source_valid[i]   = valid_q[source_hopid[i]];
       source_same[i]    = commit && (commit_hopid == source_hopid[i]);
-      source_walked[i]  = walk_clear && (s2_hopid_q == source_hopid[i]);
     end
   end
 
-  assign same_hopid = |(source_same & source_pick);
+  // configuration requests only, as the walk has its own stage
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      source_walked[i] = walk_clear && (walk_s2_hopid_q == source_hopid[i]);
+    end
+  end
+
+  assign same_hopid = |(source_same[1:0] & source_pick);
 
   always_ff @(posedge clk) begin
-    s2_written_q <= |((source_written | source_same) & source_pick);
+    s2_written_q <= |((source_written[1:0] | source_same[1:0]) & source_pick);
     if (same_hopid) s2_valid_q <= merged.dw1.valid;
-    else if (|(source_walked & source_pick)) s2_valid_q <= 1'b0;
-    else s2_valid_q <= |(source_valid & source_pick);
+    else if (|(source_walked[1:0] & source_pick)) s2_valid_q <= 1'b0;
+    else s2_valid_q <= |(source_valid[1:0] & source_pick);
+  end
+
+  // The walk reads HopIDs in rising order, so it never meets its own clear.
+  // A commit to the entry it reads is bypassed, as for configuration.
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      walk_s2_q <= 1'b0;
+    end else begin
+      walk_s2_q <= walk_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    walk_s2_hopid_q   <= walk_hopid_q;
+    walk_s2_select_q  <= hop_vec_t'(1) << walk_hopid_q;
+    walk_s2_lookup_q  <= walk_on_lookup;
+    walk_s2_written_q <= source_written[2] || source_same[2];
+    walk_s2_bypass_q  <= source_same[2];
+    walk_s2_valid_q   <= source_same[2] ? merged.dw1.valid : source_valid[2];
+  end
+
+  always_comb begin
+    walk_entry = DefaultEntry;
+    if (walk_s2_written_q) begin
+      if (walk_s2_bypass_q) walk_entry = last_entry_q;
+      else walk_entry = walk_s2_lookup_q ? look_rdata : cfg_rdata;
+    end
+    walk_entry.dw1.valid = walk_s2_valid_q;
   end
 
   always_comb begin
@@ -276,7 +325,7 @@ module hu_path_tab #(
   assign commit = (s2_op_q == OpWrite) && !s2_hop0_q;
   assign commit_hopid = s2_hopid_q;
   assign commit_entry = merged;
-  assign walk_clear = (s2_op_q == OpWalk) && current.dw1.valid;
+  assign walk_clear = walk_s2_q && walk_s2_valid_q;
   assign changed = (current != merged) && (current.dw1.valid || merged.dw1.valid);
 
   always_ff @(posedge clk) begin
@@ -289,7 +338,7 @@ module hu_path_tab #(
           valid_q[h]   <= merged.dw1.valid;
           written_q[h] <= 1'b1;
         end
-        if (walk_clear && s2_select_q[h]) valid_q[h] <= 1'b0;
+        if (walk_clear && walk_s2_select_q[h]) valid_q[h] <= 1'b0;
       end
     end
   end
@@ -332,14 +381,18 @@ module hu_path_tab #(
     end
   end
 
+  // A write and a walk clear never share a cycle, since the walk does not
+  // issue beside a write.
   always_ff @(posedge clk) begin
-    ev_hopid_q <= s2_hopid_q;
-    ev_old_q   <= current;
-    if (s2_op_q == OpWalk) begin
-      ev_new_q <= current;
+    if (walk_clear) begin
+      ev_hopid_q <= walk_s2_hopid_q;
+      ev_old_q <= walk_entry;
+      ev_new_q <= walk_entry;
       ev_new_q.dw1.valid <= 1'b0;
     end else begin
-      ev_new_q <= merged;
+      ev_hopid_q <= s2_hopid_q;
+      ev_old_q   <= current;
+      ev_new_q   <= merged;
     end
     rd_entry_q <= s2_hop0_q ? ControlEntry : current;
   end

@@ -10,6 +10,12 @@ module tb_path_tab;
   localparam int unsigned DutAdp[NumDut] = '{1, 5, 6};
   localparam int unsigned Watchdog = 200000;
   localparam int unsigned LookupSlack = 3;
+  // The walk clears Valid of HopID h by the end of cycle h + 1 after
+  // remove_all when nothing stalls it, so the whole table is clear within
+  // 128 cycles. Its event leaves a cycle later and is checked here at the
+  // next falling edge.
+  localparam int unsigned WalkEventLag = 3;
+  localparam int unsigned WalkBound = 128;
 
   logic none_valid_of[NumDut];
   logic clk = 1'b0;
@@ -105,14 +111,25 @@ module tb_path_tab;
     int unsigned due;
     hopid_t      hopid;
     path_entry_t entry[NumDut];
+    bit          either;
+    path_entry_t prior[NumDut];
   } read_t;
 
-  read_t expect_rd[$];
+  // Unplug walk under way: reads of an entry it has not reached yet may
+  // still see it valid, and its events must keep to the bound
+  bit          walking = 1'b0;
+  int unsigned walk_start;
+  path_entry_t walk_prior      [NumDut] [NumHopIds];
+  int unsigned walk_last_event;
+  int unsigned walk_stalls;
+
+  read_t       expect_rd       [     $];
 
   typedef struct {
     int unsigned due;
     hopid_t      hopid;
     int unsigned asked;
+    bit          either;
   } look_t;
 
   look_t expect_look[$];
@@ -206,14 +223,18 @@ module tb_path_tab;
     rd_hopid = h;
     r.due = cycle + 2;
     r.hopid = h;
-    for (int d = 0; d < NumDut; d++) r.entry[d] = model[d][h];
+    r.either = walking;
+    for (int d = 0; d < NumDut; d++) begin
+      r.entry[d] = model[d][h];
+      r.prior[d] = walk_prior[d][h];
+    end
     expect_rd.push_back(r);
   endtask
 
   task automatic do_lookup(hopid_t h);
     look_req   = 1'b1;
     look_hopid = h;
-    expect_look.push_back('{cycle + 1, h, cycle});
+    expect_look.push_back('{cycle + 1, h, cycle, walking});
   endtask
 
   // A lookup may see any whole version current within the last few cycles.
@@ -239,6 +260,15 @@ module tb_path_tab;
         end else begin
           event_t e;
           e = expect_ev[d].pop_front();
+          if (walking) begin
+            walk_last_event = cycle;
+            if (cycle - walk_start > int'(e.hopid) + WalkEventLag + walk_stalls) begin
+              $error(
+                  "table %0d: walk event of HopID %0d came %0d cycles after remove_all, %0d stalls",
+                  d, e.hopid, cycle - walk_start, walk_stalls);
+              errors++;
+            end
+          end
           if (e.hopid != out_ev_hopid[d] || e.old_entry != out_ev_old[d] ||
               e.new_entry != out_ev_new[d]) begin
             $error("table %0d: event HopID %0d old %h new %h, expected HopID %0d old %h new %h", d,
@@ -255,7 +285,8 @@ module tb_path_tab;
       r = expect_rd.pop_front();
       for (int d = 0; d < NumDut; d++) begin
         checks++;
-        if (!out_rd_valid[d] || out_rd_entry[d] != r.entry[d]) begin
+        if (!out_rd_valid[d] ||
+            (out_rd_entry[d] != r.entry[d] && !(r.either && out_rd_entry[d] == r.prior[d]))) begin
           $error("table %0d: read of HopID %0d gave valid %0b entry %h, expected %h", d, r.hopid,
                  out_rd_valid[d], out_rd_entry[d], r.entry[d]);
           errors++;
@@ -275,7 +306,9 @@ module tb_path_tab;
       l = expect_look.pop_front();
       for (int d = 0; d < NumDut; d++) begin
         checks++;
-        if (!out_look_valid[d] || !lookup_ok(d, l.hopid, l.asked, out_look_entry[d])) begin
+        if (!out_look_valid[d] || (!lookup_ok(
+                d, l.hopid, l.asked, out_look_entry[d]
+            ) && !(l.either && out_look_entry[d] == walk_prior[d][l.hopid]))) begin
           $error("table %0d: lookup of HopID %0d gave valid %0b entry %h, model %h", d, l.hopid,
                  out_look_valid[d], out_look_entry[d], model[d][l.hopid]);
           errors++;
@@ -459,6 +492,70 @@ module tb_path_tab;
     settle(4);
   endtask
 
+  // Unplug walk under back-to-back configuration reads of the same table.
+  // The walk has the lookup copy to itself beside a read, so it keeps to
+  // one entry per cycle. With lookups as well, every cycle that carries a
+  // read and a lookup costs it one cycle.
+  task automatic unplug_under_reads(bit with_lookups);
+    path_entry_t e;
+    for (int h = 1; h < NumHopIds; h++) begin
+      if ($urandom_range(0, 1) == 0) begin
+        e = random_entry();
+        e.dw1.valid = 1'b1;
+        step();
+        do_write(hopid_t'(h), 2'b11, e);
+      end
+    end
+    settle(4);
+    check_none_valid("before the unplug under reads");
+    for (int d = 0; d < NumDut; d++) begin
+      for (int h = 0; h < NumHopIds; h++) begin
+        walk_prior[d][h] = model[d][h];
+        if (h != 0 && model[d][h].dw1.valid) begin
+          path_entry_t n;
+          n = model[d][h];
+          n.dw1.valid = 1'b0;
+          expect_ev[d].push_back('{hopid_t'(h), model[d][h], n});
+          model[d][h] = n;
+          history[d][h].push_back('{cycle, n});
+        end
+      end
+    end
+    step();
+    remove_all = 1'b1;
+    walking = 1'b1;
+    walk_start = cycle;
+    walk_last_event = cycle;
+    walk_stalls = 0;
+    do_read(random_hopid(127));
+    for (int i = 0; i < WalkBound + 8; i++) begin
+      step();
+      do_read(random_hopid(127));
+      if (with_lookups && (i % 3 == 0)) begin
+        do_lookup(random_hopid(127));
+        walk_stalls++;
+      end
+    end
+    for (int i = 0; i < walk_stalls; i++) begin
+      step();
+      do_read(random_hopid(127));
+    end
+    walking = 1'b0;
+    settle(3);
+    checks++;
+    if (walk_last_event - walk_start + 1 > WalkBound + WalkEventLag + walk_stalls) begin
+      $error("walk cleared its last entry %0d cycles after remove_all, bound %0d with %0d stalls",
+             walk_last_event - walk_start + 1 - WalkEventLag, WalkBound, walk_stalls);
+      errors++;
+    end
+    check_none_valid("after the unplug under reads");
+    for (int h = 0; h < NumHopIds; h++) begin
+      step();
+      do_read(hopid_t'(h));
+    end
+    settle(4);
+  endtask
+
   // Upstream loss: everything returns to its default at once, silently
   task automatic flush_all();
     path_entry_t e;
@@ -518,6 +615,10 @@ module tb_path_tab;
       unplug();
       random_traffic(500, 20);
       unplug();
+    end else if (mode == "unplug_reads") begin
+      unplug_under_reads(1'b0);
+      random_traffic(300, 20);
+      unplug_under_reads(1'b1);
     end else if (mode == "clear") begin
       flush_all();
       random_traffic(300, 10);
