@@ -631,6 +631,13 @@ the detached cells in the background, one per cycle. A packet already being
 read finishes. Each freed packet is counted as NoPath at the buffer's
 adapter and its credit is returned.
 
+Each buffer drives ``empty`` high when every cell of its store is free, no
+detached cell waits for the walker and no packet is being written or read.
+The flag comes from a register and looks ahead only at requests and beats
+that are already offered, so it can rise a cycle or two after the store
+drains but never stays high once a packet is taken. It is high after reset
+and after clear.
+
 Control packets
 ===============
 

@@ -8,16 +8,17 @@ module hu_buf #(
     parameter hu_build_pkg::build_e Build = hu_build_pkg::BuildHost,
     parameter int unsigned Adp = 1
 ) (
-    input logic             clk,
-    input logic             rst,
-    input logic             clear,
-          hu_enq_if.dst     enq,
-          hu_enqev_if.src   enqev,
-          hu_deq_if.buffer  deq,
-          hu_pkt_if.src     rd,
-          hu_pathev_if.dst  pathev,
-          hu_cret_if.buffer cret,
-          hu_cnt_if.src     cnt
+    input  logic             clk,
+    input  logic             rst,
+    input  logic             clear,
+           hu_enq_if.dst     enq,
+           hu_enqev_if.src   enqev,
+           hu_deq_if.buffer  deq,
+           hu_pkt_if.src     rd,
+           hu_pathev_if.dst  pathev,
+           hu_cret_if.buffer cret,
+           hu_cnt_if.src     cnt,
+    output logic             empty
 );
 
   import hu_pkg::*;
@@ -179,6 +180,7 @@ module hu_buf #(
   logic        [                     1:0] unused_gq_count;
   logic        [DescRamBits-DescBits-1:0] unused_desc_pad;
   cell_t                                  look_cell;
+  logic                                   rd_busy;
   logic                                   rd_free_valid;
   cell_t                                  rd_free_cell;
   queue_t                                 rd_free_queue;
@@ -742,6 +744,7 @@ module hu_buf #(
       .free_valid   (rd_free_valid),
       .free_cell    (rd_free_cell),
       .free_queue   (rd_free_queue),
+      .busy         (rd_busy),
       .rd           (rd)
   );
 
@@ -875,5 +878,22 @@ module hu_buf #(
       .discard_set     (path_set[dq_queue]),
       .cnt             (cnt)
   );
+
+  //--------------------------------------------------------------------------
+  // Store empty
+
+  // The flag is registered, so it looks at what can change the state in this
+  // cycle. With every cell free nothing can be freed, and a walk cannot start
+  // because every queue is empty.
+  logic empty_next;
+
+  assign empty_next = (free_count == CountBits'(Cells)) && !admit && (walk_count == '0) &&
+      !head_valid && !enq.valid && !pkt_open && !wst_valid && !wr_active &&
+      !deq.req_valid && !dq_valid && !gq_valid && !rd_busy && !dfree_valid && !wfree_valid;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) empty <= 1'b1;
+    else empty <= empty_next;
+  end
 
 endmodule

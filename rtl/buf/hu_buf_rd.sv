@@ -54,6 +54,8 @@ module hu_buf_rd #(
     output logic [ CellBits-1:0] free_cell,
     output logic [QueueBits-1:0] free_queue,
 
+    output logic busy,
+
     hu_pkt_if.src rd
 );
 
@@ -178,8 +180,10 @@ module hu_buf_rd #(
   end
 
   assign free_valid = issue && last_word;
-  assign free_cell  = cur_cell;
+  assign free_cell = cur_cell;
   assign free_queue = cur_queue;
+
+  assign busy = pkt_active || inflight || fifo_out_valid;
 
   // Store output lands in the word FIFO, which is its register
   always_ff @(posedge clk) begin

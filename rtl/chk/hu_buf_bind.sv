@@ -55,5 +55,10 @@ bind hu_buf hu_buf_chk #(
     .word_push    (u_rd.inflight),
     .word_ready   (u_rd.unused_fifo_in_ready),
     .grant_push   (dq_done && dq_grant && !direct_ready),
-    .grant_ready  (gq_in_ready)
+    .grant_ready  (gq_in_ready),
+    .empty        (empty),
+    .walk_count   (walk_count),
+    .dq_valid     (dq_valid),
+    .grant_valid  (gq_valid),
+    .rd_busy      (rd_busy)
 );

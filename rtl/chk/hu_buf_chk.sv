@@ -65,7 +65,13 @@ module hu_buf_chk #(
     input logic word_push,
     input logic word_ready,
     input logic grant_push,
-    input logic grant_ready
+    input logic grant_ready,
+
+    input logic                 empty,
+    input logic [CountBits-1:0] walk_count,
+    input logic                 dq_valid,
+    input logic                 grant_valid,
+    input logic                 rd_busy
 );
 
   // Sums over the queues
@@ -157,6 +163,13 @@ module hu_buf_chk #(
   // The walker leaves a cell alone while it is written
   a_walk_behind_writer :
   assert property (walk_step |-> !(wr_active && (wr_cell == walk_head)));
+
+  // Empty flag
+  a_empty_after_reset :
+  assert property (@(posedge clk) disable iff (1'b0) rst |=> empty);
+  a_empty_state :
+  assert property (empty |-> (32'(free_count) == Cells) && (walk_count == '0) && !wr_active &&
+      !pkt_open && !dq_valid && !grant_valid && !rd_busy && !rd_valid);
 
   // Cells and credits
   a_cells_conserved :

@@ -30,6 +30,7 @@ module tb_buf #(
   hu_pathev_if pathev ();
   hu_cret_if cret ();
   hu_cnt_if cnt ();
+  logic buf_empty;
 
   hu_buf #(
       .Build(Build),
@@ -44,7 +45,8 @@ module tb_buf #(
       .rd    (rd),
       .pathev(pathev),
       .cret  (cret),
-      .cnt   (cnt)
+      .cnt   (cnt),
+      .empty (buf_empty)
   );
 
   //--------------------------------------------------------------------------
@@ -928,6 +930,7 @@ module tb_buf #(
     cyc++;
     sample_outputs();
     if (cyc > 1) model_step(cyc - 1);
+    if (cyc > 1) check_empty();
 
     // Resets and clears
     first_after = clear;
@@ -1029,9 +1032,27 @@ module tb_buf #(
       end
       if (!busy && drain_cycles > 40) break;
     end
+    // the last beat and its free reach the empty flag a few cycles later
+    repeat (4) @(posedge clk);
     final_checks();
     $finish;
   end
+
+  // The empty flag may lag, but it is never high while the model holds a cell
+  // or a packet is on its way out
+  int n_empty;
+
+  function automatic void check_empty();
+    int held;
+    held = 0;
+    foreach (m_held[q])
+    held += IsLane ? m_held[q] : m_queue[q].size() + m_deq_pend[q] + m_flush_pend[q];
+    if (buf_empty && !rst) begin
+      n_empty++;
+      check(held == 0 && rx_pkt == null && m_granted.size() == 0, $sformatf(
+            "empty flag high with %0d cells held", held));
+    end
+  endfunction
 
   // A directed test names the cases it must reach
   function automatic void need(string arg, int count, string what);
@@ -1067,6 +1088,7 @@ module tb_buf #(
       total_out += freed_deq[q] + freed_flush[q] + dropped[q];
     end
     check(!cret.flush_busy, "flush still busy after the drain");
+    check(buf_empty, "empty flag low after the drain");
     for (int n = 0; n < CntSets; n++) begin
       check(got_set_drops[n] == exp_set_drops[n] && got_set_poison[n] == exp_set_poison[n],
             $sformatf(
@@ -1097,6 +1119,7 @@ module tb_buf #(
     need("need_sets", n_set_events, "counter-set events");
     $display("tb_buf: removed-path refusals %0d, removal races %0d, first-cycle transfers %0d",
              n_refuse_removed, n_race, n_first);
+    $display("tb_buf: empty flag high in %0d cycles", n_empty);
     if (errors == 0 && checks > 0) $display("TEST PASSED (%0d checks)", checks);
     else $display("TEST FAILED (%0d errors, %0d checks)", errors, checks);
   endtask

@@ -28,6 +28,7 @@ module tb_buf_pca;
   hu_pathev_if pathev ();
   hu_cret_if cret ();
   hu_cnt_if cnt ();
+  logic buf_empty;
 
   hu_buf #(
       .Build(Build),
@@ -42,7 +43,8 @@ module tb_buf_pca;
       .rd    (rd),
       .pathev(pathev),
       .cret  (cret),
-      .cnt   (cnt)
+      .cnt   (cnt),
+      .empty (buf_empty)
   );
 
   int unsigned checks = 0;
@@ -143,6 +145,7 @@ module tb_buf_pca;
     set_path(HopNone, 0);
     set_path(HopTwo, 2);
     repeat (4) @(negedge clk);
+    check(buf_empty, "store not empty after reset");
 
     // HopID 0 needs only a free cell, although its entry has no allocation
     repeat (3) offer_q.push_back('0);
@@ -153,6 +156,7 @@ module tb_buf_pca;
     repeat (4) offer_q.push_back(HopTwo);
     repeat (30) @(negedge clk);
     check(events[HopTwo] == 2, $sformatf("HopID 9 holds %0d packets with 2 cells", events[HopTwo]));
+    check(!buf_empty, "empty flag high with packets stored");
 
     // HopID 8 has no cell, so the input stays held while cells are free
     offer_q.delete();
