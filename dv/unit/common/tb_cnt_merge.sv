@@ -30,6 +30,7 @@ module tb_cnt_merge;
   longint unsigned lost[NumErrCnt];
   longint unsigned both_cycles = 0;
   longint unsigned drained_cycles = 0;
+  longint unsigned total_lost = 0;
   int unsigned checks = 0;
   int unsigned errors = 0;
 
@@ -163,7 +164,6 @@ module tb_cnt_merge;
     check(both_cycles > 0, "no cycle had both pulses on one counter");
     check(drained_cycles > 0, "the backlog never drained on an idle cycle");
     if (need_loss) begin
-      longint unsigned total_lost = 0;
       foreach (lost[e]) total_lost += lost[e];
       check(total_lost > 0, "the backlog never overflowed");
     end
