@@ -42,7 +42,7 @@ bind hu_lane_tx hu_lane_tx_chk #(
     .refund_valid(egr.refund_valid),
     .refund_hopid(egr.refund_hopid),
     .self_refund_valid(self_refund_valid),
-    .self_refund_hopid(o_beat.hopid),
+    .self_refund_hopid(delivered_hopid_q),
     .rec_valid(u_credit.crec_q_valid),
     .rec(u_credit.crec_q)
 );

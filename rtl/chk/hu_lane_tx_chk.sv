@@ -188,8 +188,9 @@ module hu_lane_tx_chk
   // A packet cut by Recovery leaves pending in the first Recovery cycle,
   // ahead of any SYNC of the resynchronization
   a_cut_handover :
-  assert property (@(posedge clk) disable iff (rst)
-      handover_valid && !(lane_valid && lane_ready) |-> link_recovery && !$past(
+  assert property (@(posedge clk) disable iff (rst) handover_valid && !$past(
+      lane_valid && lane_ready
+  ) |-> link_recovery && !$past(
       link_recovery
   ));
 

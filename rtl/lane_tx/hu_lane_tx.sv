@@ -168,6 +168,9 @@ module hu_lane_tx
   logic pkt_fc;
 
   // credits
+  logic delivered_q;
+  logic delivered_poison_q;
+  hopid_t delivered_hopid_q;
   logic handover_valid;
   hopid_t handover_hopid;
   logic self_refund_valid;
@@ -176,6 +179,7 @@ module hu_lane_tx
 
   // counters
   logic [2:0] discard_owed;
+  logic poisoned_q;
 
   // status
   logic quiet;
@@ -540,12 +544,30 @@ module hu_lane_tx
   // ---------------------------------------------------------------------
   // Credits
 
+  // The credit side of a delivered packet follows its last beat by a cycle,
+  // so tx_ready reaches only the output stage and the credit select starts
+  // from a register. A delivery in a clear cycle is dropped, as clear has
+  // zeroed pending already.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      delivered_q <= 1'b0;
+      delivered_poison_q <= 1'b0;
+    end else begin
+      delivered_q <= accept && o_beat.eop && o_fc && !clear;
+      delivered_poison_q <= accept && o_beat.eop && o_beat.poison && o_fc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) delivered_hopid_q <= o_beat.hopid;
+  end
+
   // A packet cut by Recovery stops being pending as Recovery starts, before
-  // the partner's SYNC counts what it holds. accept needs the link out of
-  // Recovery, so the two never meet.
-  assign handover_valid = (accept && o_beat.eop && o_fc) || (cut_now && pkt_fc);
-  assign handover_hopid = cut_now ? pkt_hopid : o_beat.hopid;
-  assign self_refund_valid = accept && o_beat.eop && o_beat.poison && o_fc;
+  // the partner's SYNC counts what it holds. A cut needs a packet still on
+  // the lane, so it never meets the delivery of an eop beat.
+  assign handover_valid = delivered_q || (cut_now && pkt_fc);
+  assign handover_hopid = cut_now ? pkt_hopid : delivered_hopid_q;
+  assign self_refund_valid = delivered_poison_q;
 
   hu_lane_tx_credit u_credit (
       .clk              (clk),
@@ -560,7 +582,7 @@ module hu_lane_tx
       .refund_valid     (egr.refund_valid),
       .refund_hopid     (egr.refund_hopid),
       .self_refund_valid(self_refund_valid),
-      .self_refund_hopid(o_beat.hopid),
+      .self_refund_hopid(delivered_hopid_q),
       .handover_valid   (handover_valid),
       .handover_hopid   (handover_hopid),
       .ded_ok           (ded_credit),
@@ -589,6 +611,11 @@ module hu_lane_tx
   assign discard_event_out = o_drop && o_beat.eop && !o_beat.filler;
 
   always_ff @(posedge clk) begin
+    if (rst) poisoned_q <= 1'b0;
+    else poisoned_q <= accept && o_beat.eop && o_beat.poison && !o_beat.filler;
+  end
+
+  always_ff @(posedge clk) begin
     if (rst) begin
       discard_owed <= '0;
     end else begin
@@ -600,7 +627,7 @@ module hu_lane_tx
   always_comb begin
     cnt.err_inc = '0;
     cnt.err_inc[ErrLinkDiscard] = (discard_owed != '0);
-    cnt.err_inc[ErrPoisoned] = accept && o_beat.eop && o_beat.poison && !o_beat.filler;
+    cnt.err_inc[ErrPoisoned] = poisoned_q;
   end
 
   // ---------------------------------------------------------------------

@@ -62,7 +62,7 @@ module hu_lane_tx_credit
   pend_t pending_next[NumHopIds];
   logic [7:0] alloc[NumHopIds];
   logic [7:0] alloc_next[NumHopIds];
-  delta_t delta[NumHopIds];
+  delta_t delta[NumEvents];
 
   logic ev_valid[NumEvents];
   hopid_t ev_hopid[NumEvents];
@@ -112,59 +112,126 @@ module hu_lane_tx_credit
   assign rec_sync_done = crec_q_valid && (crec_q.op == CrecSyncDone) && (sync_state == SyncBusy)
       && all_synced;
 
+  // The cycle's events, as every entry sees them
+  typedef struct packed {
+    logic       debit_valid;
+    hopid_t     debit_hopid;
+    logic       refund_valid;
+    hopid_t     refund_hopid;
+    logic       self_valid;
+    hopid_t     self_hopid;
+    logic       handover_valid;
+    hopid_t     handover_hopid;
+    logic       rec_add;
+    logic       rec_set;
+    logic       rec_sync;
+    hopid_t     rec_hopid;
+    logic [7:0] rec_count;
+    logic [7:0] rec_held;
+  } events_t;
+
+  typedef struct packed {
+    credit_t    credit;
+    pend_t      pending;
+    logic [7:0] alloc;
+    logic       synced;
+  } entry_t;
+
+  typedef struct packed {
+    credit_t    credit;
+    pend_t      pending;
+    logic [7:0] alloc;
+  } update_t;
+
+  function automatic update_t entry_update(input hopid_t h, input entry_t entry,
+                                           input events_t events);
+    update_t update;
+    logic hit_crec;
+    logic hit_crec_synced;
+    logic hit_debit;
+    logic hit_refund;
+    logic hit_self;
+    logic hit_handover;
+    credit_t summed;
+
+    hit_crec = (events.rec_hopid == h);
+    hit_crec_synced = hit_crec && entry.synced;
+    hit_debit = events.debit_valid && (events.debit_hopid == h);
+    // A refund with nothing pending belongs to a debit that a link drop
+    // has already written off, so it is ignored. The crossbar settles
+    // every request within a few dozen cycles, long before the resync
+    // lets a new debit of the HopID through, so a refund that meets a
+    // debit in its cycle is always a live one.
+    hit_refund = events.refund_valid && (events.refund_hopid == h)
+        && ((entry.pending != '0) || hit_debit);
+    hit_self = events.self_valid && (events.self_hopid == h) && entry.synced;
+    hit_handover = events.handover_valid && (events.handover_hopid == h);
+
+    update.pending = entry.pending + pend_t'(hit_debit) - pend_t'(hit_refund)
+        - pend_t'(hit_handover);
+
+    // a refund of a HopID that is not synced only lowers pending, since
+    // its SYNC recomputes the credit from pending
+    summed = entry.credit + credit_t'(hit_refund && entry.synced) + credit_t'(hit_self)
+        - credit_t'(hit_debit);
+    if (events.rec_add && hit_crec_synced) summed = summed + credit_t'(events.rec_count);
+
+    update.credit = summed;
+    update.alloc  = entry.alloc;
+    if (events.rec_set && hit_crec_synced) begin
+      update.credit = summed + credit_t'(events.rec_count) - credit_t'(entry.alloc);
+      update.alloc  = events.rec_count;
+    end else if (events.rec_sync && hit_crec && !entry.synced) begin
+      update.credit = credit_t'(events.rec_count) - credit_t'(events.rec_held)
+          - credit_t'(update.pending);
+      update.alloc = events.rec_count;
+    end
+
+    // HopID 0 needs no credit
+    if (h == '0) begin
+      update.credit  = '0;
+      update.pending = '0;
+      update.alloc   = '0;
+    end
+    return update;
+  endfunction
+
+  events_t events;
+  entry_t  entry_of[NumHopIds];
+
+  always_comb begin
+    events = '{
+        debit_valid: debit_valid,
+        debit_hopid: debit_hopid,
+        refund_valid: refund_valid,
+        refund_hopid: refund_hopid,
+        self_valid: self_refund_valid,
+        self_hopid: self_refund_hopid,
+        handover_valid: handover_valid,
+        handover_hopid: handover_hopid,
+        rec_add: rec_add,
+        rec_set: rec_set,
+        rec_sync: rec_sync,
+        rec_hopid: crec_q.hopid,
+        rec_count: crec_q.count,
+        rec_held: crec_q.held
+    };
+  end
+
   // per-entry update
   always_comb begin
     for (int h = 0; h < NumHopIds; h++) begin
-      logic hit_crec;
-      logic hit_crec_synced;
-      logic hit_debit;
-      logic hit_refund;
-      logic hit_self;
-      logic hit_handover;
-      credit_t summed;
-
-      hit_crec = (crec_q.hopid == hopid_t'(h));
-      hit_crec_synced = hit_crec && hop_synced[h];
-      hit_debit = debit_valid && (debit_hopid == hopid_t'(h));
-      // A refund with nothing pending belongs to a debit that a link drop
-      // has already written off, so it is ignored. The crossbar settles
-      // every request within a few dozen cycles, long before the resync
-      // lets a new debit of the HopID through, so a refund that meets a
-      // debit in its cycle is always a live one.
-      hit_refund = refund_valid && (refund_hopid == hopid_t'(h))
-          && ((pending[h] != '0) || hit_debit);
-      hit_self = self_refund_valid && (self_refund_hopid == hopid_t'(h)) && hop_synced[h];
-      hit_handover = handover_valid && (handover_hopid == hopid_t'(h));
-
-      pending_next[h] = pending[h] + pend_t'(hit_debit) - pend_t'(hit_refund)
-          - pend_t'(hit_handover);
-
-      // a refund of a HopID that is not synced only lowers pending, since
-      // its SYNC recomputes the credit from pending
-      summed = credit[h] + credit_t'(hit_refund && hop_synced[h]) + credit_t'(hit_self)
-          - credit_t'(hit_debit);
-      if (rec_add && hit_crec_synced) summed = summed + credit_t'(crec_q.count);
-
-      credit_next[h] = summed;
-      alloc_next[h]  = alloc[h];
-      if (rec_set && hit_crec_synced) begin
-        credit_next[h] = summed + credit_t'(crec_q.count) - credit_t'(alloc[h]);
-        alloc_next[h]  = crec_q.count;
-      end else if (rec_sync && hit_crec && !hop_synced[h]) begin
-        credit_next[h] = credit_t'(crec_q.count) - credit_t'(crec_q.held)
-            - credit_t'(pending_next[h]);
-        alloc_next[h] = crec_q.count;
-      end
-
-      // HopID 0 needs no credit
-      if (h == 0) begin
-        credit_next[h]  = '0;
-        pending_next[h] = '0;
-        alloc_next[h]   = '0;
-      end
-
-      // the debit's own share is taken on the fast path below
-      delta[h] = overdraft(credit[h] - credit_t'(hit_debit)) - overdraft(credit_next[h]);
+      update_t update;
+      entry_of[h] = '{
+          credit: credit[h],
+          pending: pending[h],
+          alloc: alloc[h],
+          synced: hop_synced[h]
+      };
+      update = entry_update(hopid_t'(h), entry_of[h], events);
+      credit_next[h] = update.credit;
+      pending_next[h] = update.pending;
+      alloc_next[h] = update.alloc;
     end
   end
 
@@ -176,6 +243,25 @@ module hu_lane_tx_credit
   assign ev_hopid[EvRefund] = refund_hopid;
   assign ev_valid[EvSelf]   = self_refund_valid;
   assign ev_hopid[EvSelf]   = self_refund_hopid;
+
+  // Each event picks its entry from the registers and repeats that entry's
+  // update, so the late debit and refund inputs meet only one entry's
+  // arithmetic and no 128-way select. The debit's own share is taken on the
+  // fast path below.
+  always_comb begin
+    for (int k = 0; k < NumEvents; k++) begin
+      entry_t picked;
+      // only the credit of the picked entry feeds the shared count
+      /* verilator lint_off UNUSEDSIGNAL */
+      update_t update;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic debited;
+      picked   = entry_of[ev_hopid[k]];
+      update   = entry_update(ev_hopid[k], picked, events);
+      debited  = debit_valid && (debit_hopid == ev_hopid[k]);
+      delta[k] = overdraft(picked.credit - credit_t'(debited)) - overdraft(update.credit);
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < NumEvents; k++) begin
@@ -218,7 +304,7 @@ module hu_lane_tx_credit
       shared_free <= '0;
     end else begin
       for (int k = 0; k < NumEvents; k++) begin
-        ev_delta_q[k] <= (ev_first[k] && !rec_shared_set) ? delta[ev_hopid[k]] : '0;
+        ev_delta_q[k] <= (ev_first[k] && !rec_shared_set) ? delta[k] : '0;
       end
 
       // A debit takes its shared credit in its own cycle, so the crossbar's
