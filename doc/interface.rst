@@ -459,11 +459,12 @@ cycle both apply. All of these operations commute, so the
 order in which ADD and SET records of one HopID arrive does not matter.
 
 pending(h) counts packets of h that were debited but whose last beat the
-logical layer has not accepted. A refund comes from the crossbar when a
-debited packet is refused by its buffer or loses its ingress to another
-egress. A poisoned packet is dropped by the logical layer, so the sender
-refunds the credit it debited (as an ADD(h, 1) to itself) in the cycle where
-the logical layer accepts its poisoned last beat.
+logical layer has not accepted. The sender settles an accepted last beat in
+the next cycle, so pending(h) falls one cycle after ``tx_ready`` takes it.
+A refund comes from the crossbar when a debited packet is refused by its
+buffer or loses its ingress to another egress. A poisoned packet is dropped
+by the logical layer, so the sender refunds the credit it debited (as an
+ADD(h, 1) to itself) in that same following cycle.
 
 The sender has three states. It is unsynced after reset, when the link goes
 down and in the cycle ``link_recovery`` rises. SHARED_SET takes it to
