@@ -47,6 +47,14 @@ module hu_lane_rx_credit #(
     return (upper != '0) ? first_one(upper) : first_one(candidates);
   endfunction
 
+  // Bits strictly above a one-hot pick, with the same log-depth prefix OR
+  function automatic hop_vec_t above_of(input hop_vec_t onehot);
+    hop_vec_t seen;
+    seen = onehot;
+    for (int shift = 1; shift < NumHopIds; shift = shift * 2) seen = seen | (seen << shift);
+    return seen << 1;
+  endfunction
+
   function automatic hopid_t encode(input hop_vec_t onehot);
     hopid_t index;
     index = '0;
@@ -110,11 +118,13 @@ module hu_lane_rx_credit #(
   // Resync walker
   logic rs_active_q;
   step_t rs_step_q;
+  hop_vec_t rs_onehot_q;
   logic rs_issue;
   logic synced_q;
   logic sync_valid_q;
   hopid_t sync_hopid_q;
   logic [6:0] sync_credits_q;
+  logic [6:0] sync_credits;
 
   // The walker stops a cycle after the link does, so its last step is
   // masked here to keep the occupancy read off a link that is not working.
@@ -139,9 +149,28 @@ module hu_lane_rx_credit #(
     end
   end
 
+  // The step is also kept one-hot, so the SYNC read and the counter restart
+  // need no decode of rs_step_q. It shifts out of range past HopID 127.
+  always_ff @(posedge clk) begin
+    if (rst || clear || link.went_down || !link_ok) begin
+      rs_onehot_q <= '0;
+    end else if (resync_start) begin
+      rs_onehot_q <= hop_vec_t'(1) << SyncFirst;
+    end else if (rs_active_q) begin
+      rs_onehot_q <= rs_onehot_q << 1;
+    end
+  end
+
+  always_comb begin
+    sync_credits = '0;
+    for (int h = 0; h < NumHopIds; h++) begin
+      if (rs_onehot_q[h] && path_valid_q[h]) sync_credits |= path_credits_q[h];
+    end
+  end
+
   always_ff @(posedge clk) begin
     sync_hopid_q   <= hopid_t'(rs_step_q);
-    sync_credits_q <= path_valid_q[hopid_t'(rs_step_q)] ? path_credits_q[hopid_t'(rs_step_q)] : '0;
+    sync_credits_q <= sync_credits;
   end
 
   // ADD and SET are held until the partner has been resynchronized.
@@ -164,7 +193,6 @@ module hu_lane_rx_credit #(
   logic     take_add_pick;
   logic     b_valid_q;
   logic     b_set_q;
-  hopid_t   b_hopid_q;
   hop_vec_t b_onehot_q;
   hop_vec_t b_taken_q;
   hop_vec_t add_above_q;
@@ -174,15 +202,21 @@ module hu_lane_rx_credit #(
   hop_vec_t add_pick;
   hop_vec_t set_pick;
   hop_vec_t add_taken;
+  hop_vec_t add_candidates;
+  hopid_t   b_hopid;
 
   // Decide between SET and ADD from the candidate vectors themselves, which
   // is shallower than testing the round-robin results, and mask with
   // settled_q only here to keep its fan-out small.
   assign pick_ok = link_ok && synced_q && !rs_active_q && !resync_start && !clear;
-  assign add_pick = rr_first(nonzero_q, add_above_q);
+  // A HopID taken last cycle still shows a count until its restart lands,
+  // so it is masked here rather than in nonzero_q, which keeps the pick off
+  // the path into nonzero_q.
+  assign add_candidates = nonzero_q & ~b_taken_q;
+  assign add_pick = rr_first(add_candidates, add_above_q);
   assign set_pick = rr_first(set_pending_q, set_above_q);
   assign take_set_pick = pick_ok && settled_q && (set_pending_q != '0);
-  assign take_add_pick = pick_ok && !take_set_pick && (nonzero_q != '0);
+  assign take_add_pick = pick_ok && !take_set_pick && (add_candidates != '0);
   assign add_taken = take_add_pick ? add_pick : '0;
 
   always_ff @(posedge clk) begin
@@ -194,17 +228,22 @@ module hu_lane_rx_credit #(
     end else begin
       b_valid_q <= take_set_pick || take_add_pick;
       b_set_q   <= take_set_pick;
-      if (b_valid_q && b_set_q) set_above_q <= ~((hop_vec_t'(2) << b_hopid_q) - hop_vec_t'(1));
-      if (b_valid_q && !b_set_q) add_above_q <= ~((hop_vec_t'(2) << b_hopid_q) - hop_vec_t'(1));
+      if (b_valid_q && b_set_q) set_above_q <= above_of(b_onehot_q);
+      if (b_valid_q && !b_set_q) add_above_q <= above_of(b_onehot_q);
     end
   end
 
-  // The pick is also kept one-hot, for the count select and the restart
+  // The pick is kept one-hot and encoded in the next stage, off the search
   always_ff @(posedge clk) begin
-    b_hopid_q  <= take_set_pick ? encode(set_pick) : encode(add_pick);
     b_onehot_q <= take_set_pick ? set_pick : add_pick;
-    b_taken_q  <= add_taken;
   end
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) b_taken_q <= '0;
+    else b_taken_q <= add_taken;
+  end
+
+  assign b_hopid = encode(b_onehot_q);
 
   // Return counters
   logic [7:0] count_q [NumHopIds];
@@ -238,7 +277,7 @@ module hu_lane_rx_credit #(
     inc_flush = cret.flush_valid ? (hop_vec_t'(1) << cret.flush_hopid) : '0;
     inc_drop  = cret.drop_valid ? (hop_vec_t'(1) << cret.drop_hopid) : '0;
     inc_own   = own_drop_valid ? (hop_vec_t'(1) << own_drop_hopid) : '0;
-    restart   = b_taken_q | (rs_issue ? (hop_vec_t'(1) << hopid_t'(rs_step_q)) : '0);
+    restart   = b_taken_q | (rs_issue ? rs_onehot_q : '0);
     for (int h = 0; h < NumHopIds; h++) begin
       logic [8:0] sum;
       sum = (restart[h] ? 9'd0 : {1'b0, count_q[h]}) + 9'(inc_deq[h]) + 9'(inc_flush[h]) +
@@ -255,7 +294,7 @@ module hu_lane_rx_credit #(
     end else begin
       for (int h = 0; h < NumHopIds; h++) begin
         count_q[h]   <= count_next[h];
-        nonzero_q[h] <= (count_next[h] != '0) && !add_taken[h];
+        nonzero_q[h] <= (count_next[h] != '0);
       end
     end
   end
@@ -265,8 +304,8 @@ module hu_lane_rx_credit #(
     if (rst || clear || link.went_down) begin
       set_pending_q <= '0;
     end else begin
-      if (take_set_pick) set_pending_q <= set_pending_q & ~set_pick;
-      if (rs_issue) set_pending_q[hopid_t'(rs_step_q)] <= 1'b0;
+      set_pending_q <= set_pending_q & ~(take_set_pick ? set_pick : '0)
+          & ~(rs_issue ? rs_onehot_q : '0);
       if (setup_event && pathev.hopid != '0) set_pending_q[pathev.hopid] <= 1'b1;
       if (remove_event) set_pending_q[pathev.hopid] <= 1'b0;
     end
@@ -301,7 +340,7 @@ module hu_lane_rx_credit #(
         rec_q <= '{op: CrecSyncDone, hopid: '0, count: '0, held: '0};
       end else if (b_valid_q) begin
         rec_valid_q <= 1'b1;
-        rec_q <= '{op: b_set_q ? CrecSet : CrecAdd, hopid: b_hopid_q, count: b_count, held: '0};
+        rec_q <= '{op: b_set_q ? CrecSet : CrecAdd, hopid: b_hopid, count: b_count, held: '0};
       end
     end
   end
