@@ -23,5 +23,5 @@ bind hu_path_tab hu_path_tab_ref_chk #(
     .ev_old       (ev.old_entry),
     .ev_new       (ev.new_entry),
     .walk_clear   (walk_clear),
-    .walk_hopid   (s2_hopid_q)
+    .walk_hopid   (walk_s2_hopid_q)
 );
