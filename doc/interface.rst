@@ -523,6 +523,11 @@ and USB3 reassembly buffer is emptied, pending notifications are dropped and
 the duplicate filter is cleared. The receivers' return counters are
 cleared. Nothing of this is counted, since the counters return to zero too.
 
+Pending notifications include the Hot Plug Events that still wait in the
+link units, so no event raised before the loss is sent after it. A plug or
+unplug of a downstream port in the cycle of the loss raises no event
+either. A downstream change in any later cycle is queued as usual.
+
 A packet that has started on a port that stays up (its first beat has been
 presented, whether or not it was taken) is completed with zero beats and
 poisoned. The router then pulses ``lr_req`` on every downstream port whose

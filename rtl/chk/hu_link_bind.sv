@@ -2,6 +2,7 @@
 bind hu_link hu_link_chk u_hu_link_chk (
     .clk          (clk),
     .rst          (rst),
+    .clear        (clear),
     .up           (st.up),
     .recovery     (st.recovery),
     .went_down    (st.went_down),

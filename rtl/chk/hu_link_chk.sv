@@ -2,6 +2,7 @@
 module hu_link_chk (
     input logic clk,
     input logic rst,
+    input logic clear,
     input logic up,
     input logic recovery,
     input logic went_down,
@@ -39,11 +40,13 @@ module hu_link_chk (
   assert property (@(posedge clk) disable iff (rst) !(remove_paths && upstream_loss));
   a_notify_stable :
   assert property (@(posedge clk) disable iff (rst)
-      notify_valid && !notify_ready |=> notify_valid && $stable(
+      notify_valid && !notify_ready && !clear |=> notify_valid && $stable(
       notify_unplug
   ));
   a_queue_bound :
   assert property (@(posedge clk) disable iff (rst) count <= 3'd4);
+  a_clear_empties :
+  assert property (@(posedge clk) disable iff (rst) clear |=> count == '0);
   a_notify_count :
   assert property (@(posedge clk) disable iff (rst) notify_valid == (count != '0));
 

@@ -3,6 +3,8 @@
 // resync and went_down on the changes. A downstream port queues a Hot Plug
 // Event for every plug and unplug unless DHP is set, and an unplug also
 // pulses remove_paths; the device build's upstream port reports its loss.
+// Upstream loss (clear) empties the queue, so no event from before the loss
+// is sent after it.
 module hu_link
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -13,6 +15,7 @@ module hu_link
 ) (
     input logic clk,
     input logic rst,
+    input logic clear,
     input logic link_up,
     input logic link_recovery,
     // the USB3 fields and Lock of the control word are not used here
@@ -83,7 +86,7 @@ module hu_link
   assign upstream_loss = unplug_event && IsUpstream;
 
   // hot plug event queue
-  assign queue_push = (plug_event || unplug_event) && !IsUpstream && !lane0_ctl.dhp && !rst;
+  assign queue_push = (plug_event || unplug_event) && !IsUpstream && !lane0_ctl.dhp && !rst && !clear;
   assign queue_pop = notify.valid && notify.ready;
 
   // Plugs and unplugs alternate, so the newest queued event is always the
@@ -96,7 +99,7 @@ module hu_link
   end
 
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || clear) begin
       head  <= '0;
       tail  <= '0;
       count <= '0;

@@ -97,6 +97,7 @@ module hu_core
     ) u_link (
         .clk          (clk),
         .rst          (rst),
+        .clear        (clear),
         .link_up      (link_up[p]),
         .link_recovery(link_recovery[p]),
         .lane0_ctl    (adp_ctl[Adp]),

@@ -7,3 +7,4 @@ rtl/link/hu_link.sv
 rtl/chk/hu_link_chk.sv
 rtl/chk/hu_link_bind.sv
 dv/unit/link/tb_hu_link.sv
+dv/unit/link/tb_hu_link_clear.sv

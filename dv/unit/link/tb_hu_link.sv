@@ -36,6 +36,7 @@ module tb_hu_link;
   ) u_host_p1 (
       .clk          (clk),
       .rst          (rst),
+      .clear        (1'b0),
       .link_up      (link_up),
       .link_recovery(link_recovery),
       .lane0_ctl    (lane0_ctl),
@@ -52,6 +53,7 @@ module tb_hu_link;
   ) u_device_p0 (
       .clk          (clk),
       .rst          (rst),
+      .clear        (1'b0),
       .link_up      (link_up),
       .link_recovery(link_recovery),
       .lane0_ctl    (lane0_ctl),
@@ -68,6 +70,7 @@ module tb_hu_link;
   ) u_device_p2 (
       .clk          (clk),
       .rst          (rst),
+      .clear        (1'b0),
       .link_up      (link_up),
       .link_recovery(link_recovery),
       .lane0_ctl    (lane0_ctl),
