@@ -917,24 +917,83 @@ Router states
 ~~~~~~~~~~~~~
 
 The states are those of "USB4 v2 configuration space and tunneling",
-section 2.1, encoded in ROUTER_CS_6 bits 5:4.
+section 2.1, encoded in ROUTER_CS_6 bits 5:4. After reset the device build
+is in state 0 and the host build in state 1. The host build never leaves
+states 1 and 2.
 
-=====  ========================  ==============================================
-Code   State                     Left when
-=====  ========================  ==============================================
-0      Uninitialized Unplugged   the upstream link comes up (device build)
-1      Uninitialized Plugged     TopologyID Valid is set
-2      Enumerated                upstream loss (to 0) or Sleep entered (to 3)
-3      Sleep                     ``wake`` is high (to 1)
-=====  ========================  ==============================================
+=====  ========================  ==================================================  ======
+Code   State                     Left when                                           To
+=====  ========================  ==================================================  ======
+0      Uninitialized Unplugged   the upstream link is up                             1
+1      Uninitialized Plugged     TopologyID Valid is set                             2
+2      Enumerated                TopologyID Valid is cleared                         1
+2      Enumerated                Sleep is set and the router is idle (device)        3
+3      Sleep                     a wake source (device)                              1
+any    any                       upstream loss (device)                              0
+=====  ========================  ==================================================  ======
 
-After reset the device build is in state 0 and the host build in state 1.
-Upstream loss takes the device build to state 0 from any state. The device
-build enters Sleep from Enumerated when Sleep is set and every packet store
-and output buffer is empty. It then sets Sleep Ready and ``sleep_ready``.
-The datapath keeps running in Sleep, so the CM must stop traffic before it
-sets Sleep. On ``wake`` the router clears Sleep, Configuration Valid and
-TopologyID Valid, keeps every other register and path, and goes to state 1.
+Upstream loss takes the device build to state 0 from any state, Sleep
+included, with every register at its reset value. If ``p0_link_up`` is
+first low in cycle f, the router is in state 0 from cycle f + 2.
+
+Sleep
+~~~~~
+
+Sleep exists in the device build only. The CM requests it by setting Sleep
+in ROUTER_CS_5 while the router is Enumerated. The router then waits until
+it is idle, which means that in one cycle:
+
+* every packet store is empty, with no packet being written or read;
+* every lane egress output buffer is empty and no packet is part-sent;
+* the USB3 segmentation and reassembly stores are empty, with no item or
+  packet in progress in either direction;
+* no Hot Plug Event waits in a link unit;
+* the control unit's event queue is empty, no notification waits for its
+  acknowledgement, and no request or response is in progress.
+
+The Write Response to the request that sets Sleep is part of this, so it
+leaves the router before Sleep is entered. While the router waits it stays
+Enumerated, traffic keeps flowing and every register can be read and
+written. A CM that clears Sleep before entry leaves the router Enumerated.
+A write to ROUTER_CS_5 holds entry off in its own cycle, so a Sleep that the
+write clears is never entered.
+
+Idle is observed as ``sleep_idle`` (see Verification observation points).
+If ``sleep_idle`` is high in cycle c and in cycle c + 1 the router is still
+Enumerated with Sleep set, the router is in Sleep from cycle c + 2. Router
+State reads 3, Sleep Ready is set and ``sleep_ready`` is high from that
+cycle. For example, when the last packet leaves an egress and
+``sleep_idle`` rises in cycle 1000, ``sleep_ready`` rises in cycle 1002.
+
+The datapath and the control unit keep running in Sleep. Packets are still
+forwarded and every request is answered, so the CM must stop traffic before
+it sets Sleep. A wake source leaves Sleep for state 1. Each source counts
+only while the router is in Sleep.
+
+==============  ==============  ====================================================  ==============
+Source          Enabled by      Event                                                 State 1 from
+==============  ==============  ====================================================  ==============
+Wake pin        always          ``wake`` high in cycle t                              cycle t + 1
+Plug            Wake on Plug    ``p1_link_up`` or ``p2_link_up`` first seen at its    cycle t + 2
+                                new value in cycle t (a plug or an unplug)
+USB3 activity   Wake on USB3    ``u0_in_valid`` high in cycle t                       cycle t + 1
+==============  ==============  ====================================================  ==============
+
+With Wake on Plug and Wake on USB3 clear, a plug, an unplug and USB3
+activity do not wake the router. Wake on Plug does not depend on DHP. The
+upstream port is not a plug source, because its loss takes the router to
+state 0. On a wake the router clears Sleep, Configuration Valid,
+Configuration Ready and TopologyID Valid in the same cycle, keeps every
+other register and every path, and drops ``sleep_ready``. A request that
+reaches the configuration unit in the first cycle in state 1 reads Router
+State 1 and is answered like any other.
+
+A plug or unplug that wakes the router queues its Hot Plug Event like any
+other (unless DHP is set on that port). The event leaves the router after
+the wake, so the CM sees the router in state 1 and learns which port
+changed. With Wake on Plug clear the event is also queued and sent, and the
+router stays in Sleep. An event already queued before Sleep is entered
+keeps the router out of Sleep until it has been acknowledged.
 
 Adapter space
 -------------
@@ -1175,6 +1234,38 @@ Upstream loss and anything else                     Upstream loss wins. Everythi
 Link Recovery and a packet half handed over         The rest is discarded and counted, the packet is not pending.
 Link down and a packet half received                The packet is poisoned at its delivered end (Framing).
 ==================================================  ===================================================================
+
+Verification observation points
+===============================
+
+The bound checker of each top (instance ``u_state_chk``, module
+``hu_top_state_chk``) carries the signals below, so a testbench can read
+them by hierarchical name, for example
+``hu_dev_tb.dut.u_state_chk.disconnect_clear`` when the device top is
+instance ``dut`` of ``hu_dev_tb``. Each is a plain AND of status bits that
+the units drive from registers, so it describes the state of the cycle in
+which it is read.
+
+=====================================  ================================================================
+Signal                                 High in a cycle in which
+=====================================  ================================================================
+``u_state_chk.sleep_idle``             the router is idle as Sleep entry defines it
+``u_state_chk.stores_clear``           no path table entry other than HopID 0 is valid in any adapter,
+                                       every packet store is empty (free count at its full value), and
+                                       every egress output buffer and USB3 store is empty
+``u_state_chk.credits_clear``          every lane egress credit counter, shared counter and pending
+                                       count is at its link-down value
+``u_state_chk.disconnect_clear``       ``stores_clear`` and ``credits_clear`` are both high
+=====================================  ================================================================
+
+The disconnect target is that ``disconnect_clear`` is high in at least one
+cycle within 300 cycles after the first cycle in which ``p0_link_up`` is
+low. The checker asserts it for ``stores_clear`` (``a_loss_stores``). The
+assertion on ``disconnect_clear`` (``a_loss_clear``) is present but not
+bound on, because a lane egress whose port stays up keeps its credit
+counters through the loss until the resynchronization overwrites them.
+The checker also asserts that ``sleep_ready`` rises only two cycles after
+``sleep_idle`` was high (``a_sleep_after_idle``).
 
 What is not in this router
 ==========================

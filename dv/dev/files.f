@@ -16,6 +16,7 @@ rtl/chk/hu_path_tab_bind.sv
 rtl/chk/hu_path_tab_chk.sv
 rtl/chk/hu_stream_chk.sv
 rtl/chk/hu_top_port_chk.sv
+rtl/chk/hu_top_state_chk.sv
 rtl/chk/hu_top_bind.sv
 rtl/chk/hu_usb3_bind.sv
 rtl/chk/hu_usb3_chk.sv

@@ -25,7 +25,10 @@ module hu_cfg
            hu_cnt_if.dst              cnt        [3*NumAdp],
 
     input  logic upstream_loss,
+    input  logic stores_idle,
     input  logic wake,
+    input  logic hotplug,
+    input  logic usb3_activity,
     output logic sleep_ready
 );
 
@@ -200,7 +203,10 @@ module hu_cfg
       .rd_addr      (req.req_addr[3:0]),
       .rd_data      (rtr_rd),
       .upstream_up  (lane_state[UpAdp] == LsUp),
+      .stores_idle  (stores_idle),
       .wake         (wake),
+      .hotplug      (hotplug),
+      .usb3_activity(usb3_activity),
       .rtr          (rtr),
       .sleep_ready  (sleep_ready)
   );

@@ -1,7 +1,9 @@
 // Router configuration space, its capabilities and the router state machine.
 // Writes land at the end of the request cycle and reads register their word
 // one cycle later, so a read that follows a write always sees it. Upstream
-// loss puts every field back to its reset value in the same cycle.
+// loss puts every field back to its reset value in the same cycle. Sleep is
+// entered once the core reports every store idle, and left on the wake pin
+// or on a plug or USB3 activity when its Wake on bit is set.
 module hu_cfg_rtr
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -22,7 +24,10 @@ module hu_cfg_rtr
     output logic [31:0] rd_data,
 
     input  logic     upstream_up,
+    input  logic     stores_idle,
     input  logic     wake,
+    input  logic     hotplug,
+    input  logic     usb3_activity,
     output rtr_ctl_t rtr,
     output logic     sleep_ready
 );
@@ -77,6 +82,7 @@ module hu_cfg_rtr
   tmu_cs2_t wr_tmu2_view;
   /* verilator lint_on UNUSEDSIGNAL */
   logic enter_sleep;
+  logic wake_event;
   logic leave_sleep;
 
   assign defaults = rst || upstream_loss;
@@ -98,9 +104,12 @@ module hu_cfg_rtr
 
   // Sleep is taken from Enumerated only. A wake leaves it for Uninitialized
   // Plugged with Sleep, Configuration Valid and TopologyID Valid clear, so
-  // the connection manager enumerates the router again.
-  assign enter_sleep = (state_q == RsEnumerated) && cs5_q.sleep;
-  assign leave_sleep = (state_q == RsSleep) && wake;
+  // the connection manager enumerates the router again. A write to ROUTER_CS_5
+  // holds entry off for its cycle, so a Sleep cleared by it is never entered.
+  assign enter_sleep = (state_q == RsEnumerated) && cs5_q.sleep && stores_idle && !wr_cs5;
+  assign wake_event = wake || (cs5_q.wake_on_plug && hotplug) ||
+      (cs5_q.wake_on_usb3 && usb3_activity);
+  assign leave_sleep = (state_q == RsSleep) && wake_event;
 
   // Basic registers
   always_ff @(posedge clk) begin
@@ -143,7 +152,7 @@ module hu_cfg_rtr
         cs5_q.wake_on_plug <= HasSleep && wr_cs5_view.wake_on_plug;
       end
 
-      config_ready_q <= cs5_q.config_valid;
+      config_ready_q <= cs5_q.config_valid && !leave_sleep;
     end
   end
 
@@ -175,7 +184,7 @@ module hu_cfg_rtr
           if (enter_sleep) state_q <= RsSleep;
           else if (!cs3_q.topo_valid) state_q <= RsPlugged;
         end
-        RsSleep: if (wake) state_q <= RsPlugged;
+        RsSleep: if (wake_event) state_q <= RsPlugged;
         default: state_q <= StateAtReset;
       endcase
     end

@@ -17,5 +17,9 @@ bind hu_cfg hu_cfg_chk #(
     .topo_valid   (rtr.topo_valid),
     .depth        (rtr.depth),
     .topo_id      (rtr.topo_id),
-    .sleep_ready  (sleep_ready)
+    .sleep_ready  (sleep_ready),
+    .stores_idle  (stores_idle),
+    .wake         (wake),
+    .hotplug      (hotplug),
+    .usb3_activity(usb3_activity)
 );

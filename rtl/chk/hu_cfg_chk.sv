@@ -23,7 +23,11 @@ module hu_cfg_chk
     input logic         topo_valid,
     input logic   [2:0] depth,
     input route_t       topo_id,
-    input logic         sleep_ready
+    input logic         sleep_ready,
+    input logic         stores_idle,
+    input logic         wake,
+    input logic         hotplug,
+    input logic         usb3_activity
 );
 
   localparam int unsigned Latency = 3;
@@ -65,5 +69,16 @@ module hu_cfg_chk
 
   a_sleep_device_only :
   assert property (@(posedge clk) disable iff (rst) (Build == BuildHost) |-> !sleep_ready);
+
+  // Sleep is entered only on idle stores and left only on a wake source or a loss
+  a_sleep_needs_idle :
+  assert property (@(posedge clk) disable iff (rst) $rose(sleep_ready) |-> $past(stores_idle));
+
+  a_wake_has_source :
+  assert property (@(posedge clk) disable iff (rst) $fell(
+      sleep_ready
+  ) |-> $past(
+      wake || hotplug || usb3_activity || upstream_loss
+  ));
 
 endmodule

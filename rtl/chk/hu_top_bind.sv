@@ -56,3 +56,32 @@ bind hu_device_router hu_top_port_chk #(
     .u3_out_eop   (u0_out_eop),
     .u3_out_data  (u0_out_data)
 );
+
+bind hu_host_router hu_top_state_chk #(
+    .HasUpstream (1'b0),
+    .CheckCredits(1'b0)
+) u_state_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .upstream_up  (1'b1),
+    .sleep_ready  (sleep_ready),
+    .sleep_idle   (sleep_idle),
+    .stores_clear (stores_clear),
+    .credits_clear(credits_clear)
+);
+
+// The credit term is not checked yet: a lane egress whose port stays up keeps
+// its credit counters through upstream loss until the resynchronization
+// overwrites them, so they never read as cleared.
+bind hu_device_router hu_top_state_chk #(
+    .HasUpstream (1'b1),
+    .CheckCredits(1'b0)
+) u_state_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .upstream_up  (p0_link_up),
+    .sleep_ready  (sleep_ready),
+    .sleep_idle   (sleep_idle),
+    .stores_clear (stores_clear),
+    .credits_clear(credits_clear)
+);

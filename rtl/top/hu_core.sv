@@ -34,7 +34,11 @@ module hu_core
     output logic                          clear,
 
     input  logic wake,
-    output logic sleep_ready
+    input  logic usb3_activity,
+    output logic sleep_ready,
+    output logic sleep_idle,
+    output logic stores_clear,
+    output logic credits_clear
 );
 
   localparam int unsigned NumXp = num_xbar_ports(Build);
@@ -67,6 +71,17 @@ module hu_core
   logic [NumP-1:0] rx_lr_req;
   logic upstream_loss;
   logic upstream_loss_q;
+
+  // Unit status, every bit driven from a register in its unit
+  logic [NumXp-1:0] buf_empty;
+  logic [NumXp-1:0] table_none_valid;
+  logic [NumP-1:0] tx_empty;
+  logic [NumP-1:0] tx_credits_clear;
+  logic [NumP-1:0] hotplug_queued;
+  logic [NumP-1:0] port_change;
+  logic stores_empty;
+  logic stores_idle_q;
+  logic hotplug;
 
   // Only lane egresses can discard, so the other bits stay low
   /* verilator lint_off UNUSEDSIGNAL */
@@ -118,7 +133,8 @@ module hu_core
         .lookup    (lookup[Xp]),
         .cfg       (ptcfg[Adp]),
         .ev        (pathev[Xp]),
-        .remove_all(remove_paths[p])
+        .remove_all(remove_paths[p]),
+        .none_valid(table_none_valid[Xp])
     );
 
     hu_lane_rx #(
@@ -152,7 +168,8 @@ module hu_core
         .rd    (rd[Xp]),
         .pathev(pathev[Xp]),
         .cret  (cret[Xp]),
-        .cnt   (cnt[3*Adp+1])
+        .cnt   (cnt[3*Adp+1]),
+        .empty (buf_empty[Xp])
     );
 
     hu_cnt_if cnt_tx ();
@@ -161,14 +178,16 @@ module hu_core
         .Build(Build),
         .Adp  (Adp)
     ) u_lane_tx (
-        .clk  (clk),
-        .rst  (rst),
-        .clear(clear),
-        .egr  (egr[Xp]),
-        .lane (lane_tx[p]),
-        .crec (crec_in[p]),
-        .link (link_st[p]),
-        .cnt  (cnt_tx)
+        .clk          (clk),
+        .rst          (rst),
+        .clear        (clear),
+        .egr          (egr[Xp]),
+        .lane         (lane_tx[p]),
+        .crec         (crec_in[p]),
+        .link         (link_st[p]),
+        .cnt          (cnt_tx),
+        .empty        (tx_empty[p]),
+        .credits_clear(tx_credits_clear[p])
     );
 
     // Packets the crossbar throws away for a down link count with the egress's
@@ -179,6 +198,13 @@ module hu_core
         .extra_inc(NumErrCnt'(discard_pulse[Xp]) << ErrLinkDiscard),
         .merged   (cnt[3*Adp+2])
     );
+
+    assign hotplug_queued[p] = notify[p].valid;
+    if (Build == BuildDevice && p == 0) begin : g_upstream
+      assign port_change[p] = 1'b0;
+    end else begin : g_downstream
+      assign port_change[p] = link_st[p].came_up || link_st[p].went_down;
+    end
 
     // After upstream loss, ports that stay up resynchronize their credits
     assign lr_req[p] = rx_lr_req[p] || (upstream_loss_q && link_st[p].up);
@@ -217,7 +243,8 @@ module hu_core
         .lookup    (lookup[Xp]),
         .cfg       (ptcfg[Adp]),
         .ev        (pathev[Xp]),
-        .remove_all(1'b0)
+        .remove_all(1'b0),
+        .none_valid(table_none_valid[Xp])
     );
 
     hu_buf #(
@@ -233,7 +260,8 @@ module hu_core
         .rd    (rd[Xp]),
         .pathev(pathev[Xp]),
         .cret  (cret[Xp]),
-        .cnt   (cnt[3*Adp+1])
+        .cnt   (cnt[3*Adp+1]),
+        .empty (buf_empty[Xp])
     );
 
     // Lookup port out to the adapter
@@ -303,7 +331,8 @@ module hu_core
       .rd    (rd[CtlXp]),
       .pathev(pathev[CtlXp]),
       .cret  (cret[CtlXp]),
-      .cnt   (cnt[1])
+      .cnt   (cnt[1]),
+      .empty (buf_empty[CtlXp])
   );
 
   hu_ctl #(
@@ -336,10 +365,14 @@ module hu_core
       .remote_term  (remote_term),
       .cnt          (cnt),
       .upstream_loss(upstream_loss),
+      .stores_idle  (stores_idle_q),
       .wake         (wake),
+      .hotplug      (hotplug),
+      .usb3_activity(usb3_activity),
       .sleep_ready  (sleep_ready)
   );
 
+  assign table_none_valid[CtlXp] = 1'b1;
   assign pathev[CtlXp].valid = 1'b0;
   assign pathev[CtlXp].hopid = '0;
   assign pathev[CtlXp].old_entry = '0;
@@ -369,6 +402,18 @@ module hu_core
         assign cnt[3*a+s].set_kind = SetPackets;
       end
     end
+  end
+
+  // Store status for Sleep entry and the disconnect check
+  assign stores_empty = (&buf_empty) && (&tx_empty);
+  assign sleep_idle = stores_empty && !(|hotplug_queued);
+  assign stores_clear = stores_empty && (&table_none_valid);
+  assign credits_clear = &tx_credits_clear;
+  assign hotplug = |port_change;
+
+  always_ff @(posedge clk) begin
+    if (rst) stores_idle_q <= 1'b0;
+    else stores_idle_q <= sleep_idle;
   end
 
   // Crossbar

@@ -165,6 +165,13 @@ module hu_host_router
   logic [7:0] adp_up;
   logic clear;
 
+  // Store status, read only by the bound checker of the top
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic sleep_idle;
+  logic stores_clear;
+  logic credits_clear;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Port 0
   assign lane_rx[0].valid = p0_rx_valid;
   assign lane_rx[0].sop = p0_rx_sop;
@@ -371,7 +378,11 @@ module hu_host_router
       .adp_up           (adp_up),
       .clear            (clear),
       .wake             (wake),
-      .sleep_ready      (sleep_ready)
+      .usb3_activity    (1'b0),
+      .sleep_ready      (sleep_ready),
+      .sleep_idle       (sleep_idle),
+      .stores_clear     (stores_clear),
+      .credits_clear    (credits_clear)
   );
 
 endmodule

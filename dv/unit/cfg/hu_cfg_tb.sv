@@ -17,6 +17,9 @@ module hu_cfg_tb
   logic rst = 1'b1;
   logic upstream_loss = 1'b0;
   logic wake = 1'b0;
+  logic stores_idle = 1'b1;
+  logic hotplug = 1'b0;
+  logic usb3_activity = 1'b0;
   logic sleep_ready;
   rtr_ctl_t rtr;
   adp_ctl_t adp_ctl[NumAdp];
@@ -61,7 +64,10 @@ module hu_cfg_tb
       .remote_term  (remote_term),
       .cnt          (cnt),
       .upstream_loss(upstream_loss),
+      .stores_idle  (stores_idle),
       .wake         (wake),
+      .hotplug      (hotplug),
+      .usb3_activity(usb3_activity),
       .sleep_ready  (sleep_ready)
   );
 
@@ -560,7 +566,8 @@ module hu_cfg_tb
 
     // Dynamic read-only fields
     for (int a = 0; a < 8; a++) lane_state[a] = lane_state_e'($urandom_range(0, 3));
-    for (int a = 0; a < 8; a++) link_force[a] = (lane_state[a] == LsDisabled) && ($urandom_range(0, 1) == 1);
+    for (int a = 0; a < 8; a++)
+      link_force[a] = (lane_state[a] == LsDisabled) && ($urandom_range(0, 1) == 1);
     if (IsDevice) lane_state[1] = LsUp;
     remote_term = 8'($urandom());
     repeat (2) @(posedge clk);
@@ -896,6 +903,162 @@ module hu_cfg_tb
     read_all("after reset in mid-traffic");
   endtask
 
+  //--------------------------------------------------------------------------
+  // Sleep entry and wake sources (device build), and their absence (host)
+
+  task automatic expect_pin(input bit value, input string what);
+    @(negedge clk);
+    checks++;
+    if (sleep_ready !== value) begin
+      errors++;
+      $error("%s: sleep_ready %0b, expected %0b", what, sleep_ready, value);
+    end
+  endtask
+
+  // Plugged, then Enumerated with Configuration Valid and the given Wake on bits
+  task automatic enumerate_with(input bit [31:0] cs5);
+    bit [31:0] data[$];
+    if (IsDevice) begin
+      lane_state[1] = LsUp;
+      repeat (2) @(posedge clk);
+      model_state = 1;
+    end
+    data.push_back(32'h8000_0000);
+    write_run(2, 0, 3, data);
+    model_state = IsDevice ? 2 : -1;
+    data[0] = cs5;
+    write_run(2, 0, 5, data);
+    check_read(2, 0, 5, 2, "enumerated");
+  endtask
+
+  // Request Sleep while the stores are busy; enter exactly one cycle after
+  // the idle input rises
+  task automatic request_sleep(input bit [31:0] cs5);
+    bit [31:0] data[$];
+    stores_idle <= 1'b0;
+    data.push_back(cs5 | 32'h1);
+    write_run(2, 0, 5, data);
+    repeat (20) @(posedge clk);
+    check_read(2, 0, 5, 2, "waiting for idle stores");
+    expect_pin(1'b0, "waiting for idle stores");
+    @(posedge clk);
+    stores_idle <= 1'b1;
+    expect_pin(1'b0, "cycle in which the stores report idle");
+    expect_pin(IsDevice, "cycle after the stores report idle");
+    if (IsDevice) model_state = 3;
+    check_read(2, 0, 5, 2, "in Sleep");
+  endtask
+
+  // A wake source held for one cycle, then a read of ROUTER_CS_6 in the next
+  task automatic pulse_and_read(input string source, input bit wakes);
+    resp_t got[$];
+    bit [31:0] none[$];
+    bit [31:0] expected;
+    @(posedge clk);
+    case (source)
+      "pin":   wake <= 1'b1;
+      "plug":  hotplug <= 1'b1;
+      default: usb3_activity <= 1'b1;
+    endcase
+    @(posedge clk);
+    wake <= 1'b0;
+    hotplug <= 1'b0;
+    usb3_activity <= 1'b0;
+    if (wakes) begin
+      model_state = 1;
+      rtr_store[5][0] = 1'b0;
+      rtr_store[5][31] = 1'b0;
+      rtr_store[3][31] = 1'b0;
+    end
+    expected = model_read(2, 0, 6);
+    access (1'b0, 2, 0, 6, 1, none, got);
+    checks++;
+    if (got[0].err || got[0].data !== expected) begin
+      errors++;
+      $error("%s: ROUTER_CS_6 read in the first cycle after the wake source: %08h, expected %08h",
+             source, got[0].data, expected);
+    end
+    expect_pin((state_now() == 3), {source, " after the wake source"});
+    check_read(2, 0, 0, 16, {source, " router space"});
+  endtask
+
+  task automatic test_sleep();
+    bit [31:0] data[$];
+    for (int a = 0; a < 8; a++) lane_state[a] = LsDown;
+    repeat (2) @(posedge clk);
+
+    // Entry waits for the stores, then the wake pin
+    enumerate_with(32'h8000_0000);
+    request_sleep(32'h8000_0000);
+    pulse_and_read("pin", IsDevice);
+
+    // Wake on Plug and Wake on USB3 clear: neither source wakes
+    enumerate_with(32'h8000_0000);
+    request_sleep(32'h8000_0000);
+    pulse_and_read("plug", 1'b0);
+    pulse_and_read("usb3", 1'b0);
+    pulse_and_read("pin", IsDevice);
+
+    // Wake on Plug
+    enumerate_with(32'h8000_0002);
+    request_sleep(32'h8000_0002);
+    pulse_and_read("usb3", 1'b0);
+    pulse_and_read("plug", IsDevice);
+
+    // Wake on USB3
+    enumerate_with(32'h8000_0004);
+    request_sleep(32'h8000_0004);
+    pulse_and_read("plug", 1'b0);
+    pulse_and_read("usb3", IsDevice);
+
+    // Sleep cleared before the stores are idle: the router stays Enumerated
+    enumerate_with(32'h8000_0000);
+    stores_idle <= 1'b0;
+    data.push_back(32'h8000_0001);
+    write_run(2, 0, 5, data);
+    repeat (10) @(posedge clk);
+    data[0] = 32'h8000_0000;
+    write_run(2, 0, 5, data);
+    stores_idle <= 1'b1;
+    repeat (10) @(posedge clk);
+    expect_pin(1'b0, "Sleep cleared before entry");
+    check_read(2, 0, 5, 2, "Sleep cleared before entry");
+
+    // Sleep cleared by a write in the cycle the stores become idle
+    stores_idle <= 1'b0;
+    data[0] = 32'h8000_0001;
+    write_run(2, 0, 5, data);
+    repeat (5) @(posedge clk);
+    fork
+      begin
+        data[0] = 32'h8000_0000;
+        write_run(2, 0, 5, data);
+      end
+      begin
+        stores_idle <= 1'b1;
+      end
+    join
+    repeat (5) @(posedge clk);
+    expect_pin(1'b0, "Sleep cleared as the stores become idle");
+    check_read(2, 0, 5, 2, "Sleep cleared as the stores become idle");
+
+    // Upstream loss in Sleep: Uninitialized Unplugged with every register reset
+    request_sleep(32'h8000_0006);
+    lane_state[1] = LsDown;
+    upstream_loss <= 1'b1;
+    @(posedge clk);
+    upstream_loss <= 1'b0;
+    model_reset();
+    expect_pin(1'b0, "upstream loss in Sleep");
+    read_all("upstream loss in Sleep");
+
+    // No wake source works outside Sleep
+    enumerate_with(32'h8000_0006);
+    pulse_and_read("pin", 1'b0);
+    pulse_and_read("plug", 1'b0);
+    pulse_and_read("usb3", 1'b0);
+  endtask
+
   initial begin
     string test;
     product = IsDevice ? 16'h0002 : 16'h0001;
@@ -916,6 +1079,7 @@ module hu_cfg_tb
       end
       "path":  test_path();
       "reset": test_reset();
+      "sleep": test_sleep();
       default: $fatal(1, "unknown test %s", test);
     endcase
 
