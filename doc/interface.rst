@@ -543,6 +543,12 @@ counted and it has a credit, as given above. The egress makes a decision at
 most every two cycles, and a decision updates the packet count and the
 credits before the next decision reads them.
 
+A path change event reaches the flow tables at the end of the cycle in which
+it is presented. A decision made up to that cycle uses the old Weight and
+ESE, and its debit appears one cycle later. For example, a flow that runs on
+shared credits may still be debited in the cycle after the event that clears
+its ESE, and that debit is a valid shared debit.
+
 An ingress streams one packet at a time. When several egresses request the
 same ingress, it grants them round robin and the losers refund and decide
 again. Only a granted packet counts toward Weight. A buffer refuses a

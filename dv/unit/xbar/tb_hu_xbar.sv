@@ -182,7 +182,11 @@ module tb_hu_xbar
   // Credit model of a lane egress
   int credit[N][Queues];
   int alloc[N][Queues];
-  bit ese_of[N][Queues];
+  // ESE as the flow tables hold it, which take a path event at the end of
+  // the cycle it is presented in
+  bit ese_now[N][Queues];
+  bit ese_before[N][Queues];
+  int ese_edge[N][Queues];
   int shared_free[N];
   int pool[N];
   int debits[N][Queues];
@@ -257,8 +261,7 @@ module tb_hu_xbar
     // the partner's SET moves the counter by the change in allocation
     if (is_lane(egress) && out_hop != 0) begin
       credit[egress][out_hop] += credits - alloc[egress][out_hop];
-      alloc[egress][out_hop]  = credits;
-      ese_of[egress][out_hop] = ese;
+      alloc[egress][out_hop] = credits;
     end
     @(posedge clk);
     pe_valid[ing] <= 1'b0;
@@ -280,7 +283,6 @@ module tb_hu_xbar
     pe_old[ing]   <= ptab[ing][hop];
     pe_new[ing]   <= e;
     ptab[ing][hop] = e;
-    ese_of[egress][int'(e.dw0.out_hopid)] = ese;
     @(posedge clk);
     pe_valid[ing] <= 1'b0;
   endtask
@@ -565,7 +567,8 @@ module tb_hu_xbar
             int h;
             h = int'(eg_debit_hopid[e]);
             check(is_lane(e) && h != 0, $sformatf("egress %0d debit of HopID %0d", e, h));
-            check(credit[e][h] > 0 || (ese_of[e][h] && shared_free[e] > 0), $sformatf(
+            // the decision was made two edges back, with the ESE of that cycle
+            check(credit[e][h] > 0 || (ese_at(e, h, cycle - 2) && shared_free[e] > 0), $sformatf(
                   "egress %0d debit of HopID %0d without credit", e, h));
             if (credit[e][h] <= 0) shared_free[e]--;
             credit[e][h]--;
@@ -580,6 +583,19 @@ module tb_hu_xbar
             refunds[e][h]++;
           end
         end
+      if (!(rst || clear))
+        for (int i = 0; i < N; i++) begin
+          if (pe_valid[i] && pe_new[i].dw1.valid) begin
+            int e;
+            int h;
+            e = port_of(int'(pe_new[i].dw0.out_adapter));
+            h = int'(pe_new[i].dw0.out_hopid);
+            ese_before[e][h] = ese_at(e, h, cycle - 1);
+            ese_now[e][h] = pe_new[i].dw1.ese;
+            ese_edge[e][h] = cycle;
+          end
+        end
+
       if (returns_on) begin
         for (int k = ret_q.size() - 1; k >= 0; k--) begin
           if (ret_q[k].due <= cycle) begin
@@ -591,6 +607,10 @@ module tb_hu_xbar
       end
     end
   end
+
+  function automatic bit ese_at(input int e, input int h, input int when);
+    return (when >= ese_edge[e][h]) ? ese_now[e][h] : ese_before[e][h];
+  endfunction
 
   function automatic void credit_add(input int e, input int h);
     if (credit[e][h] < 0) shared_free[e]++;
@@ -651,11 +671,15 @@ module tb_hu_xbar
     repeat (n) @(posedge clk);
   endtask
 
-  // Wait until every queue, answer, stream and sink is empty
+  // Wait until every queue, answer, stream and sink is empty. A last beat
+  // spends one cycle in the crossbar output register where none of these
+  // see it, so the quiet must last a few cycles.
   task automatic quiesce(input int limit);
     int waited;
+    int quiet;
     bit busy;
     waited = 0;
+    quiet  = 0;
     do begin
       @(posedge clk);
       waited++;
@@ -666,7 +690,8 @@ module tb_hu_xbar
         for (int q = 0; q < Queues; q++) if (bq[i][q].size()) busy = 1;
       end
       if (ret_q.size() != 0) busy = 1;
-    end while (busy && waited < limit);
+      quiet = busy ? 0 : quiet + 1;
+    end while (quiet < 4 && waited < limit);
     check(!busy, $sformatf("traffic did not drain in %0d cycles", limit));
     wait_cycles(20);
   endtask

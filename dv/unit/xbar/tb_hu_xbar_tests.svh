@@ -527,6 +527,27 @@ task automatic test_room_clear();
   finish_traffic(5000);
 endtask
 
+// ESE cleared and set again on a flow that runs on shared credits alone, at
+// every phase of the decision cycle
+task automatic test_ese_change();
+  set_path(3, 10, 1, 20, 2, 1, 1'b1, 0);
+  set_pool(1, 8);
+  feeder(3, 10, 8, 1'b1);
+  for (int k = 0; k < 24; k++) begin
+    int settled;
+    wait_cycles(20 + k % 4);
+    change_path(3, 10, 1, 1'b0);
+    wait_cycles(4);
+    settled = debits[1][20];
+    wait_cycles(20);
+    check(debits[1][20] == settled, "shared debit after ESE was cleared");
+    change_path(3, 10, 1, 1'b1);
+  end
+  $display("ese_change: %0d packets on shared credits", delivered_flow[1][20]);
+  check(delivered_flow[1][20] > 100, $sformatf("%0d packets delivered", delivered_flow[1][20]));
+  finish_traffic(3000);
+endtask
+
 task automatic run_test(input string name);
   stop_feed = 1'b0;
   case (name)
@@ -541,6 +562,7 @@ task automatic run_test(input string name);
     "perm_mix": test_permutation(1'b0);
     "discard": test_discard();
     "hold": test_hold();
+    "ese_change": test_ese_change();
     "random": test_random(10000);
     "latency": test_latency();
     "clear": test_flush(1'b0);
