@@ -551,7 +551,10 @@ its ESE, and that debit is a valid shared debit.
 
 An ingress streams one packet at a time. When several egresses request the
 same ingress, it grants them round robin and the losers refund and decide
-again. Only a granted packet counts toward Weight. A buffer refuses a
+again. The ingress keeps a pointer one past the crossbar port it granted
+last, and grants the first asking egress at or after the pointer, counting
+ports upward and wrapping around. With egresses 0, 2 and 4 asking and the
+pointer at 3, egress 4 wins and the pointer moves to 5. Only a granted packet counts toward Weight. A buffer refuses a
 request when the queue is detached, empty, or its head packet is poisoned
 and complete. It discards such a head packet, counts it as Poisoned and
 returns its cell. On a refusal the egress refunds the credit.

@@ -548,6 +548,71 @@ task automatic test_ese_change();
   finish_traffic(3000);
 endtask
 
+// Every egress keeps asking ingress 3. The reference grants the first asking
+// egress at or after the port one past the last winner, wrapping around, and
+// every grant of the ingress is checked against it in the cycle it is made.
+localparam int RrIngress = 3;
+bit rr_on;
+int rr_next_model;
+int rr_grants;
+int rr_contended;
+int rr_wins[N];
+
+always @(posedge clk) begin
+  if (rst || clear) begin
+    rr_next_model = 0;
+  end else begin
+    logic [N-1:0] asking;
+    logic [N-1:0] want_win;
+    int pick;
+    for (int e = 0; e < N; e++) asking[e] = dut.req_valid[e] && (dut.req_src[e] == RrIngress);
+    pick = -1;
+    for (int k = 0; k < N; k++) begin
+      int e;
+      e = (rr_next_model + k) % N;
+      if (pick < 0 && asking[e]) pick = e;
+    end
+    want_win = '0;
+    if (pick >= 0) want_win[pick] = 1'b1;
+    if (dut.win[RrIngress] != '0) begin
+      if (rr_on) begin
+        rr_grants++;
+        if ($countones(asking) > 1) rr_contended++;
+        for (int e = 0; e < N; e++) if (dut.win[RrIngress][e]) rr_wins[e]++;
+      end
+      check(dut.win[RrIngress] == want_win, $sformatf(
+            "ingress %0d granted %b of %b asking, pointer at %0d",
+            RrIngress,
+            dut.win[RrIngress],
+            asking,
+            rr_next_model
+            ));
+      if (pick >= 0) rr_next_model = (pick + 1) % N;
+    end else if (asking != '0) begin
+      check(!dut.g_in[RrIngress].u_ingress.q_in_ready, $sformatf(
+            "ingress %0d granted none of %b while it had room", RrIngress, asking));
+    end
+  end
+end
+
+task automatic test_rr_grant();
+  for (int e = 1; e < N; e++) begin
+    set_path(RrIngress, 10 + e, e, 20 + e, 2, 1, 1'b0, 100);
+    feeder(RrIngress, 10 + e, 8, 1'b0);
+  end
+  feeder(RrIngress, 0, 8, 1'b0);
+  wait_cycles(20);
+  rr_on = 1'b1;
+  wait_cycles(6000);
+  rr_on = 1'b0;
+  $display("rr_grant: %0d grants, %0d contended, per egress %0p", rr_grants, rr_contended, rr_wins);
+  check(rr_contended > 500, $sformatf("only %0d contended grants", rr_contended));
+  for (int e = 0; e < N; e++) begin
+    check(rr_wins[e] > 50, $sformatf("egress %0d won %0d of %0d grants", e, rr_wins[e], rr_grants));
+  end
+  finish_traffic(5000);
+endtask
+
 task automatic run_test(input string name);
   stop_feed = 1'b0;
   case (name)
@@ -563,6 +628,7 @@ task automatic run_test(input string name);
     "discard": test_discard();
     "hold": test_hold();
     "ese_change": test_ese_change();
+    "rr_grant": test_rr_grant();
     "random": test_random(10000);
     "latency": test_latency();
     "clear": test_flush(1'b0);
