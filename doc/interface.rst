@@ -546,9 +546,18 @@ counted and it has a credit, as given above. The egress makes a decision at
 most every two cycles, and a decision updates the packet count and the
 credits before the next decision reads them.
 
+A path change event reaches the flow tables at the end of the cycle in which
+it is presented. A decision made up to that cycle uses the old Weight and
+ESE, and its debit appears one cycle later. For example, a flow that runs on
+shared credits may still be debited in the cycle after the event that clears
+its ESE, and that debit is a valid shared debit.
+
 An ingress streams one packet at a time. When several egresses request the
 same ingress, it grants them round robin and the losers refund and decide
-again. Only a granted packet counts toward Weight. A buffer refuses a
+again. The ingress keeps a pointer one past the crossbar port it granted
+last, and grants the first asking egress at or after the pointer, counting
+ports upward and wrapping around. With egresses 0, 2 and 4 asking and the
+pointer at 3, egress 4 wins and the pointer moves to 5. Only a granted packet counts toward Weight. A buffer refuses a
 request when the queue is detached, empty, or its head packet is poisoned
 and complete. It discards such a head packet, counts it as Poisoned and
 returns its cell. On a refusal the egress refunds the credit.
