@@ -36,7 +36,10 @@ module hu_usb3_chk
     input logic [7:0] rd_ptr,
     input logic [7:0] seg_wr_ptr,
     input logic [7:0] seg_commit_ptr,
-    input logic [7:0] seg_rd_ptr
+    input logic [7:0] seg_rd_ptr,
+    input logic empty,
+    input logic seg_idle,
+    input logic rsm_idle
 );
 
   int   occupancy;
@@ -104,6 +107,10 @@ module hu_usb3_chk
   assert property (@(posedge clk) disable iff (rst)
       8'(seg_commit_ptr - seg_rd_ptr) <= 8'(seg_wr_ptr - seg_rd_ptr)
       && 8'(seg_wr_ptr - seg_rd_ptr) <= 8'(StoreBeats));
+
+  // empty flag follows the state of both directions
+  a_empty :
+  assert property (@(posedge clk) disable iff (rst) empty == (seg_idle && rsm_idle));
 
   // link items
   a_link_stable :

@@ -25,6 +25,7 @@ module hu_usb3
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NumAdp-1:0] adp_up,
     output logic remote_term,
+    output logic empty,
     hu_cnt_if.src cnt
 );
 
@@ -51,6 +52,8 @@ module hu_usb3
   logic rx_drop_framing;
   logic rx_drop_poison;
   logic [1:0] framing_owed;
+  logic seg_empty_next;
+  logic rsm_empty_next;
 
   // Path lookup
 
@@ -99,6 +102,7 @@ module hu_usb3
       .in_bytes    (from_link.bytes),
       .drop_nopath (tx_drop_nopath),
       .drop_framing(tx_drop_framing),
+      .empty_next  (seg_empty_next),
       .out_valid   (seg_valid),
       .out_ready   (seg_ready),
       .out_sop     (seg_sop),
@@ -150,8 +154,15 @@ module hu_usb3
       .out_bytes    (to_link.bytes),
       .drop_inactive(rx_drop_inactive),
       .drop_framing (rx_drop_framing),
-      .drop_poison  (rx_drop_poison)
+      .drop_poison  (rx_drop_poison),
+      .empty_next   (rsm_empty_next)
   );
+
+  // Both stores empty
+
+  always_ff @(posedge clk) begin
+    empty <= seg_empty_next && rsm_empty_next;
+  end
 
   assign egr.ded_ok = '1;
   assign egr.shared_ok = 1'b1;

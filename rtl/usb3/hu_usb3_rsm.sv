@@ -39,7 +39,8 @@ module hu_usb3_rsm
 
     output logic drop_inactive,
     output logic drop_framing,
-    output logic drop_poison
+    output logic drop_poison,
+    output logic empty_next
 );
 
   localparam int unsigned StoreBeats = 128;
@@ -559,6 +560,42 @@ module hu_usb3_rsm
       if (term_pending) term_pending <= 1'b0;
       else o_mid <= !out_eop;
     end
+  end
+
+  // ---------------------------------------------------------------------
+  // Empty in the next cycle
+
+  always_comb begin
+    logic next_term;
+    logic next_mid;
+    logic [$clog2(InBeats+1)-1:0] next_in_count;
+    logic [$clog2(OutDepth+1)-1:0] next_out_count;
+    logic next_head_valid;
+    logic next_seg_open;
+
+    next_term = term_pending;
+    next_mid  = o_mid;
+    if (clear) begin
+      next_term = (out_valid && out_ready) ? !out_eop : (o_mid || term_pending);
+      next_mid  = 1'b0;
+    end else if (out_valid && out_ready) begin
+      next_term = 1'b0;
+      next_mid  = term_pending ? o_mid : !out_eop;
+    end
+
+    next_in_count = in_count + ($clog2(InBeats + 1))'(in_valid && !clear && in_ready) -
+        ($clog2(InBeats + 1))'(fifo_pop);
+    next_out_count = out_count + 3'(f_valid && !clear && out_in_ready)
+        - 3'(out_valid_fifo && out_ready && !term_pending);
+    next_head_valid = fifo_pop || (head_valid && !head_pop);
+    next_seg_open = abort ? 1'b0 : (step ? !head.eop : seg_open);
+
+    if (rst) empty_next = 1'b1;
+    else if (clear) empty_next = !next_term;
+    else
+      empty_next = (next_in_count == '0) && !next_head_valid && (n_wr_ptr == rd_ptr + ptr_t'(re))
+          && !n_in_data_pkt && !n_half && !n_flush_pending && !next_seg_open && !wr_en && !re
+          && (next_out_count == '0) && !next_term && !next_mid;
   end
 
   assign out_valid = term_pending || out_valid_fifo;

@@ -23,6 +23,7 @@ module hu_usb3_seg
 
     output logic drop_nopath,
     output logic drop_framing,
+    output logic empty_next,
 
     output logic        out_valid,
     input  logic        out_ready,
@@ -425,6 +426,34 @@ module hu_usb3_seg
       .out_data (out_head),
       .count    (out_count)
   );
+
+  // ---------------------------------------------------------------------
+  // Empty in the next cycle
+
+  always_comb begin
+    ptr_t next_wr_ptr;
+    ptr_t next_rd_ptr;
+    logic next_in_item;
+    logic next_drop;
+    logic next_busy;
+    logic [$clog2(OutDepth+1)-1:0] next_out_count;
+
+    next_wr_ptr = rollback ? commit_ptr : (accept ? wr_ptr + 1'b1 : wr_ptr);
+    next_rd_ptr = (issue && issue_last) ? rd_ptr + ptr_t'(r_beats) : rd_ptr;
+    next_in_item = w_in_item;
+    next_drop = w_drop;
+    if (in_valid && in_ready) begin
+      next_in_item = !drop_now && !too_long && !in_eop;
+      next_drop = (drop_now || too_long) && !in_eop;
+    end
+    next_busy = next_take || (r_busy && !(issue && issue_last));
+    next_out_count = out_count + 3'(f_valid && out_in_ready) - 3'(out_valid && out_ready);
+
+    empty_next = rst || clear || ((next_wr_ptr == next_rd_ptr) && !next_in_item && !next_drop
+        && !accept && !commit && (items + (AddrBits + 1)'(item_we_q) == (AddrBits + 1)'(info_re))
+        && !info_re && !(next_avail && !next_take) && !next_busy && !issue
+        && (next_out_count == '0));
+  end
 
   assign out_sop  = out_head.sop;
   assign out_eop  = out_head.eop;

@@ -26,6 +26,7 @@ module tb_hu_usb3;
   adp_ctl_t ctl;
   logic [NumAdp-1:0] adp_up;
   logic remote_term;
+  logic empty;
 
   hu_u3_if from_link ();
   hu_u3_if to_link ();
@@ -49,6 +50,7 @@ module tb_hu_usb3;
       .ctl        (ctl),
       .adp_up     (adp_up),
       .remote_term(remote_term),
+      .empty      (empty),
       .cnt        (cnt)
   );
 
@@ -382,7 +384,16 @@ module tb_hu_usb3;
       else quiet = 0;
       if (quiet == 0 && cycle > Watchdog - 10) break;
     end
+    check(empty, "adapter not empty once all traffic has drained");
   endtask
+
+  // Anything on either output is still held in the adapter
+  int unsigned empty_low = 0;
+
+  always @(negedge clk) begin
+    if (!rst && (to_link.valid || enq.valid)) check(!empty, "empty while an output is valid");
+    if (!rst && !empty) empty_low++;
+  end
 
   task automatic set_path(input bit enable, input bit valid);
     ctl.u3_path_enable = enable;
@@ -748,6 +759,7 @@ module tb_hu_usb3;
     if (test == "clear" || test == "all") phase_clear();
 
     check(tx_expect.size() == 0 && rx_expect.size() == 0, "expected traffic left over");
+    if (test != "term") check(empty_low > 0, "empty never went low");
     $display("checks %0d errors %0d, %0d tunneled packets, %0d link items", checks, errors,
              tx_seen, rx_seen);
     if (checks > 0 && errors == 0) $display("TEST PASSED (%0d checks)", checks);

@@ -22,6 +22,7 @@ module tb_hu_usb3_reset;
   adp_ctl_t ctl;
   logic [NumAdp-1:0] adp_up;
   logic remote_term;
+  logic empty;
 
   hu_u3_if from_link ();
   hu_u3_if to_link ();
@@ -45,6 +46,7 @@ module tb_hu_usb3_reset;
       .ctl        (ctl),
       .adp_up     (adp_up),
       .remote_term(remote_term),
+      .empty      (empty),
       .cnt        (cnt)
   );
 
@@ -107,7 +109,11 @@ module tb_hu_usb3_reset;
   always @(posedge clk) rst_seen <= rst;
 
   always @(negedge clk) begin
-    if (rst_seen) check(!remote_term, $sformatf("remote termination high at cycle %0d after a reset edge", cycle));
+    if (rst_seen)
+      check(!remote_term, $sformatf("remote termination high at cycle %0d after a reset edge", cycle
+            ));
+    if (rst_seen)
+      check(empty, $sformatf("adapter not empty at cycle %0d after a reset edge", cycle));
   end
 
   task automatic reset_for(input int unsigned cycles);
@@ -123,8 +129,8 @@ module tb_hu_usb3_reset;
       @(negedge clk);
       waited++;
     end
-    check(remote_term == level, $sformatf("remote termination not %0b within %0d cycles %s",
-                                          level, limit, where));
+    check(remote_term == level, $sformatf(
+          "remote termination not %0b within %0d cycles %s", level, limit, where));
     repeat (4) begin
       @(negedge clk);
       check(remote_term == level, $sformatf("remote termination left %0b %s", level, where));
