@@ -34,7 +34,9 @@ module hu_ctl_chk
     input logic eng_mid,
     input seq_t notif_seq,
     input logic ack_match,
-    input logic [NumErrCnt-1:0] err_inc
+    input logic [NumErrCnt-1:0] err_inc,
+    input logic idle,
+    input logic state_idle
 );
 
   localparam int unsigned CountBits = $clog2(RingBeats + 1) + 1;
@@ -118,6 +120,9 @@ module hu_ctl_chk
   ) && (notif_seq == $past(
       notif_seq
   ) + 1'b1));
+
+  a_idle :
+  assert property (@(posedge clk) disable iff (rst) idle == state_idle);
 
   a_only_ctl_counted :
   assert property (@(posedge clk) disable iff (rst) (err_inc & ~(NumErrCnt'(1) << ErrCtl)) == '0);

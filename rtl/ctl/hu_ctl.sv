@@ -25,7 +25,8 @@ module hu_ctl
     input logic     [7:0] adp_up,
     input logic           upstream_loss,
 
-    hu_cnt_if.src cnt
+    hu_cnt_if.src cnt,
+    output logic idle
 );
 
   localparam int unsigned UpAdp = upstream_adapter(Build);
@@ -170,7 +171,9 @@ module hu_ctl
   logic rec_valid;
   logic rec_pop;
   logic rec_ready;
-  logic [$clog2(RingBeats+1)-1:0] unused_rec_count;
+  logic [$clog2(RingBeats+1)-1:0] rec_count;
+  logic rx_mid_q;
+  logic crc_busy_next;
 
   // Ring read port
   logic ram_re;
@@ -273,6 +276,9 @@ module hu_ctl
   adp_field_t ev_adapter[NumPorts];
   event_code_e ev_code[NumPorts];
 
+  logic notif_idle_next;
+  logic engine_idle_next;
+
   logic unused_bits;
 
   assign flush = clear;
@@ -291,6 +297,11 @@ module hu_ctl
 
   always_ff @(posedge clk) begin
     if (rx_valid && egr.sop) rx_tag_q <= rx_tag;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || flush) rx_mid_q <= 1'b0;
+    else if (rx_valid) rx_mid_q <= !egr.eop;
   end
 
   hu_ram_1r1w #(
@@ -321,7 +332,8 @@ module hu_ctl
       .out_valid(crc_valid),
       .out_ok   (crc_ok),
       .out_crc  (crc_value),
-      .out_tag  (crc_tag)
+      .out_tag  (crc_tag),
+      .busy_next(crc_busy_next)
   );
 
   assign rec_in = '{tag: crc_tag, ok: crc_ok, crc: crc_value};
@@ -340,7 +352,7 @@ module hu_ctl
       .out_valid(rec_valid),
       .out_ready(rec_pop),
       .out_data (rec_head),
-      .count    (unused_rec_count)
+      .count    (rec_count)
   );
 
   // Reserved and unneeded fields; the record queue cannot overflow
@@ -801,7 +813,26 @@ module hu_ctl
       .pkt_valid    (notif_valid),
       .pkt_ready    (notif_take),
       .pkt_pdf      (notif_pdf),
-      .pkt_data     (notif_data)
+      .pkt_data     (notif_data),
+      .idle_next    (notif_idle_next)
   );
+
+  //--------------------------------------------------------------------------
+  // Idle: no event, packet, request or response anywhere in the unit
+
+  always_comb begin
+    logic next_mid;
+    logic next_out;
+
+    next_mid = rx_valid ? !egr.eop : rx_mid_q;
+    next_out = (notif_take || eng_take) || (out_valid_q && !enq.ready);
+    engine_idle_next = rst || flush || (((state_q == EsIdle) && !rec_valid) || (state_q == EsFree))
+        && (rec_count + $bits(rec_count)'(crc_valid) == $bits(rec_count)'(rec_pop)) &&
+        !crc_busy_next && !next_mid && !next_out;
+  end
+
+  always_ff @(posedge clk) begin
+    idle <= notif_idle_next && engine_idle_next;
+  end
 
 endmodule

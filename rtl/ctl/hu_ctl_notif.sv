@@ -42,7 +42,9 @@ module hu_ctl_notif
     output logic         pkt_valid,
     input  logic         pkt_ready,
     output logic [  3:0] pkt_pdf,
-    output logic [127:0] pkt_data
+    output logic [127:0] pkt_data,
+
+    output logic idle_next
 );
 
   localparam int unsigned EvBits = 1 + 1 + $bits(adp_field_t) + $bits(event_code_e);
@@ -112,7 +114,7 @@ module hu_ctl_notif
   event_t head;
   logic head_valid;
   logic head_pop;
-  logic [$clog2(QueueDepth+1)-1:0] unused_queue_count;
+  logic [$clog2(QueueDepth+1)-1:0] queue_count;
 
   nstate_e state_q;
   seq_t seq_q;
@@ -169,7 +171,7 @@ module hu_ctl_notif
       .out_valid(head_valid),
       .out_ready(head_pop),
       .out_data (head),
-      .count    (unused_queue_count)
+      .count    (queue_count)
   );
 
   assign head_pop = (state_q == NsIdle) && head_valid;
@@ -214,6 +216,14 @@ module hu_ctl_notif
       endcase
     end
   end
+
+  // Nothing queued and no event out in the next cycle
+  assign idle_next = rst || flush || (((state_q == NsIdle) && !head_valid) || ack_match) &&
+      (queue_count + $bits(
+      queue_count
+  )'(in_valid && in_ready) == $bits(
+      queue_count
+  )'(head_pop));
 
   // Packet words
   always_ff @(posedge clk) begin

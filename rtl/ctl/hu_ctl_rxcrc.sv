@@ -22,7 +22,8 @@ module hu_ctl_rxcrc
     output logic               out_valid,
     output logic               out_ok,
     output logic [       31:0] out_crc,
-    output logic [TagBits-1:0] out_tag
+    output logic [TagBits-1:0] out_tag,
+    output logic               busy_next
 );
 
   localparam int unsigned DwBits = 32;
@@ -271,6 +272,10 @@ module hu_ctl_rxcrc
       s4_tag_q   <= s3_tag_q;
     end
   end
+
+  // A packet is somewhere in the pipeline in the next cycle
+  assign busy_next = !rst && !flush &&
+      (in_valid || s1_valid_q || (s2_valid_q && s2_last_q) || s3_last_q || s4_last_q);
 
   // Stage 4: compare
   always_ff @(posedge clk) begin

@@ -21,6 +21,7 @@ module hu_ctl_tb
   logic upstream_loss = 1'b0;
   rtr_ctl_t rtr;
   logic [7:0] adp_up;
+  logic idle;
 
   hu_egr_if egr ();
   hu_enq_if enq ();
@@ -52,7 +53,8 @@ module hu_ctl_tb
       .rtr          (rtr),
       .adp_up       (adp_up),
       .upstream_loss(upstream_loss),
-      .cnt          (cnt)
+      .cnt          (cnt),
+      .idle         (idle)
   );
 
   task automatic fail(input string text);
@@ -153,6 +155,7 @@ module hu_ctl_tb
     if (!rst && cnt.err_inc[ErrCtl]) ctl_count++;
     if (!rst && (cnt.err_inc & ~(8'h1 << ErrCtl)) != 0) fail("control unit counts other errors");
     if (!rst && cnt.set_valid) fail("control unit drives a counter set");
+    if (!rst && enq.valid && idle) fail("idle with a packet on the output");
   end
 
   // One process drives the crossbar side, one beat per cycle within room
@@ -450,7 +453,9 @@ module hu_ctl_tb
     rst <= 1'b1;
     beat_q.delete();
     for (int p = 0; p < NumPorts; p++) nt_valid[p] <= 1'b0;
-    repeat (3) @(posedge clk);
+    repeat (2) @(posedge clk);
+    #1 expect_true(idle, "not idle in reset");
+    @(posedge clk);
     rst <= 1'b0;
     room = RoomBeats;
     @(posedge clk);
@@ -545,6 +550,7 @@ module hu_ctl_tb
     expect_out(exp, "back-to-back traffic");
     expect_count(count0, 0, "back-to-back traffic");
     expect_true(room == RoomBeats, "room not all returned");
+    expect_true(idle, "not idle after back-to-back traffic");
   endtask
 
   task automatic test_route();
@@ -1339,6 +1345,7 @@ module hu_ctl_tb
     expect_true(notif_q.size() == 0, "copies after the last acknowledgement");
     expect_true(lost > 0 && repeated > 0, "no lost or repeated acknowledgement drawn");
     expect_true(room == RoomBeats, "room not all returned");
+    expect_true(idle, "not idle once every event is acknowledged");
     $display("mix: %0d copies, %0d acknowledgements lost, %0d repeated", copies, lost, repeated);
   endtask
 
