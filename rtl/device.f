@@ -1,6 +1,7 @@
 rtl/pkg/hu_pkg.sv
 rtl/pkg/hu_own_pkg.sv
 rtl/pkg/hu_build_pkg.sv
+rtl/ctl/hu_ctl_pkg.sv
 rtl/if/hu_axi_if.sv
 rtl/if/hu_axil_if.sv
 rtl/if/hu_cfg_if.sv
@@ -38,6 +39,8 @@ rtl/xbar/hu_xbar_sched.sv
 rtl/lane_tx/hu_lane_tx.sv
 rtl/lane_tx/hu_lane_tx_credit.sv
 rtl/link/hu_link.sv
+rtl/ctl/hu_ctl_dec.sv
+rtl/ctl/hu_ctl_resp.sv
 rtl/ctl/hu_ctl.sv
 rtl/ctl/hu_ctl_notif.sv
 rtl/ctl/hu_ctl_rxcrc.sv

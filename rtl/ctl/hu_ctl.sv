@@ -9,6 +9,7 @@ module hu_ctl
   import hu_pkg::*;
   import hu_own_pkg::*;
   import hu_build_pkg::*;
+  import hu_ctl_pkg::*;
 #(
     parameter build_e Build = BuildHost
 ) (
@@ -32,17 +33,9 @@ module hu_ctl
   localparam int unsigned UpAdp = upstream_adapter(Build);
   localparam int unsigned RingBeats = tx_buf_beats(Build, 0);
   localparam int unsigned PtrBits = $clog2(RingBeats);
-  localparam int unsigned RespDws = MaxIntBeats * BeatDws;
   localparam int unsigned DwBits = 32;
   localparam len_t MinCtlLen = len_t'(16);
-  localparam len_t MinPktLen = len_t'(12);
   localparam int unsigned RouteDws = 3;
-
-  typedef struct packed {
-    logic [3:0] pdf;
-    len_t       len;
-    adp_t       in_adp;
-  } tag_t;
 
   typedef struct packed {
     tag_t        tag;
@@ -65,16 +58,6 @@ module hu_ctl
     EsEmit,
     EsFree
   } estate_e;
-
-  typedef enum logic [2:0] {
-    ActDrop,
-    ActFwd,
-    ActErr,
-    ActAck,
-    ActRead,
-    ActWrite,
-    ActReplay
-  } act_e;
 
   function automatic logic [31:0] reflect32(input logic [31:0] value);
     logic [31:0] result;
@@ -115,34 +98,6 @@ module hu_ctl
   endfunction
 
   localparam step_rows_t StepRows = step_rows();
-
-  // Size of a configuration space in DWs, zero where it does not exist
-  function automatic cfg_addr_t space_limit(input cfg_space_e space, input adp_field_t adp);
-    cfg_addr_t limit;
-    limit = '0;
-    if (space == CsRouter) begin
-      limit = RouterSpaceDws;
-    end else if (adp <= adp_field_t'(MaxAdapter)) begin
-      for (int a = 0; a <= MaxAdapter; a++) begin
-        if (adp == adp_field_t'(a)) begin
-          unique case (space)
-            CsCounter: limit = CntSpaceDws;
-            CsPath: limit = has_path_table(Build, a) ? PathSpaceDws : cfg_addr_t'(0);
-            default: begin
-              unique case (adp_role(
-                  Build, a
-              ))
-                RoleLane0, RoleLane1: limit = LaneSpaceDws;
-                RoleUsb3Down, RoleUsb3Up: limit = Usb3SpaceDws;
-                default: limit = AdpBasicDws;
-              endcase
-            end
-          endcase
-        end
-      end
-    end
-    return limit;
-  endfunction
 
   function automatic logic [7:0] lane0_targets();
     logic [7:0] mask;
@@ -203,24 +158,6 @@ module hu_ctl
   logic ack_hotplug_q;
   seq_t ack_seq_q;
 
-  // Routing
-  route_t route;
-  logic route_match;
-  logic route_local;
-  logic [7:0] target;
-  logic has_target;
-  logic malformed;
-  logic size_bad;
-  logic addr_bad;
-  logic dup;
-  logic [13:0] req_end;
-
-  // Duplicate filter
-  logic local_request;
-  logic last_valid_q;
-  seq_t last_seq_q;
-  logic [31:0] last_crc_q;
-
   // Configuration requests
   logic [1:0] prep_q;
   cfg_addr_t addr_q;
@@ -229,18 +166,15 @@ module hu_ctl
   logic [2:0] lane_q;
   beatcnt_t wr_beat_q;
   logic err_seen_q;
+  logic req_failed;
   logic req_accept;
   logic resp_take;
 
   // Response assembly
-  logic [31:0] resp_mem[RespDws];
-  logic [6:0] wptr_q;
-  logic [31:0] resp_crc_q;
-  logic append;
-  logic [31:0] append_dw;
-  beatcnt_t emit_idx_q;
-  beatcnt_t emit_beats;
   beat_t emit_beat;
+  logic emit_sop;
+  logic emit_eop;
+  len_t emit_len;
 
   // Forwarding
   beatcnt_t fwd_rd_idx_q;
@@ -357,8 +291,13 @@ module hu_ctl
 
   // Reserved and unneeded fields; the record queue cannot overflow
   assign unused_bits = ^{
-      rec_ready, rtr.config_valid, rtr.sleep_req, route_high_q[31:24], dw3_notif.rsvd29,
-      dw3_notif.adapter
+      rec_ready,
+      rtr.config_valid,
+      rtr.sleep_req,
+      route_high_q[31:24],
+      dw3_notif.rsvd29,
+      dw3_notif.adapter,
+      dw3_notif.code
   };
 
   assign egr.ded_ok = '1;
@@ -369,87 +308,34 @@ module hu_ctl
   //--------------------------------------------------------------------------
   // Routing decision
 
-  assign route = {route_high_q[23:0], route_low_q};
   assign dw3_notif = notif_dw3_t'(dw3_q);
+  assign req_failed = ((state_q == EsRdWait) || (state_q == EsWrWait)) && (resp_left_q == '0) &&
+      err_seen_q;
 
-  always_comb begin
-    route_match = 1'b1;
-    target = 8'h00;
-    for (int k = 1; k <= RouteLevels; k++) begin
-      if (k <= int'(rtr.depth)) route_match &= (route[8*k-1-:8] == rtr.topo_id[8*k-1-:8]);
-      else route_match &= (route[8*k-1-:8] == 8'h00);
-      if (k == int'(rtr.depth) + 1) target = route[8*k-1-:8];
-    end
-  end
-
-  assign route_local = !rtr.topo_valid || route_match;
-  assign has_target = (rtr.depth < 3'(RouteLevels));
-
-  assign malformed = (cur_q.tag.len[1:0] != 2'b00) || (cur_q.tag.len < MinPktLen);
-  assign size_bad = (dw3_q.size == '0) || (dw3_q.size > cfg_size_t'(MaxCtlDataDws));
-  assign req_end = 14'(dw3_q.addr) + 14'(dw3_q.size);
-  assign addr_bad = (req_end > 14'(space_limit(dw3_q.cs, dw3_q.adapter)));
-  assign dup = last_valid_q && (last_seq_q == dw3_q.seq) && (last_crc_q == cur_q.crc);
-
-  always_comb begin
-    act = ActDrop;
-    dest = adp_t'(UpAdp);
-    err_code = EvErrAdp;
-    err_adp = dw3_q.adapter;
-    count_drop = 1'b0;
-
-    if (!cur_q.ok || malformed) begin
-      count_drop = 1'b1;
-    end else if (cur_q.tag.in_adp != adp_t'(UpAdp)) begin
-      act = ActFwd;
-    end else if (!route_local) begin
-      err_adp = adp_field_t'(target);
-      if (!has_target || (target > 8'(MaxAdapter)) || !DownPorts[target[2:0]]) begin
-        act = ActErr;
-        err_code = EvErrAdp;
-      end else if (!adp_up[target[2:0]]) begin
-        act = ActErr;
-        err_code = EvErrConn;
-      end else begin
-        act  = ActFwd;
-        dest = target[2:0];
-      end
-    end else begin
-      unique case (cur_q.tag.pdf)
-        CtlRead: begin
-          if (size_bad || (cur_q.tag.len != MinCtlLen)) begin
-            act = ActErr;
-            err_code = EvErrLen;
-          end else if (addr_bad) begin
-            act = ActErr;
-            err_code = EvErrAddr;
-          end else begin
-            act = ActRead;
-          end
-        end
-        CtlWrite: begin
-          if (size_bad || (cur_q.tag.len != MinCtlLen + len_t'({dw3_q.size, 2'b00}))) begin
-            act = ActErr;
-            err_code = EvErrLen;
-          end else if (addr_bad) begin
-            act = ActErr;
-            err_code = EvErrAddr;
-          end else if (dup) begin
-            act = ActReplay;
-          end else begin
-            act = ActWrite;
-          end
-        end
-        CtlNotifAck: act = ActAck;
-        CtlNotif: begin
-          if (dw3_notif.code == EvHotPlugAck) act = ActAck;
-          else count_drop = 1'b1;
-        end
-        default: count_drop = 1'b1;
-      endcase
-    end
-    if (act == ActErr) count_drop = 1'b1;
-  end
+  hu_ctl_dec #(
+      .Build    (Build),
+      .DownPorts(DownPorts)
+  ) u_dec (
+      .clk(clk),
+      .rst(rst),
+      .forget(forget),
+      .decide(state_q == EsDecide),
+      .req_failed(req_failed),
+      .tag(cur_q.tag),
+      .ok(cur_q.ok),
+      .crc(cur_q.crc),
+      .route({route_high_q[23:0], route_low_q}),
+      .dw3(dw3_q),
+      .topo_id(rtr.topo_id),
+      .topo_valid(rtr.topo_valid),
+      .depth(rtr.depth),
+      .adp_up(adp_up),
+      .act(act),
+      .dest(dest),
+      .err_code(err_code),
+      .err_adp(err_adp),
+      .count_drop(count_drop)
+  );
 
   //--------------------------------------------------------------------------
   // Engine
@@ -546,24 +432,6 @@ module hu_ctl
   assign cnt.set_id = '0;
   assign cnt.set_kind = SetPackets;
 
-  // Duplicate filter: the last local Read or Write Request that was answered
-  // with a response. One answered with an error Notification clears it.
-  assign local_request = cur_q.ok && !malformed && (cur_q.tag.in_adp == adp_t'(UpAdp)) &&
-      route_local && ((cur_q.tag.pdf == CtlRead) || (cur_q.tag.pdf == CtlWrite));
-
-  always_ff @(posedge clk) begin
-    if (rst || forget) begin
-      last_valid_q <= 1'b0;
-    end else if ((state_q == EsDecide) && local_request) begin
-      last_valid_q <= (act != ActErr);
-      last_seq_q   <= dw3_q.seq;
-      last_crc_q   <= cur_q.crc;
-    end else if (((state_q == EsRdWait) || (state_q == EsWrWait)) && (resp_left_q == '0) &&
-                 err_seen_q) begin
-      last_valid_q <= 1'b0;
-    end
-  end
-
   //--------------------------------------------------------------------------
   // Configuration requests
 
@@ -618,60 +486,27 @@ module hu_ctl
   end
 
   //--------------------------------------------------------------------------
-  // Response assembly: own route, DW3 echo, read data, CRC
+  // Response assembly
 
-  always_comb begin
-    append = 1'b0;
-    append_dw = '0;
-    unique case (state_q)
-      EsPrep: begin
-        append = 1'b1;
-        unique case (prep_q)
-          2'd0: append_dw = {8'h00, rtr.topo_id[55:32]};
-          2'd1: append_dw = rtr.topo_id[31:0];
-          default: append_dw = dw3_q;
-        endcase
-      end
-      EsRdIssue, EsRdWait: begin
-        append = cfg.resp_valid;
-        append_dw = cfg.resp_rdata;
-      end
-      EsFin: begin
-        append = 1'b1;
-        append_dw = resp_crc_q ^ Crc32XorOut;
-      end
-      default: ;
-    endcase
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == EsDecide) begin
-      wptr_q <= '0;
-      resp_crc_q <= Crc32Init;
-    end else if (append) begin
-      wptr_q <= wptr_q + 1'b1;
-      for (int i = 0; i < 32; i++) resp_crc_q[i] <= ^(StepRows[i] &{resp_crc_q, append_dw});
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (append) resp_mem[wptr_q[5:0]] <= append_dw;
-  end
-
-  assign emit_beats = beatcnt_t'((wptr_q + 7'd7) >> 3);
-
-  always_comb begin
-    for (int j = 0; j < BeatDws; j++) begin
-      if ((7'(emit_idx_q) * 7'(BeatDws) + 7'(j)) < wptr_q)
-        emit_beat[DwBits*j+:DwBits] = resp_mem[6'(emit_idx_q)*6'(BeatDws)+6'(j)];
-      else emit_beat[DwBits*j+:DwBits] = '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == EsFin) emit_idx_q <= '0;
-    else if ((state_q == EsEmit) && eng_take) emit_idx_q <= emit_idx_q + 1'b1;
-  end
+  hu_ctl_resp #(
+      .StepRows(StepRows)
+  ) u_resp (
+      .clk       (clk),
+      .start     (state_q == EsDecide),
+      .prep      (state_q == EsPrep),
+      .prep_idx  (prep_q),
+      .topo_id   (rtr.topo_id),
+      .dw3       (dw3_q),
+      .read_phase((state_q == EsRdIssue) || (state_q == EsRdWait)),
+      .read_valid(cfg.resp_valid),
+      .read_data (cfg.resp_rdata),
+      .finish    (state_q == EsFin),
+      .take      ((state_q == EsEmit) && eng_take),
+      .data      (emit_beat),
+      .sop       (emit_sop),
+      .eop       (emit_eop),
+      .len       (emit_len)
+  );
 
   //--------------------------------------------------------------------------
   // Forwarding: the head beat is already in the ring's read register
@@ -712,10 +547,10 @@ module hu_ctl
       eng_eop   = (fwd_sent_q == beats_q - 1'b1);
     end else if (state_q == EsEmit) begin
       eng_valid = 1'b1;
-      eng_sop = (emit_idx_q == '0);
-      eng_eop = (emit_idx_q == emit_beats - 1'b1);
+      eng_sop = emit_sop;
+      eng_eop = emit_eop;
       eng_data = emit_beat;
-      eng_desc.len = len_t'({wptr_q, 2'b00});
+      eng_desc.len = emit_len;
       eng_desc.in_adp = '0;
       eng_desc.out_adp = adp_t'(UpAdp);
     end
