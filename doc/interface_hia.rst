@@ -190,17 +190,35 @@ On the transmit ring, an error response on any beat of a buffer read or on a
 descriptor read is seen before the packet would enter the router, so neither
 that packet nor any later one is sent. A write-back error is seen only after
 the packet was sent, and a few later packets may have been sent and their
-write-backs issued by then, so their DONE bits can be set in memory. CONS is
-what tells the CM how far the ring completed, and after a restart from CONS
-those packets are sent again.
+write-backs issued by then. CONS is what tells the CM how far the ring
+completed, and after a restart from CONS those packets are sent again.
+
+After a write-back error on either ring, DW7 of each descriptor reads as
+follows:
+
+==================================  ==========================================
+Descriptor                          DW7
+==================================  ==========================================
+Before CONS                         DONE 1 and its status, as for any completion
+At CONS (the failed write-back)     Whatever the memory kept of the failed write
+After CONS, write-back issued       DONE 1 and its status
+After CONS, write-back not issued   Left as the CM wrote it
+==================================  ==========================================
+
+A write-back counts as issued once its AW transfer is accepted. The adapter
+issues no write-back once the ring has stopped on the error, and at most four
+await their responses, so at most three descriptors after CONS can show
+DONE. On the transmit ring a descriptor after CONS can have had its packet
+sent without showing DONE, which is why the CM goes by CONS and not by DONE.
 
 Only the first error of a ring is recorded until the CM clears the ring's
 error bit in ERR_STATUS. To recover, the CM clears the enable bit, waits for
 BUSY to clear, clears the error, sets CONS to the descriptor to resume from
 and enables the ring again. A receive packet whose data write failed is lost,
 and so is any receive packet whose write had started when the ring stopped.
-A receive write-back error can likewise leave DONE set in a few later
-descriptors, and their packets are lost too.
+A receive write-back error can likewise leave DONE set in up to three
+later descriptors, as the table above gives, and their packets are lost
+too.
 
 Registers
 ---------
@@ -321,7 +339,8 @@ Router side
 -----------
 
 Transmit packets enter the router's protocol buffer of adapter 5 one beat per
-cycle when it is ready, each whole and in ring order. A packet starts only
+cycle when it is ready, each whole and in ring order. A packet whose data has
+all arrived follows the one before it with no idle cycle between them. A packet starts only
 once all of its data has arrived, so an error response on a buffer read
 never leaves part of a packet in the router. Packets from the crossbar are written to the
 adapter's output buffer of 16 beats, and a beat's room is returned to the

@@ -51,6 +51,7 @@ rtl/usb3/hu_usb3_seg.sv
 rtl/top/hu_core.sv
 rtl/hia/hu_hia_pkg.sv
 rtl/hia/hu_hia.sv
+rtl/hia/hu_hia_fetch.sv
 rtl/hia/hu_hia_axi.sv
 rtl/hia/hu_hia_regs.sv
 rtl/hia/hu_hia_retire.sv

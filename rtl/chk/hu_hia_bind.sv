@@ -63,6 +63,8 @@ bind hu_hia_tx hu_hia_tx_chk u_hia_tx_chk (
     .dfifo_count  (dfifo_count),
     .arr_push     (rpk_pop),
     .arr_count    (arr_count),
+    .wq_push      (wq_push),
+    .wq_ready     (wq_ready),
     .r_desc       (r_desc),
     .ofifo_valid  (ofifo_valid),
     .ret_bq_count (u_retire.bq_count),

@@ -12,6 +12,8 @@ module hu_hia_tx_chk
     input logic [2:0] dfifo_count,
     input logic       arr_push,
     input logic [2:0] arr_count,
+    input logic       wq_push,
+    input logic       wq_ready,
     input logic       r_desc,
     input logic       ofifo_valid,
     input logic [2:0] ret_bq_count,
@@ -43,6 +45,10 @@ module hu_hia_tx_chk
 
   assert property (@(posedge clk) disable iff (rst) !(arr_push && arr_count == 3'(PktQueue)))
   else $error("arrival queue overflow");
+
+  // Completions, two in one packet slot when packets follow back to back
+  assert property (@(posedge clk) disable iff (rst) wq_push |-> wq_ready)
+  else $error("completion queue overflow");
 
   // Every descriptor read returns to an open request
   assert property (@(posedge clk) disable iff (rst) r_desc |-> ofifo_valid)

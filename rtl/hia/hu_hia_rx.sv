@@ -112,11 +112,8 @@ module hu_hia_rx
   logic start;
 
   // Descriptor fetch
-  ring_idx_t fetch_idx;
-  logic [31:0] fetch_lo;
   logic ofifo_valid;
   axi_addr_t ofifo_addr;
-  logic [SlotBits-1:0] ofifo_count;
   logic r_desc;
   rx_post_t post_new;
   rx_dw2_t r_dw2;
@@ -201,7 +198,6 @@ module hu_hia_rx
   logic retire_fail;
 
   // Queue levels, spare fields and always-ready inputs that only the checkers read
-  logic unused_ready1;
   logic unused_ready2;
   logic unused_ready3;
   logic unused_ready4;
@@ -220,7 +216,6 @@ module hu_hia_rx
       dbq_count,
       ddone_count,
       wbp_count,
-      unused_ready1,
       unused_ready2,
       unused_ready3,
       unused_ready4,
@@ -248,38 +243,25 @@ module hu_hia_rx
       wdone_valid || xq_valid || retire_pending || wbp_valid;
 
   // Descriptor fetch
-  assign slots = (SlotBits + 2)'(ofifo_count) + (SlotBits + 2)'(post_count);
-  assign rdd_valid = run && !halted && (fetch_idx != prod) && (slots < (SlotBits + 2)'(DescAhead));
-  assign rdd_addr = {base[63:32], fetch_lo};
-  assign rdd_beats = beatcnt_t'(1);
+  assign slots = (SlotBits + 2)'(post_count);
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      fetch_idx <= '0;
-      fetch_lo  <= '0;
-    end else if (start) begin
-      fetch_idx <= cons;
-      fetch_lo  <= base[31:0] + {11'd0, cons, 5'd0};
-    end else if (rdd_valid && rdd_ready) begin
-      fetch_idx <= ring_next(fetch_idx, size);
-      fetch_lo  <= ring_next_zero(fetch_idx, size) ? base[31:0] : next_desc(fetch_lo);
-    end
-  end
-
-  hu_fifo #(
-      .Width($bits(axi_addr_t)),
-      .Depth(DescAhead)
-  ) u_ofifo (
+  hu_hia_fetch u_fetch (
       .clk      (clk),
       .rst      (rst),
-      .flush    (1'b0),
-      .in_valid (rdd_valid && rdd_ready),
-      .in_ready (unused_ready1),
-      .in_data  (rdd_addr),
+      .start    (start),
+      .active   (run && !halted),
+      .base     (base),
+      .size     (size),
+      .prod     (prod),
+      .cons     (cons),
+      .held     (slots),
+      .rdd_valid(rdd_valid),
+      .rdd_ready(rdd_ready),
+      .rdd_addr (rdd_addr),
+      .rdd_beats(rdd_beats),
       .out_valid(ofifo_valid),
-      .out_ready(r_desc),
-      .out_data (ofifo_addr),
-      .count    (ofifo_count)
+      .out_pop  (r_desc),
+      .out_addr (ofifo_addr)
   );
 
   // Posted descriptors, dropped whenever the ring is not running

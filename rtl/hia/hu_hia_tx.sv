@@ -90,12 +90,8 @@ module hu_hia_tx
   logic start;
 
   // Descriptor fetch
-  ring_idx_t fetch_idx;
-  logic [31:0] fetch_lo;
   logic ofifo_valid;
-  logic ofifo_ready;
   axi_addr_t ofifo_addr;
-  logic [SlotBits-1:0] ofifo_count;
   logic ofifo_pop;
 
   // Decode
@@ -164,6 +160,7 @@ module hu_hia_tx
   beatcnt_t ev_left;
   tx_pkt_t ev_pkt;
   logic ev_start;
+  logic ev_follow;
   logic ev_skip;
   logic ev_load;
   logic ev_beat;
@@ -199,7 +196,6 @@ module hu_hia_tx
   logic unused_bits;
 
   assign unused_bits = ^{
-      ofifo_ready,
       pfifo_count,
       arr_count,
       rpk_count,
@@ -233,39 +229,25 @@ module hu_hia_tx
       wq_valid || retire_pending || wp_valid;
 
   // Descriptor fetch
-  assign slots = (SlotBits + 2)'(ofifo_count) + (SlotBits + 2)'(dfifo_count) +
-      (SlotBits + 2)'(dec1_valid) + (SlotBits + 2)'(dec2_valid);
-  assign rdd_valid = run && !halted && (fetch_idx != prod) && (slots < (SlotBits + 2)'(DescAhead));
-  assign rdd_addr = {base[63:32], fetch_lo};
-  assign rdd_beats = beatcnt_t'(1);
+  assign slots = (SlotBits + 2)'(dfifo_count) + (SlotBits + 2)'(dec1_valid) + (SlotBits + 2)'(dec2_valid);
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      fetch_idx <= '0;
-      fetch_lo  <= '0;
-    end else if (start) begin
-      fetch_idx <= cons;
-      fetch_lo  <= base[31:0] + {11'd0, cons, 5'd0};
-    end else if (rdd_valid && rdd_ready) begin
-      fetch_idx <= ring_next(fetch_idx, size);
-      fetch_lo  <= ring_next_zero(fetch_idx, size) ? base[31:0] : next_desc(fetch_lo);
-    end
-  end
-
-  hu_fifo #(
-      .Width($bits(axi_addr_t)),
-      .Depth(DescAhead)
-  ) u_ofifo (
+  hu_hia_fetch u_fetch (
       .clk      (clk),
       .rst      (rst),
-      .flush    (1'b0),
-      .in_valid (rdd_valid && rdd_ready),
-      .in_ready (ofifo_ready),
-      .in_data  (rdd_addr),
+      .start    (start),
+      .active   (run && !halted),
+      .base     (base),
+      .size     (size),
+      .prod     (prod),
+      .cons     (cons),
+      .held     (slots),
+      .rdd_valid(rdd_valid),
+      .rdd_ready(rdd_ready),
+      .rdd_addr (rdd_addr),
+      .rdd_beats(rdd_beats),
       .out_valid(ofifo_valid),
-      .out_ready(ofifo_pop),
-      .out_data (ofifo_addr),
-      .count    (ofifo_count)
+      .out_pop  (ofifo_pop),
+      .out_addr (ofifo_addr)
   );
 
   // Descriptor decode and path lookup
@@ -474,15 +456,20 @@ module hu_hia_tx
 
   // Into the router, whole packets in ring order. A failed read halts the
   // ring here, because this is the first point where order is known.
-  assign ev_skip   = pfifo_head.failed || (pfifo_head.status != StOk);
-  assign ev_start  = !ev_active && pfifo_valid && wq_ready && (ev_skip || arr_valid);
+  // A whole packet that arrived without error may start in the cycle of the
+  // last beat before it, so packets enter back to back. The completion of the
+  // last beat is pushed in that cycle, so the overlap needs two free slots.
+  assign ev_skip = pfifo_head.failed || (pfifo_head.status != StOk);
+  assign ev_follow = ev_active && ev_beat && ev_last && !ev_skip && arr_valid && !arr_head.err &&
+      (wq_count <= WbBits'(WbQueue - 2));
+  assign ev_start = pfifo_valid && wq_ready && (ev_skip || arr_valid) && (!ev_active || ev_follow);
   assign pfifo_pop = ev_start;
-  assign arr_pop   = ev_start && !ev_skip;
-  assign ev_load   = !enq.valid || enq.ready;
-  assign ev_beat   = ev_active && dbuf_valid && (ev_drain || ev_load);
-  assign ev_last   = (ev_left == beatcnt_t'(1));
-  assign dbuf_pop  = ev_beat;
-  assign ev_fail   = ev_start && !halted && (pfifo_head.failed || (!ev_skip && arr_head.err));
+  assign arr_pop = ev_start && !ev_skip;
+  assign ev_load = !enq.valid || enq.ready;
+  assign ev_beat = ev_active && dbuf_valid && (ev_drain || ev_load);
+  assign ev_last = (ev_left == beatcnt_t'(1));
+  assign dbuf_pop = ev_beat;
+  assign ev_fail = ev_start && !halted && (pfifo_head.failed || (!ev_skip && arr_head.err));
 
   always_ff @(posedge clk) begin
     if (rst) begin

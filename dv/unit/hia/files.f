@@ -9,6 +9,7 @@ rtl/if/hu_lookup_if.sv
 rtl/if/hu_cnt_if.sv
 rtl/common/hu_fifo.sv
 rtl/hia/hu_hia_pkg.sv
+rtl/hia/hu_hia_fetch.sv
 rtl/hia/hu_hia_axi.sv
 rtl/hia/hu_hia_regs.sv
 rtl/hia/hu_hia_retire.sv

@@ -781,13 +781,24 @@ module hu_hia_tb;
   endtask
 
   // An error response on one stream at descriptor 3, then recovery
+  // Transmit write-backs issued, by descriptor address
+  bit tx_wb_issued[bit [63:0]];
+  bit rx_wb_issued[bit [63:0]];
+
+  always @(posedge clk) begin
+    if (!rst && axi.awvalid && axi.awready && axi.awid == 4'd0) tx_wb_issued[axi.awaddr] = 1'b1;
+    if (!rst && axi.awvalid && axi.awready && axi.awid == 4'd2) rx_wb_issued[axi.awaddr] = 1'b1;
+  end
+
   task automatic test_error(int which);
+    int issued_after;
     bit [31:0] value;
     int fail_at;
     int src;
     bit tx_side;
     bit [1:0] resp;
     txd_t txd[$];
+    rxd_t rxd[$];
     fail_at = 3;
     tx_side = (which < 3);
     resp = ($urandom_range(1) == 1) ? 2'b11 : 2'b10;
@@ -807,6 +818,7 @@ module hu_hia_tb;
       axil_write(RTxProd, tx_prod);
     end else begin
       for (int n = 0; n < 8; n++) post_rx(1'b0);
+      rxd = rx_ring;
       unique case (which)
         3:
         err_regions.push_back('{rx_ring[fail_at].desc_addr, rx_ring[fail_at].desc_addr + 31, 0, resp
@@ -848,15 +860,31 @@ module hu_hia_tb;
     if (tx_side) begin
       reap_tx();
       check(tx_done == fail_at, "tx completions before the failure");
+      // A later descriptor shows DONE exactly when its write-back was issued
+      // before the ring stopped, and at most three can be
+      issued_after = 0;
       for (int n = fail_at; n < 8; n++) begin
-        // A later write-back may already be out when a write-back fails
+        bit issued;
+        issued = (n > fail_at) && tx_wb_issued.exists(txd[n].desc_addr);
+        if (issued) issued_after++;
         value = mem_rd32(txd[n].desc_addr + 28);
-        check(value == Dw7Marker || (which == 2 && n > fail_at && value == 32'h1), $sformatf(
-              "tx desc %0d DW7 %h after the failure", n, value));
+        check(value == (issued ? 32'h1 : Dw7Marker), $sformatf(
+              "tx desc %0d DW7 %h after the failure, write-back issued %0d", n, value, issued));
       end
+      check(issued_after <= 3, $sformatf("%0d write-backs issued past the failure", issued_after));
     end else begin
       reap_rx();
       check(rx_done == fail_at, "rx completions before the failure");
+      issued_after = 0;
+      for (int n = fail_at + 1; n < 8; n++) begin
+        bit issued;
+        issued = rx_wb_issued.exists(rxd[n].desc_addr);
+        if (issued) issued_after++;
+        value = mem_rd32(rxd[n].desc_addr + 28);
+        check(value[0] == issued && (issued || value == Dw7Marker), $sformatf(
+              "rx desc %0d DW7 %h after the failure, write-back issued %0d", n, value, issued));
+      end
+      check(issued_after <= 3, $sformatf("%0d write-backs issued past the failure", issued_after));
     end
 
     // Recover: disable, wait idle, clear, resume from CONS
@@ -925,6 +953,55 @@ module hu_hia_tb;
     traffic(40, 32, 64, 0);
     check(tx_rd_max >= 2, $sformatf("at most %0d transmit reads in flight", tx_rd_max));
     check(rx_wr_max >= 2, $sformatf("at most %0d receive writes in flight", rx_wr_max));
+  endtask
+
+  // Packets that wait whole in the adapter enter the router back to back.
+  // Ready is held low until every packet has arrived, then held high, so any
+  // idle cycle between two packets is the adapter's own.
+  int enq_first_cycle = -1;
+  int enq_last_cycle = -1;
+  int enq_beats = 0;
+  int cycle_now = 0;
+
+  always @(posedge clk) begin
+    cycle_now++;
+    if (!rst && enq.valid && enq.ready) begin
+      if (enq_first_cycle < 0) enq_first_cycle = cycle_now;
+      enq_last_cycle = cycle_now;
+      enq_beats++;
+    end
+  end
+
+  // Up to four whole packets wait in the adapter for the router
+  localparam int WaitingPackets = 4;
+
+  task automatic test_back2back();
+    int beats;
+    max_latency = 4;
+    ready_pct = 100;
+    beat_pct = 100;
+    enq_ready_pct = 0;
+    setup_rings(16, 16);
+    wait_cycles(4);
+    beats = 0;
+    for (int n = 0; n < WaitingPackets; n++) begin
+      int len;
+      len = (n % 2 == 0) ? 32 * (1 + n) : 4;
+      post_tx(len, valid_hopid(), 1'b0, 1'b0);
+      beats += int'(len_beats(len_t'(len)));
+    end
+    axil_write(RTxProd, tx_prod);
+    wait_cycles(400);
+    check(enq_beats == 0, "enq: a beat taken while ready was low");
+    enq_ready_pct = 100;
+    wait_cycles(100);
+    check(enq_beats == beats, $sformatf("enq: %0d beats, expected %0d", enq_beats, beats));
+    check(enq_last_cycle - enq_first_cycle + 1 == beats, $sformatf(
+          "enq: %0d beats took %0d cycles", beats, enq_last_cycle - enq_first_cycle + 1));
+    reap_tx();
+    check(tx_done == WaitingPackets, $sformatf(
+          "%0d of %0d descriptors completed", tx_done, WaitingPackets));
+    check(tx_exp.size() == 0, "tx: packets expected but not seen");
   endtask
 
   // Stop and restart with a new CONS, and registers that refuse writes while running
@@ -1112,6 +1189,7 @@ module hu_hia_tb;
       "err_rx_data": test_error(4);
       "err_rx_wb": test_error(5);
       "inflight": test_inflight();
+      "back2back": test_back2back();
       "restart": test_restart();
       "clear": test_clear();
       "regs": test_regs();
