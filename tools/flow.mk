@@ -8,3 +8,6 @@ SYNTH_RUN := tools/synth.sh
 SIM_BUILD := tools/sim_build.sh
 SYNTH_REPORT := tools/synth_report.tcl
 SYNTH_TOOL := gatesyn
+PNR_RUN := tools/pnr.sh
+EQUIV_RUN := tools/eqcheck.sh
+GATE_SIM_RUN := tools/gate_sim.sh
