@@ -9,7 +9,7 @@ TOP_device := hu_device_router
 OUT := build/flow
 JOBS ?= $(shell nproc)
 
-.PHONY: ci lint test elab mutants model synth timing tool-versions format clean
+.PHONY: ci lint test elab mutants model synth timing pnr eqcheck gate tool-versions format clean
 
 ci: lint test elab mutants formal
 
@@ -38,11 +38,43 @@ mutants:
 model:
 	$(MAKE) -C model
 
-synth:
-	@set -e; for b in $(BUILDS); do \
-	  top=$$( [ $$b = host ] && echo $(TOP_host) || echo $(TOP_device) ); \
-	  $(SYNTH_RUN) rtl/$$b.f $$top $(OUT)/synth/$$b; \
-	done
+# Units kept whole by synthesis and laid out one by one
+UNITS_device := hu_link hu_path_tab hu_lane_rx hu_buf hu_lane_tx hu_cnt_merge hu_ctl hu_cfg \
+  hu_xbar hu_usb3
+UNITS_host := $(UNITS_device) hu_hia
+RTL_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.f') syn/constraints.sdc
+NETLIST_host := $(OUT)/synth/host/$(TOP_host).v
+NETLIST_device := $(OUT)/synth/device/$(TOP_device).v
+PNR_JOBS ?= 2
+
+synth: $(NETLIST_host) $(NETLIST_device)
+	@cat $(OUT)/synth/host/summary.txt $(OUT)/synth/device/summary.txt
+
+$(OUT)/synth/host/$(TOP_host).v: $(RTL_SOURCES)
+	$(SYNTH_RUN) rtl/host.f $(TOP_host) syn/constraints.sdc $(OUT)/synth/host $(UNITS_host)
+
+$(OUT)/synth/device/$(TOP_device).v: $(RTL_SOURCES)
+	$(SYNTH_RUN) rtl/device.f $(TOP_device) syn/constraints.sdc $(OUT)/synth/device $(UNITS_device)
+
+# Layout of both builds, then the proof of each routed netlist
+pnr: $(NETLIST_host) $(NETLIST_device)
+	python3 pnr/run.py --pnr $(PNR_RUN) --synth $(OUT)/synth --out $(OUT)/pnr --jobs $(PNR_JOBS) \
+	  --build host $(TOP_host) --build device $(TOP_device)
+
+eqcheck:
+	python3 pnr/equiv.py --run $(EQUIV_RUN) --synth $(OUT)/synth --pnr $(OUT)/pnr --out $(OUT)/eqcheck \
+	  --build host $(TOP_host) --build device $(TOP_device)
+
+# The host netlist runs enumeration, and leaves reset from unknown state
+# with every control output known
+gate: $(NETLIST_host)
+	@mkdir -p $(OUT)/gate
+	@set -e; for test in "hu_tb_host 1 +test=enum" "hu_gate_reset_tb 1"; do \
+	  log=$(OUT)/gate/$${test%% *}.log; \
+	  status=0; $(GATE_SIM_RUN) $(NETLIST_host) dv/gate/files_host.f $$test > $$log 2>&1 || status=$$?; \
+	  if [ $$status -eq 0 ] && grep -q '^TEST PASSED' $$log; then echo "PASS $$test"; \
+	  else echo "FAIL $$test (exit $$status, see $$log)"; failed=1; fi; \
+	done; [ -z "$$failed" ]
 
 # Synthesis of the host build with its worst endpoints and paths
 timing:

@@ -13,6 +13,12 @@ set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
-# The reset is not buffered until placement, so before placement only data
-# pins are timed
-set_false_path -from [get_ports rst]
+# The reset is not buffered until placement, so synthesis and the floorplan
+# leave it out of timing. The layout reads this file again with reset_timed
+# set once placement has buffered it, and from then on the reset is timed
+# like any other input.
+if {[info exists ::reset_timed] && $::reset_timed} {
+  unset_path_exceptions -from [get_ports rst]
+} else {
+  set_false_path -from [get_ports rst]
+}

@@ -1,0 +1,9 @@
+dv/ref/hu_ref_pkg.sv
++incdir+dv/top
+dv/top/hu_tb_lane.sv
+dv/top/hu_tb_u3.sv
+dv/top/hu_tb_axi_mem.sv
+dv/top/hu_tb_cm.sv
+dv/top/hu_tb_host.sv
+dv/gate/hu_gate_reset_tb.sv
+-f rtl/macros.f

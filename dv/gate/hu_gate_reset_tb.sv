@@ -1,0 +1,200 @@
+// Host netlist from unknown state: every control output must be known once
+// the reset has been held
+module hu_gate_reset_tb;
+
+  localparam int unsigned ResetCycles = 16;
+  localparam int unsigned CheckCycles = 64;
+
+  logic clk = 0;
+  logic rst = 1;
+  always #1 clk = ~clk;
+
+  // Inputs, held idle
+  logic p0_rx_valid = '0;
+  logic p0_rx_sop = '0;
+  logic p0_rx_eop = '0;
+  logic [255:0] p0_rx_data = '0;
+  logic [3:0] p0_rx_dws = '0;
+  logic p0_tx_ready = '0;
+  logic p0_crec_in_valid = '0;
+  logic [25:0] p0_crec_in = '0;
+  logic p0_link_up = '0;
+  logic p0_link_recovery = '0;
+  logic p1_rx_valid = '0;
+  logic p1_rx_sop = '0;
+  logic p1_rx_eop = '0;
+  logic [255:0] p1_rx_data = '0;
+  logic [3:0] p1_rx_dws = '0;
+  logic p1_tx_ready = '0;
+  logic p1_crec_in_valid = '0;
+  logic [25:0] p1_crec_in = '0;
+  logic p1_link_up = '0;
+  logic p1_link_recovery = '0;
+  logic u0_in_valid = '0;
+  logic u0_in_sop = '0;
+  logic u0_in_eop = '0;
+  logic [3:0] u0_in_kind = '0;
+  logic [255:0] u0_in_data = '0;
+  logic [5:0] u0_in_bytes = '0;
+  logic u0_out_ready = '0;
+  logic u1_in_valid = '0;
+  logic u1_in_sop = '0;
+  logic u1_in_eop = '0;
+  logic [3:0] u1_in_kind = '0;
+  logic [255:0] u1_in_data = '0;
+  logic [5:0] u1_in_bytes = '0;
+  logic u1_out_ready = '0;
+  logic m_axi_arready = '0;
+  logic m_axi_rvalid = '0;
+  logic [3:0] m_axi_rid = '0;
+  logic [255:0] m_axi_rdata = '0;
+  logic [1:0] m_axi_rresp = '0;
+  logic m_axi_rlast = '0;
+  logic m_axi_awready = '0;
+  logic m_axi_wready = '0;
+  logic m_axi_bvalid = '0;
+  logic [3:0] m_axi_bid = '0;
+  logic [1:0] m_axi_bresp = '0;
+  logic s_axil_awvalid = '0;
+  logic [11:0] s_axil_awaddr = '0;
+  logic s_axil_wvalid = '0;
+  logic [31:0] s_axil_wdata = '0;
+  logic [3:0] s_axil_wstrb = '0;
+  logic s_axil_bready = '0;
+  logic s_axil_arvalid = '0;
+  logic [11:0] s_axil_araddr = '0;
+  logic s_axil_rready = '0;
+  logic wake = '0;
+
+  // Outputs
+  logic p0_tx_valid;
+  logic p0_tx_sop;
+  logic p0_tx_eop;
+  logic [255:0] p0_tx_data;
+  logic [3:0] p0_tx_dws;
+  logic p0_tx_poison;
+  logic p0_crec_out_valid;
+  logic [25:0] p0_crec_out;
+  logic p0_lr_req;
+  logic p0_lane_disable;
+  logic p1_tx_valid;
+  logic p1_tx_sop;
+  logic p1_tx_eop;
+  logic [255:0] p1_tx_data;
+  logic [3:0] p1_tx_dws;
+  logic p1_tx_poison;
+  logic p1_crec_out_valid;
+  logic [25:0] p1_crec_out;
+  logic p1_lr_req;
+  logic p1_lane_disable;
+  logic u0_in_ready;
+  logic u0_out_valid;
+  logic u0_out_sop;
+  logic u0_out_eop;
+  logic [3:0] u0_out_kind;
+  logic [255:0] u0_out_data;
+  logic [5:0] u0_out_bytes;
+  logic u0_remote_term;
+  logic u1_in_ready;
+  logic u1_out_valid;
+  logic u1_out_sop;
+  logic u1_out_eop;
+  logic [3:0] u1_out_kind;
+  logic [255:0] u1_out_data;
+  logic [5:0] u1_out_bytes;
+  logic u1_remote_term;
+  logic m_axi_arvalid;
+  logic [3:0] m_axi_arid;
+  logic [63:0] m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic m_axi_rready;
+  logic m_axi_awvalid;
+  logic [3:0] m_axi_awid;
+  logic [63:0] m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic m_axi_wvalid;
+  logic [255:0] m_axi_wdata;
+  logic [31:0] m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_bready;
+  logic s_axil_awready;
+  logic s_axil_wready;
+  logic s_axil_bvalid;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_arready;
+  logic s_axil_rvalid;
+  logic [31:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+  logic irq;
+  logic sleep_ready;
+
+  hu_host_router dut (.*);
+
+  int errors = 0;
+
+  task automatic check_known(input string name, input logic value, input int cycle);
+    if ($isunknown(value)) begin
+      $error("%s is unknown at cycle %0d after reset", name, cycle);
+      errors++;
+    end
+  endtask
+
+  task automatic check_controls(input int cycle);
+    check_known("p0_tx_valid", p0_tx_valid, cycle);
+    check_known("p0_tx_sop", p0_tx_sop, cycle);
+    check_known("p0_tx_eop", p0_tx_eop, cycle);
+    check_known("p0_tx_poison", p0_tx_poison, cycle);
+    check_known("p0_crec_out_valid", p0_crec_out_valid, cycle);
+    check_known("p0_lr_req", p0_lr_req, cycle);
+    check_known("p0_lane_disable", p0_lane_disable, cycle);
+    check_known("p1_tx_valid", p1_tx_valid, cycle);
+    check_known("p1_tx_sop", p1_tx_sop, cycle);
+    check_known("p1_tx_eop", p1_tx_eop, cycle);
+    check_known("p1_tx_poison", p1_tx_poison, cycle);
+    check_known("p1_crec_out_valid", p1_crec_out_valid, cycle);
+    check_known("p1_lr_req", p1_lr_req, cycle);
+    check_known("p1_lane_disable", p1_lane_disable, cycle);
+    check_known("u0_in_ready", u0_in_ready, cycle);
+    check_known("u0_out_valid", u0_out_valid, cycle);
+    check_known("u0_out_sop", u0_out_sop, cycle);
+    check_known("u0_out_eop", u0_out_eop, cycle);
+    check_known("u0_remote_term", u0_remote_term, cycle);
+    check_known("u1_in_ready", u1_in_ready, cycle);
+    check_known("u1_out_valid", u1_out_valid, cycle);
+    check_known("u1_out_sop", u1_out_sop, cycle);
+    check_known("u1_out_eop", u1_out_eop, cycle);
+    check_known("u1_remote_term", u1_remote_term, cycle);
+    check_known("m_axi_arvalid", m_axi_arvalid, cycle);
+    check_known("m_axi_rready", m_axi_rready, cycle);
+    check_known("m_axi_awvalid", m_axi_awvalid, cycle);
+    check_known("m_axi_wvalid", m_axi_wvalid, cycle);
+    check_known("m_axi_wlast", m_axi_wlast, cycle);
+    check_known("m_axi_bready", m_axi_bready, cycle);
+    check_known("s_axil_awready", s_axil_awready, cycle);
+    check_known("s_axil_wready", s_axil_wready, cycle);
+    check_known("s_axil_bvalid", s_axil_bvalid, cycle);
+    check_known("s_axil_arready", s_axil_arready, cycle);
+    check_known("s_axil_rvalid", s_axil_rvalid, cycle);
+    check_known("irq", irq, cycle);
+    check_known("sleep_ready", sleep_ready, cycle);
+  endtask
+
+  initial begin
+    repeat (ResetCycles) @(posedge clk);
+    @(negedge clk);
+    check_controls(0);
+    rst = 0;
+    for (int cycle = 1; cycle <= CheckCycles; cycle++) begin
+      @(negedge clk);
+      check_controls(cycle);
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d unknown control outputs", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,32 @@
+# Stock flow on ASAP7 for one build, or one unit of it, from a synthesized
+# netlist. The caller sets DESIGN_NAME, SYNTH_NETLIST_FILES and WORK_HOME.
+PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export SDC_FILE = $(PNR_DIR)/../syn/constraints.sdc
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+
+# Macros that rtl/common's RAM wrappers map to
+MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON = 0.10
+
+# Hooks
+export POST_FLOORPLAN_TCL = $(PNR_DIR)/time_reset.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl
+
+export NUM_CORES ?= 2

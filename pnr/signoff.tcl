@@ -1,0 +1,51 @@
+# Figures of the routed layout, one "name value" line each
+set block [ord::get_db_block]
+set physical_only [find_physical_only_masters]
+set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+
+# Cells and area, without fill and tap cells
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[lsearch -exact $physical_only [$master getName]] >= 0} {
+    continue
+  }
+  incr cells
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+puts $report "cells $cells"
+puts $report [format "area %.1f" $area]
+
+# Signal nets with two or more pins, and those of them with wires
+set nets 0
+set routed 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] ne "NULL"} {
+    incr routed
+  }
+}
+puts $report "nets $nets"
+puts $report "routed_nets $routed"
+
+# Worst slack per corner, and the worst setup path at each
+foreach corner $::env(CORNERS) {
+  puts $report [format "setup_%s %.1f" $corner [worst_slack -max -corner $corner]]
+  puts $report [format "hold_%s %.1f" $corner [worst_slack -min -corner $corner]]
+}
+close $report
+
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay max -corner $corner -format full \
+    > $::env(REPORTS_DIR)/6_worst_setup_$corner.rpt
+  report_checks -path_delay min -corner $corner -format full \
+    > $::env(REPORTS_DIR)/6_worst_hold_$corner.rpt
+}
