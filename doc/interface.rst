@@ -451,8 +451,11 @@ SYNC_DONE           only while syncing and every HopID 1 to 127 is synced, the s
 
 The crossbar may schedule a flow on HopID h when the sender is synced and
 c(h) > 0 (``ded_ok``), or when its path has ESE set, the sender is synced
-and S > 0 (``shared_ok``). A debit and an ADD, SET or refund of the same
-HopID in the same cycle both apply. All of these operations commute, so the
+and S > 0 (``shared_ok``). ``shared_ok`` is also held low in the cycle a
+SET is applied and in the next one, while a deeper overdraft from that SET
+is still on its way into S, so no decision can spend a shared credit the SET
+has taken. A debit and an ADD, SET or refund of the same HopID in the same
+cycle both apply. All of these operations commute, so the
 order in which ADD and SET records of one HopID arrive does not matter.
 
 pending(h) counts packets of h that were debited but whose last beat the
@@ -630,6 +633,13 @@ When a path is removed, its buffer detaches the queue in one cycle and frees
 the detached cells in the background, one per cycle. A packet already being
 read finishes. Each freed packet is counted as NoPath at the buffer's
 adapter and its credit is returned.
+
+Each buffer drives ``empty`` high when every cell of its store is free, no
+detached cell waits for the walker and no packet is being written or read.
+The flag comes from a register and looks ahead only at requests and beats
+that are already offered, so it can rise a cycle or two after the store
+drains but never stays high once a packet is taken. It is high after reset
+and after clear.
 
 Control packets
 ===============
