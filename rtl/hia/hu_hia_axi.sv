@@ -94,21 +94,29 @@ module hu_hia_axi
   endfunction
 
   // Selected requester
-  axi_addr_t               ar_addr_sel;
-  beatcnt_t                ar_beats_sel;
-  axi_addr_t               aw_addr_sel;
-  beatcnt_t                aw_beats_sel;
-  logic                    w_valid_sel;
-  beat_t                   w_data_sel;
-  strb_t                   w_strb_sel;
+  axi_addr_t                 ar_addr_sel;
+  beatcnt_t                  ar_beats_sel;
+  axi_addr_t                 aw_addr_sel;
+  beatcnt_t                  aw_beats_sel;
+  logic                      w_valid_sel;
+  beat_t                     w_data_sel;
+  strb_t                     w_strb_sel;
 
-  // Read address channel
-  logic                    ar_take;
-  logic      [SrcBits-1:0] ar_grant;
-  logic      [SrcBits-1:0] ar_last;
+  // Read address channel. A skid register behind the AR output keeps
+  // ARREADY off the requesters' paths: a request is taken while the skid is
+  // empty, and ARREADY only chooses between holding and moving up.
+  logic                      ar_take;
+  logic      [  SrcBits-1:0] ar_grant;
+  logic      [  SrcBits-1:0] ar_last;
+  logic                      ar_out_free;
+  logic                      skid_valid;
+  logic      [AxiIdBits-1:0] skid_id;
+  axi_addr_t                 skid_addr;
+  logic      [          7:0] skid_len;
 
-  assign ar_take  = (|rd_valid) && (!axi.arvalid || axi.arready) && !rst;
-  assign ar_grant = rr_pick(rd_valid, ar_last);
+  assign ar_take     = (|rd_valid) && !skid_valid && !rst;
+  assign ar_grant    = rr_pick(rd_valid, ar_last);
+  assign ar_out_free = !axi.arvalid || axi.arready;
 
   always_comb begin
     rd_ready = '0;
@@ -118,22 +126,36 @@ module hu_hia_axi
   always_ff @(posedge clk) begin
     if (rst) begin
       axi.arvalid <= 1'b0;
+      skid_valid  <= 1'b0;
       ar_last     <= '0;
     end else begin
-      if (ar_take) begin
-        axi.arvalid <= 1'b1;
-        ar_last     <= ar_grant;
-      end else if (axi.arready) begin
-        axi.arvalid <= 1'b0;
+      if (ar_take) ar_last <= ar_grant;
+      if (ar_out_free) begin
+        axi.arvalid <= skid_valid || ar_take;
+        skid_valid  <= 1'b0;
+      end else if (ar_take) begin
+        skid_valid <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ar_take) begin
+    if (ar_out_free && skid_valid) begin
+      axi.arid   <= skid_id;
+      axi.araddr <= skid_addr;
+      axi.arlen  <= skid_len;
+    end else if (ar_out_free && ar_take) begin
       axi.arid   <= rd_id(ar_grant);
       axi.araddr <= ar_addr_sel;
       axi.arlen  <= 8'(ar_beats_sel - 1'b1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_take && !ar_out_free) begin
+      skid_id   <= rd_id(ar_grant);
+      skid_addr <= ar_addr_sel;
+      skid_len  <= 8'(ar_beats_sel - 1'b1);
     end
   end
 

@@ -93,6 +93,9 @@ module hu_hia_regs
 
   // Ring registers. Base, size and CONS take writes only while the ring is
   // stopped and idle, because the engines read them live.
+  ring_idx_t tx_last;
+  ring_idx_t rx_last;
+
   assign tx_idle = !tx_run && !tx_busy;
   assign rx_idle = !rx_run && !rx_busy;
 
@@ -136,10 +139,22 @@ module hu_hia_regs
       end
 
       // CONS: the engine advances it, the CM sets it while the ring is idle
-      if (tx_cons_adv) tx_cons <= ring_next(tx_cons, tx_size);
+      if (tx_cons_adv) tx_cons <= (tx_cons == tx_last) ? '0 : ring_idx_t'(increment(32'(tx_cons)));
       else if (wr_take && wr_addr == RegTxCons && tx_idle) tx_cons <= wr_data[15:0];
-      if (rx_cons_adv) rx_cons <= ring_next(rx_cons, rx_size);
+      if (rx_cons_adv) rx_cons <= (rx_cons == rx_last) ? '0 : ring_idx_t'(increment(32'(rx_cons)));
       else if (wr_take && wr_addr == RegRxCons && rx_idle) rx_cons <= wr_data[15:0];
+    end
+  end
+
+  // Last index of each ring, registered because SIZE only changes while its
+  // ring is idle, long before CONS next advances
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tx_last <= '0;
+      rx_last <= '0;
+    end else begin
+      tx_last <= tx_size - 1'b1;
+      rx_last <= rx_size - 1'b1;
     end
   end
 

@@ -381,7 +381,6 @@ module hu_hia_rx
   assign wpk_new.beats = rec_beats;
 
   // Data bursts, split at 4 KiB pages
-  assign wr_page = beats_to_page_end(wr_addr[11:DescShift]);
   assign wr_burst = ({4'd0, wr_left} > wr_page) ? beatcnt_t'(wr_page) : wr_left;
   assign awd_valid = wr_active && dbq_ready;
   assign awd_addr = wr_addr;
@@ -392,14 +391,17 @@ module hu_hia_rx
       wr_active <= 1'b0;
       wr_left   <= '0;
       wr_addr   <= '0;
+      wr_page   <= '0;
     end else if (ws_start && !post_head.failed) begin
       wr_active <= 1'b1;
       wr_left   <= rec_beats;
       wr_addr   <= post_head.buf_addr;
+      wr_page   <= beats_to_page_end(post_head.buf_addr[11:DescShift]);
     end else if (awd_valid && awd_ready) begin
       wr_active <= (wr_burst != wr_left);
       wr_left   <= wr_left - wr_burst;
       wr_addr   <= next_page(wr_addr[AxiAddrBits-1:12]);
+      wr_page   <= 8'(PageBeats);
     end
   end
 

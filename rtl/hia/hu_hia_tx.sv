@@ -342,7 +342,6 @@ module hu_hia_tx
   assign dfifo_pop = (dfifo_valid && halted) || head_start;
   assign pfifo_push = head_start;
 
-  assign req_page = beats_to_page_end(req_addr[11:DescShift]);
   assign req_burst = ({4'd0, req_left} > req_page) ? beatcnt_t'(req_page) : req_left;
   assign rdb_valid = req_active;
   assign rdb_addr = req_addr;
@@ -353,14 +352,17 @@ module hu_hia_tx
       req_active <= 1'b0;
       req_left   <= '0;
       req_addr   <= '0;
+      req_page   <= '0;
     end else if (head_start && !head_skip) begin
       req_active <= 1'b1;
       req_left   <= head_beats;
       req_addr   <= dfifo_head.buf_addr;
+      req_page   <= beats_to_page_end(dfifo_head.buf_addr[11:DescShift]);
     end else if (rdb_valid && rdb_ready) begin
       req_active <= (req_burst != req_left);
       req_left   <= req_left - req_burst;
       req_addr   <= next_page(req_addr[AxiAddrBits-1:12]);
+      req_page   <= 8'(PageBeats);
     end
   end
 
