@@ -29,9 +29,11 @@ rtl/lane_rx/hu_lane_rx.sv
 rtl/lane_rx/hu_lane_rx_credit.sv
 rtl/buf/hu_buf.sv
 rtl/buf/hu_buf_cnt.sv
+rtl/buf/hu_buf_queue.sv
 rtl/buf/hu_buf_free.sv
 rtl/buf/hu_buf_rd.sv
 rtl/buf/hu_buf_store.sv
+rtl/buf/hu_buf_wr.sv
 rtl/xbar/hu_xbar.sv
 rtl/xbar/hu_xbar_ingress.sv
 rtl/xbar/hu_xbar_sched.sv

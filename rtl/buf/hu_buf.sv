@@ -41,7 +41,6 @@ module hu_buf #(
   localparam int unsigned WordIdxBits = $clog2(WordsPerCell);
   localparam int unsigned DescRamBits = 64;
   localparam int unsigned DescBits = $bits(pkt_desc_t);
-  localparam int unsigned InBits = 3 + DescBits + BeatBits;
   localparam int unsigned GrantBits = CellBits + QueueBits + DescBits;
 
   typedef logic [CellBits-1:0] cell_t;
@@ -52,84 +51,50 @@ module hu_buf #(
     $fatal(1, "hu_buf: adapter %0d has no packet buffer", Adp);
   end
 
-  // Input register stage
-  logic                                   in_ready;
-  logic        [                     1:0] unused_in_count;
+  // Write side
   logic                                   head_valid;
-  logic                                   head_pop;
-  logic        [              InBits-1:0] head_word;
-  logic                                   head_sop;
-  logic                                   head_eop;
   logic                                   head_poison;
   pkt_desc_t                              head_desc;
-  beat_t                                  head_data;
-
-  // Classification and the packet being written
   queue_t                                 sop_queue;
-  logic                                   sop_path_ok;
   logic                                   admit;
   logic                                   admit_shared;
   logic                                   drop_overflow;
   logic                                   drop_nopath;
-  logic                                   stall;
   logic                                   pkt_open;
-  logic                                   pkt_keep;
-  cell_t                                  pkt_cell;
-  logic        [                     3:0] pkt_beat;
-  beatcnt_t                               pkt_beats;
-  logic                                   beat_keep;
-  logic        [                     3:0] beat_index;
-  beatcnt_t                               beat_limit;
-  logic                                   beat_over;
-
-  // Write stage
-  logic                                   wst_valid;
-  logic                                   wst_write;
-  logic                                   wst_flush;
-  logic                                   wst_eop;
-  logic                                   wst_poison;
-  logic                                   wst_poison_in;
-  cell_t                                  wst_cell;
-  logic        [                     2:0] wst_beat;
-  logic        [                     3:0] wst_end;
-  beat_t                                  wst_data;
-  logic        [            WordBits-1:0] store_wr_data;
+  logic                                   store_wr_en;
+  cell_t                                  store_wr_cell;
   logic        [         WordIdxBits-1:0] store_wr_word;
+  logic        [            WordBits-1:0] store_wr_data;
   logic        [                     1:0] wr_bank_busy;
-
-  // Cell being written, for the reader and the walker
+  logic                                   end_valid;
+  cell_t                                  end_cell;
+  logic        [                     3:0] end_beats;
+  logic                                   end_poison;
+  logic                                   end_poison_in;
   logic                                   wr_active;
   cell_t                                  wr_cell;
-  queue_t                                 wr_queue;
-  logic                                   wr_detached;
   logic        [           WordIdxBits:0] wr_words;
-  logic        [                     2:0] wst_ev_adp;
-  hopid_t                                 wst_ev_out_hopid;
-  hopid_t                                 wst_ev_in_hopid;
 
   // Free list
   cell_t                                  free_head;
   logic        [           CountBits-1:0] free_count;
 
   // Per cell
-  cell_t                                  cell_next        [    Cells];
-  queue_t                                 cell_queue       [    Cells];
   logic        [               Cells-1:0] cell_done;
   logic        [               Cells-1:0] cell_poison;
   logic        [               Cells-1:0] cell_poison_in;
-  logic        [                     3:0] cell_end         [    Cells];
+  logic        [                     3:0] cell_end        [    Cells];
 
   // Per queue
-  cell_t                                  queue_head       [NumQueues];
-  cell_t                                  queue_tail       [NumQueues];
-  logic        [           CountBits-1:0] queue_count      [NumQueues];
-  occ_t                                   occ              [NumQueues];
+  logic        [           CountBits-1:0] queue_count     [NumQueues];
+  cell_t                                  queue_head      [NumQueues];
+  occ_t                                   occ             [NumQueues];
   logic        [           NumQueues-1:0] path_valid;
   logic        [           NumQueues-1:0] path_ise;
   logic        [           NumQueues-1:0] path_set_on;
-  logic        [                     2:0] path_set         [NumQueues];
-  logic        [                     6:0] pca_cfg          [NumQueues];
-  logic        [                     6:0] pca              [NumQueues];
+  logic        [                     2:0] path_set        [NumQueues];
+  logic        [                     6:0] pca_cfg         [NumQueues];
+  logic        [                     6:0] pca             [NumQueues];
   occ_t                                   shared_used;
 
   // Path events
@@ -141,10 +106,7 @@ module hu_buf #(
   logic                                   detach;
 
   // Walker
-  cell_t                                  walk_head;
-  cell_t                                  walk_tail;
   logic        [           CountBits-1:0] walk_count;
-  logic        [           CountBits-1:0] walk_left;
   logic                                   walk_step;
   logic                                   wfree_valid;
   cell_t                                  wfree_cell;
@@ -169,7 +131,6 @@ module hu_buf #(
   pkt_desc_t                              dq_desc;
   logic        [         DescRamBits-1:0] desc_rdata;
   logic                                   pop;
-  cell_t                                  pop_next;
   logic                                   direct_ready;
 
   // Granted packets to the reader
@@ -199,185 +160,61 @@ module hu_buf #(
   logic                                   shared_dec_walk;
 
   //--------------------------------------------------------------------------
-  // Input. A lane beat is classified in the cycle it arrives, because the
-  // lane ingress cannot wait; protocol and control beats pass a two-entry
-  // FIFO so that ready comes from registers.
+  // Write side
 
-  if (IsLane) begin : g_lane_in
-    assign in_ready = 1'b1;
-    assign head_valid = enq.valid && !rst && !clear;
-    assign head_word = {enq.sop, enq.eop, enq.poison, enq.desc, enq.data};
-    assign unused_in_count = '0;
-  end else begin : g_fifo_in
-    hu_fifo #(
-        .Width(InBits),
-        .Depth(2)
-    ) u_in_fifo (
-        .clk      (clk),
-        .rst      (rst),
-        .flush    (clear),
-        .in_valid (enq.valid && enq.ready),
-        .in_ready (in_ready),
-        .in_data  ({enq.sop, enq.eop, enq.poison, enq.desc, enq.data}),
-        .out_valid(head_valid),
-        .out_ready(head_pop),
-        .out_data (head_word),
-        .count    (unused_in_count)
-    );
-  end
-
-  assign enq.ready = !rst && !clear && in_ready;
-  assign {head_sop, head_eop, head_poison, head_desc, head_data} = head_word;
-
-  //--------------------------------------------------------------------------
-  // Classification of a first beat
-
-  assign sop_queue = IsCtl ? queue_t'(head_desc.out_adp) : queue_t'(head_desc.in_hopid);
-  assign sop_path_ok = path_valid[sop_queue] && !(detach && (pev_queue == sop_queue));
-
-  if (IsLane) begin : g_lane_class
-    logic reserve_ok;
-    logic nfc_room;
-    logic ded_room;
-    logic shared_room;
-    logic [NumQueues-1:0] below_pca;
-
-    // Every queue is compared with its allocation before the HopID of the
-    // beat arrives, which is late in the cycle, so only a bit select follows.
-    always_comb begin
-      for (int q = 0; q < NumQueues; q++) below_pca[q] = occ[q] < occ_t'(pca[q]);
-    end
-
-    // Cells left for the HopID 0 reserve stay out of reach of other paths
-    assign reserve_ok = (32'(free_count) + 32'(occ[0])) > NfcCells;
-    assign nfc_room = (32'(occ[0]) < NfcCells) && (free_count != '0);
-    assign ded_room = below_pca[sop_queue] && reserve_ok;
-    assign shared_room = path_ise[sop_queue] && (32'(shared_used) < PoolCells) && reserve_ok;
-
-    always_comb begin
-      admit = 1'b0;
-      admit_shared = 1'b0;
-      drop_nopath = 1'b0;
-      if (head_valid && head_sop) begin
-        if (!sop_path_ok) drop_nopath = 1'b1;
-        else if (sop_queue == '0) admit = nfc_room;
-        else if (ded_room) admit = 1'b1;
-        else if (shared_room) {admit, admit_shared} = 2'b11;
-      end
-    end
-
-    assign drop_overflow = head_valid && head_sop && sop_path_ok && !admit;
-    assign stall = 1'b0;
-  end else if (IsCtl) begin : g_ctl_class
-    logic unused_path;
-
-    assign unused_path = sop_path_ok ^ (^path_ise);
-    assign admit = head_valid && head_sop && (free_count != '0);
-    assign admit_shared = 1'b0;
-    assign drop_nopath = 1'b0;
-    assign drop_overflow = 1'b0;
-    assign stall = head_valid && head_sop && !admit;
-  end else begin : g_proto_class
-    logic room;
-    logic unused_ise;
-
-    assign unused_ise = ^path_ise;
-
-    assign room = (free_count != '0) &&
-        ((sop_queue == '0) || (occ[sop_queue] < occ_t'(pca[sop_queue])));
-    assign admit = head_valid && head_sop && sop_path_ok && room;
-    assign admit_shared = 1'b0;
-    assign drop_nopath = head_valid && head_sop && !sop_path_ok;
-    assign drop_overflow = 1'b0;
-    assign stall = head_valid && head_sop && sop_path_ok && !room;
-  end
-
-  assign head_pop = head_valid && !stall;
-
-  // Beat bookkeeping; beats past the Length are dropped and poison the packet
-  assign beat_index = head_sop ? 4'd0 : pkt_beat;
-  assign beat_limit = head_sop ? len_beats(head_desc.len) : pkt_beats;
-  assign beat_keep = head_valid && !stall && (head_sop ? admit : (pkt_open && pkt_keep)) &&
-      (beat_index < 4'(beat_limit));
-  assign beat_over = head_eop && (beat_index >= 4'(beat_limit));
-
-  always_ff @(posedge clk) begin
-    if (rst || clear) begin
-      pkt_open <= 1'b0;
-      pkt_keep <= 1'b0;
-      pkt_beat <= '0;
-    end else if (head_pop) begin
-      if (head_sop) begin
-        pkt_open <= !head_eop;
-        pkt_keep <= admit;
-        pkt_beat <= 4'd1;
-      end else begin
-        if (head_eop) pkt_open <= 1'b0;
-        if (pkt_beat != 4'd15) pkt_beat <= pkt_beat + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (head_pop && head_sop) begin
-      pkt_cell  <= free_head;
-      pkt_beats <= len_beats(head_desc.len);
-    end
-  end
-
-  //--------------------------------------------------------------------------
-  // Write stage: lane words pair two beats, the first held in wst_low
-
-  always_ff @(posedge clk) begin
-    if (rst || clear) begin
-      wst_valid <= 1'b0;
-      wst_write <= 1'b0;
-      wst_eop   <= 1'b0;
-    end else begin
-      wst_valid <= head_pop && (head_sop ? admit : (pkt_open && pkt_keep));
-      wst_write <= beat_keep;
-      wst_eop   <= head_pop && head_eop && (head_sop ? admit : (pkt_open && pkt_keep));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (head_pop) begin
-      wst_cell <= head_sop ? free_head : pkt_cell;
-      wst_beat <= beat_index[2:0];
-      wst_flush <= (WordBeats == 1) || beat_index[0] || head_eop ||
-          (beat_index == 4'(beat_limit) - 4'd1);
-      wst_data <= head_data;
-      wst_poison <= (head_eop && head_poison) || beat_over ||
-          (head_eop && (beat_index + 4'd1 < 4'(beat_limit)));
-      wst_poison_in <= head_eop && head_poison;
-      wst_end <= (beat_index >= 4'(beat_limit)) ? 4'(beat_limit) : beat_index + 4'd1;
-      wst_ev_adp <= head_sop ? head_desc.out_adp : wst_ev_adp;
-      wst_ev_out_hopid <= head_sop ? head_desc.out_hopid : wst_ev_out_hopid;
-      wst_ev_in_hopid <= head_sop ? head_desc.in_hopid : wst_ev_in_hopid;
-    end
-  end
-
-  if (WordBeats == 2) begin : g_pair
-    beat_t wst_low;
-
-    always_ff @(posedge clk) begin
-      if (wst_write && !wst_beat[0]) wst_low <= wst_data;
-    end
-
-    assign store_wr_data = wst_beat[0] ? {wst_data, wst_low} : {{BeatBits{1'b0}}, wst_data};
-    assign store_wr_word = wst_beat[2:1];
-  end else begin : g_single
-    assign store_wr_data = wst_data;
-    assign store_wr_word = wst_beat;
-  end
+  hu_buf_wr #(
+      .IsLane   (IsLane),
+      .IsCtl    (IsCtl),
+      .Cells    (Cells),
+      .NfcCells (NfcCells),
+      .PoolCells(PoolCells),
+      .NumQueues(NumQueues),
+      .WordBeats(WordBeats)
+  ) u_wr (
+      .clk          (clk),
+      .rst          (rst),
+      .clear        (clear),
+      .enq          (enq),
+      .enqev        (enqev),
+      .free_head    (free_head),
+      .free_count   (free_count),
+      .occ          (occ),
+      .pca          (pca),
+      .path_valid   (path_valid),
+      .path_ise     (path_ise),
+      .shared_used  (shared_used),
+      .detach       (detach),
+      .pev_queue    (pev_queue),
+      .head_valid   (head_valid),
+      .head_poison  (head_poison),
+      .head_desc    (head_desc),
+      .sop_queue    (sop_queue),
+      .admit        (admit),
+      .admit_shared (admit_shared),
+      .drop_overflow(drop_overflow),
+      .drop_nopath  (drop_nopath),
+      .pkt_open     (pkt_open),
+      .store_wr_en  (store_wr_en),
+      .store_wr_cell(store_wr_cell),
+      .store_wr_word(store_wr_word),
+      .store_wr_data(store_wr_data),
+      .end_valid    (end_valid),
+      .end_cell     (end_cell),
+      .end_beats    (end_beats),
+      .end_poison   (end_poison),
+      .end_poison_in(end_poison_in),
+      .wr_active    (wr_active),
+      .wr_cell      (wr_cell),
+      .wr_words     (wr_words)
+  );
 
   hu_buf_store #(
       .Cells    (Cells),
       .WordBeats(WordBeats)
   ) u_store (
       .clk         (clk),
-      .wr_en       (wst_write && wst_flush),
-      .wr_cell     (wst_cell),
+      .wr_en       (store_wr_en),
+      .wr_cell     (store_wr_cell),
       .wr_word     (store_wr_word),
       .wr_data     (store_wr_data),
       .wr_bank_busy(wr_bank_busy),
@@ -386,30 +223,6 @@ module hu_buf #(
       .rd_word     (store_rd_word),
       .rd_data     (store_rd_data)
   );
-
-  // Write progress; a new admission takes over from a finishing packet
-  always_ff @(posedge clk) begin
-    if (rst || clear) begin
-      wr_active <= 1'b0;
-      wr_detached <= 1'b0;
-      wr_words <= '0;
-    end else if (admit) begin
-      wr_active <= 1'b1;
-      wr_detached <= 1'b0;
-      wr_words <= '0;
-    end else begin
-      if (wst_write && wst_flush) wr_words <= (WordIdxBits + 1)'(store_wr_word) + 1'b1;
-      if (wst_valid && wst_eop) wr_active <= 1'b0;
-      if (detach && (pev_queue == wr_queue)) wr_detached <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (admit) begin
-      wr_cell  <= free_head;
-      wr_queue <= sop_queue;
-    end
-  end
 
   //--------------------------------------------------------------------------
   // Descriptors
@@ -435,14 +248,13 @@ module hu_buf #(
 
   always_ff @(posedge clk) begin
     if (admit) begin
-      cell_queue[free_head] <= sop_queue;
       cell_poison[free_head] <= head_poison;
       cell_poison_in[free_head] <= head_poison;
     end
-    if (wst_valid && wst_eop) begin
-      cell_end[wst_cell] <= wst_end;
-      cell_poison[wst_cell] <= cell_poison[wst_cell] || wst_poison;
-      cell_poison_in[wst_cell] <= cell_poison_in[wst_cell] || wst_poison_in;
+    if (end_valid) begin
+      cell_end[end_cell] <= end_beats;
+      cell_poison[end_cell] <= cell_poison[end_cell] || end_poison;
+      cell_poison_in[end_cell] <= cell_poison_in[end_cell] || end_poison_in;
     end
   end
 
@@ -451,63 +263,41 @@ module hu_buf #(
       cell_done <= '0;
     end else begin
       if (admit) cell_done[free_head] <= 1'b0;
-      if (wst_valid && wst_eop) cell_done[wst_cell] <= 1'b1;
-    end
-  end
-
-  // Links: a push writes the old tail's link, the walker links appended chains
-  always_ff @(posedge clk) begin
-    if (admit && (queue_count[sop_queue] != '0) && !(pop && (dq_queue == sop_queue) &&
-        (queue_count[sop_queue] == CountBits'(1)))) begin
-      cell_next[queue_tail[sop_queue]] <= free_head;
-    end
-    if (detach && (queue_count[pev_queue] != '0) && (walk_left != '0)) begin
-      cell_next[walk_tail] <= queue_head[pev_queue];
+      if (end_valid) cell_done[end_cell] <= 1'b1;
     end
   end
 
   //--------------------------------------------------------------------------
-  // Queues
+  // Queues and walker
 
-  assign pop_next = cell_next[dq_cell];
+  hu_buf_queue #(
+      .Cells    (Cells),
+      .NumQueues(NumQueues)
+  ) u_queue (
+      .clk         (clk),
+      .rst         (rst),
+      .clear       (clear),
+      .push        (admit),
+      .push_queue  (sop_queue),
+      .push_cell   (free_head),
+      .pop         (pop),
+      .pop_queue   (dq_queue),
+      .pop_select  (dq_select),
+      .pop_cell    (dq_cell),
+      .detach      (detach),
+      .detach_queue(pev_queue),
+      .wr_active   (wr_active),
+      .wr_cell     (wr_cell),
+      .walk_yield  (drop_nopath),
+      .queue_count (queue_count),
+      .queue_head  (queue_head),
+      .walk_count  (walk_count),
+      .walk_step   (walk_step),
+      .wfree_valid (wfree_valid),
+      .wfree_cell  (wfree_cell),
+      .wfree_queue (wfree_queue)
+  );
 
-  always_ff @(posedge clk) begin
-    if (rst || clear) begin
-      for (int q = 0; q < NumQueues; q++) begin
-        queue_count[q] <= '0;
-      end
-    end else begin
-      for (int q = 0; q < NumQueues; q++) begin
-        if (detach && (pev_queue == queue_t'(q))) begin
-          queue_count[q] <= '0;
-        end else begin
-          // Push and pop are both late, so they pick among sums formed early
-          logic pushed;
-          logic popped;
-          pushed = admit && (sop_queue == queue_t'(q));
-          popped = pop && dq_select[q];
-          if (pushed && !popped) queue_count[q] <= queue_count[q] + CountBits'(1);
-          else if (popped && !pushed) queue_count[q] <= queue_count[q] - CountBits'(1);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int q = 0; q < NumQueues; q++) begin
-      if (admit && (sop_queue == queue_t'(q))) begin
-        queue_tail[q] <= free_head;
-        if ((queue_count[q] == '0) ||
-            (pop && dq_select[q] && (queue_count[q] == CountBits'(1)))) begin
-          queue_head[q] <= free_head;
-        end else if (pop && dq_select[q]) begin
-          queue_head[q] <= pop_next;
-        end
-      end else if (pop && dq_select[q]) begin
-        queue_head[q] <= pop_next;
-      end
-    end
-  end
 
   // Cells held per queue
   always_ff @(posedge clk) begin
@@ -576,45 +366,6 @@ module hu_buf #(
       for (int q = 0; q < NumQueues; q++) begin
         if ((occ[q] == '0) && !(admit && (sop_queue == queue_t'(q)))) pca[q] <= pca_cfg[q];
       end
-    end
-  end
-
-  //--------------------------------------------------------------------------
-  // Walker: frees detached chains one cell per cycle. It waits on a cell that
-  // is still being written.
-
-  assign walk_step = (walk_count != '0) && !(wr_active && (wr_cell == walk_head)) && !drop_nopath;
-  assign walk_left = walk_count - CountBits'(walk_step);
-
-  always_ff @(posedge clk) begin
-    if (rst || clear) begin
-      walk_count <= '0;
-    end else if (detach && (queue_count[pev_queue] != '0)) begin
-      walk_count <= walk_left + queue_count[pev_queue];
-    end else begin
-      walk_count <= walk_left;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (detach && (queue_count[pev_queue] != '0)) begin
-      walk_tail <= queue_tail[pev_queue];
-      if (walk_left == '0) walk_head <= queue_head[pev_queue];
-      else if (walk_step) walk_head <= cell_next[walk_head];
-    end else if (walk_step) begin
-      walk_head <= cell_next[walk_head];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst || clear) wfree_valid <= 1'b0;
-    else wfree_valid <= walk_step;
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk_step) begin
-      wfree_cell  <= walk_head;
-      wfree_queue <= cell_queue[walk_head];
     end
   end
 
@@ -812,28 +563,6 @@ module hu_buf #(
   //--------------------------------------------------------------------------
   // Events, credit returns and counters
 
-  always_ff @(posedge clk) begin
-    if (rst || clear) begin
-      enqev.valid <= 1'b0;
-    end else if (IsLane) begin
-      enqev.valid <= admit;
-    end else begin
-      enqev.valid <= wst_valid && wst_eop && !wr_detached && !(detach && (pev_queue == wr_queue));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (IsLane) begin
-      enqev.out_adp   <= head_desc.out_adp;
-      enqev.out_hopid <= head_desc.out_hopid;
-      enqev.in_hopid  <= head_desc.in_hopid;
-    end else begin
-      enqev.out_adp   <= wst_ev_adp;
-      enqev.out_hopid <= wst_ev_out_hopid;
-      enqev.in_hopid  <= wst_ev_in_hopid;
-    end
-  end
-
   // Every freed cell is reported, HopID 0 included; the receiver returns no
   // credit for HopID 0
   assign cret.deq_valid = dfree_valid;
@@ -888,7 +617,7 @@ module hu_buf #(
   logic empty_next;
 
   assign empty_next = (free_count == CountBits'(Cells)) && !admit && (walk_count == '0) &&
-      !head_valid && !enq.valid && !pkt_open && !wst_valid && !wr_active &&
+      !head_valid && !enq.valid && !pkt_open && !wr_active &&
       !deq.req_valid && !dq_valid && !gq_valid && !rd_busy && !dfree_valid && !wfree_valid;
 
   always_ff @(posedge clk) begin

@@ -16,8 +16,10 @@ rtl/common/macro_models/fakeram7_64x256.sv
 rtl/common/macro_models/fakeregfile_128x64.sv
 rtl/buf/hu_buf_free.sv
 rtl/buf/hu_buf_store.sv
+rtl/buf/hu_buf_wr.sv
 rtl/buf/hu_buf_rd.sv
 rtl/buf/hu_buf_cnt.sv
+rtl/buf/hu_buf_queue.sv
 rtl/buf/hu_buf.sv
 rtl/chk/hu_buf_chk.sv
 rtl/chk/hu_buf_bind.sv

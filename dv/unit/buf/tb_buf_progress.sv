@@ -47,6 +47,6 @@ bind hu_buf tb_buf_progress #(
     .rst        (rst),
     .clear      (clear),
     .admit      (admit),
-    .store_write(wst_write && wst_flush),
+    .store_write(store_wr_en),
     .wr_words   (wr_words)
 );

@@ -1,0 +1,347 @@
+// Write side of the packet buffer. A first beat is classified against its
+// queue's path copy and allocation and, when admitted, takes the free-list
+// head as its cell. Beats then pass a write stage that pairs lane beats into
+// store words, and the stage reports the packet end and the write progress
+// that a cut-through read and the walker follow.
+module hu_buf_wr #(
+    parameter bit IsLane = 1'b1,
+    parameter bit IsCtl = 1'b0,
+    parameter int unsigned Cells = 128,
+    parameter int unsigned NfcCells = 4,
+    parameter int unsigned PoolCells = 32,
+    parameter int unsigned NumQueues = 128,
+    parameter int unsigned WordBeats = 2,
+    parameter int unsigned CellBits = $clog2(Cells),
+    parameter int unsigned CountBits = $clog2(Cells + 1),
+    parameter int unsigned QueueBits = $clog2(NumQueues),
+    parameter int unsigned WordBits = WordBeats * hu_pkg::BeatBits,
+    parameter int unsigned WordsPerCell = hu_pkg::MaxIntBeats / WordBeats,
+    parameter int unsigned WordIdxBits = $clog2(WordsPerCell)
+) (
+    input logic clk,
+    input logic rst,
+    input logic clear,
+
+    hu_enq_if.dst   enq,
+    hu_enqev_if.src enqev,
+
+    // Queue state for the admission
+    input logic [ CellBits-1:0] free_head,
+    input logic [CountBits-1:0] free_count,
+    input logic [          7:0] occ        [NumQueues],
+    input logic [          6:0] pca        [NumQueues],
+    input logic [NumQueues-1:0] path_valid,
+    input logic [NumQueues-1:0] path_ise,
+    input logic [          7:0] shared_used,
+    input logic                 detach,
+    input logic [QueueBits-1:0] pev_queue,
+
+    // First beat and its outcome
+    output logic                              head_valid,
+    output logic                              head_poison,
+    output hu_pkg::pkt_desc_t                 head_desc,
+    output logic              [QueueBits-1:0] sop_queue,
+    output logic                              admit,
+    output logic                              admit_shared,
+    output logic                              drop_overflow,
+    output logic                              drop_nopath,
+    output logic                              pkt_open,
+
+    // Store write port
+    output logic                   store_wr_en,
+    output logic [   CellBits-1:0] store_wr_cell,
+    output logic [WordIdxBits-1:0] store_wr_word,
+    output logic [   WordBits-1:0] store_wr_data,
+
+    // Packet end, for the cell state
+    output logic                end_valid,
+    output logic [CellBits-1:0] end_cell,
+    output logic [         3:0] end_beats,
+    output logic                end_poison,
+    output logic                end_poison_in,
+
+    // Cell being written
+    output logic                 wr_active,
+    output logic [ CellBits-1:0] wr_cell,
+    output logic [WordIdxBits:0] wr_words
+);
+
+  import hu_pkg::*;
+
+  localparam int unsigned DescBits = $bits(pkt_desc_t);
+  localparam int unsigned InBits = 3 + DescBits + BeatBits;
+
+  typedef logic [CellBits-1:0] cell_t;
+  typedef logic [QueueBits-1:0] queue_t;
+  typedef logic [7:0] occ_t;
+
+  // Input
+  logic                  in_ready;
+  logic     [       1:0] unused_in_count;
+  logic                  head_pop;
+  logic     [InBits-1:0] head_word;
+  logic                  head_sop;
+  logic                  head_eop;
+  beat_t                 head_data;
+
+  // Classification and the packet being written
+  logic                  sop_path_ok;
+  logic                  stall;
+  logic                  pkt_keep;
+  cell_t                 pkt_cell;
+  logic     [       3:0] pkt_beat;
+  beatcnt_t              pkt_beats;
+  logic                  beat_keep;
+  logic     [       3:0] beat_index;
+  beatcnt_t              beat_limit;
+  logic                  beat_over;
+
+  // Write stage
+  logic                  wst_valid;
+  logic                  wst_write;
+  logic                  wst_flush;
+  logic                  wst_eop;
+  logic                  wst_poison;
+  logic                  wst_poison_in;
+  cell_t                 wst_cell;
+  logic     [       2:0] wst_beat;
+  logic     [       3:0] wst_end;
+  beat_t                 wst_data;
+  logic     [       2:0] wst_ev_adp;
+  hopid_t                wst_ev_out_hopid;
+  hopid_t                wst_ev_in_hopid;
+  queue_t                wr_queue;
+  logic                  wr_detached;
+
+  //--------------------------------------------------------------------------
+  // Input. A lane beat is classified in the cycle it arrives, because the
+  // lane ingress cannot wait; protocol and control beats pass a two-entry
+  // FIFO so that ready comes from registers.
+
+  if (IsLane) begin : g_lane_in
+    assign in_ready = 1'b1;
+    assign head_valid = enq.valid && !rst && !clear;
+    assign head_word = {enq.sop, enq.eop, enq.poison, enq.desc, enq.data};
+    assign unused_in_count = '0;
+  end else begin : g_fifo_in
+    hu_fifo #(
+        .Width(InBits),
+        .Depth(2)
+    ) u_in_fifo (
+        .clk      (clk),
+        .rst      (rst),
+        .flush    (clear),
+        .in_valid (enq.valid && enq.ready),
+        .in_ready (in_ready),
+        .in_data  ({enq.sop, enq.eop, enq.poison, enq.desc, enq.data}),
+        .out_valid(head_valid),
+        .out_ready(head_pop),
+        .out_data (head_word),
+        .count    (unused_in_count)
+    );
+  end
+
+  assign enq.ready = !rst && !clear && in_ready;
+  assign {head_sop, head_eop, head_poison, head_desc, head_data} = head_word;
+
+  //--------------------------------------------------------------------------
+  // Classification of a first beat
+
+  assign sop_queue = IsCtl ? queue_t'(head_desc.out_adp) : queue_t'(head_desc.in_hopid);
+  assign sop_path_ok = path_valid[sop_queue] && !(detach && (pev_queue == sop_queue));
+
+  if (IsLane) begin : g_lane_class
+    logic reserve_ok;
+    logic nfc_room;
+    logic ded_room;
+    logic shared_room;
+    logic [NumQueues-1:0] below_pca;
+
+    // Every queue is compared with its allocation before the HopID of the
+    // beat arrives, which is late in the cycle, so only a bit select follows.
+    always_comb begin
+      for (int q = 0; q < NumQueues; q++) below_pca[q] = occ[q] < occ_t'(pca[q]);
+    end
+
+    // Cells left for the HopID 0 reserve stay out of reach of other paths
+    assign reserve_ok = (32'(free_count) + 32'(occ[0])) > NfcCells;
+    assign nfc_room = (32'(occ[0]) < NfcCells) && (free_count != '0);
+    assign ded_room = below_pca[sop_queue] && reserve_ok;
+    assign shared_room = path_ise[sop_queue] && (32'(shared_used) < PoolCells) && reserve_ok;
+
+    always_comb begin
+      admit = 1'b0;
+      admit_shared = 1'b0;
+      drop_nopath = 1'b0;
+      if (head_valid && head_sop) begin
+        if (!sop_path_ok) drop_nopath = 1'b1;
+        else if (sop_queue == '0) admit = nfc_room;
+        else if (ded_room) admit = 1'b1;
+        else if (shared_room) {admit, admit_shared} = 2'b11;
+      end
+    end
+
+    assign drop_overflow = head_valid && head_sop && sop_path_ok && !admit;
+    assign stall = 1'b0;
+  end else if (IsCtl) begin : g_ctl_class
+    logic unused_path;
+
+    assign unused_path = sop_path_ok ^ (^path_ise) ^ (^shared_used) ^ (^occ[0]) ^ (^pca[0]);
+    assign admit = head_valid && head_sop && (free_count != '0);
+    assign admit_shared = 1'b0;
+    assign drop_nopath = 1'b0;
+    assign drop_overflow = 1'b0;
+    assign stall = head_valid && head_sop && !admit;
+  end else begin : g_proto_class
+    logic room;
+    logic unused_ise;
+
+    assign unused_ise = (^path_ise) ^ (^shared_used);
+
+    assign room = (free_count != '0) &&
+        ((sop_queue == '0) || (occ[sop_queue] < occ_t'(pca[sop_queue])));
+    assign admit = head_valid && head_sop && sop_path_ok && room;
+    assign admit_shared = 1'b0;
+    assign drop_nopath = head_valid && head_sop && !sop_path_ok;
+    assign drop_overflow = 1'b0;
+    assign stall = head_valid && head_sop && sop_path_ok && !room;
+  end
+
+  assign head_pop = head_valid && !stall;
+
+  // Beat bookkeeping; beats past the Length are dropped and poison the packet
+  assign beat_index = head_sop ? 4'd0 : pkt_beat;
+  assign beat_limit = head_sop ? len_beats(head_desc.len) : pkt_beats;
+  assign beat_keep = head_valid && !stall && (head_sop ? admit : (pkt_open && pkt_keep)) &&
+      (beat_index < 4'(beat_limit));
+  assign beat_over = head_eop && (beat_index >= 4'(beat_limit));
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      pkt_open <= 1'b0;
+      pkt_keep <= 1'b0;
+      pkt_beat <= '0;
+    end else if (head_pop) begin
+      if (head_sop) begin
+        pkt_open <= !head_eop;
+        pkt_keep <= admit;
+        pkt_beat <= 4'd1;
+      end else begin
+        if (head_eop) pkt_open <= 1'b0;
+        if (pkt_beat != 4'd15) pkt_beat <= pkt_beat + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_pop && head_sop) begin
+      pkt_cell  <= free_head;
+      pkt_beats <= len_beats(head_desc.len);
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Write stage: lane words pair two beats, the first held in wst_low
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      wst_valid <= 1'b0;
+      wst_write <= 1'b0;
+      wst_eop   <= 1'b0;
+    end else begin
+      wst_valid <= head_pop && (head_sop ? admit : (pkt_open && pkt_keep));
+      wst_write <= beat_keep;
+      wst_eop   <= head_pop && head_eop && (head_sop ? admit : (pkt_open && pkt_keep));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_pop) begin
+      wst_cell <= head_sop ? free_head : pkt_cell;
+      wst_beat <= beat_index[2:0];
+      wst_flush <= (WordBeats == 1) || beat_index[0] || head_eop ||
+          (beat_index == 4'(beat_limit) - 4'd1);
+      wst_data <= head_data;
+      wst_poison <= (head_eop && head_poison) || beat_over ||
+          (head_eop && (beat_index + 4'd1 < 4'(beat_limit)));
+      wst_poison_in <= head_eop && head_poison;
+      wst_end <= (beat_index >= 4'(beat_limit)) ? 4'(beat_limit) : beat_index + 4'd1;
+      wst_ev_adp <= head_sop ? head_desc.out_adp : wst_ev_adp;
+      wst_ev_out_hopid <= head_sop ? head_desc.out_hopid : wst_ev_out_hopid;
+      wst_ev_in_hopid <= head_sop ? head_desc.in_hopid : wst_ev_in_hopid;
+    end
+  end
+
+  if (WordBeats == 2) begin : g_pair
+    beat_t wst_low;
+
+    always_ff @(posedge clk) begin
+      if (wst_write && !wst_beat[0]) wst_low <= wst_data;
+    end
+
+    assign store_wr_data = wst_beat[0] ? {wst_data, wst_low} : {{BeatBits{1'b0}}, wst_data};
+    assign store_wr_word = wst_beat[2:1];
+  end else begin : g_single
+    assign store_wr_data = wst_data;
+    assign store_wr_word = wst_beat;
+  end
+
+  assign store_wr_en = wst_write && wst_flush;
+  assign store_wr_cell = wst_cell;
+
+  assign end_valid = wst_valid && wst_eop;
+  assign end_cell = wst_cell;
+  assign end_beats = wst_end;
+  assign end_poison = wst_poison;
+  assign end_poison_in = wst_poison_in;
+
+  // Write progress; a new admission takes over from a finishing packet
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      wr_active <= 1'b0;
+      wr_detached <= 1'b0;
+      wr_words <= '0;
+    end else if (admit) begin
+      wr_active <= 1'b1;
+      wr_detached <= 1'b0;
+      wr_words <= '0;
+    end else begin
+      if (wst_write && wst_flush) wr_words <= (WordIdxBits + 1)'(store_wr_word) + 1'b1;
+      if (wst_valid && wst_eop) wr_active <= 1'b0;
+      if (detach && (pev_queue == wr_queue)) wr_detached <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (admit) begin
+      wr_cell  <= free_head;
+      wr_queue <= sop_queue;
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Enqueue events: a lane packet at its admission, others once complete
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      enqev.valid <= 1'b0;
+    end else if (IsLane) begin
+      enqev.valid <= admit;
+    end else begin
+      enqev.valid <= wst_valid && wst_eop && !wr_detached && !(detach && (pev_queue == wr_queue));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (IsLane) begin
+      enqev.out_adp   <= head_desc.out_adp;
+      enqev.out_hopid <= head_desc.out_hopid;
+      enqev.in_hopid  <= head_desc.in_hopid;
+    end else begin
+      enqev.out_adp   <= wst_ev_adp;
+      enqev.out_hopid <= wst_ev_out_hopid;
+      enqev.in_hopid  <= wst_ev_in_hopid;
+    end
+  end
+
+endmodule
