@@ -108,6 +108,7 @@ module tb_buf #(
   int hold_deq = 0;
   int max_reqs = 2;
   int pev_inflight = 0;
+  int flush_at = -1;
 
   //--------------------------------------------------------------------------
   // Scoreboard state
@@ -739,6 +740,43 @@ module tb_buf #(
     return pick;
   endfunction
 
+  // Directed removal: dequeue requests stop until a valid test path holds a
+  // linked packet and has nothing in flight, and then that path is removed,
+  // so the walker must free at least one cell whatever the random stream did
+  bit flush_pending;
+  int n_directed;
+
+  task automatic directed_removal();
+    int h;
+    path_entry_t o, n;
+    h = -1;
+    if (deq.req_valid || reqs.size() != 0) return;
+    for (int i = 0; i < num_hops; i++) begin
+      if (cfg[hops[i]].dw1.valid && m_queue[hops[i]].size() != 0 && pev_quiet(hops[i])) begin
+        h = hops[i];
+      end
+    end
+    if (h < 0) return;
+    o = cfg[h];
+    n = o;
+    n.dw1.valid = 1'b0;
+    flush_pending = 1'b0;
+    n_directed++;
+    send_pathev(h, o, n);
+  endtask
+
+  task automatic send_pathev(int h, path_entry_t o, path_entry_t n);
+    cfg[h] = n;
+    last_pev[h] = cyc;
+    pev_hop_log[cyc] = h;
+    pev_old_log[cyc] = o;
+    pev_new_log[cyc] = n;
+    pathev.valid = 1'b1;
+    pathev.hopid = hopid_t'(h);
+    pathev.old_entry = o;
+    pathev.new_entry = n;
+  endtask
+
   task automatic drive_pathev();
     int h;
     path_entry_t o, n;
@@ -747,6 +785,10 @@ module tb_buf #(
     pathev.old_entry = '0;
     pathev.new_entry = '0;
     if (IsCtl || !pev_on || rst || clear) return;
+    if (flush_pending) begin
+      directed_removal();
+      return;
+    end
     h = -1;
     if (setup_burst > 0) begin
       setup_burst--;
@@ -782,15 +824,7 @@ module tb_buf #(
         n.dw1.counter_id = 11'($urandom_range(9));
       end
     end
-    cfg[h] = n;
-    last_pev[h] = cyc;
-    pev_hop_log[cyc] = h;
-    pev_old_log[cyc] = o;
-    pev_new_log[cyc] = n;
-    pathev.valid = 1'b1;
-    pathev.hopid = hopid_t'(h);
-    pathev.old_entry = o;
-    pathev.new_entry = n;
+    send_pathev(h, o, n);
   endtask
 
   // A protocol store path changes only with none of its packets in flight
@@ -803,7 +837,7 @@ module tb_buf #(
 
   task automatic drive_deq();
     if (deq.req_valid) return;  // held until accepted
-    if (rst || clear || reqs.size() >= max_reqs || hold_deq) return;
+    if (rst || clear || reqs.size() >= max_reqs || hold_deq || flush_pending) return;
     if (first_after) begin
       deq.req_valid  = 1'b1;
       deq.req_queue  = '0;
@@ -907,6 +941,7 @@ module tb_buf #(
     void'($value$plusargs("hold_deq=%d", hold_deq));
     void'($value$plusargs("max_reqs=%d", max_reqs));
     void'($value$plusargs("pev_inflight=%d", pev_inflight));
+    void'($value$plusargs("flush_at=%d", flush_at));
     if (num_hops > MaxHops) num_hops = MaxHops;
     for (int i = 0; i < MaxHops; i++) hops[i] = IsLane ? 1 + i : 8 + i;
 
@@ -962,6 +997,8 @@ module tb_buf #(
         ) < clear_permille))) begin
       do_clear();
     end
+
+    if (cyc == flush_at && !draining) flush_pending = 1'b1;
 
     // Drive the inputs of this cycle
     if (req_taken) deq.req_valid = 1'b0;
@@ -1119,7 +1156,9 @@ module tb_buf #(
     need("need_sets", n_set_events, "counter-set events");
     $display("tb_buf: removed-path refusals %0d, removal races %0d, first-cycle transfers %0d",
              n_refuse_removed, n_race, n_first);
-    $display("tb_buf: empty flag high in %0d cycles", n_empty);
+    $display("tb_buf: empty flag high in %0d cycles, directed removals %0d", n_empty, n_directed);
+    if (flush_at >= 0)
+      check(n_directed != 0, "directed removal never found a path holding packets");
     if (errors == 0 && checks > 0) $display("TEST PASSED (%0d checks)", checks);
     else $display("TEST FAILED (%0d errors, %0d checks)", errors, checks);
   endtask
