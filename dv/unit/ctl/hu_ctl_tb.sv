@@ -1215,6 +1215,7 @@ module hu_ctl_tb
     int copies = 0;
     int lost = 0;
     int repeated = 0;
+    int answered = 0;
     int unsigned count0 = ctl_count;
     int unsigned bad_sent = 0;
     bit done = 0;
@@ -1310,14 +1311,18 @@ module hu_ctl_tb
               delivered++;
               last_seq = seq;
             end
-            if ($urandom_range(0, 4) == 0) begin
+            // The second notification always loses its acknowledgement and the
+            // third always has its acknowledgement repeated, so both cases are
+            // reached whatever the random stream draws.
+            answered++;
+            if (answered == 2 || (answered != 3 && $urandom_range(0, 4) == 0)) begin
               lost++;
             end else begin
               pkt_t a;
               a = make_req(CtlNotif, topo, (32'(seq) << 30) | 32'(EvHotPlugAck), none);
               tx_q.push_front(a);
               tx_bad.push_front(1'b0);
-              if ($urandom_range(0, 4) == 0) begin
+              if (answered == 3 || $urandom_range(0, 4) == 0) begin
                 repeated++;
                 tx_q.push_front(a);
                 tx_bad.push_front(1'b0);
@@ -1343,7 +1348,8 @@ module hu_ctl_tb
     expect_count(count0, bad_sent, "mixed traffic");
     expect_true(delivered == 14, $sformatf("%0d of 14 events delivered", delivered));
     expect_true(notif_q.size() == 0, "copies after the last acknowledgement");
-    expect_true(lost > 0 && repeated > 0, "no lost or repeated acknowledgement drawn");
+    expect_true(answered >= 3, "too few notifications to lose and repeat an acknowledgement");
+    expect_true(copies > 0, "no copy sent after a lost acknowledgement");
     expect_true(room == RoomBeats, "room not all returned");
     expect_true(idle, "not idle once every event is acknowledged");
     $display("mix: %0d copies, %0d acknowledgements lost, %0d repeated", copies, lost, repeated);
