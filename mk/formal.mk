@@ -11,7 +11,8 @@ FORMAL_PROOFS := \
   hu_buf_free:cells4 \
   hu_lane_tx_credit:lemmas \
   hu_lane_tx_credit:shared \
-  hu_lane_tx_credit:balance
+  hu_lane_tx_credit:balance \
+  hu_ctl_notif:prove
 
 FORMAL_SVA_TESTS := \
   dv/unit/xbar:random_1 \
@@ -23,7 +24,11 @@ FORMAL_SVA_TESTS := \
   dv/unit/lane_tx:lane_tx_all \
   dv/unit/lane_tx:lane_tx_sync_order \
   dv/unit/lane_tx:lane_tx_stale_refund \
-  dv/top:ese_shared
+  dv/top:ese_shared \
+  dv/unit/ctl:notif_host \
+  dv/unit/ctl:notif_device \
+  dv/unit/ctl:mix_host \
+  dv/unit/ctl:mix_device
 
 .PHONY: formal formal-proofs formal-sva
 

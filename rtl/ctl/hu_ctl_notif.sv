@@ -10,7 +10,10 @@ module hu_ctl_notif
   import hu_own_pkg::*;
 #(
     parameter int unsigned Ports = 3,
-    parameter int unsigned QueueDepth = 8
+    parameter int unsigned QueueDepth = 8,
+    // Cycles per unit of Notification Timeout as a power of two. Only the
+    // proofs set it below 8, to keep the timer small.
+    parameter int unsigned TimeoutShift = 8
 ) (
     input logic clk,
     input logic rst,
@@ -48,6 +51,7 @@ module hu_ctl_notif
 );
 
   localparam int unsigned EvBits = 1 + 1 + $bits(adp_field_t) + $bits(event_code_e);
+  localparam int unsigned TimerBits = 8 + TimeoutShift;
 
   typedef struct packed {
     logic        hotplug;
@@ -124,7 +128,7 @@ module hu_ctl_notif
   logic [31:0] route_low_q;
   logic [31:0] dw3_q;
   logic [31:0] crc_q;
-  logic [15:0] timer_q;
+  logic [TimerBits-1:0] timer_q;
   logic ack_match;
 
   // Event intake: control unit errors first, then ports by number
@@ -200,7 +204,7 @@ module hu_ctl_notif
           end else if (pkt_ready) begin
             state_q <= NsWait;
             sent_once_q <= 1'b1;
-            timer_q <= {notif_timeout, 8'h00};
+            timer_q <= {notif_timeout, TimeoutShift'(0)};
           end
         end
         NsWait: begin
@@ -209,7 +213,7 @@ module hu_ctl_notif
             seq_q   <= seq_q + 1'b1;
           end else if (timer_q != '0) begin
             timer_q <= timer_q - 1'b1;
-            if (timer_q == 16'd1) state_q <= NsSend;
+            if (timer_q == TimerBits'(1)) state_q <= NsSend;
           end
         end
         default: state_q <= NsIdle;
