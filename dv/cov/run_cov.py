@@ -1,517 +1,320 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL, from every listed test built under Verilator."""
+"""Line, branch and cover point coverage of the RTL from the listed tests under Verilator."""
 import argparse
-import itertools
+import collections
+import concurrent.futures
 import os
-import queue
 import re
 import subprocess
 import sys
-import threading
 import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
 sys.path.insert(0, os.path.dirname(HERE))
 from run_tests import PASS_MARK, collect  # noqa: E402
 
-# Warnings are left to the lint target, so here they never stop a build
-VERILATOR_OPTIONS = [
-    "--main", "--exe", "--timing", "--assert",
-    "--coverage-line", "--coverage-user",
-    "-Wno-fatal", "-Wno-lint", "-Wno-style",
-]
+# Warnings belong to the lint target and never stop a coverage build
+VERILATOR = ["verilator", "--main", "--exe", "--timing", "--assert",
+             "--coverage-line", "--coverage-user",
+             "-Wno-fatal", "-Wno-lint", "-Wno-style"]
 
-# gcc takes several times longer at -O1 than at -O0 on the very large
-# functions that the testbench initial blocks become, so files past this size
-# are compiled at -O0, while the design's own code keeps -O1 for run time
+# gcc spends many minutes at -O1 on the huge functions that testbench
+# initial blocks become, so a generated file past this size gets -O0
 LARGE_FILE = 3 << 20
 
-# Code that is not counted: checkers and the simulation models of the macros
-RTL_ROOT = "rtl/"
-NOT_RTL = ("rtl/chk/", "rtl/common/macro_models/")
+NOT_COUNTED = ("rtl/chk/", "rtl/common/macro_models/")
+NOT_UNITS = ("chk", "pkg", "if")
 
 
-def build_name(test):
-    folder = os.path.dirname(test["files"])
-    suite = os.path.relpath(folder, "dv").replace(os.sep, "_")
-    return f"{suite}.{test['top']}"
+def run_logged(command, log, timeout):
+    log.write(" ".join(command) + "\n")
+    log.flush()
+    try:
+        return subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                               timeout=timeout).returncode
+    except subprocess.TimeoutExpired:
+        log.write(f"\nrun_cov: time-out after {timeout} s\n")
+        return -1
 
 
-def log_tail(path, count=15):
-    with open(path, errors="replace") as handle:
-        return "".join(handle.readlines()[-count:])
+# Exclusions become coverage_off lines of a Verilator configuration file
+
+def exclusion_lines(spec, text):
+    if spec == "*":
+        return [(1, len(text))]
+    if spec.startswith("function:"):
+        start = re.compile(r"\bfunction\b.*\b" + re.escape(spec[9:]) + r"\s*\(")
+        spans, first = [], None
+        for number, line in enumerate(text, 1):
+            if first is None and start.search(line):
+                first = number
+            if first is not None and re.search(r"\bendfunction\b", line):
+                spans.append((first, number))
+                first = None
+        return spans
+    if spec.startswith("/") and spec.endswith("/"):
+        pattern = re.compile(spec[1:-1])
+        return [(n, n) for n, line in enumerate(text, 1) if pattern.search(line)]
+    first, _, last = spec.partition("-")
+    return [(int(first), int(last or first))]
+
+
+def write_exclusions(out):
+    errors = []
+    rules = [f"`verilator_config\n"]
+    with open(os.path.join(HERE, "exclusions")) as handle:
+        for number, text in enumerate(handle, 1):
+            words = text.split(None, 2)
+            if not words or words[0].startswith("#"):
+                continue
+            where = f"dv/cov/exclusions:{number}"
+            if len(words) < 3:
+                errors.append(f"{where}: a rule needs a file, its lines and a reason")
+                continue
+            path = os.path.join(ROOT, words[0])
+            if not os.path.exists(path):
+                errors.append(f"{where}: no file {words[0]}")
+                continue
+            with open(path, errors="replace") as source:
+                spans = exclusion_lines(words[1], source.read().splitlines())
+            if not spans:
+                errors.append(f"{where}: {words[1]} matches no line of {words[0]}")
+            for first, last in spans:
+                rules.append(f'coverage_off -file "*{words[0]}" -lines {first}-{last}\n')
+    path = os.path.join(out, "exclusions.vlt")
+    with open(path, "w") as handle:
+        handle.writelines(rules)
+    return path, errors
 
 
 # Build and run
 
-def compile_makefile(folder, top, opt, large):
-    """Compile the models at opt, but each very large file at -O0."""
-    model = f"V{top}"
-    big = []
-    for name in sorted(os.listdir(folder)):
-        path = os.path.join(folder, name)
-        if name.endswith(".cpp") and os.path.getsize(path) > large:
-            big.append(name[:-len(".cpp")] + ".o")
-    path = os.path.join(folder, "coverage.mk")
-    with open(path, "w") as handle:
-        handle.write(f"include {model}.mk\n")
-        handle.write(f"OPT_FAST = {opt}\nOPT_SLOW = -O0\nOPT_GLOBAL = {opt}\n")
-        # The precompiled header holds the -O1 flags, so these take the plain one
-        for name in big:
-            handle.write(f"{name}: OPT_FAST = -O0\n")
-            handle.write(f"{name}: VK_PCH_I_FAST = -include {model}__pch.h\n")
-    return path, big
-
-
-def build(group, out, build_jobs, opt, timeout):
+def build(group, out, config, jobs, timeout):
     folder = os.path.join(out, "obj", group["name"])
-    log_path = os.path.join(out, "log", group["name"] + ".build.log")
-    verilate = ["verilator"] + VERILATOR_OPTIONS + [
-        "--top-module", group["top"], os.path.join(HERE, "coverage.vlt"), "-f", group["files"],
-        "--Mdir", folder]
-    start = time.time()
-    code = 0
-    with open(log_path, "w") as log:
-        for step in ("verilate", "compile"):
-            if step == "compile":
-                makefile, big = compile_makefile(folder, group["top"], opt, LARGE_FILE)
-                log.write(f"run_cov: at -O0 for size: {' '.join(big) or 'none'}\n")
-                command = ["make", "-C", folder, "-f", os.path.basename(makefile),
-                           f"-j{build_jobs}"]
-            else:
-                command = verilate
-            log.write(" ".join(command) + "\n")
-            log.flush()
-            remaining = max(1, timeout - (time.time() - start))
-            try:
-                code = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                      timeout=remaining).returncode
-            except subprocess.TimeoutExpired:
-                log.write(f"\nrun_cov: build time-out after {timeout} s\n")
-                code = -1
-            if code != 0:
-                break
-    binary = os.path.join(folder, "V" + group["top"])
-    ok = code == 0 and os.path.exists(binary)
-    return ok, binary, log_path, time.time() - start
+    model = "V" + group["top"]
+    with open(os.path.join(out, "log", group["name"] + ".build.log"), "w") as log:
+        command = VERILATOR + ["--top-module", group["top"], os.path.join(HERE, "coverage.vlt"),
+                               config, "-f", group["files"], "-f", os.path.join(HERE, "cover.f"),
+                               "--Mdir", folder]
+        if run_logged(command, log, timeout) != 0:
+            return None, log.name
+        with open(os.path.join(folder, "coverage.mk"), "w") as rules:
+            rules.write(f"include {model}.mk\nOPT_FAST = -O1\nOPT_SLOW = -O0\nOPT_GLOBAL = -O1\n")
+            for name in sorted(os.listdir(folder)):
+                if name.endswith(".cpp") and os.path.getsize(os.path.join(folder, name)) > LARGE_FILE:
+                    rules.write(f"{name[:-4]}.o: OPT_FAST = -O0\n")
+                    # The precompiled header carries -O1, so these files go without it
+                    rules.write(f"{name[:-4]}.o: VK_PCH_I_FAST = -include {model}__pch.h\n")
+        if run_logged(["make", "-C", folder, "-f", "coverage.mk", f"-j{jobs}"], log, timeout) != 0:
+            return None, log.name
+    return os.path.join(folder, model), log.name
 
 
 def run(test, binary, out, timeout):
     data = os.path.join(out, "dat", test["name"] + ".dat")
-    log_path = os.path.join(out, "log", test["name"] + ".log")
     if os.path.exists(data):
         os.remove(data)
-    command = [binary, f"+verilator+seed+{test['seed']}",
-               f"+verilator+coverage+file+{data}"] + test["plusargs"]
-    start = time.time()
-    try:
-        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                timeout=timeout, text=True, errors="replace")
-        text, code = result.stdout, result.returncode
-    except subprocess.TimeoutExpired as expired:
-        text = expired.stdout or ""
-        if isinstance(text, bytes):
-            text = text.decode(errors="replace")
-        text += f"\nrun_cov: time-out after {timeout} s\n"
-        code = -1
-    with open(log_path, "w") as handle:
-        handle.write(" ".join(command) + "\n" + text)
-    passed = (code == 0 and os.path.exists(data)
-              and any(line.startswith(PASS_MARK) for line in text.splitlines()))
-    return passed, code, data, log_path, time.time() - start
-
-
-def build_and_run(tests, args):
-    groups = {}
-    for test in tests:
-        name = build_name(test)
-        group = groups.setdefault(name, {"name": name, "top": test["top"],
-                                         "files": test["files"], "tests": []})
-        group["tests"].append(test)
-
-    # Top-level builds and their runs take longest, so they go first, and a
-    # run always goes ahead of a build that has not started
-    order = sorted(groups.values(), key=lambda g: (not g["name"].startswith(("top", "dev")),
-                                                   -len(g["tests"]), g["name"]))
-    results = {"builds": [], "runs": [], "errors": []}
-    lock = threading.Lock()
-    work = queue.PriorityQueue()
-    sequence = itertools.count()
-
-    def one_run(test, binary):
-        passed, code, data, log_path, seconds = run(test, binary, args.out, args.timeout)
-        if passed:
-            state = "PASS" if test["known"] is None else "PASS (listed as known issue)"
-        elif test["known"] is not None:
-            state = f"KNOWN ISSUE ({test['known']})"
-        else:
-            state = f"FAIL (exit {code}, log {log_path})"
-        with lock:
-            results["runs"].append({"test": test, "passed": passed, "data": data,
-                                    "log": log_path, "state": state})
-            print(f"  run   {test['name']:40s} {seconds:7.1f} s  {state}", flush=True)
-
-    def one_build(group):
-        ok, binary, log_path, seconds = build(group, args.out, args.build_jobs, args.opt,
-                                              args.build_timeout)
-        with lock:
-            results["builds"].append({"group": group, "ok": ok, "log": log_path})
-            state = "ok" if ok else f"FAIL (log {log_path})"
-            print(f"  build {group['name']:40s} {seconds:7.1f} s  {state}", flush=True)
-            if not ok:
-                print(log_tail(log_path), flush=True)
-                return
-        for test in group["tests"]:
-            work.put((0, next(sequence), one_run, (test, binary)))
-
-    def worker():
-        while True:
-            _, _, task, task_args = work.get()
-            try:
-                if task is not None:
-                    task(*task_args)
-            except Exception as error:  # noqa: BLE001, reported as a failure below
-                with lock:
-                    results["errors"].append(f"{task.__name__}: {error!r}")
-            finally:
-                work.task_done()
-            if task is None:
-                return
-
-    for group in order:
-        work.put((1, next(sequence), one_build, (group,)))
-    threads = [threading.Thread(target=worker) for _ in range(max(1, args.jobs))]
-    for thread in threads:
-        thread.start()
-    work.join()
-    for _ in threads:
-        work.put((2, next(sequence), None, ()))
-    for thread in threads:
-        thread.join()
-    return results
-
-
-# Coverage data
-
-def parse_point(key):
-    fields = {}
-    for item in key.split("\x01"):
-        if "\x02" in item:
-            name, value = item.split("\x02", 1)
-            fields[name] = value
-    return fields
-
-
-def span_lines(text):
-    lines = set()
-    for part in text.split(","):
-        if "-" in part:
-            first, last = part.split("-", 1)
-            lines.update(range(int(first), int(last) + 1))
-        elif part:
-            lines.add(int(part))
-    return lines
-
-
-def read_points(path):
-    """Sum each point over its instances: one line or branch of one file."""
-    points = {}
-    pattern = re.compile(r"^C '(.*)' (\d+)$")
-    with open(path, encoding="latin-1") as handle:
-        for text in handle:
-            match = pattern.match(text.rstrip("\n"))
-            if not match:
-                continue
-            fields = parse_point(match.group(1))
-            kind = fields.get("t")
-            if kind not in ("line", "branch", "user", "covergroup"):
-                continue
-            source = os.path.normpath(fields.get("f", ""))
-            line = int(fields.get("l", "0"))
-            what = fields.get("o") or fields.get("bin", "")
-            key = (source, line, fields.get("n", ""), kind, what)
-            point = points.setdefault(key, {"file": source, "line": line, "kind": kind,
-                                            "what": what, "count": 0, "lines": set()})
-            point["count"] += int(match.group(2))
-            # An implicit else spans no line of its own
-            if "S" in fields:
-                point["lines"] |= span_lines(fields["S"])
-            elif kind == "line":
-                point["lines"].add(line)
-    return points
-
-
-def cover_points(points):
-    """Cover properties and covergroup bins, wherever they are written."""
-    covers = [p for p in points.values() if p["kind"] in ("user", "covergroup")]
-    missed = sorted((p["file"], p["line"], p["kind"], p["what"]) for p in covers
-                    if p["count"] == 0)
-    return len(covers), len(covers) - len(missed), missed
-
-
-def is_rtl(path):
-    return path.startswith(RTL_ROOT) and not path.startswith(NOT_RTL)
-
-
-def unit_of(path):
-    return path.split("/")[1]
-
-
-# Exclusions
-
-def read_exclusions(path):
-    """Each line: file, lines (N, N-M, *, /regex/ or function:NAME) and the reason."""
-    rules = []
-    errors = []
-    if not os.path.exists(path):
-        return rules, errors
-    with open(path) as handle:
-        for number, text in enumerate(handle, 1):
-            text = text.strip()
-            if not text or text.startswith("#"):
-                continue
-            words = text.split(None, 2)
-            if len(words) < 3 or not words[2].strip():
-                errors.append(f"{path}:{number}: an exclusion needs a file, lines and a reason")
-                continue
-            rules.append({"file": os.path.normpath(words[0]), "lines": words[1],
-                          "reason": words[2], "where": f"{path}:{number}", "used": 0})
-    return rules, errors
-
-
-def excluded_lines(rule, sources):
-    text = sources.get(rule["file"])
-    if text is None:
-        return set()
-    spec = rule["lines"]
-    if spec == "*":
-        return set(range(1, len(text) + 1))
-    if spec.startswith("function:"):
-        start = re.compile(r"\bfunction\b.*\b" + re.escape(spec[len("function:"):]) + r"\s*\(")
-        lines = set()
-        inside = False
-        for number, line in enumerate(text, 1):
-            inside = inside or bool(start.search(line))
-            if inside:
-                lines.add(number)
-                if re.search(r"\bendfunction\b", line):
-                    inside = False
-        return lines
-    if spec.startswith("/") and spec.endswith("/") and len(spec) > 2:
-        pattern = re.compile(spec[1:-1])
-        return {number for number, line in enumerate(text, 1) if pattern.search(line)}
-    first, _, last = spec.partition("-")
-    return set(range(int(first), int(last or first) + 1))
+    # Verilator has no random start for one module, so random_init tests run
+    # from its usual zero start here
+    plusargs = [word for word in test["plusargs"] if not word.startswith("random_init=")]
+    command = [binary, f"+verilator+seed+{test['seed']}", f"+verilator+coverage+file+{data}"]
+    log_path = os.path.join(out, "log", test["name"] + ".log")
+    with open(log_path, "w") as log:
+        code = run_logged(command + plusargs, log, timeout)
+    with open(log_path, errors="replace") as log:
+        marked = any(line.startswith(PASS_MARK) for line in log)
+    return code == 0 and marked and os.path.exists(data), data, log_path
 
 
 # Figures
 
-def summarize(points, rules, root):
-    sources = {}
-    for point in points.values():
-        if is_rtl(point["file"]) and point["file"] not in sources:
-            with open(os.path.join(root, point["file"]), errors="replace") as handle:
-                sources[point["file"]] = handle.read().splitlines()
+def unit_figures(info):
+    """Lines and branches hit per unit, from the merged lcov file."""
+    lines = collections.defaultdict(dict)
+    branches = collections.defaultdict(int)
+    branches_hit = collections.defaultdict(int)
+    unit = None
+    with open(info) as handle:
+        for text in handle:
+            text = text.strip()
+            if text.startswith("SF:"):
+                path = os.path.relpath(os.path.join(ROOT, text[3:]), ROOT)
+                parts = path.split(os.sep)
+                counted = path.startswith("rtl/") and not path.startswith(NOT_COUNTED)
+                unit = parts[1] if counted and len(parts) > 2 else None
+                source = path
+            elif unit and text.startswith("DA:"):
+                line, count = text[3:].split(",")[:2]
+                key = (source, int(line))
+                # A line is hit only when every point on it was
+                lines[unit][key] = lines[unit].get(key, True) and int(count) > 0
+            elif unit and text.startswith("BRDA:"):
+                count = text.split(",")[3]
+                branches[unit] += 1
+                branches_hit[unit] += count not in ("-", "0")
+    figures = {}
+    for name in set(lines) | set(branches):
+        figures[name] = (sum(lines[name].values()), len(lines[name]),
+                         branches_hit[name], branches[name])
+    return figures
 
-    exclude = {}
-    for rule in rules:
-        for line in excluded_lines(rule, sources):
-            exclude.setdefault((rule["file"], line), rule)
 
-    # A line counts as hit only when every point that spans it was hit
-    line_state = {}
-    branches = []
-    excluded = {"lines": set(), "branches": 0}
-    for point in points.values():
-        source = point["file"]
-        if not is_rtl(source) or point["kind"] not in ("line", "branch"):
-            continue
-        if point["kind"] == "branch":
-            rule = exclude.get((source, point["line"]))
-            if rule:
-                rule["used"] += 1
-                excluded["branches"] += 1
-            else:
-                branches.append(point)
-        for line in point["lines"]:
-            rule = exclude.get((source, line))
-            if rule:
-                rule["used"] += 1
-                excluded["lines"].add((source, line))
+def cover_points(merged):
+    """Cover properties and covergroup bins, summed over their instances."""
+    points = collections.OrderedDict()
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    with open(merged, encoding="latin-1") as handle:
+        for text in handle:
+            match = pattern.match(text.rstrip("\n"))
+            if not match:
                 continue
-            hit = point["count"] > 0
-            line_state[(source, line)] = line_state.get((source, line), True) and hit
-
-    units = {}
-
-    def tally(unit):
-        return units.setdefault(unit, {"lines": 0, "lines_hit": 0,
-                                       "branches": 0, "branches_hit": 0})
-
-    for (source, _), hit in line_state.items():
-        for name in (unit_of(source), None):
-            entry = tally(name)
-            entry["lines"] += 1
-            entry["lines_hit"] += hit
-    for point in branches:
-        for name in (unit_of(point["file"]), None):
-            entry = tally(name)
-            entry["branches"] += 1
-            entry["branches_hit"] += point["count"] > 0
-
-    missed = sorted([(s, l, "line", "") for (s, l), hit in line_state.items() if not hit] +
-                    [(p["file"], p["line"], "branch", p["what"]) for p in branches
-                     if p["count"] == 0])
-    return units, missed, sources, excluded
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")
+                          if "\x02" in item)
+            if fields.get("t") == "user":
+                name = fields.get("o", "")
+            elif fields.get("t") == "covergroup":
+                name = fields.get("h", "")
+            else:
+                continue
+            key = (os.path.relpath(os.path.join(ROOT, fields.get("f", "")), ROOT),
+                   int(fields.get("l", 0)), name)
+            points[key] = points.get(key, 0) + int(match.group(2))
+    return points
 
 
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def write_missed(path, missed, sources):
-    with open(path, "w") as handle:
-        for source, line, kind, what in missed:
-            text = sources.get(source, [])
-            code = text[line - 1].strip() if 0 < line <= len(text) else ""
-            label = kind if not what else f"{kind} {what}"
-            handle.write(f"{source}:{line}: {label:18s} {code}\n")
-
-
-def rtl_units(root):
-    """Folders of rtl/ that hold logic; packages and interfaces are counted where they have any."""
-    names = []
-    for name in sorted(os.listdir(os.path.join(root, "rtl"))):
-        path = os.path.join("rtl", name) + "/"
-        if os.path.isdir(path) and not path.startswith(NOT_RTL) and name not in ("pkg", "if"):
-            names.append(name)
-    return names
-
-
-def report(units, expected, target, out_path):
-    rows = [f"{'unit':10s} {'lines':>15s} {'%':>7s} {'branches':>15s} {'%':>7s}"]
-    below = []
-    for name in sorted(set(n for n in units if n is not None) | set(expected)) + [None]:
-        label = name if name is not None else "total"
-        entry = units.get(name)
-        if entry is None:
-            rows.append(f"{label:10s} {'no data':>15s}")
-            below.append(label)
-            continue
-        line_pct = percent(entry["lines_hit"], entry["lines"])
-        branch_pct = percent(entry["branches_hit"], entry["branches"])
-        rows.append(f"{label:10s} {entry['lines_hit']:7d}/{entry['lines']:<7d} {line_pct:6.1f}% "
-                    f"{entry['branches_hit']:7d}/{entry['branches']:<7d} {branch_pct:6.1f}%")
-        if line_pct < target or branch_pct < target:
-            below.append(label)
-    text = "\n".join(rows) + "\n"
-    with open(out_path, "w") as handle:
-        handle.write(text)
-    return text, below
-
-
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--root", default=os.path.dirname(os.path.dirname(HERE)))
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--only", default="", help="run the tests whose name contains this")
     parser.add_argument("--out", default="build/coverage")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--build-jobs", type=int, default=2)
-    parser.add_argument("--opt", default="-O1", help="C++ optimization of the models")
-    parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--build-timeout", type=int, default=1500)
-    parser.add_argument("--only", default="")
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--target", type=float, default=90.0)
-    parser.add_argument("--strict", action="store_true",
-                        help="fail when a unit or the total is below the target")
-    parser.add_argument("--report-only", action="store_true",
-                        help="recompute the figures from the last run's data")
     args = parser.parse_args()
 
     started = time.time()
-    root = os.path.abspath(args.root)
-    args.out = os.path.abspath(args.out)
-    os.chdir(root)
+    os.chdir(ROOT)
+    out = os.path.abspath(args.out)
     for folder in ("obj", "dat", "log"):
-        os.makedirs(os.path.join(args.out, folder), exist_ok=True)
-    rules, errors = read_exclusions(os.path.join("dv", "cov", "exclusions"))
-    for error in errors:
-        print(f"run_cov: {error}")
-
-    tests = [t for t in collect(root) if args.only in t["name"] or args.only in t["files"]]
+        os.makedirs(os.path.join(out, folder), exist_ok=True)
+    config, problems = write_exclusions(out)
+    for tool in ("verilator", "verilator_coverage"):
+        if subprocess.run(["which", tool], stdout=subprocess.DEVNULL).returncode != 0:
+            problems.append(f"{tool} is not installed")
+    tests = [t for t in collect(ROOT) if args.only in t["name"]]
     if not tests:
-        print("run_cov: no tests found")
+        problems.append(f"no test matches '{args.only}'")
+    if problems:
+        for problem in problems:
+            print(f"run_cov: {problem}")
         return 1
-    failed = []
-    known = []
-    if args.report_only:
-        data = [os.path.join(args.out, "dat", t["name"] + ".dat") for t in tests]
-        data = [d for d in data if os.path.exists(d)]
-    else:
-        print(f"run_cov: {len(tests)} tests, Verilator with line and branch coverage")
-        results = build_and_run(tests, args)
-        failed += [f"runner {error}" for error in results["errors"]]
-        for entry in results["builds"]:
-            if not entry["ok"]:
-                failed.append(f"build {entry['group']['name']} (log {entry['log']})")
-        for entry in results["runs"]:
-            if entry["passed"]:
+
+    # Top-level builds take longest, so they start first
+    groups = collections.OrderedDict()
+    for test in sorted(tests, key=lambda t: (not t["name"].startswith(("top.", "dev.")))):
+        name = os.path.relpath(os.path.dirname(test["files"]), "dv").replace(os.sep, "_")
+        group = groups.setdefault(f"{name}.{test['top']}",
+                                  {"name": f"{name}.{test['top']}", "top": test["top"],
+                                   "files": test["files"], "tests": []})
+        group["tests"].append(test)
+
+    print(f"run_cov: {len(tests)} tests in {len(groups)} builds")
+    failed, known, data = [], [], []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        builds = {pool.submit(build, g, out, config, args.build_jobs, args.timeout): g
+                  for g in groups.values()}
+        runs = {}
+        for job in concurrent.futures.as_completed(builds):
+            group = builds[job]
+            binary, log_path = job.result()
+            print(f"  build {group['name']:40s} {'ok' if binary else 'FAIL ' + log_path}",
+                  flush=True)
+            if not binary:
+                failed.append(f"build {group['name']} (log {log_path})")
                 continue
-            if entry["test"]["known"] is not None:
-                known.append(entry["test"]["name"])
+            for test in group["tests"]:
+                runs[pool.submit(run, test, binary, out, args.timeout)] = test
+        for job in concurrent.futures.as_completed(runs):
+            test = runs[job]
+            passed, dat, log_path = job.result()
+            if passed:
+                data.append(dat)
+                state = "PASS"
+            elif test["known"] is not None:
+                known.append(test["name"])
+                state = f"KNOWN ISSUE ({test['known']})"
             else:
-                failed.append(f"test {entry['test']['name']} (log {entry['log']})")
-        data = sorted(e["data"] for e in results["runs"] if e["passed"])
+                failed.append(f"test {test['name']} (log {log_path})")
+                state = f"FAIL (log {log_path})"
+            print(f"  run   {test['name']:40s} {state}", flush=True)
     if not data:
-        print("run_cov: no coverage data")
+        print("run_cov: no test passed, so there is no coverage data")
+        print(f"coverage: 0 passed, {len(tests) - len(known)} failed")
         return 1
 
-    # Merge, then keep an lcov copy for browsing
-    merged = os.path.join(args.out, "merged.dat")
-    command = ["verilator_coverage", "--write", merged] + data
-    if subprocess.run(command).returncode != 0 or not os.path.exists(merged):
-        print("run_cov: merging the coverage data failed")
-        return 1
-    subprocess.run(["verilator_coverage", "--write-info",
-                    os.path.join(args.out, "merged.info"), merged],
-                   stdout=subprocess.DEVNULL)
+    # Merge and report with Verilator's own tool
+    merged = os.path.join(out, "merged.dat")
+    info = os.path.join(out, "merged.info")
+    annotated = os.path.join(out, "annotated")
+    for command in (["verilator_coverage", "--write", merged] + sorted(data),
+                    ["verilator_coverage", "--write-info", info, merged],
+                    ["verilator_coverage", "--annotate", annotated, "--annotate-min", "1",
+                     merged]):
+        if subprocess.run(command, stdout=subprocess.DEVNULL).returncode != 0:
+            print(f"run_cov: {' '.join(command[:2])} failed")
+            return 1
 
-    points = read_points(merged)
-    units, missed, sources, excluded = summarize(points, rules, root)
-    if None not in units:
-        print("run_cov: the coverage data holds no RTL")
-        return 1
-    for rule in rules:
-        if rule["used"] == 0:
-            errors.append(f"{rule['where']}: exclusion matches no coverage point")
-    cover_total, cover_hit, cover_missed = cover_points(points)
-    write_missed(os.path.join(args.out, "missed.txt"), missed + cover_missed, sources)
-    table, below = report(units, rtl_units(root), args.target,
-                          os.path.join(args.out, "summary.txt"))
+    figures = unit_figures(info)
+    full_run = not args.only
+    expected = [n for n in sorted(os.listdir("rtl"))
+                if os.path.isdir(os.path.join("rtl", n)) and n not in NOT_UNITS]
+    rows = [f"{'unit':10s} {'lines':>17s} {'branches':>17s}"]
+    totals = [0, 0, 0, 0]
+    below = []
+    for name in sorted(set(figures) | set(expected if full_run else [])):
+        if name not in figures:
+            rows.append(f"{name:10s} {'no data':>17s}")
+            below.append(name)
+            continue
+        figure = figures[name]
+        totals = [a + b for a, b in zip(totals, figure)]
+        line_pct, branch_pct = percent(*figure[:2]), percent(*figure[2:])
+        rows.append(f"{name:10s} {figure[0]:5d}/{figure[1]:<5d} {line_pct:5.1f}% "
+                    f"{figure[2]:5d}/{figure[3]:<5d} {branch_pct:5.1f}%")
+        if min(line_pct, branch_pct) < args.target:
+            below.append(name)
+    rows.append(f"{'total':10s} {totals[0]:5d}/{totals[1]:<5d} {percent(*totals[:2]):5.1f}% "
+                f"{totals[2]:5d}/{totals[3]:<5d} {percent(*totals[2:]):5.1f}%")
 
-    print()
-    print(f"Line and branch coverage of the RTL from {len(data)} tests "
-          f"(target {args.target:.0f}%)")
-    print(table, end="")
-    print(f"excluded: {len(excluded['lines'])} lines and {excluded['branches']} branches "
-          f"by {len(rules)} rules in dv/cov/exclusions")
-    if cover_total:
-        print(f"cover points hit: {cover_hit} of {cover_total}")
-    else:
-        print("cover points: none written")
-    print(f"missed lines, branches and cover points: {os.path.join(args.out, 'missed.txt')}")
+    points = cover_points(merged)
+    missed = [key for key, count in points.items() if count == 0]
+    with open(os.path.join(out, "cover_points.txt"), "w") as handle:
+        for (path, line, name), count in sorted(points.items()):
+            handle.write(f"{count:10d}  {path}:{line}  {name}\n")
+
+    print(f"\nLine and branch coverage from {len(data)} passing tests "
+          f"(target {args.target:.0f}%, missed lines in {annotated})")
+    print("\n".join(rows))
+    print(f"cover points hit: {len(points) - len(missed)} of {len(points)} "
+          f"(counts in {os.path.join(out, 'cover_points.txt')})")
+    for path, line, name in sorted(missed):
+        print(f"  not hit: {path}:{line} {name}")
     if known:
         print(f"known issues failing, not counted: {' '.join(sorted(known))}")
     if below:
-        print(f"below target: {' '.join(below)}")
-    for error in errors:
-        print(f"run_cov: {error}")
+        print(f"below {args.target:.0f}%: {' '.join(below)}")
     for entry in failed:
         print(f"run_cov: FAIL {entry}")
     print(f"run time {time.time() - started:.0f} s")
+    print(f"coverage: {len(data)} passed, {len(tests) - len(data) - len(known)} failed")
 
-    if failed or errors:
-        return 1
-    if below and args.strict:
+    # A partial run checks its tests only, as its figures cannot reach the target
+    if failed or (full_run and (below or missed or not points)):
         return 1
     return 0
 

@@ -1,5 +1,6 @@
 rtl/pkg/hu_pkg.sv
 rtl/pkg/hu_own_pkg.sv
+rtl/pkg/hu_build_pkg.sv
 rtl/if/hu_cnt_if.sv
 rtl/common/hu_cnt_merge.sv
 dv/unit/common/tb_cnt_merge.sv

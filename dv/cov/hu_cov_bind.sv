@@ -1,0 +1,139 @@
+// Cover modules of the coverage build
+bind hu_xbar hu_cov_xbar #(
+    .Build(Build)
+) u_cover (
+    .clk(clk),
+    .rst(rst)
+);
+
+bind hu_lane_rx hu_cov_lane_rx u_cover (
+    .clk          (clk),
+    .rst          (rst),
+    .lane_valid   (lane.valid),
+    .lane_sop     (lane.sop),
+    .lane_eop     (lane.eop),
+    .lane_header  (lane.data[31:0]),
+    .link_recovery(link.recovery),
+    .link_up      (link.up),
+    .check_valid  (s1_valid_q),
+    .check_sop    (s1_sop_q),
+    .flip         (flip),
+    .hec_fixed    (hec_fixed),
+    .hec_bad      (hec_bad),
+    .crec_valid   (crec.valid),
+    .crec         (crec.rec)
+);
+
+bind hu_lane_tx hu_cov_lane_tx u_cover (
+    .clk          (clk),
+    .rst          (rst),
+    .lane_valid   (lane.valid),
+    .lane_ready   (lane.ready),
+    .lane_sop     (lane.sop),
+    .lane_eop     (lane.eop),
+    .lane_dws     (lane.dws),
+    .lane_poison  (lane.poison),
+    .link_recovery(link.recovery),
+    .crec_valid   (crec.valid),
+    .crec         (crec.rec)
+);
+
+bind hu_ctl hu_cov_ctl u_cover (
+    .clk      (clk),
+    .rst      (rst),
+    .decide   (state_q == EsDecide),
+    .pdf      (cur_q.tag.pdf),
+    .ok       (cur_q.ok),
+    .malformed(malformed),
+    .local_   (route_local && (cur_q.tag.in_adp == adp_t'(UpAdp))),
+    .forward  (act == ActFwd),
+    .error    (act == ActErr),
+    .replay   (act == ActReplay),
+    .err_code (err_code),
+    .dw3      (dw3_q),
+    .addr_bad (addr_bad)
+);
+
+bind hu_ctl_notif hu_cov_notif u_cover (
+    .clk           (clk),
+    .rst           (rst),
+    .flush         (flush),
+    .start         (head_pop),
+    .sent          (pkt_valid && pkt_ready),
+    .hotplug       (cur_hotplug_q),
+    .retire        (ack_match),
+    .ack_valid     (ack_valid),
+    .ack_kind_match(ack_hotplug == cur_hotplug_q),
+    .ack_seq_match (ack_seq == seq_q),
+    .waiting       ((state_q == NsSend) || (state_q == NsWait)),
+    .queue_full    (in_valid && !in_ready)
+);
+
+bind hu_cfg_rtr hu_cov_rtr u_cover (
+    .clk          (clk),
+    .rst          (rst),
+    .upstream_loss(upstream_loss),
+    .wake         (wake),
+    .state        (state_q)
+);
+
+bind hu_buf hu_cov_buf u_cover (
+    .clk            (clk),
+    .rst            (rst),
+    .arrive         (head_valid && head_sop),
+    .reserve_queue  (sop_queue == '0),
+    .admit          (admit),
+    .admit_shared   (admit_shared),
+    .drop_overflow  (drop_overflow),
+    .drop_nopath    (drop_nopath),
+    .stall          (stall),
+    .free_empty     (free_count == '0),
+    .request        (dq_valid),
+    .granted        (dq_grant),
+    .discarded      (dq_discard),
+    .stale          (dq_stale || !dq_path_valid),
+    .queue_empty    (!dq_count_nz),
+    .head_incomplete(!dq_seen),
+    .reading        (rd.valid),
+    .pev_valid      (pev_valid),
+    .pev_queue      (8'(pev_queue)),
+    .pev_old        (pev_old),
+    .pev_new        (pev_new),
+    .walking        (walk_count != '0),
+    .shared_in_use  (shared_used != '0)
+);
+
+bind hu_core hu_cov_core #(
+    .Build(Build)
+) u_cover (
+    .clk       (clk),
+    .rst       (rst),
+    .link_up   (link_up),
+    .notif_busy(u_ctl.u_notif.state_q != '0)
+);
+
+bind hu_link hu_cov_link u_cover (
+    .clk(clk),
+    .rst(rst),
+    .state(state),
+    .plug(plug_event),
+    .unplug(unplug_event),
+    .dhp(lane0_ctl.dhp),
+    .upstream(IsUpstream),
+    .queue_cancel(queue_cancel),
+    .upstream_loss(upstream_loss)
+);
+
+bind hu_usb3 hu_cov_usb3 u_cover (
+    .clk(clk),
+    .rst(rst),
+    .in_take(from_link.valid && from_link.ready),
+    .in_sop(from_link.sop),
+    .in_eop(from_link.eop),
+    .in_kind(from_link.kind),
+    .in_bytes(from_link.bytes),
+    .out_take(to_link.valid && to_link.ready),
+    .out_sop(to_link.sop),
+    .out_kind(to_link.kind),
+    .remote_term(remote_term)
+);
