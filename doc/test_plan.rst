@@ -247,6 +247,125 @@ Each counterexample that the protocol models found becomes a test.
      - listed
 
 
+Coverage
+========
+
+``make coverage`` builds every testbench under Verilator with line, branch
+and user coverage, runs every listed test, and merges the data with
+``verilator_coverage``. The figures are counted per unit, which is a folder
+of ``rtl/`` (``common`` and ``top`` included), over the lcov output of that
+merge. Checkers in ``rtl/chk`` and the macro models are left out. A line
+counts as hit only when every coverage point on it was hit.
+
+The target fails when any of these holds:
+
+* a listed test fails under Verilator and is not under a ``# known:`` line;
+* a unit is below 90% of its lines or of its branches;
+* a cover point below was never hit;
+* a rule in ``dv/cov/exclusions`` has no reason or matches no line.
+
+With ``--only`` the script runs a part of the suite, and then only a failing
+test fails the run. Code is excluded only where it can never run in
+simulation (constant functions, tie-offs, assertion-only code), and the
+reason stands beside each rule.
+
+Cover points
+------------
+
+The cover modules in ``dv/cov`` are bound to the units, so the unit and
+top-level tests both count towards them. Only the coverage build compiles
+them. Each point is a covergroup bin (with plain crosses only) or an SVA
+cover property, and the report lists its hit count summed over all
+instances and tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Bound to
+     - Form
+   * - Every packet type into and out of each adapter type: the control
+       adapter, a lane on HopID 0, a lane on a tunneled path, the host
+       interface adapter and the USB3 adapters of both directions
+     - ``hu_xbar``
+     - covergroups, direction crossed with PDF
+   * - One-bit header fault corrected at each of the 32 bit positions
+     - ``hu_lane_rx``
+     - covergroup
+   * - Two-bit header fault, Length 00h, a 256-byte packet followed directly
+       by a 4-byte one, Link Recovery and link loss in mid-packet
+     - ``hu_lane_rx``
+     - cover properties
+   * - Each credit record type sent, and ADD of one and of several cells
+     - ``hu_lane_rx``
+     - covergroup
+   * - Each credit record type received, and SYNC with and without held
+       cells
+     - ``hu_lane_tx``
+     - covergroup
+   * - Last beat of 1 to 8 DWs, clean and poisoned
+     - ``hu_lane_tx``
+     - covergroup
+   * - Link Recovery with part of a packet handed over, back-to-back packets
+     - ``hu_lane_tx``
+     - cover properties
+   * - Every control packet type, local and forwarded
+     - ``hu_ctl``
+     - covergroup, PDF crossed with route
+   * - Every error code of an error Notification
+     - ``hu_ctl``
+     - covergroup
+   * - Bad CRC, bad Length, a duplicate Write Request answered again, a
+       60-DW read past the end of the last capability of router or adapter
+       space, a read across the end of the TMU capability
+     - ``hu_ctl``
+     - cover properties
+   * - A notification and a Hot Plug Event each retired after one copy, two
+       copies and more than two
+     - ``hu_ctl_notif``
+     - covergroup, copies crossed with kind
+   * - Stale, wrong-kind and unexpected acknowledgements, event queue full
+     - ``hu_ctl_notif``
+     - cover properties
+   * - Every router state transition, upstream loss in Plugged, Enumerated
+       and Sleep, the wake pin in Sleep
+     - ``hu_cfg_rtr``
+     - cover properties
+   * - Buffer arrival taken in the HopID 0 reserve, dedicated or shared, or
+       refused for overflow, no path or a stall
+     - ``hu_buf``
+     - covergroup
+   * - Dequeue request granted, poisoned head discarded, refused for a
+       detached queue, an empty queue or an incomplete head
+     - ``hu_buf``
+     - covergroup
+   * - Free list empty, walker freeing while a packet is read, Valid
+       cleared and written again while the old packets still hold shared
+       cells
+     - ``hu_buf``
+     - cover properties
+   * - Link Down to Up, Up to Recovery and back, Recovery and Up to Down,
+       upstream loss, Hot Plug queue full
+     - ``hu_link``
+     - cover properties
+   * - Plug and unplug with DHP clear and set
+     - ``hu_link``
+     - covergroup, event crossed with DHP
+   * - Every USB3 item kind each way, data packets of 17, 256, 257, 512 and
+       1044 bytes, remote termination
+     - ``hu_usb3``
+     - covergroups and a cover property
+   * - A corrected bit that turns one valid HopID into another, unplug in
+       the middle of a Start-Middle-End sequence with and without a
+       notification outstanding
+     - ``hu_core``
+     - cover properties
+
+Verilator ignores ``binsof`` and returns 0 from ``get_coverage()``, so the
+crosses hold only bins that can all be reached and the report reads the
+bins from the coverage data.
+
+
 Protocol models
 ===============
 
