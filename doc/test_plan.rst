@@ -310,15 +310,15 @@ instances and tests.
      - ``hu_lane_tx``
      - cover properties
    * - Every control packet type, local and forwarded
-     - ``hu_ctl``
+     - ``hu_ctl_dec``
      - covergroup, PDF crossed with route
    * - Every error code of an error Notification
-     - ``hu_ctl``
+     - ``hu_ctl_dec``
      - covergroup
    * - Bad CRC, bad Length, a duplicate Write Request answered again, a
        60-DW read past the end of the last capability of router or adapter
        space, a read across the end of the TMU capability
-     - ``hu_ctl``
+     - ``hu_ctl_dec``
      - cover properties
    * - A notification and a Hot Plug Event each retired after one copy, two
        copies and more than two
@@ -328,8 +328,13 @@ instances and tests.
      - ``hu_ctl_notif``
      - cover properties
    * - Every router state transition, upstream loss in Plugged, Enumerated
-       and Sleep, the wake pin in Sleep
+       and Sleep
      - ``hu_cfg_rtr``
+     - cover properties
+   * - Each wake source while asleep with it enabled: Wake on Plug (a
+       downstream port comes up), Wake on USB3 (an item from the USB3 link)
+       and the wake pin
+     - ``hu_device_router``
      - cover properties
    * - Buffer arrival taken in the HopID 0 reserve, dedicated or shared, or
        refused for overflow, no path or a stall

@@ -38,19 +38,19 @@ bind hu_lane_tx hu_cov_lane_tx u_cover (
     .crec         (crec.rec)
 );
 
-bind hu_ctl hu_cov_ctl u_cover (
+bind hu_ctl_dec hu_cov_ctl u_cover (
     .clk      (clk),
     .rst      (rst),
-    .decide   (state_q == EsDecide),
-    .pdf      (cur_q.tag.pdf),
-    .ok       (cur_q.ok),
+    .decide   (decide),
+    .pdf      (tag.pdf),
+    .ok       (ok),
     .malformed(malformed),
-    .local_   (route_local && (cur_q.tag.in_adp == adp_t'(UpAdp))),
+    .local_   (route_local && (tag.in_adp == adp_t'(UpAdp))),
     .forward  (act == ActFwd),
     .error    (act == ActErr),
     .replay   (act == ActReplay),
     .err_code (err_code),
-    .dw3      (dw3_q),
+    .dw3      (dw3),
     .addr_bad (addr_bad)
 );
 
@@ -73,7 +73,6 @@ bind hu_cfg_rtr hu_cov_rtr u_cover (
     .clk          (clk),
     .rst          (rst),
     .upstream_loss(upstream_loss),
-    .wake         (wake),
     .state        (state_q)
 );
 
@@ -136,4 +135,15 @@ bind hu_usb3 hu_cov_usb3 u_cover (
     .out_sop(to_link.sop),
     .out_kind(to_link.kind),
     .remote_term(remote_term)
+);
+
+bind hu_device_router hu_cov_wake u_cover_wake (
+    .clk(clk),
+    .rst(rst),
+    .state(u_core.u_cfg.u_rtr.state_q),
+    .wake_on_plug(u_core.u_cfg.u_rtr.cs5_q.wake_on_plug),
+    .wake_on_usb3(u_core.u_cfg.u_rtr.cs5_q.wake_on_usb3),
+    .wake_pin(wake),
+    .downstream_up({p2_link_up, p1_link_up}),
+    .usb3_activity(u0_in_valid)
 );

@@ -1,11 +1,10 @@
-// Router state transitions and wake
+// Router state transitions
 module hu_cov_rtr
   import hu_own_pkg::*;
 (
     input logic          clk,
     input logic          rst,
     input logic          upstream_loss,
-    input logic          wake,
     input router_state_e state
 );
 
@@ -34,8 +33,5 @@ module hu_cov_rtr
 
   c_loss_in_sleep :
   cover property (@(posedge clk) disable iff (rst) state == RsSleep && upstream_loss);
-
-  c_wake_pin :
-  cover property (@(posedge clk) disable iff (rst) state == RsSleep && wake);
 
 endmodule
