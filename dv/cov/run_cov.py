@@ -62,7 +62,7 @@ def exclusion_lines(spec, text):
 
 def write_exclusions(out):
     errors = []
-    rules = [f"`verilator_config\n"]
+    rules = ["`verilator_config\n"]
     with open(os.path.join(HERE, "exclusions")) as handle:
         for number, text in enumerate(handle, 1):
             words = text.split(None, 2)
@@ -193,7 +193,8 @@ def main():
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--build-jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds for one test")
+    parser.add_argument("--build-timeout", type=int, default=5400, help="seconds for one build step")
     parser.add_argument("--target", type=float, default=90.0)
     args = parser.parse_args()
 
@@ -226,7 +227,7 @@ def main():
     print(f"run_cov: {len(tests)} tests in {len(groups)} builds")
     failed, known, data = [], [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        builds = {pool.submit(build, g, out, config, args.build_jobs, args.timeout): g
+        builds = {pool.submit(build, g, out, config, args.build_jobs, args.build_timeout): g
                   for g in groups.values()}
         runs = {}
         for job in concurrent.futures.as_completed(builds):
