@@ -29,4 +29,4 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 export POST_FLOORPLAN_TCL = $(PNR_DIR)/time_reset.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl
 
-export NUM_CORES ?= 2
+export NUM_CORES ?= 4

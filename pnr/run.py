@@ -43,14 +43,21 @@ def plan(netlist, top):
     memo = {}
     total = flat_cells(modules, top, memo)
     if total <= WHOLE_LIMIT:
-        return total, [top], 0
+        return total, [top], 0, memo
     units = sorted(name for name in modules if name != top)
     glue = sum(1 for child in modules[top] if child not in modules)
-    return total, units, glue
+    return total, units, glue, memo
 
 
 def layout(command, netlist, module, work):
-    result = subprocess.run([command, str(netlist), module, str(work)])
+    # Each layout reads its own module alone, not the whole netlist
+    work.mkdir(parents=True, exist_ok=True)
+    text = netlist.read_text()
+    start = re.search(rf"^module\s+{re.escape(module)}\b", text, re.M)
+    end = re.compile(r"^endmodule\b.*$", re.M).search(text, start.end())
+    own = work / f"{module}.v"
+    own.write_text(text[start.start():end.end()] + "\n")
+    result = subprocess.run([command, str(own), module, str(work)])
     return module, result.returncode
 
 
@@ -70,20 +77,22 @@ def main():
         netlist = args.synth / build / f"{top}.v"
         if not netlist.is_file():
             sys.exit(f"run.py: no netlist {netlist}; run make synth first")
-        total, units, glue = plan(netlist, top)
+        total, units, glue, sizes = plan(netlist, top)
         how = "whole" if units == [top] else f"in {len(units)} units"
         print(f"{build}: {total} cells, laid out {how}")
         if glue:
             print(f"{build}: {glue} cells of the top level are in no unit and are not laid out")
         for unit in units:
             if args.only is None or unit in args.only:
-                jobs.append((build, netlist, unit, args.out / build / unit))
+                jobs.append((build, netlist, unit, args.out / build / unit, sizes[unit]))
 
     failed = []
     if not args.summary_only:
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            # Largest first, so the longest layout does not start last
+            order = sorted(jobs, key=lambda job: -job[4])
             futures = [pool.submit(layout, args.pnr, netlist, unit, work)
-                       for _, netlist, unit, work in jobs]
+                       for _, netlist, unit, work, _ in order]
             for future in concurrent.futures.as_completed(futures):
                 module, code = future.result()
                 print(f"{module}: flow exit {code}", flush=True)
@@ -91,7 +100,7 @@ def main():
                     failed.append(module)
 
     reports = []
-    for build, _, unit, work in jobs:
+    for build, _, unit, work, _ in jobs:
         found = sorted(work.glob(f"reports/*/{unit}/*"))
         if len(found) != 1:
             print(f"{build} {unit}: no reports in {work}")
