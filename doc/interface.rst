@@ -459,11 +459,12 @@ cycle both apply. All of these operations commute, so the
 order in which ADD and SET records of one HopID arrive does not matter.
 
 pending(h) counts packets of h that were debited but whose last beat the
-logical layer has not accepted. A refund comes from the crossbar when a
-debited packet is refused by its buffer or loses its ingress to another
-egress. A poisoned packet is dropped by the logical layer, so the sender
-refunds the credit it debited (as an ADD(h, 1) to itself) in the cycle where
-the logical layer accepts its poisoned last beat.
+logical layer has not accepted. The sender settles an accepted last beat in
+the next cycle, so pending(h) falls one cycle after ``tx_ready`` takes it.
+A refund comes from the crossbar when a debited packet is refused by its
+buffer or loses its ingress to another egress. A poisoned packet is dropped
+by the logical layer, so the sender refunds the credit it debited (as an
+ADD(h, 1) to itself) in that same following cycle.
 
 The sender has three states. It is unsynced after reset, when the link goes
 down and in the cycle ``link_recovery`` rises. SHARED_SET takes it to
@@ -551,9 +552,18 @@ counted and it has a credit, as given above. The egress makes a decision at
 most every two cycles, and a decision updates the packet count and the
 credits before the next decision reads them.
 
+A path change event reaches the flow tables at the end of the cycle in which
+it is presented. A decision made up to that cycle uses the old Weight and
+ESE, and its debit appears one cycle later. For example, a flow that runs on
+shared credits may still be debited in the cycle after the event that clears
+its ESE, and that debit is a valid shared debit.
+
 An ingress streams one packet at a time. When several egresses request the
 same ingress, it grants them round robin and the losers refund and decide
-again. Only a granted packet counts toward Weight. A buffer refuses a
+again. The ingress keeps a pointer one past the crossbar port it granted
+last, and grants the first asking egress at or after the pointer, counting
+ports upward and wrapping around. With egresses 0, 2 and 4 asking and the
+pointer at 3, egress 4 wins and the pointer moves to 5. Only a granted packet counts toward Weight. A buffer refuses a
 request when the queue is detached, empty, or its head packet is poisoned
 and complete. It discards such a head packet, counts it as Poisoned and
 returns its cell. On a refusal the egress refunds the credit.
@@ -627,9 +637,15 @@ a change to an entry that stays invalid.
 
 When a downstream port is unplugged, the router clears Valid of every entry
 of that port's Lane 0 adapter, one entry per cycle in HopID order, with one
-path change event per entry that was valid. A configuration access to the
-table takes precedence and delays the walk by a cycle, so the walk takes 128
-cycles plus one per access. Other fields keep their values. Paths of other adapters that lead
+path change event per entry that was valid. The walk reads each entry for
+its event through the configuration copy when no configuration access is
+made, and through the lookup copy beside a configuration read. Valid of
+HopID h is clear at the end of cycle h + 1 after ``remove_all`` (entry 127
+in cycle 128), and its event follows a cycle later. Two cases delay the walk
+by a cycle each: a configuration write, whose event needs the same slot,
+and a cycle with both a configuration read and a lookup. The unplugged
+port's link is down, so its lane ingress makes no lookups, and back-to-back
+configuration reads keep the 128-cycle bound. Other fields keep their values. Paths of other adapters that lead
 to the unplugged port stay valid, and that egress discards what it is
 offered. After upstream loss all paths of all adapters are invalid at once
 and no events are emitted.
