@@ -17,7 +17,21 @@ if [ -n "$hints" ]; then
   [ -d "$hints" ] || { echo "eqcheck.sh: no hints folder $hints" >&2; exit 1; }
   cp -r "$hints" "$work/in/hints"
 fi
-gatesyn ref --top "$top" -o "$work/in/ref.v" --findings "$work/in/ref.found" \
+
+# Cells and macros
+lib_dir=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/lib/NLDM
+libs=()
+macro_libs=()
+for lib in "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_2*.lib* \
+  "$lib_dir"/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  "$lib_dir"/fakeram7_256x256.lib "$lib_dir"/fakeram7_64x256.lib "$lib_dir"/fakeregfile_128x64.lib; do
+  [ -e "$lib" ] || { echo "eqcheck.sh: missing $lib" >&2; exit 1; }
+  libs+=("'$lib'")
+  case $lib in */fake*) macro_libs+=(--lib "$lib") ;; esac
+done
+
+# Reference, with the macros as boxes
+gatesyn ref --top "$top" "${macro_libs[@]}" -o "$work/in/ref.v" --findings "$work/in/ref.found" \
   -f "$filelist" > "$work/ref.log" 2>&1 || { tail -n 20 "$work/ref.log" >&2; exit 1; }
 
 # Where the RTL leaves values open (reads past an end, undriven bits), any
@@ -27,14 +41,6 @@ if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$work/in/ref.found"; then
   golden_x=dont_care
 fi
 
-lib_dir=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/lib/NLDM
-libs=()
-for lib in "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_2*.lib* \
-  "$lib_dir"/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-  "$lib_dir"/fakeram7_256x256.lib "$lib_dir"/fakeram7_64x256.lib "$lib_dir"/fakeregfile_128x64.lib; do
-  [ -e "$lib" ] || { echo "eqcheck.sh: missing $lib" >&2; exit 1; }
-  libs+=("'$lib'")
-done
 {
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
