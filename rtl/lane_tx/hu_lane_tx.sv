@@ -180,11 +180,11 @@ module hu_lane_tx
   // counters
   logic [2:0] discard_owed;
   logic poisoned_q;
+  logic discard_event_seq;
+  logic discard_event_out;
 
   // status
   logic quiet;
-  logic discard_event_seq;
-  logic discard_event_out;
 
   // ---------------------------------------------------------------------
   // Output buffer write

@@ -188,7 +188,7 @@ module hu_lane_tx_credit
     end
 
     // HopID 0 needs no credit
-    if (h == '0) begin
+    if (h == 0) begin
       update.credit  = '0;
       update.pending = '0;
       update.alloc   = '0;
