@@ -55,6 +55,7 @@ module hu_lane_tx_credit
 
   logic crec_q_valid;
   crec_t crec_q;
+  logic [NumHopIds-1:0] crec_hit_q;
 
   credit_t credit[NumHopIds];
   credit_t credit_next[NumHopIds];
@@ -100,6 +101,13 @@ module hu_lane_tx_credit
     end
   end
 
+  // The record's HopID is decoded ahead of its register, so each entry
+  // reads one flop instead of a compare on a bus with 128 loads.
+  always_ff @(posedge clk) begin
+    if (rst) crec_hit_q <= '0;
+    else crec_hit_q <= NumHopIds'(1) << crec.hopid;
+  end
+
   // Records that do not fit the sync state are ignored. A sequence cut by
   // Recovery can still deliver its tail, and a late SYNC or SYNC_DONE must
   // not release flows whose credits were never set. Each entry checks its
@@ -125,7 +133,6 @@ module hu_lane_tx_credit
     logic       rec_add;
     logic       rec_set;
     logic       rec_sync;
-    hopid_t     rec_hopid;
     logic [7:0] rec_count;
     logic [7:0] rec_held;
   } events_t;
@@ -143,19 +150,20 @@ module hu_lane_tx_credit
     logic [7:0] alloc;
   } update_t;
 
-  function automatic update_t entry_update(input hopid_t h, input entry_t entry,
-                                           input events_t events);
+  function automatic update_t entry_update(input hopid_t h, input logic hit_crec,
+                                           input entry_t entry, input events_t events);
     update_t update;
-    logic hit_crec;
     logic hit_crec_synced;
     logic hit_debit;
     logic hit_refund;
     logic hit_self;
     logic hit_handover;
-    credit_t summed;
+    logic hit_sync;
+    credit_t base;
+    credit_t late;
 
-    hit_crec = (events.rec_hopid == h);
     hit_crec_synced = hit_crec && entry.synced;
+    hit_sync = events.rec_sync && hit_crec && !entry.synced;
     hit_debit = events.debit_valid && (events.debit_hopid == h);
     // A refund with nothing pending belongs to a debit that a link drop
     // has already written off, so it is ignored. The crossbar settles
@@ -170,22 +178,24 @@ module hu_lane_tx_credit
     update.pending = entry.pending + pend_t'(hit_debit) - pend_t'(hit_refund)
         - pend_t'(hit_handover);
 
-    // a refund of a HopID that is not synced only lowers pending, since
-    // its SYNC recomputes the credit from pending
-    summed = entry.credit + credit_t'(hit_refund && entry.synced) + credit_t'(hit_self)
-        - credit_t'(hit_debit);
-    if (events.rec_add && hit_crec_synced) summed = summed + credit_t'(events.rec_count);
-
-    update.credit = summed;
-    update.alloc  = entry.alloc;
-    if (events.rec_set && hit_crec_synced) begin
-      update.credit = summed + credit_t'(events.rec_count) - credit_t'(entry.alloc);
-      update.alloc  = events.rec_count;
-    end else if (events.rec_sync && hit_crec && !entry.synced) begin
-      update.credit = credit_t'(events.rec_count) - credit_t'(events.rec_held)
-          - credit_t'(update.pending);
-      update.alloc = events.rec_count;
+    // The record's share comes from registers and is summed first, and the
+    // late debit, refund and handover hits add at most two either way at
+    // the end. A SYNC recomputes the credit from pending, so a refund of a
+    // HopID that is not synced only lowers pending.
+    if (hit_sync) begin
+      base = credit_t'(events.rec_count) - credit_t'(events.rec_held) - credit_t'(entry.pending);
+      late = credit_t'(hit_refund) + credit_t'(hit_handover) - credit_t'(hit_debit);
+    end else begin
+      base = entry.credit;
+      if (events.rec_add && hit_crec_synced) base = entry.credit + credit_t'(events.rec_count);
+      if (events.rec_set && hit_crec_synced)
+        base = entry.credit + credit_t'(events.rec_count) - credit_t'(entry.alloc);
+      late = credit_t'(hit_refund && entry.synced) + credit_t'(hit_self) - credit_t'(hit_debit);
     end
+    update.credit = base + late;
+
+    update.alloc  = entry.alloc;
+    if ((events.rec_set && hit_crec_synced) || hit_sync) update.alloc = events.rec_count;
 
     // HopID 0 needs no credit
     if (h == 0) begin
@@ -212,7 +222,6 @@ module hu_lane_tx_credit
         rec_add: rec_add,
         rec_set: rec_set,
         rec_sync: rec_sync,
-        rec_hopid: crec_q.hopid,
         rec_count: crec_q.count,
         rec_held: crec_q.held
     };
@@ -228,7 +237,7 @@ module hu_lane_tx_credit
           alloc: alloc[h],
           synced: hop_synced[h]
       };
-      update = entry_update(hopid_t'(h), entry_of[h], events);
+      update = entry_update(hopid_t'(h), crec_hit_q[h], entry_of[h], events);
       credit_next[h] = update.credit;
       pending_next[h] = update.pending;
       alloc_next[h] = update.alloc;
@@ -257,7 +266,7 @@ module hu_lane_tx_credit
       /* verilator lint_on UNUSEDSIGNAL */
       logic debited;
       picked   = entry_of[ev_hopid[k]];
-      update   = entry_update(ev_hopid[k], picked, events);
+      update   = entry_update(ev_hopid[k], ev_hopid[k] == crec_q.hopid, picked, events);
       debited  = debit_valid && (debit_hopid == ev_hopid[k]);
       delta[k] = overdraft(picked.credit - credit_t'(debited)) - overdraft(update.credit);
     end
