@@ -34,3 +34,7 @@ formal-proofs:
 
 formal-sva:
 	formal/run_sva.sh $(SIM_RUN) $(FORMAL_OUT)/sva $(FORMAL_SVA_TESTS)
+
+# Buffer queue order, and a removal test with the queue checker bound
+FORMAL_PROOFS += hu_buf_queue:cells2
+FORMAL_SVA_TESTS += dv/unit/buf:proto_removal_in_flight
