@@ -1,4 +1,6 @@
-// Free list of buffer cells
+// Free list of buffer cells. The head is kept in a register, loaded from
+// the slot after the read pointer, or from a cell pushed into that slot in
+// the same cycle, so the cell decoders behind it start at a flop.
 module hu_buf_free #(
     parameter int unsigned Cells = 128,
     parameter int unsigned CellBits = $clog2(Cells),
@@ -18,11 +20,28 @@ module hu_buf_free #(
 
   logic [CellBits-1:0] slots[Cells];
   logic [CellBits-1:0] rd_ptr;
+  logic [CellBits-1:0] rd_ptr_next;
   logic [CellBits-1:0] wr_ptr;
   logic [CellBits-1:0] wr_ptr_b;
+  logic [CellBits-1:0] head_kept;
+  logic [CellBits-1:0] head_popped;
 
-  assign head = slots[rd_ptr];
   assign wr_ptr_b = push_a ? wr_ptr + 1'b1 : wr_ptr;
+  assign rd_ptr_next = rd_ptr + 1'b1;
+
+  // Next head for both outcomes of the late pop. A slot written in this
+  // cycle is only read here when the list holds no other cell.
+  always_comb begin
+    head_kept = head;
+    if (count == '0) begin
+      if (push_a) head_kept = cell_a;
+      else if (push_b) head_kept = cell_b;
+    end
+
+    head_popped = slots[rd_ptr_next];
+    if (push_a && (wr_ptr == rd_ptr_next)) head_popped = cell_a;
+    else if (push_b && (wr_ptr_b == rd_ptr_next)) head_popped = cell_b;
+  end
 
   // Reset loads every cell number, so clear refills the list in one cycle
   always_ff @(posedge clk) begin
@@ -33,12 +52,14 @@ module hu_buf_free #(
       rd_ptr <= '0;
       wr_ptr <= '0;
       count  <= CountBits'(Cells);
+      head   <= '0;
     end else begin
       if (push_a) slots[wr_ptr] <= cell_a;
       if (push_b) slots[wr_ptr_b] <= cell_b;
       wr_ptr <= wr_ptr + CellBits'(push_a) + CellBits'(push_b);
-      if (pop) rd_ptr <= rd_ptr + 1'b1;
+      if (pop) rd_ptr <= rd_ptr_next;
       count <= count + CountBits'(push_a) + CountBits'(push_b) - CountBits'(pop);
+      head  <= pop ? head_popped : head_kept;
     end
   end
 
