@@ -393,6 +393,7 @@ module hu_buf #(
       dq_select <= NumQueues'(1) << req_queue;
       dq_bad <= 32'(deq.req_queue) >= NumQueues;
       dq_cell <= req_head;
+      // a protocol or control head that is not yet complete is refused
       dq_seen <= (queue_count[req_queue] != '0) && (IsLane || cell_done[req_head]);
     end
   end
@@ -407,24 +408,11 @@ module hu_buf #(
     end
   end
 
-  // Protocol and control packets are linked before they are complete, so a
-  // request that finds an incomplete head is early and is refused
-  logic  dq_path_valid;
-  logic  dq_count_nz;
-  cell_t dq_head;
-
-  always_comb begin
-    dq_path_valid = |(path_valid & dq_select);
-    dq_count_nz = 1'b0;
-    dq_head = '0;
-    for (int q = 0; q < NumQueues; q++) begin
-      dq_count_nz |= dq_select[q] && (queue_count[q] != '0);
-      dq_head |= queue_head[q] & {CellBits{dq_select[q]}};
-    end
-  end
-
-  assign dq_ok = dq_valid && !dq_bad && dq_seen && !dq_stale && dq_path_valid && dq_count_nz &&
-      (dq_head == dq_cell) && !(detach && (pev_queue == dq_queue));
+  // No pop can come while a decision is pending and a detach of the queue
+  // marks the request stale, so the head that the request saw is still the
+  // head here, and only a detach in this cycle needs checking. The checker
+  // asserts that the head, count and path valid are unchanged.
+  assign dq_ok = dq_valid && !dq_bad && dq_seen && !dq_stale && !(detach && (pev_queue == dq_queue));
   assign dq_discard = dq_ok && cell_done[dq_cell] && cell_poison[dq_cell];
   assign dq_grant = dq_ok && !dq_discard;
   assign dq_direct = dq_grant && direct_ready;

@@ -70,6 +70,7 @@ module hu_buf_chk #(
     input logic                 empty,
     input logic [CountBits-1:0] walk_count,
     input logic                 dq_valid,
+    input logic                 dq_kept,
     input logic                 grant_valid,
     input logic                 rd_busy
 );
@@ -170,6 +171,10 @@ module hu_buf_chk #(
   a_empty_state :
   assert property (empty |-> (32'(free_count) == Cells) && (walk_count == '0) && !wr_active &&
       !pkt_open && !dq_valid && !grant_valid && !rd_busy && !rd_valid);
+
+  // A request that saw its head finds it again at the decision
+  a_request_head_kept :
+  assert property (dq_kept);
 
   // Cells and credits
   a_cells_conserved :
