@@ -18,8 +18,7 @@ module hu_buf_queue_prop #(
     input logic                 detach,
     input logic [QueueBits-1:0] detach_queue,
     input logic                 wr_active,
-    input logic [ CellBits-1:0] wr_cell,
-    input logic                 walk_yield
+    input logic [ CellBits-1:0] wr_cell
 );
 
   typedef logic [CellBits-1:0] cell_t;
@@ -57,7 +56,6 @@ module hu_buf_queue_prop #(
       .detach_queue(detach_queue),
       .wr_active   (wr_active),
       .wr_cell     (wr_cell),
-      .walk_yield  (walk_yield),
       .queue_count (queue_count),
       .queue_head  (queue_head),
       .walk_count  (walk_count),

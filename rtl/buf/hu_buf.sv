@@ -288,7 +288,6 @@ module hu_buf #(
       .detach_queue(pev_queue),
       .wr_active   (wr_active),
       .wr_cell     (wr_cell),
-      .walk_yield  (drop_nopath),
       .queue_count (queue_count),
       .queue_head  (queue_head),
       .walk_count  (walk_count),
@@ -573,7 +572,7 @@ module hu_buf #(
     cret.occ_count  <= occ[queue_t'(cret.occ_hopid)];
   end
 
-  // Walker frees count as NoPath too; the walker yields to a no-path drop.
+  // Walker frees count as NoPath too.
   // The lane ingress has already counted a packet it poisoned in the path's
   // counter set, so a lane discard adds to the set only when the poison is
   // the buffer's own.
@@ -589,7 +588,8 @@ module hu_buf #(
       .overflow        (drop_overflow),
       .overflow_counted(drop_overflow && path_set_on[sop_queue]),
       .overflow_set    (path_set[sop_queue]),
-      .nopath          (drop_nopath || walk_step),
+      .nopath_drop     (drop_nopath),
+      .nopath_walk     (walk_step),
       .discard         (dq_done && dq_discard),
       .discard_counted (discard_counted),
       .discard_set     (path_set[dq_queue]),

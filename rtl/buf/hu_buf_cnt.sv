@@ -1,6 +1,8 @@
 // Error counters and counter-set events of the packet buffer. An overflow
 // drop and a poisoned discard can fall in one cycle; the discard then waits
-// in a per-set count and goes out in the next cycle without a drop.
+// in a per-set count and goes out in the next cycle without a drop. A no-path
+// drop and a walker free in one cycle are counted the same way, the second
+// one waiting in a backlog for a cycle with neither.
 module hu_buf_cnt (
     input logic       clk,
     input logic       rst,
@@ -8,7 +10,8 @@ module hu_buf_cnt (
     input logic       overflow,
     input logic       overflow_counted,
     input logic [2:0] overflow_set,
-    input logic       nopath,
+    input logic       nopath_drop,
+    input logic       nopath_walk,
     input logic       discard,
     input logic       discard_counted,
     input logic [2:0] discard_set,
@@ -24,6 +27,7 @@ module hu_buf_cnt (
   logic [CntSets-1:0] owed_any;
   logic [        2:0] owed_pick;
   logic               discard_now;
+  logic [        7:0] nopath_owed;
 
   always_comb begin
     owed_pick = '0;
@@ -49,6 +53,19 @@ module hu_buf_cnt (
     end
   end
 
+  // The backlog saturates at 255. It grows only in a cycle with both a
+  // no-path drop and a walker free, so it takes 255 more such cycles than
+  // quiet ones before a count is lost.
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      nopath_owed <= '0;
+    end else if (nopath_drop && nopath_walk) begin
+      if (nopath_owed != OwedMax) nopath_owed <= nopath_owed + 8'd1;
+    end else if (!nopath_drop && !nopath_walk && (nopath_owed != '0)) begin
+      nopath_owed <= nopath_owed - 8'd1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst || clear) begin
       cnt.err_inc   <= '0;
@@ -56,7 +73,7 @@ module hu_buf_cnt (
     end else begin
       cnt.err_inc <= '0;
       cnt.err_inc[ErrOverflow] <= overflow;
-      cnt.err_inc[ErrNoPath] <= nopath;
+      cnt.err_inc[ErrNoPath] <= nopath_drop || nopath_walk || (nopath_owed != '0);
       cnt.err_inc[ErrPoisoned] <= discard;
       cnt.set_valid <= overflow_counted || discard_counted || (owed_any != '0);
     end

@@ -28,10 +28,9 @@ module hu_buf_queue #(
     input logic                 detach,
     input logic [QueueBits-1:0] detach_queue,
 
-    // The walker waits on the cell being written and yields to a no-path drop
+    // The walker waits on the cell being written
     input logic                wr_active,
     input logic [CellBits-1:0] wr_cell,
-    input logic                walk_yield,
 
     output logic [CountBits-1:0] queue_count[NumQueues],
     output logic [ CellBits-1:0] queue_head [NumQueues],
@@ -119,7 +118,7 @@ module hu_buf_queue #(
   //--------------------------------------------------------------------------
   // Walker: frees detached chains one cell per cycle
 
-  assign walk_step = (walk_count != '0) && !(wr_active && (wr_cell == walk_head)) && !walk_yield;
+  assign walk_step = (walk_count != '0) && !(wr_active && (wr_cell == walk_head));
   assign walk_left = walk_count - CountBits'(walk_step);
 
   always_ff @(posedge clk) begin

@@ -212,6 +212,8 @@ module tb_buf #(
   int n_first;
   int n_set_events;
   int last_event[NumQ];
+  int m_nopath_owed;
+  int n_nopath_pair;
 
   function automatic void fail(string msg);
     errors++;
@@ -249,6 +251,7 @@ module tb_buf #(
     end
     m_granted.delete();
     m_unresolved.delete();
+    m_nopath_owed = 0;
     for (int n = 0; n < CntSets; n++) begin
       exp_set_drops[n]  = 0;
       exp_set_poison[n] = 0;
@@ -464,10 +467,6 @@ module tb_buf #(
         n_admit++;
       end
     end
-    if (!IsLane && !IsCtl) begin
-      check((o_err[ErrNoPath] && !cret_flush_v[c+1]) == o_drop_valid,
-            "path drop without its credit return or count");
-    end
     if (!IsLane && o_drop_valid) begin
       Pkt found;
       found = null;
@@ -531,6 +530,7 @@ module tb_buf #(
     if (clear_log.exists(c) && clear_log[c]) begin
       check(!o_ev_valid && !o_resp_valid && !o_drop_valid && o_err == '0,
             "outputs active after clear");
+      m_nopath_owed = 0;
     end else begin
       if (IsLane) begin
         check(o_ev_valid == exp_ev, $sformatf(
@@ -548,14 +548,33 @@ module tb_buf #(
               "drop %0b, model expects %0b", o_drop_valid, exp_drop));
         if (o_drop_valid && exp_drop) check(o_drop_hop == exp_drop_q, "drop HopID");
         check(o_err[ErrOverflow] == exp_err[ErrOverflow], "overflow count");
-        // Walker frees count as NoPath in the cycle they are reported
-        check(o_err[ErrNoPath] == (exp_err[ErrNoPath] || cret_flush_v[c+1]), "no-path count");
-        check(!(exp_err[ErrNoPath] && cret_flush_v[c+1]), "walker freed in a no-path drop cycle");
       end else begin
         check(!o_drop_valid || !IsCtl, "control store dropped a packet");
         check(!o_err[ErrOverflow], "protocol store counted an overflow");
       end
       check(o_err[ErrPoisoned] == exp_err[ErrPoisoned], "poisoned discard count");
+
+      // A no-path drop and a walker free both count as NoPath. The counter
+      // takes one a cycle, so the second of a pair waits for a quiet cycle.
+      begin
+        bit drop_np;
+        bit walk_np;
+        drop_np = IsLane ? exp_err[ErrNoPath] : o_drop_valid;
+        walk_np = cret_flush_v.exists(c + 1) && cret_flush_v[c+1];
+        check(o_err[ErrNoPath] == (drop_np || walk_np || m_nopath_owed != 0), $sformatf(
+              "no-path count %0b with drop %0b, walker free %0b and %0d owed",
+              o_err[ErrNoPath],
+              drop_np,
+              walk_np,
+              m_nopath_owed
+              ));
+        if (drop_np && walk_np) begin
+          m_nopath_owed++;
+          n_nopath_pair++;
+        end else if (!drop_np && !walk_np && m_nopath_owed != 0) begin
+          m_nopath_owed--;
+        end
+      end
       if (o_set_valid) begin
         check(o_set_id < CntSets && o_set_kind inside {SetDrops, SetPoisoned},
               "counter-set event of the wrong kind");
@@ -1126,6 +1145,7 @@ module tb_buf #(
     end
     check(!cret.flush_busy, "flush still busy after the drain");
     check(buf_empty, "empty flag low after the drain");
+    check(m_nopath_owed == 0, $sformatf("%0d no-path counts still owed", m_nopath_owed));
     for (int n = 0; n < CntSets; n++) begin
       check(got_set_drops[n] == exp_set_drops[n] && got_set_poison[n] == exp_set_poison[n],
             $sformatf(
@@ -1157,6 +1177,7 @@ module tb_buf #(
     $display("tb_buf: removed-path refusals %0d, removal races %0d, first-cycle transfers %0d",
              n_refuse_removed, n_race, n_first);
     $display("tb_buf: empty flag high in %0d cycles, directed removals %0d", n_empty, n_directed);
+    $display("tb_buf: walker frees in no-path drop cycles %0d", n_nopath_pair);
     if (flush_at >= 0)
       check(n_directed != 0, "directed removal never found a path holding packets");
     if (errors == 0 && checks > 0) $display("TEST PASSED (%0d checks)", checks);
