@@ -37,7 +37,7 @@ bind hu_usb3 hu_usb3_chk #(
     .empty(empty),
     .seg_idle       ((u_seg.wr_ptr == u_seg.rd_ptr) && !u_seg.w_in_item && !u_seg.w_drop
         && !u_seg.store_we_q && !u_seg.item_we_q && (u_seg.items == '0) && !u_seg.info_pending
-        && !u_seg.next_valid && !u_seg.r_busy && !u_seg.f_valid && (u_seg.out_count == '0)),
+        && !u_seg.next_valid && !u_seg.r_busy && !u_seg.f_valid && (u_seg.out_count == '0) && (u_seg.skid_count == '0)),
     .rsm_idle       ((u_rsm.in_count == '0) && !u_rsm.head_valid && (u_rsm.wr_ptr == u_rsm.rd_ptr)
         && !u_rsm.in_data_pkt && !u_rsm.half && !u_rsm.flush_pending && !u_rsm.seg_open
         && !u_rsm.store_we_q && !u_rsm.f_valid && (u_rsm.out_count == '0) && !u_rsm.term_pending

@@ -108,9 +108,15 @@ module hu_usb3_chk
       8'(seg_commit_ptr - seg_rd_ptr) <= 8'(seg_wr_ptr - seg_rd_ptr)
       && 8'(seg_wr_ptr - seg_rd_ptr) <= 8'(StoreBeats));
 
-  // empty flag follows the state of both directions
-  a_empty :
-  assert property (@(posedge clk) disable iff (rst) empty == (seg_idle && rsm_idle));
+  // empty flag: never high with anything held, and high after two idle cycles
+  a_empty_safe :
+  assert property (@(posedge clk) disable iff (rst) empty |-> (seg_idle && rsm_idle));
+  a_empty_prompt :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && seg_idle && rsm_idle && $past(
+      seg_idle && rsm_idle
+  ) |-> empty);
 
   // link items
   a_link_stable :

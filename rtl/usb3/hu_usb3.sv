@@ -52,8 +52,8 @@ module hu_usb3
   logic rx_drop_framing;
   logic rx_drop_poison;
   logic [1:0] framing_owed;
-  logic seg_empty_next;
-  logic rsm_empty_next;
+  logic seg_idle;
+  logic rsm_idle;
 
   // Path lookup
 
@@ -102,7 +102,7 @@ module hu_usb3
       .in_bytes    (from_link.bytes),
       .drop_nopath (tx_drop_nopath),
       .drop_framing(tx_drop_framing),
-      .empty_next  (seg_empty_next),
+      .idle        (seg_idle),
       .out_valid   (seg_valid),
       .out_ready   (seg_ready),
       .out_sop     (seg_sop),
@@ -155,13 +155,17 @@ module hu_usb3
       .drop_inactive(rx_drop_inactive),
       .drop_framing (rx_drop_framing),
       .drop_poison  (rx_drop_poison),
-      .empty_next   (rsm_empty_next)
+      .idle         (rsm_idle)
   );
 
   // Both stores empty
 
+  // Only a beat taken from the link or the crossbar can fill an idle
+  // adapter, so the flag is registered from the state and this cycle's
+  // intake. After a clear it rises a cycle late.
   always_ff @(posedge clk) begin
-    empty <= seg_empty_next && rsm_empty_next;
+    empty <= rst || (seg_idle && rsm_idle && !(from_link.valid && from_link.ready)
+        && !(egr.valid && !clear));
   end
 
   assign egr.ded_ok = '1;

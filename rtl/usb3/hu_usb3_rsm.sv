@@ -40,7 +40,7 @@ module hu_usb3_rsm
     output logic drop_inactive,
     output logic drop_framing,
     output logic drop_poison,
-    output logic empty_next
+    output logic idle
 );
 
   localparam int unsigned StoreBeats = 128;
@@ -49,6 +49,7 @@ module hu_usb3_rsm
   localparam int unsigned OutDepth = 4;
   localparam int unsigned HalfBits = BeatBits / 2;
   localparam int unsigned HalfBytes = BeatBytes / 2;
+  localparam int unsigned SideBits = 64;
 
   typedef logic [PtrBits-1:0] ptr_t;
 
@@ -148,6 +149,8 @@ module hu_usb3_rsm
 
   // reader
   logic re;
+  logic [BeatBits+SideBits-1:0] store_rdata;
+  logic unused_side;
   logic f_valid;
   beat_t rdata;
   side_t rside;
@@ -458,31 +461,24 @@ module hu_usb3_rsm
     side_wdata_q  <= wr_side;
   end
 
+  // The side bits take a macro column of their own next to the beat. As a
+  // flop array of their own, the 128-way read mux missed the clock.
   hu_ram_1r1w #(
       .Depth(StoreBeats),
-      .Width(BeatBits)
+      .Width(BeatBits + SideBits)
   ) u_store (
       .clk  (clk),
       .we   (store_we_q),
       .waddr(store_waddr_q),
-      .wdata(store_wdata_q),
+      .wdata({SideBits'(side_wdata_q), store_wdata_q}),
       .re   (re),
       .raddr(rd_ptr[PtrBits-2:0]),
-      .rdata(rdata)
+      .rdata(store_rdata)
   );
 
-  hu_ram_1r1w #(
-      .Depth(StoreBeats),
-      .Width($bits(side_t))
-  ) u_side (
-      .clk  (clk),
-      .we   (store_we_q),
-      .waddr(store_waddr_q),
-      .wdata(side_wdata_q),
-      .re   (re),
-      .raddr(rd_ptr[PtrBits-2:0]),
-      .rdata(rside)
-  );
+  assign rdata = store_rdata[BeatBits-1:0];
+  assign rside = side_t'(store_rdata[BeatBits+:$bits(side_t)]);
+  assign unused_side = ^store_rdata[BeatBits+$bits(side_t)+:SideBits-$bits(side_t)];
 
   assign drop_inactive = step && head.sop && !active;
   assign drop_poison = step && !drop_this && head.eop && head.poison && !(head.sop ? is_data_pdf : seg_data);
@@ -563,46 +559,17 @@ module hu_usb3_rsm
   end
 
   // ---------------------------------------------------------------------
-  // Empty in the next cycle
+  // Nothing held or in progress
 
-  always_comb begin
-    logic next_term;
-    logic next_mid;
-    logic [$clog2(InBeats+1)-1:0] next_in_count;
-    logic [$clog2(OutDepth+1)-1:0] next_out_count;
-    logic next_head_valid;
-    logic next_seg_open;
-
-    next_term = term_pending;
-    next_mid  = o_mid;
-    if (clear) begin
-      next_term = (out_valid && out_ready) ? !out_eop : (o_mid || term_pending);
-      next_mid  = 1'b0;
-    end else if (out_valid && out_ready) begin
-      next_term = 1'b0;
-      next_mid  = term_pending ? o_mid : !out_eop;
-    end
-
-    next_in_count = in_count + ($clog2(InBeats + 1))'(in_valid && !clear && in_ready) -
-        ($clog2(InBeats + 1))'(fifo_pop);
-    next_out_count = out_count + 3'(f_valid && !clear && out_in_ready)
-        - 3'(out_valid_fifo && out_ready && !term_pending);
-    next_head_valid = fifo_pop || (head_valid && !head_pop);
-    next_seg_open = abort ? 1'b0 : (step ? !head.eop : seg_open);
-
-    if (rst) empty_next = 1'b1;
-    else if (clear) empty_next = !next_term;
-    else
-      empty_next = (next_in_count == '0) && !next_head_valid && (n_wr_ptr == rd_ptr + ptr_t'(re))
-          && !n_in_data_pkt && !n_half && !n_flush_pending && !next_seg_open && !wr_en && !re
-          && (next_out_count == '0) && !next_term && !next_mid;
-  end
+  assign idle = (in_count == '0) && !head_valid && (wr_ptr == rd_ptr) && !in_data_pkt && !half
+      && !flush_pending && !seg_open && !store_we_q && !f_valid && (out_count == '0)
+      && !term_pending && !o_mid;
 
   assign out_valid = term_pending || out_valid_fifo;
-  assign out_sop   = term_pending ? 1'b0 : out_head.sop;
-  assign out_eop   = term_pending ? 1'b1 : out_head.eop;
-  assign out_kind  = term_pending ? U3DataStart : out_head.kind;
-  assign out_data  = term_pending ? '0 : out_head.data;
+  assign out_sop = term_pending ? 1'b0 : out_head.sop;
+  assign out_eop = term_pending ? 1'b1 : out_head.eop;
+  assign out_kind = term_pending ? U3DataStart : out_head.kind;
+  assign out_data = term_pending ? '0 : out_head.data;
   assign out_bytes = term_pending ? 6'(BeatBytes) : out_head.bytes;
 
 endmodule

@@ -23,7 +23,7 @@ module hu_usb3_seg
 
     output logic drop_nopath,
     output logic drop_framing,
-    output logic empty_next,
+    output logic idle,
 
     output logic        out_valid,
     input  logic        out_ready,
@@ -59,6 +59,27 @@ module hu_usb3_seg
     logic [3:0] pdf;
     len_t       len;
   } out_t;
+
+  typedef struct packed {
+    logic       sop;
+    logic       eop;
+    logic [3:0] kind;
+    beat_t      data;
+    logic [5:0] bytes;
+  } link_t;
+
+  // input register
+  link_t link_in;
+  link_t link_head;
+  logic link_valid;
+  logic link_ready;
+  logic link_sop;
+  logic link_eop;
+  logic [3:0] link_kind;
+  beat_t link_data;
+  logic [5:0] link_bytes;
+  logic skid_ready;
+  logic [1:0] skid_count;
 
   // writer
   ptr_t wr_ptr;
@@ -105,11 +126,13 @@ module hu_usb3_seg
   // reader
   logic r_busy;
   logic [5:0] take_beats;
+  logic [5:0] take_slots;
   logic take_split;
   item_t r_item;
   logic r_split;
   logic [5:0] r_slot;
   logic [5:0] r_slots;
+  logic r_at_last;
   logic [5:0] r_beats;
   item_len_t r_left;
   logic [2:0] r_seg_beat;
@@ -149,12 +172,42 @@ module hu_usb3_seg
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------
+  // Input register
+
+  // Link beats land in a two-entry queue first, because the link's valid and
+  // sideband arrive late and the item checks below would not fit behind them.
+  assign link_in = '{sop: in_sop, eop: in_eop, kind: in_kind, data: in_data, bytes: in_bytes};
+
+  hu_fifo #(
+      .Width($bits(link_t)),
+      .Depth(2)
+  ) u_link (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (clear),
+      .in_valid (in_valid),
+      .in_ready (skid_ready),
+      .in_data  (link_in),
+      .out_valid(link_valid),
+      .out_ready(link_ready),
+      .out_data (link_head),
+      .count    (skid_count)
+  );
+
+  assign in_ready = !rst && !clear && skid_ready;
+  assign link_sop = link_head.sop;
+  assign link_eop = link_head.eop;
+  assign link_kind = link_head.kind;
+  assign link_data = link_head.data;
+  assign link_bytes = link_head.bytes;
+
+  // ---------------------------------------------------------------------
   // Item writer
 
-  assign item_start = in_sop && !w_in_item;
-  assign kind_ok = in_kind inside {U3Lfps, U3OrdSet, U3LinkCmd, U3Header, U3DataStart, U3NullDph,
+  assign item_start = link_sop && !w_in_item;
+  assign kind_ok = link_kind inside {U3Lfps, U3OrdSet, U3LinkCmd, U3Header, U3DataStart, U3NullDph,
                                    U3Pm};
-  assign beat_bytes = (in_bytes == '0) ? item_len_t'(BeatBytes) : item_len_t'(in_bytes);
+  assign beat_bytes = (link_bytes == '0) ? item_len_t'(BeatBytes) : item_len_t'(link_bytes);
   assign len_now = (item_start ? '0 : w_len) + beat_bytes;
 
   always_comb begin
@@ -163,21 +216,21 @@ module hu_usb3_seg
     if (item_start) begin
       if (!active) start_nopath = 1'b1;
       else if (!kind_ok) start_bad = 1'b1;
-      else if (in_kind != U3DataStart) start_bad = !in_eop;
-      else start_bad = in_eop && (beat_bytes <= item_len_t'(DphBytes));
+      else if (link_kind != U3DataStart) start_bad = !link_eop;
+      else start_bad = link_eop && (beat_bytes <= item_len_t'(DphBytes));
     end
   end
 
   assign used = wr_ptr - rd_ptr;
-  assign drop_now = w_drop || start_nopath || start_bad || (!w_in_item && !in_sop);
-  assign in_ready = !rst && !clear && (drop_now || (used < ptr_t'(StoreBeats)));
-  assign accept = in_valid && in_ready && !drop_now;
+  assign drop_now = w_drop || start_nopath || start_bad || (!w_in_item && !link_sop);
+  assign link_ready = !rst && !clear && (drop_now || (used < ptr_t'(StoreBeats)));
+  assign accept = link_valid && link_ready && !drop_now;
 
   // a data item past the largest data packet is dropped from that beat on
-  assign too_long = accept && (item_start ? in_kind : w_kind) == U3DataStart
+  assign too_long = accept && (item_start ? link_kind : w_kind) == U3DataStart
       && (len_now > item_len_t'(MaxDataBytes));
   assign rollback = too_long;
-  assign commit = accept && in_eop && !too_long;
+  assign commit = accept && link_eop && !too_long;
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
@@ -188,18 +241,18 @@ module hu_usb3_seg
       w_kind <= '0;
       w_len <= '0;
     end else begin
-      if (in_valid && in_ready) begin
+      if (link_valid && link_ready) begin
         if (drop_now) begin
-          w_drop <= !in_eop;
+          w_drop <= !link_eop;
           w_in_item <= 1'b0;
         end else if (too_long) begin
-          w_drop <= !in_eop;
+          w_drop <= !link_eop;
           w_in_item <= 1'b0;
         end else begin
-          w_in_item <= !in_eop;
+          w_in_item <= !link_eop;
         end
       end
-      if (accept && item_start) w_kind <= in_kind;
+      if (accept && item_start) w_kind <= link_kind;
       if (accept) w_len <= len_now;
 
       if (rollback) wr_ptr <= commit_ptr;
@@ -224,9 +277,9 @@ module hu_usb3_seg
 
   always_ff @(posedge clk) begin
     store_waddr_q <= wr_ptr[AddrBits-1:0];
-    store_wdata_q <= in_data;
+    store_wdata_q <= link_data;
     item_waddr_q  <= iw_ptr;
-    item_wdata_q  <= {(item_start ? in_kind : w_kind), len_now};
+    item_wdata_q  <= {(item_start ? link_kind : w_kind), len_now};
   end
 
   hu_ram_1r1w #(
@@ -242,8 +295,8 @@ module hu_usb3_seg
       .rdata(rdata)
   );
 
-  assign drop_nopath  = in_valid && in_ready && start_nopath;
-  assign drop_framing = (in_valid && in_ready && start_bad) || too_long;
+  assign drop_nopath  = link_valid && link_ready && start_nopath;
+  assign drop_framing = (link_valid && link_ready && start_bad) || too_long;
 
   // ---------------------------------------------------------------------
   // Committed items, with the next one read ahead into a register
@@ -292,7 +345,7 @@ module hu_usb3_seg
   // per slot from the halves of beats k and k+1.
   assign space = (out_count + 3'(f_valid)) < 3'(OutDepth);
   assign issue = r_busy && space && !clear;
-  assign issue_last = (r_slot == r_slots - 1'b1);
+  assign issue_last = r_at_last;
   assign issue_read = issue && (r_slot < r_beats);
   assign issue_addr = rd_ptr[AddrBits-1:0] + AddrBits'(r_slot);
 
@@ -327,6 +380,7 @@ module hu_usb3_seg
       r_split <= 1'b0;
       r_slot <= '0;
       r_slots <= '0;
+      r_at_last <= 1'b0;
       r_beats <= '0;
       r_left <= '0;
       r_seg_beat <= '0;
@@ -342,14 +396,15 @@ module hu_usb3_seg
         r_split <= take_split;
         r_slot <= '0;
         r_beats <= take_beats;
-        r_slots <= take_split ? 6'd1 + 6'((next_cur.len + item_len_t'(BeatBytes - DphBytes - 1)) >> 5)
-            : take_beats;
+        r_slots <= take_slots;
+        r_at_last <= (take_slots == 6'd1);
         r_left <= take_split ? item_len_t'(DphBytes) : next_cur.len;
         r_seg_beat <= '0;
         r_seg <= '0;
         r_last_seg <= 6'((next_cur.len - 1'b1) >> 8);
       end else if (issue) begin
         r_slot <= r_slot + 1'b1;
+        r_at_last <= (r_slot + 6'd2 == r_slots);
         r_seg_beat <= r_seg_beat + 1'b1;
         if (r_seg_beat == 3'(SegBeats - 1)) r_seg <= r_seg + 1'b1;
         if (r_split && r_slot == '0) r_left <= r_item.len - item_len_t'(DphBytes);
@@ -360,6 +415,8 @@ module hu_usb3_seg
   end
 
   assign take_beats = 6'((next_cur.len + item_len_t'(BeatBytes - 1)) >> 5);
+  assign take_slots = take_split ?
+      6'd1 + 6'((next_cur.len + item_len_t'(BeatBytes - DphBytes - 1)) >> 5) : take_beats;
   assign take_split = (next_cur.kind == U3DataStart) && (next_cur.len <= item_len_t'(MaxPayloadBytes));
 
   // ---------------------------------------------------------------------
@@ -428,37 +485,16 @@ module hu_usb3_seg
   );
 
   // ---------------------------------------------------------------------
-  // Empty in the next cycle
+  // Nothing held or in progress
 
-  always_comb begin
-    ptr_t next_wr_ptr;
-    ptr_t next_rd_ptr;
-    logic next_in_item;
-    logic next_drop;
-    logic next_busy;
-    logic [$clog2(OutDepth+1)-1:0] next_out_count;
+  assign idle = (skid_count == '0) && (wr_ptr == rd_ptr) && !w_in_item && !w_drop && !store_we_q
+      && !item_we_q && (items == '0) && !info_pending && !next_valid && !r_busy && !f_valid
+      && (out_count == '0);
 
-    next_wr_ptr = rollback ? commit_ptr : (accept ? wr_ptr + 1'b1 : wr_ptr);
-    next_rd_ptr = (issue && issue_last) ? rd_ptr + ptr_t'(r_beats) : rd_ptr;
-    next_in_item = w_in_item;
-    next_drop = w_drop;
-    if (in_valid && in_ready) begin
-      next_in_item = !drop_now && !too_long && !in_eop;
-      next_drop = (drop_now || too_long) && !in_eop;
-    end
-    next_busy = next_take || (r_busy && !(issue && issue_last));
-    next_out_count = out_count + 3'(f_valid && out_in_ready) - 3'(out_valid && out_ready);
-
-    empty_next = rst || clear || ((next_wr_ptr == next_rd_ptr) && !next_in_item && !next_drop
-        && !accept && !commit && (items + (AddrBits + 1)'(item_we_q) == (AddrBits + 1)'(info_re))
-        && !info_re && !(next_avail && !next_take) && !next_busy && !issue
-        && (next_out_count == '0));
-  end
-
-  assign out_sop  = out_head.sop;
-  assign out_eop  = out_head.eop;
+  assign out_sop = out_head.sop;
+  assign out_eop = out_head.eop;
   assign out_data = out_head.data;
-  assign out_pdf  = out_head.pdf;
-  assign out_len  = out_head.len;
+  assign out_pdf = out_head.pdf;
+  assign out_len = out_head.len;
 
 endmodule
