@@ -18,8 +18,3 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/if/hu_deq_if.sv" -match "*req_egress*"
 
 // The formatter reads one bit of the slot kind; the other selects the source slot earlier
 lint_off -rule UNUSEDSIGNAL -file "rtl/lane_tx/hu_lane_tx.sv" -match "*fmt_slot*"
-
-// The core wires the lane status ports only once every unit has its own
-lint_off -rule PINMISSING -file "rtl/top/hu_core.sv" -match "*missing pin: 'empty'*"
-lint_off -rule PINMISSING -file "rtl/top/hu_core.sv" -match "*missing pin: 'credits_clear'*"
-lint_off -rule PINMISSING -file "rtl/top/hu_core.sv" -match "*missing pin: 'none_valid'*"

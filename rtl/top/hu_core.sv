@@ -30,6 +30,7 @@ module hu_core
            hu_cnt_if.dst                  proto_cnt        [NumX],
     output adp_ctl_t                      proto_ctl        [NumX],
     input  logic               [NumX-1:0] proto_remote_term,
+    input  logic               [NumX-1:0] proto_empty,
     output logic               [     7:0] adp_up,
     output logic                          clear,
 
@@ -79,6 +80,7 @@ module hu_core
   logic [NumP-1:0] tx_credits_clear;
   logic [NumP-1:0] hotplug_queued;
   logic [NumP-1:0] port_change;
+  logic ctl_idle;
   logic stores_empty;
   logic stores_idle_q;
   logic hotplug;
@@ -348,7 +350,8 @@ module hu_core
       .rtr          (rtr),
       .adp_up       (adp_up),
       .upstream_loss(upstream_loss),
-      .cnt          (cnt[0])
+      .cnt          (cnt[0]),
+      .idle         (ctl_idle)
   );
 
   hu_cfg #(
@@ -405,8 +408,8 @@ module hu_core
   end
 
   // Store status for Sleep entry and the disconnect check
-  assign stores_empty = (&buf_empty) && (&tx_empty);
-  assign sleep_idle = stores_empty && !(|hotplug_queued);
+  assign stores_empty = (&buf_empty) && (&tx_empty) && (&proto_empty);
+  assign sleep_idle = stores_empty && ctl_idle && !(|hotplug_queued);
   assign stores_clear = stores_empty && (&table_none_valid);
   assign credits_clear = &tx_credits_clear;
   assign hotplug = |port_change;

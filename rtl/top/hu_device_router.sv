@@ -116,6 +116,7 @@ module hu_device_router
   logic [NumP-1:0] lane_disable;
   adp_ctl_t proto_ctl[NumX];
   logic [NumX-1:0] proto_remote_term;
+  logic [NumX-1:0] proto_empty;
   logic [7:0] adp_up;
   logic clear;
 
@@ -224,7 +225,8 @@ module hu_device_router
       .ctl        (proto_ctl[0]),
       .adp_up     (adp_up),
       .remote_term(proto_remote_term[0]),
-      .cnt        (proto_cnt[0])
+      .cnt        (proto_cnt[0]),
+      .empty      (proto_empty[0])
   );
 
   hu_core #(
@@ -246,6 +248,7 @@ module hu_device_router
       .proto_cnt        (proto_cnt),
       .proto_ctl        (proto_ctl),
       .proto_remote_term(proto_remote_term),
+      .proto_empty      (proto_empty),
       .adp_up           (adp_up),
       .clear            (clear),
       .wake             (wake),

@@ -162,6 +162,7 @@ module hu_host_router
   logic [NumP-1:0] lane_disable;
   adp_ctl_t proto_ctl[NumX];
   logic [NumX-1:0] proto_remote_term;
+  logic [NumX-1:0] proto_empty;
   logic [7:0] adp_up;
   logic clear;
 
@@ -248,7 +249,8 @@ module hu_host_router
       .ctl        (proto_ctl[1]),
       .adp_up     (adp_up),
       .remote_term(proto_remote_term[1]),
-      .cnt        (proto_cnt[1])
+      .cnt        (proto_cnt[1]),
+      .empty      (proto_empty[1])
   );
 
   // USB3 adapter 1 (adapter 7)
@@ -283,7 +285,8 @@ module hu_host_router
       .ctl        (proto_ctl[2]),
       .adp_up     (adp_up),
       .remote_term(proto_remote_term[2]),
-      .cnt        (proto_cnt[2])
+      .cnt        (proto_cnt[2]),
+      .empty      (proto_empty[2])
   );
 
   // Host interface adapter (adapter 5)
@@ -356,6 +359,10 @@ module hu_host_router
 
   assign proto_remote_term[0] = 1'b0;
 
+  // The host interface adapter reports no store status. Sleep and upstream
+  // loss exist in the device build only, where the status is read.
+  assign proto_empty[0] = 1'b1;
+
   hu_core #(
       .Build(Build)
   ) u_core (
@@ -375,6 +382,7 @@ module hu_host_router
       .proto_cnt        (proto_cnt),
       .proto_ctl        (proto_ctl),
       .proto_remote_term(proto_remote_term),
+      .proto_empty      (proto_empty),
       .adp_up           (adp_up),
       .clear            (clear),
       .wake             (wake),
