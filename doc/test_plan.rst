@@ -142,10 +142,58 @@ allocation).
      - device
      - unplug during a Start-Middle-End sequence with a notification outstanding
      - listed
-   * - ``dev.sleep``
+   * - ``dev.sleep``, ``dev.dev_sleep``
      - device
      - Sleep entry with buffers empty, wake
      - listed
+   * - ``dev.dev_enum``
+     - device
+     - enumeration through the upstream lane, every router and adapter register read, then traffic between the downstream ports at 70% transmit ready
+     - listed
+   * - ``dev.dev_loss``, ``dev.dev_loss_s*``, ``dev.dev_loss_stalled``, ``dev.dev_loss_held_eop``
+     - device
+     - upstream loss in mid-traffic at 30% (or 0%) downstream transmit ready. No packet of the old traffic leaves a downstream port intact after the loss cycle, except one whose eop beat was already presented and waiting for ready in that cycle, which must then leave unchanged. ``dev_loss_held_eop`` forces that case on port 1. ``lr_req`` on both ports within 300 cycles, no cell held at their resync, every register at reset when the upstream port returns
+     - listed
+   * - ``dev.loss_target``
+     - device
+     - traffic on every adapter, a Start and two Middles of a USB3 data packet at the reassembly and an unacknowledged notification, then upstream loss. The test reports the first cycle after the loss in which the device top checker's cleared state holds (every path invalid, every free count full, every output buffer and USB3 store empty, every credit counter reset) and fails above 300
+     - listed
+   * - ``dev.loss_unplug``, ``dev.loss_unplug_queued``
+     - device
+     - both downstream ports unplugged in the cycle of upstream loss, or three cycles ahead of it so that their events are queued. No Hot Plug Event from before the loss reaches the CM after it, and each port raises one plug event when it returns
+     - listed
+   * - ``dev.sleep_busy``
+     - device
+     - Sleep set while the ingress buffer and the output buffer of port 2 hold packets. Sleep Ready rises only after the last packet has left, and no beat leaves a downstream port after it
+     - listed
+   * - ``dev.sleep_cancel``
+     - device
+     - Sleep set and cleared again before the stores empty. The router stays Enumerated and Sleep Ready never rises
+     - listed
+   * - ``dev.sleep_loss``
+     - device
+     - upstream loss in Sleep. ``sleep_ready`` falls with the registers in the cycle after the loss cycle, and the wake pin is ignored afterwards
+     - listed
+   * - ``dev.wake_access``
+     - device
+     - a Read Request of ROUTER_CS_0 to 7 whose first beat arrives in the first cycle after the wake pulse, answered with state 1
+     - listed
+   * - Wake on Plug and Wake on USB3
+     - device
+     - each wake source in Sleep with its enable bit set and with it clear
+     - planned
+   * - ``dev.pca_lower``
+     - device
+     - Path Credits Allocated lowered on a path whose packets wait for a held port. The queued packets are flushed and counted, the partner's credit view never exceeds the new allocation, and packets in equal packets out plus counted drops
+     - listed
+   * - ``dev.walk_reads``
+     - device
+     - 60-DW reads of a path table one after another while the unplug walk clears it. Valid never comes back, a read issued later than 128 cycles plus one per DW read since the unplug finds every entry invalid, and only Valid is cleared
+     - listed
+   * - Two paths to one output HopID
+     - device
+     - two paths with the same Output HopID on one egress adapter, then removal of either one
+     - planned
    * - ``dev.counter_sets``
      - device
      - every counter set field against the reference model

@@ -25,6 +25,6 @@ rtl/chk/hu_xbar_ingress_chk.sv
 rtl/chk/hu_xbar_sched_chk.sv
 dv/ref/hu_ref_pkg.sv
 +incdir+dv/dev
-dv/dev/hu_dev_lane.sv
+dv/top/hu_tb_lane.sv
 dv/top/hu_tb_u3.sv
 dv/dev/hu_dev_tb.sv

@@ -264,12 +264,17 @@
     return {body[0][23:0], body[1]};
   endfunction
 
+  bit trace_control = $test$plusargs("trace_control");
+
   // Everything on HopID 0 that reaches the CM
   task automatic cm_take(ref_pkt packet);
     dws_t body;
     bit is_event;
     body = bytes_to_dws(packet.data);
     is_event = 0;
+    if (trace_control)
+      $display("trace %0d: control packet PDF %0h at the CM, DW3 %08h", cycle, packet.pdf,
+               body.size() > 2 ? body[2] : 32'h0);
     if (expected.exists(Up * 128)) begin
       for (int i = 0; i < expected[Up*128].size(); i++) begin
         if (expected[Up*128][i].differs(packet) == "") begin
@@ -773,6 +778,8 @@
   endtask
 
   `include "hu_dev_tests.svh"
+  `include "hu_dev_state_tests.svh"
+  `include "hu_dev_path_tests.svh"
 
   initial begin
     model = new(1);

@@ -128,7 +128,7 @@ module hu_dev_tb;
       .sleep_ready      (sleep_ready)
   );
 
-  hu_dev_lane #(
+  hu_tb_lane #(
       .Name("port0")
   ) lane0 (
       .clk           (clk),
@@ -155,7 +155,7 @@ module hu_dev_tb;
       .lane_disable  (p0_lane_disable)
   );
 
-  hu_dev_lane #(
+  hu_tb_lane #(
       .Name("port1")
   ) lane1 (
       .clk           (clk),
@@ -182,7 +182,7 @@ module hu_dev_tb;
       .lane_disable  (p1_lane_disable)
   );
 
-  hu_dev_lane #(
+  hu_tb_lane #(
       .Name("port2")
   ) lane2 (
       .clk           (clk),

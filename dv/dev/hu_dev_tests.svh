@@ -1253,6 +1253,17 @@
       "valid_clear_live": test_valid_clear_live();
       "revalid_shrink": test_revalid_shrink();
       "usb3_poison": test_usb3_poison();
+      "dev_enum": test_dev_enum();
+      "dev_loss": test_dev_loss();
+      "dev_sleep": test_dev_sleep();
+      "loss_target": test_loss_target();
+      "sleep_busy": test_sleep_busy();
+      "sleep_cancel": test_sleep_cancel();
+      "sleep_loss": test_sleep_loss();
+      "wake_access": test_wake_access();
+      "loss_unplug": test_loss_unplug();
+      "pca_lower": test_pca_lower();
+      "walk_reads": test_walk_reads();
       default: fail($sformatf("no test called %s", name));
     endcase
   endtask

@@ -1,5 +1,4 @@
 -f rtl/host.f
-rtl/top/hu_device_router.sv
 -f rtl/macros.f
 rtl/chk/hu_buf_bind.sv
 rtl/chk/hu_buf_chk.sv
@@ -35,4 +34,3 @@ dv/top/hu_tb_u3.sv
 dv/top/hu_tb_axi_mem.sv
 dv/top/hu_tb_cm.sv
 dv/top/hu_tb_host.sv
-dv/top/hu_tb_device.sv

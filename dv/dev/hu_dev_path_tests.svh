@@ -1,0 +1,89 @@
+// Path table tests of the device build under traffic and unplug
+
+  // Path Credits Allocated lowered on a loaded path: a removal followed by a
+  // setup, so the queued packets are flushed and counted and the partner
+  // gets a SET with the new allocation
+  task automatic test_pca_lower();
+    dws_t values;
+    start_all();
+    path_setup(Down1, 8, Down2, 16, 16, 1, 0, 0, 64);
+    path_setup(Down1, 9, Down2, 17, 8, 1, 0, 0, 64);
+    lane2.ready_percent = 0;
+    for (int i = 0; i < 40; i++) lane_send(1, data_pkt(4'h9, 8 + (i % 2), $urandom_range(256, 1)));
+    repeat (600) @(posedge clk);
+
+    allow_loss_all();
+    cfg_write1(SpacePath, Down1, 16, path_dw0(Down2, 16, 4));
+    repeat (300) @(posedge clk);
+    cfg_read(SpacePath, Down1, 16, 4, values);
+    lane2.ready_percent = 100;
+    for (int i = 0; i < 60; i++) lane_send(1, data_pkt(4'h9, 8 + (i % 2), $urandom_range(256, 1)));
+    drain();
+    check_balance();
+  endtask
+
+  // Reads of a full path table, one after another, while the unplug walk
+  // clears it. The walk takes 128 cycles plus one per access, and a read
+  // counts as at most one access per DW, so a read issued after that bound
+  // must find every entry invalid.
+  task automatic test_walk_reads();
+    dws_t data;
+    dws_t values;
+    longint unplug_at;
+    longint bound;
+    int dws_read;
+    int reads;
+    int late_reads;
+    bit seen_clear[128];
+    start_all();
+
+    // Every HopID 1 to 120 of port 1 valid, 30 entries a write
+    for (int first = 1; first < 121; first += 30) begin
+      data.delete();
+      for (int h = first; h < first + 30; h++) begin
+        lane2.grant(h, 4, 0);
+        data.push_back(path_dw0(Down2, h, 0));
+        data.push_back(path_dw1(1, 1, 0, 0));
+      end
+      cfg_write(SpacePath, Down1, 2 * first, data);
+    end
+    for (int h = 0; h < 128; h++) seen_clear[h] = 0;
+
+    // Unplug, then read the table back to back
+    port_down(1);
+    unplug_at = cycle;
+    dws_read = 0;
+    reads = 0;
+    late_reads = 0;
+    for (int round = 0; round < 12; round++) begin
+      int first;
+      longint issued;
+      first = 1 + 30 * (round % 4);
+      issued = cycle;
+      bound = unplug_at + 128 + dws_read + 60;
+      dws_read += 60;
+      raw_read(SpacePath, Down1, 2 * first, 60, values);
+      reads++;
+      if (values.size() != 60) continue;
+      for (int e = 0; e < 30; e++) begin
+        int h;
+        bit valid;
+        h = first + e;
+        valid = values[2*e+1][31];
+        check(!(seen_clear[h] && valid), $sformatf("HopID %0d of adapter 3 valid again during the walk", h));
+        if (!valid) seen_clear[h] = 1;
+        if (issued >= bound)
+          check(!valid, $sformatf("HopID %0d of adapter 3 still valid in a read issued %0d cycles after unplug",
+                                  h, issued - unplug_at));
+      end
+      if (issued >= bound) late_reads++;
+    end
+    $display("walk: %0d reads of 60 DWs from the unplug on, %0d of them after the walk bound", reads,
+             late_reads);
+    check(late_reads > 0, "no read came after the walk bound");
+
+    // Only Valid is cleared
+    model.unplug(Down1);
+    for (int first = 0; first < 256; first += 60)
+      cfg_read(SpacePath, Down1, first, (first + 60 > 256) ? 256 - first : 60, values);
+  endtask
