@@ -451,8 +451,11 @@ SYNC_DONE           only while syncing and every HopID 1 to 127 is synced, the s
 
 The crossbar may schedule a flow on HopID h when the sender is synced and
 c(h) > 0 (``ded_ok``), or when its path has ESE set, the sender is synced
-and S > 0 (``shared_ok``). A debit and an ADD, SET or refund of the same
-HopID in the same cycle both apply. All of these operations commute, so the
+and S > 0 (``shared_ok``). ``shared_ok`` is also held low in the cycle a
+SET is applied and in the next one, while a deeper overdraft from that SET
+is still on its way into S, so no decision can spend a shared credit the SET
+has taken. A debit and an ADD, SET or refund of the same HopID in the same
+cycle both apply. All of these operations commute, so the
 order in which ADD and SET records of one HopID arrive does not matter.
 
 pending(h) counts packets of h that were debited but whose last beat the
@@ -523,6 +526,11 @@ and USB3 reassembly buffer is emptied, pending notifications are dropped and
 the duplicate filter is cleared. The receivers' return counters are
 cleared. Nothing of this is counted, since the counters return to zero too.
 
+Pending notifications include the Hot Plug Events that still wait in the
+link units, so no event raised before the loss is sent after it. A plug or
+unplug of a downstream port in the cycle of the loss raises no event
+either. A downstream change in any later cycle is queued as usual.
+
 A packet that has started on a port that stays up (its first beat has been
 presented, whether or not it was taken) is completed with zero beats and
 poisoned. The router then pulses ``lr_req`` on every downstream port whose
@@ -543,9 +551,18 @@ counted and it has a credit, as given above. The egress makes a decision at
 most every two cycles, and a decision updates the packet count and the
 credits before the next decision reads them.
 
+A path change event reaches the flow tables at the end of the cycle in which
+it is presented. A decision made up to that cycle uses the old Weight and
+ESE, and its debit appears one cycle later. For example, a flow that runs on
+shared credits may still be debited in the cycle after the event that clears
+its ESE, and that debit is a valid shared debit.
+
 An ingress streams one packet at a time. When several egresses request the
 same ingress, it grants them round robin and the losers refund and decide
-again. Only a granted packet counts toward Weight. A buffer refuses a
+again. The ingress keeps a pointer one past the crossbar port it granted
+last, and grants the first asking egress at or after the pointer, counting
+ports upward and wrapping around. With egresses 0, 2 and 4 asking and the
+pointer at 3, egress 4 wins and the pointer moves to 5. Only a granted packet counts toward Weight. A buffer refuses a
 request when the queue is detached, empty, or its head packet is poisoned
 and complete. It discards such a head packet, counts it as Poisoned and
 returns its cell. On a refusal the egress refunds the credit.
@@ -619,9 +636,15 @@ a change to an entry that stays invalid.
 
 When a downstream port is unplugged, the router clears Valid of every entry
 of that port's Lane 0 adapter, one entry per cycle in HopID order, with one
-path change event per entry that was valid. A configuration access to the
-table takes precedence and delays the walk by a cycle, so the walk takes 128
-cycles plus one per access. Other fields keep their values. Paths of other adapters that lead
+path change event per entry that was valid. The walk reads each entry for
+its event through the configuration copy when no configuration access is
+made, and through the lookup copy beside a configuration read. Valid of
+HopID h is clear at the end of cycle h + 1 after ``remove_all`` (entry 127
+in cycle 128), and its event follows a cycle later. Two cases delay the walk
+by a cycle each: a configuration write, whose event needs the same slot,
+and a cycle with both a configuration read and a lookup. The unplugged
+port's link is down, so its lane ingress makes no lookups, and back-to-back
+configuration reads keep the 128-cycle bound. Other fields keep their values. Paths of other adapters that lead
 to the unplugged port stay valid, and that egress discards what it is
 offered. After upstream loss all paths of all adapters are invalid at once
 and no events are emitted.
@@ -630,6 +653,13 @@ When a path is removed, its buffer detaches the queue in one cycle and frees
 the detached cells in the background, one per cycle. A packet already being
 read finishes. Each freed packet is counted as NoPath at the buffer's
 adapter and its credit is returned.
+
+Each buffer drives ``empty`` high when every cell of its store is free, no
+detached cell waits for the walker and no packet is being written or read.
+The flag comes from a register and looks ahead only at requests and beats
+that are already offered, so it can rise a cycle or two after the store
+drains but never stays high once a packet is taken. It is high after reset
+and after clear.
 
 Control packets
 ===============
