@@ -188,7 +188,7 @@ allocation).
      - listed
    * - ``dev.walk_reads``
      - device
-     - 60-DW reads of a path table one after another while the unplug walk clears it. Valid never comes back, a read issued later than 128 cycles plus one per DW read since the unplug finds every entry invalid, and only Valid is cleared
+     - 60-DW reads of a path table one after another while the unplug walk clears it. Valid never comes back, a read issued 132 cycles or more after the unplug finds every entry invalid (the walk's 128 cycles, which reads do not extend, and four for the link unit to see the link go down), and only Valid is cleared
      - listed
    * - Two paths to one output HopID
      - device

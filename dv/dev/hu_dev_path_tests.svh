@@ -23,15 +23,15 @@
   endtask
 
   // Reads of a full path table, one after another, while the unplug walk
-  // clears it. The walk takes 128 cycles plus one per access, and a read
-  // counts as at most one access per DW, so a read issued after that bound
-  // must find every entry invalid.
+  // clears it. Reads do not delay the walk, so a read issued 128 cycles after
+  // the unplug must find every entry invalid. We allow four more cycles for
+  // the link unit to see the link go down, which the specification does not
+  // give.
   task automatic test_walk_reads();
     dws_t data;
     dws_t values;
     longint unplug_at;
     longint bound;
-    int dws_read;
     int reads;
     int late_reads;
     bit seen_clear[128];
@@ -52,7 +52,6 @@
     // Unplug, then read the table back to back
     port_down(1);
     unplug_at = cycle;
-    dws_read = 0;
     reads = 0;
     late_reads = 0;
     for (int round = 0; round < 12; round++) begin
@@ -60,8 +59,7 @@
       longint issued;
       first = 1 + 30 * (round % 4);
       issued = cycle;
-      bound = unplug_at + 128 + dws_read + 60;
-      dws_read += 60;
+      bound = unplug_at + 128 + 4;
       raw_read(SpacePath, Down1, 2 * first, 60, values);
       reads++;
       if (values.size() != 60) continue;
