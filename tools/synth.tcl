@@ -35,6 +35,11 @@ if {[llength $units] > 0} {
 read_sdc $sdc
 set_thread_count [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 4}]
 
+# Each kept unit as elaborated RTL, the reference for its routed netlist
+if {[llength $units] > 0} {
+  write_elaborated_rtl -keep_hier $out/units.sv
+}
+
 synthesize -stages $out/stages
 
 # Reports
