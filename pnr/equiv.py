@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Prove each build, assembled from its routed netlists, equal to its RTL."""
+"""Prove each routed netlist equal to its RTL, unit by unit where the build was split."""
 import argparse
 import pathlib
 import re
@@ -10,38 +10,15 @@ MODULE = re.compile(r"^module\s+(\\\S+|\w+)", re.M)
 END = re.compile(r"^endmodule\b.*$", re.M)
 
 
-def split_modules(text):
-    modules = {}
-    for match in MODULE.finditer(text):
-        end = END.search(text, match.end())
-        if not end:
-            raise ValueError(f"module {match.group(1)} has no end")
-        modules[match.group(1)] = text[match.start():end.end()] + "\n"
-    return modules
+def module_names(path):
+    return [match.group(1) for match in MODULE.finditer(path.read_text())]
 
 
-def routed_module(pnr, build, unit):
+def routed_netlist(pnr, build, unit):
     found = sorted((pnr / build / unit).glob(f"results/*/{unit}/*/6_final.v"))
     if len(found) != 1:
         raise ValueError(f"no routed netlist of {unit} under {pnr / build / unit}")
-    modules = split_modules(found[0].read_text())
-    if unit not in modules:
-        raise ValueError(f"{found[0]} has no module {unit}")
-    return modules[unit]
-
-
-def assemble(synthesized, top, pnr, build):
-    """The synthesized netlist with every laid-out module replaced by its routed one."""
-    modules = split_modules(synthesized.read_text())
-    if top not in modules:
-        raise ValueError(f"{synthesized} has no module {top}")
-    if (pnr / build / top).is_dir():
-        return routed_module(pnr, build, top)
-    parts = [modules[top]]
-    for name in sorted(modules):
-        if name != top:
-            parts.append(routed_module(pnr, build, name))
-    return "".join(parts)
+    return found[0]
 
 
 def main():
@@ -51,29 +28,51 @@ def main():
     parser.add_argument("--pnr", required=True, type=pathlib.Path)
     parser.add_argument("--out", required=True, type=pathlib.Path)
     parser.add_argument("--build", nargs=2, action="append", metavar=("BUILD", "TOP"), required=True)
+    parser.add_argument("--only", nargs="*", default=None, help="prove these modules alone")
     args = parser.parse_args()
 
+    jobs = []
     failed = []
     for build, top in args.build:
-        try:
-            text = assemble(args.synth / build / f"{top}.v", top, args.pnr, build)
-        except (OSError, ValueError) as error:
-            print(f"{build}: {error}")
+        netlist = args.synth / build / f"{top}.v"
+        if not netlist.is_file():
+            print(f"{build}: no netlist {netlist}; run make synth first")
             failed.append(build)
             continue
-        out = args.out / build
-        out.mkdir(parents=True, exist_ok=True)
-        routed = out / "routed.v"
-        routed.write_text(text)
-        command = [args.run, f"rtl/{build}.f", top, str(routed), str(out / "job"),
-                   str(args.synth / build / "stages")]
-        code = subprocess.run(command).returncode
-        print(f"{build}: proof exit {code}", flush=True)
-        if code != 0:
+        if (args.pnr / build / top).is_dir():
+            # Laid out whole: the reference is the build's own RTL
+            jobs.append((build, top, pathlib.Path(f"rtl/{build}.f").resolve()))
+            continue
+        # Laid out by unit: each unit's reference is its module of the
+        # elaborated RTL, with the parameters of its places in this build
+        elaborated = (args.synth / build / "units.sv").resolve()
+        if not elaborated.is_file():
+            print(f"{build}: no elaborated units {elaborated}; run make synth first")
             failed.append(build)
+            continue
+        listing = args.out / build / "units.f"
+        listing.parent.mkdir(parents=True, exist_ok=True)
+        listing.write_text(f"{elaborated}\n")
+        for unit in module_names(netlist):
+            if unit != top:
+                jobs.append((build, unit, listing.resolve()))
+
+    for build, unit, listing in jobs:
+        if args.only is not None and unit not in args.only:
+            continue
+        try:
+            routed = routed_netlist(args.pnr, build, unit)
+        except ValueError as error:
+            print(f"{build} {unit}: {error}")
+            failed.append(f"{build} {unit}")
+            continue
+        command = [args.run, str(listing), unit, str(routed), str(args.out / build / unit)]
+        code = subprocess.run(command).returncode
+        if code != 0:
+            failed.append(f"{build} {unit}")
 
     if failed:
-        print(f"not proved: {' '.join(failed)}")
+        print(f"not proved: {', '.join(failed)}")
         return 1
     print("every routed netlist proved equal to its RTL")
     return 0

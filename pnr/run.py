@@ -70,6 +70,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--only", nargs="*", default=None, help="lay out these modules alone")
     parser.add_argument("--summary-only", action="store_true")
+    parser.add_argument("--smallest-first", action="store_true",
+                        help="finish as many units as possible in a short time")
     args = parser.parse_args()
 
     jobs = []
@@ -90,7 +92,7 @@ def main():
     if not args.summary_only:
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
             # Largest first, so the longest layout does not start last
-            order = sorted(jobs, key=lambda job: -job[4])
+            order = sorted(jobs, key=lambda job: job[4] if args.smallest_first else -job[4])
             futures = [pool.submit(layout, args.pnr, netlist, unit, work)
                        for _, netlist, unit, work, _ in order]
             for future in concurrent.futures.as_completed(futures):
