@@ -1,6 +1,7 @@
 rtl/pkg/hu_pkg.sv
 rtl/pkg/hu_own_pkg.sv
 rtl/pkg/hu_build_pkg.sv
+rtl/ctl/hu_ctl_pkg.sv
 rtl/if/hu_axi_if.sv
 rtl/if/hu_axil_if.sv
 rtl/if/hu_cfg_if.sv
@@ -29,15 +30,19 @@ rtl/lane_rx/hu_lane_rx.sv
 rtl/lane_rx/hu_lane_rx_credit.sv
 rtl/buf/hu_buf.sv
 rtl/buf/hu_buf_cnt.sv
+rtl/buf/hu_buf_queue.sv
 rtl/buf/hu_buf_free.sv
 rtl/buf/hu_buf_rd.sv
 rtl/buf/hu_buf_store.sv
+rtl/buf/hu_buf_wr.sv
 rtl/xbar/hu_xbar.sv
 rtl/xbar/hu_xbar_ingress.sv
 rtl/xbar/hu_xbar_sched.sv
 rtl/lane_tx/hu_lane_tx.sv
 rtl/lane_tx/hu_lane_tx_credit.sv
 rtl/link/hu_link.sv
+rtl/ctl/hu_ctl_dec.sv
+rtl/ctl/hu_ctl_resp.sv
 rtl/ctl/hu_ctl.sv
 rtl/ctl/hu_ctl_notif.sv
 rtl/ctl/hu_ctl_rxcrc.sv
@@ -51,6 +56,7 @@ rtl/usb3/hu_usb3_seg.sv
 rtl/top/hu_core.sv
 rtl/hia/hu_hia_pkg.sv
 rtl/hia/hu_hia.sv
+rtl/hia/hu_hia_fetch.sv
 rtl/hia/hu_hia_axi.sv
 rtl/hia/hu_hia_regs.sv
 rtl/hia/hu_hia_retire.sv
