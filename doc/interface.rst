@@ -562,6 +562,26 @@ request when the queue is detached, empty, or its head packet is poisoned
 and complete. It discards such a head packet, counts it as Poisoned and
 returns its cell. On a refusal the egress refunds the credit.
 
+Each egress flow belongs to one path. The first path that becomes valid
+with a given Output Adapter and Output HopID owns the flow, and a later
+valid path with the same pair is a connection manager error. Packets of
+such a path are strays. No flow counts them, so they take no credit and no
+room in the output buffer. The crossbar keeps a count of strays for each
+queue of the ingress, and the ingress asks for them itself with the discard
+flag, in cycles when it has no request of its own in flight. Each stray is
+streamed to its egress, discarded there and counted as LinkDiscard, so its
+cell returns and no path is stalled behind it.
+
+Removing a stray path changes nothing for the owner. Removing the owner
+leaves the flow invalid until a path is set up on it again, and the packets
+of a stray path that stays valid are still discarded. Any path event of a
+queue clears its stray count, because the buffer flushes the queue of a
+removed path. For example, when input HopID 10 of one adapter and input
+HopID 11 of another both lead to Output HopID 20 of the same lane adapter,
+and HopID 10 was set up first, every packet that arrives on HopID 11 is
+discarded at that lane adapter until the connection manager removes the
+path.
+
 A poisoned packet that has started at the egress leaves with ``tx_poison``
 set and is counted as Poisoned at the egress adapter. A packet that ends
 short of its Length is completed with zero beats by the egress. The egress

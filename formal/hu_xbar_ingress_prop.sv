@@ -14,19 +14,22 @@ module hu_xbar_ingress_prop
     localparam int unsigned NumXp = num_xbar_ports(Build),
     localparam int unsigned XpBits = $clog2(NumXp)
 ) (
-    input logic                                 clk,
-    input logic                                 rst,
-    input logic                                 clear,
-    input logic [NumXp-1:0]                     req_valid_in,
-    input logic [NumXp-1:0][        XpBits-1:0] req_src_in,
-    input logic [NumXp-1:0][$bits(hopid_t)-1:0] req_queue_in,
-    input logic [NumXp-1:0][               1:0] req_slot_in,
-    input logic [NumXp-1:0]                     req_discard_in,
-    input logic                                 deq_req_ready,
-    input logic                                 deq_resp_valid,
-    input logic                                 deq_resp_grant,
-    input len_t                                 deq_resp_len,
-    input logic                                 head_pop
+    input logic                                    clk,
+    input logic                                    rst,
+    input logic                                    clear,
+    input logic   [ NumXp-1:0]                     req_valid_in,
+    input logic   [ NumXp-1:0][        XpBits-1:0] req_src_in,
+    input logic   [ NumXp-1:0][$bits(hopid_t)-1:0] req_queue_in,
+    input logic   [ NumXp-1:0][               1:0] req_slot_in,
+    input logic   [ NumXp-1:0]                     req_discard_in,
+    input logic                                    drain_valid,
+    input hopid_t                                  drain_queue,
+    input logic   [XpBits-1:0]                     drain_egress,
+    input logic                                    deq_req_ready,
+    input logic                                    deq_resp_valid,
+    input logic                                    deq_resp_grant,
+    input len_t                                    deq_resp_len,
+    input logic                                    head_pop
 );
 
   localparam int unsigned CountBits = 8;
@@ -39,6 +42,7 @@ module hu_xbar_ingress_prop
   logic   [       1:0] req_slot       [NumXp];
   logic                req_discard    [NumXp];
   logic   [ NumXp-1:0] win;
+  logic                drain_issue;
   logic                deq_req_valid;
   hopid_t              deq_req_queue;
   adp_t                deq_req_egress;
@@ -74,6 +78,10 @@ module hu_xbar_ingress_prop
       .req_slot      (req_slot),
       .req_discard   (req_discard),
       .win           (win),
+      .drain_valid   (drain_valid),
+      .drain_queue   (drain_queue),
+      .drain_egress  (drain_egress),
+      .drain_issue   (drain_issue),
       .deq_req_valid (deq_req_valid),
       .deq_req_ready (deq_req_ready),
       .deq_req_queue (deq_req_queue),

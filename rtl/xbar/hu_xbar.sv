@@ -27,6 +27,7 @@ module hu_xbar
   localparam int unsigned XpBits = $clog2(NumXp);
   localparam int unsigned NumSlots = 4;
   localparam int unsigned SlotBits = $clog2(NumSlots);
+  localparam int unsigned StrayBits = 8;
 
   typedef logic [XpBits-1:0] xp_t;
 
@@ -34,6 +35,14 @@ module hu_xbar
   logic ev_valid[NumXp];
   adp_t ev_out_adp[NumXp];
   hopid_t ev_out_hopid[NumXp];
+  hopid_t ev_in_hopid[NumXp];
+  logic [NumXp-1:0] ev_stray[NumXp];
+  logic stray_valid[NumXp];
+  xp_t stray_egress[NumXp];
+  logic drain_valid[NumXp];
+  hopid_t drain_queue[NumXp];
+  xp_t drain_egress[NumXp];
+  logic drain_issue[NumXp];
 
   logic pv_valid[NumXp];
   hopid_t pv_hopid[NumXp];
@@ -92,6 +101,7 @@ module hu_xbar
     assign ev_valid[x] = enqev[x].valid;
     assign ev_out_adp[x] = enqev[x].out_adp;
     assign ev_out_hopid[x] = enqev[x].out_hopid;
+    assign ev_in_hopid[x] = enqev[x].in_hopid;
 
     assign rd_valid[x] = rd[x].valid;
     assign rd_sop[x] = rd[x].sop;
@@ -109,6 +119,65 @@ module hu_xbar
     assign pv_new[x] = pathev[x].new_entry;
   end
 
+  // Stray enqueues back to their ingress, with the egress that refused them
+  always_comb begin
+    for (int unsigned i = 0; i < NumXp; i++) begin
+      stray_valid[i]  = 1'b0;
+      stray_egress[i] = '0;
+      for (int unsigned e = 0; e < NumXp; e++) begin
+        stray_valid[i] |= ev_stray[e][i];
+        stray_egress[i] |= xp_t'(e) & {XpBits{ev_stray[e][i]}};
+      end
+    end
+  end
+
+  // Strays waiting in each queue of each ingress. A path event of the queue
+  // clears its count, because the buffer flushes the queue or the path now
+  // owns its flow. The drain candidate is registered and skips the cycle
+  // after an issue or a path event, so it never names a queue from a count
+  // that has since changed.
+  for (genvar i = 0; i < NumXp; i++) begin : g_stray
+    logic [StrayBits-1:0] count[NumHopIds];
+    xp_t egress[NumHopIds];
+    logic [NumHopIds-1:0] waiting;
+
+    always_comb begin
+      for (int unsigned h = 0; h < NumHopIds; h++) waiting[h] = (count[h] != '0);
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst || clear) begin
+        for (int unsigned h = 0; h < NumHopIds; h++) begin
+          count[h]  <= '0;
+          egress[h] <= '0;
+        end
+        drain_valid[i]  <= 1'b0;
+        drain_queue[i]  <= '0;
+        drain_egress[i] <= '0;
+      end else begin
+        for (int unsigned h = 0; h < NumHopIds; h++) begin
+          logic up;
+          logic down;
+          up   = stray_valid[i] && (ev_in_hopid[i] == hopid_t'(h));
+          down = drain_issue[i] && (drain_queue[i] == hopid_t'(h));
+          if (pv_valid[i] && (pv_hopid[i] == hopid_t'(h))) count[h] <= '0;
+          else count[h] <= count[h] + StrayBits'(up) - StrayBits'(down);
+          if (up) egress[h] <= stray_egress[i];
+        end
+
+        drain_valid[i]  <= (waiting != '0) && !drain_issue[i] && !pv_valid[i];
+        drain_queue[i]  <= '0;
+        drain_egress[i] <= '0;
+        for (int h = NumHopIds - 1; h >= 0; h--) begin
+          if (waiting[h]) begin
+            drain_queue[i]  <= hopid_t'(h);
+            drain_egress[i] <= egress[h];
+          end
+        end
+      end
+    end
+  end
+
   // Ingress side
   for (genvar i = 0; i < NumXp; i++) begin : g_in
     hu_xbar_ingress #(
@@ -124,6 +193,10 @@ module hu_xbar
         .req_slot      (req_slot),
         .req_discard   (req_discard),
         .win           (win[i]),
+        .drain_valid   (drain_valid[i]),
+        .drain_queue   (drain_queue[i]),
+        .drain_egress  (drain_egress[i]),
+        .drain_issue   (drain_issue[i]),
         .deq_req_valid (deq[i].req_valid),
         .deq_req_ready (deq[i].req_ready),
         .deq_req_queue (deq[i].req_queue),
@@ -175,6 +248,8 @@ module hu_xbar
         .ev_valid    (ev_valid),
         .ev_out_adp  (ev_out_adp),
         .ev_out_hopid(ev_out_hopid),
+        .ev_in_hopid (ev_in_hopid),
+        .ev_stray    (ev_stray[e]),
         .pv_valid    (pv_valid),
         .pv_hopid    (pv_hopid),
         .pv_old      (pv_old),

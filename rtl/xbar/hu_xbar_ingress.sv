@@ -3,7 +3,8 @@
 // to the buffer's dequeue port, or waits in a two-entry queue while the
 // buffer is not ready. Each accepted request is remembered in order until
 // the buffer answers, and each granted packet in order until it has
-// streamed.
+// streamed. A stray packet, which no egress flow owns, is asked for here
+// when the ingress is idle, and is discarded at its egress.
 module hu_xbar_ingress
   import hu_pkg::*;
   import hu_build_pkg::*;
@@ -26,6 +27,12 @@ module hu_xbar_ingress
     input  logic   [SlotBits-1:0] req_slot   [NumXp],
     input  logic                  req_discard[NumXp],
     output logic   [   NumXp-1:0] win,
+
+    // next stray to drain
+    input  logic                       drain_valid,
+    input  hopid_t                     drain_queue,
+    input  logic   [$clog2(NumXp)-1:0] drain_egress,
+    output logic                       drain_issue,
 
     // buffer dequeue port
     output logic   deq_req_valid,
@@ -61,12 +68,14 @@ module hu_xbar_ingress
     xp_t                 egress;
     logic [SlotBits-1:0] slot;
     logic                discard;
+    logic                stray;
   } ask_t;
 
   typedef struct packed {
     xp_t                 egress;
     logic [SlotBits-1:0] slot;
     logic                discard;
+    logic                stray;
   } pend_t;
 
   typedef struct packed {
@@ -86,7 +95,10 @@ module hu_xbar_ingress
   logic [NumXp-1:0] asking;
   xp_t rr_next;
   logic any_win;
+  logic any_ask;
   ask_t win_ask;
+
+  logic idle;
 
   logic q_in_valid;
   logic q_in_ready;
@@ -123,6 +135,7 @@ module hu_xbar_ingress
     win = '0;
     any_win = 1'b0;
     win_ask = '0;
+    drain_issue = 1'b0;
     if (q_in_ready) begin
       // lowest asking egress at or after the pointer, else the lowest
       for (int e = NumXp - 1; e >= 0; e--) begin
@@ -140,8 +153,20 @@ module hu_xbar_ingress
         win_ask.slot |= req_slot[e] & {SlotBits{win[e]}};
         win_ask.discard |= req_discard[e] && win[e];
       end
+      // a stray goes only into an ingress with nothing else in flight, so it
+      // takes no bandwidth that a flow could use
+      if (!any_win && drain_valid && idle) begin
+        drain_issue = 1'b1;
+        win_ask.hop = drain_queue;
+        win_ask.egress = drain_egress;
+        win_ask.discard = 1'b1;
+        win_ask.stray = 1'b1;
+      end
     end
+    any_ask = any_win || drain_issue;
   end
+
+  assign idle = !q_out_valid && (pend_count == '0) && (stream_count == '0);
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
@@ -152,7 +177,7 @@ module hu_xbar_ingress
   end
 
   // Dequeue request, bypassing the queue when it is empty
-  assign ask_valid = q_out_valid || any_win;
+  assign ask_valid = q_out_valid || any_ask;
   assign ask = q_out_valid ? q_out : win_ask;
   // held low in reset, because the queues only clear on the first edge
   assign deq_req_valid = !rst && ask_valid && pend_ready && (room_out != '0);
@@ -160,7 +185,7 @@ module hu_xbar_ingress
   assign deq_req_egress = egress_adp(ask.egress);
   assign accept = deq_req_valid && deq_req_ready;
   assign q_out_ready = accept;
-  assign q_in_valid = any_win && (q_out_valid || !accept);
+  assign q_in_valid = any_ask && (q_out_valid || !accept);
 
   hu_fifo #(
       .Width($bits(ask_t)),
@@ -188,14 +213,15 @@ module hu_xbar_ingress
       .flush    (clear),
       .in_valid (accept),
       .in_ready (pend_ready),
-      .in_data  ({ask.egress, ask.slot, ask.discard}),
+      .in_data  ({ask.egress, ask.slot, ask.discard, ask.stray}),
       .out_valid(pend_valid),
       .out_ready(deq_resp_valid),
       .out_data (pend_head),
       .count    (pend_count)
   );
 
-  assign res_valid = deq_resp_valid && pend_valid;
+  // a stray's answer goes to no scheduler
+  assign res_valid = deq_resp_valid && pend_valid && !pend_head.stray;
   assign res_egress = pend_head.egress;
   assign res_slot = pend_head.slot;
   assign res_grant = deq_resp_grant;
@@ -213,7 +239,7 @@ module hu_xbar_ingress
       .clk      (clk),
       .rst      (rst),
       .flush    (clear),
-      .in_valid (res_valid && deq_resp_grant),
+      .in_valid (deq_resp_valid && pend_valid && deq_resp_grant),
       .in_ready (stream_ready),
       .in_data  ({pend_head.egress, pend_head.discard}),
       .out_valid(head_valid),

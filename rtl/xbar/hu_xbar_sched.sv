@@ -22,9 +22,11 @@ module hu_xbar_sched
     input logic clear,
 
     // enqueue events of every ingress
-    input logic   ev_valid    [NumXp],
-    input adp_t   ev_out_adp  [NumXp],
-    input hopid_t ev_out_hopid[NumXp],
+    input  logic               ev_valid    [NumXp],
+    input  adp_t               ev_out_adp  [NumXp],
+    input  hopid_t             ev_out_hopid[NumXp],
+    input  hopid_t             ev_in_hopid [NumXp],
+    output logic   [NumXp-1:0] ev_stray,
 
     // path change events of every ingress
     input logic        pv_valid[NumXp],
@@ -157,18 +159,29 @@ module hu_xbar_sched
 
   room_t room;
 
-  // Enqueue hits, filtered by the flow's own source
+  // Enqueue hits. A flow counts only the packets of the path that owns it,
+  // and every other packet for this egress is a stray that its ingress
+  // drains. The control unit's queues are the static flows, so its packets
+  // are matched on the source alone.
   always_comb begin
-    ev_hit = '0;
+    ev_hit   = '0;
+    ev_stray = '0;
     for (int unsigned i = 0; i < NumXp; i++) begin
       if (ev_valid[i] && (ev_out_adp[i] == adp_t'(MyAdp))) begin
         if (IsControl) begin
           for (int unsigned f = 0; f < Flows; f++) begin
             if ((f == xbar_adapter(Build, i)) && static_valid(f)) ev_hit[f] = 1'b1;
           end
+        end else if (i == CtlXp) begin
+          if (ev_out_hopid[i] == '0) ev_hit[0] = 1'b1;
         end else begin
+          ev_stray[i] = 1'b1;
           for (int unsigned f = 0; f < Flows; f++) begin
-            if ((ev_out_hopid[i] == hopid_t'(f)) && (fsrc[f] == xp_t'(i))) ev_hit[f] = 1'b1;
+            if ((ev_out_hopid[i] == hopid_t'(f)) && fvalid[f] && (fsrc[f] == xp_t'(i)) &&
+                (fqueue[f] == ev_in_hopid[i])) begin
+              ev_hit[f]   = 1'b1;
+              ev_stray[i] = 1'b0;
+            end
           end
         end
       end
@@ -432,10 +445,13 @@ module hu_xbar_sched
         reset_count = 1'b0;
 
         if (!static_flow(f)) begin
+          logic claimed;
+          claimed = 1'b0;
           for (int unsigned i = 0; i < NumXp; i++) begin
             logic old_hit;
             logic new_hit;
             logic same;
+            logic own;
             old_hit = pv_valid[i] && pv_old[i].dw1.valid &&
                 (pv_old[i].dw0.out_adapter == adp_field_t'(MyAdp)) &&
                 (pv_old[i].dw0.out_hopid == hopid_t'(f));
@@ -443,18 +459,21 @@ module hu_xbar_sched
                 (pv_new[i].dw0.out_adapter == adp_field_t'(MyAdp)) &&
                 (pv_new[i].dw0.out_hopid == hopid_t'(f));
             same = old_hit && new_hit && (pv_old[i].dw0.credits == pv_new[i].dw0.credits);
-            if (old_hit && !new_hit) begin
+            own = fvalid[f] && (fsrc[f] == xp_t'(i)) && (fqueue[f] == pv_hopid[i]);
+            // a second path on a valid flow neither takes it over nor removes it
+            if (old_hit && !new_hit && own) begin
               fvalid[f] <= 1'b0;
               reset_count = 1'b1;
             end
-            if (new_hit) begin
+            if (new_hit && (own || (!fvalid[f] && !claimed))) begin
+              claimed = 1'b1;
               fvalid[f] <= 1'b1;
               fsrc[f] <= xp_t'(i);
               fqueue[f] <= pv_hopid[i];
               fprio[f] <= pv_new[i].dw1.priority_;
               fweight[f] <= pv_new[i].dw1.weight;
               fese[f] <= pv_new[i].dw1.ese;
-              if (!same) reset_count = 1'b1;
+              if (!(same && own)) reset_count = 1'b1;
             end
           end
         end

@@ -144,6 +144,7 @@ module tb_hu_xbar
     bit bad;  // poisoned and complete at the head: the buffer refuses it
     bit gone;  // flushed, refused or delivered
     bit streamed;
+    bit stray;  // its path does not own the egress flow
   } pkt_t;
 
   pkt_t pkts[int];
@@ -165,6 +166,14 @@ module tb_hu_xbar
 
   // Path tables as the test sets them, by ingress and input HopID
   path_entry_t ptab[N][Queues];
+
+  // Owner of each egress flow: the first path to become valid on it
+  int owner_ing[N][Queues];
+  int owner_hop[N][Queues];
+
+  function automatic bit owns(input int ing, input int hop, input int egress, input int out_hop);
+    return owner_ing[egress][out_hop] == ing && owner_hop[egress][out_hop] == hop;
+  endfunction
 
   // Egress model
   int occ[N];
@@ -258,6 +267,10 @@ module tb_hu_xbar
     pe_old[ing]   <= ptab[ing][hop];
     pe_new[ing]   <= e;
     ptab[ing][hop] = e;
+    if (!is_ctl(egress) && owner_ing[egress][out_hop] < 0) begin
+      owner_ing[egress][out_hop] = ing;
+      owner_hop[egress][out_hop] = hop;
+    end
     // the partner's SET moves the counter by the change in allocation
     if (is_lane(egress) && out_hop != 0) begin
       credit[egress][out_hop] += credits - alloc[egress][out_hop];
@@ -293,6 +306,9 @@ module tb_hu_xbar
     e = ptab[ing][hop];
     e.dw1.valid = 1'b0;
     @(posedge clk);
+    if (owns(ing, hop, port_of(int'(e.dw0.out_adapter)), int'(e.dw0.out_hopid))) begin
+      owner_ing[port_of(int'(e.dw0.out_adapter))][int'(e.dw0.out_hopid)] = -1;
+    end
     pe_valid[ing] <= 1'b1;
     pe_hopid[ing] <= hopid_t'(hop);
     pe_old[ing]   <= ptab[ing][hop];
@@ -339,6 +355,7 @@ module tb_hu_xbar
           ptab[x][q] = '0;
           attached[x][q] = 1'b0;
         end
+        owner_ing[x][q] = -1;
         credit[x][q] = 0;
         alloc[x][q] = 0;
         debits[x][q] = 0;
@@ -396,8 +413,11 @@ module tb_hu_xbar
                 seq: path_seq[i][qid]++,
                 bad: ($urandom_range(99) < bad_pct),
                 gone: 1'b0,
-                streamed: 1'b0
+                streamed: 1'b0,
+                stray: 1'b0
             };
+            pkts[uid].stray = !is_ctl(i) && !is_ctl(pkts[uid].egress) &&
+                !owns(i, qid, pkts[uid].egress, pkts[uid].out_hopid);
             bq[i][qid].push_back(uid);
             ev_valid[i] <= 1'b1;
             ev_out_adp[i] <= adp_t'(xbar_adapter(Build, pkts[uid].egress));
@@ -531,6 +551,8 @@ module tb_hu_xbar
                       ));
                 last_seq[e][p.ing][p.qid] = p.seq;
                 check(!p.gone, $sformatf("egress %0d packet %0d was flushed", e, uid));
+                check(!p.stray, $sformatf(
+                      "egress %0d sent packet %0d of a path without its flow", e, uid));
               end
             end else begin
               check(in_pkt[e], $sformatf("egress %0d beat outside a packet", e));
@@ -585,7 +607,14 @@ module tb_hu_xbar
         end
       if (!(rst || clear))
         for (int i = 0; i < N; i++) begin
-          if (pe_valid[i] && pe_new[i].dw1.valid) begin
+          if (pe_valid[i] && pe_new[i].dw1.valid && owns(
+                  i,
+                  int'(pe_hopid[i]),
+                  port_of(
+                      int'(pe_new[i].dw0.out_adapter)
+                  ),
+                  int'(pe_new[i].dw0.out_hopid)
+              )) begin
             int e;
             int h;
             e = port_of(int'(pe_new[i].dw0.out_adapter));
@@ -654,6 +683,7 @@ module tb_hu_xbar
       for (int q = 0; q < Queues; q++) begin
         ptab[x][q] = '0;
         attached[x][q] = 1'b0;
+        owner_ing[x][q] = -1;
         credit[x][q] = 0;
         alloc[x][q] = 0;
         for (int i = 0; i < N; i++) last_seq[x][i][q] = -1;

@@ -613,6 +613,103 @@ task automatic test_rr_grant();
   finish_traffic(5000);
 endtask
 
+// Two more paths on the Output HopID of a valid path, one from another
+// ingress and one from the owner's own ingress. Their packets are discarded
+// at the egress while the owner and the other paths run, and removing either
+// side afterwards leaves nothing behind.
+int stray_sent;
+int stray_streamed;
+
+task automatic count_strays();
+  stray_sent = 0;
+  stray_streamed = 0;
+  foreach (pkts[uid]) begin
+    if (pkts[uid].stray) begin
+      stray_sent++;
+      if (pkts[uid].streamed) stray_streamed++;
+    end
+  end
+endtask
+
+task automatic test_stray();
+  int base[3];
+  int rate[2][3];
+  int dropped;
+  set_path(3, 10, 1, 20, 2, 1, 1'b0, 8);
+  set_path(5, 13, 1, 21, 2, 1, 1'b0, 8);
+  set_path(4, 14, 2, 30, 2, 1, 1'b0, 8);
+  drain_pct[1] = 80;
+  feeder(3, 10, 6, 1'b1);
+  feeder(5, 13, 6, 1'b1);
+  feeder(4, 14, 6, 1'b1);
+
+  // the same paths without and with the strays beside them
+  for (int phase = 0; phase < 2; phase++) begin
+    if (phase == 1) begin
+      set_path(4, 11, 1, 20, 2, 1, 1'b0, 8);
+      set_path(3, 12, 1, 20, 5, 1, 1'b0, 8);
+      feeder(4, 11, 6, 1'b0);
+      feeder(3, 12, 6, 1'b0);
+    end
+    wait_cycles(300);
+    base = '{delivered_flow[1][20], delivered_flow[1][21], delivered_flow[2][30]};
+    wait_cycles(3000);
+    rate[phase] = '{
+        delivered_flow[1][20] - base[0],
+        delivered_flow[1][21] - base[1],
+        delivered_flow[2][30] - base[2]
+    };
+  end
+  count_strays();
+  $display("stray: owner and others %0p alone, %0p beside the strays, %0d of %0d strays discarded",
+           rate[0], rate[1], discarded[1], stray_sent);
+  for (int k = 0; k < 3; k++) begin
+    check(rate[0][k] > 300 && rate[1][k] * 5 >= rate[0][k] * 4, $sformatf(
+          "path %0d sent %0d alone and %0d beside the strays", k, rate[0][k], rate[1][k]));
+  end
+  check(discarded[1] > 100 && discarded[1] == stray_streamed, $sformatf(
+        "%0d strays discarded, %0d streamed", discarded[1], stray_streamed));
+
+  // the other ingress removes its stray path, then sets it up again
+  base[0] = delivered_flow[1][20];
+  remove_path(4, 11);
+  wait_cycles(1000);
+  check((delivered_flow[1][20] - base[0]) * 4 * 3 >= rate[0][0] * 3,
+        "owner slowed after the stray was removed");
+  set_path(4, 11, 1, 20, 2, 1, 1'b0, 8);
+  feeder(4, 11, 6, 1'b0);
+
+  // the owner goes, and both strays are still drained
+  remove_path(3, 10);
+  wait_cycles(200);
+  dropped = discarded[1];
+  base[1] = delivered_flow[1][21];
+  base[2] = delivered_flow[2][30];
+  wait_cycles(1000);
+  $display("stray: %0d discarded in 1000 cycles with no owner", discarded[1] - dropped);
+  check(discarded[1] - dropped > 60, $sformatf(
+        "%0d strays discarded with no owner", discarded[1] - dropped));
+  check(
+      (delivered_flow[1][21] - base[1]) * 4 * 3 >= rate[0][1] * 3 &&
+            (delivered_flow[2][30] - base[2]) * 4 * 3 >= rate[0][2] * 3,
+      "other paths slowed after the owner was removed");
+
+  // a new path on the free flow owns it
+  remove_path(4, 11);
+  remove_path(3, 12);
+  wait_cycles(100);
+  base[0] = delivered_flow[1][20];
+  set_path(3, 15, 1, 20, 2, 1, 1'b0, 8);
+  for (int k = 0; k < 20; k++) offer(3, 15, 64);
+  wait_cycles(600);
+  check(delivered_flow[1][20] - base[0] == 20, $sformatf(
+        "the new owner sent %0d of 20", delivered_flow[1][20] - base[0]));
+  finish_traffic(5000);
+  count_strays();
+  check(discarded[1] == stray_streamed, $sformatf(
+        "%0d strays discarded, %0d streamed", discarded[1], stray_streamed));
+endtask
+
 task automatic run_test(input string name);
   stop_feed = 1'b0;
   case (name)
@@ -629,6 +726,7 @@ task automatic run_test(input string name);
     "hold": test_hold();
     "ese_change": test_ese_change();
     "rr_grant": test_rr_grant();
+    "stray": test_stray();
     "random": test_random(10000);
     "latency": test_latency();
     "clear": test_flush(1'b0);
