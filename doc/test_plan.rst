@@ -142,10 +142,58 @@ allocation).
      - device
      - unplug during a Start-Middle-End sequence with a notification outstanding
      - listed
-   * - ``dev.sleep``
+   * - ``dev.sleep``, ``dev.dev_sleep``
      - device
      - Sleep entry with buffers empty, wake
      - listed
+   * - ``dev.dev_enum``
+     - device
+     - enumeration through the upstream lane, every router and adapter register read, then traffic between the downstream ports at 70% transmit ready
+     - listed
+   * - ``dev.dev_loss``, ``dev.dev_loss_s*``, ``dev.dev_loss_stalled``, ``dev.dev_loss_held_eop``
+     - device
+     - upstream loss in mid-traffic at 30% (or 0%) downstream transmit ready. No packet of the old traffic leaves a downstream port intact after the loss cycle, except one whose eop beat was already presented and waiting for ready in that cycle, which must then leave unchanged. ``dev_loss_held_eop`` forces that case on port 1. ``lr_req`` on both ports within 300 cycles, no cell held at their resync, every register at reset when the upstream port returns
+     - listed
+   * - ``dev.loss_target``
+     - device
+     - traffic on every adapter, a Start and two Middles of a USB3 data packet at the reassembly and an unacknowledged notification, then upstream loss. The test reports the first cycle after the loss in which the device top checker's cleared state holds (every path invalid, every free count full, every output buffer and USB3 store empty, every credit counter reset) and fails above 300
+     - listed
+   * - ``dev.loss_unplug``, ``dev.loss_unplug_queued``
+     - device
+     - both downstream ports unplugged in the cycle of upstream loss, or three cycles ahead of it so that their events are queued. No Hot Plug Event from before the loss reaches the CM after it, and each port raises one plug event when it returns
+     - listed
+   * - ``dev.sleep_busy``
+     - device
+     - Sleep set while the ingress buffer and the output buffer of port 2 hold packets. Sleep Ready rises only after the last packet has left, and no beat leaves a downstream port after it
+     - listed
+   * - ``dev.sleep_cancel``
+     - device
+     - Sleep set and cleared again before the stores empty. The router stays Enumerated and Sleep Ready never rises
+     - listed
+   * - ``dev.sleep_loss``
+     - device
+     - upstream loss in Sleep. ``sleep_ready`` falls with the registers in the cycle after the loss cycle, and the wake pin is ignored afterwards
+     - listed
+   * - ``dev.wake_access``
+     - device
+     - a Read Request of ROUTER_CS_0 to 7 whose first beat arrives in the first cycle after the wake pulse, answered with state 1
+     - listed
+   * - Wake on Plug and Wake on USB3
+     - device
+     - each wake source in Sleep with its enable bit set and with it clear
+     - planned
+   * - ``dev.pca_lower``
+     - device
+     - Path Credits Allocated lowered on a path whose packets wait for a held port. The queued packets are flushed and counted, the partner's credit view never exceeds the new allocation, and packets in equal packets out plus counted drops
+     - listed
+   * - ``dev.walk_reads``
+     - device
+     - 60-DW reads of a path table one after another while the unplug walk clears it. Valid never comes back, a read issued 132 cycles or more after the unplug finds every entry invalid (the walk's 128 cycles, which reads do not extend, and four for the link unit to see the link go down), and only Valid is cleared
+     - listed
+   * - Two paths to one output HopID
+     - device
+     - two paths with the same Output HopID on one egress adapter, then removal of either one
+     - planned
    * - ``dev.counter_sets``
      - device
      - every counter set field against the reference model
@@ -245,6 +293,130 @@ Each counterexample that the protocol models found becomes a test.
      - 20
      - revalidation with a smaller allocation; the credit balance holds at quiescence (a larger allocation while the old queue still flushes is not tested yet)
      - listed
+
+
+Coverage
+========
+
+``make coverage`` builds every testbench under Verilator with line, branch
+and user coverage, runs every listed test, and merges the data with
+``verilator_coverage``. The figures are counted per unit, which is a folder
+of ``rtl/`` (``common`` and ``top`` included), over the lcov output of that
+merge. Checkers in ``rtl/chk`` and the macro models are left out. A line
+counts as hit only when every coverage point on it was hit.
+
+The target fails when any of these holds:
+
+* a listed test fails under Verilator and is not under a ``# known:`` line;
+* a unit is below 90% of its lines or of its branches;
+* a cover point below was never hit;
+* a rule in ``dv/cov/exclusions`` has no reason or matches no line.
+
+With ``--only`` the script runs a part of the suite, and then only a failing
+test fails the run. Code is excluded only where it can never run in
+simulation (constant functions, tie-offs, assertion-only code), and the
+reason stands beside each rule.
+
+Cover points
+------------
+
+The cover modules in ``dv/cov`` are bound to the units, so the unit and
+top-level tests both count towards them. Only the coverage build compiles
+them. Each point is a covergroup bin (with plain crosses only) or an SVA
+cover property, and the report lists its hit count summed over all
+instances and tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Bound to
+     - Form
+   * - Every packet type into and out of each adapter type: the control
+       adapter, a lane on HopID 0, a lane on a tunneled path, the host
+       interface adapter and the USB3 adapters of both directions
+     - ``hu_xbar``
+     - covergroups, direction crossed with PDF
+   * - One-bit header fault corrected at each of the 32 bit positions
+     - ``hu_lane_rx``
+     - covergroup
+   * - Two-bit header fault, Length 00h, a 256-byte packet followed directly
+       by a 4-byte one, Link Recovery and link loss in mid-packet
+     - ``hu_lane_rx``
+     - cover properties
+   * - Each credit record type sent, and ADD of one and of several cells
+     - ``hu_lane_rx``
+     - covergroup
+   * - Each credit record type received, and SYNC with and without held
+       cells
+     - ``hu_lane_tx``
+     - covergroup
+   * - Last beat of 1 to 8 DWs, clean and poisoned
+     - ``hu_lane_tx``
+     - covergroup
+   * - Link Recovery with part of a packet handed over, back-to-back packets
+     - ``hu_lane_tx``
+     - cover properties
+   * - Every control packet type, local and forwarded
+     - ``hu_ctl_dec``
+     - covergroup, PDF crossed with route
+   * - Every error code of an error Notification
+     - ``hu_ctl_dec``
+     - covergroup
+   * - Bad CRC, bad Length, a duplicate Write Request answered again, a
+       60-DW read past the end of the last capability of router or adapter
+       space, a read across the end of the TMU capability
+     - ``hu_ctl_dec``
+     - cover properties
+   * - A notification and a Hot Plug Event each retired after one copy, two
+       copies and more than two
+     - ``hu_ctl_notif``
+     - covergroup, copies crossed with kind
+   * - Stale, wrong-kind and unexpected acknowledgements, event queue full
+     - ``hu_ctl_notif``
+     - cover properties
+   * - Every router state transition, upstream loss in Plugged, Enumerated
+       and Sleep
+     - ``hu_cfg_rtr``
+     - cover properties
+   * - Each wake source while asleep with it enabled: Wake on Plug (a
+       downstream port comes up), Wake on USB3 (an item from the USB3 link)
+       and the wake pin
+     - ``hu_device_router``
+     - cover properties
+   * - Buffer arrival taken in the HopID 0 reserve, dedicated or shared, or
+       refused for overflow, no path or a stall
+     - ``hu_buf``
+     - covergroup
+   * - Dequeue request granted, poisoned head discarded, refused for a
+       detached queue, an empty queue or an incomplete head
+     - ``hu_buf``
+     - covergroup
+   * - Free list empty, walker freeing while a packet is read, Valid
+       cleared and written again while the old packets still hold shared
+       cells
+     - ``hu_buf``
+     - cover properties
+   * - Link Down to Up, Up to Recovery and back, Recovery and Up to Down,
+       upstream loss, Hot Plug queue full
+     - ``hu_link``
+     - cover properties
+   * - Plug and unplug with DHP clear and set
+     - ``hu_link``
+     - covergroup, event crossed with DHP
+   * - Every USB3 item kind each way, data packets of 17, 256, 257, 512 and
+       1044 bytes, remote termination
+     - ``hu_usb3``
+     - covergroups and a cover property
+   * - A corrected bit that turns one valid HopID into another, unplug in
+       the middle of a Start-Middle-End sequence with and without a
+       notification outstanding
+     - ``hu_core``
+     - cover properties
+
+Verilator ignores ``binsof`` and returns 0 from ``get_coverage()``, so the
+crosses hold only bins that can all be reached and the report reads the
+bins from the coverage data.
 
 
 Protocol models

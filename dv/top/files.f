@@ -1,5 +1,4 @@
 -f rtl/host.f
-rtl/top/hu_device_router.sv
 -f rtl/macros.f
 rtl/chk/hu_buf_bind.sv
 rtl/chk/hu_buf_chk.sv
@@ -22,6 +21,7 @@ rtl/chk/hu_path_tab_chk.sv
 rtl/chk/hu_stream_chk.sv
 rtl/chk/hu_top_bind.sv
 rtl/chk/hu_top_port_chk.sv
+rtl/chk/hu_top_state_chk.sv
 rtl/chk/hu_usb3_bind.sv
 rtl/chk/hu_usb3_chk.sv
 rtl/chk/hu_xbar_bind.sv
@@ -35,4 +35,3 @@ dv/top/hu_tb_u3.sv
 dv/top/hu_tb_axi_mem.sv
 dv/top/hu_tb_cm.sv
 dv/top/hu_tb_host.sv
-dv/top/hu_tb_device.sv

@@ -39,7 +39,8 @@ module hu_usb3_rsm
 
     output logic drop_inactive,
     output logic drop_framing,
-    output logic drop_poison
+    output logic drop_poison,
+    output logic idle
 );
 
   localparam int unsigned StoreBeats = 128;
@@ -48,6 +49,7 @@ module hu_usb3_rsm
   localparam int unsigned OutDepth = 4;
   localparam int unsigned HalfBits = BeatBits / 2;
   localparam int unsigned HalfBytes = BeatBytes / 2;
+  localparam int unsigned SideBits = 64;
 
   typedef logic [PtrBits-1:0] ptr_t;
 
@@ -147,6 +149,8 @@ module hu_usb3_rsm
 
   // reader
   logic re;
+  logic [BeatBits+SideBits-1:0] store_rdata;
+  logic unused_side;
   logic f_valid;
   beat_t rdata;
   side_t rside;
@@ -457,31 +461,24 @@ module hu_usb3_rsm
     side_wdata_q  <= wr_side;
   end
 
+  // The side bits take a macro column of their own next to the beat. As a
+  // flop array of their own, the 128-way read mux missed the clock.
   hu_ram_1r1w #(
       .Depth(StoreBeats),
-      .Width(BeatBits)
+      .Width(BeatBits + SideBits)
   ) u_store (
       .clk  (clk),
       .we   (store_we_q),
       .waddr(store_waddr_q),
-      .wdata(store_wdata_q),
+      .wdata({SideBits'(side_wdata_q), store_wdata_q}),
       .re   (re),
       .raddr(rd_ptr[PtrBits-2:0]),
-      .rdata(rdata)
+      .rdata(store_rdata)
   );
 
-  hu_ram_1r1w #(
-      .Depth(StoreBeats),
-      .Width($bits(side_t))
-  ) u_side (
-      .clk  (clk),
-      .we   (store_we_q),
-      .waddr(store_waddr_q),
-      .wdata(side_wdata_q),
-      .re   (re),
-      .raddr(rd_ptr[PtrBits-2:0]),
-      .rdata(rside)
-  );
+  assign rdata = store_rdata[BeatBits-1:0];
+  assign rside = side_t'(store_rdata[BeatBits+:$bits(side_t)]);
+  assign unused_side = ^store_rdata[BeatBits+$bits(side_t)+:SideBits-$bits(side_t)];
 
   assign drop_inactive = step && head.sop && !active;
   assign drop_poison = step && !drop_this && head.eop && head.poison && !(head.sop ? is_data_pdf : seg_data);
@@ -561,11 +558,18 @@ module hu_usb3_rsm
     end
   end
 
+  // ---------------------------------------------------------------------
+  // Nothing held or in progress
+
+  assign idle = (in_count == '0) && !head_valid && (wr_ptr == rd_ptr) && !in_data_pkt && !half
+      && !flush_pending && !seg_open && !store_we_q && !f_valid && (out_count == '0)
+      && !term_pending && !o_mid;
+
   assign out_valid = term_pending || out_valid_fifo;
-  assign out_sop   = term_pending ? 1'b0 : out_head.sop;
-  assign out_eop   = term_pending ? 1'b1 : out_head.eop;
-  assign out_kind  = term_pending ? U3DataStart : out_head.kind;
-  assign out_data  = term_pending ? '0 : out_head.data;
+  assign out_sop = term_pending ? 1'b0 : out_head.sop;
+  assign out_eop = term_pending ? 1'b1 : out_head.eop;
+  assign out_kind = term_pending ? U3DataStart : out_head.kind;
+  assign out_data = term_pending ? '0 : out_head.data;
   assign out_bytes = term_pending ? 6'(BeatBytes) : out_head.bytes;
 
 endmodule

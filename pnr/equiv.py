@@ -1,0 +1,82 @@
+#!/usr/bin/env python3
+"""Prove each routed netlist equal to its RTL, unit by unit where the build was split."""
+import argparse
+import pathlib
+import re
+import subprocess
+import sys
+
+MODULE = re.compile(r"^module\s+(\\\S+|\w+)", re.M)
+END = re.compile(r"^endmodule\b.*$", re.M)
+
+
+def module_names(path):
+    return [match.group(1) for match in MODULE.finditer(path.read_text())]
+
+
+def routed_netlist(pnr, build, unit):
+    found = sorted((pnr / build / unit).glob(f"results/*/{unit}/*/6_final.v"))
+    if len(found) != 1:
+        raise ValueError(f"no routed netlist of {unit} under {pnr / build / unit}")
+    return found[0]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--run", required=True, help="command that proves one netlist")
+    parser.add_argument("--synth", required=True, type=pathlib.Path)
+    parser.add_argument("--pnr", required=True, type=pathlib.Path)
+    parser.add_argument("--out", required=True, type=pathlib.Path)
+    parser.add_argument("--build", nargs=2, action="append", metavar=("BUILD", "TOP"), required=True)
+    parser.add_argument("--only", nargs="*", default=None, help="prove these modules alone")
+    args = parser.parse_args()
+
+    jobs = []
+    failed = []
+    for build, top in args.build:
+        netlist = args.synth / build / f"{top}.v"
+        if not netlist.is_file():
+            print(f"{build}: no netlist {netlist}; run make synth first")
+            failed.append(build)
+            continue
+        if (args.pnr / build / top).is_dir():
+            # Laid out whole: the reference is the build's own RTL
+            jobs.append((build, top, pathlib.Path(f"rtl/{build}.f").resolve()))
+            continue
+        # Laid out by unit: each unit's reference is its module of the
+        # elaborated RTL, with the parameters of its places in this build
+        elaborated = (args.synth / build / "units.sv").resolve()
+        if not elaborated.is_file():
+            print(f"{build}: no elaborated units {elaborated}; run make synth first")
+            failed.append(build)
+            continue
+        listing = args.out / build / "units.f"
+        listing.parent.mkdir(parents=True, exist_ok=True)
+        listing.write_text(f"{elaborated}\n")
+        for unit in module_names(netlist):
+            if unit != top:
+                jobs.append((build, unit, listing.resolve()))
+
+    for build, unit, listing in jobs:
+        if args.only is not None and unit not in args.only:
+            continue
+        try:
+            routed = routed_netlist(args.pnr, build, unit)
+        except ValueError as error:
+            print(f"{build} {unit}: {error}")
+            failed.append(f"{build} {unit}")
+            continue
+        command = [args.run, str(listing), unit, str(routed), str(args.out / build / unit)]
+        code = subprocess.run(command).returncode
+        if code != 0:
+            failed.append(f"{build} {unit}")
+
+    if failed:
+        print(f"not proved: {', '.join(failed)}")
+        return 1
+    print("every routed netlist proved equal to its RTL")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
