@@ -156,7 +156,7 @@ allocation).
      - listed
    * - ``dev.loss_target``
      - device
-     - traffic on every adapter, a Start and two Middles of a USB3 data packet at the reassembly and an unacknowledged notification, then upstream loss. The test reports the first cycle after the loss in which the device top checker's cleared state holds (every path invalid, every free count full, every output buffer and USB3 store empty, every credit counter reset) and fails above 300
+     - traffic on every adapter, a Start and two Middles of a USB3 data packet at the reassembly and an unacknowledged notification, then upstream loss. The test reports the first cycles after the loss in which ``u_state_chk.stores_clear`` and ``u_state_chk.disconnect_clear`` are high, and fails if ``disconnect_clear`` is not high within 300 cycles
      - listed
    * - ``dev.loss_unplug``, ``dev.loss_unplug_queued``
      - device
@@ -164,7 +164,7 @@ allocation).
      - listed
    * - ``dev.sleep_busy``
      - device
-     - Sleep set while the ingress buffer and the output buffer of port 2 hold packets. Sleep Ready rises only after the last packet has left, and no beat leaves a downstream port after it
+     - Sleep set while the ingress buffer and the output buffer of port 2 hold packets. ``u_state_chk.sleep_idle`` rises only after the last packet has left, ``sleep_ready`` rises exactly two cycles after it, and no beat leaves a downstream port after that
      - listed
    * - ``dev.sleep_cancel``
      - device
@@ -172,16 +172,16 @@ allocation).
      - listed
    * - ``dev.sleep_loss``
      - device
-     - upstream loss in Sleep. ``sleep_ready`` falls with the registers in the cycle after the loss cycle, and the wake pin is ignored afterwards
+     - upstream loss in Sleep. ``sleep_ready`` falls in the second cycle after the first cycle in which ``p0_link_up`` is low, and the wake pin is ignored afterwards
      - listed
    * - ``dev.wake_access``
      - device
      - a Read Request of ROUTER_CS_0 to 7 whose first beat arrives in the first cycle after the wake pulse, answered with state 1
      - listed
-   * - Wake on Plug and Wake on USB3
+   * - ``dev.wake_pin``, ``dev.wake_plug*``, ``dev.wake_unplug*``, ``dev.wake_usb3*``
      - device
-     - each wake source in Sleep with its enable bit set and with it clear
-     - planned
+     - each wake source in Sleep, with its enable bit set (``sleep_ready`` falls one cycle after the event, two for a plug or unplug) and with it clear (the router stays in Sleep until the wake pin). A plug or unplug in Sleep raises its Hot Plug Event either way
+     - listed
    * - ``dev.pca_lower``
      - device
      - Path Credits Allocated lowered on a path whose packets wait for a held port. The queued packets are flushed and counted, the partner's credit view never exceeds the new allocation, and packets in equal packets out plus counted drops

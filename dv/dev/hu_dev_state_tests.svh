@@ -223,30 +223,24 @@
   //--------------------------------------------------------------------------
   // Disconnect target on the cleared state itself
 
-  // The device top's bound checker raises this signal while every path
-  // entry is invalid, every free count is full, every output buffer and USB3
-  // store is empty and every credit counter is reset
-`ifdef HU_DEV_CLEARED
-  wire router_cleared = `HU_DEV_CLEARED;
-`endif
-
   longint cleared_after = -1;
+  longint stores_after = -1;
   bit cleared_before_loss = 0;
 
   always @(posedge clk) begin
-`ifdef HU_DEV_CLEARED
     if (!rst && loss_watch) begin
-      if (loss_cycle < 0 && p0_link_up) cleared_before_loss = router_cleared;
-      if (loss_cycle >= 0 && cleared_after < 0 && router_cleared === 1'b1)
+      if (loss_cycle < 0 && p0_link_up) cleared_before_loss = dut.u_state_chk.disconnect_clear;
+      if (loss_cycle >= 0 && stores_after < 0 && dut.u_state_chk.stores_clear === 1'b1)
+        stores_after = cycle - loss_cycle;
+      if (loss_cycle >= 0 && cleared_after < 0 && dut.u_state_chk.disconnect_clear === 1'b1)
         cleared_after = cycle - loss_cycle;
     end
-`endif
   end
 
   // Load on every adapter, a Start and two Middles of a USB3 data packet at
   // the reassembly, an error notification left unacknowledged, then upstream
-  // loss. The figure is the first cycle after the loss cycle in which the
-  // cleared state holds.
+  // loss. The figure is the first cycle after the loss cycle in which every
+  // path is invalid, every store empty and every credit counter reset.
   task automatic test_loss_target();
     dws_t none;
     dws_t values;
@@ -278,6 +272,7 @@
     usb.send_q.delete();
     while (!lanes_idle()) @(posedge clk);
     cleared_after = -1;
+    stores_after = -1;
     arm_loss_watch();
     port_down(0);
     repeat (2) @(posedge clk);
@@ -288,22 +283,16 @@
     cm_forget();
     u3_open = 0;
     forget_counts();
-    repeat (limit + 100) @(posedge clk);
+    repeat (2000) @(posedge clk);
     forget_expected();
     check_loss_watch();
     $display("loss target: upstream loss at cycle %0d", loss_cycle);
 
-`ifdef HU_DEV_CLEARED
-    $display("loss target: upstream loss at cycle %0d, cleared state %0d cycles after it", loss_cycle,
-             cleared_after);
+    $display("loss target: stores clear %0d cycles and every credit counter reset %0d cycles after upstream loss",
+             stores_after, cleared_after);
     check(!cleared_before_loss, "cleared state reported while the router was loaded");
-    check(cleared_after >= 0, $sformatf("cleared state not reached within %0d cycles of upstream loss",
-                                        limit + 100));
-    check(cleared_after <= limit, $sformatf("cleared state reached %0d cycles after upstream loss, above %0d",
-                                            cleared_after, limit));
-`else
-    fail("the device top's checker has no cleared-state signal in this build");
-`endif
+    check(cleared_after >= 0 && cleared_after <= limit, $sformatf(
+          "cleared state reached %0d cycles after upstream loss, limit %0d", cleared_after, limit));
     loss_watch = 0;
 
     // Plugged again: nothing left configured, new paths carry traffic
@@ -330,6 +319,8 @@
   int sleep_rises = 0;
   int data_after_rise = 0;
   bit sleep_seen = 0;
+  longint idle_rise_cycle = -1;
+  bit idle_seen = 0;
 
   always @(posedge clk) begin
     if (!rst) begin
@@ -337,6 +328,8 @@
           p2_tx_valid && p2_tx_ready && p2_tx_eop)
         last_eop_cycle = cycle;
       if (sleep_seen && (p1_tx_valid && p1_tx_ready || p2_tx_valid && p2_tx_ready)) data_after_rise++;
+      if (dut.u_state_chk.sleep_idle === 1'b1 && !idle_seen) idle_rise_cycle = cycle;
+      idle_seen = (dut.u_state_chk.sleep_idle === 1'b1);
       if (sleep_ready === 1'b1 && !sleep_seen) begin
         sleep_rises++;
         sleep_rise_cycle = cycle;
@@ -388,10 +381,15 @@
     // Release port 2: Sleep Ready may rise only after the last packet left
     lane2.ready_percent = 100;
     wait_sleep_ready(5000);
+    repeat (2) @(posedge clk);
     check(sleep_rises == 1, $sformatf("Sleep Ready rose %0d times after port 2 drained", sleep_rises));
     $display("sleep: Sleep Ready rose %0d cycles after the last packet left", sleep_rise_cycle -
              last_eop_cycle);
+    $display("sleep: idle from cycle %0d, Sleep Ready from cycle %0d, last packet left in cycle %0d",
+             idle_rise_cycle, sleep_rise_cycle, last_eop_cycle);
     check(sleep_rise_cycle > last_eop_cycle, "Sleep Ready rose before the last packet left");
+    check(idle_rise_cycle > last_eop_cycle && sleep_rise_cycle == idle_rise_cycle + 2, $sformatf(
+          "Sleep Ready rose in cycle %0d, idle rose in cycle %0d", sleep_rise_cycle, idle_rise_cycle));
     drain();
     check(data_after_rise == 0, $sformatf("%0d beats left the downstream ports after Sleep Ready rose",
                                           data_after_rise));
@@ -426,8 +424,8 @@
     drain();
   endtask
 
-  // Upstream loss in Sleep: state 0 with every register at reset, and the
-  // wake pin is ignored outside Sleep
+  // Upstream loss in Sleep: state 0 with every register at reset from the
+  // second cycle after the loss, and the wake pin is ignored outside Sleep
   task automatic test_sleep_loss();
     dws_t values;
     start_all();
@@ -446,8 +444,9 @@
     forget_counts();
     repeat (20) @(posedge clk);
     loss_watch = 0;
-    check(sleep_fall_cycle >= 0 && sleep_fall_cycle - loss_cycle <= 1, $sformatf(
-          "sleep_ready fell %0d cycles after upstream loss in Sleep", sleep_fall_cycle - loss_cycle));
+    check(sleep_fall_cycle - loss_cycle == 2, $sformatf(
+          "sleep_ready fell %0d cycles after the first cycle of upstream loss, expected 2",
+          sleep_fall_cycle - loss_cycle));
 
     pulse_wake();
     repeat (20) @(posedge clk);
@@ -583,5 +582,94 @@
     lane_paths();
     for (int i = 0; i < 40; i++)
       lane_send(1 + (i % 2), data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(256, 1)));
+    drain();
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Wake sources
+
+  // First cycle of each wake event and the first cycle out of Sleep
+  longint wake_event_cycle = -1;
+  bit wake_watch = 0;
+  bit [2:0] wake_lines_seen;
+
+  always @(posedge clk) begin
+    if (!rst && wake_watch && wake_event_cycle < 0) begin
+      if (wake === 1'b1 || u0_in_valid === 1'b1 || {p2_link_up, p1_link_up} != wake_lines_seen[2:1])
+        wake_event_cycle = cycle;
+    end
+    wake_lines_seen = {p2_link_up, p1_link_up, 1'b0};
+  end
+
+  // +source=pin, plug, unplug or usb3 and +enable=0 or 1. Port 2 is taken
+  // down before Sleep for the plug case, and its unplug event is
+  // acknowledged first, because a queued event keeps the router awake.
+  task automatic test_wake_source();
+    dws_t values;
+    string source;
+    int enable;
+    int latency;
+    int mark;
+    bit [31:0] sleep_word;
+    if (!$value$plusargs("source=%s", source)) source = "pin";
+    if (!$value$plusargs("enable=%d", enable)) enable = 1;
+    start_all();
+    lane_paths();
+    usb3_path(1, 12);
+    if (source == "plug") begin
+      mark = hotplug_log.size();
+      port_down(2);
+      expect_hotplug(Down2, 1, mark, "port 2 unplugged before Sleep");
+      model.unplug(Down2);
+    end
+
+    sleep_word = 32'h8000_0001;
+    if (source inside {"plug", "unplug"}) sleep_word[1] = enable[0];
+    if (source == "usb3") sleep_word[2] = enable[0];
+    sleep_rises = 0;
+    cfg_write1(SpaceRouter, 0, 5, sleep_word);
+    wait_sleep_ready(3000);
+    check(sleep_ready === 1'b1, "sleep_ready not set within 3,000 cycles of the Sleep request");
+    model.sleeping = 1;
+    cfg_read(SpaceRouter, 0, 5, 2, values);
+    repeat (50) @(posedge clk);
+
+    // The event
+    mark = hotplug_log.size();
+    sleep_fall_cycle = -1;
+    wake_event_cycle = -1;
+    wake_watch = 1;
+    latency = (source inside {"plug", "unplug"}) ? 2 : 1;
+    case (source)
+      "plug": port_up(2);
+      "unplug": port_down(1);
+      "usb3": usb3_send(usb3_item(4'h2, 4));
+      default: pulse_wake();
+    endcase
+    repeat (300) @(posedge clk);
+    wake_watch = 0;
+    if (source == "unplug") model.unplug(Down1);
+
+    if (enable != 0 || source == "pin") begin
+      $display("wake: %s event in cycle %0d, out of Sleep in cycle %0d", source, wake_event_cycle,
+               sleep_fall_cycle);
+      check(wake_event_cycle >= 0 && sleep_fall_cycle == wake_event_cycle + latency, $sformatf(
+            "%s event in cycle %0d, sleep_ready fell in cycle %0d, expected %0d cycles later", source,
+            wake_event_cycle, sleep_fall_cycle, latency));
+    end else begin
+      check(sleep_ready === 1'b1 && sleep_fall_cycle < 0, $sformatf(
+            "%s event with its wake bit clear took the router out of Sleep", source));
+      cfg_read(SpaceRouter, 0, 6, 1, values);
+      pulse_wake();
+      repeat (20) @(posedge clk);
+    end
+    model.wake();
+    check(sleep_ready === 1'b0, "sleep_ready still high after the wake");
+    if (source == "plug") expect_hotplug(Down2, 0, mark, "port 2 plugged in Sleep");
+    if (source == "unplug") expect_hotplug(Down1, 1, mark, "port 1 unplugged in Sleep");
+    cfg_read(SpaceRouter, 0, 0, 8, values);
+    enumerate();
+    if (source != "unplug")
+      for (int i = 0; i < 20; i++) lane_send(1, data_pkt(4'h9, 8 + (i % 4), $urandom_range(256, 1)));
     drain();
   endtask

@@ -1261,6 +1261,7 @@
       "sleep_cancel": test_sleep_cancel();
       "sleep_loss": test_sleep_loss();
       "wake_access": test_wake_access();
+      "wake_source": test_wake_source();
       "loss_unplug": test_loss_unplug();
       "pca_lower": test_pca_lower();
       "walk_reads": test_walk_reads();
