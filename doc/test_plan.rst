@@ -368,7 +368,10 @@ instances and tests.
 
 Verilator ignores ``binsof`` and returns 0 from ``get_coverage()``, so the
 crosses hold only bins that can all be reached and the report reads the
-bins from the coverage data.
+bins from the coverage data. Every covergroup is sampled in every cycle
+with a valid flag, and each coverpoint and cross has ``iff (valid)``. We do
+this because Verilator writes garbage counts for a covergroup whose
+``sample()`` call is folded away as dead code in one of its instances.
 
 
 Protocol models

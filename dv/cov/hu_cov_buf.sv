@@ -48,8 +48,8 @@ module hu_cov_buf
   arrival_e arrival;
   request_e outcome;
 
-  covergroup cg_buf_arrival with function sample (arrival_e arrival);
-    cp_arrival: coverpoint arrival {
+  covergroup cg_buf_arrival with function sample (bit valid, arrival_e arrival);
+    cp_arrival: coverpoint arrival iff (valid) {
       bins reserve = {InReserve};
       bins dedicated = {InDedicated};
       bins shared = {InShared};
@@ -59,8 +59,8 @@ module hu_cov_buf
     }
   endgroup
 
-  covergroup cg_buf_request with function sample (request_e outcome);
-    cp_outcome: coverpoint outcome {
+  covergroup cg_buf_request with function sample (bit valid, request_e outcome);
+    cp_outcome: coverpoint outcome iff (valid) {
       bins granted = {OutGranted};
       bins poisoned_head = {OutPoisonedHead};
       bins detached = {OutDetached};
@@ -88,10 +88,11 @@ module hu_cov_buf
   end
 
   always @(posedge clk) begin
-    if (!rst && arrive && (admit || drop_overflow || drop_nopath || stall))
-      cover_arrival.sample(arrival);
-    if (!rst && request && (granted || discarded || stale || queue_empty || head_incomplete))
-      cover_request.sample(outcome);
+    cover_arrival.sample(!rst && arrive && (admit || drop_overflow || drop_nopath || stall),
+                         arrival);
+    cover_request.sample(
+        !rst && request && (granted || discarded || stale || queue_empty || head_incomplete),
+        outcome);
   end
 
   c_free_list_empty :

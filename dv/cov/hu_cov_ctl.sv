@@ -22,14 +22,14 @@ module hu_cov_ctl
 
   localparam cfg_addr_t RouterTmuEnd = RouterCapVsec;
 
-  covergroup cg_ctl_packet with function sample (logic [3:0] pdf, bit forwarded);
-    cp_pdf: coverpoint pdf {bins pdf[] = {[4'h1 : 4'h8]};}
-    cp_route: coverpoint forwarded {bins local_ = {0}; bins forwarded = {1};}
-    x_pdf_route: cross cp_pdf, cp_route;
+  covergroup cg_ctl_packet with function sample (bit valid, logic [3:0] pdf, bit forwarded);
+    cp_pdf: coverpoint pdf iff (valid) {bins pdf[] = {[4'h1 : 4'h8]};}
+    cp_route: coverpoint forwarded iff (valid) {bins local_ = {0}; bins forwarded = {1};}
+    x_pdf_route: cross cp_pdf, cp_route iff (valid);
   endgroup
 
-  covergroup cg_ctl_error with function sample (logic [7:0] code);
-    cp_code: coverpoint code {
+  covergroup cg_ctl_error with function sample (bit valid, logic [7:0] code);
+    cp_code: coverpoint code iff (valid) {
       bins conn = {EvErrConn};
       bins addr = {EvErrAddr};
       bins adp = {EvErrAdp};
@@ -41,9 +41,8 @@ module hu_cov_ctl
   cg_ctl_error  cover_error = new();
 
   always @(posedge clk) begin
-    if (!rst && decide && ok && !malformed && (local_ || forward))
-      cover_packet.sample(pdf, forward);
-    if (!rst && decide && error) cover_error.sample(err_code);
+    cover_packet.sample(!rst && decide && ok && !malformed && (local_ || forward), pdf, forward);
+    cover_error.sample(!rst && decide && error, err_code);
   end
 
   c_bad_crc :

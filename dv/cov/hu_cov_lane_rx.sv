@@ -34,28 +34,28 @@ module hu_cov_lane_rx
   end
 
   // One-bit header faults by bit position
-  covergroup cg_hec_corrected with function sample (logic [4:0] position);
-    cp_bit: coverpoint position {bins bit_[] = {[0 : 31]};}
+  covergroup cg_hec_corrected with function sample (bit valid, logic [4:0] position);
+    cp_bit: coverpoint position iff (valid) {bins bit_[] = {[0 : 31]};}
   endgroup
 
   // Credit records sent, with one or more cells returned
-  covergroup cg_crec_sent with function sample (crec_op_e op, bit many);
-    cp_op: coverpoint op {
+  covergroup cg_crec_sent with function sample (bit valid, crec_op_e op, bit many);
+    cp_op: coverpoint op iff (valid) {
       bins add = {CrecAdd};
       bins set = {CrecSet};
       bins shared_set = {CrecSharedSet};
       bins sync = {CrecSync};
       bins sync_done = {CrecSyncDone};
     }
-    cp_add_count: coverpoint many iff (op == CrecAdd) {bins one = {0}; bins more = {1};}
+    cp_add_count: coverpoint many iff (valid && op == CrecAdd) {bins one = {0}; bins more = {1};}
   endgroup
 
   cg_hec_corrected cover_hec = new();
   cg_crec_sent cover_crec = new();
 
   always @(posedge clk) begin
-    if (!rst && check_valid && check_sop && hec_fixed) cover_hec.sample(flip_bit);
-    if (!rst && crec_valid) cover_crec.sample(crec.op, crec.count > 8'd1);
+    cover_hec.sample(!rst && check_valid && check_sop && hec_fixed, flip_bit);
+    cover_crec.sample(!rst && crec_valid, crec.op, crec.count > 8'd1);
   end
 
   // Packet boundaries on the lane

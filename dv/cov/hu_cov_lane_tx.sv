@@ -20,29 +20,29 @@ module hu_cov_lane_tx
 
   logic in_packet_q;
 
-  covergroup cg_crec_received with function sample (crec_op_e op, bit held);
-    cp_op: coverpoint op {
+  covergroup cg_crec_received with function sample (bit valid, crec_op_e op, bit held);
+    cp_op: coverpoint op iff (valid) {
       bins add = {CrecAdd};
       bins set = {CrecSet};
       bins shared_set = {CrecSharedSet};
       bins sync = {CrecSync};
       bins sync_done = {CrecSyncDone};
     }
-    cp_sync_held: coverpoint held iff (op == CrecSync) {bins none = {0}; bins some = {1};}
+    cp_sync_held: coverpoint held iff (valid && op == CrecSync) {bins none = {0}; bins some = {1};}
   endgroup
 
   // DWs on the last beat, so every padding length, and poisoned ends
-  covergroup cg_last_beat with function sample (dwcnt_t dws, bit poison);
-    cp_dws: coverpoint dws {bins dws[] = {[1 : 8]};}
-    cp_poison: coverpoint poison {bins clean = {0}; bins poisoned = {1};}
+  covergroup cg_last_beat with function sample (bit valid, dwcnt_t dws, bit poison);
+    cp_dws: coverpoint dws iff (valid) {bins dws[] = {[1 : 8]};}
+    cp_poison: coverpoint poison iff (valid) {bins clean = {0}; bins poisoned = {1};}
   endgroup
 
   cg_crec_received cover_crec = new();
   cg_last_beat cover_last = new();
 
   always @(posedge clk) begin
-    if (!rst && crec_valid) cover_crec.sample(crec.op, crec.held != '0);
-    if (!rst && lane_valid && lane_ready && lane_eop) cover_last.sample(lane_dws, lane_poison);
+    cover_crec.sample(!rst && crec_valid, crec.op, crec.held != '0);
+    cover_last.sample(!rst && lane_valid && lane_ready && lane_eop, lane_dws, lane_poison);
   end
 
   always_ff @(posedge clk) begin

@@ -28,16 +28,18 @@ module hu_cov_link
   c_up_to_down :
   cover property (@(posedge clk) disable iff (rst) state == LsUp ##1 state == LsDown);
 
-  covergroup cg_hot_plug with function sample (bit unplug, bit dhp);
-    cp_event: coverpoint unplug {bins plug = {0}; bins unplug = {1};}
-    cp_dhp: coverpoint dhp {bins reported = {0}; bins disabled = {1};}
-    x_event_dhp: cross cp_event, cp_dhp;
+  covergroup cg_hot_plug with function sample (bit valid, bit unplug, bit dhp);
+    cp_event: coverpoint unplug iff (valid) {bins plug = {0}; bins unplug = {1};}
+    cp_dhp: coverpoint dhp iff (valid) {bins reported = {0}; bins disabled = {1};}
+    x_event_dhp: cross cp_event, cp_dhp iff (valid);
   endgroup
 
   cg_hot_plug cover_hot_plug = new();
 
+  // Sample every cycle with a valid flag. Verilator leaves garbage counts in a
+  // covergroup whose sample call folds away in one instance (the upstream port).
   always @(posedge clk) begin
-    if (!rst && !upstream && (plug || unplug)) cover_hot_plug.sample(unplug, dhp);
+    cover_hot_plug.sample(!rst && !upstream && (plug || unplug), unplug, dhp);
   end
 
   c_event_queue_full :

@@ -21,18 +21,18 @@ module hu_cov_notif (
     else if (sent && copies_q != '1) copies_q <= copies_q + 1'b1;
   end
 
-  covergroup cg_notif_copies with function sample (logic [7:0] copies, bit hotplug);
-    cp_copies: coverpoint copies {
+  covergroup cg_notif_copies with function sample (bit valid, logic [7:0] copies, bit hotplug);
+    cp_copies: coverpoint copies iff (valid) {
       bins once = {1}; bins resent_once = {2}; bins resent_more = {[3 : 255]};
     }
-    cp_kind: coverpoint hotplug {bins notification = {0}; bins hot_plug = {1};}
-    x_copies_kind: cross cp_copies, cp_kind;
+    cp_kind: coverpoint hotplug iff (valid) {bins notification = {0}; bins hot_plug = {1};}
+    x_copies_kind: cross cp_copies, cp_kind iff (valid);
   endgroup
 
   cg_notif_copies cover_copies = new();
 
   always @(posedge clk) begin
-    if (!rst && !flush && retire) cover_copies.sample(copies_q + 8'(sent), hotplug);
+    cover_copies.sample(!rst && !flush && retire, copies_q + 8'(sent), hotplug);
   end
 
   // Acknowledgements that retire nothing

@@ -21,9 +21,9 @@ module hu_cov_usb3
   logic [10:0] data_bytes_q;
   logic [10:0] data_bytes;
 
-  covergroup cg_usb3_item with function sample (bit dir, logic [3:0] kind);
-    cp_dir: coverpoint dir {bins in_ = {In}; bins out = {Out};}
-    cp_kind: coverpoint kind {
+  covergroup cg_usb3_item with function sample (bit valid, bit dir, logic [3:0] kind);
+    cp_dir: coverpoint dir iff (valid) {bins in_ = {In}; bins out = {Out};}
+    cp_kind: coverpoint kind iff (valid) {
       bins lfps = {U3Lfps};
       bins ordered_set = {U3OrdSet};
       bins link_command = {U3LinkCmd};
@@ -32,12 +32,12 @@ module hu_cov_usb3
       bins nullified_dph = {U3NullDph};
       bins pm = {U3Pm};
     }
-    x_dir_kind: cross cp_dir, cp_kind;
+    x_dir_kind: cross cp_dir, cp_kind iff (valid);
   endgroup
 
   // Whole data packet bytes, DPH and CRC included
-  covergroup cg_usb3_data_size with function sample (logic [10:0] size);
-    cp_size: coverpoint size {
+  covergroup cg_usb3_data_size with function sample (bit valid, logic [10:0] size);
+    cp_size: coverpoint size iff (valid) {
       bins size_17 = {17};
       bins size_256 = {256};
       bins size_257 = {257};
@@ -57,9 +57,9 @@ module hu_cov_usb3
   end
 
   always @(posedge clk) begin
-    if (!rst && in_take && in_sop) cover_item.sample(In, in_kind);
-    if (!rst && out_take && out_sop) cover_item.sample(Out, out_kind);
-    if (!rst && in_take && in_eop && in_kind == U3DataStart) cover_size.sample(data_bytes);
+    cover_item.sample(!rst && in_take && in_sop, In, in_kind);
+    cover_item.sample(!rst && out_take && out_sop, Out, out_kind);
+    cover_size.sample(!rst && in_take && in_eop && in_kind == U3DataStart, data_bytes);
   end
 
   c_remote_termination :

@@ -177,9 +177,10 @@ def cover_points(merged):
                 name = fields.get("h", "")
             else:
                 continue
-            key = (os.path.relpath(os.path.join(ROOT, fields.get("f", "")), ROOT),
-                   int(fields.get("l", 0)), name)
-            points[key] = points.get(key, 0) + int(match.group(2))
+            # Names are unique within a cover file, so the line is only shown
+            key = (os.path.relpath(os.path.join(ROOT, fields.get("f", "")), ROOT), name)
+            line, count = points.get(key, (int(fields.get("l", 0)), 0))
+            points[key] = (line, count + int(match.group(2)))
     return points
 
 
@@ -293,9 +294,10 @@ def main():
                 f"{totals[2]:5d}/{totals[3]:<5d} {percent(*totals[2:]):5.1f}%")
 
     points = cover_points(merged)
-    missed = [key for key, count in points.items() if count == 0]
+    missed = sorted((path, line, name) for (path, name), (line, count) in points.items()
+                    if count == 0)
     with open(os.path.join(out, "cover_points.txt"), "w") as handle:
-        for (path, line, name), count in sorted(points.items()):
+        for (path, name), (line, count) in sorted(points.items()):
             handle.write(f"{count:10d}  {path}:{line}  {name}\n")
 
     print(f"\nLine and branch coverage from {len(data)} passing tests "
@@ -303,7 +305,7 @@ def main():
     print("\n".join(rows))
     print(f"cover points hit: {len(points) - len(missed)} of {len(points)} "
           f"(counts in {os.path.join(out, 'cover_points.txt')})")
-    for path, line, name in sorted(missed):
+    for path, line, name in missed:
         print(f"  not hit: {path}:{line} {name}")
     if known:
         print(f"known issues failing, not counted: {' '.join(sorted(known))}")
