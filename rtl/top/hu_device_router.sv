@@ -116,8 +116,16 @@ module hu_device_router
   logic [NumP-1:0] lane_disable;
   adp_ctl_t proto_ctl[NumX];
   logic [NumX-1:0] proto_remote_term;
+  logic [NumX-1:0] proto_empty;
   logic [7:0] adp_up;
   logic clear;
+
+  // Store status, read only by the bound checker of the top
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic sleep_idle;
+  logic stores_clear;
+  logic credits_clear;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Port 0
   assign lane_rx[0].valid = p0_rx_valid;
@@ -217,7 +225,8 @@ module hu_device_router
       .ctl        (proto_ctl[0]),
       .adp_up     (adp_up),
       .remote_term(proto_remote_term[0]),
-      .cnt        (proto_cnt[0])
+      .cnt        (proto_cnt[0]),
+      .empty      (proto_empty[0])
   );
 
   hu_core #(
@@ -239,10 +248,15 @@ module hu_device_router
       .proto_cnt        (proto_cnt),
       .proto_ctl        (proto_ctl),
       .proto_remote_term(proto_remote_term),
+      .proto_empty      (proto_empty),
       .adp_up           (adp_up),
       .clear            (clear),
       .wake             (wake),
-      .sleep_ready      (sleep_ready)
+      .usb3_activity    (u0_in_valid),
+      .sleep_ready      (sleep_ready),
+      .sleep_idle       (sleep_idle),
+      .stores_clear     (stores_clear),
+      .credits_clear    (credits_clear)
   );
 
 endmodule
