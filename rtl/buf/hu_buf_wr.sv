@@ -85,6 +85,7 @@ module hu_buf_wr #(
   beat_t                 head_data;
 
   // Classification and the packet being written
+  logic                  sop_path_ok;
   logic                  stall;
   logic                  pkt_keep;
   cell_t                 pkt_cell;
@@ -147,60 +148,56 @@ module hu_buf_wr #(
   // Classification of a first beat
 
   assign sop_queue = IsCtl ? queue_t'(head_desc.out_adp) : queue_t'(head_desc.in_hopid);
+  assign sop_path_ok = path_valid[sop_queue] && !(detach && (pev_queue == sop_queue));
 
   if (IsLane) begin : g_lane_class
-    logic                 reserve_ok;
-    logic                 nfc_room;
-    logic                 shared_ok;
-    logic [NumQueues-1:0] path_ok;
-    logic [NumQueues-1:0] room;
-    logic [NumQueues-1:0] shared_only;
+    logic reserve_ok;
+    logic nfc_room;
+    logic ded_room;
+    logic shared_room;
+    logic [NumQueues-1:0] below_pca;
 
-    // The HopID of the beat arrives late in the cycle, so the outcome for
-    // every queue is formed from registers first and the HopID only selects
-    // a bit of each result.
+    // Every queue is compared with its allocation before the HopID of the
+    // beat arrives, which is late in the cycle, so only a bit select follows.
+    always_comb begin
+      for (int q = 0; q < NumQueues; q++) below_pca[q] = occ[q] < occ_t'(pca[q]);
+    end
+
+    // Cells left for the HopID 0 reserve stay out of reach of other paths
     assign reserve_ok = (32'(free_count) + 32'(occ[0])) > NfcCells;
-    assign nfc_room   = (32'(occ[0]) < NfcCells) && (free_count != '0);
-    assign shared_ok  = (32'(shared_used) < PoolCells) && reserve_ok;
+    assign nfc_room = (32'(occ[0]) < NfcCells) && (free_count != '0);
+    assign ded_room = below_pca[sop_queue] && reserve_ok;
+    assign shared_room = path_ise[sop_queue] && (32'(shared_used) < PoolCells) && reserve_ok;
 
     always_comb begin
-      for (int q = 0; q < NumQueues; q++) begin
-        logic below_pca;
-        below_pca  = occ[q] < occ_t'(pca[q]);
-        path_ok[q] = path_valid[q] && !(detach && (pev_queue == queue_t'(q)));
-        if (q == 0) begin
-          room[q] = nfc_room;
-          shared_only[q] = 1'b0;
-        end else begin
-          room[q] = (below_pca && reserve_ok) || (path_ise[q] && shared_ok);
-          shared_only[q] = !(below_pca && reserve_ok) && path_ise[q] && shared_ok;
-        end
+      admit = 1'b0;
+      admit_shared = 1'b0;
+      drop_nopath = 1'b0;
+      if (head_valid && head_sop) begin
+        if (!sop_path_ok) drop_nopath = 1'b1;
+        else if (sop_queue == '0) admit = nfc_room;
+        else if (ded_room) admit = 1'b1;
+        else if (shared_room) {admit, admit_shared} = 2'b11;
       end
     end
 
-    assign admit = head_valid && head_sop && path_ok[sop_queue] && room[sop_queue];
-    assign admit_shared = head_valid && head_sop && path_ok[sop_queue] && shared_only[sop_queue];
-    assign drop_nopath = head_valid && head_sop && !path_ok[sop_queue];
-    assign drop_overflow = head_valid && head_sop && path_ok[sop_queue] && !room[sop_queue];
+    assign drop_overflow = head_valid && head_sop && sop_path_ok && !admit;
     assign stall = 1'b0;
   end else if (IsCtl) begin : g_ctl_class
     logic unused_path;
 
-    assign unused_path = (^path_valid) ^ detach ^ (^pev_queue) ^ (^path_ise) ^ (^shared_used) ^
-        (^occ[0]) ^ (^pca[0]);
+    assign unused_path = sop_path_ok ^ (^path_ise) ^ (^shared_used) ^ (^occ[0]) ^ (^pca[0]);
     assign admit = head_valid && head_sop && (free_count != '0);
     assign admit_shared = 1'b0;
     assign drop_nopath = 1'b0;
     assign drop_overflow = 1'b0;
     assign stall = head_valid && head_sop && !admit;
   end else begin : g_proto_class
-    logic sop_path_ok;
     logic room;
     logic unused_ise;
 
     assign unused_ise = (^path_ise) ^ (^shared_used);
 
-    assign sop_path_ok = path_valid[sop_queue] && !(detach && (pev_queue == sop_queue));
     assign room = (free_count != '0) &&
         ((sop_queue == '0) || (occ[sop_queue] < occ_t'(pca[sop_queue])));
     assign admit = head_valid && head_sop && sop_path_ok && room;
