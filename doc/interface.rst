@@ -673,7 +673,10 @@ and no events are emitted.
 When a path is removed, its buffer detaches the queue in one cycle and frees
 the detached cells in the background, one per cycle. A packet already being
 read finishes. Each freed packet is counted as NoPath at the buffer's
-adapter and its credit is returned.
+adapter and its credit is returned. The walker does not wait for no-path
+drops. When a free and a drop fall in one cycle, the second NoPath count
+is held in a backlog of up to 255 and given in the next cycle that has
+neither.
 
 Each buffer drives ``empty`` high when every cell of its store is free, no
 detached cell waits for the walker and no packet is being written or read.
