@@ -276,7 +276,16 @@ module hu_xbar_sched
   logic p_last;
   xp_t p_src;
   hopid_t p_queue;
-  logic [3:0] p_weight;
+  served_t p_served;
+  flow_t p_start;
+
+  // Weight turn of each candidate in the picked group, worked out beside the
+  // find-first so that only the one-hot select follows it
+  flow_t s_cur;
+  served_t s_served;
+  flow_t c_flow[GroupW];
+  served_t c_served[GroupW];
+  flow_t c_start[GroupW];
   logic slot_free;
   logic [SlotBits-1:0] slot_new;
 
@@ -305,7 +314,6 @@ module hu_xbar_sched
     p_index = '0;
     p_src = '0;
     p_queue = '0;
-    p_weight = '0;
     p_last = 1'b0;
     for (int j = 0; j < GroupW; j++) begin
       p_index |= ingroup_t'(j) & {InGroupBits{p_onehot[j]}};
@@ -316,11 +324,33 @@ module hu_xbar_sched
         hit = (s_group == group_t'(g)) && p_onehot[j];
         p_src |= fsrc[g*GroupW+j] & {XpBits{hit}};
         p_queue |= fqueue[g*GroupW+j] & {$bits(hopid_t) {hit}};
-        p_weight |= fweight[g*GroupW+j] & {4{hit}};
         p_last |= cnt_one[g*GroupW+j] && hit;
       end
     end
     p_flow = (Groups > 1) ? flow_t'({s_group, p_index}) : flow_t'(p_index);
+
+    s_cur = '0;
+    s_served = '0;
+    for (int p = 0; p < Levels; p++) begin
+      s_cur |= cur[p] & {FlowBits{s_level == level_t'(p)}};
+      s_served |= served[p] & {ServedBits{s_level == level_t'(p)}};
+    end
+    p_served = '0;
+    p_start  = '0;
+    for (int j = 0; j < GroupW; j++) begin
+      logic [3:0] weight;
+      served_t turn;
+      weight = '0;
+      for (int g = 0; g < Groups; g++) weight |= fweight[g*GroupW+j] & {4{s_group == group_t'(g)}};
+      turn = weight_eff(weight);
+      c_flow[j] = (Groups > 1) ? flow_t'({s_group, ingroup_t'(j)}) : flow_t'(j);
+      // a flow picked again after its turn ran out starts a new turn
+      c_served[j] = ((c_flow[j] == s_cur) && (s_served < turn)) ? s_served + served_t'(1) :
+          served_t'(1);
+      c_start[j] = (c_served[j] < turn) ? c_flow[j] : flow_t'(c_flow[j] + flow_t'(1));
+      p_served |= c_served[j] & {ServedBits{p_onehot[j]}};
+      p_start |= c_start[j] & {FlowBits{p_onehot[j]}};
+    end
     p_ok = |(p_onehot & p_fresh) && slot_free &&
         (discard || (!hold && (room >= room_t'(MaxIntBeats))));
     p_commit = s_valid && p_found && p_ok;
@@ -503,15 +533,9 @@ module hu_xbar_sched
     end else begin
       for (int p = 0; p < Levels; p++) begin
         if (p_commit && (s_level == level_t'(p))) begin
-          served_t next_served;
-          served_t next_w;
-          next_w = weight_eff(p_weight);
-          // a flow picked again after its turn ran out starts a new turn
-          next_served = ((p_flow == cur[p]) && (served[p] < next_w)) ? served[p] + served_t'(1) :
-              served_t'(1);
           cur[p] <= p_flow;
-          served[p] <= next_served;
-          start[p] <= (next_served < next_w) ? p_flow : flow_t'(p_flow + flow_t'(1));
+          served[p] <= p_served;
+          start[p] <= p_start;
         end else if (drain_rollback && (drain_level == level_t'(p)) &&
                      (drain_flow == cur[p]) && (served[p] != '0)) begin
           served[p] <= served[p] - served_t'(1);
