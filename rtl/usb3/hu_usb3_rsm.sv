@@ -109,6 +109,7 @@ module hu_usb3_rsm
   logic flush_pending;
   logic [5:0] flush_bytes;
   logic can_write;
+  logic room_q;
   logic is_data_pdf;
   logic is_item_pdf;
   logic start_bad;
@@ -145,10 +146,13 @@ module hu_usb3_rsm
   logic [6:0] n_pkt_segs;
   logic [6:0] segs_now;
   logic [6:0] framing_add;
+  logic [6:0] framing_add_q;
   logic [7:0] framing_owed;
 
   // reader
   logic re;
+  // A copy of the read pointer drives the macro addresses alone
+  logic [PtrBits-2:0] rd_addr;
   logic [BeatBits+SideBits-1:0] store_rdata;
   logic unused_side;
   logic f_valid;
@@ -213,7 +217,15 @@ module hu_usb3_rsm
   // Writer
 
   assign used = wr_ptr - rd_ptr;
-  assign can_write = (used <= ptr_t'(StoreBeats - 2)) && !clear;
+  // Room is judged from the previous cycle's fill, one entry short, to keep
+  // the pointer subtraction off the writer's path. The fill grows by at most
+  // one a cycle, so two entries are still free for a trailing half beat.
+  always_ff @(posedge clk) begin
+    if (rst || clear) room_q <= 1'b0;
+    else room_q <= (used <= ptr_t'(StoreBeats - 3));
+  end
+
+  assign can_write = room_q && !clear;
   assign step = head_valid && !flush_pending && !abort && (drop_this || can_write) && !clear;
   assign head_pop = step;
 
@@ -472,7 +484,7 @@ module hu_usb3_rsm
       .waddr(store_waddr_q),
       .wdata({SideBits'(side_wdata_q), store_wdata_q}),
       .re   (re),
-      .raddr(rd_ptr[PtrBits-2:0]),
+      .raddr(rd_addr),
       .rdata(store_rdata)
   );
 
@@ -485,8 +497,13 @@ module hu_usb3_rsm
 
   // Framing counts can come several at once, and leave one per cycle.
   always_ff @(posedge clk) begin
-    if (rst) framing_owed <= '0;
-    else framing_owed <= framing_owed + 8'(framing_add) - 8'(framing_owed != '0);
+    if (rst) begin
+      framing_add_q <= '0;
+      framing_owed  <= '0;
+    end else begin
+      framing_add_q <= framing_add;
+      framing_owed  <= framing_owed + 8'(framing_add_q) - 8'(framing_owed != '0);
+    end
   end
 
   assign drop_framing = (framing_owed != '0);
@@ -511,9 +528,11 @@ module hu_usb3_rsm
   always_ff @(posedge clk) begin
     if (rst || clear) begin
       rd_ptr  <= '0;
+      rd_addr <= '0;
       f_valid <= 1'b0;
     end else begin
       if (re) rd_ptr <= rd_ptr + 1'b1;
+      if (re) rd_addr <= rd_addr + 1'b1;
       f_valid <= re;
     end
   end

@@ -316,8 +316,9 @@ module hu_usb3_seg
 
   assign next_avail = next_valid || info_pending;
   assign next_cur = next_valid ? next_item : info_rdata;
-  assign next_take = next_avail && (!r_busy || (issue && issue_last)) && !clear;
-  assign info_re = (items != '0) && (!next_avail || next_take) && !clear;
+  // A clear resets every register these steer, so they leave it out
+  assign next_take = next_avail && (!r_busy || (issue && issue_last));
+  assign info_re = (items != '0) && (!next_avail || next_take);
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
@@ -344,7 +345,7 @@ module hu_usb3_seg
   // beats. A split item sends its Start from beat 0 and then one End beat
   // per slot from the halves of beats k and k+1.
   assign space = (out_count + 3'(f_valid)) < 3'(OutDepth);
-  assign issue = r_busy && space && !clear;
+  assign issue = r_busy && space;
   assign issue_last = r_at_last;
   assign issue_read = issue && (r_slot < r_beats);
   assign issue_addr = rd_ptr[AddrBits-1:0] + AddrBits'(r_slot);
