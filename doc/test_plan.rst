@@ -265,7 +265,9 @@ The target fails when any of these holds:
 * a rule in ``dv/cov/exclusions`` has no reason or matches no line.
 
 With ``--only`` the script runs a part of the suite, and then only a failing
-test fails the run. Code is excluded only where it can never run in
+test fails the run. ``--report-only`` merges and reports the data of the
+tests that passed in an earlier run in the same ``--out`` folder, for
+example after a run was stopped. Code is excluded only where it can never run in
 simulation (constant functions, tie-offs, assertion-only code), and the
 reason stands beside each rule.
 

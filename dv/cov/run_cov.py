@@ -197,6 +197,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800, help="seconds for one test")
     parser.add_argument("--build-timeout", type=int, default=5400, help="seconds for one build step")
     parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--report-only", action="store_true",
+                        help="merge and report the data files of an earlier run in --out")
     args = parser.parse_args()
 
     started = time.time()
@@ -225,8 +227,19 @@ def main():
                                    "files": test["files"], "tests": []})
         group["tests"].append(test)
 
-    print(f"run_cov: {len(tests)} tests in {len(groups)} builds")
     failed, known, data = [], [], []
+    if args.report_only:
+        groups = {}
+        for test in tests:
+            dat = os.path.join(out, "dat", test["name"] + ".dat")
+            log_path = os.path.join(out, "log", test["name"] + ".log")
+            if os.path.exists(dat) and os.path.exists(log_path):
+                with open(log_path, errors="replace") as log:
+                    if any(line.startswith(PASS_MARK) for line in log):
+                        data.append(dat)
+        print(f"run_cov: data of {len(data)} of {len(tests)} tests that passed in an earlier run")
+    else:
+        print(f"run_cov: {len(tests)} tests in {len(groups)} builds")
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         builds = {pool.submit(build, g, out, config, args.build_jobs, args.build_timeout): g
                   for g in groups.values()}
@@ -314,7 +327,8 @@ def main():
     for entry in failed:
         print(f"run_cov: FAIL {entry}")
     print(f"run time {time.time() - started:.0f} s")
-    print(f"coverage: {len(data)} passed, {len(tests) - len(data) - len(known)} failed")
+    if not args.report_only:
+        print(f"coverage: {len(data)} passed, {len(tests) - len(data) - len(known)} failed")
 
     # A partial run checks its tests only, as its figures cannot reach the target
     if failed or (full_run and (below or missed or not points)):
