@@ -25,6 +25,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 
+# Repair hold with some room, since extraction after routing moved a
+# register's own feedback path 1 ps under hold at the fast corner
+export HOLD_SLACK_MARGIN = 20
+
 # Hooks
 export POST_FLOORPLAN_TCL = $(PNR_DIR)/time_reset.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl
