@@ -145,8 +145,8 @@ module hu_path_tab #(
   hopid_t            s2_hopid_q;
   logic        [1:0] s2_mask_q;
   path_entry_t       s2_wdata_q;
-  logic              s2_written;
-  logic              s2_valid;
+  logic              s2_written_q;
+  logic              s2_valid_q;
   logic              s2_bypass_q;
   logic              s2_hop0_q;
   hop_vec_t          s2_select_q;
@@ -230,21 +230,24 @@ module hu_path_tab #(
   logic        walk_s2_q;
   hopid_t      walk_s2_hopid_q;
   logic        walk_s2_lookup_q;
-  logic        walk_s2_valid;
-  logic        walk_s2_written;
+  logic        walk_s2_valid_q;
+  logic        walk_s2_written_q;
   logic        walk_s2_bypass_q;
   hop_vec_t    walk_s2_select_q;
   path_entry_t walk_entry;
 
-  // Written and Valid are picked in stage 2 from the registered HopID, once
-  // the commit or walk clear of the operation ahead has landed in the
-  // vectors, so the late request HopIDs drive no 128-way select. Only the
-  // RAM read still misses that commit, and each request compares its own
-  // HopID with it, because the request valids arrive late.
+  // Written and Valid of the entry are picked from the vectors with the RAM
+  // read, to keep the 128-way selects apart from the merge. The commit or
+  // walk clear of the entry ahead lands at that same edge, so it is bypassed.
+  // Each request's HopID looks up its own bits, because the request valids
+  // arrive late and should only choose among the results.
   localparam int unsigned Sources = 3;
 
-  hopid_t               source_hopid[Sources];
+  hopid_t               source_hopid   [Sources];
+  logic   [Sources-1:0] source_written;
+  logic   [Sources-1:0] source_valid;
   logic   [Sources-1:0] source_same;
+  logic   [        1:0] source_walked;
   logic   [        1:0] source_pick;
 
   assign source_hopid[0] = cfg.wr_hopid;
@@ -254,13 +257,27 @@ module hu_path_tab #(
 
   always_comb begin
     for (int i = 0; i < Sources; i++) begin
-      source_same[i] = commit && (commit_hopid == source_hopid[i]);
+      source_written[i] = written_q[source_hopid[i]];
+      source_valid[i]   = valid_q[source_hopid[i]];
+      source_same[i]    = commit && (commit_hopid == source_hopid[i]);
+    end
+  end
+
+  // configuration requests only, as the walk has its own stage
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      source_walked[i] = walk_clear && (walk_s2_hopid_q == source_hopid[i]);
     end
   end
 
   assign same_hopid = |(source_same[1:0] & source_pick);
-  assign s2_written = written_q[s2_hopid_q];
-  assign s2_valid   = valid_q[s2_hopid_q];
+
+  always_ff @(posedge clk) begin
+    s2_written_q <= |((source_written[1:0] | source_same[1:0]) & source_pick);
+    if (same_hopid) s2_valid_q <= merged.dw1.valid;
+    else if (|(source_walked[1:0] & source_pick)) s2_valid_q <= 1'b0;
+    else s2_valid_q <= |(source_valid[1:0] & source_pick);
+  end
 
   // The walk reads HopIDs in rising order, so it never meets its own clear.
   // A commit to the entry it reads is bypassed, as for configuration.
@@ -273,30 +290,29 @@ module hu_path_tab #(
   end
 
   always_ff @(posedge clk) begin
-    walk_s2_hopid_q  <= walk_hopid_q;
-    walk_s2_select_q <= hop_vec_t'(1) << walk_hopid_q;
-    walk_s2_lookup_q <= walk_on_lookup;
-    walk_s2_bypass_q <= source_same[2];
+    walk_s2_hopid_q   <= walk_hopid_q;
+    walk_s2_select_q  <= hop_vec_t'(1) << walk_hopid_q;
+    walk_s2_lookup_q  <= walk_on_lookup;
+    walk_s2_written_q <= source_written[2] || source_same[2];
+    walk_s2_bypass_q  <= source_same[2];
+    walk_s2_valid_q   <= source_same[2] ? merged.dw1.valid : source_valid[2];
   end
-
-  assign walk_s2_written = written_q[walk_s2_hopid_q];
-  assign walk_s2_valid   = valid_q[walk_s2_hopid_q];
 
   always_comb begin
     walk_entry = DefaultEntry;
-    if (walk_s2_written) begin
+    if (walk_s2_written_q) begin
       if (walk_s2_bypass_q) walk_entry = last_entry_q;
       else walk_entry = walk_s2_lookup_q ? look_rdata : cfg_rdata;
     end
-    walk_entry.dw1.valid = walk_s2_valid;
+    walk_entry.dw1.valid = walk_s2_valid_q;
   end
 
   always_comb begin
     current = DefaultEntry;
-    if (s2_written) begin
+    if (s2_written_q) begin
       current = s2_bypass_q ? last_entry_q : cfg_rdata;
     end
-    current.dw1.valid = s2_valid;
+    current.dw1.valid = s2_valid_q;
   end
 
   always_comb begin
@@ -309,7 +325,7 @@ module hu_path_tab #(
   assign commit = (s2_op_q == OpWrite) && !s2_hop0_q;
   assign commit_hopid = s2_hopid_q;
   assign commit_entry = merged;
-  assign walk_clear = walk_s2_q && walk_s2_valid;
+  assign walk_clear = walk_s2_q && walk_s2_valid_q;
 
   // A stored entry is already clean, and Priority follows the Output
   // Adapter, so a change shows in the written DWs alone. Comparing them
