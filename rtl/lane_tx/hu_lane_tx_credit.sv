@@ -207,7 +207,8 @@ module hu_lane_tx_credit
   endfunction
 
   events_t events;
-  entry_t  entry_of[NumHopIds];
+  entry_t entry_of[NumHopIds];
+  entry_t record_entry;
 
   always_comb begin
     events = '{
@@ -257,6 +258,15 @@ module hu_lane_tx_credit
   // update, so the late debit and refund inputs meet only one entry's
   // arithmetic and no 128-way select. The debit's own share is taken on the
   // fast path below.
+  // The record's entry is picked by AND-OR on its registered one-hot, which
+  // keeps the fan-out of crec_q.hopid small.
+  always_comb begin
+    record_entry = '0;
+    for (int h = 0; h < NumHopIds; h++) begin
+      if (crec_hit_q[h]) record_entry = record_entry | entry_of[h];
+    end
+  end
+
   always_comb begin
     for (int k = 0; k < NumEvents; k++) begin
       entry_t picked;
@@ -265,7 +275,7 @@ module hu_lane_tx_credit
       update_t update;
       /* verilator lint_on UNUSEDSIGNAL */
       logic debited;
-      picked   = entry_of[ev_hopid[k]];
+      picked   = (k == EvCrec) ? record_entry : entry_of[ev_hopid[k]];
       update   = entry_update(ev_hopid[k], ev_hopid[k] == crec_q.hopid, picked, events);
       debited  = debit_valid && (debit_hopid == ev_hopid[k]);
       delta[k] = overdraft(picked.credit - credit_t'(debited)) - overdraft(update.credit);
