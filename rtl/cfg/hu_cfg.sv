@@ -3,7 +3,9 @@
 // Router, adapter and counter words come from local registers; path words go
 // to the adapter's path table, which answers reads two cycles after the
 // request. Two DWs of one path entry written by one request are committed
-// together, so traffic never sees half an entry.
+// together, so traffic never sees half an entry. Counter words are read and
+// cleared one cycle after the request, from the stage 1 registers, so the
+// request decode stays out of the counters' paths.
 module hu_cfg
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -81,6 +83,9 @@ module hu_cfg
   logic [$clog2(NumAdp)-1:0] s1_adp_q;
   logic s1_dw_q;
   logic s1_write_q;
+  logic [5:0] s1_cnt_addr_q;
+  logic [NumAdp-1:0] s1_cnt_wr_q;
+  logic s2_cnt_q;
   logic s2_valid_q;
   logic s2_err_q;
   logic s2_path_q;
@@ -255,9 +260,9 @@ module hu_cfg
         .set_valid    (set_valid),
         .set_id       (set_id),
         .set_kind     (set_kind),
-        .wr_valid     (write_ok && (req.req_space == CsCounter) && adp_exists && (adp_index == a)),
-        .wr_addr      (req.req_addr[5:0]),
-        .rd_addr      (req.req_addr[5:0]),
+        .wr_valid     (s1_cnt_wr_q[a]),
+        .wr_addr      (s1_cnt_addr_q),
+        .rd_addr      (s1_cnt_addr_q),
         .rd_data      (cnt_rd[a])
     );
   end
@@ -272,18 +277,27 @@ module hu_cfg
   end
 
   always_ff @(posedge clk) begin
+    for (int a = 0; a < NumAdp; a++) begin
+      if (rst || upstream_loss) s1_cnt_wr_q[a] <= 1'b0;
+      else
+        s1_cnt_wr_q[a] <= write_ok && (req.req_space == CsCounter) && adp_exists &&
+            (adp_index == 3'(a));
+    end
+  end
+
+  always_ff @(posedge clk) begin
     s1_err_q <= !in_range;
     s1_space_q <= req.req_space;
     s1_adp_q <= adp_index;
     s1_dw_q <= req.req_addr[0];
     s1_write_q <= req.req_write;
+    s1_cnt_addr_q <= req.req_addr[5:0];
   end
 
   always_comb begin
     unique case (s1_space_q)
       CsRouter:  local_word = rtr_rd;
       CsAdapter: local_word = adp_rd[s1_adp_q];
-      CsCounter: local_word = cnt_rd[s1_adp_q];
       default:   local_word = '0;
     endcase
   end
@@ -300,6 +314,7 @@ module hu_cfg
   always_ff @(posedge clk) begin
     s2_err_q <= s1_err_q;
     s2_path_q <= (s1_space_q == CsPath) && !s1_write_q;
+    s2_cnt_q <= (s1_space_q == CsCounter) && !s1_write_q && !s1_err_q;
     s2_adp_q <= s1_adp_q;
     s2_dw_q <= s1_dw_q;
     s2_local_q <= (s1_write_q || s1_err_q) ? 32'h0 : local_word;
@@ -322,6 +337,7 @@ module hu_cfg
   always_ff @(posedge clk) begin
     req.resp_err <= s2_err_q || path_missing;
     if (s2_path_q && !s2_err_q) req.resp_rdata <= s2_dw_q ? path_word.dw1 : path_word.dw0;
+    else if (s2_cnt_q) req.resp_rdata <= cnt_rd[s2_adp_q];
     else req.resp_rdata <= s2_local_q;
   end
 

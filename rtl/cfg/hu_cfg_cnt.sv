@@ -1,6 +1,8 @@
 // Counters space of one adapter: eight error counters and eight counter
 // sets, 32-bit and saturating. A write of any value clears a counter, and an
-// increment in the same cycle is kept on top of the clear.
+// increment in the same cycle is kept on top of the clear. Each counter keeps
+// a registered flag that its bits 31:2 are all ones, so saturation never
+// waits for a 30-bit compare.
 module hu_cfg_cnt
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -32,7 +34,9 @@ module hu_cfg_cnt
   // picks the incremented upper bits. We build that increment byte by byte,
   // each byte carrying in when the bits below it are all ones, because
   // synthesis flattened a 30-bit carry lookahead into one ripple chain.
-  function automatic logic [31:0] sat_add(input logic [31:0] value, input logic [1:0] step);
+  // top_ones is the registered flag for value[31:2] all ones.
+  function automatic logic [31:0] sat_add(input logic [31:0] value, input logic [1:0] step,
+                                          input logic top_ones);
     logic [      2:0] low;
     logic [     31:2] high;
     logic [Bytes-1:0] ones;
@@ -48,13 +52,25 @@ module hu_cfg_cnt
     end
     low = 3'(value[1:0]) + 3'(step);
     if (!low[2]) return {value[31:2], low[1:0]};
-    if (&value[31:2]) return 32'hFFFF_FFFF;
+    if (top_ones) return 32'hFFFF_FFFF;
     return {high, low[1:0]};
+  endfunction
+
+  // The flag after sat_add. A carry out of bits 1:0 sets it when bits 31:2
+  // were one short of all ones, and the compare for that runs beside the add.
+  function automatic logic next_top_ones(input logic [31:0] value, input logic [1:0] step,
+                                         input logic top_ones);
+    logic [2:0] low;
+    low = 3'(value[1:0]) + 3'(step);
+    if (!low[2] || top_ones) return top_ones;
+    return (&value[31:3]) && !value[2];
   endfunction
 
   if (Present) begin : g_counters
     logic [31:0] err_q[NumErrCnt];
     logic [31:0] set_q[CntSets][SetKinds];
+    logic err_top_q[NumErrCnt];
+    logic set_top_q[CntSets][SetKinds];
     logic [1:0] err_step[NumErrCnt];
     logic [1:0] set_step[CntSets][SetKinds];
 
@@ -77,11 +93,19 @@ module hu_cfg_cnt
 
     always_ff @(posedge clk) begin
       if (rst || upstream_loss) begin
-        for (int e = 0; e < NumErrCnt; e++) err_q[e] <= '0;
+        for (int e = 0; e < NumErrCnt; e++) begin
+          err_q[e] <= '0;
+          err_top_q[e] <= 1'b0;
+        end
       end else begin
         for (int e = 0; e < NumErrCnt; e++) begin
-          if (wr_valid && (wr_addr == 6'(e))) err_q[e] <= 32'(err_step[e]);
-          else err_q[e] <= sat_add(err_q[e], err_step[e]);
+          if (wr_valid && (wr_addr == 6'(e))) begin
+            err_q[e] <= 32'(err_step[e]);
+            err_top_q[e] <= 1'b0;
+          end else begin
+            err_q[e] <= sat_add(err_q[e], err_step[e], err_top_q[e]);
+            err_top_q[e] <= next_top_ones(err_q[e], err_step[e], err_top_q[e]);
+          end
         end
       end
     end
@@ -89,14 +113,21 @@ module hu_cfg_cnt
     always_ff @(posedge clk) begin
       if (rst || upstream_loss) begin
         for (int n = 0; n < CntSets; n++) begin
-          for (int k = 0; k < SetKinds; k++) set_q[n][k] <= '0;
+          for (int k = 0; k < SetKinds; k++) begin
+            set_q[n][k] <= '0;
+            set_top_q[n][k] <= 1'b0;
+          end
         end
       end else begin
         for (int n = 0; n < CntSets; n++) begin
           for (int k = 0; k < SetKinds; k++) begin
-            if (wr_valid && (wr_addr == 6'(int'(CntErrDws) + CntSetDws * n + k)))
+            if (wr_valid && (wr_addr == 6'(int'(CntErrDws) + CntSetDws * n + k))) begin
               set_q[n][k] <= 32'(set_step[n][k]);
-            else set_q[n][k] <= sat_add(set_q[n][k], set_step[n][k]);
+              set_top_q[n][k] <= 1'b0;
+            end else begin
+              set_q[n][k] <= sat_add(set_q[n][k], set_step[n][k], set_top_q[n][k]);
+              set_top_q[n][k] <= next_top_ones(set_q[n][k], set_step[n][k], set_top_q[n][k]);
+            end
           end
         end
       end

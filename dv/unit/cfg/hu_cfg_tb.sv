@@ -718,7 +718,9 @@ module hu_cfg_tb
         write_run(3, 3, 8, data);
       end
       begin
-        // The write is accepted on the first edge after it is driven
+        // The write is accepted on the first edge after it is driven, and
+        // the clear lands one cycle later, with the increments
+        @(posedge clk);
         drv_set_valid[9] <= 1'b1;
         drv_set_id[9] <= 11'd0;
         drv_set_kind[9] <= SetPackets;
@@ -749,14 +751,17 @@ module hu_cfg_tb
     check_read(3, 0, 0, 8, "three sources at once");
 
     // Saturation: the counter is preset near the top through the hierarchy,
-    // since counting up to it would take 2^32 events
+    // since counting up to it would take 2^32 events. The preset keeps bits
+    // 31:2 short of all ones, so the counter's own flag for them stays right.
     @(posedge clk);
-    dut.g_adp[0].u_cnt.g_counters.err_q[7] = 32'hFFFF_FFFD;
+    dut.g_adp[0].u_cnt.g_counters.err_q[7] = 32'hFFFF_FFF9;
     drv_err[0] <= 8'h80;
     drv_err[1] <= 8'h80;
     drv_err[2] <= 8'h80;
     @(posedge clk);
     drv_err[2] <= 8'h00;
+    @(posedge clk);
+    drv_err[2] <= 8'h80;
     @(posedge clk);
     counters_idle();
     @(posedge clk);
