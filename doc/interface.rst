@@ -569,8 +569,9 @@ and complete. It discards such a head packet, counts it as Poisoned and
 returns its cell. On a refusal the egress refunds the credit.
 
 Each egress flow belongs to one path. The first path that becomes valid
-with a given Output Adapter and Output HopID owns the flow, and a later
-valid path with the same pair is a connection manager error. Packets of
+with a given Output Adapter and Output HopID owns the flow (of two set up
+in the same cycle, the one at the higher crossbar port), and a later valid
+path with the same pair is a connection manager error. Packets of
 such a path are strays. No flow counts them, so they take no credit and no
 room in the output buffer. The crossbar keeps a count of strays for each
 queue of the ingress, and the ingress asks for them itself with the discard

@@ -475,8 +475,6 @@ module hu_xbar_sched
         reset_count = 1'b0;
 
         if (!static_flow(f)) begin
-          logic claimed;
-          claimed = 1'b0;
           for (int unsigned i = 0; i < NumXp; i++) begin
             logic old_hit;
             logic new_hit;
@@ -495,8 +493,7 @@ module hu_xbar_sched
               fvalid[f] <= 1'b0;
               reset_count = 1'b1;
             end
-            if (new_hit && (own || (!fvalid[f] && !claimed))) begin
-              claimed = 1'b1;
+            if (new_hit && (own || !fvalid[f])) begin
               fvalid[f] <= 1'b1;
               fsrc[f] <= xp_t'(i);
               fqueue[f] <= pv_hopid[i];
