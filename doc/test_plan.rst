@@ -142,10 +142,58 @@ allocation).
      - device
      - unplug during a Start-Middle-End sequence with a notification outstanding
      - listed
-   * - ``dev.sleep``
+   * - ``dev.sleep``, ``dev.dev_sleep``
      - device
      - Sleep entry with buffers empty, wake
      - listed
+   * - ``dev.dev_enum``
+     - device
+     - enumeration through the upstream lane, every router and adapter register read, then traffic between the downstream ports at 70% transmit ready
+     - listed
+   * - ``dev.dev_loss``, ``dev.dev_loss_s*``, ``dev.dev_loss_stalled``, ``dev.dev_loss_held_eop``
+     - device
+     - upstream loss in mid-traffic at 30% (or 0%) downstream transmit ready. No packet of the old traffic leaves a downstream port intact after the loss cycle, except one whose eop beat was already presented and waiting for ready in that cycle, which must then leave unchanged. ``dev_loss_held_eop`` forces that case on port 1. ``lr_req`` on both ports within 300 cycles, no cell held at their resync, every register at reset when the upstream port returns
+     - listed
+   * - ``dev.loss_target``
+     - device
+     - traffic on every adapter, a Start and two Middles of a USB3 data packet at the reassembly and an unacknowledged notification, then upstream loss. The test reports the first cycles after the loss in which ``u_state_chk.stores_clear`` and ``u_state_chk.disconnect_clear`` are high, and fails if ``disconnect_clear`` is not high within 300 cycles
+     - listed
+   * - ``dev.loss_unplug``, ``dev.loss_unplug_queued``
+     - device
+     - both downstream ports unplugged in the cycle of upstream loss, or three cycles ahead of it so that their events are queued. No Hot Plug Event from before the loss reaches the CM after it, and each port raises one plug event when it returns
+     - listed
+   * - ``dev.sleep_busy``
+     - device
+     - Sleep set while the ingress buffer and the output buffer of port 2 hold packets. ``u_state_chk.sleep_idle`` rises only after the last packet has left, ``sleep_ready`` rises exactly two cycles after it, and no beat leaves a downstream port after that
+     - listed
+   * - ``dev.sleep_cancel``
+     - device
+     - Sleep set and cleared again before the stores empty. The router stays Enumerated and Sleep Ready never rises
+     - listed
+   * - ``dev.sleep_loss``
+     - device
+     - upstream loss in Sleep. ``sleep_ready`` falls in the second cycle after the first cycle in which ``p0_link_up`` is low, and the wake pin is ignored afterwards
+     - listed
+   * - ``dev.wake_access``
+     - device
+     - a Read Request of ROUTER_CS_0 to 7 whose first beat arrives in the first cycle after the wake pulse, answered with state 1
+     - listed
+   * - ``dev.wake_pin``, ``dev.wake_plug*``, ``dev.wake_unplug*``, ``dev.wake_usb3*``
+     - device
+     - each wake source in Sleep, with its enable bit set (``sleep_ready`` falls one cycle after the event, two for a plug or unplug) and with it clear (the router stays in Sleep until the wake pin). A plug or unplug in Sleep raises its Hot Plug Event either way
+     - listed
+   * - ``dev.pca_lower``
+     - device
+     - Path Credits Allocated lowered on a path whose packets wait for a held port. The queued packets are flushed and counted, the partner's credit view never exceeds the new allocation, and packets in equal packets out plus counted drops
+     - listed
+   * - ``dev.walk_reads``
+     - device
+     - 60-DW reads of a path table one after another while the unplug walk clears it. Valid never comes back, a read issued 132 cycles or more after the unplug finds every entry invalid (the walk's 128 cycles, which reads do not extend, and four for the link unit to see the link go down), and only Valid is cleared
+     - listed
+   * - Two paths to one output HopID
+     - device
+     - two paths with the same Output HopID on one egress adapter, then removal of either one
+     - planned
    * - ``dev.counter_sets``
      - device
      - every counter set field against the reference model
@@ -265,7 +313,9 @@ The target fails when any of these holds:
 * a rule in ``dv/cov/exclusions`` has no reason or matches no line.
 
 With ``--only`` the script runs a part of the suite, and then only a failing
-test fails the run. Code is excluded only where it can never run in
+test fails the run. ``--report-only`` merges and reports the data of the
+tests that passed in an earlier run in the same ``--out`` folder, for
+example after a run was stopped. Code is excluded only where it can never run in
 simulation (constant functions, tie-offs, assertion-only code), and the
 reason stands beside each rule.
 
@@ -368,7 +418,10 @@ instances and tests.
 
 Verilator ignores ``binsof`` and returns 0 from ``get_coverage()``, so the
 crosses hold only bins that can all be reached and the report reads the
-bins from the coverage data.
+bins from the coverage data. Every covergroup is sampled in every cycle
+with a valid flag, and each coverpoint and cross has ``iff (valid)``. We do
+this because Verilator writes garbage counts for a covergroup whose
+``sample()`` call is folded away as dead code in one of its instances.
 
 
 Protocol models

@@ -177,9 +177,10 @@ def cover_points(merged):
                 name = fields.get("h", "")
             else:
                 continue
-            key = (os.path.relpath(os.path.join(ROOT, fields.get("f", "")), ROOT),
-                   int(fields.get("l", 0)), name)
-            points[key] = points.get(key, 0) + int(match.group(2))
+            # Names are unique within a cover file, so the line is only shown
+            key = (os.path.relpath(os.path.join(ROOT, fields.get("f", "")), ROOT), name)
+            line, count = points.get(key, (int(fields.get("l", 0)), 0))
+            points[key] = (line, count + int(match.group(2)))
     return points
 
 
@@ -196,6 +197,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800, help="seconds for one test")
     parser.add_argument("--build-timeout", type=int, default=5400, help="seconds for one build step")
     parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--report-only", action="store_true",
+                        help="merge and report the data files of an earlier run in --out")
     args = parser.parse_args()
 
     started = time.time()
@@ -224,8 +227,19 @@ def main():
                                    "files": test["files"], "tests": []})
         group["tests"].append(test)
 
-    print(f"run_cov: {len(tests)} tests in {len(groups)} builds")
     failed, known, data = [], [], []
+    if args.report_only:
+        groups = {}
+        for test in tests:
+            dat = os.path.join(out, "dat", test["name"] + ".dat")
+            log_path = os.path.join(out, "log", test["name"] + ".log")
+            if os.path.exists(dat) and os.path.exists(log_path):
+                with open(log_path, errors="replace") as log:
+                    if any(line.startswith(PASS_MARK) for line in log):
+                        data.append(dat)
+        print(f"run_cov: data of {len(data)} of {len(tests)} tests that passed in an earlier run")
+    else:
+        print(f"run_cov: {len(tests)} tests in {len(groups)} builds")
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         builds = {pool.submit(build, g, out, config, args.build_jobs, args.build_timeout): g
                   for g in groups.values()}
@@ -293,9 +307,10 @@ def main():
                 f"{totals[2]:5d}/{totals[3]:<5d} {percent(*totals[2:]):5.1f}%")
 
     points = cover_points(merged)
-    missed = [key for key, count in points.items() if count == 0]
+    missed = sorted((path, line, name) for (path, name), (line, count) in points.items()
+                    if count == 0)
     with open(os.path.join(out, "cover_points.txt"), "w") as handle:
-        for (path, line, name), count in sorted(points.items()):
+        for (path, name), (line, count) in sorted(points.items()):
             handle.write(f"{count:10d}  {path}:{line}  {name}\n")
 
     print(f"\nLine and branch coverage from {len(data)} passing tests "
@@ -303,7 +318,7 @@ def main():
     print("\n".join(rows))
     print(f"cover points hit: {len(points) - len(missed)} of {len(points)} "
           f"(counts in {os.path.join(out, 'cover_points.txt')})")
-    for path, line, name in sorted(missed):
+    for path, line, name in missed:
         print(f"  not hit: {path}:{line} {name}")
     if known:
         print(f"known issues failing, not counted: {' '.join(sorted(known))}")
@@ -312,7 +327,8 @@ def main():
     for entry in failed:
         print(f"run_cov: FAIL {entry}")
     print(f"run time {time.time() - started:.0f} s")
-    print(f"coverage: {len(data)} passed, {len(tests) - len(data) - len(known)} failed")
+    if not args.report_only:
+        print(f"coverage: {len(data)} passed, {len(tests) - len(data) - len(known)} failed")
 
     # A partial run checks its tests only, as its figures cannot reach the target
     if failed or (full_run and (below or missed or not points)):
