@@ -85,3 +85,50 @@
     for (int first = 0; first < 256; first += 60)
       cfg_read(SpacePath, Down1, first, (first + 60 > 256) ? 256 - first : 60, values);
   endtask
+
+  // Two paths to Output HopID 20 of adapter 5. The first one set up owns the
+  // flow, and every packet of the other is discarded at adapter 5 and counted
+  // as LinkDiscard. +remove=stray or +remove=owner takes one of them away.
+  task automatic stray_send(ref_pkt packet);
+    packet.in_adp = Up;
+    data_in++;
+    predicted[Down2][CntLinkDiscard]++;
+    lane0.send(packet);
+  endtask
+
+  task automatic send_both(int count, bit stray_valid);
+    for (int i = 0; i < count; i++) begin
+      lane_send(1, data_pkt(4'h9, 10, $urandom_range(256, 1)));
+      if (stray_valid) stray_send(data_pkt(4'h9, 11, $urandom_range(256, 1)));
+      else lane_send(0, data_pkt(4'h9, 11, $urandom_range(256, 1)));
+    end
+    drain();
+  endtask
+
+  task automatic test_shared_output();
+    string remove;
+    if (!$value$plusargs("remove=%s", remove)) remove = "stray";
+    start_all();
+    path_setup(Down1, 10, Down2, 20, 8);
+    repeat (20) @(posedge clk);
+    path_setup(Up, 11, Down2, 20, 8);
+    send_both(30, 1);
+    check_counters(Down2, CntLinkDiscard, CntLinkDiscard);
+
+    if (remove == "owner") begin
+      // The flow stays invalid until a path is set up on it again
+      path_remove(Down1, 10);
+      repeat (100) @(posedge clk);
+      send_both(20, 1);
+      path_setup(Down1, 10, Down2, 20, 8);
+      repeat (20) @(posedge clk);
+      send_both(30, 1);
+    end else begin
+      path_remove(Up, 11);
+      repeat (100) @(posedge clk);
+      send_both(30, 0);
+    end
+    check_counters(Down2, CntLinkDiscard, CntLinkDiscard);
+    check_counters(Up, CntNoPath, CntNoPath);
+    check_balance();
+  endtask

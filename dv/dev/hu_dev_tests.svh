@@ -1265,6 +1265,7 @@
       "loss_unplug": test_loss_unplug();
       "pca_lower": test_pca_lower();
       "walk_reads": test_walk_reads();
+      "shared_output": test_shared_output();
       default: fail($sformatf("no test called %s", name));
     endcase
   endtask
