@@ -253,9 +253,12 @@ Coverage
 ``make coverage`` builds every testbench under Verilator with line, branch
 and user coverage, runs every listed test, and merges the data with
 ``verilator_coverage``. The figures are counted per unit, which is a folder
-of ``rtl/`` (``common`` and ``top`` included), over the lcov output of that
-merge. Checkers in ``rtl/chk`` and the macro models are left out. A line
-counts as hit only when every coverage point on it was hit.
+of ``rtl/`` (``common`` and ``top`` included), from the merged data with
+each point summed over the instances of its module. Checkers in
+``rtl/chk`` and the macro models are left out. A line counts as hit only
+when every coverage point on it was hit. We do not use the lcov file that
+the merge also writes for the figures, because it counts every point once
+per instance and lists line blocks as branches.
 
 The target fails when any of these holds:
 

@@ -129,59 +129,57 @@ def run(test, binary, out, timeout):
 
 # Figures
 
-def unit_figures(info):
-    """Lines and branches hit per unit, from the merged lcov file."""
-    lines = collections.defaultdict(dict)
-    branches = collections.defaultdict(int)
-    branches_hit = collections.defaultdict(int)
-    unit = None
-    with open(info) as handle:
-        for text in handle:
-            text = text.strip()
-            if text.startswith("SF:"):
-                path = os.path.relpath(os.path.join(ROOT, text[3:]), ROOT)
-                parts = path.split(os.sep)
-                counted = path.startswith("rtl/") and not path.startswith(NOT_COUNTED)
-                unit = parts[1] if counted and len(parts) > 2 else None
-                source = path
-            elif unit and text.startswith("DA:"):
-                line, count = text[3:].split(",")[:2]
-                key = (source, int(line))
-                # A line is hit only when every point on it was
-                lines[unit][key] = lines[unit].get(key, True) and int(count) > 0
-            elif unit and text.startswith("BRDA:"):
-                count = text.split(",")[3]
-                branches[unit] += 1
-                branches_hit[unit] += count not in ("-", "0")
-    figures = {}
-    for name in set(lines) | set(branches):
-        figures[name] = (sum(lines[name].values()), len(lines[name]),
-                         branches_hit[name], branches[name])
-    return figures
-
-
-def cover_points(merged):
-    """Cover properties and covergroup bins, summed over their instances."""
-    points = collections.OrderedDict()
+def read_points(merged):
+    """Every point of the merged data, summed over the instances of its module."""
+    points = {}
     pattern = re.compile(r"^C '(.*)' (\d+)$")
     with open(merged, encoding="latin-1") as handle:
         for text in handle:
             match = pattern.match(text.rstrip("\n"))
-            if not match:
-                continue
-            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")
-                          if "\x02" in item)
-            if fields.get("t") == "user":
-                name = fields.get("o", "")
-            elif fields.get("t") == "covergroup":
-                name = fields.get("h", "")
-            else:
-                continue
-            # Names are unique within a cover file, so the line is only shown
-            key = (os.path.relpath(os.path.join(ROOT, fields.get("f", "")), ROOT), name)
-            line, count = points.get(key, (int(fields.get("l", 0)), 0))
-            points[key] = (line, count + int(match.group(2)))
-    return points
+            if match:
+                fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")
+                              if "\x02" in item)
+                fields["f"] = os.path.relpath(os.path.join(ROOT, fields.get("f", "")), ROOT)
+                key = tuple(fields.get(name, "") for name in ("f", "l", "n", "t", "o", "bin"))
+                if key not in points:
+                    points[key] = dict(fields, count=0)
+                points[key]["count"] += int(match.group(2))
+    return points.values()
+
+
+def unit_figures(points):
+    """Lines and branches hit per unit. A line is hit when every point on it was."""
+    lines = collections.defaultdict(dict)
+    branches = collections.defaultdict(lambda: [0, 0])
+    for point in points:
+        path = point["f"]
+        if not path.startswith("rtl/") or path.startswith(NOT_COUNTED) or path.count("/") < 2:
+            continue
+        unit = path.split("/")[1]
+        if point.get("t") == "branch":
+            branches[unit][0] += point["count"] > 0
+            branches[unit][1] += 1
+        if point.get("t") in ("line", "branch"):
+            span = point.get("S") or (point["l"] if point.get("t") == "line" else "")
+            for part in filter(None, span.split(",")):
+                first, _, last = part.partition("-")
+                for line in range(int(first), int(last or first) + 1):
+                    hit = lines[unit].get((path, line), True)
+                    lines[unit][(path, line)] = hit and point["count"] > 0
+    return {unit: (sum(lines[unit].values()), len(lines[unit])) + tuple(branches[unit])
+            for unit in set(lines) | set(branches)}
+
+
+def cover_points(points):
+    """Cover properties and covergroup bins by file and name, which are unique."""
+    covers = {}
+    for point in points:
+        if point.get("t") not in ("user", "covergroup"):
+            continue
+        name = point.get("o") if point["t"] == "user" else point.get("h", "")
+        line, count = covers.get((point["f"], name), (int(point["l"] or 0), 0))
+        covers[(point["f"], name)] = (line, count + point["count"])
+    return covers
 
 
 def percent(hit, total):
@@ -284,7 +282,8 @@ def main():
             print(f"run_cov: {' '.join(command[:2])} failed")
             return 1
 
-    figures = unit_figures(info)
+    points = list(read_points(merged))
+    figures = unit_figures(points)
     full_run = not args.only
     expected = [n for n in sorted(os.listdir("rtl"))
                 if os.path.isdir(os.path.join("rtl", n)) and n not in NOT_UNITS]
@@ -306,7 +305,7 @@ def main():
     rows.append(f"{'total':10s} {totals[0]:5d}/{totals[1]:<5d} {percent(*totals[:2]):5.1f}% "
                 f"{totals[2]:5d}/{totals[3]:<5d} {percent(*totals[2:]):5.1f}%")
 
-    points = cover_points(merged)
+    points = cover_points(points)
     missed = sorted((path, line, name) for (path, name), (line, count) in points.items()
                     if count == 0)
     with open(os.path.join(out, "cover_points.txt"), "w") as handle:
