@@ -467,13 +467,14 @@ by the logical layer, so the sender refunds the credit it debited (as an
 ADD(h, 1) to itself) in that same following cycle.
 
 The sender has three states. It is unsynced after reset, when the link goes
-down and in the cycle ``link_recovery`` rises. SHARED_SET takes it to
-syncing, and SYNC_DONE to synced. A record that does not apply in the
-current state is ignored, and a refund of a HopID that is not synced only
-lowers pending(h), because the next SYNC of that HopID recomputes c(h) from
-pending. From the cycle the sender leaves the synced state until it is
-synced again, it hands no flow-controlled packet to the logical layer. Its
-output buffer keeps order, so a HopID 0 packet queued behind one waits too.
+down, in the cycle ``link_recovery`` rises and after upstream loss.
+SHARED_SET takes it to syncing, and SYNC_DONE to synced. A record that does
+not apply in the current state is ignored, and a refund of a HopID that is
+not synced only lowers pending(h), because the next SYNC of that HopID
+recomputes c(h) from pending. From the cycle the sender leaves the synced
+state until it is synced again, it hands no flow-controlled packet to the
+logical layer. Its output buffer keeps order, so a HopID 0 packet queued
+behind one waits too.
 
 Link up and Link Recovery
 -------------------------
@@ -538,6 +539,19 @@ poisoned. The router then pulses ``lr_req`` on every downstream port whose
 link stays up, so both ends resynchronize their dedicated and shared credits
 before new paths carry traffic. The logical layer must answer ``lr_req``
 with Link Recovery.
+
+In the loss cycle every lane egress sets each c(h), a(h), pending(h) and S
+to zero and leaves the synced state, as on link down, although its link
+stays up and nothing is counted as LinkDiscard. The packets removed from its
+output buffer are thereby written off. The packet completed with zero beats
+is written off too. Its remaining beats carry no credit event, and the
+logical layer drops it as poisoned, so the partner holds no cell for it. The
+SYNC of the resynchronization then sets every counter from what the partner
+holds. For example, with a(h) = 2 and two packets of h waiting behind a low
+``tx_ready``, the loss leaves c(h) = 0 and pending(h) = 0, and SYNC(h, 2, 0)
+gives c(h) = 2 again. Records and refunds that arrive between the loss and
+the next SHARED_SET find no synced HopID and only lower a pending count that
+is not zero.
 
 All paths are gone and all buffers free within 300 cycles of upstream loss.
 
@@ -1300,10 +1314,8 @@ Signal                                 High in a cycle in which
 
 The disconnect target is that ``disconnect_clear`` is high in at least one
 cycle within 300 cycles after the first cycle in which ``p0_link_up`` is
-low. The checker asserts it for ``stores_clear`` (``a_loss_stores``). The
-assertion on ``disconnect_clear`` (``a_loss_clear``) is present but not
-bound on, because a lane egress whose port stays up keeps its credit
-counters through the loss until the resynchronization overwrites them.
+low. The checker asserts it for ``stores_clear`` (``a_loss_stores``) and
+for ``disconnect_clear`` (``a_loss_clear``) in the device build.
 The checker also asserts that ``sleep_ready`` rises only two cycles after
 ``sleep_idle`` was high (``a_sleep_after_idle``).
 

@@ -36,7 +36,6 @@ module hu_lane_tx_credit_chk
   sum_t pend[NumHopIds];
   sum_t owed[NumHopIds];
   sum_t granted[NumHopIds];
-  logic stale;
   logic delivered;
   logic [NumHopIds-1:0] rogue;
   logic sync_busy;
@@ -58,7 +57,7 @@ module hu_lane_tx_credit_chk
   assign all_synced = &hop_synced[NumHopIds-1:1];
 
   always_ff @(posedge clk) begin
-    if (rst || !link_up || link_recovery) begin
+    if (rst || !link_up || link_recovery || clear) begin
       sync_busy  <= 1'b0;
       hop_synced <= '0;
     end else if (crec_q_valid && crec_q.op == CrecSharedSet) begin
@@ -71,16 +70,10 @@ module hu_lane_tx_credit_chk
   end
 
   // ghost counters
+  // upstream loss clears the unit as a link drop does
   always_ff @(posedge clk) begin
-    if (rst || !link_up) begin
-      pool  <= '0;
-      stale <= 1'b0;
-    end else if (crec_q_valid && crec_q.op == CrecSharedSet) begin
-      pool  <= sum_t'(crec_q.count);
-      stale <= 1'b0;
-    end else if (clear) begin
-      stale <= 1'b1;
-    end
+    if (rst || !link_up || clear) pool <= '0;
+    else if (crec_q_valid && crec_q.op == CrecSharedSet) pool <= sum_t'(crec_q.count);
   end
 
   always_ff @(posedge clk) begin
@@ -152,11 +145,11 @@ module hu_lane_tx_credit_chk
   else $error("lane credit: pending count wrong, HopIDs %b", pend_bad);
 
   a_conserved :
-  assert property (synced && !stale |-> conserve_bad == '0)
+  assert property (synced |-> conserve_bad == '0)
   else $error("lane credit: credit, pending and owed do not add up, HopIDs %b", conserve_bad);
 
   a_credit_bound :
-  assert property (synced && !stale |-> above_bad == '0)
+  assert property (synced |-> above_bad == '0)
   else $error("lane credit: credit above the allocation, HopIDs %b", above_bad);
 
 endmodule

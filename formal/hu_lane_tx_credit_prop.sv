@@ -84,7 +84,6 @@ module hu_lane_tx_credit_prop
   ghost_t [Flows-1:0] owed;
   ghost_t [Flows-1:0] pend;
   ghost_t [Flows-1:0] alloc;
-  logic stale;
   logic delivered;
   logic [Flows-1:0] sync_seen;
   logic in_flight_add;
@@ -121,22 +120,16 @@ module hu_lane_tx_credit_prop
   // HopIDs whose SYNC the unit has applied since Recovery or link up
   always_ff @(posedge clk) begin
     for (int h = 0; h < Flows; h++) begin
-      if (rst || !link_up || link_recovery) sync_seen[h] <= 1'b0;
+      if (rst || !link_up || link_recovery || clear) sync_seen[h] <= 1'b0;
       else if (rec_valid && rec.op == CrecSharedSet) sync_seen[h] <= 1'b0;
       else if (rec_valid && rec.op == CrecSync && rec.hopid == hopid_t'(h)) sync_seen[h] <= 1'b1;
     end
   end
 
+  // upstream loss clears the unit as a link drop does
   always_ff @(posedge clk) begin
-    if (rst || !link_up) begin
-      pool  <= '0;
-      stale <= 1'b0;
-    end else if (rec_valid && rec.op == CrecSharedSet) begin
-      pool  <= rec.count;
-      stale <= 1'b0;
-    end else if (clear) begin
-      stale <= 1'b1;
-    end
+    if (rst || !link_up || clear) pool <= '0;
+    else if (rec_valid && rec.op == CrecSharedSet) pool <= rec.count;
   end
 
   always_ff @(posedge clk) begin
@@ -150,6 +143,7 @@ module hu_lane_tx_credit_prop
         hit_rec = rec_valid && (rec.hopid == hopid_t'(h)) && (h != 0);
 
         // a refund that finds nothing pending was written off by a link drop
+        // or upstream loss
         pend[h] <= clear ? '0 : pend[h]
             + ghost_t'(debit_valid && debit_hopid == hopid_t'(h) && h != 0)
             - ghost_t'(refund_valid && refund_hopid == hopid_t'(h) && h != 0 && pend[h] != '0)
@@ -161,7 +155,7 @@ module hu_lane_tx_credit_prop
               - ((hit_rec && rec.op == CrecAdd) ? ghost_t'(rec.count) : '0);
 
         if (hit_rec && (rec.op == CrecSet || rec.op == CrecSync)) alloc[h] <= rec.count;
-        if (rec_valid && rec.op == CrecSharedSet) alloc[h] <= '0;
+        if ((rec_valid && rec.op == CrecSharedSet) || clear) alloc[h] <= '0;
       end
     end
   end
@@ -271,7 +265,7 @@ module hu_lane_tx_credit_prop
     logic alloc_ok;
 
     assign pending_ok = rst || pending[h] == pend[h];
-    assign alloc_ok   = rst || !synced || stale || granted[h] == alloc[h];
+    assign alloc_ok   = rst || !synced || granted[h] == alloc[h];
 
     if (CheckLemmas) begin : g_lemma
       a_pending :
@@ -289,11 +283,11 @@ module hu_lane_tx_credit_prop
 
     if (CheckBalance) begin : g_balance
       a_conserved :
-      assert property (@(posedge clk) rst || !synced || stale ||
+      assert property (@(posedge clk) rst || !synced ||
           credit[h] + sum_t'(pend[h]) + sum_t'(owed[h]) == sum_t'(alloc[h]));
 
       a_credit_bound :
-      assert property (@(posedge clk) rst || !synced || stale || credit[h] <= sum_t'(alloc[h]));
+      assert property (@(posedge clk) rst || !synced || credit[h] <= sum_t'(alloc[h]));
     end
   end
 

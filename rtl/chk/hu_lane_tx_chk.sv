@@ -179,6 +179,8 @@ module hu_lane_tx_chk
   assert property (@(posedge clk) disable iff (rst) credits_clear |-> counters_zero);
   a_credits_clear_down :
   assert property (@(posedge clk) disable iff (rst) !link_up |=> credits_clear);
+  a_credits_clear_loss :
+  assert property (@(posedge clk) disable iff (rst) clear |=> credits_clear && !synced);
   a_status_reset :
   assert property (@(posedge clk) rst |=> empty && credits_clear);
 

@@ -70,12 +70,9 @@ bind hu_host_router hu_top_state_chk #(
     .credits_clear(credits_clear)
 );
 
-// The credit term is not checked yet: a lane egress whose port stays up keeps
-// its credit counters through upstream loss until the resynchronization
-// overwrites them, so they never read as cleared.
 bind hu_device_router hu_top_state_chk #(
     .HasUpstream (1'b1),
-    .CheckCredits(1'b0)
+    .CheckCredits(1'b1)
 ) u_state_chk (
     .clk          (clk),
     .rst          (rst),

@@ -512,10 +512,14 @@ module hu_lane_tx
 
   // The packet on the lane, whose pending count Recovery releases
   always_ff @(posedge clk) begin
-    if (accept && o_beat.sop) begin
-      pkt_hopid <= o_beat.hopid;
-      pkt_fc <= o_fc;
-    end
+    if (accept && o_beat.sop) pkt_hopid <= o_beat.hopid;
+  end
+
+  // A clear has already written off the packet on the lane, so a later cut
+  // must not hand it over again.
+  always_ff @(posedge clk) begin
+    if (rst || clear) pkt_fc <= 1'b0;
+    else if (accept && o_beat.sop) pkt_fc <= o_fc;
   end
 
   assign cut_now = link.up && link.recovery && tx_in_pkt && !cut;
@@ -546,8 +550,8 @@ module hu_lane_tx
 
   // The credit side of a delivered packet follows its last beat by a cycle,
   // so tx_ready reaches only the output stage and the credit select starts
-  // from a register. A delivery in a clear cycle is dropped, as clear has
-  // zeroed pending already.
+  // from a register. A delivery in a clear cycle is dropped, as the clear
+  // returns every count to its link-down value.
   always_ff @(posedge clk) begin
     if (rst) begin
       delivered_q <= 1'b0;

@@ -291,9 +291,10 @@ module hu_lane_tx_credit
     end
   end
 
-  // counter registers
+  // Upstream loss returns the counters to their link-down values, as the
+  // packets it removes from the buffer would otherwise stay pending.
   always_ff @(posedge clk) begin
-    if (rst || !link_up) begin
+    if (rst || !link_up || clear) begin
       for (int h = 0; h < NumHopIds; h++) begin
         credit[h]  <= '0;
         pending[h] <= '0;
@@ -304,13 +305,13 @@ module hu_lane_tx_credit
       // each SYNC start from zero; pending packets are still owed.
       for (int h = 0; h < NumHopIds; h++) begin
         credit[h]  <= '0;
-        pending[h] <= clear ? '0 : pending_next[h];
+        pending[h] <= pending_next[h];
         alloc[h]   <= '0;
       end
     end else begin
       for (int h = 0; h < NumHopIds; h++) begin
         credit[h]  <= credit_next[h];
-        pending[h] <= clear ? '0 : pending_next[h];
+        pending[h] <= pending_next[h];
         alloc[h]   <= alloc_next[h];
       end
     end
@@ -318,7 +319,7 @@ module hu_lane_tx_credit
 
   // shared count
   always_ff @(posedge clk) begin
-    if (rst || !link_up) begin
+    if (rst || !link_up || clear) begin
       for (int k = 0; k < NumEvents; k++) ev_delta_q[k] <= '0;
       shared_free <= '0;
     end else begin
@@ -338,10 +339,10 @@ module hu_lane_tx_credit
     end
   end
 
-  // Sync state. Recovery drops it at once, so a packet cannot start between
-  // the end of Recovery and the partner's SHARED_SET.
+  // Sync state. Recovery and upstream loss drop it at once, so a packet
+  // cannot start before the partner's SHARED_SET.
   always_ff @(posedge clk) begin
-    if (rst || !link_up || link_recovery) begin
+    if (rst || !link_up || link_recovery || clear) begin
       sync_state <= SyncNone;
       hop_synced <= '0;
     end else if (rec_shared_set) begin
@@ -377,7 +378,7 @@ module hu_lane_tx_credit
       || handover_valid;
 
   always_ff @(posedge clk) begin
-    if (rst || !link_up) credits_clear <= 1'b1;
+    if (rst || !link_up || clear) credits_clear <= 1'b1;
     else credits_clear <= at_zero && !any_event;
   end
 

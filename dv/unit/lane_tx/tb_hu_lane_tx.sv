@@ -699,7 +699,8 @@ module tb_hu_lane_tx;
   endtask
 
   // Clear empties the buffer without counting, completes a half-sent
-  // packet with a poisoned zero beat, and leaves nothing pending.
+  // packet with a poisoned zero beat, and returns the credits to their
+  // link-down values.
   task automatic phase_clear();
     int count_of [NumHopIds];
     int held_of  [NumHopIds];
@@ -713,7 +714,7 @@ module tb_hu_lane_tx;
     @(negedge clk);
     clear = 1'b0;
     expect_q.delete();
-    for (int h = 0; h < NumHopIds; h++) pending[h] = 0;
+    model_clear();
     poisons   = poison_count;
     ready_pct = 100;
     repeat (40) @(negedge clk);
@@ -762,7 +763,7 @@ module tb_hu_lane_tx;
     @(negedge clk);
     clear = 1'b0;
     expect_q.delete();
-    for (int h = 0; h < NumHopIds; h++) pending[h] = 0;
+    model_clear();
     poisons = poison_count;
     check(rx_held, "no beat waiting on the lane at the clear");
     check(rx_cut == 1'b1, "no packet to complete after the clear");
@@ -970,6 +971,55 @@ module tb_hu_lane_tx;
     probe(31, "HopID 31 after the pool came back");
   endtask
 
+  // Two packets of a path with allocation 2 wait behind a low tx_ready when
+  // the clear comes. The clear must leave the counters at their link-down
+  // values and the sender unsynced, and after the resync a path set up
+  // again on that HopID gets its whole allocation back.
+  task automatic phase_clear_credits();
+    int count_of[NumHopIds];
+    int held_of [NumHopIds];
+    ready_pct = 100;
+    wait_drained();
+    send_rec(CrecSet, 25, 2, 0);
+    compare_credits("allocation 2 on HopID 25");
+    ready_pct = 0;
+    fork
+      for (int i = 0; i < 2; i++) send_flow(random_pkt(25, $urandom_range(96, 8)));
+    join_none
+    wait fork;
+    while (!(lane.valid && !lane.ready)) @(negedge clk);
+    check(pending[25] == 2, $sformatf("model pending %0d before the clear", pending[25]));
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    expect_q.delete();
+    model_clear();
+    check(credits_clear, "credits_clear low in the cycle after the clear");
+    check(!synced && !dut.synced, "sender still synced after the clear");
+    for (int h = 1; h < NumHopIds; h++)
+      check(!egr.ded_ok[h], $sformatf("ded_ok[%0d] after the clear", h));
+    check(!egr.shared_ok, "shared_ok after the clear");
+    ready_pct = 100;
+    repeat (40) @(negedge clk);
+    compare_credits("after the clear");
+    link.recovery = 1'b1;
+    repeat (5) @(negedge clk);
+    link.recovery = 1'b0;
+    for (int h = 0; h < NumHopIds; h++) begin
+      count_of[h] = (h == 25) ? 2 : 10;
+      held_of[h]  = 0;
+    end
+    resync(count_of, held_of);
+    compare_credits("after the clear and resync");
+    probe(25, "HopID 25 after the clear");
+    for (int i = 0; i < 4; i++) begin
+      send_flow(random_pkt(25, $urandom_range(64, 1)));
+      send_rec(CrecAdd, 25, 1, 0);
+    end
+    wait_drained();
+    compare_credits("traffic on HopID 25 after the clear");
+  endtask
+
   initial begin
     string test;
     if (!$value$plusargs("test=%s", test)) test = "all";
@@ -997,6 +1047,7 @@ module tb_hu_lane_tx;
     if (test == "set_shrink" || test == "all") phase_set_shrink();
     if (test == "clear_hold_first" || test == "all") phase_clear_hold(1'b0);
     if (test == "clear_hold_inside" || test == "all") phase_clear_hold(1'b1);
+    if (test == "clear_credits" || test == "all") phase_clear_credits();
 
     wait_drained();
     $display("checks %0d errors %0d, %0d packets sent, %0d received", checks, errors, sent,
