@@ -454,9 +454,13 @@ c(h) > 0 (``ded_ok``), or when its path has ESE set, the sender is synced
 and S > 0 (``shared_ok``). ``shared_ok`` is also held low in the cycle a
 SET is applied and in the next one, while a deeper overdraft from that SET
 is still on its way into S, so no decision can spend a shared credit the SET
-has taken. A debit and an ADD, SET or refund of the same HopID in the same
-cycle both apply. All of these operations commute, so the
-order in which ADD and SET records of one HopID arrive does not matter.
+has taken. In the same way ``ded_ok`` of h is held low in the cycle a SET of
+h or a SHARED_SET is applied. A decision in that cycle would read the credit
+from before the record, and its debit could then find c(h) at or below zero
+and be booked as shared on a flow with ESE clear. A debit and an ADD, SET or
+refund of the same HopID in the same cycle both apply. All of these
+operations commute, so the order in which ADD and SET records of one HopID
+arrive does not matter.
 
 pending(h) counts packets of h that were debited but whose last beat the
 logical layer has not accepted. The sender settles an accepted last beat in

@@ -168,6 +168,12 @@ module hu_lane_tx_chk
   assert property (@(posedge clk) disable iff (rst || !link_up)
       shared_debit && !returned && !ded_ok_q[debit_hopid] |-> synced && shared_now > 0);
 
+  // A flow with ESE clear is decided on ded_ok alone, so a debit that
+  // follows a dedicated offer must never be booked as shared.
+  a_dedicated_debit :
+  assert property (@(posedge clk) disable iff (rst || !link_up || clear)
+      debit_valid && (debit_hopid != '0) && ded_ok_q[debit_hopid] |-> !shared_debit);
+
   // status
   a_empty :
   assert property (@(posedge clk) disable iff (rst)

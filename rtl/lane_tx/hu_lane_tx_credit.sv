@@ -358,11 +358,17 @@ module hu_lane_tx_credit
 
   assign synced = (sync_state == SyncDone);
 
+  // A decision in the cycle a SET or SHARED_SET is applied would read the
+  // old credit and debit after it has gone. ded_ok is held low for that
+  // cycle, for the SET's own HopID or for every HopID on a SHARED_SET. Both
+  // terms come from registers, so the select stays as deep as before.
   always_comb begin
     ded_ok[0] = 1'b0;
     for (int h = 1; h < NumHopIds; h++) ded_credit[h] = (credit[h] > 0);
     ded_credit[0] = 1'b0;
-    for (int h = 1; h < NumHopIds; h++) ded_ok[h] = synced && ded_credit[h];
+    for (int h = 1; h < NumHopIds; h++) begin
+      ded_ok[h] = synced && ded_credit[h] && !rec_shared_set && !(rec_set && crec_hit_q[h]);
+    end
   end
 
   // Link-down status. Counters at zero stay there unless some event comes

@@ -1020,6 +1020,46 @@ module tb_hu_lane_tx;
     compare_credits("traffic on HopID 25 after the clear");
   endtask
 
+  // HopID 33 has ESE clear and one dedicated credit, with one shared credit
+  // left in the pool. A SET lowering its allocation to 0 is applied in the
+  // cycle the crossbar decides, which must not see the old credit. The
+  // crossbar stand-in debits a cycle after a decision, as the crossbar does.
+  task automatic phase_set_ded_race();
+    bit offered;
+    ready_pct = 100;
+    wait_drained();
+    ese[33] = 1'b0;
+    ese[34] = 1'b1;
+    send_rec(CrecSet, 34, 0, 0);
+    send_rec(CrecSet, 33, 1, 0);
+    repeat (3) @(negedge clk);
+    while (shared_free > 1) begin
+      debit(34);
+      @(negedge clk);
+    end
+    compare_credits("one dedicated and one shared credit");
+
+    crec.valid = 1'b1;
+    crec.rec   = '{op: CrecSet, hopid: hopid_t'(33), count: 8'(0), held: 8'(0)};
+    @(negedge clk);
+    crec.valid = 1'b0;
+    credit[33] += 0 - alloc[33];
+    alloc[33]   = 0;
+    shared_free = Pool;
+    for (int i = 1; i < NumHopIds; i++) shared_free -= overdraft(credit[i]);
+    offered = egr.ded_ok[33];
+    check(!offered, "ded_ok of HopID 33 high in the cycle its SET to 0 is applied");
+    @(negedge clk);
+    if (offered) debit(33);
+    compare_credits("after the SET raced a decision");
+
+    while (pending[34] > 0) refund(34);
+    if (offered) refund(33);
+    send_rec(CrecSet, 33, 3, 0);
+    compare_credits("HopID 33 given back its credits");
+    probe(33, "HopID 33 after the race");
+  endtask
+
   initial begin
     string test;
     if (!$value$plusargs("test=%s", test)) test = "all";
@@ -1048,6 +1088,7 @@ module tb_hu_lane_tx;
     if (test == "clear_hold_first" || test == "all") phase_clear_hold(1'b0);
     if (test == "clear_hold_inside" || test == "all") phase_clear_hold(1'b1);
     if (test == "clear_credits" || test == "all") phase_clear_credits();
+    if (test == "set_ded_race" || test == "all") phase_set_ded_race();
 
     wait_drained();
     $display("checks %0d errors %0d, %0d packets sent, %0d received", checks, errors, sent,
