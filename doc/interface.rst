@@ -996,7 +996,9 @@ leaves the router before Sleep is entered. While the router waits it stays
 Enumerated, traffic keeps flowing and every register can be read and
 written. A CM that clears Sleep before entry leaves the router Enumerated.
 A write to ROUTER_CS_5 holds entry off in its own cycle, so a Sleep that the
-write clears is never entered.
+write clears is never entered. A write that arrives just after entry and
+clears Sleep in state 3 counts as a wake, so the router never stays in Sleep
+with Sleep reading 0.
 
 Idle is observed as ``sleep_idle`` (see Verification observation points).
 If ``sleep_idle`` is high in cycle c and in cycle c + 1 the router is still
@@ -1008,7 +1010,7 @@ cycle. For example, when the last packet leaves an egress and
 The datapath and the control unit keep running in Sleep. Packets are still
 forwarded and every request is answered, so the CM must stop traffic before
 it sets Sleep. A wake source leaves Sleep for state 1. Each source counts
-only while the router is in Sleep.
+only while the router is in Sleep, apart from the entry case below.
 
 ==============  ==============  ====================================================  ==============
 Source          Enabled by      Event                                                 State 1 from
@@ -1032,8 +1034,18 @@ A plug or unplug that wakes the router queues its Hot Plug Event like any
 other (unless DHP is set on that port). The event leaves the router after
 the wake, so the CM sees the router in state 1 and learns which port
 changed. With Wake on Plug clear the event is also queued and sent, and the
-router stays in Sleep. An event already queued before Sleep is entered
-keeps the router out of Sleep until it has been acknowledged.
+router stays in Sleep. An event queued before cycle c keeps the router out
+of Sleep until it has been acknowledged, while one queued in cycle c or
+c + 1 with Wake on Plug clear is sent in Sleep.
+
+A wake source can fall just before entry, after ``sleep_idle`` was high in
+cycle c. A source that by the table above would put the router in state 1
+in cycle c + 1 or c + 2 is not lost. The router goes from Enumerated to
+state 1 in cycle c + 2 instead of entering Sleep, with the same register
+changes as a wake, and ``sleep_ready`` stays low. For example, with Wake on
+Plug set and ``sleep_idle`` high in cycle 1000, a plug first seen in cycle
+999 or 1000 leaves the router in state 1 from cycle 1002, and one first seen
+in cycle 1001 wakes it from Sleep in cycle 1003.
 
 Adapter space
 -------------
@@ -1266,6 +1278,10 @@ of one HopID in one cycle
 Acknowledgement and retransmit timer in one cycle   The event is retired. One more copy may be sent and its
                                                     acknowledgement is ignored.
 Hot Plug Events of two ports in one cycle           Both are queued, in an order that is free.
+Wake and a CM write to ROUTER_CS_3 or ROUTER_CS_5   The wake is applied after the write, so Sleep, Configuration Valid
+in one cycle                                        and TopologyID Valid end clear. The other written fields are taken.
+Sleep entry and a CM write to ROUTER_CS_5           Entry waits for a later cycle in which no such write is made.
+in one cycle
 Counter increment and clear in one cycle            The counter reads 1.
 Counter increment and read in one cycle             The read returns the value before or after the increment, which is kept.
 Path write and unplug walk on one entry             The order is free, and the entry ends as whichever of the two took

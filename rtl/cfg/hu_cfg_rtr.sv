@@ -83,6 +83,9 @@ module hu_cfg_rtr
   /* verilator lint_on UNUSEDSIGNAL */
   logic enter_sleep;
   logic wake_event;
+  logic wake_event_q;
+  logic entry_woken;
+  logic sleep_cleared;
   logic leave_sleep;
 
   assign defaults = rst || upstream_loss;
@@ -109,7 +112,22 @@ module hu_cfg_rtr
   assign enter_sleep = (state_q == RsEnumerated) && cs5_q.sleep && stores_idle && !wr_cs5;
   assign wake_event = wake || (cs5_q.wake_on_plug && hotplug) ||
       (cs5_q.wake_on_usb3 && usb3_activity);
-  assign leave_sleep = (state_q == RsSleep) && wake_event;
+
+  // The idle input is a cycle old, so a wake source in the cycle before entry
+  // or in the entry cycle would find the router not yet in Sleep. We take
+  // such an entry straight to state 1 as a wake, to avoid losing the source.
+  assign entry_woken = enter_sleep && (wake_event || wake_event_q);
+
+  // A write that clears Sleep after entry counts as a wake, so Sleep never
+  // reads 0 in state 3
+  assign sleep_cleared = (state_q == RsSleep) && wr_cs5 && !wr_cs5_view.sleep;
+
+  assign leave_sleep = ((state_q == RsSleep) && (wake_event || sleep_cleared)) || entry_woken;
+
+  always_ff @(posedge clk) begin
+    if (defaults) wake_event_q <= 1'b0;
+    else wake_event_q <= wake_event;
+  end
 
   // Basic registers
   always_ff @(posedge clk) begin
@@ -181,10 +199,11 @@ module hu_cfg_rtr
         RsUnplugged: if (upstream_up) state_q <= RsPlugged;
         RsPlugged: if (cs3_q.topo_valid) state_q <= RsEnumerated;
         RsEnumerated: begin
-          if (enter_sleep) state_q <= RsSleep;
+          if (entry_woken) state_q <= RsPlugged;
+          else if (enter_sleep) state_q <= RsSleep;
           else if (!cs3_q.topo_valid) state_q <= RsPlugged;
         end
-        RsSleep: if (wake_event) state_q <= RsPlugged;
+        RsSleep: if (leave_sleep) state_q <= RsPlugged;
         default: state_q <= StateAtReset;
       endcase
     end

@@ -27,7 +27,8 @@ module hu_cfg_chk
     input logic         stores_idle,
     input logic         wake,
     input logic         hotplug,
-    input logic         usb3_activity
+    input logic         usb3_activity,
+    input logic         sleep_clear_write
 );
 
   localparam int unsigned Latency = 3;
@@ -70,7 +71,8 @@ module hu_cfg_chk
   a_sleep_device_only :
   assert property (@(posedge clk) disable iff (rst) (Build == BuildHost) |-> !sleep_ready);
 
-  // Sleep is entered only on idle stores and left only on a wake source or a loss
+  // Sleep is entered only on idle stores and left only on a wake source, a
+  // write that clears Sleep or a loss
   a_sleep_needs_idle :
   assert property (@(posedge clk) disable iff (rst) $rose(sleep_ready) |-> $past(stores_idle));
 
@@ -78,7 +80,7 @@ module hu_cfg_chk
   assert property (@(posedge clk) disable iff (rst) $fell(
       sleep_ready
   ) |-> $past(
-      wake || hotplug || usb3_activity || upstream_loss
+      wake || hotplug || usb3_activity || upstream_loss || sleep_clear_write
   ));
 
 endmodule

@@ -1064,6 +1064,149 @@ module hu_cfg_tb
     pulse_and_read("usb3", 1'b0);
   endtask
 
+  // Expected router space after a wake: state 1, with Sleep, Configuration
+  // Valid and TopologyID Valid clear
+  task automatic model_wake();
+    model_state = 1;
+    rtr_store[5][0] = 1'b0;
+    rtr_store[5][31] = 1'b0;
+    rtr_store[3][31] = 1'b0;
+  endtask
+
+  // One wake source pulsed in one cycle around Sleep entry. Cycle 2 stands
+  // for the cycle c in which the core's idle is high, so the idle input here
+  // is high from cycle 3 and entry without a wake is in cycle 4.
+  task automatic sleep_race(input string source, input bit enabled, input int offset);
+    localparam int Base = 2;
+    bit [31:0] data[$];
+    bit [31:0] cs5;
+    bit counts;
+    bit woken;
+    bit ready[8];
+    string what;
+
+    cs5 = 32'h8000_0000;
+    if (enabled && source == "plug") cs5 |= 32'h2;
+    if (enabled && source == "usb3") cs5 |= 32'h4;
+    counts = (source == "pin") || enabled;
+    woken  = counts && (offset >= 0) && (offset <= 2);
+    what   = $sformatf("%s (enabled %0b) at offset %0d from c", source, enabled, offset);
+
+    enumerate_with(cs5);
+    stores_idle <= 1'b0;
+    data.push_back(cs5 | 32'h1);
+    write_run(2, 0, 5, data);
+    repeat (4) @(posedge clk);
+
+    for (int n = 0; n < 8; n++) begin
+      bit pulse = (n == Base + offset);
+      stores_idle <= (n > Base);
+      wake <= pulse && (source == "pin");
+      hotplug <= pulse && (source == "plug");
+      usb3_activity <= pulse && (source == "usb3");
+      @(negedge clk);
+      ready[n] = sleep_ready;
+      @(posedge clk);
+    end
+    wake <= 1'b0;
+    hotplug <= 1'b0;
+    usb3_activity <= 1'b0;
+
+    for (int n = 0; n < 8; n++) begin
+      bit expected;
+      if (n < Base + 2) expected = 1'b0;
+      else if (n == Base + 2) expected = !(counts && (offset == 0 || offset == 1));
+      else expected = !woken;
+      checks++;
+      if (ready[n] !== expected) begin
+        errors++;
+        $error("%s: sleep_ready %0b at offset %0d, expected %0b", what, ready[n], n - Base,
+               expected);
+      end
+    end
+
+    if (woken) model_wake();
+    else model_state = 3;
+    check_read(2, 0, 0, 16, what);
+
+    if (!woken) pulse_and_read("pin", 1'b1);
+  endtask
+
+  task automatic test_sleep_race();
+    string sources[3] = '{"pin", "plug", "usb3"};
+    for (int a = 0; a < 8; a++) lane_state[a] = LsDown;
+    repeat (2) @(posedge clk);
+    foreach (sources[i]) begin
+      for (int enabled = 0; enabled < 2; enabled++) begin
+        if (sources[i] == "pin" && enabled == 1) continue;
+        for (int offset = -1; offset <= 2; offset++) sleep_race(sources[i], 1'(enabled), offset);
+      end
+    end
+  endtask
+
+  // A write that clears Sleep, accepted at a swept distance from the cycle
+  // in which the idle input rises. Before or in that cycle it keeps the router
+  // Enumerated, after it the router has entered Sleep and the write wakes it.
+  task automatic test_sleep_clear();
+    int accepted;
+    int outcomes [int];
+    for (int a = 0; a < 8; a++) lane_state[a] = LsDown;
+    repeat (2) @(posedge clk);
+
+    for (int delay = 0; delay < 10; delay++) begin
+      bit [31:0] data[$];
+      int rise;
+      string what;
+
+      enumerate_with(32'h8000_0000);
+      stores_idle <= 1'b0;
+      data.push_back(32'h8000_0001);
+      write_run(2, 0, 5, data);
+      repeat (4) @(posedge clk);
+
+      accepted = -1;
+      rise = 4;
+      fork
+        begin
+          repeat (delay) @(posedge clk);
+          data[0] = 32'h8000_0000;
+          write_run(2, 0, 5, data);
+        end
+        begin
+          for (int n = 0; n < 24; n++) begin
+            stores_idle <= (n >= rise);
+            @(posedge clk);
+            if (req.req_valid && req.req_ready && req.req_write && accepted < 0) accepted = n;
+          end
+        end
+      join
+      repeat (4) @(posedge clk);
+
+      what = $sformatf("Sleep cleared with the write %0d cycles after the idle input rose",
+                       accepted - rise);
+      if (accepted < 0) begin
+        errors++;
+        $error("clearing write was never accepted");
+        continue;
+      end
+      outcomes[accepted-rise]++;
+
+      if (accepted <= rise) model_state = 2;
+      else model_wake();
+      expect_pin(1'b0, what);
+      check_read(2, 0, 0, 16, what);
+    end
+
+    // The sweep must place the write from two cycles before the rise to two after
+    for (int k = -2; k <= 2; k++) begin
+      checks++;
+      if (!outcomes.exists(k)) begin
+        errors++;
+        $error("no clearing write %0d cycles after the idle input rose", k);
+      end
+    end
+  endtask
+
   initial begin
     string test;
     product = IsDevice ? 16'h0002 : 16'h0001;
@@ -1076,15 +1219,17 @@ module hu_cfg_tb
     @(posedge clk);
 
     case (test)
-      "regs":  test_regs();
+      "regs": test_regs();
       "state": test_state();
       "counters": begin
         test_counters();
         test_saturation();
       end
-      "path":  test_path();
+      "path": test_path();
       "reset": test_reset();
       "sleep": test_sleep();
+      "sleep_race": test_sleep_race();
+      "sleep_clear": test_sleep_clear();
       default: $fatal(1, "unknown test %s", test);
     endcase
 
