@@ -530,7 +530,16 @@ cleared. Nothing of this is counted, since the counters return to zero too.
 Pending notifications include the Hot Plug Events that still wait in the
 link units, so no event raised before the loss is sent after it. A plug or
 unplug of a downstream port in the cycle of the loss raises no event
-either. A downstream change in any later cycle is queued as usual.
+either.
+
+While the device build is in state 0, after reset or after upstream loss,
+a downstream plug or unplug queues no Hot Plug Event. The event could only
+go to the upstream adapter, which is down, and with a Notification Timeout
+of 0 it would wait for an acknowledgement for ever and hold back every later
+event and Sleep. The CM reads the downstream ports when it enumerates the
+router anyway. If ``p0_link_up`` is first high in cycle t, the router is in
+state 1 from cycle t + 2, and a downstream change first seen in cycle t + 1
+or later is queued as usual.
 
 A packet that has started on a port that stays up (its first beat has been
 presented, whether or not it was taken) is completed with zero beats and

@@ -31,7 +31,8 @@ module hu_cfg
     input  logic wake,
     input  logic hotplug,
     input  logic usb3_activity,
-    output logic sleep_ready
+    output logic sleep_ready,
+    output logic unplugged
 );
 
   localparam logic [15:0] VendorId = 16'h0000;
@@ -213,7 +214,8 @@ module hu_cfg
       .hotplug      (hotplug),
       .usb3_activity(usb3_activity),
       .rtr          (rtr),
-      .sleep_ready  (sleep_ready)
+      .sleep_ready  (sleep_ready),
+      .unplugged    (unplugged)
   );
 
   // Adapter and counters spaces

@@ -29,7 +29,8 @@ module hu_cfg_rtr
     input  logic     hotplug,
     input  logic     usb3_activity,
     output rtr_ctl_t rtr,
-    output logic     sleep_ready
+    output logic     sleep_ready,
+    output logic     unplugged
 );
 
   localparam int unsigned UpAdp = upstream_adapter(Build);
@@ -247,5 +248,6 @@ module hu_cfg_rtr
       };
 
   assign sleep_ready = (state_q == RsSleep);
+  assign unplugged = (state_q == RsUnplugged);
 
 endmodule

@@ -4,7 +4,7 @@
 // Event for every plug and unplug unless DHP is set, and an unplug also
 // pulses remove_paths; the device build's upstream port reports its loss.
 // Upstream loss (clear) empties the queue, so no event from before the loss
-// is sent after it.
+// is sent after it, and nothing is queued until the upstream link is back.
 module hu_link
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -16,6 +16,7 @@ module hu_link
     input logic clk,
     input logic rst,
     input logic clear,
+    input logic unplugged,
     input logic link_up,
     input logic link_recovery,
     // the USB3 fields and Lock of the control word are not used here
@@ -85,8 +86,12 @@ module hu_link
   assign remove_paths = unplug_event && !IsUpstream;
   assign upstream_loss = unplug_event && IsUpstream;
 
-  // hot plug event queue
-  assign queue_push = (plug_event || unplug_event) && !IsUpstream && !lane0_ctl.dhp && !rst && !clear;
+  // Hot plug event queue. Nothing is queued while the router is unplugged,
+  // because the event would go to a down upstream adapter and wait there for
+  // an acknowledgement that never comes. The CM enumerates the ports once the
+  // upstream link is up anyway.
+  assign queue_push = (plug_event || unplug_event) && !IsUpstream && !lane0_ctl.dhp && !unplugged &&
+      !rst && !clear;
   assign queue_pop = notify.valid && notify.ready;
 
   // Plugs and unplugs alternate, so the newest queued event is always the

@@ -84,6 +84,7 @@ module hu_core
   logic stores_empty;
   logic stores_idle_q;
   logic hotplug;
+  logic router_unplugged;
 
   // Only lane egresses can discard, so the other bits stay low
   /* verilator lint_off UNUSEDSIGNAL */
@@ -115,6 +116,7 @@ module hu_core
         .clk          (clk),
         .rst          (rst),
         .clear        (clear),
+        .unplugged    (router_unplugged),
         .link_up      (link_up[p]),
         .link_recovery(link_recovery[p]),
         .lane0_ctl    (adp_ctl[Adp]),
@@ -372,7 +374,8 @@ module hu_core
       .wake         (wake),
       .hotplug      (hotplug),
       .usb3_activity(usb3_activity),
-      .sleep_ready  (sleep_ready)
+      .sleep_ready  (sleep_ready),
+      .unplugged    (router_unplugged)
   );
 
   assign table_none_valid[CtlXp] = 1'b1;

@@ -1,5 +1,5 @@
-// Testbench of the link units of the device build: upstream loss clears
-// the Hot Plug Events queued on the downstream ports
+// Testbench of the link units of the device build: upstream loss and a down
+// upstream link against the Hot Plug Events of the downstream ports
 module tb_hu_link_clear;
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -18,6 +18,7 @@ module tb_hu_link_clear;
   logic remove_paths[NumLinks];
   logic upstream_loss[NumLinks];
   logic clear;
+  logic unplugged;
   logic notify_valid[NumLinks];
   logic notify_unplug[NumLinks];
 
@@ -27,6 +28,13 @@ module tb_hu_link_clear;
   // the core drives clear from the upstream port's loss
   assign clear = upstream_loss[0];
 
+  // Router state 0 as the configuration unit keeps it: from reset and from
+  // the cycle after a loss until the cycle after the upstream link is up
+  always @(posedge clk) begin
+    if (rst || upstream_loss[0]) unplugged <= 1'b1;
+    else if (st[0].up) unplugged <= 1'b0;
+  end
+
   for (genvar p = 0; p < NumLinks; p++) begin : g_link
     hu_link #(
         .Build(BuildDevice),
@@ -35,6 +43,7 @@ module tb_hu_link_clear;
         .clk          (clk),
         .rst          (rst),
         .clear        (clear),
+        .unplugged    (unplugged),
         .link_up      (link_up[p]),
         .link_recovery(1'b0),
         .lane0_ctl    (lane0_ctl),
@@ -155,7 +164,7 @@ module tb_hu_link_clear;
     expect_delivered("unplugs in the cycle of the loss", none);
   endtask
 
-  // Events after the loss are queued and sent as usual
+  // Events after the upstream link is back are queued and sent as usual
   task automatic test_events_after_loss();
     bit expected[NumLinks][$];
     forget_all();
@@ -163,7 +172,9 @@ module tb_hu_link_clear;
     link_up[0] <= 1'b1;
     repeat (2) @(posedge clk);
     link_up[0] <= 1'b0;
-    @(posedge clk);
+    repeat (3) @(posedge clk);
+    link_up[0] <= 1'b1;
+    repeat (3) @(posedge clk);
     set_link(1, 1'b1);
     set_link(2, 1'b1);
     repeat (3) @(posedge clk);
@@ -171,6 +182,55 @@ module tb_hu_link_clear;
     repeat (20) @(posedge clk);
     expected = raised;
     expect_delivered("events after the loss", expected);
+  endtask
+
+  // Plugs and unplugs while the upstream link is down queue nothing, and a
+  // change from the cycle the router leaves state 0 is queued as usual
+  task automatic upstream_down(input string where);
+    bit none[NumLinks][$];
+    bit expected[NumLinks][$];
+    forget_all();
+    for (int p = 0; p < NumLinks; p++) notify_ready[p] <= 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      set_link(1, 1'b1);
+      @(posedge clk);
+      set_link(2, 1'b1);
+      repeat (3) @(posedge clk);
+      set_link(1, 1'b0);
+      set_link(2, 1'b0);
+      repeat (3) @(posedge clk);
+    end
+    set_link(1, 1'b1);
+    repeat (20) @(posedge clk);
+    expect_none_pending({where, ", upstream down"});
+    expect_delivered({where, ", upstream down"}, none);
+
+    // The upstream link comes up in cycle t and the router is in state 1 from
+    // t + 2. A plug first seen in t + 1 is queued, one seen in t is not.
+    forget_all();
+    link_up[0] <= 1'b1;
+    set_link(2, 1'b1);
+    raised[2].delete();
+    @(posedge clk);
+    set_link(1, 1'b0);
+    repeat (3) @(posedge clk);
+    set_link(2, 1'b0);
+    repeat (3) @(posedge clk);
+    set_link(1, 1'b1);
+    repeat (20) @(posedge clk);
+    expected = raised;
+    check(expected[1].size() == 2 && expected[2].size() == 1, "unexpected model of raised events");
+    expect_delivered({where, ", upstream up"}, expected);
+  endtask
+
+  task automatic test_upstream_down();
+    upstream_down("after reset");
+
+    link_up[0] <= 1'b0;
+    link_up[1] <= 1'b0;
+    link_up[2] <= 1'b0;
+    repeat (4) @(posedge clk);
+    upstream_down("after upstream loss");
   endtask
 
   initial begin
@@ -183,9 +243,13 @@ module tb_hu_link_clear;
     rst <= 1'b0;
     @(posedge clk);
 
-    test_pending_at_loss();
-    test_unplug_with_loss();
-    test_events_after_loss();
+    if ($test$plusargs("upstream_down")) begin
+      test_upstream_down();
+    end else begin
+      test_pending_at_loss();
+      test_unplug_with_loss();
+      test_events_after_loss();
+    end
 
     $display("checks %0d errors %0d", checks, errors);
     if (checks > 0 && errors == 0) $display("TEST PASSED (%0d checks)", checks);
