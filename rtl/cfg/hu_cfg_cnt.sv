@@ -60,9 +60,9 @@ module hu_cfg_cnt
   // were one short of all ones, and the compare for that runs beside the add.
   function automatic logic next_top_ones(input logic [31:0] value, input logic [1:0] step,
                                          input logic top_ones);
-    logic [2:0] low;
-    low = 3'(value[1:0]) + 3'(step);
-    if (!low[2] || top_ones) return top_ones;
+    logic carry;
+    carry = (3'(value[1:0]) + 3'(step)) > 3'd3;
+    if (!carry || top_ones) return top_ones;
     return (&value[31:3]) && !value[2];
   endfunction
 
