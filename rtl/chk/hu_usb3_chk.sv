@@ -72,9 +72,12 @@ module hu_usb3_chk
   assert property (@(posedge clk) rst |-> !from_link_ready);
 
   // tunneled packets into the buffer
+  // A clear cuts the stream, so a beat waiting in the clear cycle may go.
+  // The antecedent carries the sampled clear, because disable iff reads the
+  // value after the edge.
   a_enq_stable :
   assert property (@(posedge clk) disable iff (rst || clear)
-      enq_valid && !enq_ready |=> enq_valid && $stable(
+      enq_valid && !enq_ready && !clear |=> enq_valid && $stable(
       enq_data
   ) && $stable(
       enq_sop
