@@ -1154,8 +1154,10 @@ Counters space
 
 Every adapter 0 to 7 has a counters space of 40 DWs. It is the router's own
 layout. Every counter is 32 bits, saturates at FFFFFFFFh and is cleared by
-a write of any value (WC). An increment and a clear in the same cycle leave
-1.
+a write of any value (WC). The counters space registers every event before
+it counts it, so a count changes one cycle after the event that causes it.
+An event and a clear in the same cycle, or a clear in the cycle after the
+event, leave 1.
 
 ====  ==============  ============================================================
 DW    Counter         Counts

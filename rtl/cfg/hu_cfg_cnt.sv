@@ -67,6 +67,10 @@ module hu_cfg_cnt
   endfunction
 
   if (Present) begin : g_counters
+    logic [NumErrCnt-1:0] err_inc_q[Sources];
+    logic set_valid_q[Sources];
+    logic [10:0] set_id_q[Sources];
+    cnt_set_e set_kind_q[Sources];
     logic [31:0] err_q[NumErrCnt];
     logic [31:0] set_q[CntSets][SetKinds];
     logic err_top_q[NumErrCnt];
@@ -74,17 +78,38 @@ module hu_cfg_cnt
     logic [1:0] err_step[NumErrCnt];
     logic [1:0] set_step[CntSets][SetKinds];
 
+    // The events are registered here, a cycle of count latency, because some
+    // sources decode them combinationally from their own pointers and the
+    // saturating add behind them leaves no room for that.
+    always_ff @(posedge clk) begin
+      if (rst || upstream_loss) begin
+        for (int s = 0; s < Sources; s++) begin
+          err_inc_q[s] <= '0;
+          set_valid_q[s] <= 1'b0;
+          set_id_q[s] <= '0;
+          set_kind_q[s] <= SetPackets;
+        end
+      end else begin
+        for (int s = 0; s < Sources; s++) begin
+          err_inc_q[s] <= err_inc[s];
+          set_valid_q[s] <= set_valid[s];
+          set_id_q[s] <= set_id[s];
+          set_kind_q[s] <= set_kind[s];
+        end
+      end
+    end
+
     // Increments per counter, up to one from each source
     always_comb begin
       for (int e = 0; e < NumErrCnt; e++) begin
         err_step[e] = 2'd0;
-        for (int s = 0; s < Sources; s++) err_step[e] = err_step[e] + 2'(err_inc[s][e]);
+        for (int s = 0; s < Sources; s++) err_step[e] = err_step[e] + 2'(err_inc_q[s][e]);
       end
       for (int n = 0; n < CntSets; n++) begin
         for (int k = 0; k < SetKinds; k++) begin
           set_step[n][k] = 2'd0;
           for (int s = 0; s < Sources; s++) begin
-            if (set_valid[s] && (set_id[s] == 11'(n)) && (set_kind[s] == cnt_set_e'(k)))
+            if (set_valid_q[s] && (set_id_q[s] == 11'(n)) && (set_kind_q[s] == cnt_set_e'(k)))
               set_step[n][k] = set_step[n][k] + 2'd1;
           end
         end
