@@ -288,7 +288,6 @@ module hu_buf #(
       .detach_queue(pev_queue),
       .wr_active   (wr_active),
       .wr_cell     (wr_cell),
-      .walk_yield  (drop_nopath),
       .queue_count (queue_count),
       .queue_head  (queue_head),
       .walk_count  (walk_count),
@@ -393,6 +392,7 @@ module hu_buf #(
       dq_select <= NumQueues'(1) << req_queue;
       dq_bad <= 32'(deq.req_queue) >= NumQueues;
       dq_cell <= req_head;
+      // a protocol or control head that is not yet complete is refused
       dq_seen <= (queue_count[req_queue] != '0) && (IsLane || cell_done[req_head]);
     end
   end
@@ -407,24 +407,11 @@ module hu_buf #(
     end
   end
 
-  // Protocol and control packets are linked before they are complete, so a
-  // request that finds an incomplete head is early and is refused
-  logic  dq_path_valid;
-  logic  dq_count_nz;
-  cell_t dq_head;
-
-  always_comb begin
-    dq_path_valid = |(path_valid & dq_select);
-    dq_count_nz = 1'b0;
-    dq_head = '0;
-    for (int q = 0; q < NumQueues; q++) begin
-      dq_count_nz |= dq_select[q] && (queue_count[q] != '0);
-      dq_head |= queue_head[q] & {CellBits{dq_select[q]}};
-    end
-  end
-
-  assign dq_ok = dq_valid && !dq_bad && dq_seen && !dq_stale && dq_path_valid && dq_count_nz &&
-      (dq_head == dq_cell) && !(detach && (pev_queue == dq_queue));
+  // No pop can come while a decision is pending and a detach of the queue
+  // marks the request stale, so the head that the request saw is still the
+  // head here, and only a detach in this cycle needs checking. The checker
+  // asserts that the head, count and path valid are unchanged.
+  assign dq_ok = dq_valid && !dq_bad && dq_seen && !dq_stale && !(detach && (pev_queue == dq_queue));
   assign dq_discard = dq_ok && cell_done[dq_cell] && cell_poison[dq_cell];
   assign dq_grant = dq_ok && !dq_discard;
   assign dq_direct = dq_grant && direct_ready;
@@ -585,7 +572,7 @@ module hu_buf #(
     cret.occ_count  <= occ[queue_t'(cret.occ_hopid)];
   end
 
-  // Walker frees count as NoPath too; the walker yields to a no-path drop.
+  // Walker frees count as NoPath too.
   // The lane ingress has already counted a packet it poisoned in the path's
   // counter set, so a lane discard adds to the set only when the poison is
   // the buffer's own.
@@ -601,7 +588,8 @@ module hu_buf #(
       .overflow        (drop_overflow),
       .overflow_counted(drop_overflow && path_set_on[sop_queue]),
       .overflow_set    (path_set[sop_queue]),
-      .nopath          (drop_nopath || walk_step),
+      .nopath_drop     (drop_nopath),
+      .nopath_walk     (walk_step),
       .discard         (dq_done && dq_discard),
       .discard_counted (discard_counted),
       .discard_set     (path_set[dq_queue]),

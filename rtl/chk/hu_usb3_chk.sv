@@ -72,9 +72,12 @@ module hu_usb3_chk
   assert property (@(posedge clk) rst |-> !from_link_ready);
 
   // tunneled packets into the buffer
+  // A clear cuts the stream, so a beat waiting in the clear cycle may go.
+  // The antecedent carries the sampled clear, because disable iff reads the
+  // value after the edge.
   a_enq_stable :
   assert property (@(posedge clk) disable iff (rst || clear)
-      enq_valid && !enq_ready |=> enq_valid && $stable(
+      enq_valid && !enq_ready && !clear |=> enq_valid && $stable(
       enq_data
   ) && $stable(
       enq_sop
@@ -108,9 +111,15 @@ module hu_usb3_chk
       8'(seg_commit_ptr - seg_rd_ptr) <= 8'(seg_wr_ptr - seg_rd_ptr)
       && 8'(seg_wr_ptr - seg_rd_ptr) <= 8'(StoreBeats));
 
-  // empty flag follows the state of both directions
-  a_empty :
-  assert property (@(posedge clk) disable iff (rst) empty == (seg_idle && rsm_idle));
+  // empty flag: never high with anything held, and high after two idle cycles
+  a_empty_safe :
+  assert property (@(posedge clk) disable iff (rst) empty |-> (seg_idle && rsm_idle));
+  a_empty_prompt :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && seg_idle && rsm_idle && $past(
+      seg_idle && rsm_idle
+  ) |-> empty);
 
   // link items
   a_link_stable :

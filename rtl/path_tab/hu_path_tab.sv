@@ -326,7 +326,21 @@ module hu_path_tab #(
   assign commit_hopid = s2_hopid_q;
   assign commit_entry = merged;
   assign walk_clear = walk_s2_q && walk_s2_valid_q;
-  assign changed = (current != merged) && (current.dw1.valid || merged.dw1.valid);
+
+  // A stored entry is already clean, and Priority follows the Output
+  // Adapter, so a change shows in the written DWs alone. Comparing them
+  // with the cleaned write data keeps the mask and the merge off this path.
+  always_comb begin
+    path_entry_t written_clean;
+    path_entry_t stored;
+    written_clean = entry_clean(s2_wdata_q);
+    stored = current;
+    written_clean.dw1.priority_ = '0;
+    stored.dw1.priority_ = '0;
+    changed = ((s2_mask_q[0] && (written_clean.dw0 != stored.dw0))
+        || (s2_mask_q[1] && (written_clean.dw1 != stored.dw1)))
+        && (current.dw1.valid || merged.dw1.valid);
+  end
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin

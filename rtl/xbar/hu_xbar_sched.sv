@@ -22,9 +22,11 @@ module hu_xbar_sched
     input logic clear,
 
     // enqueue events of every ingress
-    input logic   ev_valid    [NumXp],
-    input adp_t   ev_out_adp  [NumXp],
-    input hopid_t ev_out_hopid[NumXp],
+    input  logic               ev_valid    [NumXp],
+    input  adp_t               ev_out_adp  [NumXp],
+    input  hopid_t             ev_out_hopid[NumXp],
+    input  hopid_t             ev_in_hopid [NumXp],
+    output logic   [NumXp-1:0] ev_stray,
 
     // path change events of every ingress
     input logic        pv_valid[NumXp],
@@ -157,18 +159,29 @@ module hu_xbar_sched
 
   room_t room;
 
-  // Enqueue hits, filtered by the flow's own source
+  // Enqueue hits. A flow counts only the packets of the path that owns it,
+  // and every other packet for this egress is a stray that its ingress
+  // drains. The control unit's queues are the static flows, so its packets
+  // are matched on the source alone.
   always_comb begin
-    ev_hit = '0;
+    ev_hit   = '0;
+    ev_stray = '0;
     for (int unsigned i = 0; i < NumXp; i++) begin
       if (ev_valid[i] && (ev_out_adp[i] == adp_t'(MyAdp))) begin
         if (IsControl) begin
           for (int unsigned f = 0; f < Flows; f++) begin
             if ((f == xbar_adapter(Build, i)) && static_valid(f)) ev_hit[f] = 1'b1;
           end
+        end else if (i == CtlXp) begin
+          if (ev_out_hopid[i] == '0) ev_hit[0] = 1'b1;
         end else begin
+          ev_stray[i] = 1'b1;
           for (int unsigned f = 0; f < Flows; f++) begin
-            if ((ev_out_hopid[i] == hopid_t'(f)) && (fsrc[f] == xp_t'(i))) ev_hit[f] = 1'b1;
+            if ((ev_out_hopid[i] == hopid_t'(f)) && fvalid[f] && (fsrc[f] == xp_t'(i)) &&
+                (fqueue[f] == ev_in_hopid[i])) begin
+              ev_hit[f]   = 1'b1;
+              ev_stray[i] = 1'b0;
+            end
           end
         end
       end
@@ -263,7 +276,16 @@ module hu_xbar_sched
   logic p_last;
   xp_t p_src;
   hopid_t p_queue;
-  logic [3:0] p_weight;
+  served_t p_served;
+  flow_t p_start;
+
+  // Weight turn of each candidate in the picked group, worked out beside the
+  // find-first so that only the one-hot select follows it
+  flow_t s_cur;
+  served_t s_served;
+  flow_t c_flow[GroupW];
+  served_t c_served[GroupW];
+  flow_t c_start[GroupW];
   logic slot_free;
   logic [SlotBits-1:0] slot_new;
 
@@ -292,7 +314,6 @@ module hu_xbar_sched
     p_index = '0;
     p_src = '0;
     p_queue = '0;
-    p_weight = '0;
     p_last = 1'b0;
     for (int j = 0; j < GroupW; j++) begin
       p_index |= ingroup_t'(j) & {InGroupBits{p_onehot[j]}};
@@ -303,11 +324,33 @@ module hu_xbar_sched
         hit = (s_group == group_t'(g)) && p_onehot[j];
         p_src |= fsrc[g*GroupW+j] & {XpBits{hit}};
         p_queue |= fqueue[g*GroupW+j] & {$bits(hopid_t) {hit}};
-        p_weight |= fweight[g*GroupW+j] & {4{hit}};
         p_last |= cnt_one[g*GroupW+j] && hit;
       end
     end
     p_flow = (Groups > 1) ? flow_t'({s_group, p_index}) : flow_t'(p_index);
+
+    s_cur = '0;
+    s_served = '0;
+    for (int p = 0; p < Levels; p++) begin
+      s_cur |= cur[p] & {FlowBits{s_level == level_t'(p)}};
+      s_served |= served[p] & {ServedBits{s_level == level_t'(p)}};
+    end
+    p_served = '0;
+    p_start  = '0;
+    for (int j = 0; j < GroupW; j++) begin
+      logic [3:0] weight;
+      served_t turn;
+      weight = '0;
+      for (int g = 0; g < Groups; g++) weight |= fweight[g*GroupW+j] & {4{s_group == group_t'(g)}};
+      turn = weight_eff(weight);
+      c_flow[j] = (Groups > 1) ? flow_t'({s_group, ingroup_t'(j)}) : flow_t'(j);
+      // a flow picked again after its turn ran out starts a new turn
+      c_served[j] = ((c_flow[j] == s_cur) && (s_served < turn)) ? s_served + served_t'(1) :
+          served_t'(1);
+      c_start[j] = (c_served[j] < turn) ? c_flow[j] : flow_t'(c_flow[j] + flow_t'(1));
+      p_served |= c_served[j] & {ServedBits{p_onehot[j]}};
+      p_start |= c_start[j] & {FlowBits{p_onehot[j]}};
+    end
     p_ok = |(p_onehot & p_fresh) && slot_free &&
         (discard || (!hold && (room >= room_t'(MaxIntBeats))));
     p_commit = s_valid && p_found && p_ok;
@@ -436,6 +479,7 @@ module hu_xbar_sched
             logic old_hit;
             logic new_hit;
             logic same;
+            logic own;
             old_hit = pv_valid[i] && pv_old[i].dw1.valid &&
                 (pv_old[i].dw0.out_adapter == adp_field_t'(MyAdp)) &&
                 (pv_old[i].dw0.out_hopid == hopid_t'(f));
@@ -443,18 +487,20 @@ module hu_xbar_sched
                 (pv_new[i].dw0.out_adapter == adp_field_t'(MyAdp)) &&
                 (pv_new[i].dw0.out_hopid == hopid_t'(f));
             same = old_hit && new_hit && (pv_old[i].dw0.credits == pv_new[i].dw0.credits);
-            if (old_hit && !new_hit) begin
+            own = fvalid[f] && (fsrc[f] == xp_t'(i)) && (fqueue[f] == pv_hopid[i]);
+            // a second path on a valid flow neither takes it over nor removes it
+            if (old_hit && !new_hit && own) begin
               fvalid[f] <= 1'b0;
               reset_count = 1'b1;
             end
-            if (new_hit) begin
+            if (new_hit && (own || !fvalid[f])) begin
               fvalid[f] <= 1'b1;
               fsrc[f] <= xp_t'(i);
               fqueue[f] <= pv_hopid[i];
               fprio[f] <= pv_new[i].dw1.priority_;
               fweight[f] <= pv_new[i].dw1.weight;
               fese[f] <= pv_new[i].dw1.ese;
-              if (!same) reset_count = 1'b1;
+              if (!(same && own)) reset_count = 1'b1;
             end
           end
         end
@@ -484,15 +530,9 @@ module hu_xbar_sched
     end else begin
       for (int p = 0; p < Levels; p++) begin
         if (p_commit && (s_level == level_t'(p))) begin
-          served_t next_served;
-          served_t next_w;
-          next_w = weight_eff(p_weight);
-          // a flow picked again after its turn ran out starts a new turn
-          next_served = ((p_flow == cur[p]) && (served[p] < next_w)) ? served[p] + served_t'(1) :
-              served_t'(1);
           cur[p] <= p_flow;
-          served[p] <= next_served;
-          start[p] <= (next_served < next_w) ? p_flow : flow_t'(p_flow + flow_t'(1));
+          served[p] <= p_served;
+          start[p] <= p_start;
         end else if (drain_rollback && (drain_level == level_t'(p)) &&
                      (drain_flow == cur[p]) && (served[p] != '0)) begin
           served[p] <= served[p] - served_t'(1);
