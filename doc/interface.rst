@@ -566,7 +566,7 @@ ports upward and wrapping around. With egresses 0, 2 and 4 asking and the
 pointer at 3, egress 4 wins and the pointer moves to 5. Only a granted packet counts toward Weight. A buffer refuses a
 request when the queue is detached, empty, or its head packet is poisoned
 and complete. It discards such a head packet, counts it as Poisoned and
-returns its cell. On a refusal the egress refunds the credit.
+returns its cell. On a refusal the egress refunds the credit it debited.
 
 Each egress flow belongs to one path. The first path that becomes valid
 with a given Output Adapter and Output HopID owns the flow (of two set up
@@ -577,17 +577,23 @@ room in the output buffer. The crossbar keeps a count of strays for each
 queue of the ingress, and the ingress asks for them itself with the discard
 flag, in cycles when it has no request of its own in flight. Each stray is
 streamed to its egress, discarded there and counted as LinkDiscard, so its
-cell returns and no path is stalled behind it.
+cell returns and no path is stalled behind it. The stray count of a queue
+drops when its request is issued, and the buffer's answer goes to no
+scheduler. A stray that the buffer refuses (poisoned, or flushed while its
+request waits) is therefore never refunded, because it was never debited.
+
+For example, when input HopID 10 of one adapter and input HopID 11 of
+another both lead to Output HopID 20 of the same lane adapter, and HopID 10
+was set up first, every packet that arrives on HopID 11 is discarded at that
+lane adapter until the connection manager removes the path.
 
 Removing a stray path changes nothing for the owner. Removing the owner
 leaves the flow invalid until a path is set up on it again, and the packets
-of a stray path that stays valid are still discarded. Any path event of a
-queue clears its stray count, because the buffer flushes the queue of a
-removed path. For example, when input HopID 10 of one adapter and input
-HopID 11 of another both lead to Output HopID 20 of the same lane adapter,
-and HopID 10 was set up first, every packet that arrives on HopID 11 is
-discarded at that lane adapter until the connection manager removes the
-path.
+of a stray path that stays valid are still discarded. Only a removal (Valid
+cleared, or a new Output Adapter, Output HopID or Path Credits Allocated)
+clears the stray count of a queue, since the buffer flushes the queue then.
+A rewrite of Weight, ISE, ESE, CE or Counter ID keeps the count, and the
+strays already queued are still drained.
 
 A poisoned packet that has started at the egress leaves with ``tx_poison``
 set and is counted as Poisoned at the egress adapter. A packet that ends

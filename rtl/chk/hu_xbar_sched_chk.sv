@@ -20,8 +20,14 @@ module hu_xbar_sched_chk #(
     input logic                 discard,
     input logic                 hold,
     input logic [ NumSlots-1:0] sl_busy,
+    input logic [ NumSlots-1:0] sl_done,
+    input logic [ NumSlots-1:0] res_valid,
     input logic                 debit_valid,
+    input logic [ FlowBits-1:0] debit_flow,
     input logic                 refund_valid,
+    input logic [ FlowBits-1:0] refund_flow,
+    input logic                 settle_valid,
+    input logic [ FlowBits-1:0] settle_flow,
     input logic                 req_valid,
     input logic                 k_valid,
     input logic [    Flows-1:0] k_onehot
@@ -60,6 +66,40 @@ module hu_xbar_sched_chk #(
   // No credit is moved while discarding
   a_no_debit_discarding :
   assert property (@(posedge clk) disable iff (rst || clear) p_commit && discard |=> !debit_valid);
+
+  // Every answer belongs to a request still waiting in its slot
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot
+    a_answer_awaited :
+    assert property (@(posedge clk) disable iff (rst || clear)
+        res_valid[s] |-> sl_busy[s] && !sl_done[s]);
+  end
+
+  // Debits in flight per flow, settled by a grant or a refund
+  int owed[Flows];
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      for (int f = 0; f < Flows; f++) owed[f] <= 0;
+    end else begin
+      for (int f = 0; f < Flows; f++) begin
+        owed[f] <= owed[f] + int'(debit_valid && (debit_flow == FlowBits'(f))) -
+            int'(refund_valid && (refund_flow == FlowBits'(f))) -
+            int'(settle_valid && (settle_flow == FlowBits'(f)));
+      end
+    end
+  end
+
+  a_refund_debited :
+  assert property (@(posedge clk) disable iff (rst || clear)
+      refund_valid |-> owed[refund_flow] > 0);
+
+  a_settle_debited :
+  assert property (@(posedge clk) disable iff (rst || clear)
+      settle_valid |-> owed[settle_flow] > 0);
+
+  a_owed_bounded :
+  assert property (@(posedge clk) disable iff (rst || clear)
+      debit_valid |-> owed[debit_flow] < int'(NumSlots));
 
   // The select reads the kill vector without k_valid
   a_kill_onehot :

@@ -131,15 +131,22 @@ module hu_xbar
     end
   end
 
-  // Strays waiting in each queue of each ingress. A path event of the queue
-  // clears its count, because the buffer flushes the queue or the path now
-  // owns its flow. The drain candidate is registered and skips the cycle
+  // Strays waiting in each queue of each ingress. Only a removal clears the
+  // count, with the same terms the buffer uses to flush the queue. Any other
+  // rewrite of the entry leaves the queued strays in place, and they must
+  // still be drained. The drain candidate is registered and skips the cycle
   // after an issue or a path event, so it never names a queue from a count
   // that has since changed.
   for (genvar i = 0; i < NumXp; i++) begin : g_stray
     logic [StrayBits-1:0] count[NumHopIds];
     xp_t egress[NumHopIds];
     logic [NumHopIds-1:0] waiting;
+    logic removal;
+
+    assign removal = pv_valid[i] && pv_old[i].dw1.valid && (!pv_new[i].dw1.valid ||
+        (pv_old[i].dw0.out_adapter != pv_new[i].dw0.out_adapter) ||
+        (pv_old[i].dw0.out_hopid != pv_new[i].dw0.out_hopid) ||
+        (pv_old[i].dw0.credits != pv_new[i].dw0.credits));
 
     always_comb begin
       for (int unsigned h = 0; h < NumHopIds; h++) waiting[h] = (count[h] != '0);
@@ -160,7 +167,7 @@ module hu_xbar
           logic down;
           up   = stray_valid[i] && (ev_in_hopid[i] == hopid_t'(h));
           down = drain_issue[i] && (drain_queue[i] == hopid_t'(h));
-          if (pv_valid[i] && (pv_hopid[i] == hopid_t'(h))) count[h] <= '0;
+          if (removal && (pv_hopid[i] == hopid_t'(h))) count[h] <= '0;
           else count[h] <= count[h] + StrayBits'(up) - StrayBits'(down);
           if (up) egress[h] <= stray_egress[i];
         end

@@ -710,6 +710,102 @@ task automatic test_stray();
         "%0d strays discarded, %0d streamed", discarded[1], stray_streamed));
 endtask
 
+// Strays that the buffer refuses, poisoned or flushed under a request in
+// flight, take no credit back from the owner's Output HopID
+task automatic test_stray_refuse();
+  int refused;
+  int stray_bad;
+  set_path(3, 10, 1, 20, 2, 1, 1'b0, 8);
+  set_path(4, 11, 1, 20, 2, 1, 1'b0, 8);
+  set_path(3, 12, 1, 20, 2, 1, 1'b0, 8);
+  feeder(3, 10, 6, 1'b1);
+
+  // poisoned packets on every path, with slow buffer answers
+  bad_pct = 40;
+  resp_lat_max = 4;
+  ready_pct[3] = 60;
+  for (int k = 0; k < 200; k++) begin
+    offer(4, 11, $urandom_range(256, 1));
+    if (k % 2 == 0) offer(3, 12, $urandom_range(256, 1));
+    wait_cycles(4);
+  end
+  ready_pct[3] = 100;
+  wait_cycles(300);
+  bad_pct = 0;
+
+  // the stray path goes while its discard requests wait for the buffer
+  for (int round = 0; round < 10; round++) begin
+    set_path(4, 11, 1, 20, 2, 1, 1'b0, 8);
+    ready_pct[4] = 0;
+    for (int k = 0; k < 4; k++) offer(4, 11, $urandom_range(256, 1));
+    wait_cycles(40);
+    remove_path(4, 11);
+    ready_pct[4] = 100;
+    wait_cycles(40);
+  end
+
+  finish_traffic(5000);
+  count_strays();
+  refused = 0;
+  stray_bad = 0;
+  foreach (pkts[uid]) begin
+    if (pkts[uid].stray && !pkts[uid].streamed) refused++;
+    if (pkts[uid].stray && pkts[uid].bad) stray_bad++;
+  end
+  $display("stray_refuse: %0d strays, %0d discarded, %0d refused or flushed (%0d poisoned)",
+           stray_sent, discarded[1], refused, stray_bad);
+  check(stray_bad > 20 && refused >= stray_bad, $sformatf(
+        "%0d poisoned strays, %0d refused", stray_bad, refused));
+  check(discarded[1] == stray_streamed && stray_streamed + refused == stray_sent, $sformatf(
+        "%0d strays, %0d discarded, %0d refused", stray_sent, discarded[1], refused));
+  check(refunds[1][20] <= debits[1][20] && debits[1][20] - refunds[1][20] == delivered_flow[1][20],
+        $sformatf("HopID 20 debited %0d refunded %0d delivered %0d", debits[1][20],
+                  refunds[1][20], delivered_flow[1][20]));
+endtask
+
+// Live changes of a stray path's Weight, ISE, ESE, CE and Counter ID leave
+// its queued packets to be drained and counted
+task automatic test_stray_event();
+  path_entry_t e;
+  set_path(3, 10, 1, 20, 2, 1, 1'b0, 8);
+  set_path(4, 11, 1, 20, 2, 1, 1'b0, 8);
+  feeder(3, 10, 6, 1'b1);
+  wait_cycles(50);
+
+  for (int round = 0; round < 20; round++) begin
+    // packets queue up behind a stalled buffer, then the entry is rewritten
+    ready_pct[4] = 0;
+    for (int k = 0; k < 6; k++) offer(4, 11, $urandom_range(256, 1));
+    wait_cycles(20);
+    e = ptab[4][11];
+    case (round % 5)
+      0: e.dw1.weight = 4'(round);
+      1: e.dw1.ise = !e.dw1.ise;
+      2: e.dw1.ese = !e.dw1.ese;
+      3: e.dw1.ce = !e.dw1.ce;
+      default: e.dw1.counter_id = 11'(round);
+    endcase
+    @(posedge clk);
+    pe_valid[4] <= 1'b1;
+    pe_hopid[4] <= hopid_t'(11);
+    pe_old[4]   <= ptab[4][11];
+    pe_new[4]   <= e;
+    ptab[4][11] = e;
+    @(posedge clk);
+    pe_valid[4] <= 1'b0;
+    wait_cycles($urandom_range(3, 0));
+    ready_pct[4] = 100;
+    wait_cycles(100);
+  end
+
+  finish_traffic(5000);
+  count_strays();
+  $display("stray_event: %0d strays, %0d discarded", stray_sent, discarded[1]);
+  check(stray_sent == 120 && discarded[1] == stray_sent && stray_streamed == stray_sent,
+        $sformatf("%0d strays, %0d streamed, %0d discarded", stray_sent, stray_streamed,
+                  discarded[1]));
+endtask
+
 task automatic run_test(input string name);
   stop_feed = 1'b0;
   case (name)
@@ -727,6 +823,8 @@ task automatic run_test(input string name);
     "ese_change": test_ese_change();
     "rr_grant": test_rr_grant();
     "stray": test_stray();
+    "stray_refuse": test_stray_refuse();
+    "stray_event": test_stray_event();
     "random": test_random(10000);
     "latency": test_latency();
     "clear": test_flush(1'b0);
