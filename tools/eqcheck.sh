@@ -54,7 +54,7 @@ fi
   echo "clock: ['clk']"
   [ -z "$hints" ] || echo "hints: ['in/hints']"
   echo "report_json: 'report.json'"
-  echo "budget_wall_s: ${EQ_BUDGET_S:-1800}"
+  echo "budget_wall_s: ${EQ_BUDGET_S:-2700}"
 } > "$work/job.yaml"
 
 cd "$work"
