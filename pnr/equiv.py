@@ -66,7 +66,9 @@ def main():
             print(f"{build} {unit}: {error}")
             failed.append(f"{build} {unit}")
             continue
-        command = [args.run, str(listing), unit, str(routed), str(args.out / build / unit)]
+        # The synthesis stages guide the search, which large units need
+        hints = args.synth / build / "stages"
+        command = [args.run, str(listing), unit, str(routed), str(args.out / build / unit), str(hints)]
         code = subprocess.run(command).returncode
         if code != 0:
             failed.append(f"{build} {unit}")
