@@ -313,10 +313,12 @@ module hu_hia_axi
   always_ff @(posedge clk) begin
     if (rst) begin
       axi.wvalid <= 1'b0;
+      axi.wlast  <= 1'b0;
       w_count    <= '0;
     end else begin
       if (w_load) begin
         axi.wvalid <= 1'b1;
+        axi.wlast  <= w_final;
         w_count    <= w_final ? '0 : w_count + 1'b1;
       end else if (axi.wready) begin
         axi.wvalid <= 1'b0;
@@ -328,7 +330,6 @@ module hu_hia_axi
     if (w_load) begin
       axi.wdata <= w_data_sel;
       axi.wstrb <= w_strb_sel;
-      axi.wlast <= w_final;
     end
   end
 

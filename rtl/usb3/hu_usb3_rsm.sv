@@ -585,8 +585,10 @@ module hu_usb3_rsm
       && !term_pending && !o_mid;
 
   assign out_valid = term_pending || out_valid_fifo;
-  assign out_sop = term_pending ? 1'b0 : out_head.sop;
-  assign out_eop = term_pending ? 1'b1 : out_head.eop;
+  // The queue's storage is not reset, so the framing bits are masked with
+  // its valid to leave reset known
+  assign out_sop = term_pending ? 1'b0 : out_valid_fifo && out_head.sop;
+  assign out_eop = term_pending ? 1'b1 : out_valid_fifo && out_head.eop;
   assign out_kind = term_pending ? U3DataStart : out_head.kind;
   assign out_data = term_pending ? '0 : out_head.data;
   assign out_bytes = term_pending ? 6'(BeatBytes) : out_head.bytes;
