@@ -1,7 +1,11 @@
 # Core clock near 450 MHz; ASAP7 time unit is the picosecond
 set clock_period 2222
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+# Jitter and margin count against setup. Hold is checked on one edge, so it
+# keeps only a skew margin, or every short register to register path would
+# need a hold buffer.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 15 [get_clocks clk]
 
 # Ports are registered inside, so a third of the cycle is left to the
 # logic outside on each side
