@@ -535,7 +535,16 @@ cleared. Nothing of this is counted, since the counters return to zero too.
 Pending notifications include the Hot Plug Events that still wait in the
 link units, so no event raised before the loss is sent after it. A plug or
 unplug of a downstream port in the cycle of the loss raises no event
-either. A downstream change in any later cycle is queued as usual.
+either.
+
+While the device build is in state 0, after reset or after upstream loss,
+a downstream plug or unplug queues no Hot Plug Event. The event could only
+go to the upstream adapter, which is down, and with a Notification Timeout
+of 0 it would wait for an acknowledgement for ever and hold back every later
+event and Sleep. The CM reads the downstream ports when it enumerates the
+router anyway. If ``p0_link_up`` is first high in cycle t, the router is in
+state 1 from cycle t + 2, and a downstream change first seen in cycle t + 1
+or later is queued as usual.
 
 A packet that has started on a port that stays up (its first beat has been
 presented, whether or not it was taken) is completed with zero beats and
@@ -584,7 +593,7 @@ ports upward and wrapping around. With egresses 0, 2 and 4 asking and the
 pointer at 3, egress 4 wins and the pointer moves to 5. Only a granted packet counts toward Weight. A buffer refuses a
 request when the queue is detached, empty, or its head packet is poisoned
 and complete. It discards such a head packet, counts it as Poisoned and
-returns its cell. On a refusal the egress refunds the credit.
+returns its cell. On a refusal the egress refunds the credit it debited.
 
 Each egress flow belongs to one path. The first path that becomes valid
 with a given Output Adapter and Output HopID owns the flow (of two set up
@@ -595,17 +604,23 @@ room in the output buffer. The crossbar keeps a count of strays for each
 queue of the ingress, and the ingress asks for them itself with the discard
 flag, in cycles when it has no request of its own in flight. Each stray is
 streamed to its egress, discarded there and counted as LinkDiscard, so its
-cell returns and no path is stalled behind it.
+cell returns and no path is stalled behind it. The stray count of a queue
+drops when its request is issued, and the buffer's answer goes to no
+scheduler. A stray that the buffer refuses (poisoned, or flushed while its
+request waits) is therefore never refunded, because it was never debited.
+
+For example, when input HopID 10 of one adapter and input HopID 11 of
+another both lead to Output HopID 20 of the same lane adapter, and HopID 10
+was set up first, every packet that arrives on HopID 11 is discarded at that
+lane adapter until the connection manager removes the path.
 
 Removing a stray path changes nothing for the owner. Removing the owner
 leaves the flow invalid until a path is set up on it again, and the packets
-of a stray path that stays valid are still discarded. Any path event of a
-queue clears its stray count, because the buffer flushes the queue of a
-removed path. For example, when input HopID 10 of one adapter and input
-HopID 11 of another both lead to Output HopID 20 of the same lane adapter,
-and HopID 10 was set up first, every packet that arrives on HopID 11 is
-discarded at that lane adapter until the connection manager removes the
-path.
+of a stray path that stays valid are still discarded. Only a removal (Valid
+cleared, or a new Output Adapter, Output HopID or Path Credits Allocated)
+clears the stray count of a queue, since the buffer flushes the queue then.
+A rewrite of Weight, ISE, ESE, CE or Counter ID keeps the count, and the
+strays already queued are still drained.
 
 A poisoned packet that has started at the egress leaves with ``tx_poison``
 set and is counted as Poisoned at the egress adapter. A packet that ends
@@ -1014,7 +1029,9 @@ leaves the router before Sleep is entered. While the router waits it stays
 Enumerated, traffic keeps flowing and every register can be read and
 written. A CM that clears Sleep before entry leaves the router Enumerated.
 A write to ROUTER_CS_5 holds entry off in its own cycle, so a Sleep that the
-write clears is never entered.
+write clears is never entered. A write that arrives just after entry and
+clears Sleep in state 3 counts as a wake, so the router never stays in Sleep
+with Sleep reading 0.
 
 Idle is observed as ``sleep_idle`` (see Verification observation points).
 If ``sleep_idle`` is high in cycle c and in cycle c + 1 the router is still
@@ -1026,7 +1043,7 @@ cycle. For example, when the last packet leaves an egress and
 The datapath and the control unit keep running in Sleep. Packets are still
 forwarded and every request is answered, so the CM must stop traffic before
 it sets Sleep. A wake source leaves Sleep for state 1. Each source counts
-only while the router is in Sleep.
+only while the router is in Sleep, apart from the entry case below.
 
 ==============  ==============  ====================================================  ==============
 Source          Enabled by      Event                                                 State 1 from
@@ -1050,8 +1067,18 @@ A plug or unplug that wakes the router queues its Hot Plug Event like any
 other (unless DHP is set on that port). The event leaves the router after
 the wake, so the CM sees the router in state 1 and learns which port
 changed. With Wake on Plug clear the event is also queued and sent, and the
-router stays in Sleep. An event already queued before Sleep is entered
-keeps the router out of Sleep until it has been acknowledged.
+router stays in Sleep. An event queued before cycle c keeps the router out
+of Sleep until it has been acknowledged, while one queued in cycle c or
+c + 1 with Wake on Plug clear is sent in Sleep.
+
+A wake source can fall just before entry, after ``sleep_idle`` was high in
+cycle c. A source that by the table above would put the router in state 1
+in cycle c + 1 or c + 2 is not lost. The router goes from Enumerated to
+state 1 in cycle c + 2 instead of entering Sleep, with the same register
+changes as a wake, and ``sleep_ready`` stays low. For example, with Wake on
+Plug set and ``sleep_idle`` high in cycle 1000, a plug first seen in cycle
+999 or 1000 leaves the router in state 1 from cycle 1002, and one first seen
+in cycle 1001 wakes it from Sleep in cycle 1003.
 
 Adapter space
 -------------
@@ -1151,8 +1178,10 @@ Counters space
 
 Every adapter 0 to 7 has a counters space of 40 DWs. It is the router's own
 layout. Every counter is 32 bits, saturates at FFFFFFFFh and is cleared by
-a write of any value (WC). An increment and a clear in the same cycle leave
-1.
+a write of any value (WC). The counters space registers every event before
+it counts it, so a count changes one cycle after the event that causes it.
+An event and a clear in the same cycle, or a clear in the cycle after the
+event, leave 1.
 
 ====  ==============  ============================================================
 DW    Counter         Counts
@@ -1284,6 +1313,10 @@ of one HopID in one cycle
 Acknowledgement and retransmit timer in one cycle   The event is retired. One more copy may be sent and its
                                                     acknowledgement is ignored.
 Hot Plug Events of two ports in one cycle           Both are queued, in an order that is free.
+Wake and a CM write to ROUTER_CS_3 or ROUTER_CS_5   The wake is applied after the write, so Sleep, Configuration Valid
+in one cycle                                        and TopologyID Valid end clear. The other written fields are taken.
+Sleep entry and a CM write to ROUTER_CS_5           Entry waits for a later cycle in which no such write is made.
+in one cycle
 Counter increment and clear in one cycle            The counter reads 1.
 Counter increment and read in one cycle             The read returns the value before or after the increment, which is kept.
 Path write and unplug walk on one entry             The order is free, and the entry ends as whichever of the two took
