@@ -235,3 +235,93 @@ written, as counterexamples to the rules first drafted.
      - Classification keeps the old allocation until the HopID holds no
        cell. SYNC and SET report the written value.
      - Credit model (``credit_realloc``); ``dev.revalid_shrink``
+
+Review of the later changes
+===========================
+
+The changes to Sleep entry and wake, the Hot Plug Events at upstream loss,
+two paths on one Output HopID, the lane egress credit settling, the unplug
+walk, the host interface rings and the disconnect observation points were
+reviewed the same way, by working cases through the specification alone.
+The review found eight faults. None was found in the unplug walk's bound or
+in the host interface changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 21
+     - Sleep is entered at c + 2 after ``sleep_idle`` is high in c, but a
+       wake source counts only in Sleep, so a plug, a one-beat
+       ``u0_in_valid`` or a ``wake`` pulse in c or c + 1 is lost and the
+       router stays in Sleep with a Hot Plug Event queued.
+     - Lost wake
+     - An enabled wake source seen in c or c + 1 cancels the entry and
+       acts as a wake.
+     - ``cfg.sleep_race_device``
+   * - 22
+     - A Write Request that clears Sleep arrives just after ``sleep_idle``
+       was high. The router enters Sleep and the write then runs in state
+       3, which no rule leaves, so the router stays in Sleep with Sleep
+       reading 0.
+     - Hang
+     - A write that clears Sleep in state 3 is a wake, and a wake wins over
+       a CM write to ROUTER_CS_3 or ROUTER_CS_5 in the same cycle.
+     - ``cfg.sleep_clear_device``
+   * - 23
+     - A downstream plug after upstream loss, or after reset before the
+       upstream link is up, queues a Hot Plug Event that is sent to a down
+       upstream adapter and discarded. With Notification Timeout at 0 it
+       is never sent again, so it blocks every later event and
+       ``sleep_idle``.
+     - Hang
+     - No Hot Plug Event is queued while the router is in state 0.
+     - ``link.upstream_down``
+   * - 24
+     - Two packets of HopID 20 (allocation 2) wait behind a low
+       ``tx_ready`` at upstream loss. The loss empties the buffer but keeps
+       pending(20) at 2, so after the resynchronization c(20) stays 0 and
+       a path set up again on that HopID never becomes eligible.
+     - Credit leak
+     - Upstream loss returns every credit counter, the shared count and
+       every pending count of each lane egress to its link-down value, and
+       the sender leaves the synced state.
+     - ``lane_tx.lane_tx_clear_credits``, ``dev.loss_target``
+   * - 25
+     - A discard request for a packet of the path that does not own the
+       flow is refused (poisoned, or its path removed meanwhile), and the
+       egress refunds a credit that was never debited.
+     - Credit inflation
+     - Not reproduced: the ingress sends no answer to a scheduler for such
+       a packet, so no refund can follow. The checker now asserts that no
+       refund comes without a debit in flight.
+     - ``xbar.stray_refuse``, ``a_refund_debited``
+   * - 26
+     - The CM rewrites Weight, ISE, ESE, CE or Counter ID of the path that
+       does not own the flow. The event clears the count of its queued
+       packets to discard, but the queue is not flushed, so they hold
+       their cells until the path is removed.
+     - Credit leak
+     - The count is cleared only on an event that removes the path.
+     - ``xbar.stray_event``
+   * - 27
+     - The disconnect target needs every lane egress credit counter at its
+       link-down value, but a port that stays up kept its counters through
+       the loss, so ``disconnect_clear`` never rose and its assertion was
+       left unbound.
+     - Target not verifiable
+     - Fixed with row 24, and ``a_loss_clear`` is bound on.
+     - ``dev.loss_target``, ``dev.disconnect``
+   * - 28
+     - A SET that lowers HopID h's allocation is applied in cycle s. The
+       decision in s still sees ``ded_ok`` from the old count, and its
+       debit in s + 1 is booked as shared on a flow without ESE.
+     - Counted drop
+     - ``ded_ok`` of h is held low in the cycle its SET is applied, and of
+       every HopID in the cycle a SHARED_SET is applied.
+     - ``lane_tx.lane_tx_set_ded_race``, ``a_dedicated_debit``
