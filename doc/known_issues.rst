@@ -10,138 +10,179 @@ passes.
 Missed targets
 ==============
 
-* Clock. Synthesis of the host build (``make timing``) meets 2222 ps by its
-  own layout estimate, but static timing of the synthesized, unplaced
-  netlist still reports negative slack. The figures of the last run and the
-  worst unit are given below under "Timing".
-* Coverage. ``make coverage`` measures the RTL above 90% of lines and
-  branches in total, but the target itself exits 1 because some top-level
-  tests fail under Verilator, which the simulator passes, and the units
-  ``common`` and ``top`` stay below 90%. See "Coverage" below.
+* Clock. The clock of 2222 ps at the slow corner is not met. Synthesis of
+  the full builds (``make synth``) reports the figures under "Timing"
+  below, and the fixes of the worst paths that followed were measured unit
+  by unit only.
+* Layout. ``make pnr`` has laid out only part of the host build and none of
+  the device build, and some of those layouts miss hold at the fast corner
+  or leave router DRC violations. See "Layout" below.
+* Equivalence. Not every routed unit is proved equal to its RTL. See
+  "Layout" below.
+* Coverage in CI. ``make coverage`` exists and checks lines, branches and
+  the test plan's cover points, but it is not part of ``make ci``. Its run
+  does not fit CI's time yet (the Verilator build of the device testbench
+  alone compiled for over 45 minutes on this machine under load), and its
+  last full run was not clean. See "Coverage" below.
 
 Timing
 ======
 
-Two attempts were made at the 2222 ps clock (450 MHz) at the slow corner:
-the control unit's CRC-32C steps were rebuilt as parallel XOR over constant
-matrices, then the datapath selects and counters were pipelined. The best
-figures, from the synthesis report of the host build (``make timing``) at
-the end of the second attempt, are:
+Four attempts were made at the 2222 ps clock (450 MHz) at the slow corner:
+two before this list was last written (the control unit's CRC-32C as
+parallel XOR, then pipelined selects and counters), and two on the paths
+that static timing of the unplaced host netlist then reported, worst first.
+The inputs that fed deep logic were registered at the unit boundary (the
+transmit ready at the lane egress, the AXI read address ready at the host
+interface, the counter events at the counters space), and the remaining
+long selects were split so that a late one-hot only picks among
+precomputed results.
 
-================================  ==========================================
-Figure                            Value
-================================  ==========================================
-Layout estimate of synthesis      met, 6 ps to spare
-Worst slack, static timing of     -552 ps (6,511 failing endpoints)
-the unplaced netlist
-Area                              138,058 square micrometres
-================================  ==========================================
+The last synthesis of both whole builds (``make synth``) ran on the RTL
+from before the second pair of attempts:
 
-The two measures differ because synthesis sizes the logic until its own
-layout estimate just meets the clock, and static timing of that unbuffered
-netlist sees drivers too small for their fan-out. Worst slack per unit in
-the last run (ps): lane egress -552 (from the transmit ready port to the
-128-way credit delta select), lane buffer -527, crossbar scheduler -377
-(level select to the weighted round robin start), configuration counters
--343, USB3 segmentation -345, path table -305, host interface receive
--296 (address and fetch increments), USB3 reassembly -283, protocol and
-control buffers -248, lane ingress -227. Many of the remaining paths start
-at the reset port, which is now left out of timing before placement, and
-the figures were not measured again after that change or after the lane
-egress change that releases a cut packet's credit at Recovery.
+======  =======  =========  ===========  ================================
+Build   Cells    Registers  Area (um2)   Worst slack, unplaced netlist
+======  =======  =========  ===========  ================================
+host    906,460  175,798    164,896      -253.5 ps
+device  848,130  158,674    158,708      -361.8 ps
+======  =======  =========  ===========  ================================
+
+The worst paths of the host build then ended at the lane egress credit
+deltas and at the crossbar scheduler's round robin start, and those of the
+device build at the same credit deltas, from the upstream link unit.
+
+After the second pair of attempts, synthesis of the host build
+(``make synth``, at the RTL before the last credit and Sleep fixes) gives
+978,485 cells, 175,760 square micrometres and a worst slack of -180.7 ps
+before placement, with -60.6 ns of total negative slack. Its worst paths
+are the lane egress credit deltas (-180.7 ps, from the delivered HopID
+register and from the upstream link unit), the protocol buffer's poison
+flags (-131.4 ps, from its input queue), the lane ingress (-107.2 ps) and
+the USB3 reassembly (-107.1 ps). The device build was not synthesized
+again.
+
+The units were then measured alone after their changes, each synthesized
+by itself with a third of the cycle of input delay on every port, which
+overstates inputs that come from registers in the router:
+
+==========================  ===================  =====================
+Unit                        Before (host build)  After (unit alone)
+==========================  ===================  =====================
+Lane egress                 -575 ps              -333 ps (from the crossbar refund HopID)
+Lane ingress                -389 ps              internal paths +94 ps, ports -306 ps
+Path table                  -148 ps              +89 ps
+Lane buffer                 -453 ps              -20 ps
+Protocol buffer             -225 ps              -20 ps
+Crossbar scheduler          -325 ps              +53 ps
+USB3 segmentation           -483 ps              -330 ps (host build)
+USB3 reassembly             -283 ps              -327 ps (host build)
+Configuration counters      -216 ps              -217 ps, then the events were registered, not measured again
+Host interface receive      -259 ps              not measured again
+==========================  ===================  =====================
+
+The full-build figures moved by about 150 ps between runs of nearly the
+same RTL, so a single figure per unit is a guide only.
+
+Layout
+======
+
+``make pnr`` lays out each unit of a build at full size, because both
+builds are far above 40,000 cells (``pnr/README.rst`` lists the units). The
+only layouts run were of the host build, at the RTL of the synthesis
+figures above, on a heavily loaded machine where an 86,000-cell unit took
+50 minutes. Twelve of its eighteen unit layouts were run, and every one
+routed all its nets. Seven passed. Four missed hold at the fast corner
+(lane egress -1.0 ps, host interface -45.2 ps, lane ingress of port 0 -28.5
+ps, control buffer -10.2 ps), and the path table of protocol adapters 1 and
+2 left two end-of-line violations on M5. The hold misses are direct
+register to register paths that the 50 ps clock uncertainty made fail, and
+the SDC now gives hold its own 15 ps uncertainty, which has not been laid
+out yet. The crossbar, both USB3 adapters, the protocol buffers, the
+control unit and the lane ingress of port 1 were not laid out, and no unit
+of the device build was. ``make eqcheck`` proved the lane egress,
+configuration unit, lane ingress of port 0, control buffer, path tables,
+counter merges and link units equal to their RTL. The lane buffer proof
+gave no answer within its budget, and the host interface proof had not
+finished.
 
 Coverage
 ========
 
-``make coverage`` builds every listed test under Verilator with line and
-branch coverage and merges the tests that pass. Its last run took 20
-minutes on a loaded machine and measured, from 174 passing tests:
+``make coverage`` builds every listed test under Verilator with line,
+branch and cover point coverage, merges the data with Verilator's own
+tools and fails on a unit below 90% of lines or branches, on a listed test
+that fails under Verilator, and on a cover point that is not hit. Its last
+full run was resumed suite by suite on a heavily loaded machine, from
+three states of the tree, and measured 98.5% of lines and 97.8% of
+branches over 184 passing tests, every unit above 90%, and 344 of 350
+cover points hit. In that run:
 
-=========  ================  ================
-Unit       Lines             Branches
-=========  ================  ================
-buf        332/333 (99.7%)   165/168 (98.2%)
-cfg        271/278 (97.5%)   99/102 (97.1%)
-common     21/26 (80.8%)     17/20 (85.0%)
-ctl        427/432 (98.8%)   150/150 (100%)
-hia        541/550 (98.4%)   170/178 (95.5%)
-lane_rx    294/302 (97.4%)   110/114 (96.5%)
-lane_tx    267/272 (98.2%)   96/100 (96.0%)
-link       27/27 (100%)      10/10 (100%)
-path_tab   121/131 (92.4%)   38/40 (95.0%)
-top        6/6 (100%)        8/8 (100%)
-usb3       394/398 (99.0%)   143/144 (99.3%)
-xbar       365/367 (99.5%)   122/124 (98.4%)
-total      3066/3122 (98.2%) 1128/1158 (97.4%)
-=========  ================  ================
+* 24 device tests stopped under Verilator at the port checker's
+  ``a_sop_first``. The cause was the old device lane partner, which
+  assigned a receive line twice with nonblocking assignments in one time
+  step, and Verilator kept the earlier one, which cleared a start of
+  packet. The device testbench now uses the one lane partner of both
+  builds, which clears the lines only in a cycle where no packet starts,
+  but the merged device suite has not yet run to the end under Verilator.
+* ``buf.proto_random`` and ``ctl.mix_device`` failed under Verilator. Both
+  were then changed to reach the case they check by construction, and
+  both pass under Verilator in their own runs, not yet in a full run.
+* Six cover points were not hit: Wake on Plug, Wake on USB3, upstream loss
+  in Sleep (the device tests that hit these were added after that run),
+  Valid written again while the walker still frees old shared cells, a
+  17-byte USB3 data packet, and an empty free list.
+* The cover bind of the packet buffer still names signals that the split
+  of the buffer moved (``head_sop``, ``stall``, ``dq_path_valid``,
+  ``dq_count_nz``), so its cover points read as not hit.
 
-The target still exits 1, for these reasons:
+Failing tests
+=============
 
-* ``common`` is below 90% because no test reaches the backlog path of
-  ``hu_cnt_merge`` (a crossbar discard and an egress discard counted in
-  the same cycle).
-* 27 device tests stop under Verilator at the port checker's
-  ``a_sop_first`` on a receive stream, although they pass in the simulator.
-  The cause is not found yet. The device suite adds no coverage until then.
-* ``xbar.random_rinit`` reports a debit of HopID 92 without credit at
-  cycle 4166 under Verilator. The same test passes in the simulator on
-  seeds 31 to 36.
-* ``ctl.mix_device`` and ``buf.proto_random`` check that their random
-  stimulus reached a case, and Verilator's random stream does not reach it.
-
-The test plan has no cover points yet, so none are reported, and the flow
-stays out of CI.
+No listed test fails in the simulator (``make test``). Under Verilator,
+see "Coverage" above. The gate-level reset check (``make gate``) failed on
+``u0_out_sop``, ``u0_out_eop``, ``u1_out_sop``, ``u1_out_eop`` and
+``m_axi_wlast``, which were unknown after reset in the RTL too. The RTL now
+resets or masks all five, and the check has not been run again.
 
 Weaknesses found by review and probes
 =====================================
 
-* Sleep is entered as soon as it is requested in the Enumerated state, not
-  once every packet store and output buffer is empty, because the
-  configuration unit has no input that says the stores are empty.
-* Hot Plug Events already queued in a link unit are not flushed on upstream
-  loss, because the link unit has no clear input. The control unit drops
-  the event it holds, but a queued event can still be sent after the loss.
 * A packet that starts on a downstream port in the cycle of upstream loss
   is finished as a poisoned zero beat. The disconnect tests accept it
   because it is poisoned.
-* A SET that lowers an allocation under traffic leaves ``shared_ok`` one
-  cycle optimistic at the lane egress.
-* If the connection manager sets two paths to the same output HopID, the
-  packets of the path that does not own the crossbar flow are never
-  requested.
 * A flow whose last credit was just debited can be picked once more by the
-  crossbar; the credit recheck cancels it at the cost of one decision slot.
-* The unplug walk of a path table yields to configuration accesses, so its
-  128-cycle bound holds only while the connection manager leaves that table
-  alone.
-* The buffer's flush walker waits one cycle on each no-path drop, so
-  sustained one-beat traffic to invalid HopIDs slows a flush.
-* Poisoned counter-set events wait per set while new packets are counted;
-  back-to-back one-beat poisoned packets could fill that backlog, which
-  saturates at 255.
-* The host interface adapter leaves one idle cycle on its enqueue port
-  between transmit packets, applies a path change only to descriptors read
-  after it, may leave DONE set in a few descriptors after a write-back
-  error (the connection manager goes by CONS), and completes a descriptor
-  whose packet a router clear dropped with OK status (the host build never
-  raises a clear).
-* The crossbar unit tests pass even when an ingress always grants the
-  lowest asking egress, because no egress keeps asking; only the proof
-  ``hu_xbar_ingress:grant`` catches that fault.
-* ``top.dev_loss`` at transmit ready 30% fails on seeds 3, 5 and 6 (not
-  listed in ``tests.txt``): the test's rule that nothing is delivered
-  intact after the loss cannot hold for a packet whose last beat was
-  already on the lane, which the transmit hold rule keeps unchanged.
-* The device testbench keeps its own copy of the lane partner
-  (``dv/dev/hu_dev_lane.sv``), and ``dv/top`` also has a device testbench,
-  so two device environments stand side by side.
-
-Not built yet
-=============
-
-* Place and route (``make pnr``), the equivalence check of the routed
-  netlist and the gate-level test.
-* Cover points of the test plan: ``make coverage`` reports line and branch
-  coverage only.
-* Sleep entry and exit beyond the register state (wake sources are not
-  tested).
+  crossbar, and the credit recheck cancels it at the cost of one decision
+  slot. Removing it needs a one-credit-left signal per HopID from the lane
+  egress.
+* The unplug walk of a path table waits one cycle for each configuration
+  write to that table and for each cycle that carries both a configuration
+  read and a lookup, so its 128-cycle bound holds under any stream of
+  configuration reads but not under a stream of writes.
+* Packets of a second path on an Output HopID that another path owns are
+  drained only while their ingress has nothing else in flight, so under
+  sustained traffic from that ingress they hold their cells until the load
+  pauses. They are counted as LinkDiscard.
+* When the owner of a crossbar flow has been removed and the connection
+  manager then rewrites only Weight, ISE, ESE, CE or Counter ID of a second
+  path on the same Output HopID, that path takes over the flow while its
+  earlier packets are still counted for discard. Some packets queued before
+  the rewrite may then be sent and the same number of later ones
+  discarded. Packet and credit counts still balance. No test covers it.
+* A walker free and a no-path drop in one cycle leave the second NoPath
+  count in a backlog, given in the next cycle with neither. Poisoned
+  counter-set events also wait per set while new packets are counted.
+  Both backlogs saturate at 255.
+* The buffer queue proof is full at 2 cells and 2 queues only. At 4 cells
+  it did not converge in ten minutes.
+* The USB3 adapter's ``empty`` status rises one cycle late after a clear,
+  so the store clear after upstream loss is seen a cycle later than the
+  store is empty.
+* A wake source in the cycle before Sleep entry is lost if a write to
+  ROUTER_CS_5 holds entry off in the next cycle, because the router
+  remembers a wake source for one cycle only.
+* With Wake on Plug clear, a Hot Plug Event queued in the two cycles
+  before Sleep entry is sent while the router is in Sleep.
+* The host interface adapter applies a path change only to descriptors
+  read after it, and completes a descriptor whose packet a router clear
+  dropped with OK status (the host build never raises a clear).

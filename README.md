@@ -55,11 +55,13 @@ missing or failing `doc/known_issues.rst`.
 | `dv/unit/` | Unit testbenches with their own models |
 | `dv/ref/`, `dv/top/`, `dv/dev/` | Reference model and the top-level testbenches of both builds |
 | `dv/mutants/` | Mutant table, draw and run scripts, equivalence proofs |
-| `dv/cov/` | Line and branch coverage flow |
+| `dv/cov/` | Line, branch and cover point coverage flow, and the cover modules |
+| `dv/gate/` | Reset check of the synthesized netlist |
 | `formal/` | Proofs at reduced sizes |
 | `model/` | Protocol models in Murphi |
 | `doc/` | Specification, design review, test plan, known issues |
 | `syn/` | Clock and port constraints |
+| `pnr/` | Layout settings, hooks and report reader for the OpenROAD flow |
 | `sw/` | Register headers for software |
 | `tools/` | Everything specific to the simulator and synthesis tools |
 
@@ -70,11 +72,17 @@ slang on both builds), `make test` (every unit and top-level test on fixed
 seeds with assertions on, some from a random start state), `make elab`
 (each build read as synthesis reads it, refusing latches, combinational
 loops, undriven and multiply driven nets), `make mutants` and `make formal`.
+On the development machine (8 cores) `.ci/run` took 17 minutes from a
+clean clone with an empty HOME.
 
-Outside CI, `make model` runs the protocol models, `make coverage` the
-coverage flow, `make synth` synthesizes both builds and `make timing`
-writes the host build's synthesis and timing reports. The tools behind each
-target are described in `tools/README.rst`.
+Outside CI, `make coverage` builds every listed test under Verilator and
+reports line, branch and cover point coverage (see `doc/test_plan.rst`),
+`make model` runs the protocol models, `make synth` synthesizes both builds,
+`make timing` writes the host build's timing reports, `make pnr` lays out
+each unit of both builds, `make eqcheck` proves each routed unit equal to
+its RTL and `make gate` runs the synthesized host netlist in the simulator.
+The layout flow is described in `pnr/README.rst`, and the tools behind each
+target in `tools/README.rst`.
 
 ## Measured results
 
@@ -84,10 +92,14 @@ target are described in `tools/README.rst`.
 | Throughput per USB4 port, 64 to 256-byte payloads, all ports loaded | 22.2 bytes/cycle (80 Gb/s) | 29.5 (host), 29.2 (device) | `make test` (`top.throughput`, `dev.throughput`) |
 | Throughput per USB4 port, 64-byte payloads | 22.2 bytes/cycle | 22.67 (host), 22.66 (device) | `make test` (`top.throughput_64`, `dev.throughput_64`) |
 | Header faults over all 32 bits, one- and two-bit | every one-bit fault delivered, every other dropped and counted | 100,000 injected, all as required | `make test` (`dev.hec_s1` to `dev.hec_s4`, `top.hec_100k`) |
-| Upstream disconnect, paths gone and buffers free | 300 cycles | last old beat 1 to 3 cycles after the loss, resync of the ports that stay up done after 155 cycles | `make test` (`dev.disconnect`) |
+| Upstream disconnect, paths gone and buffers free | 300 cycles | every path invalid, every store empty and every credit counter reset 5 cycles after the loss, loaded on every adapter | `make test` (`dev.loss_target`) |
 | Weight 4 against Weight 1 | 4:1 | 4.00 | `make test` (`xbar.weights`) |
-| Line and branch coverage of the RTL | 90% | 98.2% of lines and 97.4% of branches over 174 tests; the target still fails (see `doc/known_issues.rst`) | `make coverage` |
+| Line and branch coverage of the RTL | 90% in every unit | the last full run was not clean (see `doc/known_issues.rst`), and the target is not in `make ci` | `make coverage` |
 | Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | 26 killed, 2 proved equivalent, 2 waived as equivalent | `make mutants` |
-| Clock, slow corner | 2222 ps | met by synthesis's layout estimate (6 ps to spare); static timing of the unplaced netlist -552 ps | `make timing` |
+| Clock, slow corner | 2222 ps | not met: static timing of the unplaced host netlist -180.7 ps | `make synth` |
+| Area and cells before placement | none given | host 978,485 cells, 175,760 square micrometres with the macros | `make synth` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at both corners | 12 of the host build's 18 unit layouts run, 7 pass, 5 miss hold at the fast corner or leave DRC violations; the device build is not laid out (see `pnr/README.rst`) | `make pnr` |
+| Gate-level netlist | enumeration passes, every control output known after reset | enumeration through the host interface passes; the reset check failed on five outputs, since fixed in the RTL and not run again | `make gate` |
 
-Place and route (`make pnr`) is not built yet.
+Missed targets, failing tests and open weaknesses are listed in
+`doc/known_issues.rst`.
