@@ -21,9 +21,8 @@ Missed targets
   "Layout" below.
 * Coverage in CI. ``make coverage`` exists and checks lines, branches and
   the test plan's cover points, but it is not part of ``make ci``. Its run
-  does not fit CI's time yet (the Verilator build of the device testbench
-  alone compiled for over 45 minutes on this machine under load), and its
-  last full run was not clean. See "Coverage" below.
+  takes over an hour on this machine, and its last full run was not clean.
+  See "Coverage" below.
 
 Timing
 ======
@@ -113,37 +112,51 @@ Coverage
 branch and cover point coverage, merges the data with Verilator's own
 tools and fails on a unit below 90% of lines or branches, on a listed test
 that fails under Verilator, and on a cover point that is not hit. Its last
-full run was resumed suite by suite on a heavily loaded machine, from
-three states of the tree, and measured 98.5% of lines and 97.8% of
-branches over 184 passing tests, every unit above 90%, and 344 of 350
-cover points hit. In that run:
+full run took 70 minutes on a loaded machine, on the tree from before the
+last credit, Sleep and crossbar fixes. It passed 232 of 235 tests and
+measured:
 
-* 24 device tests stopped under Verilator at the port checker's
-  ``a_sop_first``. The cause was the old device lane partner, which
-  assigned a receive line twice with nonblocking assignments in one time
-  step, and Verilator kept the earlier one, which cleared a start of
-  packet. The device testbench now uses the one lane partner of both
-  builds, which clears the lines only in a cycle where no packet starts,
-  but the merged device suite has not yet run to the end under Verilator.
-* ``buf.proto_random`` and ``ctl.mix_device`` failed under Verilator. Both
-  were then changed to reach the case they check by construction, and
-  both pass under Verilator in their own runs, not yet in a full run.
-* Six cover points were not hit: Wake on Plug, Wake on USB3, upstream loss
-  in Sleep (the device tests that hit these were added after that run),
-  Valid written again while the walker still frees old shared cells, a
-  17-byte USB3 data packet, and an empty free list.
-* The cover bind of the packet buffer still names signals that the split
-  of the buffer moved (``head_sop``, ``stall``, ``dq_path_valid``,
-  ``dq_count_nz``), so its cover points read as not hit.
+=========  =================  =================
+Unit       Lines              Branches
+=========  =================  =================
+buf        342/347 (98.6%)    178/184 (96.7%)
+cfg        293/300 (97.7%)    101/104 (97.1%)
+common     26/26 (100%)       20/20 (100%)
+ctl        435/440 (98.9%)    156/156 (100%)
+hia        562/571 (98.4%)    180/188 (95.7%)
+lane_rx    311/319 (97.5%)    108/112 (96.4%)
+lane_tx    331/336 (98.5%)    116/120 (96.7%)
+link       27/27 (100%)       10/10 (100%)
+path_tab   153/162 (94.4%)    50/52 (96.2%)
+top        9/9 (100%)         10/10 (100%)
+usb3       409/413 (99.0%)    147/148 (99.3%)
+xbar       428/430 (99.5%)    133/136 (97.8%)
+total      3326/3380 (98.4%)  1209/1240 (97.5%)
+=========  =================  =================
+
+The target still fails, for these reasons:
+
+* ``dev.drop_return`` and ``dev.counter_sets`` stop under Verilator at the
+  port checker's ``a_sop_first`` on the receive stream of port 1, and pass
+  in the simulator. Both are listed as known in ``dv/dev/tests.txt``. The
+  other device tests that stopped there before now pass under Verilator,
+  since the device testbench uses the one lane partner of both builds, so
+  the two left point at a second case in that partner's driver that is not
+  found yet. (``dev.loss_target`` was still a known failure in that tree
+  and passes since.)
+* 340 of 350 cover points were hit. The ten missed are all in the packet
+  buffer's cover module, whose bind still names signals that the split of
+  the buffer moved (``head_sop``, ``stall``, ``dq_path_valid``,
+  ``dq_count_nz``), so its arrival and request points read as not hit.
+* The run does not fit CI's time, so it is not part of ``make ci``. The
+  Verilator build of the device testbench alone compiled for over 45
+  minutes.
 
 Failing tests
 =============
 
 No listed test fails in the simulator (``make test``). Under Verilator,
-see "Coverage" above. The gate-level reset check (``make gate``) failed on
-``u0_out_sop``, ``u0_out_eop``, ``u1_out_sop``, ``u1_out_eop`` and
-``m_axi_wlast``, which were unknown after reset in the RTL too. The RTL now
-resets or masks all five, and the check has not been run again.
+see "Coverage" above.
 
 Weaknesses found by review and probes
 =====================================
