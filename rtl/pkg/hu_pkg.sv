@@ -190,4 +190,13 @@ package hu_pkg;
     return beatcnt_t'((len + 9'd31) >> 5);
   endfunction
 
+  // The path in was is gone from now: it turned invalid or goes elsewhere.
+  // With the two swapped it tells that now sets up a path that was lacked.
+  function automatic logic path_removed(input path_entry_t was, input path_entry_t now);
+    return was.dw1.valid && (!now.dw1.valid ||
+        (was.dw0.out_adapter != now.dw0.out_adapter) ||
+        (was.dw0.out_hopid != now.dw0.out_hopid) ||
+        (was.dw0.credits != now.dw0.credits));
+  endfunction
+
 endpackage
