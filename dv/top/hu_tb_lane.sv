@@ -273,7 +273,8 @@ module hu_tb_lane #(
              crec_out, cycle, cycle - down_at);
       errors++;
     end
-    if (!rst && crec_out_valid) begin
+    // The logical layer takes no record in a cycle without a working link
+    if (!rst && crec_out_valid && link_up && !link_recovery) begin
       tx_credit.apply(crec_out);
       case (crec_out[25:23])
         RecSharedSet: held_sum = 0;

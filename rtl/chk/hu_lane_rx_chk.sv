@@ -108,14 +108,10 @@ module hu_lane_rx_chk #(
   assert property (lr_req |-> err_inc[ErrHecDropped])
   else $error("lane ingress: lr_req without an uncorrectable header");
 
-  // Credit records: only on a working link, well formed, resync in order
+  // Credit records: decided on a working link, well formed, resync in order
   a_crec_link :
   assert property (crec_valid |-> $past(link_ok))
   else $error("lane ingress: credit record while the link is down");
-
-  a_crec_now :
-  assert property (crec_valid |-> link_ok)
-  else $error("lane ingress: credit record in the cycle the link went down or entered Recovery");
 
   a_crec_add :
   assert property (crec_valid && crec.op == CrecAdd |-> crec.hopid != '0 && crec.count != '0)
@@ -147,7 +143,7 @@ module hu_lane_rx_chk #(
   else $error("lane ingress: SYNC_DONE missing after the last SYNC");
 
   a_occ_link :
-  assert property (occ_req |-> link_ok)
+  assert property (occ_req |-> $past(link_ok))
   else $error("lane ingress: occupancy read while the link is down");
 
 endmodule

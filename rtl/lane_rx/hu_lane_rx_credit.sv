@@ -84,15 +84,12 @@ module hu_lane_rx_credit #(
     if (pathev.valid) path_credits_q[pathev.hopid] <= pathev.new_entry.dw0.credits;
   end
 
-  // A setup is a path that turns valid or changes where it goes
+  // A setup is a removal seen backwards: a path that turns valid, or that
+  // changes its output or allocation
   logic setup_event;
   logic remove_event;
 
-  assign setup_event = pathev.valid && pathev.new_entry.dw1.valid &&
-      (!pathev.old_entry.dw1.valid ||
-       pathev.old_entry.dw0.out_adapter != pathev.new_entry.dw0.out_adapter ||
-       pathev.old_entry.dw0.out_hopid != pathev.new_entry.dw0.out_hopid ||
-       pathev.old_entry.dw0.credits != pathev.new_entry.dw0.credits);
+  assign setup_event = pathev.valid && path_removed(pathev.new_entry, pathev.old_entry);
   assign remove_event = pathev.valid && !pathev.new_entry.dw1.valid;
 
   // The buffer may raise flush_busy a cycle or two after the event, so we
@@ -119,6 +116,7 @@ module hu_lane_rx_credit #(
   logic rs_active_q;
   step_t rs_step_q;
   hop_vec_t rs_onehot_q;
+  logic rs_read;
   logic rs_issue;
   logic synced_q;
   logic sync_valid_q;
@@ -126,10 +124,11 @@ module hu_lane_rx_credit #(
   logic [6:0] sync_credits_q;
   logic [6:0] sync_credits;
 
-  // The walker stops a cycle after the link does, so its last step is
-  // masked here to keep the occupancy read off a link that is not working.
-  assign rs_issue = rs_active_q && link_ok && rs_step_q >= step_t'(SyncFirst) &&
-      rs_step_q <= step_t'(SyncLast);
+  // The walker stops a cycle after the link does. The read request leaves
+  // from registers alone, so it can still show in the first cycle of link
+  // down or Recovery, and only its internal use waits for link_ok.
+  assign rs_read = rs_active_q && rs_step_q >= step_t'(SyncFirst) && rs_step_q <= step_t'(SyncLast);
+  assign rs_issue = rs_read && link_ok;
 
   always_ff @(posedge clk) begin
     if (rst || clear || link.went_down || !link_ok) begin
@@ -182,7 +181,7 @@ module hu_lane_rx_credit #(
     end
   end
 
-  assign cret.occ_req   = rs_issue;
+  assign cret.occ_req   = rs_read;
   assign cret.occ_hopid = hopid_t'(rs_step_q);
 
   // Pick stage. A picked HopID leaves the candidates at once, so the next
@@ -345,11 +344,12 @@ module hu_lane_rx_credit #(
     end
   end
 
-  // The record register was loaded a cycle earlier, so a record is
-  // withdrawn in the first cycle of link down or Recovery. Nothing is lost,
-  // because the partner's sender clears its credit state on a drop, and the
-  // resync that ends Recovery recounts every cell.
-  assign crec.valid = rec_valid_q && link_ok;
+  // The record leaves straight from its register, so one loaded in the last
+  // working cycle still shows in the first cycle of link down or Recovery,
+  // where the logical layer does not take it. Nothing is lost, because the
+  // partner's sender clears its credit state on a drop, and the resync that
+  // ends Recovery recounts every cell.
+  assign crec.valid = rec_valid_q;
   assign crec.rec   = rec_q;
 
 endmodule

@@ -470,13 +470,17 @@ module tb_lane_rx;
     endcase
   endtask
 
-  // A record counts in every cycle where valid is high, so none may be
-  // present in a cycle where the link is down or in Recovery.
+  // The logical layer takes no record in the first cycle of link down or
+  // Recovery, and the receiver may still show one there, decided in the
+  // cycle before. Any later cycle without a working link must show none.
+  logic link_ok_last = 1'b0;
+
   always @(posedge clk) begin
-    if (!rst && crec.valid && !(link.up && !link.recovery)) begin
+    if (!rst && crec.valid && !(link.up && !link.recovery) && !link_ok_last) begin
       fail($sformatf(
            "cycle %0d: credit record %p while the link is down or in Recovery", cycle, crec.rec));
     end
+    link_ok_last <= link.up && !link.recovery;
   end
 
   // Occupancy read port of the buffer: value before this cycle's frees
