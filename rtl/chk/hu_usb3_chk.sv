@@ -121,6 +121,11 @@ module hu_usb3_chk
       seg_idle && rsm_idle
   ) |-> empty);
 
+  // A clear empties both stores in one cycle, but for the zero beat that
+  // ends an item cut on its way to the link
+  a_empty_clear :
+  assert property (@(posedge clk) disable iff (rst) clear |=> empty == (seg_idle && rsm_idle));
+
   // link items
   a_link_stable :
   assert property (@(posedge clk) disable iff (rst || clear)

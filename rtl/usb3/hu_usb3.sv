@@ -54,6 +54,8 @@ module hu_usb3
   logic [1:0] framing_owed;
   logic seg_idle;
   logic rsm_idle;
+  logic rsm_clear_cuts;
+  logic [NumErrCnt-1:0] err_q;
 
   // Path lookup
 
@@ -155,17 +157,20 @@ module hu_usb3
       .drop_inactive(rx_drop_inactive),
       .drop_framing (rx_drop_framing),
       .drop_poison  (rx_drop_poison),
-      .idle         (rsm_idle)
+      .idle         (rsm_idle),
+      .clear_cuts   (rsm_clear_cuts)
   );
 
   // Both stores empty
 
   // Only a beat taken from the link or the crossbar can fill an idle
   // adapter, so the flag is registered from the state and this cycle's
-  // intake. After a clear it rises a cycle late.
+  // intake. A clear empties both stores at once, except for the zero beat
+  // that ends an item cut on its way to the link.
   always_ff @(posedge clk) begin
-    empty <= rst || (seg_idle && rsm_idle && !(from_link.valid && from_link.ready)
-        && !(egr.valid && !clear));
+    if (rst) empty <= 1'b1;
+    else if (clear) empty <= !rsm_clear_cuts;
+    else empty <= seg_idle && rsm_idle && !(from_link.valid && from_link.ready) && !egr.valid;
   end
 
   assign egr.ded_ok = '1;
@@ -183,12 +188,19 @@ module hu_usb3
           - 2'(framing_owed != '0);
   end
 
-  always_comb begin
-    cnt.err_inc = '0;
-    cnt.err_inc[ErrNoPath] = tx_drop_nopath || rx_drop_inactive;
-    cnt.err_inc[ErrFraming] = (framing_owed != '0);
-    cnt.err_inc[ErrPoisoned] = rx_drop_poison;
+  // The counts leave from a register, a cycle after their events
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      err_q <= '0;
+    end else begin
+      err_q <= '0;
+      err_q[ErrNoPath] <= tx_drop_nopath || rx_drop_inactive;
+      err_q[ErrFraming] <= (framing_owed != '0);
+      err_q[ErrPoisoned] <= rx_drop_poison;
+    end
   end
+
+  assign cnt.err_inc = err_q;
 
   assign cnt.set_valid = 1'b0;
   assign cnt.set_id = '0;

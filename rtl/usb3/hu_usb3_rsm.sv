@@ -40,7 +40,8 @@ module hu_usb3_rsm
     output logic drop_inactive,
     output logic drop_framing,
     output logic drop_poison,
-    output logic idle
+    output logic idle,
+    output logic clear_cuts
 );
 
   localparam int unsigned StoreBeats = 128;
@@ -197,7 +198,14 @@ module hu_usb3_rsm
   // Head register. The FIFO read mux is kept off the writer's decisions,
   // which reach the side memory write in the same cycle.
   assign fifo_pop = fifo_valid && (!head_valid || head_pop) && !clear;
-  assign room_ret = fifo_pop;
+
+  // Room goes back a cycle after the pop, from a register. A pop in the
+  // clear cycle returns nothing, because the crossbar restarts its count of
+  // this room in that cycle.
+  always_ff @(posedge clk) begin
+    if (rst) room_ret <= 1'b0;
+    else room_ret <= fifo_pop;
+  end
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
@@ -562,14 +570,16 @@ module hu_usb3_rsm
   );
 
   // An item half sent when the store is cleared is ended with a zero beat,
-  // which the link rejects by its CRC.
+  // which the link rejects by its CRC. A beat taken in the clear cycle
+  // itself counts.
+  assign clear_cuts = (out_valid && out_ready) ? !out_eop : (o_mid || term_pending);
+
   always_ff @(posedge clk) begin
     if (rst) begin
       o_mid <= 1'b0;
       term_pending <= 1'b0;
     end else if (clear) begin
-      // a beat taken in this very cycle counts
-      term_pending <= (out_valid && out_ready) ? !out_eop : (o_mid || term_pending);
+      term_pending <= clear_cuts;
       o_mid <= 1'b0;
     end else if (out_valid && out_ready) begin
       if (term_pending) term_pending <= 1'b0;

@@ -194,7 +194,9 @@ module hu_usb3_seg
       .count    (skid_count)
   );
 
-  assign in_ready = !rst && !clear && skid_ready;
+  // The ready comes from the queue's count alone. A beat taken in a clear
+  // cycle goes with the flush, like the beats already queued.
+  assign in_ready = !rst && skid_ready;
   assign link_sop = link_head.sop;
   assign link_eop = link_head.eop;
   assign link_kind = link_head.kind;

@@ -703,6 +703,8 @@ module tb_hu_usb3;
     clear = 1'b1;
     @(negedge clk);
     clear = 1'b0;
+    // nothing was on its way to the link, so both stores are empty at once
+    check(empty, "empty still low in the first cycle after a clear");
     // the rest of the old packet is out of sequence now
     xbar_send(segs[2], 1'b0);
     xbar_send(segs[3], 1'b0);
