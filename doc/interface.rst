@@ -406,7 +406,11 @@ requests resynchronizes both ends.
 Returns accumulate in a counter per HopID. In each cycle where no other
 record is due, one ADD is sent with the whole count of one HopID, round
 robin over the HopIDs whose count is nonzero. While the link is down no
-record is sent.
+record is sent. The record output is driven from a register, so a record
+decided in the last working cycle can still be presented in the first cycle
+of link down or Recovery. The logical layer does not take it there, and
+nothing is lost, because the sender clears its credit state on link down
+and the resynchronization that ends Recovery recounts every cell.
 
 The receiver classifies each arriving packet from occupancy. occ(h) is the
 number of cells held by HopID h, including cells of a detached queue that
@@ -492,7 +496,7 @@ so every cell is either in held or returned later by an ADD, never both. No
 ADD is sent during the sequence. If the link goes down or enters Recovery
 during the sequence, the sequence starts again at the next link up. While
 ``link_recovery`` is high the receiver sends no record, and its returns wait
-in the counters.
+in the counters, apart from the one record described under Receiver.
 
 When a link goes down, the sender clears all credit state (c = 0, S = 0,
 not synced) and drops its output buffer, counting each dropped packet as
@@ -531,6 +535,8 @@ value, every path becomes invalid, every packet store, egress output buffer
 and USB3 reassembly buffer is emptied, pending notifications are dropped and
 the duplicate filter is cleared. The receivers' return counters are
 cleared. Nothing of this is counted, since the counters return to zero too.
+``u<n>_in_ready`` does not fall for the loss, so a beat that the USB3 link
+hands over in that cycle is dropped with the store.
 
 Pending notifications include the Hot Plug Events that still wait in the
 link units, so no event raised before the loss is sent after it. A plug or

@@ -83,6 +83,30 @@ Host interface receive      -259 ps              not measured again
 The full-build figures moved by about 150 ps between runs of nearly the
 same RTL, so a single figure per unit is a guide only.
 
+The unit port budgets (``syn/unit.sdc``) now replace the third of a cycle
+on every port. Every unit input arrives 733 ps after the edge and every
+unit output must leave by 633 ps, so a path from a unit input straight to a
+unit output cannot meet them. The lane ingress and the USB3 adapter were
+synthesized alone against these budgets at every parameter set that the
+builds use (``tools/synth_unit.tcl``). Their only failing paths were of
+that kind, from the link state to the credit record valid and the
+occupancy read, and from the store clear to the USB3 link ready, the room
+return and the counter events. These outputs are now driven from
+registers, or no longer read the clear. After the change:
+
+===================================  ===============================================
+Unit and parameters                  Worst slack, unit alone, before placement
+===================================  ===============================================
+Lane ingress, host 1 and 3           +45.5 ps (credit SET pick into the pending SETs)
+Lane ingress, device 1, 3 and 5      +45.5 ps (the same path)
+USB3 adapter, host 6 and 7           +118.7 ps (reassembly head into the half-beat hold)
+USB3 adapter, device 7               +118.7 ps (the same path)
+===================================  ===============================================
+
+The USB3 link ready still reads the reset, since it must be low in every
+cycle of reset. The reset is out of timing until placement, so this path is
+first timed by the layout. Neither unit has been laid out again.
+
 Layout
 ======
 
@@ -163,7 +187,11 @@ Weaknesses found by review and probes
 
 * A packet that starts on a downstream port in the cycle of upstream loss
   is finished as a poisoned zero beat. The disconnect tests accept it
-  because it is poisoned.
+  because it is poisoned. It arises in the lane egress, which completes
+  with a poisoned zero beat any packet whose first beat it presented in the
+  clear cycle. Avoiding it would mean withdrawing that beat in the same
+  cycle, which puts the clear on the transmit valid, an output that leaves
+  from a register. The lane ingress and USB3 adapter play no part in it.
 * A flow whose last credit was just debited can be picked once more by the
   crossbar, and the credit recheck cancels it at the cost of one decision
   slot. Removing it needs a one-credit-left signal per HopID from the lane
@@ -188,9 +216,6 @@ Weaknesses found by review and probes
   Both backlogs saturate at 255.
 * The buffer queue proof is full at 2 cells and 2 queues only. At 4 cells
   it did not converge in ten minutes.
-* The USB3 adapter's ``empty`` status rises one cycle late after a clear,
-  so the store clear after upstream loss is seen a cycle later than the
-  store is empty.
 * A wake source in the cycle before Sleep entry is lost if a write to
   ROUTER_CS_5 holds entry off in the next cycle, because the router
   remembers a wake source for one cycle only.
