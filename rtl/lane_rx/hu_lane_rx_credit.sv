@@ -89,7 +89,7 @@ module hu_lane_rx_credit #(
   logic setup_event;
   logic remove_event;
 
-  assign setup_event = pathev.valid && path_removed(pathev.new_entry, pathev.old_entry);
+  assign setup_event  = pathev.valid && path_removed(pathev.new_entry, pathev.old_entry);
   assign remove_event = pathev.valid && !pathev.new_entry.dw1.valid;
 
   // The buffer may raise flush_busy a cycle or two after the event, so we
