@@ -41,8 +41,8 @@ reset in mid-traffic, and a transfer in the first cycle after each.
      - Tests
      - Cover points
    * - lane_rx
-     - ``hec_single``, ``hec_double``, ``lengths``, ``framing``, ``link_drop``, ``credit``, ``random_*``, ``clear``
-     - syndrome of each of the 32 bits corrected; two-bit faults on every pair class dropped with ``lr_req``; each ingress outcome of the checks table; Length 00h; each resync record with nonzero held; return by dequeue, flush and drop; ADD of more than one credit
+     - ``hec_single``, ``hec_double``, ``lengths``, ``framing``, ``link_drop``, ``credit``, ``random_*``, ``clear``, ``drop_record``
+     - syndrome of each of the 32 bits corrected; two-bit faults on every pair class dropped with ``lr_req``; each ingress outcome of the checks table; Length 00h; each resync record with nonzero held; return by dequeue, flush and drop; ADD of more than one credit; a record ready in the cycle the link stops or enters Recovery (``drop_record``), never one after it
    * - path_tab
      - ``directed``, ``random_*``, ``unplug``, ``clear``
      - two-DW commit, one-DW merge of each DW, entry 0 write ignored, each Priority class, event on each field, no event on no change, lookup in the commit cycle and the next, unplug walk
@@ -63,7 +63,7 @@ reset in mid-traffic, and a transfer in the first cycle after each.
      - every register read after reset; every RW field written; every write restriction; each router state transition; counter saturation and clear with increment in one cycle
    * - usb3
      - ``usb3_tx``, ``usb3_rx``, ``usb3_seq``, ``usb3_enable``, ``usb3_tx_bad``, ``usb3_abort``, ``usb3_term``, ``usb3_clear``, ``usb3_all_backpressure``
-     - each item kind; data packets of 17, 256, 257, 512 and 1044 bytes; each reassembly discard case; remote termination on each of its inputs
+     - each item kind; data packets of 17, 256, 257, 512 and 1044 bytes; each reassembly discard case; remote termination on each of its inputs; ``empty`` in the first cycle after a clear, with and without an item cut on its way to the link
    * - hia
      - ``basic``, ``traffic*``, ``lengths``, ``flags``, ``irq``, ``err_*``, ``inflight``, ``restart``
      - as given in the host interface adapter section
