@@ -406,11 +406,13 @@ requests resynchronizes both ends.
 Returns accumulate in a counter per HopID. In each cycle where no other
 record is due, one ADD is sent with the whole count of one HopID, round
 robin over the HopIDs whose count is nonzero. While the link is down no
-record is sent. The record output is driven from a register, so a record
-decided in the last working cycle can still be presented in the first cycle
-of link down or Recovery. The logical layer does not take it there, and
-nothing is lost, because the sender clears its credit state on link down
-and the resynchronization that ends Recovery recounts every cell.
+record is sent. The link inputs are registered on the way in and the
+record on the way out, so a record decided before the receiver saw the
+change can still be presented in the first two cycles after ``link_up``
+falls or ``link_recovery`` rises. The logical layer does not take a record
+in those cycles, and nothing is lost, because the sender clears its credit
+state on link down and the resynchronization that ends Recovery recounts
+every cell.
 
 The receiver classifies each arriving packet from occupancy. occ(h) is the
 number of cells held by HopID h, including cells of a detached queue that

@@ -266,9 +266,10 @@ module hu_tb_lane #(
   int held_sum = 0;
   int held_at_sync = -1;
   always @(posedge clk) begin
-    // A record in the first cycle of link down was decided before the router
-    // could see it, so only later ones count
-    if (!rst && crec_out_valid && !link_up && cycle > down_at) begin
+    // The router registers link_up, then its record, so a record in the first
+    // two cycles of link down was decided before it could see the loss. Only
+    // later ones count.
+    if (!rst && crec_out_valid && !link_up && cycle > down_at + 1) begin
       $error("%s: credit record %07h sent at cycle %0d, %0d cycles after the link went down", Name,
              crec_out, cycle, cycle - down_at);
       errors++;
