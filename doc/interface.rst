@@ -192,8 +192,10 @@ Port                      Dir    Bits   Channel
 ``irq``                   out    1      Interrupt, level
 ========================  =====  =====  ==============================
 
-Device-only ports
------------------
+Sleep ports
+-----------
+
+Both builds have these two ports.
 
 =================  =====  =====  =============================================
 Port               Dir    Bits   Meaning
@@ -975,6 +977,8 @@ DW     Field                  Bits   Access  Reset                Origin
 0Dh    Build code             31:0   RO      48550001h host,      own
                                              48550002h device
 0Eh    Scratch                31:0   RW      0                    own
+0Fh    Version Minor          7:0    RO      00h                  own
+0Fh    Version Major          15:8   RO      01h                  own
 =====  =====================  =====  ======  ===================  ========
 
 "own bits" marks a field that the reference names in ROUTER_CS_4 or in the
@@ -983,16 +987,22 @@ including the HiFi values of "USB4 v2 configuration space and tunneling",
 section 11 (Replenish Timeout 3125, Replenish Threshold 0, ReplenishN 30,
 DirSwitchN 255, AdapterTimeSyncInterval 16). They are stored only, since
 time synchronization is not in this router. Configuration Ready follows
-Configuration Valid one cycle later. In the host build Sleep, Wake on Plug
-and Wake on USB3 read as zero and ignore writes.
+Configuration Valid one cycle later.
+
+DW 0Fh of the VSEC holds the version of this router's design, the same in
+both builds. Version 1.0 reads 00000100h: major version 1 in bits 15:8 and
+minor version 0 in bits 7:0. Bits 31:16 read as zero. Software should
+compare the major version for compatibility and treat a larger minor version
+as compatible. The reference gives the VSEC no fields beyond its header, so
+the layout is our own.
 
 Router states
 ~~~~~~~~~~~~~
 
 The states are those of "USB4 v2 configuration space and tunneling",
 section 2.1, encoded in ROUTER_CS_6 bits 5:4. After reset the device build
-is in state 0 and the host build in state 1. The host build never leaves
-states 1 and 2.
+is in state 0 and the host build in state 1. The host build has no upstream
+port, so it never reaches state 0.
 
 =====  ========================  ==================================================  ======
 Code   State                     Left when                                           To
@@ -1000,8 +1010,8 @@ Code   State                     Left when                                      
 0      Uninitialized Unplugged   the upstream link is up                             1
 1      Uninitialized Plugged     TopologyID Valid is set                             2
 2      Enumerated                TopologyID Valid is cleared                         1
-2      Enumerated                Sleep is set and the router is idle (device)        3
-3      Sleep                     a wake source (device)                              1
+2      Enumerated                Sleep is set and the router is idle                 3
+3      Sleep                     a wake source                                       1
 any    any                       upstream loss (device)                              0
 =====  ========================  ==================================================  ======
 
@@ -1012,9 +1022,11 @@ first low in cycle f, the router is in state 0 from cycle f + 2.
 Sleep
 ~~~~~
 
-Sleep exists in the device build only. The CM requests it by setting Sleep
-in ROUTER_CS_5 while the router is Enumerated. The router then waits until
-it is idle, which means that in one cycle:
+Both builds have Sleep. The CM requests it by setting Sleep in ROUTER_CS_5
+while the router is Enumerated. It puts each router to Sleep after the
+routers below it, and the host router last, through the host interface
+adapter like any other request. The router then waits until it is idle,
+which means that in one cycle:
 
 * every packet store is empty, with no packet being written or read;
 * every lane egress output buffer is empty and no packet is part-sent;
@@ -1022,63 +1034,146 @@ it is idle, which means that in one cycle:
   packet in progress in either direction;
 * no Hot Plug Event waits in a link unit;
 * the control unit's event queue is empty, no notification waits for its
-  acknowledgement, and no request or response is in progress.
+  acknowledgement, and no request or response is in progress;
+* in the host build, the host interface adapter is idle: no transmit
+  descriptor has been fetched and not completed, no AXI4 transaction is
+  outstanding, no receive packet waits in the output buffer or is being
+  written, and every write-back of both rings has its write response.
+
+Receive descriptors that were read ahead and wait for a packet do not count
+against idle, because the receive ring must stay enabled to carry the Write
+Response and any later request of the CM. In register terms the host
+interface adapter is idle when TX_BUSY and RX_BUSY in CTRL read 0 and its
+output buffer holds no packet.
 
 The Write Response to the request that sets Sleep is part of this, so it
-leaves the router before Sleep is entered. While the router waits it stays
-Enumerated, traffic keeps flowing and every register can be read and
-written. A CM that clears Sleep before entry leaves the router Enumerated.
-A write to ROUTER_CS_5 holds entry off in its own cycle, so a Sleep that the
-write clears is never entered. A write that arrives just after entry and
-clears Sleep in state 3 counts as a wake, so the router never stays in Sleep
-with Sleep reading 0.
+leaves the router before Sleep is entered. In the host build it has been
+written to the receive ring and its descriptor written back by then. While
+the router waits it stays Enumerated, traffic keeps flowing and every
+register can be read and written. A CM that clears Sleep before entry leaves
+the router Enumerated.
 
-Idle is observed as ``sleep_idle`` (see Verification observation points).
-If ``sleep_idle`` is high in cycle c and in cycle c + 1 the router is still
-Enumerated with Sleep set, the router is in Sleep from cycle c + 2. Router
-State reads 3, Sleep Ready is set and ``sleep_ready`` is high from that
-cycle. For example, when the last packet leaves an egress and
-``sleep_idle`` rises in cycle 1000, ``sleep_ready`` rises in cycle 1002.
+Idle is observed as ``sleep_idle`` (see Verification observation points),
+and entry is decided one cycle after it. If ``sleep_idle`` is high in cycle
+c, the router is in Sleep from cycle c + 2 when all of the following hold in
+cycle c + 1:
 
-The datapath and the control unit keep running in Sleep. Packets are still
-forwarded and every request is answered, so the CM must stop traffic before
-it sets Sleep. A wake source leaves Sleep for state 1. Each source counts
-only while the router is in Sleep, apart from the entry case below.
+* the router is Enumerated with Sleep set;
+* the configuration unit takes no write to ROUTER_CS_5;
+* no downstream port has its ``p<n>_link_up`` first seen at a new value in
+  cycle c - 1 or c (a plug or an unplug, whatever Wake on Plug and DHP say).
+
+Router State reads 3, Sleep Ready is set and ``sleep_ready`` is high from
+cycle c + 2. If a condition fails, the router stays Enumerated in cycle
+c + 2 and the rule applies again from the next cycle in which ``sleep_idle``
+is high. For example, when the last packet leaves an egress and
+``sleep_idle`` rises in cycle 1000, ``sleep_ready`` rises in cycle 1002. If
+port 1 has DHP set and its ``p1_link_up`` is first seen at a new value in
+cycle 1000, ``sleep_ready`` rises in cycle 1004 instead.
+
+The datapath, the control unit and, in the host build, the host interface
+adapter keep running in Sleep. Packets are still forwarded, every request is
+answered and the AXI4-Lite registers can be read and written, so the CM
+must stop traffic before it sets Sleep.
+
+Wake
+~~~~
+
+A wake source leaves Sleep for state 1. Each source counts only while the
+router is in Sleep, apart from the entry window described below.
 
 ==============  ==============  ====================================================  ==============
 Source          Enabled by      Event                                                 State 1 from
 ==============  ==============  ====================================================  ==============
 Wake pin        always          ``wake`` high in cycle t                              cycle t + 1
-Plug            Wake on Plug    ``p1_link_up`` or ``p2_link_up`` first seen at its    cycle t + 2
-                                new value in cycle t (a plug or an unplug)
-USB3 activity   Wake on USB3    ``u0_in_valid`` high in cycle t                       cycle t + 1
+Plug            Wake on Plug    ``p<n>_link_up`` of a downstream port first seen at   cycle t + 2
+                                its new value in cycle t (a plug or an unplug)
+USB3 activity   Wake on USB3    ``u<n>_in_valid`` high in cycle t                     cycle t + 1
 ==============  ==============  ====================================================  ==============
 
-With Wake on Plug and Wake on USB3 clear, a plug, an unplug and USB3
-activity do not wake the router. Wake on Plug does not depend on DHP. The
-upstream port is not a plug source, because its loss takes the router to
-state 0. On a wake the router clears Sleep, Configuration Valid,
-Configuration Ready and TopologyID Valid in the same cycle, keeps every
-other register and every path, and drops ``sleep_ready``. A request that
+The plug sources are ``p1`` and ``p2`` in the device build and ``p0`` and
+``p1`` in the host build. The USB3 sources are ``u0`` (the upstream USB3
+adapter) in the device build and ``u0`` and ``u1`` (both downstream USB3
+adapters) in the host build. USB3 activity counts whether or not the
+adapter takes the beat. With Wake on Plug and Wake on USB3 clear, a plug, an
+unplug and USB3 activity do not wake the router. Wake on Plug does not
+depend on DHP. The upstream port of the device build is not a plug source,
+because its loss takes the router to state 0.
+
+On a wake the router clears Sleep, Configuration Valid, Configuration Ready
+and TopologyID Valid in the same cycle, keeps every other register and
+every path, and drops ``sleep_ready``. A write taken in Sleep that clears
+Sleep also counts as a wake, with state 1 from the cycle after it is taken,
+so the router never stays in Sleep with Sleep reading 0. A request that
 reaches the configuration unit in the first cycle in state 1 reads Router
 State 1 and is answered like any other.
 
-A plug or unplug that wakes the router queues its Hot Plug Event like any
-other (unless DHP is set on that port). The event leaves the router after
-the wake, so the CM sees the router in state 1 and learns which port
-changed. With Wake on Plug clear the event is also queued and sent, and the
-router stays in Sleep. An event queued before cycle c keeps the router out
-of Sleep until it has been acknowledged, while one queued in cycle c or
-c + 1 with Wake on Plug clear is sent in Sleep.
+In the host build every wake also sets WAKE in INT_STATUS of the host
+interface adapter. If ``sleep_ready`` is first low in cycle w, WAKE reads 1
+from cycle w + 1, and ``irq`` is high from cycle w + 1 when WAKE is set in
+INT_MASK and IRQ_EN is set. The host interface adapter section gives the
+register details.
 
-A wake source can fall just before entry, after ``sleep_idle`` was high in
-cycle c. A source that by the table above would put the router in state 1
-in cycle c + 1 or c + 2 is not lost. The router goes from Enumerated to
-state 1 in cycle c + 2 instead of entering Sleep, with the same register
-changes as a wake, and ``sleep_ready`` stays low. For example, with Wake on
-Plug set and ``sleep_idle`` high in cycle 1000, a plug first seen in cycle
-999 or 1000 leaves the router in state 1 from cycle 1002, and one first seen
-in cycle 1001 wakes it from Sleep in cycle 1003.
+Wake during entry
+~~~~~~~~~~~~~~~~~
+
+A wake source can come while entry is being decided. Call the cycle before
+the "State 1 from" cycle of the table the wake cycle of an event (t for the
+pin and USB3 activity, t + 1 for a plug). An enabled source whose wake
+cycle x finds the router Enumerated with Sleep set, with ``sleep_idle``
+high in cycle x - 1 or x, is kept. Whatever writes to ROUTER_CS_5 do in the
+meantime, it stays kept until one of these happens:
+
+* The router enters Sleep by the entry rule. It then wakes in its first
+  Sleep cycle, so ``sleep_ready`` is high for exactly one cycle and the
+  router is in state 1 from the cycle after, with the register changes of
+  any wake and, in the host build, WAKE set.
+* A write clears Sleep before entry. The router stays Enumerated and the
+  wake is dropped.
+* The router leaves Enumerated in another way (TopologyID Valid cleared,
+  upstream loss), and the wake is dropped.
+
+For example, with ``sleep_idle`` high from cycle 1000, the wake pin high in
+cycle 1000, 1001 or 1002 gives ``sleep_ready`` high in cycle 1002 only and
+state 1 from cycle 1003. A pin pulse in cycle 999 is not kept, and the
+router is in Sleep from cycle 1002. If the CM's write to ROUTER_CS_5 that
+keeps Sleep set is taken in cycle 1001, a pin pulse in cycle 1000 or 1001
+is kept, and the router spends one cycle in Sleep at the next entry and
+then goes to state 1.
+
+Hot Plug Events and Sleep
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+No Hot Plug Event leaves the router while it is in Sleep. The entry rule
+keeps a plug or unplug just before entry out of Sleep, and while the router
+is in Sleep the control unit takes no Hot Plug Event from the link units.
+Error Notifications are still sent in Sleep.
+
+A plug or unplug in Sleep with Wake on Plug clear queues its event in its
+link unit (unless DHP is set on that port), and the event is sent after the
+next wake, so the CM sees the router in state 1 and learns which port
+changed. With Wake on Plug set the plug is that wake, and its event follows
+it in the same way. A link unit holds four events, and a further plug or
+unplug of a port whose queue is full drops the newest queued event with it,
+so the last event queued still gives the port's final state.
+
+The table gives what a plug or unplug on a downstream port does near entry,
+with ``sleep_idle`` high in cycle c and the router Enumerated with Sleep
+set. A plug that holds entry off is also a wake kept by the rule above when
+Wake on Plug is set, so the Sleep that follows lasts one cycle.
+
+==========================  ===================================================  ===================================
+``p<n>_link_up`` first      DHP clear on that port                               DHP set on that port
+seen at its new value
+==========================  ===================================================  ===================================
+cycle c - 1                 Enumerated in cycle c + 2. The event is queued and   In Sleep from cycle c + 3
+                            sent. Entry waits for its acknowledgement and for
+                            idle again.
+cycle c                     Enumerated in cycle c + 2, as above                  In Sleep from cycle c + 4
+cycle c + 1 or later        In Sleep from cycle c + 2. With Wake on Plug set     As with DHP clear, with no event
+                            the router is in state 1 from cycle c + 3,
+                            otherwise the event waits until the next wake.
+==========================  ===================================================  ===================================
 
 Adapter space
 -------------
@@ -1315,8 +1410,9 @@ Acknowledgement and retransmit timer in one cycle   The event is retired. One mo
 Hot Plug Events of two ports in one cycle           Both are queued, in an order that is free.
 Wake and a CM write to ROUTER_CS_3 or ROUTER_CS_5   The wake is applied after the write, so Sleep, Configuration Valid
 in one cycle                                        and TopologyID Valid end clear. The other written fields are taken.
-Sleep entry and a CM write to ROUTER_CS_5           Entry waits for a later cycle in which no such write is made.
-in one cycle
+Sleep entry and a CM write to ROUTER_CS_5           Entry waits for a later cycle in which no such write is taken.
+in one cycle                                        A wake that was kept before it stays kept.
+Sleep entry and a plug or unplug                    Entry waits (see Hot Plug Events and Sleep).
 Counter increment and clear in one cycle            The counter reads 1.
 Counter increment and read in one cycle             The read returns the value before or after the increment, which is kept.
 Path write and unplug walk on one entry             The order is free, and the entry ends as whichever of the two took

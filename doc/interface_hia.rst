@@ -165,7 +165,8 @@ the adapter.
 Interrupts
 ----------
 
-INT_STATUS has four bits, each cleared by writing 1 to it. The interrupt
+INT_STATUS has five bits, each cleared by writing 1 to it. A bit that is
+set and cleared in the same cycle stays set. The interrupt
 output is ``|(INT_STATUS & INT_MASK)`` while IRQ_EN is set, and low
 otherwise.
 
@@ -263,6 +264,7 @@ Bits   Field    Access  Meaning
 9      RX_BUSY  RO      Receive ring has work in the adapter
 16     TX_RUN   RO      Transmit ring is running
 17     RX_RUN   RO      Receive ring is running
+24     SLEEP    RO      The router was in Sleep in the previous cycle
 =====  =======  ======  ================================================
 
 ERR_STATUS
@@ -299,6 +301,7 @@ Bit    Name     Set when
 1      RX_DONE  A receive descriptor with INT set completed
 2      TX_ERR   The transmit ring stopped on an error
 3      RX_ERR   The receive ring stopped on an error
+4      WAKE     The router left Sleep (see Sleep below)
 =====  =======  ================================================
 
 INT_CTL
@@ -310,6 +313,36 @@ Bits   Field    Access  Meaning
 0      IRQ_EN   RW      Drive the interrupt output
 31:16  HOLDOFF  RW      Cycles between DONE reports, 0 for every one
 =====  =======  ======  ================================================
+
+Sleep
+-----
+
+The CM puts the host router to Sleep like any other router, by a Write
+Request on the transmit ring that sets Sleep in ROUTER_CS_5, and it does so
+after every other router is asleep. The rules of entry and wake are in the
+interface specification (Sleep). The adapter's part in them is this:
+
+* Entry waits until the adapter is idle: TX_BUSY and RX_BUSY are clear and
+  the output buffer holds no packet. Receive descriptors read ahead and
+  waiting for a packet do not keep the router awake, so the receive ring
+  stays enabled through Sleep.
+* The rings, the AXI4 master and the AXI4-Lite registers keep working in
+  Sleep. Every register can be read and written, and a transmit descriptor
+  posted in Sleep is sent like any other. A packet sent in Sleep does not
+  wake the router by itself. To wake it the CM writes ROUTER_CS_5 with
+  Sleep clear, or a wake source of the router fires.
+* SLEEP in CTRL reads ``sleep_ready`` of the cycle before the read is
+  accepted.
+* Every wake sets WAKE in INT_STATUS. If ``sleep_ready`` is first low in
+  cycle w, WAKE is set at the end of cycle w. A read of INT_STATUS accepted
+  in cycle w returns WAKE as it was before, and one accepted in cycle w + 1
+  or later returns it set. With WAKE set in INT_MASK and IRQ_EN set, ``irq``
+  is high from cycle w + 1 until the CM clears WAKE. A write of 1 to WAKE
+  accepted in cycle w leaves it set.
+
+The wake that follows a wake kept during entry (one cycle in Sleep) sets
+WAKE in the same way, so the CM learns of every return to state 1 that
+follows a Sleep request and must enumerate the router again.
 
 AXI4 master
 -----------

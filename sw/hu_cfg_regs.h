@@ -50,10 +50,33 @@ enum hu_cfg_space {
 #define HU_ROUTER_CS_5 0x05 /* 0 Sleep, 1 Wake on Plug, 2 Wake on USB3, 31 Configuration Valid */
 #define HU_ROUTER_CS_6 0x06 /* 0 Sleep Ready, 5:4 state, 8 Configuration Ready */
 #define HU_ROUTER_TOPO_VALID (1u << 31)
+#define HU_ROUTER_SLEEP (1u << 0)
+#define HU_ROUTER_WAKE_ON_PLUG (1u << 1)
+#define HU_ROUTER_WAKE_ON_USB3 (1u << 2)
 #define HU_ROUTER_CONFIG_VALID (1u << 31)
+#define HU_ROUTER_SLEEP_READY (1u << 0)
+#define HU_ROUTER_STATE(cs6) HU_FIELD(cs6, 5, 4)
+#define HU_ROUTER_CONFIG_READY (1u << 8)
 #define HU_ROUTER_CAP_TMU 0x08
 #define HU_ROUTER_CAP_VSEC 0x0c
 #define HU_ROUTER_SPACE_DWS 0x10
+
+enum hu_router_state {
+    HU_RS_UNPLUGGED = 0,
+    HU_RS_PLUGGED = 1,
+    HU_RS_ENUMERATED = 2,
+    HU_RS_SLEEP = 3,
+};
+
+/* VSEC (our own): 0Dh build code, 0Eh scratch, 0Fh design version */
+#define HU_VSEC_BUILD 0x0d
+#define HU_VSEC_SCRATCH 0x0e
+#define HU_VSEC_VERSION 0x0f /* 7:0 minor, 15:8 major */
+#define HU_VERSION_MINOR(dw) HU_FIELD(dw, 7, 0)
+#define HU_VERSION_MAJOR(dw) HU_FIELD(dw, 15, 8)
+#define HU_VERSION_VALUE 0x00000100u /* 1.0 */
+#define HU_BUILD_HOST 0x48550001u
+#define HU_BUILD_DEVICE 0x48550002u
 
 /* Capability header and IDs; TMU 03h is the standard's */
 #define HU_CAP_NEXT(dw) HU_FIELD(dw, 7, 0)

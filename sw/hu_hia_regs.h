@@ -31,6 +31,7 @@
 #define HU_HIA_CTRL_RX_BUSY  (1u << 9)
 #define HU_HIA_CTRL_TX_RUN   (1u << 16)
 #define HU_HIA_CTRL_RX_RUN   (1u << 17)
+#define HU_HIA_CTRL_SLEEP    (1u << 24) /* router in Sleep, one cycle late */
 
 /* ERR_STATUS */
 #define HU_HIA_ERR_TX              (1u << 0)
@@ -50,6 +51,7 @@
 #define HU_HIA_INT_RX_DONE  (1u << 1)
 #define HU_HIA_INT_TX_ERR   (1u << 2)
 #define HU_HIA_INT_RX_ERR   (1u << 3)
+#define HU_HIA_INT_WAKE     (1u << 4) /* router left Sleep */
 
 /* INT_CTL */
 #define HU_HIA_INT_CTL_EN            (1u << 0)
