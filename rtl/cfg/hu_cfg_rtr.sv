@@ -2,8 +2,10 @@
 // Writes land at the end of the request cycle and reads register their word
 // one cycle later, so a read that follows a write always sees it. Upstream
 // loss puts every field back to its reset value in the same cycle. Sleep is
-// entered once the core reports every store idle, and left on the wake pin
-// or on a plug or USB3 activity when its Wake on bit is set.
+// entered once the core reports every store idle and no port has just changed,
+// and left on the wake pin or on a plug or USB3 activity when its Wake on bit
+// is set. A wake that comes while entry is being decided is kept, and the
+// router then wakes in its first cycle in Sleep.
 module hu_cfg_rtr
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -36,7 +38,6 @@ module hu_cfg_rtr
   localparam int unsigned UpAdp = upstream_adapter(Build);
   localparam router_state_e StateAtReset = (Build == BuildHost) ? RsPlugged : RsUnplugged;
   localparam logic [7:0] Revision = 8'h01;
-  localparam bit HasSleep = (Build == BuildDevice);
   localparam logic [31:0] BuildCode = (Build == BuildHost) ? BuildCodeHost : BuildCodeDevice;
 
   // Register addresses
@@ -53,6 +54,11 @@ module hu_cfg_rtr
   localparam logic [3:0] AddrVsecHdr = 4'hC;
   localparam logic [3:0] AddrVsecBuild = 4'hD;
   localparam logic [3:0] AddrVsecScratch = 4'hE;
+  localparam logic [3:0] AddrVsecVersion = 4'hF;
+
+  // Design version 1.0
+  localparam logic [7:0] VersionMajor = 8'h01;
+  localparam logic [7:0] VersionMinor = 8'h00;
 
   router_cs1_t cs1_q;
   logic [31:0] topo_low_q;
@@ -82,10 +88,12 @@ module hu_cfg_rtr
   router_cs5_t wr_cs5_view;
   tmu_cs2_t wr_tmu2_view;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic deciding;
   logic enter_sleep;
   logic wake_event;
   logic wake_event_q;
-  logic entry_woken;
+  logic hotplug_q;
+  logic wake_kept_q;
   logic sleep_cleared;
   logic leave_sleep;
 
@@ -106,28 +114,39 @@ module hu_cfg_rtr
   assign wr_cs5_view = router_cs5_t'(wr_data);
   assign wr_tmu2_view = tmu_cs2_t'(wr_data);
 
-  // Sleep is taken from Enumerated only. A wake leaves it for Uninitialized
-  // Plugged with Sleep, Configuration Valid and TopologyID Valid clear, so
-  // the connection manager enumerates the router again. A write to ROUTER_CS_5
-  // holds entry off for its cycle, so a Sleep cleared by it is never entered.
-  assign enter_sleep = (state_q == RsEnumerated) && cs5_q.sleep && stores_idle && !wr_cs5;
+  // Sleep is taken from Enumerated only, in the cycle after the core reported
+  // idle. A write to ROUTER_CS_5 holds entry off for its cycle, so a Sleep
+  // cleared by it is never entered. A port change in this or the previous
+  // cycle holds it off too, because its Hot Plug Event may not yet show in
+  // the idle input and must not go out in Sleep.
+  assign deciding = (state_q == RsEnumerated) && cs5_q.sleep && stores_idle;
+  assign enter_sleep = deciding && !wr_cs5 && !hotplug && !hotplug_q;
   assign wake_event = wake || (cs5_q.wake_on_plug && hotplug) ||
       (cs5_q.wake_on_usb3 && usb3_activity);
 
-  // The idle input is a cycle old, so a wake source in the cycle before entry
-  // or in the entry cycle would find the router not yet in Sleep. We take
-  // such an entry straight to state 1 as a wake, to avoid losing the source.
-  assign entry_woken = enter_sleep && (wake_event || wake_event_q);
+  // A wake in a deciding cycle or the one before it is kept while the router
+  // stays Enumerated with Sleep set, and takes the router out again in its
+  // first Sleep cycle. Clearing Sleep drops it.
+  always_ff @(posedge clk) begin
+    if (defaults || leave_sleep || !cs5_q.sleep) wake_kept_q <= 1'b0;
+    else if (deciding && (wake_event || wake_event_q)) wake_kept_q <= 1'b1;
+    else if (state_q != RsEnumerated && state_q != RsSleep) wake_kept_q <= 1'b0;
+  end
 
   // A write that clears Sleep after entry counts as a wake, so Sleep never
   // reads 0 in state 3
   assign sleep_cleared = (state_q == RsSleep) && wr_cs5 && !wr_cs5_view.sleep;
 
-  assign leave_sleep = ((state_q == RsSleep) && (wake_event || sleep_cleared)) || entry_woken;
+  assign leave_sleep = (state_q == RsSleep) && (wake_event || wake_kept_q || sleep_cleared);
 
   always_ff @(posedge clk) begin
-    if (defaults) wake_event_q <= 1'b0;
-    else wake_event_q <= wake_event;
+    if (defaults) begin
+      wake_event_q <= 1'b0;
+      hotplug_q <= 1'b0;
+    end else begin
+      wake_event_q <= wake_event;
+      hotplug_q <= hotplug;
+    end
   end
 
   // Basic registers
@@ -164,11 +183,11 @@ module hu_cfg_rtr
         cs5_q.sleep <= 1'b0;
       end else if (wr_cs5) begin
         cs5_q.config_valid <= wr_cs5_view.config_valid;
-        cs5_q.sleep <= HasSleep && wr_cs5_view.sleep;
+        cs5_q.sleep <= wr_cs5_view.sleep;
       end
       if (wr_cs5) begin
-        cs5_q.wake_on_usb3 <= HasSleep && wr_cs5_view.wake_on_usb3;
-        cs5_q.wake_on_plug <= HasSleep && wr_cs5_view.wake_on_plug;
+        cs5_q.wake_on_usb3 <= wr_cs5_view.wake_on_usb3;
+        cs5_q.wake_on_plug <= wr_cs5_view.wake_on_plug;
       end
 
       config_ready_q <= cs5_q.config_valid && !leave_sleep;
@@ -200,8 +219,7 @@ module hu_cfg_rtr
         RsUnplugged: if (upstream_up) state_q <= RsPlugged;
         RsPlugged: if (cs3_q.topo_valid) state_q <= RsEnumerated;
         RsEnumerated: begin
-          if (entry_woken) state_q <= RsPlugged;
-          else if (enter_sleep) state_q <= RsSleep;
+          if (enter_sleep) state_q <= RsSleep;
           else if (!cs3_q.topo_valid) state_q <= RsPlugged;
         end
         RsSleep: if (leave_sleep) state_q <= RsPlugged;
@@ -234,6 +252,7 @@ module hu_cfg_rtr
       AddrVsecHdr: rd_data <= {8'h00, VsecId, CapIdVsec, 8'h00};
       AddrVsecBuild: rd_data <= BuildCode;
       AddrVsecScratch: rd_data <= scratch_q;
+      AddrVsecVersion: rd_data <= {16'h0000, VersionMajor, VersionMinor};
       default: rd_data <= '0;
     endcase
   end
@@ -244,7 +263,8 @@ module hu_cfg_rtr
           depth: cs1_q.depth,
           notif_timeout: cs4_q.notif_timeout,
           config_valid: cs5_q.config_valid,
-          sleep_req: cs5_q.sleep
+          sleep_req: cs5_q.sleep,
+          asleep: (state_q == RsSleep)
       };
 
   assign sleep_ready = (state_q == RsSleep);

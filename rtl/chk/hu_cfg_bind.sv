@@ -22,6 +22,7 @@ bind hu_cfg hu_cfg_chk #(
     .wake(wake),
     .hotplug(hotplug),
     .usb3_activity(usb3_activity),
+    .wake_kept(u_rtr.wake_kept_q),
     .sleep_clear_write(write_ok && (req.req_space == CsRouter) && (req.req_addr[3:0] == 4'h5) &&
                        !req.req_wdata[0])
 );

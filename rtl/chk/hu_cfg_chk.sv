@@ -28,6 +28,7 @@ module hu_cfg_chk
     input logic         wake,
     input logic         hotplug,
     input logic         usb3_activity,
+    input logic         wake_kept,
     input logic         sleep_clear_write
 );
 
@@ -68,19 +69,25 @@ module hu_cfg_chk
   assert property (@(posedge clk) disable iff (rst)
       upstream_loss |=> !topo_valid && (depth == '0) && (topo_id == '0));
 
-  a_sleep_device_only :
-  assert property (@(posedge clk) disable iff (rst) (Build == BuildHost) |-> !sleep_ready);
-
-  // Sleep is entered only on idle stores and left only on a wake source, a
-  // write that clears Sleep or a loss
+  // Sleep is entered only on idle stores with no port change in the two
+  // cycles before, and left only on a wake source, a kept wake, a write that
+  // clears Sleep or a loss
   a_sleep_needs_idle :
   assert property (@(posedge clk) disable iff (rst) $rose(sleep_ready) |-> $past(stores_idle));
+
+  a_sleep_after_port_change :
+  assert property (@(posedge clk) disable iff (rst)
+      $rose(sleep_ready) |-> !$past(hotplug) && !$past(hotplug, 2));
 
   a_wake_has_source :
   assert property (@(posedge clk) disable iff (rst) $fell(
       sleep_ready
   ) |-> $past(
-      wake || hotplug || usb3_activity || upstream_loss || sleep_clear_write
+      wake || hotplug || usb3_activity || upstream_loss || sleep_clear_write || wake_kept
   ));
+
+  // A kept wake lasts at most one cycle in Sleep
+  a_kept_wake_leaves :
+  assert property (@(posedge clk) disable iff (rst) sleep_ready && wake_kept |=> !sleep_ready);
 
 endmodule

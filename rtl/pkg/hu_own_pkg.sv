@@ -256,6 +256,7 @@ package hu_own_pkg;
     logic [7:0] notif_timeout;
     logic       config_valid;
     logic       sleep_req;
+    logic       asleep;
   } rtr_ctl_t;
 
   typedef struct packed {

@@ -136,7 +136,7 @@ module hu_cfg_tb
       2: return 32'hFFFF_FFFF;
       3: return 32'h80FF_FFFF;
       4: return 32'h0000_FFFF;
-      5: return IsDevice ? 32'h8000_0007 : 32'h8000_0000;
+      5: return 32'h8000_0007;
       9: return 32'hFFFF_FFFF;
       10: return 32'h0000_FFFF;
       14: return 32'hFFFF_FFFF;
@@ -153,6 +153,7 @@ module hu_cfg_tb
       8: return 32'h0000_030C;
       12: return 32'h0001_0500;
       13: return IsDevice ? 32'h4855_0002 : 32'h4855_0001;
+      15: return 32'h0000_0100;
       default: return 32'h0;
     endcase
   endfunction
@@ -617,26 +618,26 @@ module hu_cfg_tb
     data[0] = 32'h8000_0001;  // Configuration Valid and Sleep
     write_run(2, 0, 5, data);
     repeat (2) @(posedge clk);
-    if (IsDevice) model_state = 3;
+    model_state = 3;
     check_read(2, 0, 5, 2, "sleep");
     checks++;
-    if (sleep_ready !== IsDevice) begin
+    if (sleep_ready !== 1'b1) begin
       errors++;
       $error("sleep_ready %0b", sleep_ready);
     end
 
-    if (IsDevice) begin
-      wake <= 1'b1;
-      @(posedge clk);
-      wake <= 1'b0;
-      @(posedge clk);
-      model_state = 1;
-      rtr_store[5][0] = 1'b0;
-      rtr_store[5][31] = 1'b0;
-      rtr_store[3][31] = 1'b0;
-      repeat (2) @(posedge clk);
-      check_read(2, 0, 0, 16, "after wake");
+    wake <= 1'b1;
+    @(posedge clk);
+    wake <= 1'b0;
+    @(posedge clk);
+    model_state = 1;
+    rtr_store[5][0] = 1'b0;
+    rtr_store[5][31] = 1'b0;
+    rtr_store[3][31] = 1'b0;
+    repeat (2) @(posedge clk);
+    check_read(2, 0, 0, 16, "after wake");
 
+    if (IsDevice) begin
       // Enumerate again, then lose the upstream port
       data[0] = 32'h8000_0000;
       write_run(2, 0, 3, data);
@@ -909,7 +910,7 @@ module hu_cfg_tb
   endtask
 
   //--------------------------------------------------------------------------
-  // Sleep entry and wake sources (device build), and their absence (host)
+  // Sleep entry and wake sources
 
   task automatic expect_pin(input bit value, input string what);
     @(negedge clk);
@@ -949,8 +950,8 @@ module hu_cfg_tb
     @(posedge clk);
     stores_idle <= 1'b1;
     expect_pin(1'b0, "cycle in which the stores report idle");
-    expect_pin(IsDevice, "cycle after the stores report idle");
-    if (IsDevice) model_state = 3;
+    expect_pin(1'b1, "cycle after the stores report idle");
+    model_state = 3;
     check_read(2, 0, 5, 2, "in Sleep");
   endtask
 
@@ -995,26 +996,26 @@ module hu_cfg_tb
     // Entry waits for the stores, then the wake pin
     enumerate_with(32'h8000_0000);
     request_sleep(32'h8000_0000);
-    pulse_and_read("pin", IsDevice);
+    pulse_and_read("pin", 1'b1);
 
     // Wake on Plug and Wake on USB3 clear: neither source wakes
     enumerate_with(32'h8000_0000);
     request_sleep(32'h8000_0000);
     pulse_and_read("plug", 1'b0);
     pulse_and_read("usb3", 1'b0);
-    pulse_and_read("pin", IsDevice);
+    pulse_and_read("pin", 1'b1);
 
     // Wake on Plug
     enumerate_with(32'h8000_0002);
     request_sleep(32'h8000_0002);
     pulse_and_read("usb3", 1'b0);
-    pulse_and_read("plug", IsDevice);
+    pulse_and_read("plug", 1'b1);
 
     // Wake on USB3
     enumerate_with(32'h8000_0004);
     request_sleep(32'h8000_0004);
     pulse_and_read("plug", 1'b0);
-    pulse_and_read("usb3", IsDevice);
+    pulse_and_read("usb3", 1'b1);
 
     // Sleep cleared before the stores are idle: the router stays Enumerated
     enumerate_with(32'h8000_0000);
@@ -1075,22 +1076,38 @@ module hu_cfg_tb
 
   // One wake source pulsed in one cycle around Sleep entry. Cycle 2 stands
   // for the cycle c in which the core's idle is high, so the idle input here
-  // is high from cycle 3 and entry without a wake is in cycle 4.
+  // is high from cycle 3 and entry without a wake or port change is in cycle
+  // 4. Entry is decided in a cycle with the idle input high and no port change
+  // in that cycle or the one before. A source counts in Sleep, and is kept
+  // from cycle c on while the router is still Enumerated, in which case the
+  // router spends exactly its first Sleep cycle there.
   task automatic sleep_race(input string source, input bit enabled, input int offset);
     localparam int Base = 2;
+    localparam int Samples = 12;
     bit [31:0] data[$];
     bit [31:0] cs5;
     bit counts;
-    bit woken;
-    bit ready[8];
+    int pulse_at;
+    int decide;
+    int entry;
+    int woken_at;
+    bit ready[Samples];
     string what;
 
     cs5 = 32'h8000_0000;
     if (enabled && source == "plug") cs5 |= 32'h2;
     if (enabled && source == "usb3") cs5 |= 32'h4;
     counts = (source == "pin") || enabled;
-    woken  = counts && (offset >= 0) && (offset <= 2);
-    what   = $sformatf("%s (enabled %0b) at offset %0d from c", source, enabled, offset);
+    what = $sformatf("%s (enabled %0b) at offset %0d from c", source, enabled, offset);
+
+    pulse_at = Base + offset;
+    decide = Base + 1;
+    while (source == "plug" && (decide == pulse_at || decide == pulse_at + 1)) decide++;
+    entry = decide + 1;
+    if (!counts) woken_at = -1;
+    else if (pulse_at >= entry) woken_at = pulse_at + 1;
+    else if (pulse_at >= Base) woken_at = entry + 1;
+    else woken_at = -1;
 
     enumerate_with(cs5);
     stores_idle <= 1'b0;
@@ -1098,8 +1115,8 @@ module hu_cfg_tb
     write_run(2, 0, 5, data);
     repeat (4) @(posedge clk);
 
-    for (int n = 0; n < 8; n++) begin
-      bit pulse = (n == Base + offset);
+    for (int n = 0; n < Samples; n++) begin
+      bit pulse = (n == pulse_at);
       stores_idle <= (n > Base);
       wake <= pulse && (source == "pin");
       hotplug <= pulse && (source == "plug");
@@ -1112,11 +1129,8 @@ module hu_cfg_tb
     hotplug <= 1'b0;
     usb3_activity <= 1'b0;
 
-    for (int n = 0; n < 8; n++) begin
-      bit expected;
-      if (n < Base + 2) expected = 1'b0;
-      else if (n == Base + 2) expected = !(counts && (offset == 0 || offset == 1));
-      else expected = !woken;
+    for (int n = 0; n < Samples; n++) begin
+      bit expected = (n >= entry) && (woken_at < 0 || n < woken_at);
       checks++;
       if (ready[n] !== expected) begin
         errors++;
@@ -1125,11 +1139,11 @@ module hu_cfg_tb
       end
     end
 
-    if (woken) model_wake();
+    if (woken_at >= 0) model_wake();
     else model_state = 3;
     check_read(2, 0, 0, 16, what);
 
-    if (!woken) pulse_and_read("pin", 1'b1);
+    if (woken_at < 0) pulse_and_read("pin", 1'b1);
   endtask
 
   task automatic test_sleep_race();
@@ -1139,8 +1153,114 @@ module hu_cfg_tb
     foreach (sources[i]) begin
       for (int enabled = 0; enabled < 2; enabled++) begin
         if (sources[i] == "pin" && enabled == 1) continue;
-        for (int offset = -1; offset <= 2; offset++) sleep_race(sources[i], 1'(enabled), offset);
+        for (int offset = -1; offset <= 3; offset++) sleep_race(sources[i], 1'(enabled), offset);
       end
+    end
+  endtask
+
+  // A wake pin pulse around entry while writes to ROUTER_CS_5 hold entry off.
+  // Each write is taken in the cycle given by its bit of writes (bit k for
+  // offset k from c). A wake from cycle c on is kept until the router enters
+  // Sleep, which it then leaves in its first cycle there. A write that clears
+  // Sleep before entry drops it and leaves the router Enumerated.
+  task automatic sleep_hold(input int offset, input bit [3:0] writes, input bit clears);
+    localparam int Base = 2;
+    localparam int Samples = 12;
+    bit [31:0] data[$];
+    bit [31:0] written;
+    int pulse_at;
+    int decide;
+    int entry;
+    int woken_at;
+    int taken;
+    bit ready[Samples];
+    resp_t got[$];
+    string what;
+
+    what = $sformatf("wake at offset %0d, ROUTER_CS_5 writes %04b, clearing %0b", offset, writes,
+                     clears);
+    pulse_at = Base + offset;
+    decide = Base + 1;
+    while (decide >= Base && decide - Base < 4 && writes[decide-Base]) decide++;
+    entry = decide + 1;
+    if (clears) entry = -1;
+    if (clears) woken_at = -1;
+    else if (pulse_at >= entry) woken_at = pulse_at + 1;
+    else if (pulse_at >= Base) woken_at = entry + 1;
+    else woken_at = -1;
+
+    enumerate_with(32'h8000_0000);
+    stores_idle <= 1'b0;
+    data.push_back(32'h8000_0001);
+    write_run(2, 0, 5, data);
+    repeat (4) @(posedge clk);
+
+    // Writes keep Sleep set and toggle Wake on USB3, or the last one clears Sleep
+    taken = 0;
+    written = 32'h8000_0001;
+    for (int n = 0; n < Samples; n++) begin
+      bit write_now = (n >= Base) && (n - Base < 4) && writes[n-Base];
+      stores_idle <= (n > Base);
+      wake <= (n == pulse_at);
+      req.req_valid <= write_now;
+      req.req_write <= 1'b1;
+      req.req_last <= 1'b1;
+      req.req_space <= CsRouter;
+      req.req_adp <= '0;
+      req.req_addr <= 13'd5;
+      if (write_now) begin
+        written = (clears && taken == $countones(writes) - 1) ? 32'h8000_0000 :
+            (written ^ 32'h4);
+        req.req_wdata <= written;
+        taken++;
+      end
+      @(negedge clk);
+      ready[n] = sleep_ready;
+      checks++;
+      if (write_now && !req.req_ready) begin
+        errors++;
+        $error("%s: write not taken at offset %0d", what, n - Base);
+      end
+      @(posedge clk);
+    end
+    wake <= 1'b0;
+    req.req_valid <= 1'b0;
+    collect(taken, got);
+
+    for (int n = 0; n < Samples; n++) begin
+      bit expected = (entry >= 0) && (n >= entry) && (woken_at < 0 || n < woken_at);
+      checks++;
+      if (ready[n] !== expected) begin
+        errors++;
+        $error("%s: sleep_ready %0b at offset %0d, expected %0b", what, ready[n], n - Base,
+               expected);
+      end
+    end
+
+    rtr_store[5] = written;
+    if (woken_at >= 0) model_wake();
+    else if (clears) model_state = 2;
+    else model_state = 3;
+    check_read(2, 0, 0, 16, what);
+
+    // A dropped wake stays dropped: the next entry is an ordinary one
+    if (clears) begin
+      request_sleep(32'h8000_0000);
+      pulse_and_read("pin", 1'b1);
+    end else if (woken_at < 0) begin
+      pulse_and_read("pin", 1'b1);
+    end
+  endtask
+
+  task automatic test_sleep_hold();
+    for (int a = 0; a < 8; a++) lane_state[a] = LsDown;
+    repeat (2) @(posedge clk);
+    for (int offset = -1; offset <= 2; offset++) begin
+      sleep_hold(offset, 4'b0010, 1'b0);
+      sleep_hold(offset, 4'b0110, 1'b0);
+      sleep_hold(offset, 4'b1010, 1'b0);
+      sleep_hold(offset, 4'b0010, 1'b1);
+      sleep_hold(offset, 4'b0110, 1'b1);
     end
   endtask
 
@@ -1230,6 +1350,7 @@ module hu_cfg_tb
       "sleep": test_sleep();
       "sleep_race": test_sleep_race();
       "sleep_clear": test_sleep_clear();
+      "sleep_hold": test_sleep_hold();
       default: $fatal(1, "unknown test %s", test);
     endcase
 
