@@ -36,7 +36,9 @@ module hu_ctl_chk
     input logic ack_match,
     input logic [NumErrCnt-1:0] err_inc,
     input logic idle,
-    input logic state_idle
+    input logic state_idle,
+    input logic hotplug_hold,
+    input logic hotplug_taken
 );
 
   localparam int unsigned CountBits = $clog2(RingBeats + 1) + 1;
@@ -126,5 +128,9 @@ module hu_ctl_chk
 
   a_only_ctl_counted :
   assert property (@(posedge clk) disable iff (rst) (err_inc & ~(NumErrCnt'(1) << ErrCtl)) == '0);
+
+  // No Hot Plug Event enters the queue while the router is in Sleep
+  a_hotplug_held :
+  assert property (@(posedge clk) disable iff (rst) hotplug_hold |-> !hotplug_taken);
 
 endmodule

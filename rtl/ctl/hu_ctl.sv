@@ -212,6 +212,7 @@ module hu_ctl
 
   logic notif_idle_next;
   logic engine_idle_next;
+  logic hotplug_hold_q;
 
   logic unused_bits;
 
@@ -613,8 +614,16 @@ module hu_ctl
   //--------------------------------------------------------------------------
   // Notification engine
 
+  // Hot Plug Events stay in the link units while the router is in Sleep.
+  // The hold is a cycle late at both ends, which is safe because Sleep entry
+  // waits out a port change in the two cycles before it.
+  always_ff @(posedge clk) begin
+    if (rst) hotplug_hold_q <= 1'b0;
+    else hotplug_hold_q <= rtr.asleep;
+  end
+
   for (genvar p = 0; p < NumPorts; p++) begin : g_notify
-    assign ev_valid[p] = notify[p].valid;
+    assign ev_valid[p] = notify[p].valid && !(hotplug_hold_q && notify[p].hotplug);
     assign ev_hotplug[p] = notify[p].hotplug;
     assign ev_unplug[p] = notify[p].unplug;
     assign ev_adapter[p] = notify[p].adapter;

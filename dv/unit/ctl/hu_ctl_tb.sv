@@ -1108,6 +1108,61 @@ module hu_ctl_tb
     end
   endtask
 
+  // Hot Plug Events wait in the link units while the router is in Sleep, and
+  // go out after the wake. Error Notifications still go out in Sleep.
+  task automatic test_hold();
+    pkt_t exp[$];
+    pkt_t p;
+    bit [31:0] none[$];
+    int unsigned taken0;
+    rtr.topo_valid = 1'b1;
+    rtr.topo_id = 56'h00_0000_0000_0005;
+    rtr.depth = 3'd1;
+    rtr.notif_timeout = 8'h00;
+
+    // An ordinary event before Sleep
+    hot_plug(0, 0);
+    expect_copy(hot_plug_event(1, 0, 0), 0, "event before Sleep");
+    acknowledge(1, 0);
+    settle(20);
+
+    // In Sleep the link unit is held off
+    rtr.asleep = 1'b1;
+    repeat (2) @(posedge clk);
+    taken0 = nt_taken[1];
+    nt_valid[1]   <= 1'b1;
+    nt_hotplug[1] <= 1'b1;
+    nt_unplug[1]  <= 1'b1;
+    nt_adapter[1] <= adp_field_t'(3);
+    for (int n = 0; n < 300; n++) begin
+      @(negedge clk);
+      checks++;
+      if (nt_ready[1]) fail($sformatf("Hot Plug Event taken %0d cycles into Sleep", n));
+    end
+    expect_true(nt_taken[1] == taken0, "Hot Plug Event taken in Sleep");
+    expect_out(exp, "nothing sent for a plug in Sleep");
+
+    // An error Notification is not held, and takes the next sequence number
+    p = make_req(CtlRead, own_route(), make_dw3(CsRouter, 0, 0, 0, 0), none);
+    send(p);
+    expect_copy(notification(EvErrLen, 0, 1), 0, "error Notification in Sleep");
+    acknowledge(0, 1);
+    settle(50);
+    expect_true(nt_taken[1] == taken0, "Hot Plug Event taken in Sleep after a Notification");
+    expect_out(exp, "only the error Notification in Sleep");
+
+    // The wake releases the event
+    @(posedge clk);
+    rtr.asleep = 1'b0;
+    while (!nt_ready[1]) @(posedge clk);
+    nt_valid[1] <= 1'b0;
+    expect_copy(hot_plug_event(3, 1, 2), 0, "held event after the wake");
+    acknowledge(1, 2);
+    settle(50);
+    expect_out(exp, "held event acknowledged");
+    expect_true(idle, "not idle after the held event was acknowledged");
+  endtask
+
   // Clear and reset in the middle of traffic, then a request at once
   task automatic test_clear();
     pkt_t p;
@@ -1380,6 +1435,7 @@ module hu_ctl_tb
       "notif": test_notif();
       "clear": test_clear();
       "mix": test_mix();
+      "hold": test_hold();
       default: $fatal(1, "unknown test %s", test);
     endcase
     settle(50);
