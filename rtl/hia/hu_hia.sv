@@ -1,7 +1,9 @@
 // Host interface adapter: a transmit and a receive descriptor ring in host
 // memory, served over one AXI4 master, with AXI4-Lite registers and one
 // interrupt. The two ring engines share the AXI channels through hu_hia_axi
-// and take their ring registers from hu_hia_regs.
+// and take their ring registers from hu_hia_regs. The idle flag tells Sleep
+// entry that neither ring has work in the adapter and no packet waits for
+// the receive ring.
 module hu_hia
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -20,6 +22,8 @@ module hu_hia
            hu_axi_if.master  axi,
            hu_axil_if.slave  axil,
     output logic             irq,
+    input  logic             asleep,
+    output logic             idle,
            hu_lookup_if.user lookup,
            hu_enq_if.src     enq,
            hu_egr_if.egress  egr,
@@ -49,6 +53,7 @@ module hu_hia
   logic                      rx_cons_adv;
   logic                      rx_done_int;
   logic                      rx_err_valid;
+  logic                      rx_out_empty;
   err_src_e                  rx_err_src;
   axi_resp_t                 rx_err_resp;
 
@@ -83,6 +88,7 @@ module hu_hia
       .rst         (rst),
       .axil        (axil),
       .irq         (irq),
+      .asleep      (asleep),
       .tx_enable   (tx_enable),
       .tx_base     (tx_base),
       .tx_size     (tx_size),
@@ -168,6 +174,7 @@ module hu_hia
       .cons     (rx_cons),
       .run      (rx_run),
       .busy     (rx_busy),
+      .out_empty(rx_out_empty),
       .cons_adv (rx_cons_adv),
       .done_int (rx_done_int),
       .err_valid(rx_err_valid),
@@ -227,6 +234,14 @@ module hu_hia
       .b_id    (b_id),
       .b_resp  (b_resp)
   );
+
+  // Sleep idle, registered like the other units' store status. A beat
+  // arriving from the crossbar and a request handed to the AXI channels count
+  // too, because the buffer and the busy flags show them only a cycle later.
+  always_ff @(posedge clk) begin
+    idle <= rst || (!tx_busy && !rx_busy && rx_out_empty && !egr.valid && !(|rd_valid) &&
+        !(|wr_valid));
+  end
 
   // Counter events
   always_comb begin

@@ -74,6 +74,7 @@ package hu_hia_pkg;
   localparam int unsigned CtrlRxBusy = 9;
   localparam int unsigned CtrlTxRun = 16;
   localparam int unsigned CtrlRxRun = 17;
+  localparam int unsigned CtrlSleep = 24;
 
   // ERR_STATUS fields
   localparam int unsigned ErrTx = 0;
@@ -95,7 +96,8 @@ package hu_hia_pkg;
   localparam int unsigned IntRxDone = 1;
   localparam int unsigned IntTxErr = 2;
   localparam int unsigned IntRxErr = 3;
-  localparam int unsigned NumInt = 4;
+  localparam int unsigned IntWake = 4;
+  localparam int unsigned NumInt = 5;
 
   // INT_CTL fields
   localparam int unsigned IntCtlEn = 0;

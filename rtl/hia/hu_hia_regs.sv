@@ -1,5 +1,5 @@
 // Register slave of the host interface adapter: ring registers, error and
-// interrupt status, and the interrupt holdoff timer
+// interrupt status, the interrupt holdoff timer and the wake cause
 module hu_hia_regs
   import hu_hia_pkg::*;
 (
@@ -8,6 +8,7 @@ module hu_hia_regs
 
            hu_axil_if.slave axil,
     output logic            irq,
+    input  logic            asleep,
 
     // Transmit ring
     output logic      tx_enable,
@@ -62,6 +63,7 @@ module hu_hia_regs
   logic                   rx_idle;
   logic      [NumInt-1:0] int_set;
   logic      [NumInt-1:0] int_clr;
+  logic                   asleep_q;
 
   // AXI4-Lite handshakes: a write takes address and data together
   assign wr_take = axil.awvalid && axil.wvalid && !axil.bvalid && !rst;
@@ -198,17 +200,20 @@ module hu_hia_regs
     int_set[IntRxDone] = report && rx_pend;
     int_set[IntTxErr] = tx_err_valid;
     int_set[IntRxErr] = rx_err_valid;
+    int_set[IntWake] = asleep_q && !asleep;
     int_clr = (wr_take && wr_addr == RegIntStatus) ? wr_data[NumInt-1:0] : '0;
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       int_status   <= '0;
+      asleep_q     <= 1'b0;
       tx_pend      <= 1'b0;
       rx_pend      <= 1'b0;
       holdoff_left <= '0;
     end else begin
       int_status <= (int_status & ~int_clr) | int_set;
+      asleep_q   <= asleep;
       tx_pend    <= (tx_pend && !report) || tx_done_int;
       rx_pend    <= (rx_pend && !report) || rx_done_int;
       if (report) holdoff_left <= holdoff;
@@ -232,6 +237,7 @@ module hu_hia_regs
         rd_data[CtrlRxBusy] = rx_busy;
         rd_data[CtrlTxRun]  = tx_run;
         rd_data[CtrlRxRun]  = rx_run;
+        rd_data[CtrlSleep]  = asleep_q;
       end
       RegErrStatus: begin
         rd_data[ErrTx] = tx_err;

@@ -21,6 +21,7 @@ module hu_hia_rx
     input  ring_idx_t cons,
     output logic      run,
     output logic      busy,
+    output logic      out_empty,
     output logic      cons_adv,
     output logic      done_int,
     output logic      err_valid,
@@ -241,6 +242,8 @@ module hu_hia_rx
   // running ring, so counting them would keep a stopped ring from starting.
   assign busy = ofifo_valid || wr_active || wpk_valid || dbq_valid || ddone_valid ||
       wdone_valid || xq_valid || retire_pending || wbp_valid;
+
+  assign out_empty = !beat_valid;
 
   // Descriptor fetch
   assign slots = (SlotBits + 2)'(post_count);

@@ -351,6 +351,8 @@ module hu_host_router
       .axi   (axi),
       .axil  (axil),
       .irq   (irq),
+      .asleep(sleep_ready),
+      .idle  (proto_empty[0]),
       .lookup(proto_lookup[0]),
       .enq   (proto_enq[0]),
       .egr   (proto_egr[0]),
@@ -358,10 +360,6 @@ module hu_host_router
   );
 
   assign proto_remote_term[0] = 1'b0;
-
-  // The host interface adapter reports no store status. Sleep and upstream
-  // loss exist in the device build only, where the status is read.
-  assign proto_empty[0] = 1'b1;
 
   hu_core #(
       .Build(Build)
@@ -386,7 +384,7 @@ module hu_host_router
       .adp_up           (adp_up),
       .clear            (clear),
       .wake             (wake),
-      .usb3_activity    (1'b0),
+      .usb3_activity    (u0_in_valid || u1_in_valid),
       .sleep_ready      (sleep_ready),
       .sleep_idle       (sleep_idle),
       .stores_clear     (stores_clear),

@@ -27,6 +27,8 @@ module hu_hia_tb;
   localparam int RxDone = 1;
   localparam int TxErr = 2;
   localparam int RxErr = 3;
+  localparam int Wake = 4;
+  localparam int CtrlSleep = 24;
 
   localparam int StOk = 0;
   localparam int StNoPath = 1;
@@ -42,6 +44,8 @@ module hu_hia_tb;
   logic rst = 1'b1;
   logic clear = 1'b0;
   logic irq;
+  logic asleep = 1'b0;
+  logic idle;
   longint unsigned cycles = 0;
   longint unsigned max_cycles = 3_000_000;
   bit verbose = 0;
@@ -65,6 +69,8 @@ module hu_hia_tb;
       .axi   (axi),
       .axil  (axil),
       .irq   (irq),
+      .asleep(asleep),
+      .idle  (idle),
       .lookup(lookup),
       .enq   (enq),
       .egr   (egr),
@@ -1058,7 +1064,7 @@ module hu_hia_tb;
         32'h0000_0003,
         32'h0,
         32'h0,
-        32'h0000_000F,
+        32'h0000_001F,
         32'hFFFF_0001,
         32'hFFFF_FFE0,
         32'hFFFF_FFFF,
@@ -1107,6 +1113,215 @@ module hu_hia_tb;
     axil_write(RErr, 32'h3);
     axil_read(RCtrl, value);
     check(value == 0, $sformatf("CTRL %h with the rings idle", value));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sleep: the idle flag and the wake cause
+
+  // Port-level view of the adapter's work. The flag is registered, so in each
+  // cycle it must describe the cycle before: no request or beat on any AXI
+  // channel, no transaction open, no egress or enqueue beat and no received
+  // beat that has not been written out.
+  int ar_open = 0;
+  int aw_open = 0;
+  int rx_beats_in = 0;
+  int rx_beats_out = 0;
+  int aw_id_q[$];
+  bit quiet_last = 0;
+  bit idle_watch = 0;
+
+  always @(posedge clk) begin
+    bit quiet;
+    quiet = !axi.arvalid && !axi.awvalid && !axi.wvalid && !axi.rvalid && !axi.bvalid &&
+        (ar_open == 0) && (aw_open == 0) && (rx_beats_in == rx_beats_out) && !egr.valid &&
+        !enq.valid;
+    if (rst) begin
+      quiet = 0;
+    end else begin
+      if (idle_watch && idle === 1'b1)
+        check(quiet_last, $sformatf("idle high in cycle %0d after a cycle with work", cycles));
+      if (axi.arvalid && axi.arready) ar_open++;
+      if (axi.rvalid && axi.rready && axi.rlast) ar_open--;
+      if (axi.awvalid && axi.awready) begin
+        aw_open++;
+        aw_id_q.push_back(int'(axi.awid));
+      end
+      if (axi.bvalid && axi.bready) aw_open--;
+      if (axi.wvalid && axi.wready) begin
+        if (aw_id_q.size() > 0 && aw_id_q[0] == 1) rx_beats_out++;
+        if (axi.wlast && aw_id_q.size() > 0) void'(aw_id_q.pop_front());
+      end
+      if (egr.valid) rx_beats_in++;
+    end
+    quiet_last = quiet;
+  end
+
+  task automatic expect_idle(input bit value, input string what);
+    @(negedge clk);
+    check(idle === value, $sformatf("%s: idle %0b, expected %0b", what, idle, value));
+  endtask
+
+  task automatic test_sleep_idle();
+    pkt_t pkt;
+    setup_rings(8, 8);
+    idle_watch = 1;
+    wait_cycles(20);
+    expect_idle(1'b1, "enabled rings with nothing posted");
+
+    // Receive descriptors read ahead and waiting do not count
+    for (int n = 0; n < 6; n++) post_rx(1'b0);
+    axil_write(RRxProd, rx_prod);
+    wait_cycles(100);
+    expect_idle(1'b1, "receive descriptors read ahead");
+
+    // Both directions under traffic, then quiet again
+    traffic(40, 1, 256, 0);
+    wait_cycles(100);
+    reap_tx();
+    reap_rx();
+    expect_idle(1'b1, "after traffic");
+
+    // A packet with no posted buffer keeps the adapter busy
+    while (rx_ring.size() > 0) begin
+      pkt = random_pkt($urandom_range(1, 256));
+      send_rx(pkt, 1'b0, 1'b0);
+      wait_cycles(100);
+      reap_rx();
+    end
+    check(rx_exp.size() == 0, "packets not written with buffers posted");
+    expect_idle(1'b1, "every posted buffer used");
+    pkt = random_pkt(200);
+    send_rx(pkt, 1'b0, 1'b0);
+    wait_cycles(10);
+    for (int n = 0; n < 200; n++) expect_idle(1'b0, "a packet waiting for a buffer");
+    post_rx(1'b1);
+    axil_write(RRxProd, rx_prod);
+    wait_cycles(200);
+    reap_rx();
+    check(rx_exp.size() == 0, "waiting packet not written");
+    expect_idle(1'b1, "after the waiting packet was written");
+
+    // One transmit descriptor: busy from the fetch to its write-back
+    post_tx(64, valid_hopid(), 1'b0, 1'b0);
+    axil_write(RTxProd, tx_prod);
+    for (int n = 0; n < 3; n++) expect_idle(1'b0, "transmit descriptor posted");
+    wait_cycles(200);
+    reap_tx();
+    check(tx_exp.size() == 0, "transmit packet not sent");
+    expect_idle(1'b1, "after the transmit descriptor completed");
+    idle_watch = 0;
+  endtask
+
+  // One cycle in which asleep falls, with a read of INT_STATUS accepted in
+  // that cycle and, if asked, a write clearing WAKE accepted in it too
+  task automatic fall_with_access(input bit clear_in_fall, output bit [31:0] read_in_fall,
+                                  output bit irq_in_fall, output bit irq_after);
+    @(posedge clk);
+    asleep <= 1'b0;
+    axil.arvalid <= 1'b1;
+    axil.araddr <= RIntStatus;
+    axil.rready <= 1'b0;
+    if (clear_in_fall) begin
+      axil.awvalid <= 1'b1;
+      axil.awaddr <= RIntStatus;
+      axil.wvalid <= 1'b1;
+      axil.wdata <= 32'(1) << Wake;
+      axil.wstrb <= 4'hF;
+    end
+    @(negedge clk);
+    check(axil.arready, "INT_STATUS read not accepted in the cycle asleep fell");
+    if (clear_in_fall) check(axil.awready && axil.wready, "write not accepted as asleep fell");
+    irq_in_fall = irq;
+    @(posedge clk);
+    axil.arvalid <= 1'b0;
+    axil.awvalid <= 1'b0;
+    axil.wvalid  <= 1'b0;
+    axil.rready  <= 1'b1;
+    axil.bready  <= 1'b1;
+    @(negedge clk);
+    irq_after = irq;
+    check(axil.rvalid, "no read data after the cycle asleep fell");
+    read_in_fall = axil.rdata;
+    @(posedge clk);
+    axil.rready <= 1'b0;
+    while (axil.bvalid) @(posedge clk);
+    axil.bready <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic test_wake();
+    bit [31:0] value;
+    bit irq_in_fall;
+    bit irq_after;
+    setup_rings(8, 8);
+    axil_write(RIntMask, 32'h1F);
+    axil_write(RIntCtl, 32'h1);
+
+    // Sleep is shown in CTRL a cycle late, and nothing is raised on entry
+    axil_read(RCtrl, value);
+    check(value[CtrlSleep] == 1'b0, "SLEEP set before Sleep");
+    @(posedge clk);
+    asleep <= 1'b1;
+    wait_cycles(3);
+    axil_read(RCtrl, value);
+    check(value[CtrlSleep] == 1'b1, "SLEEP clear in Sleep");
+    axil_read(RIntStatus, value);
+    check(value == 0, $sformatf("INT_STATUS %h on Sleep entry", value));
+    check(!irq, "interrupt on Sleep entry");
+
+    // Registers and rings keep working in Sleep
+    axil_write(RIntMask, 32'h1F);
+    axil_read(RIntMask, value);
+    check(value == 32'h1F, "INT_MASK not written in Sleep");
+    traffic(8, 1, 256, 0);
+    wait_cycles(100);
+    reap_tx();
+    reap_rx();
+    axil_write(RIntStatus, 32'h0F);
+    axil_read(RIntStatus, value);
+    check(value == 0, $sformatf("INT_STATUS %h in Sleep after the traffic", value));
+    check(!irq, "interrupt in Sleep after the traffic");
+
+    // The wake: a read accepted in the first cycle out sees WAKE clear, and
+    // the interrupt rises in the next cycle
+    fall_with_access(1'b0, value, irq_in_fall, irq_after);
+    check(value[Wake] == 1'b0, "WAKE read as set in the first cycle out of Sleep");
+    check(!irq_in_fall, "interrupt in the first cycle out of Sleep");
+    check(irq_after, "no interrupt in the second cycle out of Sleep");
+    axil_read(RIntStatus, value);
+    check(value == (32'(1) << Wake), $sformatf("INT_STATUS %h after the wake", value));
+    axil_read(RCtrl, value);
+    check(value[CtrlSleep] == 1'b0, "SLEEP still set after the wake");
+
+    // Masked, it stays pending without the interrupt, and a write of 1 clears it
+    axil_write(RIntMask, 32'h0F);
+    check(!irq, "interrupt with WAKE masked");
+    axil_write(RIntMask, 32'h1F);
+    check(irq, "no interrupt with WAKE unmasked again");
+    axil_write(RIntStatus, 32'(1) << Wake);
+    axil_read(RIntStatus, value);
+    check(value == 0, $sformatf("INT_STATUS %h after clearing WAKE", value));
+    check(!irq, "interrupt after clearing WAKE");
+
+    // A clear accepted in the cycle of the wake loses to it
+    @(posedge clk);
+    asleep <= 1'b1;
+    wait_cycles(5);
+    fall_with_access(1'b1, value, irq_in_fall, irq_after);
+    axil_read(RIntStatus, value);
+    check(value == (32'(1) << Wake), $sformatf(
+          "INT_STATUS %h after a clear in the cycle of the wake", value));
+    axil_write(RIntStatus, 32'(1) << Wake);
+
+    // A one-cycle Sleep is a wake too
+    @(posedge clk);
+    asleep <= 1'b1;
+    @(posedge clk);
+    asleep <= 1'b0;
+    wait_cycles(2);
+    axil_read(RIntStatus, value);
+    check(value == (32'(1) << Wake), $sformatf("INT_STATUS %h after one cycle in Sleep", value));
+    check(irq, "no interrupt after one cycle in Sleep");
   endtask
 
   // Router clear while a receive packet is written and a transmit packet enters
@@ -1193,6 +1408,8 @@ module hu_hia_tb;
       "restart": test_restart();
       "clear": test_clear();
       "regs": test_regs();
+      "sleep_idle": test_sleep_idle();
+      "wake": test_wake();
       default: check(1'b0, {"unknown test ", test});
     endcase
 

@@ -25,6 +25,7 @@ module hu_hia_tb_busy;
   logic rst = 1'b1;
   logic clear = 1'b0;
   logic irq;
+  logic idle;
   longint unsigned cycles = 0;
   int unsigned checks = 0;
   int unsigned errors = 0;
@@ -48,6 +49,8 @@ module hu_hia_tb_busy;
       .axi   (axi),
       .axil  (axil),
       .irq   (irq),
+      .asleep(1'b0),
+      .idle  (idle),
       .lookup(lookup),
       .enq   (enq),
       .egr   (egr),
