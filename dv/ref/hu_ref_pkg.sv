@@ -682,13 +682,14 @@ package hu_ref_pkg;
       router_wmask[3] = 32'h80FF_FFFF;
       router_space[4] = {8'h20, 8'h00, 8'h00, 8'h00};
       router_wmask[4] = 32'h0000_FFFF;
-      router_wmask[5] = device ? 32'h8000_0007 : 32'h8000_0000;
+      router_wmask[5] = 32'h8000_0007;
       router_space[8] = {16'h0000, 8'h03, 8'h0C};
       router_wmask[9] = 32'hFFFF_FFFF;
       router_wmask[10] = 32'h0000_FFFF;
       router_space[12] = {8'h00, 8'h01, 8'h05, 8'h00};
       router_space[13] = device ? 32'h4855_0002 : 32'h4855_0001;
       router_wmask[14] = 32'hFFFF_FFFF;
+      router_space[15] = 32'h0000_0100;
       for (int a = 0; a < 8; a++) begin
         for (int i = 0; i < 12; i++) begin
           adapter_space[a][i] = '0;
