@@ -137,7 +137,7 @@ module hu_cfg_rtr
   // reads 0 in state 3
   assign sleep_cleared = (state_q == RsSleep) && wr_cs5 && !wr_cs5_view.sleep;
 
-  assign leave_sleep = (state_q == RsSleep) && (wake_event || wake_kept_q || sleep_cleared);
+  assign leave_sleep   = (state_q == RsSleep) && (wake_event || wake_kept_q || sleep_cleared);
 
   always_ff @(posedge clk) begin
     if (defaults) begin

@@ -76,8 +76,13 @@ module hu_cfg_chk
   assert property (@(posedge clk) disable iff (rst) $rose(sleep_ready) |-> $past(stores_idle));
 
   a_sleep_after_port_change :
-  assert property (@(posedge clk) disable iff (rst)
-      $rose(sleep_ready) |-> !$past(hotplug) && !$past(hotplug, 2));
+  assert property (@(posedge clk) disable iff (rst) $rose(
+      sleep_ready
+  ) |-> !$past(
+      hotplug
+  ) && !$past(
+      hotplug, 2
+  ));
 
   a_wake_has_source :
   assert property (@(posedge clk) disable iff (rst) $fell(
