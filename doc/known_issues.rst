@@ -191,11 +191,9 @@ Weaknesses found by review and probes
 * The USB3 adapter's ``empty`` status rises one cycle late after a clear,
   so the store clear after upstream loss is seen a cycle later than the
   store is empty.
-* A wake source in the cycle before Sleep entry is lost if a write to
-  ROUTER_CS_5 holds entry off in the next cycle, because the router
-  remembers a wake source for one cycle only.
-* With Wake on Plug clear, a Hot Plug Event queued in the two cycles
-  before Sleep entry is sent while the router is in Sleep.
+* A plug or unplug holds Sleep entry off for two cycles even with DHP set,
+  so a downstream port whose ``link_up`` changes at least every other cycle
+  keeps the router out of Sleep for as long as it does so.
 * The host interface adapter applies a path change only to descriptors
   read after it, and completes a descriptor whose packet a router clear
   dropped with OK status (the host build never raises a clear).
