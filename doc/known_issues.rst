@@ -216,11 +216,9 @@ Weaknesses found by review and probes
   Both backlogs saturate at 255.
 * The buffer queue proof is full at 2 cells and 2 queues only. At 4 cells
   it did not converge in ten minutes.
-* A wake source in the cycle before Sleep entry is lost if a write to
-  ROUTER_CS_5 holds entry off in the next cycle, because the router
-  remembers a wake source for one cycle only.
-* With Wake on Plug clear, a Hot Plug Event queued in the two cycles
-  before Sleep entry is sent while the router is in Sleep.
+* A plug or unplug holds Sleep entry off for two cycles even with DHP set,
+  so a downstream port whose ``link_up`` changes at least every other cycle
+  keeps the router out of Sleep for as long as it does so.
 * The host interface adapter applies a path change only to descriptors
   read after it, and completes a descriptor whose packet a router clear
   dropped with OK status (the host build never raises a clear).
