@@ -46,6 +46,7 @@ module hu_buf_queue_prop #(
       .rst         (rst),
       .clear       (clear),
       .push        (push),
+      .push_select (push ? (NumQueues'(1) << push_queue) : '0),
       .push_queue  (push_queue),
       .push_cell   (push_cell),
       .pop         (pop),

@@ -52,112 +52,114 @@ module hu_buf #(
   end
 
   // Write side
-  logic                                   head_valid;
-  logic                                   head_poison;
-  pkt_desc_t                              head_desc;
-  queue_t                                 sop_queue;
-  logic                                   admit;
-  logic                                   admit_shared;
-  logic                                   drop_overflow;
-  logic                                   drop_nopath;
-  logic                                   pkt_open;
-  logic                                   store_wr_en;
-  cell_t                                  store_wr_cell;
-  logic        [         WordIdxBits-1:0] store_wr_word;
-  logic        [            WordBits-1:0] store_wr_data;
-  logic        [                     1:0] wr_bank_busy;
-  logic                                   end_valid;
-  cell_t                                  end_cell;
-  logic        [                     3:0] end_beats;
-  logic                                   end_poison;
-  logic                                   end_poison_in;
-  logic                                   wr_active;
-  cell_t                                  wr_cell;
-  logic        [           WordIdxBits:0] wr_words;
+  logic                          head_valid;
+  logic                          head_poison;
+  pkt_desc_t                     head_desc;
+  queue_t                        sop_queue;
+  logic                          admit;
+  logic        [  NumQueues-1:0] admit_select;
+  logic                          admit_shared;
+  logic                          drop_overflow;
+  logic                          drop_nopath;
+  logic                          pkt_open;
+  logic                          store_wr_en;
+  cell_t                         store_wr_cell;
+  logic        [WordIdxBits-1:0] store_wr_word;
+  logic        [   WordBits-1:0] store_wr_data;
+  logic        [            1:0] wr_bank_busy;
+  logic                          end_valid;
+  cell_t                         end_cell;
+  logic        [            3:0] end_beats;
+  logic                          end_poison;
+  logic                          end_poison_in;
+  logic                          wr_active;
+  cell_t                         wr_cell;
+  logic        [  WordIdxBits:0] wr_words;
 
   // Free list
-  cell_t                                  free_head;
-  logic        [           CountBits-1:0] free_count;
+  cell_t                         free_head;
+  logic        [  CountBits-1:0] free_count;
 
   // Per cell
-  logic        [               Cells-1:0] cell_done;
-  logic        [               Cells-1:0] cell_poison;
-  logic        [               Cells-1:0] cell_poison_in;
-  logic        [                     3:0] cell_end        [    Cells];
+  logic        [      Cells-1:0] cell_done;
+  logic        [      Cells-1:0] cell_poison;
+  logic        [      Cells-1:0] cell_poison_in;
+  logic        [            3:0] cell_end        [    Cells];
 
   // Per queue
-  logic        [           CountBits-1:0] queue_count     [NumQueues];
-  cell_t                                  queue_head      [NumQueues];
-  occ_t                                   occ             [NumQueues];
-  logic        [           NumQueues-1:0] path_valid;
-  logic        [           NumQueues-1:0] path_ise;
-  logic        [           NumQueues-1:0] path_set_on;
-  logic        [                     2:0] path_set        [NumQueues];
-  logic        [                     6:0] pca_cfg         [NumQueues];
-  logic        [                     6:0] pca             [NumQueues];
-  occ_t                                   shared_used;
+  logic        [  CountBits-1:0] queue_count     [NumQueues];
+  cell_t                         queue_head      [NumQueues];
+  occ_t                          occ             [NumQueues];
+  logic        [  NumQueues-1:0] path_valid;
+  logic        [  NumQueues-1:0] path_ise;
+  logic        [  NumQueues-1:0] path_set_on;
+  logic        [            2:0] path_set        [NumQueues];
+  logic        [            6:0] pca_cfg         [NumQueues];
+  logic        [            6:0] pca             [NumQueues];
+  occ_t                          shared_used;
 
   // Path events
-  logic                                   pev_valid;
-  queue_t                                 pev_queue;
-  path_entry_t                            pev_old;
-  path_entry_t                            pev_new;
-  logic                                   pev_removal;
-  logic                                   detach;
+  logic                          pev_valid;
+  queue_t                        pev_queue;
+  path_entry_t                   pev_new;
+  logic                          pev_removal;
+  logic                          detach;
+  logic                          flush_busy;
 
   // Walker
-  logic        [           CountBits-1:0] walk_count;
-  logic                                   walk_step;
-  logic                                   wfree_valid;
-  cell_t                                  wfree_cell;
-  queue_t                                 wfree_queue;
+  logic        [  CountBits-1:0] walk_count;
+  logic                          walk_step;
+  logic                          wfree_valid;
+  cell_t                         wfree_cell;
+  queue_t                        wfree_queue;
+
+  // Counter backlogs
+  logic                          nopath_full;
+  logic        [    CntSets-1:0] owed_full;
+  logic                          discard_hold;
+  logic                          rd_can_free;
 
   // Dequeue requests
-  logic                                   req_take;
-  queue_t                                 req_queue;
-  cell_t                                  req_head;
-  logic                                   dq_valid;
-  queue_t                                 dq_queue;
-  logic        [           NumQueues-1:0] dq_select;
-  logic                                   dq_bad;
-  logic                                   dq_seen;
-  logic                                   dq_stale;
-  cell_t                                  dq_cell;
-  logic                                   dq_ok;
-  logic                                   dq_grant;
-  logic                                   dq_discard;
-  logic                                   dq_direct;
-  logic                                   dq_done;
-  pkt_desc_t                              dq_desc;
-  logic        [         DescRamBits-1:0] desc_rdata;
-  logic                                   pop;
-  logic                                   direct_ready;
+  logic                          req_take;
+  queue_t                        req_queue;
+  cell_t                         req_head;
+  logic                          dq_valid;
+  queue_t                        dq_queue;
+  logic        [  NumQueues-1:0] dq_select;
+  logic                          dq_bad;
+  logic                          dq_seen;
+  logic                          dq_stale;
+  cell_t                         dq_cell;
+  logic                          dq_ok;
+  logic                          dq_grant;
+  logic                          dq_discard;
+  logic                          dq_direct;
+  logic                          dq_done;
+  pkt_desc_t                     dq_desc;
+  logic                          pop;
+  logic                          direct_ready;
 
   // Granted packets to the reader
-  logic                                   gq_in_ready;
-  logic                                   gq_valid;
-  logic                                   gq_pop;
-  logic        [           GrantBits-1:0] gq_out;
-  logic        [                     1:0] unused_gq_count;
-  logic        [DescRamBits-DescBits-1:0] unused_desc_pad;
-  cell_t                                  look_cell;
-  logic                                   rd_busy;
-  logic                                   rd_free_valid;
-  cell_t                                  rd_free_cell;
-  queue_t                                 rd_free_queue;
-  logic                                   store_rd_en;
-  cell_t                                  store_rd_cell;
-  logic        [         WordIdxBits-1:0] store_rd_word;
-  logic        [            WordBits-1:0] store_rd_data;
+  logic                          gq_in_ready;
+  logic                          gq_valid;
+  logic                          gq_pop;
+  logic        [  GrantBits-1:0] gq_out;
+  logic        [            1:0] unused_gq_count;
+  cell_t                         look_cell;
+  logic                          rd_busy;
+  logic                          rd_reading;
+  logic                          rd_free_valid;
+  cell_t                         rd_free_cell;
+  queue_t                        rd_free_queue;
+  logic                          store_rd_en;
+  cell_t                         store_rd_cell;
+  logic        [WordIdxBits-1:0] store_rd_word;
+  logic        [   WordBits-1:0] store_rd_data;
 
   // Dequeue frees, applied the cycle after
-  logic                                   dfree_valid;
-  cell_t                                  dfree_cell;
-  queue_t                                 dfree_queue;
-
-  // Shared pool accounting
-  logic                                   shared_dec_deq;
-  logic                                   shared_dec_walk;
+  logic                          dfree_valid;
+  cell_t                         dfree_cell;
+  queue_t                        dfree_queue;
 
   //--------------------------------------------------------------------------
   // Write side
@@ -190,6 +192,7 @@ module hu_buf #(
       .head_desc    (head_desc),
       .sop_queue    (sop_queue),
       .admit        (admit),
+      .admit_select (admit_select),
       .admit_shared (admit_shared),
       .drop_overflow(drop_overflow),
       .drop_nopath  (drop_nopath),
@@ -227,44 +230,85 @@ module hu_buf #(
   //--------------------------------------------------------------------------
   // Descriptors
 
-  hu_ram_1r1w #(
-      .Depth(Cells),
-      .Width(DescRamBits)
-  ) u_desc (
-      .clk  (clk),
-      .we   (admit),
-      .waddr(free_head),
-      .wdata(DescRamBits'(head_desc)),
-      .re   (req_take),
-      .raddr(req_head),
-      .rdata(desc_rdata)
-  );
+  if (IsLane) begin : g_desc_ram
+    logic [DescRamBits-1:0] desc_rdata;
+    logic [DescRamBits-DescBits-1:0] unused_desc_pad;
 
-  assign dq_desc = pkt_desc_t'(desc_rdata[DescBits-1:0]);
-  assign unused_desc_pad = desc_rdata[DescRamBits-1:DescBits];
+    hu_ram_1r1w #(
+        .Depth(Cells),
+        .Width(DescRamBits)
+    ) u_desc (
+        .clk  (clk),
+        .we   (admit),
+        .waddr(free_head),
+        .wdata(DescRamBits'(head_desc)),
+        .re   (req_take),
+        .raddr(req_head),
+        .rdata(desc_rdata)
+    );
+
+    assign dq_desc = pkt_desc_t'(desc_rdata[DescBits-1:0]);
+    assign unused_desc_pad = desc_rdata[DescRamBits-1:DescBits];
+  end else begin : g_desc_regs
+    // A small store reads its descriptor in the decision cycle from the
+    // registered head cell, so the request's queue, which arrives late, only
+    // selects that cell. The cell is held until the decision ends.
+    pkt_desc_t desc_q[Cells];
+
+    always_ff @(posedge clk) begin
+      if (admit) desc_q[free_head] <= head_desc;
+    end
+
+    assign dq_desc = desc_q[dq_cell];
+  end
 
   //--------------------------------------------------------------------------
-  // Cell state
+  // Cell state. The admission's writes reach every cell, and admit is decided
+  // late, so they are registered and applied in the next cycle. A request
+  // can name a cell in the cycle after its admission, so it reads the state
+  // with that pending write applied. The decision and the reader come a
+  // cycle later still and read the registers, and the checker asserts that
+  // they never meet a pending write.
+
+  logic             admit_pending;
+  logic [Cells-1:0] admit_cell;
+  logic             admit_poison;
+  logic [Cells-1:0] done_q;
+  logic [Cells-1:0] poison_q;
+  logic [Cells-1:0] poison_in_q;
+  logic [Cells-1:0] end_select;
 
   always_ff @(posedge clk) begin
-    if (admit) begin
-      cell_poison[free_head] <= head_poison;
-      cell_poison_in[free_head] <= head_poison;
-    end
-    if (end_valid) begin
-      cell_end[end_cell] <= end_beats;
-      cell_poison[end_cell] <= cell_poison[end_cell] || end_poison;
-      cell_poison_in[end_cell] <= cell_poison_in[end_cell] || end_poison_in;
-    end
+    if (rst || clear) admit_pending <= 1'b0;
+    else admit_pending <= admit;
   end
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
-      cell_done <= '0;
-    end else begin
-      if (admit) cell_done[free_head] <= 1'b0;
-      if (end_valid) cell_done[end_cell] <= 1'b1;
+    admit_cell   <= Cells'(1) << free_head;
+    admit_poison <= head_poison;
+  end
+
+  always_comb begin
+    for (int c = 0; c < Cells; c++) begin
+      logic fresh;
+      fresh = admit_pending && admit_cell[c];
+      cell_done[c] = done_q[c] && !fresh;
+      cell_poison[c] = fresh ? admit_poison : poison_q[c];
+      cell_poison_in[c] = fresh ? admit_poison : poison_in_q[c];
     end
+  end
+
+  assign end_select = end_valid ? (Cells'(1) << end_cell) : '0;
+
+  always_ff @(posedge clk) begin
+    if (end_valid) cell_end[end_cell] <= end_beats;
+    poison_q    <= cell_poison | (end_poison ? end_select : '0);
+    poison_in_q <= cell_poison_in | (end_poison_in ? end_select : '0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) done_q <= '0;
+    else done_q <= cell_done | end_select;
   end
 
   //--------------------------------------------------------------------------
@@ -278,6 +322,7 @@ module hu_buf #(
       .rst         (rst),
       .clear       (clear),
       .push        (admit),
+      .push_select (admit_select),
       .push_queue  (sop_queue),
       .push_cell   (free_head),
       .pop         (pop),
@@ -288,6 +333,7 @@ module hu_buf #(
       .detach_queue(pev_queue),
       .wr_active   (wr_active),
       .wr_cell     (wr_cell),
+      .walk_hold   (nopath_full),
       .queue_count (queue_count),
       .queue_head  (queue_head),
       .walk_count  (walk_count),
@@ -310,24 +356,19 @@ module hu_buf #(
         occ_t freed;
         freed = occ[q] - occ_t'(dfree_valid && (dfree_queue == queue_t'(q))) -
             occ_t'(wfree_valid && (wfree_queue == queue_t'(q)));
-        occ[q] <= (admit && (sop_queue == queue_t'(q))) ? occ_t'(freed + occ_t'(1)) : freed;
+        occ[q] <= admit_select[q] ? occ_t'(freed + occ_t'(1)) : freed;
       end
     end
   end
 
   //--------------------------------------------------------------------------
-  // Path copies. A removal (Valid cleared, or a new Output Adapter, Output
-  // HopID or Path Credits Allocated on a valid entry) detaches the queue. The
-  // allocation that classification and the shared count use follows the
-  // configured one only while the queue holds no cells, so the shared count
-  // always equals the sum of cells held above allocation.
+  // Path copies. A removal (path_removed of the old and new entry) detaches
+  // the queue. The allocation that classification and the shared count use
+  // follows the configured one only while the queue holds no cells, so the
+  // shared count always equals the sum of cells held above allocation.
 
-  assign pev_removal = pev_old.dw1.valid && (!pev_new.dw1.valid ||
-      (pev_old.dw0.out_adapter != pev_new.dw0.out_adapter) ||
-      (pev_old.dw0.out_hopid != pev_new.dw0.out_hopid) ||
-      (pev_old.dw0.credits != pev_new.dw0.credits));
-  assign detach = pev_valid && pev_removal;
-
+  // The removal test is made on the event as it arrives, so the detach that
+  // the admission and the walker follow starts at a register.
   always_ff @(posedge clk) begin
     if (rst || clear) begin
       pev_valid <= 1'b0;
@@ -337,10 +378,12 @@ module hu_buf #(
   end
 
   always_ff @(posedge clk) begin
-    pev_queue <= queue_t'(pathev.hopid);
-    pev_old   <= pathev.old_entry;
-    pev_new   <= pathev.new_entry;
+    pev_queue   <= queue_t'(pathev.hopid);
+    pev_new     <= pathev.new_entry;
+    pev_removal <= path_removed(pathev.old_entry, pathev.new_entry);
   end
+
+  assign detach = pev_valid && pev_removal;
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
@@ -363,7 +406,7 @@ module hu_buf #(
         pca_cfg[pev_queue] <= pev_new.dw0.credits;
       end
       for (int q = 0; q < NumQueues; q++) begin
-        if ((occ[q] == '0) && !(admit && (sop_queue == queue_t'(q)))) pca[q] <= pca_cfg[q];
+        if ((occ[q] == '0) && !admit_select[q]) pca[q] <= pca_cfg[q];
       end
     end
   end
@@ -374,7 +417,9 @@ module hu_buf #(
   // is complete and poisoned. Ready is low while a decision is pending, so no
   // pop can change the head under a request being read.
 
-  assign deq.req_ready = !rst && !clear && !dq_valid;
+  // Ready leaves out clear, which reaches the unit late. A request taken in
+  // the clear cycle is dropped, as the crossbar's is.
+  assign deq.req_ready = !rst && !dq_valid;
   assign req_take = deq.req_valid && deq.req_ready;
   assign req_queue = queue_t'(deq.req_queue);
   assign req_head = queue_head[req_queue];
@@ -412,11 +457,11 @@ module hu_buf #(
   // head here, and only a detach in this cycle needs checking. The checker
   // asserts that the head, count and path valid are unchanged.
   assign dq_ok = dq_valid && !dq_bad && dq_seen && !dq_stale && !(detach && (pev_queue == dq_queue));
-  assign dq_discard = dq_ok && cell_done[dq_cell] && cell_poison[dq_cell];
+  assign dq_discard = dq_ok && done_q[dq_cell] && poison_q[dq_cell];
   assign dq_grant = dq_ok && !dq_discard;
   assign dq_direct = dq_grant && direct_ready;
   assign dq_done = dq_valid &&
-      (dq_grant ? (direct_ready || gq_in_ready) : (!dq_discard || !rd_free_valid));
+      (dq_grant ? (direct_ready || gq_in_ready) : (!dq_discard || (!rd_can_free && !discard_hold)));
   assign pop = dq_done && dq_ok;
 
   always_ff @(posedge clk) begin
@@ -468,9 +513,9 @@ module hu_buf #(
       .grant_queue  (gq_out[DescBits+:QueueBits]),
       .grant_desc   (pkt_desc_t'(gq_out[DescBits-1:0])),
       .look_cell    (look_cell),
-      .look_done    (cell_done[look_cell]),
+      .look_done    (done_q[look_cell]),
       .look_end     (cell_end[look_cell]),
-      .look_poison  (cell_poison[look_cell]),
+      .look_poison  (poison_q[look_cell]),
       .wr_active    (wr_active),
       .wr_cell      (wr_cell),
       .wr_words     (wr_words),
@@ -483,10 +528,15 @@ module hu_buf #(
       .free_cell    (rd_free_cell),
       .free_queue   (rd_free_queue),
       .busy         (rd_busy),
+      .reading      (rd_reading),
       .rd           (rd)
   );
 
-  // A discard waits for a cycle in which the reader frees nothing
+  // A discard waits until the reader has no packet, so the two never free a
+  // cell in one cycle, and while its counter set's backlog is full. The
+  // reader's own free is decided late, so the wait looks at registers only.
+  assign rd_can_free = rd_reading || gq_valid;
+
   always_ff @(posedge clk) begin
     if (rst || clear) dfree_valid <= 1'b0;
     else dfree_valid <= rd_free_valid || (dq_done && dq_discard);
@@ -517,12 +567,21 @@ module hu_buf #(
 
   // Frees count as if applied after this cycle's admission, deq before walk.
   // Admission is decided late, so each free is compared against its
-  // allocation for both outcomes, and admit only picks the result.
+  // allocation for both outcomes, and admit only picks the result. The three
+  // changes are registered and added to the count in the next cycle, which
+  // keeps the adder off the admission path. shared_used is that sum, so it
+  // is up to date in every cycle.
   logic deq_over_kept;
   logic deq_over_admit;
   logic walk_over_kept;
   logic walk_over_admit;
   logic walk_after_deq;
+  logic shared_dec_deq;
+  logic shared_dec_walk;
+  logic shared_add_q;
+  logic shared_dec_deq_q;
+  logic shared_dec_walk_q;
+  occ_t shared_base;
   occ_t occ_deq;
   occ_t occ_walk;
 
@@ -540,12 +599,20 @@ module hu_buf #(
 
   always_ff @(posedge clk) begin
     if (rst || clear || !IsLane) begin
-      shared_used <= '0;
+      shared_base <= '0;
+      shared_add_q <= 1'b0;
+      shared_dec_deq_q <= 1'b0;
+      shared_dec_walk_q <= 1'b0;
     end else begin
-      shared_used <= shared_used + occ_t'(admit_shared) - occ_t'(shared_dec_deq) -
-          occ_t'(shared_dec_walk);
+      shared_base <= shared_used;
+      shared_add_q <= admit_shared;
+      shared_dec_deq_q <= shared_dec_deq;
+      shared_dec_walk_q <= shared_dec_walk;
     end
   end
+
+  assign shared_used = shared_base + occ_t'(shared_add_q) - occ_t'(shared_dec_deq_q) -
+      occ_t'(shared_dec_walk_q);
 
   //--------------------------------------------------------------------------
   // Events, credit returns and counters
@@ -556,8 +623,19 @@ module hu_buf #(
   assign cret.deq_hopid = hopid_t'(dfree_queue);
   assign cret.flush_valid = wfree_valid;
   assign cret.flush_hopid = hopid_t'(wfree_queue);
-  assign cret.flush_busy = (walk_count != '0) || detach ||
-      (!IsCtl && pathev.valid && (pathev.hopid != '0) && pathev.old_entry.dw1.valid);
+  assign cret.flush_busy = flush_busy;
+
+  // Registered, so it rises the cycle after the event that starts a flush.
+  // The lane ingress waits a few cycles after every event before it trusts a
+  // low flush_busy.
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      flush_busy <= 1'b0;
+    end else begin
+      flush_busy <= (walk_count != '0) || detach ||
+          (!IsCtl && pathev.valid && (pathev.hopid != '0) && pathev.old_entry.dw1.valid);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
@@ -579,7 +657,9 @@ module hu_buf #(
   logic discard_counted;
 
   assign discard_counted = dq_done && dq_discard && path_set_on[dq_queue] &&
-      !(IsLane && cell_poison_in[dq_cell]);
+      !(IsLane && poison_in_q[dq_cell]);
+  assign discard_hold = path_set_on[dq_queue] && !(IsLane && poison_in_q[dq_cell]) &&
+      owed_full[path_set[dq_queue]];
 
   hu_buf_cnt u_cnt (
       .clk             (clk),
@@ -593,6 +673,8 @@ module hu_buf #(
       .discard         (dq_done && dq_discard),
       .discard_counted (discard_counted),
       .discard_set     (path_set[dq_queue]),
+      .nopath_full     (nopath_full),
+      .owed_full       (owed_full),
       .cnt             (cnt)
   );
 

@@ -1,6 +1,8 @@
-// Free list of buffer cells. The head is kept in a register, loaded from
-// the slot after the read pointer, or from a cell pushed into that slot in
-// the same cycle, so the cell decoders behind it start at a flop.
+// Free list of buffer cells. Both next heads, the slot after the read
+// pointer (or a cell pushed into it in the same cycle) and the head kept, are
+// registered, and the registered pop picks between them, so the cell
+// decoders behind the head start at a flop and the late pop meets only one
+// register.
 module hu_buf_free #(
     parameter int unsigned Cells = 128,
     parameter int unsigned CellBits = $clog2(Cells),
@@ -18,19 +20,30 @@ module hu_buf_free #(
     input  logic [ CellBits-1:0] cell_b
 );
 
-  logic [CellBits-1:0] slots[Cells];
-  logic [CellBits-1:0] rd_ptr;
-  logic [CellBits-1:0] rd_ptr_next;
-  logic [CellBits-1:0] wr_ptr;
-  logic [CellBits-1:0] wr_ptr_b;
-  logic [CellBits-1:0] head_kept;
-  logic [CellBits-1:0] head_popped;
+  logic [ CellBits-1:0] slots        [Cells];
+  logic [ CellBits-1:0] rd_ptr;
+  logic [ CellBits-1:0] rd_ptr_next;
+  logic [ CellBits-1:0] rd_base;
+  logic [ CellBits-1:0] wr_ptr;
+  logic [ CellBits-1:0] wr_ptr_b;
+  logic [ CellBits-1:0] head_kept;
+  logic [ CellBits-1:0] head_popped;
+  logic [ CellBits-1:0] head_if_pop;
+  logic [ CellBits-1:0] head_if_kept;
+  logic [CountBits-1:0] count_base;
+  logic                 popped;
+
+  // The pop is decided late, so it only goes into a register, and the head,
+  // read pointer and count of the next cycle pick their values by it there.
+  assign head = popped ? head_if_pop : head_if_kept;
+  assign rd_ptr = rd_base + CellBits'(popped);
+  assign count = count_base - CountBits'(popped);
 
   assign wr_ptr_b = push_a ? wr_ptr + 1'b1 : wr_ptr;
   assign rd_ptr_next = rd_ptr + 1'b1;
 
-  // Next head for both outcomes of the late pop. A slot written in this
-  // cycle is only read here when the list holds no other cell.
+  // Next head for both outcomes of the pop. A slot written in this cycle is
+  // only read here when the list holds no other cell.
   always_comb begin
     head_kept = head;
     if (count == '0) begin
@@ -49,17 +62,21 @@ module hu_buf_free #(
       for (int i = 0; i < Cells; i++) begin
         slots[i] <= CellBits'(i);
       end
-      rd_ptr <= '0;
+      rd_base <= '0;
       wr_ptr <= '0;
-      count  <= CountBits'(Cells);
-      head   <= '0;
+      count_base <= CountBits'(Cells);
+      popped <= 1'b0;
+      head_if_pop <= '0;
+      head_if_kept <= '0;
     end else begin
       if (push_a) slots[wr_ptr] <= cell_a;
       if (push_b) slots[wr_ptr_b] <= cell_b;
       wr_ptr <= wr_ptr + CellBits'(push_a) + CellBits'(push_b);
-      if (pop) rd_ptr <= rd_ptr_next;
-      count <= count + CountBits'(push_a) + CountBits'(push_b) - CountBits'(pop);
-      head  <= pop ? head_popped : head_kept;
+      rd_base <= rd_ptr;
+      count_base <= count + CountBits'(push_a) + CountBits'(push_b);
+      popped <= pop;
+      head_if_pop <= head_popped;
+      head_if_kept <= head_kept;
     end
   end
 

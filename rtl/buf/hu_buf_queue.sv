@@ -13,8 +13,9 @@ module hu_buf_queue #(
     input logic rst,
     input logic clear,
 
-    // Enqueue of an admitted cell
+    // Enqueue of an admitted cell, with its queue also one-hot
     input logic                 push,
+    input logic [NumQueues-1:0] push_select,
     input logic [QueueBits-1:0] push_queue,
     input logic [ CellBits-1:0] push_cell,
 
@@ -31,6 +32,9 @@ module hu_buf_queue #(
     // The walker waits on the cell being written
     input logic                wr_active,
     input logic [CellBits-1:0] wr_cell,
+
+    // The walker also waits while its NoPath count cannot be kept
+    input logic walk_hold,
 
     output logic [CountBits-1:0] queue_count[NumQueues],
     output logic [ CellBits-1:0] queue_head [NumQueues],
@@ -51,57 +55,97 @@ module hu_buf_queue #(
   cell_t                  pop_next;
   cell_t                  walk_head;
   cell_t                  walk_tail;
+  cell_t                  walk_next;
   logic   [CountBits-1:0] walk_left;
   logic                   detach_cells;
 
+  // Link of a push, written a cycle late
+  logic                   link_valid;
+  cell_t                  link_from;
+  cell_t                  link_to;
+
   assign detach_cells = detach && (queue_count[detach_queue] != '0);
 
-  // Links: a push writes the old tail's link, a detach links its chain
-  // behind the walker's
+  // A push finds the old tail through its queue number, which arrives late,
+  // so the link to the new cell is written in the next cycle, and a pop or
+  // walk step that reads it in that cycle takes it from the pending link.
+  // A detach links its chain behind the walker's.
   always_ff @(posedge clk) begin
-    if (push && (queue_count[push_queue] != '0) && !(pop && (pop_queue == push_queue) &&
-        (queue_count[push_queue] == CountBits'(1)))) begin
-      cell_next[queue_tail[push_queue]] <= push_cell;
+    if (rst || clear) begin
+      link_valid <= 1'b0;
+    end else begin
+      link_valid <= push && (queue_count[push_queue] != '0) && !(pop && (pop_queue == push_queue) &&
+          (queue_count[push_queue] == CountBits'(1)));
     end
+  end
+
+  always_ff @(posedge clk) begin
+    link_from <= queue_tail[push_queue];
+    link_to   <= push_cell;
+  end
+
+  always_ff @(posedge clk) begin
+    if (link_valid) cell_next[link_from] <= link_to;
     if (detach_cells && (walk_left != '0)) begin
       cell_next[walk_tail] <= queue_head[detach_queue];
     end
   end
 
+  // The queue of a pushed cell is written a cycle late too. The walker reads
+  // it only after a detach, which comes a cycle after the push at the soonest.
+  logic   queue_write;
+  cell_t  queue_write_cell;
+  queue_t queue_write_queue;
+
   always_ff @(posedge clk) begin
-    if (push) cell_queue[push_cell] <= push_queue;
+    if (rst || clear) queue_write <= 1'b0;
+    else queue_write <= push;
+  end
+
+  always_ff @(posedge clk) begin
+    queue_write_cell  <= push_cell;
+    queue_write_queue <= push_queue;
+    if (queue_write) cell_queue[queue_write_cell] <= queue_write_queue;
   end
 
   //--------------------------------------------------------------------------
   // Queues
 
-  assign pop_next = cell_next[pop_cell];
+  assign pop_next = (link_valid && (link_from == pop_cell)) ? link_to : cell_next[pop_cell];
+
+  // Push and pop are both decided late, so each queue registers them as
+  // single bits and adds them to its count in the next cycle. queue_count is
+  // that sum and always up to date.
+  logic [CountBits-1:0] count_base[NumQueues];
+  logic [NumQueues-1:0] pushed;
+  logic [NumQueues-1:0] popped;
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      queue_count[q] = count_base[q] + CountBits'(pushed[q]) - CountBits'(popped[q]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
       for (int q = 0; q < NumQueues; q++) begin
-        queue_count[q] <= '0;
+        count_base[q] <= '0;
       end
+      pushed <= '0;
+      popped <= '0;
     end else begin
       for (int q = 0; q < NumQueues; q++) begin
-        if (detach && (detach_queue == queue_t'(q))) begin
-          queue_count[q] <= '0;
-        end else begin
-          // Push and pop are both late, so they pick among sums formed early
-          logic pushed;
-          logic popped;
-          pushed = push && (push_queue == queue_t'(q));
-          popped = pop && pop_select[q];
-          if (pushed && !popped) queue_count[q] <= queue_count[q] + CountBits'(1);
-          else if (popped && !pushed) queue_count[q] <= queue_count[q] - CountBits'(1);
-        end
+        if (detach && (detach_queue == queue_t'(q))) count_base[q] <= '0;
+        else count_base[q] <= queue_count[q];
       end
+      pushed <= push_select;
+      popped <= pop ? pop_select : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int q = 0; q < NumQueues; q++) begin
-      if (push && (push_queue == queue_t'(q))) begin
+      if (push_select[q]) begin
         queue_tail[q] <= push_cell;
         if ((queue_count[q] == '0) ||
             (pop && pop_select[q] && (queue_count[q] == CountBits'(1)))) begin
@@ -118,7 +162,8 @@ module hu_buf_queue #(
   //--------------------------------------------------------------------------
   // Walker: frees detached chains one cell per cycle
 
-  assign walk_step = (walk_count != '0) && !(wr_active && (wr_cell == walk_head));
+  assign walk_next = (link_valid && (link_from == walk_head)) ? link_to : cell_next[walk_head];
+  assign walk_step = (walk_count != '0) && !(wr_active && (wr_cell == walk_head)) && !walk_hold;
   assign walk_left = walk_count - CountBits'(walk_step);
 
   always_ff @(posedge clk) begin
@@ -132,13 +177,15 @@ module hu_buf_queue #(
   end
 
   always_ff @(posedge clk) begin
-    if (detach_cells) begin
-      walk_tail <= queue_tail[detach_queue];
-      if (walk_left == '0) walk_head <= queue_head[detach_queue];
-      else if (walk_step) walk_head <= cell_next[walk_head];
-    end else if (walk_step) begin
-      walk_head <= cell_next[walk_head];
-    end
+    if (detach_cells) walk_tail <= queue_tail[detach_queue];
+  end
+
+  // The head reloads on any detach that finds the walker empty, without
+  // waiting for the count test. After an empty queue's detach it holds a
+  // stale cell, but the count stays zero, so it is never used.
+  always_ff @(posedge clk) begin
+    if (detach && (walk_left == '0)) walk_head <= queue_head[detach_queue];
+    else if (walk_step) walk_head <= walk_next;
   end
 
   always_ff @(posedge clk) begin

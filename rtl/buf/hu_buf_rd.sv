@@ -55,6 +55,7 @@ module hu_buf_rd #(
     output logic [QueueBits-1:0] free_queue,
 
     output logic busy,
+    output logic reading,
 
     hu_pkt_if.src rd
 );
@@ -184,6 +185,7 @@ module hu_buf_rd #(
   assign free_queue = cur_queue;
 
   assign busy = pkt_active || inflight || fifo_out_valid;
+  assign reading = pkt_active;
 
   // Store output lands in the word FIFO, which is its register
   always_ff @(posedge clk) begin

@@ -42,6 +42,7 @@ module hu_buf_wr #(
     output hu_pkg::pkt_desc_t                 head_desc,
     output logic              [QueueBits-1:0] sop_queue,
     output logic                              admit,
+    output logic              [NumQueues-1:0] admit_select,
     output logic                              admit_shared,
     output logic                              drop_overflow,
     output logic                              drop_nopath,
@@ -76,42 +77,43 @@ module hu_buf_wr #(
   typedef logic [7:0] occ_t;
 
   // Input
-  logic                  in_ready;
-  logic     [       1:0] unused_in_count;
-  logic                  head_pop;
-  logic     [InBits-1:0] head_word;
-  logic                  head_sop;
-  logic                  head_eop;
-  beat_t                 head_data;
+  logic                     in_ready;
+  logic     [          1:0] unused_in_count;
+  logic                     head_pop;
+  logic     [   InBits-1:0] head_word;
+  logic                     head_sop;
+  logic                     head_eop;
+  beat_t                    head_data;
 
   // Classification and the packet being written
-  logic                  sop_path_ok;
-  logic                  stall;
-  logic                  pkt_keep;
-  cell_t                 pkt_cell;
-  logic     [       3:0] pkt_beat;
-  beatcnt_t              pkt_beats;
-  logic                  beat_keep;
-  logic     [       3:0] beat_index;
-  beatcnt_t              beat_limit;
-  logic                  beat_over;
+  logic     [NumQueues-1:0] path_ok;
+  logic     [NumQueues-1:0] sop_select;
+  logic                     stall;
+  logic                     pkt_keep;
+  cell_t                    pkt_cell;
+  logic     [          3:0] pkt_beat;
+  beatcnt_t                 pkt_beats;
+  logic                     beat_keep;
+  logic     [          3:0] beat_index;
+  beatcnt_t                 beat_limit;
+  logic                     beat_over;
 
   // Write stage
-  logic                  wst_valid;
-  logic                  wst_write;
-  logic                  wst_flush;
-  logic                  wst_eop;
-  logic                  wst_poison;
-  logic                  wst_poison_in;
-  cell_t                 wst_cell;
-  logic     [       2:0] wst_beat;
-  logic     [       3:0] wst_end;
-  beat_t                 wst_data;
-  logic     [       2:0] wst_ev_adp;
-  hopid_t                wst_ev_out_hopid;
-  hopid_t                wst_ev_in_hopid;
-  queue_t                wr_queue;
-  logic                  wr_detached;
+  logic                     wst_valid;
+  logic                     wst_write;
+  logic                     wst_flush;
+  logic                     wst_eop;
+  logic                     wst_poison;
+  logic                     wst_poison_in;
+  cell_t                    wst_cell;
+  logic     [          2:0] wst_beat;
+  logic     [          3:0] wst_end;
+  beat_t                    wst_data;
+  logic     [          2:0] wst_ev_adp;
+  hopid_t                   wst_ev_out_hopid;
+  hopid_t                   wst_ev_in_hopid;
+  queue_t                   wr_queue;
+  logic                     wr_detached;
 
   //--------------------------------------------------------------------------
   // Input. A lane beat is classified in the cycle it arrives, because the
@@ -120,7 +122,9 @@ module hu_buf_wr #(
 
   if (IsLane) begin : g_lane_in
     assign in_ready = 1'b1;
-    assign head_valid = enq.valid && !rst && !clear;
+    // Reset and clear restore every register a beat could change, so the
+    // beat needs no gating by them, which would only make it later.
+    assign head_valid = enq.valid;
     assign head_word = {enq.sop, enq.eop, enq.poison, enq.desc, enq.data};
     assign unused_in_count = '0;
   end else begin : g_fifo_in
@@ -141,53 +145,70 @@ module hu_buf_wr #(
     );
   end
 
-  assign enq.ready = !rst && !clear && in_ready;
+  // Ready leaves out clear, which reaches the unit late. A beat taken in the
+  // clear cycle is dropped with everything else.
+  assign enq.ready = !rst && in_ready;
   assign {head_sop, head_eop, head_poison, head_desc, head_data} = head_word;
 
   //--------------------------------------------------------------------------
   // Classification of a first beat
 
   assign sop_queue = IsCtl ? queue_t'(head_desc.out_adp) : queue_t'(head_desc.in_hopid);
-  assign sop_path_ok = path_valid[sop_queue] && !(detach && (pev_queue == sop_queue));
+  assign sop_select = NumQueues'(1) << sop_queue;
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      path_ok[q] = path_valid[q] && !(detach && (pev_queue == queue_t'(q)));
+    end
+  end
 
   if (IsLane) begin : g_lane_class
     logic reserve_ok;
     logic nfc_room;
-    logic ded_room;
-    logic shared_room;
-    logic [NumQueues-1:0] below_pca;
+    logic pool_room;
+    logic [NumQueues-1:0] take;
+    logic [NumQueues-1:0] take_shared;
 
-    // Every queue is compared with its allocation before the HopID of the
-    // beat arrives, which is late in the cycle, so only a bit select follows.
-    always_comb begin
-      for (int q = 0; q < NumQueues; q++) below_pca[q] = occ[q] < occ_t'(pca[q]);
-    end
-
-    // Cells left for the HopID 0 reserve stay out of reach of other paths
+    // Every queue's outcome is formed from registers before the HopID of the
+    // beat arrives, which is late in the cycle, so only a bit select and the
+    // one-hot AND follow it.
     assign reserve_ok = (32'(free_count) + 32'(occ[0])) > NfcCells;
-    assign nfc_room = (32'(occ[0]) < NfcCells) && (free_count != '0);
-    assign ded_room = below_pca[sop_queue] && reserve_ok;
-    assign shared_room = path_ise[sop_queue] && (32'(shared_used) < PoolCells) && reserve_ok;
+    assign nfc_room   = (32'(occ[0]) < NfcCells) && (free_count != '0);
+    assign pool_room  = (32'(shared_used) < PoolCells) && reserve_ok;
+
+    always_comb begin
+      for (int q = 0; q < NumQueues; q++) begin
+        logic ded_room;
+        ded_room = (occ[q] < occ_t'(pca[q])) && reserve_ok;
+        if (q == 0) begin
+          take[q] = path_ok[q] && nfc_room;
+          take_shared[q] = 1'b0;
+        end else begin
+          take[q] = path_ok[q] && (ded_room || (path_ise[q] && pool_room));
+          take_shared[q] = path_ok[q] && !ded_room && path_ise[q] && pool_room;
+        end
+      end
+    end
 
     always_comb begin
       admit = 1'b0;
       admit_shared = 1'b0;
       drop_nopath = 1'b0;
       if (head_valid && head_sop) begin
-        if (!sop_path_ok) drop_nopath = 1'b1;
-        else if (sop_queue == '0) admit = nfc_room;
-        else if (ded_room) admit = 1'b1;
-        else if (shared_room) {admit, admit_shared} = 2'b11;
+        if (!path_ok[sop_queue]) drop_nopath = 1'b1;
+        else {admit, admit_shared} = {take[sop_queue], take_shared[sop_queue]};
       end
     end
 
-    assign drop_overflow = head_valid && head_sop && sop_path_ok && !admit;
+    assign admit_select = (head_valid && head_sop) ? (take & sop_select) : '0;
+    assign drop_overflow = head_valid && head_sop && path_ok[sop_queue] && !take[sop_queue];
     assign stall = 1'b0;
   end else if (IsCtl) begin : g_ctl_class
     logic unused_path;
 
-    assign unused_path = sop_path_ok ^ (^path_ise) ^ (^shared_used) ^ (^occ[0]) ^ (^pca[0]);
+    assign unused_path = (^path_ok) ^ (^path_ise) ^ (^shared_used) ^ (^occ[0]) ^ (^pca[0]);
     assign admit = head_valid && head_sop && (free_count != '0);
+    assign admit_select = admit ? sop_select : '0;
     assign admit_shared = 1'b0;
     assign drop_nopath = 1'b0;
     assign drop_overflow = 1'b0;
@@ -200,11 +221,12 @@ module hu_buf_wr #(
 
     assign room = (free_count != '0) &&
         ((sop_queue == '0) || (occ[sop_queue] < occ_t'(pca[sop_queue])));
-    assign admit = head_valid && head_sop && sop_path_ok && room;
+    assign admit = head_valid && head_sop && path_ok[sop_queue] && room;
+    assign admit_select = admit ? sop_select : '0;
     assign admit_shared = 1'b0;
-    assign drop_nopath = head_valid && head_sop && !sop_path_ok;
+    assign drop_nopath = head_valid && head_sop && !path_ok[sop_queue];
     assign drop_overflow = 1'b0;
-    assign stall = head_valid && head_sop && sop_path_ok && !room;
+    assign stall = head_valid && head_sop && path_ok[sop_queue] && !room;
   end
 
   assign head_pop = head_valid && !stall;

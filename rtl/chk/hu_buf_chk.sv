@@ -72,7 +72,9 @@ module hu_buf_chk #(
     input logic                 dq_valid,
     input logic                 dq_kept,
     input logic                 grant_valid,
-    input logic                 rd_busy
+    input logic                 rd_busy,
+    input logic                 read_fresh,
+    input logic                 decide_fresh
 );
 
   // Sums over the queues
@@ -160,6 +162,14 @@ module hu_buf_chk #(
   a_read_written :
   assert property (store_rd_en |-> cell_done[store_rd_cell] ||
       (wr_active && (wr_cell == store_rd_cell) && ({1'b0, store_rd_word} < wr_words)));
+
+  // The reader and the dequeue decision read cell state without the
+  // admission's write that is still pending, which is safe only because they
+  // never meet a cell admitted in the cycle before
+  a_read_not_fresh :
+  assert property (!read_fresh);
+  a_decide_not_fresh :
+  assert property (!decide_fresh);
 
   // The walker leaves a cell alone while it is written
   a_walk_behind_writer :
