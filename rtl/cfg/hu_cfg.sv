@@ -76,6 +76,10 @@ module hu_cfg
   logic [1:0] pt_wr_mask;
   path_entry_t pt_wr_entry;
   logic pt_rd_valid;
+  logic [NumAdp-1:0] pt_ready_next;
+  logic [NumAdp-1:0] pt_ready_q;
+  logic path_wait;
+  logic hold_go;
 
   // Read pipeline
   logic s1_valid_q;
@@ -135,7 +139,18 @@ module hu_cfg
       (req.req_addr[7:1] == hold_hopid_q) && (adp_index == hold_adp_q);
   assign flush_hold = hold_valid_q && req.req_valid && !partner;
 
-  assign req.req_ready = !rst && !flush_hold;
+  // A path table lowers ready_next for the length of an unplug walk. Its
+  // registered copy holds every access to that adapter's path space, and a
+  // waiting DW is not written alone meanwhile.
+  always_ff @(posedge clk) begin
+    if (rst) pt_ready_q <= '1;
+    else pt_ready_q <= pt_ready_next;
+  end
+
+  assign path_wait = req.req_valid && (req.req_space == CsPath) && !pt_ready_q[adp_index];
+  assign hold_go = flush_hold && pt_ready_q[hold_adp_q];
+
+  assign req.req_ready = !rst && !flush_hold && !path_wait;
   assign accept = req.req_valid && req.req_ready;
   assign write_ok = accept && req.req_write && in_range;
 
@@ -147,7 +162,7 @@ module hu_cfg
     pt_wr_entry = '0;
     pt_wr_entry.dw0 = path_cs0_t'(hold_data_q);
     if (flush_hold) begin
-      pt_wr_valid = 1'b1;
+      pt_wr_valid = hold_go;
     end else if (accept && path_write) begin
       pt_wr_adp   = adp_index;
       pt_wr_hopid = req.req_addr[7:1];
@@ -166,7 +181,7 @@ module hu_cfg
   always_ff @(posedge clk) begin
     if (rst || upstream_loss) begin
       hold_valid_q <= 1'b0;
-    end else if (flush_hold || (pt_wr_valid && partner)) begin
+    end else if (hold_go || (pt_wr_valid && partner)) begin
       hold_valid_q <= 1'b0;
     end else if (accept && path_write && !req.req_addr[0] && !req.req_last) begin
       hold_valid_q <= 1'b1;
@@ -192,6 +207,7 @@ module hu_cfg
     assign pt[a].rd_hopid = req.req_addr[7:1];
     assign pt_entry[a] = pt[a].rd_entry;
     assign pt_answer[a] = pt[a].rd_resp_valid;
+    assign pt_ready_next[a] = pt[a].ready_next;
   end
 
   // Router space

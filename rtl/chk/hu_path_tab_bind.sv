@@ -16,5 +16,9 @@ bind hu_path_tab hu_path_tab_chk u_path_tab_chk (
     .ev_new       (ev.new_entry),
     .none_valid   (none_valid),
     .valid_bits   (valid_q[hu_pkg::NumHopIds-1:1]),
-    .commit       (commit)
+    .commit       (commit),
+    .ready_next   (cfg.ready_next),
+    .remove_all   (remove_all),
+    .commit_event (commit && changed),
+    .walk_event   (walk_event)
 );

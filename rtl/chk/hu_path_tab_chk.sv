@@ -16,7 +16,11 @@ module hu_path_tab_chk (
     input hu_pkg::path_entry_t                         ev_new,
     input logic                                        none_valid,
     input logic                [hu_pkg::NumHopIds-1:1] valid_bits,
-    input logic                                        commit
+    input logic                                        commit,
+    input logic                                        ready_next,
+    input logic                                        remove_all,
+    input logic                                        commit_event,
+    input logic                                        walk_event
 );
 
   import hu_pkg::*;
@@ -72,6 +76,42 @@ module hu_path_tab_chk (
   a_none_valid_reset :
   assert property (@(posedge clk) disable iff (1'b0) rst |=> none_valid)
   else $error("path table: none_valid low after reset");
+
+  // The configuration unit waits while the table is not ready
+  a_access_held :
+  assert property (!ready_next |=> !wr_valid && !rd_valid)
+  else $error("path table: access in a cycle after ready_next was low");
+
+  a_event_slot :
+  assert property (!(commit_event && walk_event))
+  else $error("path table: a commit event and a walk event in one cycle");
+
+  // The unplug walk clears Valid of HopID h by the end of cycle h + 1 after
+  // remove_all, so entry 127 by cycle 128, whatever the configuration unit
+  // asks for meanwhile. walk_age counts the cycles since remove_all.
+  localparam int unsigned WalkBound = 128;
+
+  int unsigned walk_age;
+  logic [NumHopIds-1:1] walked;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) walk_age <= 0;
+    else if (remove_all) walk_age <= 1;
+    else if (walk_age != 0 && walk_age <= WalkBound) walk_age <= walk_age + 1;
+    else walk_age <= 0;
+  end
+
+  always_comb begin
+    for (int h = 1; h < NumHopIds; h++) walked[h] = (walk_age >= 2) && (h <= int'(walk_age) - 2);
+  end
+
+  a_walk_bound :
+  assert property ((valid_bits & walked) == '0)
+  else
+    $error(
+        "path table: Valid still set on a HopID the walk should have cleared, %0d cycles after remove_all",
+        walk_age
+    );
 
   a_event_clear :
   assert property (clear |=> !ev_valid)

@@ -1,8 +1,11 @@
 // Configuration port of a path table. A write carries a mask of the DWs it
 // covers, so both DWs of an entry commit at once. A read answers with the
-// entry two cycles later.
+// entry two cycles later. ready_next high in one cycle lets an access be
+// made in the next, and it is low while an unplug walk holds the table.
 interface hu_ptcfg_if;
   import hu_pkg::*;
+
+  logic              ready_next;
 
   logic              wr_valid;
   hopid_t            wr_hopid;
@@ -15,6 +18,7 @@ interface hu_ptcfg_if;
   path_entry_t       rd_entry;
 
   modport cfg(
+      input ready_next,
       output wr_valid,
       output wr_hopid,
       output wr_mask,
@@ -25,6 +29,7 @@ interface hu_ptcfg_if;
       input rd_entry
   );
   modport table_(
+      output ready_next,
       input wr_valid,
       input wr_hopid,
       input wr_mask,

@@ -4,8 +4,8 @@
 // copies in one cycle, so a lookup sees an entry whole before or after it.
 // Valid and written live in flop vectors, so clear empties the table in one
 // cycle, and an unplug walks the entries clearing Valid one per cycle. The
-// walk reads each entry for its event through whichever copy has a free read
-// port, so configuration reads do not hold it up.
+// walk holds off configuration accesses through ready_next for its whole
+// length, so it has the configuration copy to itself and never waits.
 module hu_path_tab #(
     parameter hu_build_pkg::build_e Build = hu_build_pkg::BuildHost,
     parameter int unsigned Adp = 1
@@ -80,11 +80,11 @@ module hu_path_tab #(
   path_entry_t                 commit_entry;
 
   // Unplug walk
+  logic                        walk_wait_q;
   logic                        walk_active_q;
   hopid_t                      walk_hopid_q;
-  logic                        walk_issue;
-  logic                        walk_on_config;
-  logic                        walk_on_lookup;
+  hop_vec_t                    walk_select_q;
+  logic                        cfg_ready_q;
 
   // Lookup copy
   logic                        look_req_q;
@@ -102,8 +102,8 @@ module hu_path_tab #(
       .we   (commit),
       .waddr(commit_hopid),
       .wdata(commit_entry),
-      .re   (lookup.req || walk_on_lookup),
-      .raddr(lookup.req ? lookup.hopid : walk_hopid_q),
+      .re   (lookup.req),
+      .raddr(lookup.hopid),
       .rdata(look_rdata)
   );
 
@@ -152,13 +152,6 @@ module hu_path_tab #(
   hop_vec_t          s2_select_q;
   path_entry_t       cfg_rdata;
 
-  // The walk takes the configuration port when configuration leaves it free,
-  // and the lookup port beside a configuration read. A write stops it for
-  // the cycle, because the write's event needs the event slot.
-  assign walk_on_config = walk_active_q && !cfg.wr_valid && !cfg.rd_valid;
-  assign walk_on_lookup = walk_active_q && !cfg.wr_valid && cfg.rd_valid && !lookup.req;
-  assign walk_issue = walk_on_config || walk_on_lookup;
-
   always_comb begin
     s1_op = OpNone;
     s1_hopid = walk_hopid_q;
@@ -179,7 +172,7 @@ module hu_path_tab #(
       .we   (commit),
       .waddr(commit_hopid),
       .wdata(commit_entry),
-      .re   ((s1_op != OpNone) || walk_on_config),
+      .re   ((s1_op != OpNone) || walk_active_q),
       .raddr(s1_hopid),
       .rdata(cfg_rdata)
   );
@@ -223,22 +216,20 @@ module hu_path_tab #(
   // Configuration stage 2: merge and commit
   path_entry_t current;
   path_entry_t merged;
-  logic        walk_clear;
   logic        changed;
 
   // Walk stage 2
   logic        walk_s2_q;
   hopid_t      walk_s2_hopid_q;
-  logic        walk_s2_lookup_q;
   logic        walk_s2_valid_q;
   logic        walk_s2_written_q;
   logic        walk_s2_bypass_q;
-  hop_vec_t    walk_s2_select_q;
   path_entry_t walk_entry;
+  logic        walk_event;
 
   // Written and Valid of the entry are picked from the vectors with the RAM
-  // read, to keep the 128-way selects apart from the merge. The commit or
-  // walk clear of the entry ahead lands at that same edge, so it is bypassed.
+  // read, to keep the 128-way selects apart from the merge. The commit of the
+  // entry ahead lands at that same edge, so it is bypassed.
   // Each request's HopID looks up its own bits, because the request valids
   // arrive late and should only choose among the results.
   localparam int unsigned Sources = 3;
@@ -247,7 +238,6 @@ module hu_path_tab #(
   logic   [Sources-1:0] source_written;
   logic   [Sources-1:0] source_valid;
   logic   [Sources-1:0] source_same;
-  logic   [        1:0] source_walked;
   logic   [        1:0] source_pick;
 
   assign source_hopid[0] = cfg.wr_hopid;
@@ -263,36 +253,27 @@ module hu_path_tab #(
     end
   end
 
-  // configuration requests only, as the walk has its own stage
-  always_comb begin
-    for (int i = 0; i < 2; i++) begin
-      source_walked[i] = walk_clear && (walk_s2_hopid_q == source_hopid[i]);
-    end
-  end
-
   assign same_hopid = |(source_same[1:0] & source_pick);
 
   always_ff @(posedge clk) begin
     s2_written_q <= |((source_written[1:0] | source_same[1:0]) & source_pick);
     if (same_hopid) s2_valid_q <= merged.dw1.valid;
-    else if (|(source_walked[1:0] & source_pick)) s2_valid_q <= 1'b0;
     else s2_valid_q <= |(source_valid[1:0] & source_pick);
   end
 
-  // The walk reads HopIDs in rising order, so it never meets its own clear.
-  // A commit to the entry it reads is bypassed, as for configuration.
+  // The walk clears Valid in the cycle it reads the entry, and the second
+  // stage only builds the event. A commit to the entry it reads is bypassed,
+  // as for configuration.
   always_ff @(posedge clk) begin
     if (rst || clear) begin
       walk_s2_q <= 1'b0;
     end else begin
-      walk_s2_q <= walk_issue;
+      walk_s2_q <= walk_active_q;
     end
   end
 
   always_ff @(posedge clk) begin
     walk_s2_hopid_q   <= walk_hopid_q;
-    walk_s2_select_q  <= hop_vec_t'(1) << walk_hopid_q;
-    walk_s2_lookup_q  <= walk_on_lookup;
     walk_s2_written_q <= source_written[2] || source_same[2];
     walk_s2_bypass_q  <= source_same[2];
     walk_s2_valid_q   <= source_same[2] ? merged.dw1.valid : source_valid[2];
@@ -302,7 +283,7 @@ module hu_path_tab #(
     walk_entry = DefaultEntry;
     if (walk_s2_written_q) begin
       if (walk_s2_bypass_q) walk_entry = last_entry_q;
-      else walk_entry = walk_s2_lookup_q ? look_rdata : cfg_rdata;
+      else walk_entry = cfg_rdata;
     end
     walk_entry.dw1.valid = walk_s2_valid_q;
   end
@@ -325,7 +306,7 @@ module hu_path_tab #(
   assign commit = (s2_op_q == OpWrite) && !s2_hop0_q;
   assign commit_hopid = s2_hopid_q;
   assign commit_entry = merged;
-  assign walk_clear = walk_s2_q && walk_s2_valid_q;
+  assign walk_event = walk_s2_q && walk_s2_valid_q;
 
   // A stored entry is already clean, and Priority follows the Output
   // Adapter, so a change shows in the written DWs alone. Comparing them
@@ -352,23 +333,46 @@ module hu_path_tab #(
           valid_q[h]   <= merged.dw1.valid;
           written_q[h] <= 1'b1;
         end
-        if (walk_clear && walk_s2_select_q[h]) valid_q[h] <= 1'b0;
+        if (walk_active_q && walk_select_q[h]) valid_q[h] <= 1'b0;
       end
     end
   end
 
+  // The walk starts two cycles after remove_all, because the configuration
+  // unit registers ready_next and may still make an access in the cycle
+  // after it. Valid of HopID h is then clear at the end of cycle h + 1.
   always_ff @(posedge clk) begin
     if (rst || clear) begin
+      walk_wait_q   <= 1'b0;
       walk_active_q <= 1'b0;
       walk_hopid_q  <= 7'd1;
-    end else if (remove_all) begin
-      walk_active_q <= 1'b1;
-      walk_hopid_q  <= 7'd1;
-    end else if (walk_issue) begin
-      walk_active_q <= (walk_hopid_q != LastHopId);
-      walk_hopid_q  <= walk_hopid_q + 7'd1;
+      walk_select_q <= hop_vec_t'(2);
+    end else begin
+      walk_wait_q <= remove_all;
+      if (remove_all) begin
+        walk_active_q <= 1'b0;
+      end else if (walk_wait_q) begin
+        walk_active_q <= 1'b1;
+        walk_hopid_q  <= 7'd1;
+        walk_select_q <= hop_vec_t'(2);
+      end else if (walk_active_q) begin
+        walk_active_q <= (walk_hopid_q != LastHopId);
+        walk_hopid_q  <= walk_hopid_q + 7'd1;
+        walk_select_q <= walk_select_q << 1;
+      end
     end
   end
+
+  // Low from the cycle after remove_all until the walk reads its last entry
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      cfg_ready_q <= 1'b1;
+    end else begin
+      cfg_ready_q <= !(remove_all || walk_wait_q || (walk_active_q && (walk_hopid_q != LastHopId)));
+    end
+  end
+
+  assign cfg.ready_next = cfg_ready_q;
 
   // Only a commit can set Valid, so a table with no valid path and no
   // commit under way stays that way for the next cycle.
@@ -390,15 +394,15 @@ module hu_path_tab #(
       ev_valid_q <= 1'b0;
       rd_resp_q  <= 1'b0;
     end else begin
-      ev_valid_q <= (commit && changed) || walk_clear;
+      ev_valid_q <= (commit && changed) || walk_event;
       rd_resp_q  <= (s2_op_q == OpRead);
     end
   end
 
-  // A write and a walk clear never share a cycle, since the walk does not
-  // issue beside a write.
+  // A commit and a walk event never share a cycle, since no access is made
+  // in a cycle in which the walk reads.
   always_ff @(posedge clk) begin
-    if (walk_clear) begin
+    if (walk_event) begin
       ev_hopid_q <= walk_s2_hopid_q;
       ev_old_q <= walk_entry;
       ev_new_q <= walk_entry;

@@ -397,6 +397,7 @@ module hu_core
   // Adapters with neither paths nor a buffer
   for (genvar a = 0; a < NumAdp; a++) begin : g_idle_adp
     if (!has_path_table(Build, a)) begin : g_no_table
+      assign ptcfg[a].ready_next = 1'b1;
       assign ptcfg[a].rd_resp_valid = 1'b0;
       assign ptcfg[a].rd_entry = '0;
     end

@@ -10,14 +10,14 @@ module tb_path_tab;
   localparam int unsigned DutAdp[NumDut] = '{1, 5, 6};
   localparam int unsigned Watchdog = 200000;
   localparam int unsigned LookupSlack = 3;
-  // The walk clears Valid of HopID h by the end of cycle h + 1 after
-  // remove_all when nothing stalls it, so the whole table is clear within
-  // 128 cycles. Its event leaves a cycle later and is checked here at the
-  // next falling edge.
+  // Counting the cycle of remove_all as 0, the walk clears Valid of HopID h
+  // at the end of cycle h + 1 and its event comes in cycle h + 3. ready_next
+  // is low in cycles 1 to 128.
   localparam int unsigned WalkEventLag = 3;
   localparam int unsigned WalkBound = 128;
 
   logic none_valid_of[NumDut];
+  logic ready_of[NumDut];
   logic clk = 1'b0;
   logic rst = 1'b1;
   logic clear = 1'b0;
@@ -85,6 +85,7 @@ module tb_path_tab;
     assign out_ev_hopid[d] = ev[d].hopid;
     assign out_ev_old[d] = ev[d].old_entry;
     assign out_ev_new[d] = ev[d].new_entry;
+    assign ready_of[d] = cfg[d].ready_next;
   end
 
   // Model of the specification
@@ -101,6 +102,7 @@ module tb_path_tab;
     hopid_t      hopid;
     path_entry_t old_entry;
     path_entry_t new_entry;
+    int unsigned due;
   } event_t;
 
   path_entry_t model    [NumDut][NumHopIds];
@@ -111,26 +113,34 @@ module tb_path_tab;
     int unsigned due;
     hopid_t      hopid;
     path_entry_t entry[NumDut];
-    bit          either;
-    path_entry_t prior[NumDut];
   } read_t;
 
-  // Unplug walk under way: reads of an entry it has not reached yet may
-  // still see it valid, and its events must keep to the bound
-  bit          walking = 1'b0;
-  int unsigned walk_start;
-  path_entry_t walk_prior      [NumDut] [NumHopIds];
-  int unsigned walk_last_event;
-  int unsigned walk_stalls;
-
-  read_t       expect_rd       [     $];
+  read_t expect_rd[$];
 
   typedef struct {
     int unsigned due;
     hopid_t      hopid;
     int unsigned asked;
-    bit          either;
   } look_t;
+
+  // Unplug walk of the model, from the cycle of remove_all
+  bit          walking = 1'b0;
+  int unsigned walk_start;
+  int unsigned walk_events;
+
+  // Configuration accesses wait for ready_next of the cycle before
+  bit          ready_last = 1'b1;
+  bit          access_ok = 1'b1;
+  int unsigned held_cycles;
+
+  typedef struct {
+    bit          write;
+    hopid_t      hopid;
+    logic [1:0]  mask;
+    path_entry_t entry;
+  } access_t;
+
+  access_t pending[$];
 
   look_t expect_look[$];
 
@@ -193,7 +203,7 @@ module tb_path_tab;
       if (mask[1]) new_e.dw1 = data.dw1;
       new_e = model_clean(d, new_e);
       if (new_e != old_e && (old_e.dw1.valid || new_e.dw1.valid)) begin
-        expect_ev[d].push_back('{h, old_e, new_e});
+        expect_ev[d].push_back('{h, old_e, new_e, 0});
       end
       model[d][h] = new_e;
       history[d][h].push_back('{cycle, new_e});
@@ -223,18 +233,14 @@ module tb_path_tab;
     rd_hopid = h;
     r.due = cycle + 2;
     r.hopid = h;
-    r.either = walking;
-    for (int d = 0; d < NumDut; d++) begin
-      r.entry[d] = model[d][h];
-      r.prior[d] = walk_prior[d][h];
-    end
+    for (int d = 0; d < NumDut; d++) r.entry[d] = model[d][h];
     expect_rd.push_back(r);
   endtask
 
   task automatic do_lookup(hopid_t h);
     look_req   = 1'b1;
     look_hopid = h;
-    expect_look.push_back('{cycle + 1, h, cycle, walking});
+    expect_look.push_back('{cycle + 1, h, cycle});
   endtask
 
   // A lookup may see any whole version current within the last few cycles.
@@ -260,14 +266,10 @@ module tb_path_tab;
         end else begin
           event_t e;
           e = expect_ev[d].pop_front();
-          if (walking) begin
-            walk_last_event = cycle;
-            if (cycle - walk_start > int'(e.hopid) + WalkEventLag + walk_stalls) begin
-              $error(
-                  "table %0d: walk event of HopID %0d came %0d cycles after remove_all, %0d stalls",
-                  d, e.hopid, cycle - walk_start, walk_stalls);
-              errors++;
-            end
+          if (e.due != 0 && e.due != cycle) begin
+            $error("table %0d: walk event of HopID %0d in cycle %0d after remove_all, expected %0d",
+                   d, e.hopid, cycle - walk_start, e.due - walk_start);
+            errors++;
           end
           if (e.hopid != out_ev_hopid[d] || e.old_entry != out_ev_old[d] ||
               e.new_entry != out_ev_new[d]) begin
@@ -285,8 +287,7 @@ module tb_path_tab;
       r = expect_rd.pop_front();
       for (int d = 0; d < NumDut; d++) begin
         checks++;
-        if (!out_rd_valid[d] ||
-            (out_rd_entry[d] != r.entry[d] && !(r.either && out_rd_entry[d] == r.prior[d]))) begin
+        if (!out_rd_valid[d] || out_rd_entry[d] != r.entry[d]) begin
           $error("table %0d: read of HopID %0d gave valid %0b entry %h, expected %h", d, r.hopid,
                  out_rd_valid[d], out_rd_entry[d], r.entry[d]);
           errors++;
@@ -306,9 +307,7 @@ module tb_path_tab;
       l = expect_look.pop_front();
       for (int d = 0; d < NumDut; d++) begin
         checks++;
-        if (!out_look_valid[d] || (!lookup_ok(
-                d, l.hopid, l.asked, out_look_entry[d]
-            ) && !(l.either && out_look_entry[d] == walk_prior[d][l.hopid]))) begin
+        if (!out_look_valid[d] || !lookup_ok(d, l.hopid, l.asked, out_look_entry[d])) begin
           $error("table %0d: lookup of HopID %0d gave valid %0b entry %h, model %h", d, l.hopid,
                  out_look_valid[d], out_look_entry[d], model[d][l.hopid]);
           errors++;
@@ -324,11 +323,77 @@ module tb_path_tab;
     end
   endtask
 
+  // The walk of the model: HopID h loses Valid in cycle h + 1 after
+  // remove_all, and ready_next is low in cycles 1 to 128
+  task automatic walk_model();
+    int unsigned age;
+    if (!walking) return;
+    age = cycle - walk_start;
+    checks++;
+    if (age >= 2 && age <= WalkBound + 1 && access_ok) begin
+      $error("ready_next high in cycle %0d after remove_all", age - 1);
+      errors++;
+    end
+    if (age >= 2 && age <= WalkBound) begin
+      hopid_t h;
+      h = hopid_t'(age - 1);
+      for (int d = 0; d < NumDut; d++) begin
+        if (model[d][h].dw1.valid) begin
+          path_entry_t n;
+          n = model[d][h];
+          n.dw1.valid = 1'b0;
+          expect_ev[d].push_back('{h, model[d][h], n, cycle + 2});
+          model[d][h] = n;
+          history[d][h].push_back('{cycle, n});
+          walk_events++;
+        end
+      end
+    end
+    if (age == WalkBound + 2) begin
+      if (!access_ok) begin
+        $error("ready_next still low in cycle %0d after remove_all", age - 1);
+        errors++;
+      end
+      walking = 1'b0;
+    end
+  endtask
+
   task automatic step();
     @(negedge clk);
     cycle++;
+    access_ok  = ready_last;
+    ready_last = 1'b1;
+    for (int d = 0; d < NumDut; d++) ready_last &= ready_of[d];
     check_outputs();
     idle_inputs();
+    walk_model();
+  endtask
+
+  task automatic start_walk();
+    remove_all  = 1'b1;
+    walking     = 1'b1;
+    walk_start  = cycle;
+    walk_events = 0;
+  endtask
+
+  // Issue the oldest waiting access if the table lets it in this cycle
+  task automatic issue_pending();
+    access_t a;
+    if (!access_ok) begin
+      if (pending.size() != 0) held_cycles++;
+      return;
+    end
+    if (pending.size() == 0) return;
+    a = pending.pop_front();
+    if (a.write) do_write(a.hopid, a.mask, a.entry);
+    else do_read(a.hopid);
+  endtask
+
+  task automatic drain_pending();
+    while (pending.size() != 0) begin
+      step();
+      issue_pending();
+    end
   endtask
 
   task automatic settle(int unsigned cycles);
@@ -456,11 +521,11 @@ module tb_path_tab;
     check_none_valid("after the directed writes");
   endtask
 
-  // Unplug walk: every valid entry loses Valid with one event, in order
-  task automatic unplug();
+  // Every third entry or so made valid, one write per cycle
+  task automatic fill_table(int unsigned one_in);
     path_entry_t e;
     for (int h = 1; h < NumHopIds; h++) begin
-      if ($urandom_range(0, 2) == 0) begin
+      if ($urandom_range(0, one_in - 1) == 0) begin
         e = random_entry();
         e.dw1.valid = 1'b1;
         step();
@@ -468,23 +533,25 @@ module tb_path_tab;
       end
     end
     settle(4);
-    check_none_valid("before the unplug");
-    for (int d = 0; d < NumDut; d++) begin
-      for (int h = 1; h < NumHopIds; h++) begin
-        if (model[d][h].dw1.valid) begin
-          path_entry_t n;
-          n = model[d][h];
-          n.dw1.valid = 1'b0;
-          expect_ev[d].push_back('{hopid_t'(h), model[d][h], n});
-          model[d][h] = n;
-          history[d][h].push_back('{cycle, n});
-        end
-      end
+  endtask
+
+  task automatic check_walk_done(string where);
+    checks++;
+    if (walking) begin
+      $error("walk model still running %s", where);
+      errors++;
     end
+    check_none_valid(where);
+  endtask
+
+  // Unplug walk: every valid entry loses Valid with one event, in order
+  task automatic unplug();
+    fill_table(3);
+    check_none_valid("before the unplug");
     step();
-    remove_all = 1'b1;
-    settle(130);
-    check_none_valid("after the unplug walk");
+    start_walk();
+    settle(WalkBound + 4);
+    check_walk_done("after the unplug walk");
     for (int h = 0; h < NumHopIds; h++) begin
       step();
       do_read(hopid_t'(h));
@@ -492,68 +559,60 @@ module tb_path_tab;
     settle(4);
   endtask
 
-  // Unplug walk under back-to-back configuration reads of the same table.
-  // The walk has the lookup copy to itself beside a read, so it keeps to
-  // one entry per cycle. With lookups as well, every cycle that carries a
-  // read and a lookup costs it one cycle.
-  task automatic unplug_under_reads(bit with_lookups);
-    path_entry_t e;
-    for (int h = 1; h < NumHopIds; h++) begin
-      if ($urandom_range(0, 1) == 0) begin
-        e = random_entry();
-        e.dw1.valid = 1'b1;
-        step();
-        do_write(hopid_t'(h), 2'b11, e);
-      end
+  // Unplug walk under a stream of configuration accesses to the same table,
+  // reads or writes, one offered every cycle, with lookups beside them. The
+  // accesses wait while ready_next says so, and the walk keeps its bound.
+  task automatic unplug_under_stream(bit writes, bit with_lookups, int unsigned lead,
+                                     int unsigned total);
+    fill_table(2);
+    check_none_valid("before the unplug under a stream");
+    held_cycles = 0;
+    for (int i = 0; i < total; i++) begin
+      access_t a;
+      a.write = writes;
+      a.hopid = hopid_t'($urandom_range(1, 127));
+      a.mask = 2'($urandom_range(1, 3));
+      a.entry = random_entry();
+      a.entry.dw1.valid = ($urandom_range(0, 1) == 0);
+      pending.push_back(a);
     end
-    settle(4);
-    check_none_valid("before the unplug under reads");
-    for (int d = 0; d < NumDut; d++) begin
-      for (int h = 0; h < NumHopIds; h++) begin
-        walk_prior[d][h] = model[d][h];
-        if (h != 0 && model[d][h].dw1.valid) begin
-          path_entry_t n;
-          n = model[d][h];
-          n.dw1.valid = 1'b0;
-          expect_ev[d].push_back('{hopid_t'(h), model[d][h], n});
-          model[d][h] = n;
-          history[d][h].push_back('{cycle, n});
-        end
-      end
+    for (int i = 0; i < lead; i++) begin
+      step();
+      issue_pending();
+      if (with_lookups && $urandom_range(0, 1) == 0) do_lookup(random_hopid(127));
     end
     step();
-    remove_all = 1'b1;
-    walking = 1'b1;
-    walk_start = cycle;
-    walk_last_event = cycle;
-    walk_stalls = 0;
-    do_read(random_hopid(127));
-    for (int i = 0; i < WalkBound + 8; i++) begin
+    issue_pending();
+    start_walk();
+    while (pending.size() != 0) begin
       step();
-      do_read(random_hopid(127));
-      if (with_lookups && (i % 3 == 0)) begin
-        do_lookup(random_hopid(127));
-        walk_stalls++;
-      end
+      issue_pending();
+      if (with_lookups && $urandom_range(0, 1) == 0) do_lookup(random_hopid(127));
     end
-    for (int i = 0; i < walk_stalls; i++) begin
-      step();
-      do_read(random_hopid(127));
-    end
-    walking = 1'b0;
-    settle(3);
+    settle(WalkBound + 4);
     checks++;
-    if (walk_last_event - walk_start + 1 > WalkBound + WalkEventLag + walk_stalls) begin
-      $error("walk cleared its last entry %0d cycles after remove_all, bound %0d with %0d stalls",
-             walk_last_event - walk_start + 1 - WalkEventLag, WalkBound, walk_stalls);
+    if (walking || held_cycles < WalkBound) begin
+      $error("the stream was held for %0d cycles, expected at least %0d", held_cycles, WalkBound);
       errors++;
     end
-    check_none_valid("after the unplug under reads");
+    check_none_valid("after the unplug under a stream");
     for (int h = 0; h < NumHopIds; h++) begin
       step();
       do_read(hopid_t'(h));
     end
     settle(4);
+  endtask
+
+  // A second remove_all in the middle of a walk starts it again from HopID 1
+  task automatic unplug_restart();
+    fill_table(2);
+    step();
+    start_walk();
+    settle(40);
+    step();
+    start_walk();
+    settle(WalkBound + 4);
+    check_walk_done("after a restarted walk");
   endtask
 
   // Upstream loss: everything returns to its default at once, silently
@@ -616,9 +675,15 @@ module tb_path_tab;
       random_traffic(500, 20);
       unplug();
     end else if (mode == "unplug_reads") begin
-      unplug_under_reads(1'b0);
+      unplug_under_stream(1'b0, 1'b0, 5, 200);
       random_traffic(300, 20);
-      unplug_under_reads(1'b1);
+      unplug_under_stream(1'b0, 1'b1, 5, 200);
+    end else if (mode == "unplug_writes") begin
+      unplug_under_stream(1'b1, 1'b0, 10, 300);
+      random_traffic(300, 20);
+      unplug_under_stream(1'b1, 1'b1, 0, 300);
+      unplug_restart();
+      random_traffic(300, 127);
     end else if (mode == "clear") begin
       flush_all();
       random_traffic(300, 10);
