@@ -252,6 +252,8 @@ module hu_cfg_tb
     logic rd_p1;
     logic [6:0] hop_p1;
 
+    assign pt[a].ready_next = 1'b1;
+
     if (has_path_table(Build, a)) begin : g_table
       always @(posedge clk) begin
         rd_p1 <= pt[a].rd_valid;
