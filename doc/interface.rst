@@ -691,26 +691,48 @@ a change to an entry that stays invalid.
 
 When a downstream port is unplugged, the router clears Valid of every entry
 of that port's Lane 0 adapter, one entry per cycle in HopID order, with one
-path change event per entry that was valid. The walk reads each entry for
-its event through the configuration copy when no configuration access is
-made, and through the lookup copy beside a configuration read. Valid of
-HopID h is clear at the end of cycle h + 1 after ``remove_all`` (entry 127
-in cycle 128), and its event follows a cycle later. Two cases delay the walk
-by a cycle each: a configuration write, whose event needs the same slot,
-and a cycle with both a configuration read and a lookup. The unplugged
-port's link is down, so its lane ingress makes no lookups, and back-to-back
-configuration reads keep the 128-cycle bound. Other fields keep their values. Paths of other adapters that lead
-to the unplugged port stay valid, and that egress discards what it is
-offered. After upstream loss all paths of all adapters are invalid at once
-and no events are emitted.
+path change event per entry that was valid. Other fields keep their values.
+If ``p<n>_link_up`` is first low in cycle t, the link unit starts the walk in
+cycle t + 1, and we count that as walk cycle 0. Valid of HopID h is then
+clear at the end of walk cycle h + 1 (entry 127 in cycle 128), and its event
+comes two cycles later, in walk cycle h + 3.
+
+The walk has priority over the configuration unit. Path space reads and
+writes of that adapter are held at the configuration unit from walk cycle 2
+to walk cycle 129, and the control unit waits with the request, so the
+response comes that much later and the bound holds under any stream of
+configuration accesses. The path table tells the configuration unit a cycle
+ahead (its ``ready_next`` is low in walk cycles 1 to 128). An access taken
+in walk cycle 0 or 1 takes effect before the walk reaches its entry, so an
+entry that such a write made valid is cleared by the walk with an event of
+its own. An access taken from walk cycle 130 on takes effect after the walk
+and keeps what it wrote.
+
+For example, take a 60-DW Write Request to that path space from DW 20h
+(entries 10h to 2Dh) whose first DW is taken in walk cycle 1. That DW is
+PATH_CS_0 of entry 10h and waits for its partner, which is held with the
+rest, so the whole request takes effect from walk cycle 130 on, one DW per
+cycle, and its Write Response comes about 128 cycles later than without the
+unplug. Had the request started at DW 21h, entry 10h would take its
+PATH_CS_1 in walk cycle 1, before the walk clears it. Accesses to other
+spaces and to other adapters' path spaces wait only while they queue behind
+a held request.
+
+Paths of other adapters that lead to the unplugged port stay valid, and that
+egress discards what it is offered. After upstream loss all paths of all
+adapters are invalid at once and no events are emitted.
 
 When a path is removed, its buffer detaches the queue in one cycle and frees
 the detached cells in the background, one per cycle. A packet already being
 read finishes. Each freed packet is counted as NoPath at the buffer's
 adapter and its credit is returned. The walker does not wait for no-path
 drops. When a free and a drop fall in one cycle, the second NoPath count
-is held in a backlog of up to 255 and given in the next cycle that has
-neither.
+is held in a backlog and given in the next cycle that has neither. The
+backlog holds 255 counts, and while it is full the walker pauses, so no
+count is lost. The counter-set event of a poisoned discard that falls in
+the cycle of a counted overflow drop waits the same way, in a backlog of
+its own set, and while that backlog is full the discard waits at the
+dequeue.
 
 Each buffer drives ``empty`` high when every cell of its store is free, no
 detached cell waits for the walker and no packet is being written or read.
@@ -1319,8 +1341,8 @@ Sleep entry and a CM write to ROUTER_CS_5           Entry waits for a later cycl
 in one cycle
 Counter increment and clear in one cycle            The counter reads 1.
 Counter increment and read in one cycle             The read returns the value before or after the increment, which is kept.
-Path write and unplug walk on one entry             The order is free, and the entry ends as whichever of the two took
-                                                    effect last.
+Path write and unplug walk on one entry             The walk wins. Path space accesses of that adapter are held from walk
+                                                    cycle 2 to 129 and then take effect after the walk (see "Path tables").
 Upstream loss and anything else                     Upstream loss wins. Everything it clears is cleared in that cycle.
 Link Recovery and a packet half handed over         The rest is discarded and counted, the packet is not pending.
 Link down and a packet half received                The packet is poisoned at its delivered end (Framing).

@@ -44,8 +44,8 @@ reset in mid-traffic, and a transfer in the first cycle after each.
      - ``hec_single``, ``hec_double``, ``lengths``, ``framing``, ``link_drop``, ``credit``, ``random_*``, ``clear``
      - syndrome of each of the 32 bits corrected; two-bit faults on every pair class dropped with ``lr_req``; each ingress outcome of the checks table; Length 00h; each resync record with nonzero held; return by dequeue, flush and drop; ADD of more than one credit
    * - path_tab
-     - ``directed``, ``random_*``, ``unplug``, ``clear``
-     - two-DW commit, one-DW merge of each DW, entry 0 write ignored, each Priority class, event on each field, no event on no change, lookup in the commit cycle and the next, unplug walk
+     - ``directed``, ``random_*``, ``unplug``, ``unplug_reads``, ``unplug_writes``, ``clear``
+     - two-DW commit, one-DW merge of each DW, entry 0 write ignored, each Priority class, event on each field, no event on no change, lookup in the commit cycle and the next, unplug walk, back-to-back reads and back-to-back writes held through a walk with the walk's bound and event cycles exact, an access in the cycle after the unplug, a walk started again in its middle
    * - buf
      - ``lane_*``, ``proto_*``, ``ctl_*``
      - dedicated, shared and reserve enqueue; overflow; refusal for detached, empty and poisoned head; flush while reading; short and long packets; free list empty; clear and reset mid-packet
