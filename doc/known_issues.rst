@@ -83,6 +83,34 @@ Host interface receive      -259 ps              not measured again
 The full-build figures moved by about 150 ps between runs of nearly the
 same RTL, so a single figure per unit is a guide only.
 
+The packet buffer was then measured alone under the unit boundary budget of
+``syn/unit.sdc`` (inputs at 733 ps, outputs due by 633 ps), for each of its
+three parameter sets, with ``tools/synth_unit.tcl``. The first column is the
+RTL before its redesign and the second after it, both as static timing of
+the unplaced netlist:
+
+=========  ==========  =========  =====================
+Buffer     Before      After      Layout estimate after
+=========  ==========  =========  =====================
+Lane       -299.9 ps   +19.3 ps   misses by 183 ps
+Protocol   -223.3 ps   +110.5 ps  misses by 72 ps
+Control    -160.9 ps   +237.8 ps  misses by 18 ps
+=========  ==========  =========  =====================
+
+The lane set is that of adapter 1, the protocol set that of adapter 5 (the
+USB3 adapters build the same buffer) and the control set that of adapter 0.
+
+Before the redesign the worst paths were the outputs ``flush_busy`` (from
+the path change event), ``enq.ready`` and ``deq.req_ready`` (from clear),
+and in the lane buffer the admission of the late HopID into the counter
+backlogs, queue counts and free list. Synthesis also estimates the layout,
+with port buffers and wires, and by that estimate every set still misses
+on the read data output ``rd.data``, which leaves the word FIFO through its
+read pointer and beat selects. No layout was run. The path table, measured
+the same way after its walk change, has a worst slack of +228.6 ps for a
+lane adapter and +292.9 ps for a protocol adapter, and meets the layout
+estimate as well.
+
 Layout
 ======
 
@@ -168,10 +196,6 @@ Weaknesses found by review and probes
   crossbar, and the credit recheck cancels it at the cost of one decision
   slot. Removing it needs a one-credit-left signal per HopID from the lane
   egress.
-* The unplug walk of a path table waits one cycle for each configuration
-  write to that table and for each cycle that carries both a configuration
-  read and a lookup, so its 128-cycle bound holds under any stream of
-  configuration reads but not under a stream of writes.
 * Packets of a second path on an Output HopID that another path owns are
   drained only while their ingress has nothing else in flight, so under
   sustained traffic from that ingress they hold their cells until the load
@@ -182,10 +206,16 @@ Weaknesses found by review and probes
   earlier packets are still counted for discard. Some packets queued before
   the rewrite may then be sent and the same number of later ones
   discarded. Packet and credit counts still balance. No test covers it.
-* A walker free and a no-path drop in one cycle leave the second NoPath
-  count in a backlog, given in the next cycle with neither. Poisoned
-  counter-set events also wait per set while new packets are counted.
-  Both backlogs saturate at 255.
+* The packet buffer pauses its walker while 255 NoPath counts wait, and
+  holds a counted poisoned discard while 255 events of its counter set
+  wait, so no count is lost. No test fills either backlog, so these pauses
+  are not exercised.
+* The enqueue and dequeue request readies of the packet buffer are still
+  gated by ``rst`` without a register, because they must be low in reset and
+  high in the first cycle after it. Once layout times the reset, that path
+  cannot meet the unit boundary budget. The configuration unit's request
+  ready also follows the request and the path tables' registered
+  ``ready_next`` without a register.
 * The buffer queue proof is full at 2 cells and 2 queues only. At 4 cells
   it did not converge in ten minutes.
 * The USB3 adapter's ``empty`` status rises one cycle late after a clear,
