@@ -595,39 +595,91 @@ request when the queue is detached, empty, or its head packet is poisoned
 and complete. It discards such a head packet, counts it as Poisoned and
 returns its cell. On a refusal the egress refunds the credit it debited.
 
-Each egress flow belongs to one path. The first path that becomes valid
-with a given Output Adapter and Output HopID owns the flow (of two set up
-in the same cycle, the one at the higher crossbar port), and a later valid
-path with the same pair is a connection manager error. Packets of
-such a path are strays. No flow counts them, so they take no credit and no
-room in the output buffer. The crossbar keeps a count of strays for each
-queue of the ingress, and the ingress asks for them itself with the discard
-flag, in cycles when it has no request of its own in flight. Each stray is
-streamed to its egress, discarded there and counted as LinkDiscard, so its
-cell returns and no path is stalled behind it. The stray count of a queue
-drops when its request is issued, and the buffer's answer goes to no
-scheduler. A stray that the buffer refuses (poisoned, or flushed while its
-request waits) is therefore never refunded, because it was never debited.
-
-For example, when input HopID 10 of one adapter and input HopID 11 of
-another both lead to Output HopID 20 of the same lane adapter, and HopID 10
-was set up first, every packet that arrives on HopID 11 is discarded at that
-lane adapter until the connection manager removes the path.
-
-Removing a stray path changes nothing for the owner. Removing the owner
-leaves the flow invalid until a path is set up on it again, and the packets
-of a stray path that stays valid are still discarded. Only a removal (Valid
-cleared, or a new Output Adapter, Output HopID or Path Credits Allocated)
-clears the stray count of a queue, since the buffer flushes the queue then.
-A rewrite of Weight, ISE, ESE, CE or Counter ID keeps the count, and the
-strays already queued are still drained.
-
 A poisoned packet that has started at the egress leaves with ``tx_poison``
 set and is counted as Poisoned at the egress adapter. A packet that ends
 short of its Length is completed with zero beats by the egress. The egress
 rewrites the HopID to the Output HopID of the path, regenerates the HEC,
 puts the header in DW0 and pads the payload with zeros to a whole DW. PDF,
 SuppID and Length are carried unchanged, and reserved bits are sent as zero.
+
+Strays
+------
+
+Each egress flow belongs to one path. The first path that becomes valid
+with a given Output Adapter and Output HopID owns the flow (of two set up
+in the same cycle, the one at the higher crossbar port), and a later valid
+path with the same pair is a connection manager error. Packets of such a
+path are strays. No flow counts them, so they take no credit and no room in
+the output buffer. The crossbar keeps a count of strays for each queue of
+the ingress, and the ingress asks the buffer for them itself, with the
+discard flag. Each stray is streamed to its egress, discarded there and
+counted as LinkDiscard, so its cell returns. The stray count of a queue
+drops when its request is issued (the stray is taken), and the buffer's
+answer goes to no scheduler. A stray that the buffer refuses (poisoned, or
+flushed while its request waits) is therefore never refunded, because it
+was never debited.
+
+For example, when input HopID 10 of one adapter and input HopID 11 of
+another both lead to Output HopID 20 of the same lane adapter, and HopID 10
+was set up first, every packet that arrives on HopID 11 is discarded at that
+lane adapter until the connection manager removes the path.
+
+Stray drain
+~~~~~~~~~~~
+
+An ingress takes a stray in a cycle in which its request queue has room,
+in three cases:
+
+* The ingress is idle (no request waiting or owed an answer, no packet left
+  to stream) and no egress asks it in that cycle.
+* 33 cycles or more have passed since it last took a stray. The stray then
+  goes ahead of every egress that asks in that cycle, and those egresses
+  lose as they do to another egress.
+* An egress asks it for a queue that still holds strays, which is the
+  takeover case below.
+
+The queue is chosen round robin: the first queue holding strays at or after
+the queue that follows the last one taken, in HopID order and wrapping
+around. No stray is taken in the cycle after a take, or in the cycle after
+a removal on that ingress.
+
+This gives a bound that holds under any load of the ingress. An ingress
+that holds a stray takes one no later than the first cycle that is at least
+33 cycles after its last stray take, at least two cycles after the enqueue
+event of a stray still waiting and not just after a removal on that
+ingress, and in which its request queue has room. The request queue has
+room again at the latest once the packet at the head of the ingress stream
+has left. When Q queues of one ingress hold strays (Q is at most 127), each
+of them has at least one in every Q takes that do not answer an egress ask.
+For example, a burst of k strays on one of Q stray paths of an ingress that
+other paths keep busy is asked for within 33Qk cycles of its first enqueue
+event, counting only cycles in which the request queue has room. Strays
+taken ahead of the egresses use at most one request in 33, so 256-byte
+strays take at most a quarter of the stream of an ingress that other paths
+keep busy.
+
+Removal and takeover
+~~~~~~~~~~~~~~~~~~~~
+
+Removing a stray path changes nothing for the owner. Removing the owner
+frees the flow, and the packets of a stray path that stays valid are still
+discarded. Only a removal (Valid cleared, or a new Output Adapter, Output
+HopID or Path Credits Allocated) clears the stray count of a queue, since
+the buffer flushes the queue then.
+
+The next path change event of a valid path with the pair of a free flow
+takes the flow over. This is a setup, or a rewrite of a path that was
+already valid with that pair, even one that changes only Weight, ISE, ESE,
+CE or Counter ID. The strays that path queued before the takeover stay
+strays. They are discarded and counted as LinkDiscard, and every packet it
+queues afterwards is sent, in order. To keep this order, an ingress never
+sends a packet from a queue that still holds strays. An egress that asks
+for such a queue is granted a discard of that queue's oldest stray instead,
+treats the ask as lost (the credit is refunded, the packet count restored
+and the Weight turn given back) and decides again. The packets of the path
+therefore leave as a run of discarded strays followed by the packets that
+are sent, no packet is sent after a later packet of the same path was
+discarded, and every packet is either sent or counted.
 
 Latency
 -------
