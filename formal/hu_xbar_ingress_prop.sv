@@ -14,35 +14,38 @@ module hu_xbar_ingress_prop
     localparam int unsigned NumXp = num_xbar_ports(Build),
     localparam int unsigned XpBits = $clog2(NumXp)
 ) (
-    input logic                                    clk,
-    input logic                                    rst,
-    input logic                                    clear,
-    input logic   [ NumXp-1:0]                     req_valid_in,
-    input logic   [ NumXp-1:0][        XpBits-1:0] req_src_in,
-    input logic   [ NumXp-1:0][$bits(hopid_t)-1:0] req_queue_in,
-    input logic   [ NumXp-1:0][               1:0] req_slot_in,
-    input logic   [ NumXp-1:0]                     req_discard_in,
-    input logic                                    drain_valid,
-    input hopid_t                                  drain_queue,
-    input logic   [XpBits-1:0]                     drain_egress,
-    input logic                                    deq_req_ready,
-    input logic                                    deq_resp_valid,
-    input logic                                    deq_resp_grant,
-    input len_t                                    deq_resp_len,
-    input logic                                    head_pop
+    input logic                                       clk,
+    input logic                                       rst,
+    input logic                                       clear,
+    input logic   [    NumXp-1:0]                     req_valid_in,
+    input logic   [    NumXp-1:0][        XpBits-1:0] req_src_in,
+    input logic   [    NumXp-1:0][$bits(hopid_t)-1:0] req_queue_in,
+    input logic   [    NumXp-1:0][               1:0] req_slot_in,
+    input logic   [    NumXp-1:0]                     req_discard_in,
+    input logic   [NumHopIds-1:0]                     stray_waiting,
+    input logic                                       drain_valid,
+    input hopid_t                                     drain_queue,
+    input logic   [   XpBits-1:0]                     drain_egress,
+    input logic                                       deq_req_ready,
+    input logic                                       deq_resp_valid,
+    input logic                                       deq_resp_grant,
+    input len_t                                       deq_resp_len,
+    input logic                                       head_pop
 );
 
   localparam int unsigned CountBits = 8;
 
   typedef logic [CountBits-1:0] count_t;
 
-  logic                req_valid      [NumXp];
-  logic   [XpBits-1:0] req_src        [NumXp];
-  hopid_t              req_queue      [NumXp];
-  logic   [       1:0] req_slot       [NumXp];
-  logic                req_discard    [NumXp];
+  logic                req_valid        [NumXp];
+  logic   [XpBits-1:0] req_src          [NumXp];
+  hopid_t              req_queue        [NumXp];
+  logic   [       1:0] req_slot         [NumXp];
+  logic                req_discard      [NumXp];
   logic   [ NumXp-1:0] win;
-  logic                drain_issue;
+  logic                win_stray;
+  logic                stray_take;
+  hopid_t              stray_take_queue;
   logic                deq_req_valid;
   hopid_t              deq_req_queue;
   adp_t                deq_req_egress;
@@ -69,35 +72,38 @@ module hu_xbar_ingress_prop
       .Build(Build),
       .Xp   (0)
   ) u_dut (
-      .clk           (clk),
-      .rst           (rst),
-      .clear         (clear),
-      .req_valid     (req_valid),
-      .req_src       (req_src),
-      .req_queue     (req_queue),
-      .req_slot      (req_slot),
-      .req_discard   (req_discard),
-      .win           (win),
-      .drain_valid   (drain_valid),
-      .drain_queue   (drain_queue),
-      .drain_egress  (drain_egress),
-      .drain_issue   (drain_issue),
-      .deq_req_valid (deq_req_valid),
-      .deq_req_ready (deq_req_ready),
-      .deq_req_queue (deq_req_queue),
-      .deq_req_egress(deq_req_egress),
-      .deq_resp_valid(deq_resp_valid),
-      .deq_resp_grant(deq_resp_grant),
-      .deq_resp_len  (deq_resp_len),
-      .res_valid     (res_valid),
-      .res_egress    (res_egress),
-      .res_slot      (res_slot),
-      .res_grant     (res_grant),
-      .res_len       (res_len),
-      .head_valid    (head_valid),
-      .head_egress   (head_egress),
-      .head_discard  (head_discard),
-      .head_pop      (head_pop)
+      .clk             (clk),
+      .rst             (rst),
+      .clear           (clear),
+      .req_valid       (req_valid),
+      .req_src         (req_src),
+      .req_queue       (req_queue),
+      .req_slot        (req_slot),
+      .req_discard     (req_discard),
+      .win             (win),
+      .win_stray       (win_stray),
+      .stray_waiting   (stray_waiting),
+      .drain_valid     (drain_valid),
+      .drain_queue     (drain_queue),
+      .drain_egress    (drain_egress),
+      .stray_take      (stray_take),
+      .stray_take_queue(stray_take_queue),
+      .deq_req_valid   (deq_req_valid),
+      .deq_req_ready   (deq_req_ready),
+      .deq_req_queue   (deq_req_queue),
+      .deq_req_egress  (deq_req_egress),
+      .deq_resp_valid  (deq_resp_valid),
+      .deq_resp_grant  (deq_resp_grant),
+      .deq_resp_len    (deq_resp_len),
+      .res_valid       (res_valid),
+      .res_egress      (res_egress),
+      .res_slot        (res_slot),
+      .res_grant       (res_grant),
+      .res_len         (res_len),
+      .head_valid      (head_valid),
+      .head_egress     (head_egress),
+      .head_discard    (head_discard),
+      .head_pop        (head_pop)
   );
 
   // start in reset

@@ -2,17 +2,23 @@
 bind hu_xbar hu_xbar_chk #(
     .Build(Build)
 ) u_xbar_chk (
-    .clk         (clk),
-    .rst         (rst),
-    .clear       (clear),
-    .egr_valid   (out_valid),
-    .egr_sop     (out_sop),
-    .egr_eop     (out_eop),
-    .egr_room_ret(room_ret),
-    .take        (take),
-    .head_egress (head_egress),
-    .busy        (busy),
-    .owner       (owner)
+    .clk             (clk),
+    .rst             (rst),
+    .clear           (clear),
+    .egr_valid       (out_valid),
+    .egr_sop         (out_sop),
+    .egr_eop         (out_eop),
+    .egr_room_ret    (room_ret),
+    .take            (take),
+    .head_egress     (head_egress),
+    .busy            (busy),
+    .owner           (owner),
+    .stray_waiting   (stray_waiting),
+    .stray_take      (stray_take),
+    .win_stray       (win_stray),
+    .stray_take_queue(stray_take_queue),
+    .drain_valid     (drain_valid),
+    .removal         (removal)
 );
 
 bind hu_xbar_ingress hu_xbar_ingress_chk #(
@@ -23,6 +29,9 @@ bind hu_xbar_ingress hu_xbar_ingress_chk #(
     .clear         (clear),
     .asking        (asking),
     .win           (win),
+    .win_stray     (win_stray),
+    .drain_valid   (drain_valid),
+    .stray_take    (stray_take),
     .deq_req_valid (deq_req_valid),
     .deq_req_ready (deq_req_ready),
     .deq_req_queue (deq_req_queue),

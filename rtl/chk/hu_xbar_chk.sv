@@ -1,10 +1,11 @@
-// Crossbar invariants seen at its ports: room, framing and one source per egress
+// Crossbar invariants: room, framing, one source per egress, stray drain order
 module hu_xbar_chk
   import hu_build_pkg::*;
 #(
     parameter build_e Build = BuildHost,
     localparam int unsigned NumXp = num_xbar_ports(Build),
-    localparam int unsigned XpBits = $clog2(NumXp)
+    localparam int unsigned XpBits = $clog2(NumXp),
+    localparam int unsigned NumQueues = 128
 ) (
     input logic clk,
     input logic rst,
@@ -18,8 +19,49 @@ module hu_xbar_chk
     input logic [ NumXp-1:0] take,
     input logic [XpBits-1:0] head_egress[NumXp],
     input logic [ NumXp-1:0] busy,
-    input logic [XpBits-1:0] owner      [NumXp]
+    input logic [XpBits-1:0] owner      [NumXp],
+
+    input logic [NumQueues-1:0] stray_waiting   [NumXp],
+    input logic                 stray_take      [NumXp],
+    input logic                 win_stray       [NumXp],
+    input logic [          6:0] stray_take_queue[NumXp],
+    input logic                 drain_valid     [NumXp],
+    input logic                 removal         [NumXp]
 );
+
+  // Each queue holding strays has one taken within 127 takes of its
+  // ingress that answer no egress, and a candidate follows every cycle with
+  // strays and no take or removal.
+  for (genvar i = 0; i < NumXp; i++) begin : g_stray
+    int others[NumQueues];
+    logic [NumQueues-1:0] starved;
+
+    always_ff @(posedge clk) begin
+      for (int h = 0; h < NumQueues; h++) begin
+        if (rst || clear || !stray_waiting[i][h] ||
+            (stray_take[i] && (stray_take_queue[i] == 7'(h)))) begin
+          others[h] <= 0;
+        end else if (stray_take[i] && !win_stray[i]) begin
+          others[h] <= others[h] + 1;
+        end
+      end
+    end
+
+    always_comb begin
+      for (int h = 0; h < NumQueues; h++) starved[h] = others[h] >= NumQueues - 1;
+    end
+
+    a_stray_rotation :
+    assert property (@(posedge clk) disable iff (rst || clear) starved == '0);
+
+    a_stray_candidate :
+    assert property (@(posedge clk) disable iff (rst || clear)
+        (stray_waiting[i] != '0) && !stray_take[i] && !removal[i] |=> drain_valid[i]);
+
+    a_stray_take_counted :
+    assert property (@(posedge clk) disable iff (rst || clear)
+        stray_take[i] |-> stray_waiting[i][stray_take_queue[i]]);
+  end
 
   for (genvar e = 0; e < NumXp; e++) begin : g_egress
     localparam int RoomInit = int'(tx_buf_beats(Build, xbar_adapter(Build, e)));

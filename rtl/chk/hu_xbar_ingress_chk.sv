@@ -1,6 +1,7 @@
 // Grant, dequeue handshake and queue bounds of one crossbar ingress
 module hu_xbar_ingress_chk #(
-    parameter int unsigned NumXp = 6
+    parameter int unsigned NumXp = 6,
+    parameter int unsigned StrayGap = 33
 ) (
     input logic clk,
     input logic rst,
@@ -8,6 +9,9 @@ module hu_xbar_ingress_chk #(
 
     input logic [NumXp-1:0] asking,
     input logic [NumXp-1:0] win,
+    input logic             win_stray,
+    input logic             drain_valid,
+    input logic             stray_take,
 
     input logic       deq_req_valid,
     input logic       deq_req_ready,
@@ -22,6 +26,23 @@ module hu_xbar_ingress_chk #(
     input logic       head_valid,
     input logic       head_pop
 );
+
+  // cycles since the last stray take, saturating at the gap
+  int since;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) since <= StrayGap;
+    else if (stray_take) since <= 1;
+    else if (since < StrayGap) since <= since + 1;
+  end
+
+  // A stray goes ahead of the egresses once the gap has passed
+  a_stray_gap :
+  assert property (@(posedge clk) disable iff (rst || clear)
+      drain_valid && q_in_ready && since >= StrayGap |-> stray_take && win == '0);
+
+  a_stray_win :
+  assert property (@(posedge clk) disable iff (rst || clear) win_stray |-> win != '0);
 
   a_one_grant :
   assert property (@(posedge clk) disable iff (rst || clear) $onehot0(win));

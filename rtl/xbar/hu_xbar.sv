@@ -39,10 +39,13 @@ module hu_xbar
   logic [NumXp-1:0] ev_stray[NumXp];
   logic stray_valid[NumXp];
   xp_t stray_egress[NumXp];
+  logic [NumHopIds-1:0] stray_waiting[NumXp];
   logic drain_valid[NumXp];
   hopid_t drain_queue[NumXp];
   xp_t drain_egress[NumXp];
-  logic drain_issue[NumXp];
+  logic stray_take[NumXp];
+  hopid_t stray_take_queue[NumXp];
+  logic removal[NumXp];
 
   logic pv_valid[NumXp];
   hopid_t pv_hopid[NumXp];
@@ -64,6 +67,7 @@ module hu_xbar
   logic [SlotBits-1:0] req_slot[NumXp];
   logic req_discard[NumXp];
   logic [NumXp-1:0] win[NumXp];
+  logic win_stray[NumXp];
   logic lose_valid[NumXp];
 
   logic in_res_valid[NumXp];
@@ -132,24 +136,24 @@ module hu_xbar
   end
 
   // Strays waiting in each queue of each ingress. Only a removal clears the
-  // count, with the same terms the buffer uses to flush the queue. Any other
-  // rewrite of the entry leaves the queued strays in place, and they must
-  // still be drained. The drain candidate is registered and skips the cycle
-  // after an issue or a path event, so it never names a queue from a count
-  // that has since changed.
+  // count, because the buffer flushes the queue then, and any other rewrite
+  // leaves the queued strays to be drained. The drain candidate is the next
+  // queue with strays after the last one taken. It is registered, and skips
+  // the cycle after a take or a removal so that it never names a queue from
+  // a count that has since changed.
   for (genvar i = 0; i < NumXp; i++) begin : g_stray
     logic [StrayBits-1:0] count[NumHopIds];
     xp_t egress[NumHopIds];
-    logic [NumHopIds-1:0] waiting;
-    logic removal;
+    logic [NumHopIds-1:0] after;
+    hopid_t rotate;
 
-    assign removal = pv_valid[i] && pv_old[i].dw1.valid && (!pv_new[i].dw1.valid ||
-        (pv_old[i].dw0.out_adapter != pv_new[i].dw0.out_adapter) ||
-        (pv_old[i].dw0.out_hopid != pv_new[i].dw0.out_hopid) ||
-        (pv_old[i].dw0.credits != pv_new[i].dw0.credits));
+    assign removal[i] = pv_valid[i] && path_removed(pv_old[i], pv_new[i]);
 
     always_comb begin
-      for (int unsigned h = 0; h < NumHopIds; h++) waiting[h] = (count[h] != '0);
+      for (int unsigned h = 0; h < NumHopIds; h++) begin
+        stray_waiting[i][h] = (count[h] != '0);
+        after[h] = (hopid_t'(h) >= rotate);
+      end
     end
 
     always_ff @(posedge clk) begin
@@ -158,25 +162,34 @@ module hu_xbar
           count[h]  <= '0;
           egress[h] <= '0;
         end
-        drain_valid[i]  <= 1'b0;
-        drain_queue[i]  <= '0;
+        rotate <= '0;
+        drain_valid[i] <= 1'b0;
+        drain_queue[i] <= '0;
         drain_egress[i] <= '0;
       end else begin
         for (int unsigned h = 0; h < NumHopIds; h++) begin
           logic up;
           logic down;
           up   = stray_valid[i] && (ev_in_hopid[i] == hopid_t'(h));
-          down = drain_issue[i] && (drain_queue[i] == hopid_t'(h));
-          if (removal && (pv_hopid[i] == hopid_t'(h))) count[h] <= '0;
+          down = stray_take[i] && (stray_take_queue[i] == hopid_t'(h));
+          if (removal[i] && (pv_hopid[i] == hopid_t'(h))) count[h] <= '0;
           else count[h] <= count[h] + StrayBits'(up) - StrayBits'(down);
           if (up) egress[h] <= stray_egress[i];
         end
+        if (stray_take[i]) rotate <= stray_take_queue[i] + hopid_t'(1);
 
-        drain_valid[i]  <= (waiting != '0) && !drain_issue[i] && !pv_valid[i];
+        // lowest queue with strays at or after the rotation, else the lowest
+        drain_valid[i]  <= (stray_waiting[i] != '0) && !stray_take[i] && !removal[i];
         drain_queue[i]  <= '0;
         drain_egress[i] <= '0;
         for (int h = NumHopIds - 1; h >= 0; h--) begin
-          if (waiting[h]) begin
+          if (stray_waiting[i][h]) begin
+            drain_queue[i]  <= hopid_t'(h);
+            drain_egress[i] <= egress[h];
+          end
+        end
+        for (int h = NumHopIds - 1; h >= 0; h--) begin
+          if (stray_waiting[i][h] && after[h]) begin
             drain_queue[i]  <= hopid_t'(h);
             drain_egress[i] <= egress[h];
           end
@@ -191,44 +204,48 @@ module hu_xbar
         .Build(Build),
         .Xp   (i)
     ) u_ingress (
-        .clk           (clk),
-        .rst           (rst),
-        .clear         (clear),
-        .req_valid     (req_valid),
-        .req_src       (req_src),
-        .req_queue     (req_queue),
-        .req_slot      (req_slot),
-        .req_discard   (req_discard),
-        .win           (win[i]),
-        .drain_valid   (drain_valid[i]),
-        .drain_queue   (drain_queue[i]),
-        .drain_egress  (drain_egress[i]),
-        .drain_issue   (drain_issue[i]),
-        .deq_req_valid (deq[i].req_valid),
-        .deq_req_ready (deq[i].req_ready),
-        .deq_req_queue (deq[i].req_queue),
-        .deq_req_egress(deq[i].req_egress),
-        .deq_resp_valid(deq[i].resp_valid),
-        .deq_resp_grant(deq[i].resp_grant),
-        .deq_resp_len  (deq[i].resp_len),
-        .res_valid     (in_res_valid[i]),
-        .res_egress    (in_res_egress[i]),
-        .res_slot      (in_res_slot[i]),
-        .res_grant     (in_res_grant[i]),
-        .res_len       (in_res_len[i]),
-        .head_valid    (head_valid[i]),
-        .head_egress   (head_egress[i]),
-        .head_discard  (head_discard[i]),
-        .head_pop      (head_pop[i])
+        .clk             (clk),
+        .rst             (rst),
+        .clear           (clear),
+        .req_valid       (req_valid),
+        .req_src         (req_src),
+        .req_queue       (req_queue),
+        .req_slot        (req_slot),
+        .req_discard     (req_discard),
+        .win             (win[i]),
+        .win_stray       (win_stray[i]),
+        .stray_waiting   (stray_waiting[i]),
+        .drain_valid     (drain_valid[i]),
+        .drain_queue     (drain_queue[i]),
+        .drain_egress    (drain_egress[i]),
+        .stray_take      (stray_take[i]),
+        .stray_take_queue(stray_take_queue[i]),
+        .deq_req_valid   (deq[i].req_valid),
+        .deq_req_ready   (deq[i].req_ready),
+        .deq_req_queue   (deq[i].req_queue),
+        .deq_req_egress  (deq[i].req_egress),
+        .deq_resp_valid  (deq[i].resp_valid),
+        .deq_resp_grant  (deq[i].resp_grant),
+        .deq_resp_len    (deq[i].resp_len),
+        .res_valid       (in_res_valid[i]),
+        .res_egress      (in_res_egress[i]),
+        .res_slot        (in_res_slot[i]),
+        .res_grant       (in_res_grant[i]),
+        .res_len         (in_res_len[i]),
+        .head_valid      (head_valid[i]),
+        .head_egress     (head_egress[i]),
+        .head_discard    (head_discard[i]),
+        .head_pop        (head_pop[i])
     );
   end
 
-  // Outcomes routed back to the egresses
+  // Outcomes routed back to the egresses. An ask turned into a stray
+  // discard counts as lost.
   always_comb begin
     for (int unsigned e = 0; e < NumXp; e++) begin
       lose_valid[e] = req_valid[e];
       for (int unsigned i = 0; i < NumXp; i++) begin
-        if ((req_src[e] == xp_t'(i)) && win[i][e]) lose_valid[e] = 1'b0;
+        if ((req_src[e] == xp_t'(i)) && win[i][e] && !win_stray[i]) lose_valid[e] = 1'b0;
       end
       res_valid[e] = '0;
       res_grant[e] = '0;

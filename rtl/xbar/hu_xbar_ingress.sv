@@ -3,8 +3,9 @@
 // to the buffer's dequeue port, or waits in a two-entry queue while the
 // buffer is not ready. Each accepted request is remembered in order until
 // the buffer answers, and each granted packet in order until it has
-// streamed. A stray packet, which no egress flow owns, is asked for here
-// when the ingress is idle, and is discarded at its egress.
+// streamed. Stray packets, which no egress flow owns, are asked for here
+// with the discard flag when the ingress is idle, and ahead of the egresses
+// once StrayWait cycles have passed since the last one.
 module hu_xbar_ingress
   import hu_pkg::*;
   import hu_build_pkg::*;
@@ -27,12 +28,15 @@ module hu_xbar_ingress
     input  logic   [SlotBits-1:0] req_slot   [NumXp],
     input  logic                  req_discard[NumXp],
     output logic   [   NumXp-1:0] win,
+    output logic                  win_stray,
 
-    // next stray to drain
-    input  logic                       drain_valid,
-    input  hopid_t                     drain_queue,
-    input  logic   [$clog2(NumXp)-1:0] drain_egress,
-    output logic                       drain_issue,
+    // strays waiting per queue, and the next one to drain
+    input  logic   [NumHopIds-1:0] stray_waiting,
+    input  logic                   drain_valid,
+    input  hopid_t                 drain_queue,
+    input  logic   [   XpBits-1:0] drain_egress,
+    output logic                   stray_take,
+    output hopid_t                 stray_take_queue,
 
     // buffer dequeue port
     output logic   deq_req_valid,
@@ -60,6 +64,8 @@ module hu_xbar_ingress
   localparam int unsigned QueueDepth = 2;
   localparam int unsigned PendDepth = 4;
   localparam int unsigned StreamDepth = PendDepth;
+  localparam int unsigned StrayWait = 32;
+  localparam int unsigned AgeBits = $clog2(StrayWait + 1);
 
   typedef logic [XpBits-1:0] xp_t;
 
@@ -93,12 +99,16 @@ module hu_xbar_ingress
   endfunction
 
   logic [NumXp-1:0] asking;
+  logic [NumXp-1:0] blocked;
   xp_t rr_next;
   logic any_win;
   logic any_ask;
   ask_t win_ask;
 
   logic idle;
+  logic drain_issue;
+  logic stray_due;
+  logic [AgeBits-1:0] stray_age;
 
   logic q_in_valid;
   logic q_in_ready;
@@ -124,19 +134,27 @@ module hu_xbar_ingress
   logic [$clog2(StreamDepth+1)-1:0] stream_count;
   logic [$clog2(StreamDepth+1):0] room_out;
 
-  // Round-robin grant among asking egresses
+  // Round-robin grant among asking egresses. An ask for a queue that still
+  // holds strays is granted as a discard of the oldest stray and reported
+  // as lost, so the strays of a path that took over a flow leave first.
   always_comb begin
     for (int unsigned e = 0; e < NumXp; e++) begin
-      asking[e] = req_valid[e] && (req_src[e] == xp_t'(Xp));
+      asking[e]  = req_valid[e] && (req_src[e] == xp_t'(Xp));
+      blocked[e] = stray_waiting[req_queue[e]];
     end
   end
+
+  assign stray_due = drain_valid && (stray_age == AgeBits'(StrayWait));
 
   always_comb begin
     win = '0;
     any_win = 1'b0;
     win_ask = '0;
+    win_stray = 1'b0;
     drain_issue = 1'b0;
-    if (q_in_ready) begin
+    if (q_in_ready && stray_due) begin
+      drain_issue = 1'b1;
+    end else if (q_in_ready) begin
       // lowest asking egress at or after the pointer, else the lowest
       for (int e = NumXp - 1; e >= 0; e--) begin
         if (asking[e]) begin
@@ -152,18 +170,20 @@ module hu_xbar_ingress
         win_ask.hop |= req_queue[e] & {$bits(hopid_t) {win[e]}};
         win_ask.slot |= req_slot[e] & {SlotBits{win[e]}};
         win_ask.discard |= req_discard[e] && win[e];
+        win_stray |= blocked[e] && win[e];
       end
-      // a stray goes only into an ingress with nothing else in flight, so it
-      // takes no bandwidth that a flow could use
-      if (!any_win && drain_valid && idle) begin
-        drain_issue = 1'b1;
-        win_ask.hop = drain_queue;
-        win_ask.egress = drain_egress;
-        win_ask.discard = 1'b1;
-        win_ask.stray = 1'b1;
-      end
+      // an idle ingress drains a stray at once, since no flow could use the slot
+      drain_issue = !any_win && drain_valid && idle;
     end
+    if (drain_issue) begin
+      win_ask.hop = drain_queue;
+      win_ask.egress = drain_egress;
+    end
+    win_ask.discard |= drain_issue || win_stray;
+    win_ask.stray = drain_issue || win_stray;
     any_ask = any_win || drain_issue;
+    stray_take = drain_issue || win_stray;
+    stray_take_queue = win_ask.hop;
   end
 
   assign idle = !q_out_valid && (pend_count == '0) && (stream_count == '0);
@@ -173,6 +193,17 @@ module hu_xbar_ingress
       rr_next <= '0;
     end else if (any_win) begin
       rr_next <= (win_ask.egress == xp_t'(NumXp - 1)) ? '0 : win_ask.egress + xp_t'(1);
+    end
+  end
+
+  // Cycles since the last stray taken, saturating
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      stray_age <= AgeBits'(StrayWait);
+    end else if (stray_take) begin
+      stray_age <= '0;
+    end else if (stray_age != AgeBits'(StrayWait)) begin
+      stray_age <= stray_age + AgeBits'(1);
     end
   end
 
