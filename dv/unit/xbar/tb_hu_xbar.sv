@@ -145,6 +145,9 @@ module tb_hu_xbar
     bit gone;  // flushed, refused or delivered
     bit streamed;
     bit stray;  // its path does not own the egress flow
+    bit sent;  // left the egress whole
+    int born;  // cycle of its enqueue event
+    int done;  // cycle its last beat left the buffer stream
   } pkt_t;
 
   pkt_t pkts[int];
@@ -282,22 +285,34 @@ module tb_hu_xbar
     attached[ing][hop] = 1'b1;
   endtask
 
-  // Live change of Weight or ESE
-  task automatic change_path(input int ing, input int hop, input int weight, input bit ese);
-    path_entry_t e;
+  // Live rewrite of fields that keep the path. A rewrite of a valid path
+  // whose flow has no owner takes the flow over.
+  task automatic rewrite_path(input int ing, input int hop, input path_entry_t e);
     int egress;
-    e = ptab[ing][hop];
-    e.dw1.weight = 4'(weight);
-    e.dw1.ese = ese;
-    egress = port_of(int'(e.dw0.out_adapter));
+    int out_hop;
+    egress  = port_of(int'(e.dw0.out_adapter));
+    out_hop = int'(e.dw0.out_hopid);
     @(posedge clk);
     pe_valid[ing] <= 1'b1;
     pe_hopid[ing] <= hopid_t'(hop);
     pe_old[ing]   <= ptab[ing][hop];
     pe_new[ing]   <= e;
     ptab[ing][hop] = e;
+    if (e.dw1.valid && !is_ctl(egress) && owner_ing[egress][out_hop] < 0) begin
+      owner_ing[egress][out_hop] = ing;
+      owner_hop[egress][out_hop] = hop;
+    end
     @(posedge clk);
     pe_valid[ing] <= 1'b0;
+  endtask
+
+  // Live change of Weight or ESE
+  task automatic change_path(input int ing, input int hop, input int weight, input bit ese);
+    path_entry_t e;
+    e = ptab[ing][hop];
+    e.dw1.weight = 4'(weight);
+    e.dw1.ese = ese;
+    rewrite_path(ing, hop, e);
   endtask
 
   // Removal detaches the queue and flushes it, as the buffer does
@@ -414,7 +429,10 @@ module tb_hu_xbar
                 bad: ($urandom_range(99) < bad_pct),
                 gone: 1'b0,
                 streamed: 1'b0,
-                stray: 1'b0
+                stray: 1'b0,
+                sent: 1'b0,
+                born: cycle,
+                done: -1
             };
             pkts[uid].stray = !is_ctl(i) && !is_ctl(pkts[uid].egress) &&
                 !owns(i, qid, pkts[uid].egress, pkts[uid].out_hopid);
@@ -481,6 +499,7 @@ module tb_hu_xbar
             beat_idx[i]++;
             if (rd_eop_m[i]) begin
               pkts[stream_q[i][0]].streamed = 1'b1;
+              pkts[stream_q[i][0]].done = cycle;
               void'(stream_q[i].pop_front());
               beat_idx[i] = 0;
             end
@@ -570,6 +589,7 @@ module tb_hu_xbar
                         "egress %0d packet %0d has %0d beats", e, uid, cur_beat[e]));
                   delivered[e]++;
                   delivered_flow[e][pkts[uid].out_hopid]++;
+                  pkts[uid].sent = 1'b1;
                   lane_bytes[e] += 4 + 4 * ((pkts[uid].len + 3) / 4);
                   if (is_lane(e) && pkts[uid].out_hopid != 0) begin
                     ret_q.push_back('{due: cycle + $urandom_range(ret_max, ret_min), eg: e,

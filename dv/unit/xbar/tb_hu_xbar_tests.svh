@@ -589,7 +589,8 @@ always @(posedge clk) begin
             ));
       if (pick >= 0) rr_next_model = (pick + 1) % N;
     end else if (asking != '0) begin
-      check(!dut.g_in[RrIngress].u_ingress.q_in_ready, $sformatf(
+      // a stray due for its turn goes ahead of every egress
+      check(!dut.g_in[RrIngress].u_ingress.q_in_ready || dut.stray_take[RrIngress], $sformatf(
             "ingress %0d granted none of %b while it had room", RrIngress, asking));
     end
   end
@@ -806,6 +807,220 @@ task automatic test_stray_event();
                   discarded[1]));
 endtask
 
+// Two stray paths on an ingress that three other paths keep at line rate,
+// one fed without a pause and one in bursts. Each burst must be asked for
+// within the specified bound, counted in cycles when the ingress request
+// queue has room, the two stray queues must take turns, and the strays get
+// no more of the stream than one maximum packet per gap.
+localparam int StrayGap = 33;
+localparam int StrayQueues = 2;
+int open_cycles;
+int turn_wait[2];
+int turn_worst[2];
+
+always @(posedge clk) begin
+  if (!rst && !clear && dut.g_in[3].u_ingress.q_in_ready) open_cycles++;
+end
+
+// Takes of the other stray queue while one holds strays
+always @(posedge clk) begin
+  if (rst || clear) begin
+    turn_wait = '{0, 0};
+  end else begin
+    for (int k = 0; k < 2; k++) begin
+      int q;
+      q = (k == 0) ? 12 : 15;
+      if (!dut.stray_waiting[3][q] || (dut.stray_take[3] && dut.stray_take_queue[3] == hopid_t'(q)))
+        turn_wait[k] = 0;
+      else if (dut.stray_take[3]) turn_wait[k]++;
+      if (turn_wait[k] > turn_worst[k]) turn_worst[k] = turn_wait[k];
+    end
+  end
+end
+
+// Open cycles from the first stray enqueued in a burst to the last one taken
+int drain_open = -1;
+int drain_first_open;
+int drain_left;
+
+always @(posedge clk) begin
+  if (rst || clear) begin
+    drain_left = 0;
+  end else begin
+    if (ev_valid[3] && ev_in_hopid[3] == hopid_t'(12)) begin
+      if (drain_left == 0) drain_first_open = open_cycles;
+      drain_left++;
+    end
+    if (dut.stray_take[3] && dut.stray_take_queue[3] == hopid_t'(12) && drain_left > 0) begin
+      drain_left--;
+      if (drain_left == 0) drain_open = open_cycles - drain_first_open;
+    end
+  end
+end
+
+task automatic test_stray_load();
+  int busy_cycles;
+  int idle_cycles;
+  int flow_beats;
+  int stray_beats;
+  int worst;
+  set_path(3, 10, 1, 20, 2, 1, 1'b0, 16);
+  set_path(3, 11, 4, 40, 2, 1, 1'b0, 16);
+  set_path(3, 14, 2, 31, 2, 1, 1'b0, 16);
+  set_path(5, 13, 2, 30, 2, 1, 1'b0, 16);
+  set_path(3, 12, 2, 30, 2, 1, 1'b0, 16);
+  set_path(5, 16, 4, 41, 2, 1, 1'b0, 16);
+  set_path(3, 15, 4, 41, 2, 1, 1'b0, 16);
+  feeder(3, 10, 8, 1'b1);
+  feeder(3, 11, 8, 1'b1);
+  feeder(3, 14, 8, 1'b1);
+  feeder(5, 13, 4, 1'b0);
+  feeder(5, 16, 4, 1'b0);
+  feeder(3, 15, 3, 1'b0);
+  wait_cycles(300);
+
+  worst = 0;
+  busy_cycles = 0;
+  idle_cycles = 0;
+  flow_beats = 0;
+  stray_beats = 0;
+  for (int burst = 0; burst < 12; burst++) begin
+    int first;
+    int open_start;
+    int uids[$];
+    int k;
+    k = 4 + burst % 5;
+    first = next_uid;
+    for (int j = 0; j < k; j++) offer(3, 12, (burst % 2) ? 256 : $urandom_range(256, 1));
+    wait_cycles(1);
+    open_start = open_cycles;
+    for (int t = 0; t < StrayGap * StrayQueues * k + 200; t++) begin
+      @(posedge clk);
+      if (stream_q[3].size() != 0 && rd_valid_m[3]) begin
+        busy_cycles++;
+        if (rd_ready_s[3]) begin
+          if (pkts[stream_q[3][0]].stray) stray_beats++;
+          else flow_beats++;
+        end
+      end else begin
+        idle_cycles++;
+      end
+    end
+    // every stray of the burst was asked for within 33Qk open cycles
+    foreach (pkts[uid]) begin
+      if (uid >= first && pkts[uid].ing == 3 && pkts[uid].qid == 12) uids.push_back(uid);
+    end
+    check(uids.size() == k, $sformatf("burst %0d: %0d strays enqueued of %0d", burst,
+                                      uids.size(), k));
+    foreach (uids[j]) begin
+      check(pkts[uids[j]].stray && pkts[uids[j]].done >= 0, $sformatf(
+            "burst %0d: stray %0d still queued", burst, uids[j]));
+    end
+    check(bq[3][12].size() == 0, $sformatf("burst %0d: %0d strays left", burst, bq[3][12].size()));
+    worst = (drain_open > worst) ? drain_open : worst;
+    check(drain_open >= 0 && drain_open <= StrayGap * StrayQueues * k, $sformatf(
+          "burst %0d: %0d strays asked for in %0d open cycles, bound %0d", burst, k, drain_open,
+          StrayGap * StrayQueues * k));
+    drain_open = -1;
+  end
+  $display("stray_load: stream busy %0d of %0d cycles, %0d flow and %0d stray beats, worst burst %0d open cycles, worst turn waits %0p",
+           busy_cycles, busy_cycles + idle_cycles, flow_beats, stray_beats, worst, turn_worst);
+  for (int q = 0; q < 2; q++) begin
+    check(turn_worst[q] <= StrayQueues - 1, $sformatf(
+          "stray queue %0d waited %0d takes of the other", q, turn_worst[q]));
+  end
+  check(idle_cycles * 50 <= busy_cycles, $sformatf(
+        "ingress 3 idle in %0d cycles of %0d", idle_cycles, busy_cycles + idle_cycles));
+  // no more than one maximum packet of strays per gap
+  check(stray_beats * StrayGap <= (busy_cycles + idle_cycles + StrayGap) * MaxIntBeats, $sformatf(
+        "strays took %0d beats of %0d cycles", stray_beats, busy_cycles + idle_cycles));
+  finish_traffic(5000);
+  count_strays();
+  check(discarded[2] + discarded[4] == stray_streamed && stray_streamed == stray_sent, $sformatf(
+        "%0d strays, %0d streamed, %0d discarded", stray_sent, stray_streamed,
+        discarded[2] + discarded[4]));
+endtask
+
+// The owner of a flow goes, and a live rewrite of one field of a stray path
+// on the same Output HopID takes the flow over while earlier strays still
+// wait behind a stalled buffer. Every packet queued before the rewrite is
+// discarded and every one after it is sent, in order.
+task automatic test_takeover();
+  path_entry_t e;
+  set_path(4, 14, 2, 30, 2, 1, 1'b0, 8);
+  feeder(4, 14, 6, 1'b1);
+  for (int round = 0; round < 10; round++) begin
+    int first;
+    int queued_early;
+    int queued_late;
+    first = next_uid;
+    set_path(3, 10, 1, 20, 2, 1, 1'b0, 8);
+    set_path(4, 11, 1, 20, 2, 1, 1'b0, 8);
+    for (int k = 0; k < 4; k++) offer(3, 10, $urandom_range(256, 1));
+    wait_cycles(20);
+
+    // strays queue up behind a stalled buffer, and the owner goes
+    ready_pct[4] = 0;
+    queued_early = 3 + round % 4;
+    for (int k = 0; k < queued_early; k++) offer(4, 11, $urandom_range(256, 1));
+    wait_cycles(20);
+    remove_path(3, 10);
+    wait_cycles(round % 3);
+
+    // one field of the stray path is rewritten, then more packets follow
+    e = ptab[4][11];
+    case (round % 5)
+      0: e.dw1.weight = 4'(round + 2);
+      1: e.dw1.ise = !e.dw1.ise;
+      2: e.dw1.ese = !e.dw1.ese;
+      3: e.dw1.ce = !e.dw1.ce;
+      default: e.dw1.counter_id = 11'(round + 1);
+    endcase
+    rewrite_path(4, 11, e);
+    queued_late = 2 + round % 5;
+    for (int k = 0; k < queued_late; k++) offer(4, 11, $urandom_range(256, 1));
+    wait_cycles($urandom_range(10, 1));
+    ready_pct[4] = (round < 5) ? 100 : 50;
+    wait_cycles(400);
+    ready_pct[4] = 100;
+    check_takeover(first, queued_early, queued_late, round);
+    remove_path(4, 11);
+    wait_cycles(50);
+  end
+  finish_traffic(5000);
+  count_strays();
+  check(discarded[1] == stray_streamed && stray_streamed == stray_sent, $sformatf(
+        "%0d strays, %0d streamed, %0d discarded", stray_sent, stray_streamed, discarded[1]));
+endtask
+
+// The packets of the taken-over path: the ones before the rewrite were
+// discarded, the ones after it sent, and no packet was sent after a later
+// one was discarded.
+task automatic check_takeover(input int first, input int queued_early, input int queued_late,
+                              input int round);
+  int path[$];
+  foreach (pkts[uid]) begin
+    if (uid >= first && pkts[uid].ing == 4 && pkts[uid].qid == 11) path.push_back(uid);
+  end
+  check(path.size() == queued_early + queued_late, $sformatf(
+        "round %0d: %0d packets of %0d", round, path.size(), queued_early + queued_late));
+  foreach (path[j]) begin
+    pkt_t p;
+    p = pkts[path[j]];
+    check(p.streamed, $sformatf("round %0d: packet %0d never left its queue", round, path[j]));
+    check(p.sent == (j >= queued_early), $sformatf(
+          "round %0d: packet %0d of the path %s", round, j, p.sent ? "sent" : "discarded"));
+    foreach (path[k]) begin
+      pkt_t q;
+      q = pkts[path[k]];
+      if (k > j && p.sent && q.streamed && !q.sent) begin
+        check(q.done > p.done, $sformatf(
+              "round %0d: packet %0d sent after packet %0d was discarded", round, j, k));
+      end
+    end
+  end
+endtask
+
 task automatic run_test(input string name);
   stop_feed = 1'b0;
   case (name)
@@ -825,6 +1040,8 @@ task automatic run_test(input string name);
     "stray": test_stray();
     "stray_refuse": test_stray_refuse();
     "stray_event": test_stray_event();
+    "stray_load": test_stray_load();
+    "takeover": test_takeover();
     "random": test_random(10000);
     "latency": test_latency();
     "clear": test_flush(1'b0);
