@@ -101,6 +101,11 @@ module hu_xbar_ingress
   logic [NumXp-1:0] asking;
   logic [NumXp-1:0] blocked;
   xp_t rr_next;
+  logic any_pick;
+  xp_t pick;
+  ask_t pick_ask;
+  logic pick_blocked;
+  logic use_drain;
   logic any_win;
   logic any_ask;
   ask_t win_ask;
@@ -146,41 +151,52 @@ module hu_xbar_ingress
 
   assign stray_due = drain_valid && (stray_age == AgeBits'(StrayWait));
 
+  // The pick and its fields do not wait for room in the request queue,
+  // because they reach the buffer's dequeue port directly. Room gates only
+  // the grant itself.
   always_comb begin
-    win = '0;
-    any_win = 1'b0;
-    win_ask = '0;
-    win_stray = 1'b0;
-    drain_issue = 1'b0;
-    if (q_in_ready && stray_due) begin
-      drain_issue = 1'b1;
-    end else if (q_in_ready) begin
-      // lowest asking egress at or after the pointer, else the lowest
-      for (int e = NumXp - 1; e >= 0; e--) begin
-        if (asking[e]) begin
-          any_win = 1'b1;
-          win_ask.egress = xp_t'(e);
-        end
+    // lowest asking egress at or after the pointer, else the lowest
+    any_pick = 1'b0;
+    pick = '0;
+    for (int e = NumXp - 1; e >= 0; e--) begin
+      if (asking[e]) begin
+        any_pick = 1'b1;
+        pick = xp_t'(e);
       end
-      for (int e = NumXp - 1; e >= 0; e--) begin
-        if (asking[e] && (xp_t'(e) >= rr_next)) win_ask.egress = xp_t'(e);
-      end
-      for (int e = 0; e < NumXp; e++) begin
-        win[e] = any_win && (win_ask.egress == xp_t'(e));
-        win_ask.hop |= req_queue[e] & {$bits(hopid_t) {win[e]}};
-        win_ask.slot |= req_slot[e] & {SlotBits{win[e]}};
-        win_ask.discard |= req_discard[e] && win[e];
-        win_stray |= blocked[e] && win[e];
-      end
-      // an idle ingress drains a stray at once, since no flow could use the slot
-      drain_issue = !any_win && drain_valid && idle;
     end
-    if (drain_issue) begin
+    for (int e = NumXp - 1; e >= 0; e--) begin
+      if (asking[e] && (xp_t'(e) >= rr_next)) pick = xp_t'(e);
+    end
+
+    pick_ask = '0;
+    pick_blocked = 1'b0;
+    for (int e = 0; e < NumXp; e++) begin
+      logic hit;
+      hit = (pick == xp_t'(e));
+      pick_ask.hop |= req_queue[e] & {$bits(hopid_t) {hit}};
+      pick_ask.slot |= req_slot[e] & {SlotBits{hit}};
+      pick_ask.discard |= req_discard[e] && hit;
+      pick_blocked |= blocked[e] && hit;
+    end
+    pick_ask.egress = pick;
+    pick_ask.discard |= pick_blocked;
+    pick_ask.stray = pick_blocked;
+
+    // an idle ingress drains a stray at once, since no flow could use the slot
+    use_drain = stray_due || !any_pick;
+    any_win = q_in_ready && !stray_due && any_pick;
+    drain_issue = q_in_ready && drain_valid && (stray_due || (!any_pick && idle));
+    for (int e = 0; e < NumXp; e++) win[e] = any_win && (pick == xp_t'(e));
+    win_stray = any_win && pick_blocked;
+
+    win_ask   = pick_ask;
+    if (use_drain) begin
+      win_ask = '0;
       win_ask.hop = drain_queue;
       win_ask.egress = drain_egress;
+      win_ask.discard = 1'b1;
+      win_ask.stray = 1'b1;
     end
-    win_ask.discard |= drain_issue || win_stray;
-    win_ask.stray = drain_issue || win_stray;
     any_ask = any_win || drain_issue;
     stray_take = drain_issue || win_stray;
     stray_take_queue = win_ask.hop;
@@ -192,7 +208,7 @@ module hu_xbar_ingress
     if (rst || clear) begin
       rr_next <= '0;
     end else if (any_win) begin
-      rr_next <= (win_ask.egress == xp_t'(NumXp - 1)) ? '0 : win_ask.egress + xp_t'(1);
+      rr_next <= (pick == xp_t'(NumXp - 1)) ? '0 : pick + xp_t'(1);
     end
   end
 
