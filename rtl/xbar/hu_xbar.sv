@@ -141,13 +141,40 @@ module hu_xbar
   // queue with strays after the last one taken. It is registered, and skips
   // the cycle after a take or a removal so that it never names a queue from
   // a count that has since changed.
+  //
+  // A stray is counted a cycle after its enqueue event, because the event
+  // arrives late from the buffer and the flow match behind it is deep. A
+  // removal of its queue in the event's own cycle has flushed it already,
+  // so the registered removal cancels it.
   for (genvar i = 0; i < NumXp; i++) begin : g_stray
     logic [StrayBits-1:0] count[NumHopIds];
     xp_t egress[NumHopIds];
     logic [NumHopIds-1:0] after;
     hopid_t rotate;
+    logic new_valid;
+    hopid_t new_queue;
+    xp_t new_egress;
+    logic removed_valid;
+    hopid_t removed_queue;
 
     assign removal[i] = pv_valid[i] && path_removed(pv_old[i], pv_new[i]);
+
+    always_ff @(posedge clk) begin
+      if (rst || clear) begin
+        new_valid <= 1'b0;
+        removed_valid <= 1'b0;
+      end else begin
+        new_valid <= stray_valid[i];
+        removed_valid <= removal[i];
+      end
+    end
+
+    // qualified by the valids above
+    always_ff @(posedge clk) begin
+      new_queue <= ev_in_hopid[i];
+      new_egress <= stray_egress[i];
+      removed_queue <= pv_hopid[i];
+    end
 
     always_comb begin
       for (int unsigned h = 0; h < NumHopIds; h++) begin
@@ -170,11 +197,12 @@ module hu_xbar
         for (int unsigned h = 0; h < NumHopIds; h++) begin
           logic up;
           logic down;
-          up   = stray_valid[i] && (ev_in_hopid[i] == hopid_t'(h));
+          up = new_valid && (new_queue == hopid_t'(h)) &&
+              !(removed_valid && (removed_queue == hopid_t'(h)));
           down = stray_take[i] && (stray_take_queue[i] == hopid_t'(h));
           if (removal[i] && (pv_hopid[i] == hopid_t'(h))) count[h] <= '0;
           else count[h] <= count[h] + StrayBits'(up) - StrayBits'(down);
-          if (up) egress[h] <= stray_egress[i];
+          if (up) egress[h] <= new_egress;
         end
         if (stray_take[i]) rotate <= stray_take_queue[i] + hopid_t'(1);
 
