@@ -645,8 +645,8 @@ a removal on that ingress.
 
 This gives a bound that holds under any load of the ingress. An ingress
 that holds a stray takes one no later than the first cycle that is at least
-33 cycles after its last stray take, at least two cycles after the enqueue
-event of a stray still waiting and not just after a removal on that
+33 cycles after its last stray take, at least three cycles after the
+enqueue event of a stray still waiting and not just after a removal on that
 ingress, and in which its request queue has room. The request queue has
 room again at the latest once the packet at the head of the ingress stream
 has left. When Q queues of one ingress hold strays (Q is at most 127), each
