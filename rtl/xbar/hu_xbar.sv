@@ -151,6 +151,8 @@ module hu_xbar
     xp_t egress[NumHopIds];
     logic [NumHopIds-1:0] after;
     hopid_t rotate;
+    hopid_t next_queue;
+    xp_t next_egress;
     logic new_valid;
     hopid_t new_queue;
     xp_t new_egress;
@@ -183,6 +185,26 @@ module hu_xbar
       end
     end
 
+    // Lowest queue with strays at or after the rotation, else the lowest.
+    // Both are isolated as one-hot vectors and the fields picked by AND-OR,
+    // because a priority chain over 128 queues is too deep for the cycle.
+    always_comb begin
+      logic [NumHopIds-1:0] ahead;
+      logic [NumHopIds-1:0] first_ahead;
+      logic [NumHopIds-1:0] first_any;
+      logic [NumHopIds-1:0] onehot;
+      ahead = stray_waiting[i] & after;
+      first_ahead = ahead & (~ahead + NumHopIds'(1));
+      first_any = stray_waiting[i] & (~stray_waiting[i] + NumHopIds'(1));
+      onehot = (ahead != '0) ? first_ahead : first_any;
+      next_queue = '0;
+      next_egress = '0;
+      for (int unsigned h = 0; h < NumHopIds; h++) begin
+        next_queue |= hopid_t'(h) & {$bits(hopid_t) {onehot[h]}};
+        next_egress |= egress[h] & {XpBits{onehot[h]}};
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (rst || clear) begin
         for (int unsigned h = 0; h < NumHopIds; h++) begin
@@ -206,22 +228,9 @@ module hu_xbar
         end
         if (stray_take[i]) rotate <= stray_take_queue[i] + hopid_t'(1);
 
-        // lowest queue with strays at or after the rotation, else the lowest
         drain_valid[i]  <= (stray_waiting[i] != '0) && !stray_take[i] && !removal[i];
-        drain_queue[i]  <= '0;
-        drain_egress[i] <= '0;
-        for (int h = NumHopIds - 1; h >= 0; h--) begin
-          if (stray_waiting[i][h]) begin
-            drain_queue[i]  <= hopid_t'(h);
-            drain_egress[i] <= egress[h];
-          end
-        end
-        for (int h = NumHopIds - 1; h >= 0; h--) begin
-          if (stray_waiting[i][h] && after[h]) begin
-            drain_queue[i]  <= hopid_t'(h);
-            drain_egress[i] <= egress[h];
-          end
-        end
+        drain_queue[i]  <= next_queue;
+        drain_egress[i] <= next_egress;
       end
     end
   end
