@@ -640,8 +640,8 @@ in three cases:
 
 The queue is chosen round robin: the first queue holding strays at or after
 the queue that follows the last one taken, in HopID order and wrapping
-around. No stray is taken in the cycle after a take, or in the cycle after
-a removal on that ingress.
+around. The first two cases take no stray in the cycle after a take or
+after a removal on that ingress.
 
 This gives a bound that holds under any load of the ingress. An ingress
 that holds a stray takes one no later than the first cycle that is at least
