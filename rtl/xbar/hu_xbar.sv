@@ -28,8 +28,13 @@ module hu_xbar
   localparam int unsigned NumSlots = 4;
   localparam int unsigned SlotBits = $clog2(NumSlots);
   localparam int unsigned StrayBits = 8;
+  localparam int unsigned GroupW = 16;
+  localparam int unsigned Groups = NumHopIds / GroupW;
 
   typedef logic [XpBits-1:0] xp_t;
+  typedef logic [GroupW-1:0] slice_t;
+  typedef logic [$clog2(Groups)-1:0] group_t;
+  typedef logic [$clog2(GroupW)-1:0] ingroup_t;
 
   // Interface signals as arrays
   logic ev_valid[NumXp];
@@ -149,7 +154,6 @@ module hu_xbar
   for (genvar i = 0; i < NumXp; i++) begin : g_stray
     logic [StrayBits-1:0] count[NumHopIds];
     xp_t egress[NumHopIds];
-    logic [NumHopIds-1:0] after;
     hopid_t rotate;
     hopid_t next_queue;
     xp_t next_egress;
@@ -179,30 +183,66 @@ module hu_xbar
     end
 
     always_comb begin
-      for (int unsigned h = 0; h < NumHopIds; h++) begin
-        stray_waiting[i][h] = (count[h] != '0);
-        after[h] = (hopid_t'(h) >= rotate);
-      end
+      for (int unsigned h = 0; h < NumHopIds; h++) stray_waiting[i][h] = (count[h] != '0);
     end
 
     // Lowest queue with strays at or after the rotation, else the lowest.
-    // Both are isolated as one-hot vectors and the fields picked by AND-OR,
-    // because a priority chain over 128 queues is too deep for the cycle.
+    // Each group of 16 queues finds its first queue, and its first at or
+    // after the rotation's place in a group, beside the group choice, so
+    // only an 8-way select follows the choice. A 128-queue priority chain
+    // does not fit the cycle.
     always_comb begin
-      logic [NumHopIds-1:0] ahead;
-      logic [NumHopIds-1:0] first_ahead;
-      logic [NumHopIds-1:0] first_any;
-      logic [NumHopIds-1:0] onehot;
-      ahead = stray_waiting[i] & after;
-      first_ahead = ahead & (~ahead + NumHopIds'(1));
-      first_any = stray_waiting[i] & (~stray_waiting[i] + NumHopIds'(1));
-      onehot = (ahead != '0) ? first_ahead : first_any;
-      next_queue = '0;
-      next_egress = '0;
-      for (int unsigned h = 0; h < NumHopIds; h++) begin
-        next_queue |= hopid_t'(h) & {$bits(hopid_t) {onehot[h]}};
-        next_egress |= egress[h] & {XpBits{onehot[h]}};
+      group_t rotate_group;
+      slice_t rotate_mask;
+      logic [Groups-1:0] any_full;
+      logic [Groups-1:0] any_high;
+      ingroup_t first_full[Groups];
+      ingroup_t first_high[Groups];
+      xp_t egress_full[Groups];
+      xp_t egress_high[Groups];
+      logic use_high;
+      group_t pick_group;
+
+      rotate_group = group_t'(rotate >> $clog2(GroupW));
+      rotate_mask  = ~((slice_t'(1) << ingroup_t'(rotate)) - slice_t'(1));
+      for (int g = 0; g < Groups; g++) begin
+        slice_t full;
+        slice_t high;
+        full = stray_waiting[i][g*GroupW+:GroupW];
+        high = full & rotate_mask;
+        any_full[g] = (full != '0);
+        any_high[g] = (high != '0);
+        first_full[g] = '0;
+        first_high[g] = '0;
+        egress_full[g] = '0;
+        egress_high[g] = '0;
+        for (int j = GroupW - 1; j >= 0; j--) begin
+          if (full[j]) begin
+            first_full[g]  = ingroup_t'(j);
+            egress_full[g] = egress[g*GroupW+j];
+          end
+          if (high[j]) begin
+            first_high[g]  = ingroup_t'(j);
+            egress_high[g] = egress[g*GroupW+j];
+          end
+        end
       end
+
+      // the rotation's own group if it has strays at or after the place,
+      // else the next group with any, wrapping around
+      use_high   = any_high[rotate_group];
+      pick_group = rotate_group;
+      if (!use_high) begin
+        for (int g = Groups - 1; g >= 0; g--) begin
+          if (any_full[g]) pick_group = group_t'(g);
+        end
+        for (int g = Groups - 1; g >= 0; g--) begin
+          if (any_full[g] && (group_t'(g) > rotate_group)) pick_group = group_t'(g);
+        end
+      end
+
+      next_queue  = {pick_group, use_high ? first_high[pick_group] : first_full[pick_group]};
+      next_egress = use_high ? egress_high[pick_group] : egress_full[pick_group];
     end
 
     always_ff @(posedge clk) begin
