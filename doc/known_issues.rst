@@ -83,6 +83,15 @@ Host interface receive      -259 ps              not measured again
 The full-build figures moved by about 150 ps between runs of nearly the
 same RTL, so a single figure per unit is a guide only.
 
+The crossbar was later synthesized alone with the unit port budgets
+(inputs arriving 733 ps after the clock, outputs due by 633 ps). Before the
+stray drain changes its worst slack was -36.5 ps, at the stray counts fed
+from the buffers' enqueue events, which are now registered first. After
+them it is -25.5 ps, at the dequeue request HopID and egress sent to the
+buffers. These outputs stay combinational from the scheduler's request
+registers through the ingress grant, because registering them would add a
+cycle to the idle latency.
+
 Layout
 ======
 
@@ -172,16 +181,11 @@ Weaknesses found by review and probes
   write to that table and for each cycle that carries both a configuration
   read and a lookup, so its 128-cycle bound holds under any stream of
   configuration reads but not under a stream of writes.
-* Packets of a second path on an Output HopID that another path owns are
-  drained only while their ingress has nothing else in flight, so under
-  sustained traffic from that ingress they hold their cells until the load
-  pauses. They are counted as LinkDiscard.
-* When the owner of a crossbar flow has been removed and the connection
-  manager then rewrites only Weight, ISE, ESE, CE or Counter ID of a second
-  path on the same Output HopID, that path takes over the flow while its
-  earlier packets are still counted for discard. Some packets queued before
-  the rewrite may then be sent and the same number of later ones
-  discarded. Packet and credit counts still balance. No test covers it.
+* After a path takes over a free crossbar flow while strays of its own
+  queue still wait, its egress picks that flow again after each ask that
+  is turned into a stray discard. Other flows of the same Priority on that
+  egress then wait until those strays are gone, which takes at least one
+  decision of the egress per stray.
 * A walker free and a no-path drop in one cycle leave the second NoPath
   count in a backlog, given in the next cycle with neither. Poisoned
   counter-set events also wait per set while new packets are counted.
