@@ -157,6 +157,11 @@ The target still fails, for these reasons:
   buffer's cover module, whose bind still names signals that the split of
   the buffer moved (``head_sop``, ``stall``, ``dq_path_valid``,
   ``dq_count_nz``), so its arrival and request points read as not hit.
+* ``dev.shared_output`` and ``dev.shared_output_owner`` were not run under
+  Verilator after the stray drain and takeover changes, because the device
+  testbench's Verilator build had not finished after 80 minutes on a loaded
+  machine. Both pass in the simulator, and every crossbar unit test passes
+  under both.
 * The run does not fit CI's time, so it is not part of ``make ci``. The
   Verilator build of the device testbench alone compiled for over 45
   minutes.
