@@ -135,6 +135,15 @@ the same way after its walk change, has a worst slack of +228.6 ps for a
 lane adapter and +292.9 ps for a protocol adapter, and meets the layout
 estimate as well.
 
+The crossbar was later synthesized alone with the unit port budgets
+(inputs arriving 733 ps after the clock, outputs due by 633 ps). Before the
+stray drain changes its worst slack was -36.5 ps, at the stray counts fed
+from the buffers' enqueue events, which are now registered first. After
+them it is -25.5 ps, at the dequeue request HopID and egress sent to the
+buffers. These outputs stay combinational from the scheduler's request
+registers through the ingress grant, because registering them would add a
+cycle to the idle latency.
+
 Layout
 ======
 
@@ -200,6 +209,11 @@ The target still fails, for these reasons:
   buffer's cover module, whose bind still names signals that the split of
   the buffer moved (``head_sop``, ``stall``, ``dq_path_valid``,
   ``dq_count_nz``), so its arrival and request points read as not hit.
+* ``dev.shared_output`` and ``dev.shared_output_owner`` were not run under
+  Verilator after the stray drain and takeover changes, because the device
+  testbench's Verilator build had not finished after 80 minutes on a loaded
+  machine. Both pass in the simulator, and every crossbar unit test passes
+  under both.
 * The run does not fit CI's time, so it is not part of ``make ci``. The
   Verilator build of the device testbench alone compiled for over 45
   minutes.
@@ -224,16 +238,11 @@ Weaknesses found by review and probes
   crossbar, and the credit recheck cancels it at the cost of one decision
   slot. Removing it needs a one-credit-left signal per HopID from the lane
   egress.
-* Packets of a second path on an Output HopID that another path owns are
-  drained only while their ingress has nothing else in flight, so under
-  sustained traffic from that ingress they hold their cells until the load
-  pauses. They are counted as LinkDiscard.
-* When the owner of a crossbar flow has been removed and the connection
-  manager then rewrites only Weight, ISE, ESE, CE or Counter ID of a second
-  path on the same Output HopID, that path takes over the flow while its
-  earlier packets are still counted for discard. Some packets queued before
-  the rewrite may then be sent and the same number of later ones
-  discarded. Packet and credit counts still balance. No test covers it.
+* After a path takes over a free crossbar flow while strays of its own
+  queue still wait, its egress picks that flow again after each ask that
+  is turned into a stray discard. Other flows of the same Priority on that
+  egress then wait until those strays are gone, which takes at least one
+  decision of the egress per stray.
 * The packet buffer pauses its walker while 255 NoPath counts wait, and
   holds a counted poisoned discard while 255 events of its counter set
   wait, so no count is lost. No test fills either backlog, so these pauses
