@@ -28,7 +28,12 @@ foreach line [split [read $handle] "\n"] {
   if {$line ne "" && ![string match "#*" $line]} { lappend files $line }
 }
 close $handle
-read_rtl -top $top {*}$files
+# SYNTH_PARAMETERS="NAME=VALUE ..." sets top parameters, for a unit taken alone
+set params {}
+if {[info exists ::env(SYNTH_PARAMETERS)]} {
+  foreach param $::env(SYNTH_PARAMETERS) { lappend params -parameter $param }
+}
+read_rtl -top $top {*}$params {*}$files
 if {[llength $units] > 0} {
   set_keep_hierarchy -ports {*}$units
 }
