@@ -9,7 +9,7 @@ TOP_device := hu_device_router
 OUT := build/flow
 JOBS ?= $(shell nproc)
 
-.PHONY: ci lint test elab mutants model synth timing pnr eqcheck gate tool-versions format clean
+.PHONY: ci lint test elab mutants model synth synth-unit timing pnr eqcheck gate tool-versions format clean
 
 ci: lint test elab mutants formal
 
@@ -55,6 +55,12 @@ $(OUT)/synth/host/$(TOP_host).v: $(RTL_SOURCES)
 
 $(OUT)/synth/device/$(TOP_device).v: $(RTL_SOURCES)
 	$(SYNTH_RUN) rtl/device.f $(TOP_device) syn/constraints.sdc $(OUT)/synth/device $(UNITS_device)
+
+# One unit alone under the unit budgets of syn/unit.sdc, for example
+# make synth-unit UNIT=hu_xbar_sched PARAMS="Xp=1"
+BUILD ?= host
+synth-unit:
+	SYNTH_PARAMETERS="$(PARAMS)" $(SYNTH_RUN) rtl/$(BUILD).f $(UNIT) syn/unit.sdc $(OUT)/unit/$(BUILD)/$(UNIT)
 
 # Layout of both builds, then the proof of each routed netlist
 pnr: $(NETLIST_host) $(NETLIST_device)

@@ -1,0 +1,25 @@
+# Budgets of one unit synthesized or laid out alone. Every input arrives
+# 733 ps after the edge, and every output must be out by 633 ps, which
+# leaves 100 ps for the wire to the next unit.
+set clock_period 2222
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 15 [get_clocks clk]
+
+set in_arrival 733
+set out_required 633
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max $in_arrival -clock clk $data_inputs
+set_input_delay -min 10 -clock clk $data_inputs
+set_output_delay -max [expr {$clock_period - $out_required}] -clock clk [all_outputs]
+set_output_delay -min 10 -clock clk [all_outputs]
+
+# The lane streams are the router's own ports and keep the router's budget,
+# a third of the cycle outside
+set lane_outputs [get_ports -quiet lane.*]
+if {[llength $lane_outputs] > 0} {
+  set_output_delay -max [expr {$clock_period * 0.33}] -clock clk $lane_outputs
+}
+
+# The reset is not buffered until placement
+set_false_path -from [get_ports rst]
