@@ -29,7 +29,7 @@ module hu_lane_tx_chk
     input logic lane_poison,
     input logic [$clog2(BufBeats+1)-1:0] count,
     input logic handover_valid,
-    input logic handover_pending,
+    input logic [NumHopIds-1:0] handover_applied,
     input logic out_valid,
     input logic complete,
     input logic synced,
@@ -45,6 +45,7 @@ module hu_lane_tx_chk
     input logic debit_valid,
     input hopid_t debit_hopid,
     input logic [NumHopIds-1:0] ded_ok,
+    input logic [NumHopIds-1:0] ded_last,
     input logic refund_valid,
     input hopid_t refund_hopid,
     input logic self_refund_valid,
@@ -58,6 +59,9 @@ module hu_lane_tx_chk
   logic lane_in_pkt;
   logic counters_zero;
   logic [NumHopIds-1:0] ded_ok_q;
+  logic [NumHopIds-1:0] ded_ok_decided;
+  logic [NumHopIds-1:0] pending_nz;
+  logic [NumHopIds-1:0] last_wrong;
   logic shared_debit;
   logic returned;
   int shared_now;
@@ -93,7 +97,23 @@ module hu_lane_tx_chk
   assign shared_now = int'(shared_free) + int'(shared_change[0]) + int'(shared_change[1])
       + int'(shared_change[2]);
 
-  always_ff @(posedge clk) ded_ok_q <= ded_ok;
+  // The debit, refund and record inputs are the ones applied to the counters
+  // this cycle. A debit applied now was decided two cycles earlier.
+  always_ff @(posedge clk) begin
+    ded_ok_q <= ded_ok;
+    ded_ok_decided <= ded_ok_q;
+  end
+
+  // ded_last marks exactly one credit left once the debit in flight is
+  // counted, as the crossbar reads it
+  always_comb begin
+    for (int h = 0; h < NumHopIds; h++) begin
+      pending_nz[h] = (pending[h] != '0);
+      last_wrong[h] = ded_last[h] && (!ded_ok[h] || (int'(credit[h]) - int'(
+          debit_valid && (debit_hopid == hopid_t'(h))
+      ) != 1));
+    end
+  end
 
   assign shared_debit = debit_valid && (debit_hopid != '0) && (credit[debit_hopid] <= 0);
   assign returned = (rec_valid && (rec.op inside {CrecAdd, CrecSet}) && (rec.hopid == debit_hopid))
@@ -112,10 +132,19 @@ module hu_lane_tx_chk
   a_egr_len :
   assert property (@(posedge clk) disable iff (rst || clear)
       egr_valid && egr_sop |-> egr_len >= 1 && egr_len <= MaxPayloadBytes);
+  // the crossbar sees the link state through a flop
   a_hold_up :
-  assert property (@(posedge clk) disable iff (rst) hold |-> link_up);
+  assert property (@(posedge clk) disable iff (rst) $past(
+      !rst
+  ) |-> hold == $past(
+      link_up && link_recovery
+  ));
   a_discard_down :
-  assert property (@(posedge clk) disable iff (rst) discard == !link_up);
+  assert property (@(posedge clk) disable iff (rst) $past(
+      !rst
+  ) |-> discard == $past(
+      !link_up
+  ));
 
   // lane side
   // a clear completes packets and keeps a waiting beat, so it lifts neither rule
@@ -148,7 +177,9 @@ module hu_lane_tx_chk
   // credits
   a_pending_handover :
   assert property (@(posedge clk) disable iff (rst || clear || !link_up)
-      handover_valid |-> handover_pending);
+      (handover_applied & ~pending_nz) == '0);
+  a_ded_last :
+  assert property (@(posedge clk) disable iff (rst) last_wrong == '0);
 
   a_synced_all_hops :
   assert property (@(posedge clk) disable iff (rst) synced |-> all_hops_synced);
@@ -162,17 +193,16 @@ module hu_lane_tx_chk
   // Packets outstanding on a HopID stay within its allocation plus the
   // shared credits it holds. A debit past the allocation must find a shared
   // credit free, with every applied SET counted, unless the crossbar decided
-  // on dedicated credit a cycle earlier or a grant of the HopID meets the
-  // debit in its cycle.
+  // on dedicated credit or a grant of the HopID meets the debit in its cycle.
   a_outstanding_within_credit :
   assert property (@(posedge clk) disable iff (rst || !link_up)
-      shared_debit && !returned && !ded_ok_q[debit_hopid] |-> synced && shared_now > 0);
+      shared_debit && !returned && !ded_ok_decided[debit_hopid] |-> synced && shared_now > 0);
 
   // A flow with ESE clear is decided on ded_ok alone, so a debit that
   // follows a dedicated offer must never be booked as shared.
   a_dedicated_debit :
   assert property (@(posedge clk) disable iff (rst || !link_up || clear)
-      debit_valid && (debit_hopid != '0) && ded_ok_q[debit_hopid] |-> !shared_debit);
+      debit_valid && (debit_hopid != '0) && ded_ok_decided[debit_hopid] |-> !shared_debit);
 
   // status
   a_empty :
@@ -184,7 +214,7 @@ module hu_lane_tx_chk
   a_credits_clear :
   assert property (@(posedge clk) disable iff (rst) credits_clear |-> counters_zero);
   a_credits_clear_down :
-  assert property (@(posedge clk) disable iff (rst) !link_up |=> credits_clear);
+  assert property (@(posedge clk) disable iff (rst) !link_up |-> ##2 credits_clear);
   a_credits_clear_loss :
   assert property (@(posedge clk) disable iff (rst) clear |=> credits_clear && !synced);
   a_status_reset :

@@ -301,6 +301,7 @@ module hu_ctl
   };
 
   assign egr.ded_ok = '1;
+  assign egr.ded_last = '0;
   assign egr.shared_ok = 1'b1;
   assign egr.hold = 1'b0;
   assign egr.discard = 1'b0;

@@ -342,6 +342,7 @@ module hu_hia_rx
   );
 
   assign egr.ded_ok = '1;
+  assign egr.ded_last = '0;
   assign egr.shared_ok = 1'b1;
   assign egr.hold = 1'b0;
   assign egr.discard = 1'b0;

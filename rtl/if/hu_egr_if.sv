@@ -13,6 +13,7 @@ interface hu_egr_if;
   logic                      room_ret;
 
   logic      [NumHopIds-1:0] ded_ok;
+  logic      [NumHopIds-1:0] ded_last;
   logic                      shared_ok;
   logic                      hold;
   logic                      discard;
@@ -31,6 +32,7 @@ interface hu_egr_if;
       output poison,
       input room_ret,
       input ded_ok,
+      input ded_last,
       input shared_ok,
       input hold,
       input discard,
@@ -48,6 +50,7 @@ interface hu_egr_if;
       input poison,
       output room_ret,
       output ded_ok,
+      output ded_last,
       output shared_ok,
       output hold,
       output discard,

@@ -82,6 +82,7 @@ module hu_lane_tx
   logic slot_eop[BufBeats];
   logic slot_poison[BufBeats];
   logic wr_en;
+  logic room_back;
   beat_t egr_data_q;
   epoch_t epoch;
 
@@ -176,6 +177,10 @@ module hu_lane_tx
   logic self_refund_valid;
   logic synced;
   logic [NumHopIds-1:0] ded_credit;
+  logic [NumHopIds-1:0] ded_credit_last;
+  logic control_ok;
+  logic link_hold;
+  logic link_down;
 
   // counters
   logic [2:0] discard_owed;
@@ -266,7 +271,14 @@ module hu_lane_tx
     end
   end
 
-  assign egr.room_ret = pop && !clear;
+  // Room goes back a cycle after the beat leaves the buffer, so the
+  // crossbar reads it from a flop.
+  always_ff @(posedge clk) begin
+    if (rst) room_back <= 1'b0;
+    else room_back <= pop && !clear;
+  end
+
+  assign egr.room_ret = room_back;
 
   // ---------------------------------------------------------------------
   // Sequencer
@@ -590,22 +602,39 @@ module hu_lane_tx
       .handover_valid   (handover_valid),
       .handover_hopid   (handover_hopid),
       .ded_ok           (ded_credit),
+      .ded_last         (ded_credit_last),
       .shared_ok        (egr.shared_ok),
       .synced           (synced),
       .credits_clear    (credits_clear)
   );
 
+  // Flow-controlled flows wait for the resync through ded_ok and
+  // shared_ok, which stay low until SYNC_DONE, so HopID 0 is held only in
+  // Recovery. The link state reaches the crossbar through flops, a cycle
+  // late, and a packet decided in that cycle is handled like one decided
+  // just before the change.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      control_ok <= 1'b0;
+      link_hold  <= 1'b0;
+      link_down  <= 1'b1;
+    end else begin
+      control_ok <= link.up && !link.recovery;
+      link_hold  <= link.up && link.recovery;
+      link_down  <= !link.up;
+    end
+  end
+
+  assign egr.hold = link_hold;
+  assign egr.discard = link_down;
+
   // HopID 0 needs no credit and waits only for Recovery to end
   always_comb begin
     egr.ded_ok = ded_credit;
-    egr.ded_ok[0] = link.up && !link.recovery;
+    egr.ded_ok[0] = control_ok;
   end
 
-  // Flow-controlled flows wait for the resync through ded_ok and
-  // shared_ok, which stay low until SYNC_DONE, so HopID 0 is held only in
-  // Recovery.
-  assign egr.hold = link.up && link.recovery;
-  assign egr.discard = !link.up;
+  assign egr.ded_last = ded_credit_last;
 
   // ---------------------------------------------------------------------
   // Counters

@@ -1,8 +1,10 @@
 // Credit counters of one lane egress. Each output HopID keeps a signed
 // credit (allocation less outstanding) and a pending count, and one shared
-// free count covers the partner's pool. Every entry computes its own next
-// value from all of the cycle's events, and the shared count follows one
-// cycle later from the change in each touched entry's overdraft.
+// free count covers the partner's pool. Every event is registered first with
+// its HopID decoded to a one-hot, and applied to the entries in the next
+// cycle, so the late crossbar and link inputs meet only a decoder. Until a
+// registered debit has been applied, ded_ok, ded_last and shared_ok count it
+// against the entry, so the crossbar sees it from the cycle after it.
 module hu_lane_tx_credit
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -26,6 +28,7 @@ module hu_lane_tx_credit
     input hopid_t handover_hopid,
 
     output logic [NumHopIds-1:0] ded_ok,
+    output logic [NumHopIds-1:0] ded_last,
     output logic                 shared_ok,
     output logic                 synced,
     output logic                 credits_clear
@@ -36,11 +39,14 @@ module hu_lane_tx_credit
   localparam int unsigned PendBits = 8;
   localparam int unsigned SharedBits = 10;
   localparam int unsigned NumEvents = 3;
+  localparam int unsigned GroupSize = 16;
+  localparam int unsigned Groups = NumHopIds / GroupSize;
 
   typedef logic signed [CreditBits-1:0] credit_t;
   typedef logic signed [DeltaBits-1:0] delta_t;
   typedef logic [PendBits-1:0] pend_t;
   typedef logic signed [SharedBits-1:0] shared_t;
+  typedef logic [NumHopIds-1:0] hops_t;
 
   typedef enum logic [1:0] {
     SyncNone,
@@ -53,9 +59,105 @@ module hu_lane_tx_credit
   localparam int unsigned EvRefund = 1;
   localparam int unsigned EvSelf = 2;
 
+  // HopID 0 carries no credit, so no decode reaches its entry
+  function automatic hops_t decode(input logic valid, input hopid_t hopid);
+    hops_t hit;
+    hit = valid ? (NumHopIds'(1) << hopid) : '0;
+    hit[0] = 1'b0;
+    return hit;
+  endfunction
+
+  function automatic delta_t overdraft(input credit_t value);
+    return (value < 0) ? -delta_t'(value) : '0;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Event registers
+
+  logic accept;
+
+  logic rec_early_valid;
+  crec_t rec_early;
+  hops_t rec_early_hit;
   logic crec_q_valid;
   crec_t crec_q;
-  logic [NumHopIds-1:0] crec_hit_q;
+  hops_t crec_hit_q;
+
+  logic debit_q;
+  hopid_t debit_hopid_q;
+  hops_t debit_hit_q;
+  logic debit_shared;
+  hops_t pos_next;
+  logic refund_q;
+  hopid_t refund_hopid_q;
+  hops_t refund_hit_q;
+  logic self_q;
+  hopid_t self_hopid_q;
+  hops_t self_hit_q;
+  logic handover_q;
+  hops_t handover_hit_q;
+
+  // Events of a clear cycle or of a down link are dropped here. Events
+  // already registered are dropped by the counter reset, which reads the
+  // link a cycle late for the same reason.
+  assign accept = link_up && !clear;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rec_early_valid <= 1'b0;
+      rec_early <= '0;
+      rec_early_hit <= '0;
+      crec_q_valid <= 1'b0;
+      crec_q <= '0;
+      crec_hit_q <= '0;
+      debit_q <= 1'b0;
+      debit_hopid_q <= '0;
+      debit_hit_q <= '0;
+      debit_shared <= 1'b0;
+      refund_q <= 1'b0;
+      refund_hopid_q <= '0;
+      refund_hit_q <= '0;
+      self_q <= 1'b0;
+      self_hopid_q <= '0;
+      self_hit_q <= '0;
+      handover_q <= 1'b0;
+      handover_hit_q <= '0;
+    end else begin
+      rec_early_valid <= crec_valid && accept;
+      rec_early <= crec;
+      rec_early_hit <= decode(1'b1, crec.hopid);
+      crec_q_valid <= rec_early_valid && accept;
+      crec_q <= rec_early;
+      crec_hit_q <= rec_early_hit;
+
+      debit_q <= debit_valid && accept;
+      debit_hopid_q <= debit_hopid;
+      debit_hit_q <= decode(debit_valid && accept, debit_hopid);
+      debit_shared <= debit_valid && accept && (debit_hopid != '0) && !pos_next[debit_hopid];
+      refund_q <= refund_valid && accept;
+      refund_hopid_q <= refund_hopid;
+      refund_hit_q <= decode(refund_valid && accept, refund_hopid);
+      self_q <= self_refund_valid && accept;
+      self_hopid_q <= self_refund_hopid;
+      self_hit_q <= decode(self_refund_valid && accept, self_refund_hopid);
+      handover_q <= handover_valid && accept;
+      handover_hit_q <= decode(handover_valid && accept, handover_hopid);
+    end
+  end
+
+  // Each group of entries resets from its own copy of the link state, which
+  // keeps the link unit's flop off the counters' reset tree.
+  logic link_up_q[Groups];
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < Groups; g++) begin
+      if (rst) link_up_q[g] <= 1'b0;
+      else link_up_q[g] <= link_up;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Entry update
 
   credit_t credit[NumHopIds];
   credit_t credit_next[NumHopIds];
@@ -72,41 +174,23 @@ module hu_lane_tx_credit
   shared_t shared_free;
 
   logic rec_add;
-  logic [NumHopIds-1:0] ded_credit;
-  logic debit_shared;
   logic rec_set;
   logic rec_shared_set;
   logic rec_sync;
   logic rec_sync_done;
+  logic early_set;
+  logic early_shared_set;
   sync_e sync_state;
-  logic [NumHopIds-1:0] hop_synced;
+  hops_t hop_synced;
   logic all_synced;
-  logic [NumHopIds-1:0] entry_zero;
+  hops_t credit_pos;
+  hops_t credit_two;
+  hops_t credit_one;
+  hops_t set_hold;
+  hops_t entry_zero;
   logic at_zero;
   logic any_event;
   logic set_shrink;
-
-  function automatic delta_t overdraft(input credit_t value);
-    return (value < 0) ? -delta_t'(value) : '0;
-  endfunction
-
-  // input register
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      crec_q_valid <= 1'b0;
-      crec_q <= '0;
-    end else begin
-      crec_q_valid <= crec_valid;
-      crec_q <= crec;
-    end
-  end
-
-  // The record's HopID is decoded ahead of its register, so each entry
-  // reads one flop instead of a compare on a bus with 128 loads.
-  always_ff @(posedge clk) begin
-    if (rst) crec_hit_q <= '0;
-    else crec_hit_q <= NumHopIds'(1) << crec.hopid;
-  end
 
   // Records that do not fit the sync state are ignored. A sequence cut by
   // Recovery can still deliver its tail, and a late SYNC or SYNC_DONE must
@@ -119,23 +203,24 @@ module hu_lane_tx_credit
   assign rec_sync = crec_q_valid && (crec_q.op == CrecSync) && (sync_state == SyncBusy);
   assign rec_sync_done = crec_q_valid && (crec_q.op == CrecSyncDone) && (sync_state == SyncBusy)
       && all_synced;
+  assign early_set = rec_early_valid && (rec_early.op == CrecSet);
+  assign early_shared_set = rec_early_valid && (rec_early.op == CrecSharedSet);
 
-  // The cycle's events, as every entry sees them
   typedef struct packed {
-    logic       debit_valid;
-    hopid_t     debit_hopid;
-    logic       refund_valid;
-    hopid_t     refund_hopid;
-    logic       self_valid;
-    hopid_t     self_hopid;
-    logic       handover_valid;
-    hopid_t     handover_hopid;
     logic       rec_add;
     logic       rec_set;
     logic       rec_sync;
     logic [7:0] rec_count;
     logic [7:0] rec_held;
   } events_t;
+
+  typedef struct packed {
+    logic crec;
+    logic debit;
+    logic refund;
+    logic self_refund;
+    logic handover;
+  } hits_t;
 
   typedef struct packed {
     credit_t    credit;
@@ -150,135 +235,133 @@ module hu_lane_tx_credit
     logic [7:0] alloc;
   } update_t;
 
-  function automatic update_t entry_update(input hopid_t h, input logic hit_crec,
-                                           input entry_t entry, input events_t events);
+  function automatic update_t entry_update(input hits_t hit, input entry_t entry,
+                                           input events_t events);
     update_t update;
     logic hit_crec_synced;
-    logic hit_debit;
     logic hit_refund;
     logic hit_self;
-    logic hit_handover;
     logic hit_sync;
     credit_t base;
     credit_t late;
 
-    hit_crec_synced = hit_crec && entry.synced;
-    hit_sync = events.rec_sync && hit_crec && !entry.synced;
-    hit_debit = events.debit_valid && (events.debit_hopid == h);
+    hit_crec_synced = hit.crec && entry.synced;
+    hit_sync = events.rec_sync && hit.crec && !entry.synced;
     // A refund with nothing pending belongs to a debit that a link drop
     // has already written off, so it is ignored. The crossbar settles
     // every request within a few dozen cycles, long before the resync
     // lets a new debit of the HopID through, so a refund that meets a
     // debit in its cycle is always a live one.
-    hit_refund = events.refund_valid && (events.refund_hopid == h)
-        && ((entry.pending != '0) || hit_debit);
-    hit_self = events.self_valid && (events.self_hopid == h) && entry.synced;
-    hit_handover = events.handover_valid && (events.handover_hopid == h);
+    hit_refund = hit.refund && ((entry.pending != '0) || hit.debit);
+    hit_self = hit.self_refund && entry.synced;
 
-    update.pending = entry.pending + pend_t'(hit_debit) - pend_t'(hit_refund)
-        - pend_t'(hit_handover);
+    update.pending = entry.pending + pend_t'(hit.debit) - pend_t'(hit_refund)
+        - pend_t'(hit.handover);
 
-    // The record's share comes from registers and is summed first, and the
-    // late debit, refund and handover hits add at most two either way at
-    // the end. A SYNC recomputes the credit from pending, so a refund of a
-    // HopID that is not synced only lowers pending.
+    // A SYNC recomputes the credit from pending, so a refund of a HopID that
+    // is not synced only lowers pending.
     if (hit_sync) begin
       base = credit_t'(events.rec_count) - credit_t'(events.rec_held) - credit_t'(entry.pending);
-      late = credit_t'(hit_refund) + credit_t'(hit_handover) - credit_t'(hit_debit);
+      late = credit_t'(hit_refund) + credit_t'(hit.handover) - credit_t'(hit.debit);
     end else begin
       base = entry.credit;
       if (events.rec_add && hit_crec_synced) base = entry.credit + credit_t'(events.rec_count);
       if (events.rec_set && hit_crec_synced)
         base = entry.credit + credit_t'(events.rec_count) - credit_t'(entry.alloc);
-      late = credit_t'(hit_refund && entry.synced) + credit_t'(hit_self) - credit_t'(hit_debit);
+      late = credit_t'(hit_refund && entry.synced) + credit_t'(hit_self) - credit_t'(hit.debit);
     end
     update.credit = base + late;
 
     update.alloc  = entry.alloc;
     if ((events.rec_set && hit_crec_synced) || hit_sync) update.alloc = events.rec_count;
-
-    // HopID 0 needs no credit
-    if (h == 0) begin
-      update.credit  = '0;
-      update.pending = '0;
-      update.alloc   = '0;
-    end
     return update;
   endfunction
 
   events_t events;
   entry_t entry_of[NumHopIds];
-  entry_t record_entry;
+  entry_t picked[NumEvents];
+  hits_t picked_hits[NumEvents];
+  events_t events_q;
+  entry_t picked_q[NumEvents];
+  hits_t picked_hits_q[NumEvents];
+  logic picked_first_q[NumEvents];
+  logic picked_set_q;
 
-  always_comb begin
-    events = '{
-        debit_valid: debit_valid,
-        debit_hopid: debit_hopid,
-        refund_valid: refund_valid,
-        refund_hopid: refund_hopid,
-        self_valid: self_refund_valid,
-        self_hopid: self_refund_hopid,
-        handover_valid: handover_valid,
-        handover_hopid: handover_hopid,
-        rec_add: rec_add,
-        rec_set: rec_set,
-        rec_sync: rec_sync,
-        rec_count: crec_q.count,
-        rec_held: crec_q.held
-    };
-  end
+  assign events = '{
+          rec_add: rec_add,
+          rec_set: rec_set,
+          rec_sync: rec_sync,
+          rec_count: crec_q.count,
+          rec_held: crec_q.held
+      };
 
-  // per-entry update
   always_comb begin
     for (int h = 0; h < NumHopIds; h++) begin
       update_t update;
+      hits_t   hit;
       entry_of[h] = '{
           credit: credit[h],
           pending: pending[h],
           alloc: alloc[h],
           synced: hop_synced[h]
       };
-      update = entry_update(hopid_t'(h), crec_hit_q[h], entry_of[h], events);
+      hit = '{
+          crec: crec_hit_q[h],
+          debit: debit_hit_q[h],
+          refund: refund_hit_q[h],
+          self_refund: self_hit_q[h],
+          handover: handover_hit_q[h]
+      };
+      update = entry_update(hit, entry_of[h], events);
       credit_next[h] = update.credit;
       pending_next[h] = update.pending;
       alloc_next[h] = update.alloc;
     end
   end
 
+  // ---------------------------------------------------------------------
+  // Shared count
+
   // Two events of one cycle may name the same HopID. Only the first of them
   // carries that entry's change into the shared count.
   assign ev_valid[EvCrec]   = rec_add || rec_set || rec_sync;
   assign ev_hopid[EvCrec]   = crec_q.hopid;
-  assign ev_valid[EvRefund] = refund_valid;
-  assign ev_hopid[EvRefund] = refund_hopid;
-  assign ev_valid[EvSelf]   = self_refund_valid;
-  assign ev_hopid[EvSelf]   = self_refund_hopid;
+  assign ev_valid[EvRefund] = refund_q;
+  assign ev_hopid[EvRefund] = refund_hopid_q;
+  assign ev_valid[EvSelf]   = self_q;
+  assign ev_hopid[EvSelf]   = self_hopid_q;
 
-  // Each event picks its entry from the registers and repeats that entry's
-  // update, so the late debit and refund inputs meet only one entry's
-  // arithmetic and no 128-way select. The debit's own share is taken on the
-  // fast path below.
-  // The record's entry is picked by AND-OR on its registered one-hot, which
-  // keeps the fan-out of crec_q.hopid small.
+  // Each event picks its entry by AND-OR on its registered one-hot, and the
+  // next cycle repeats that entry's update from a register. The debit's own
+  // share is taken by debit_shared below, so it is left out of the change.
   always_comb begin
-    record_entry = '0;
+    for (int k = 0; k < NumEvents; k++) picked[k] = '0;
     for (int h = 0; h < NumHopIds; h++) begin
-      if (crec_hit_q[h]) record_entry = record_entry | entry_of[h];
+      if (crec_hit_q[h]) picked[EvCrec] = picked[EvCrec] | entry_of[h];
+      if (refund_hit_q[h]) picked[EvRefund] = picked[EvRefund] | entry_of[h];
+      if (self_hit_q[h]) picked[EvSelf] = picked[EvSelf] | entry_of[h];
+    end
+
+    for (int k = 0; k < NumEvents; k++) begin
+      picked_hits[k] = '{
+          crec: (k == EvCrec) || (ev_hopid[k] == crec_q.hopid),
+          debit: debit_q && (debit_hopid_q == ev_hopid[k]),
+          refund: refund_q && (refund_hopid_q == ev_hopid[k]),
+          self_refund: self_q && (self_hopid_q == ev_hopid[k]),
+          handover: 1'b0
+      };
     end
   end
 
   always_comb begin
     for (int k = 0; k < NumEvents; k++) begin
-      entry_t picked;
       // only the credit of the picked entry feeds the shared count
       /* verilator lint_off UNUSEDSIGNAL */
       update_t update;
       /* verilator lint_on UNUSEDSIGNAL */
-      logic debited;
-      picked   = (k == EvCrec) ? record_entry : entry_of[ev_hopid[k]];
-      update   = entry_update(ev_hopid[k], ev_hopid[k] == crec_q.hopid, picked, events);
-      debited  = debit_valid && (debit_hopid == ev_hopid[k]);
-      delta[k] = overdraft(picked.credit - credit_t'(debited)) - overdraft(update.credit);
+      update = entry_update(picked_hits_q[k], picked_q[k], events_q);
+      delta[k] = overdraft(picked_q[k].credit - credit_t'(picked_hits_q[k].debit))
+          - overdraft(update.credit);
     end
   end
 
@@ -291,25 +374,46 @@ module hu_lane_tx_credit
     end
   end
 
+  // credit thresholds of each entry, from its register
+  always_comb begin
+    for (int h = 0; h < NumHopIds; h++) begin
+      credit_pos[h] = (credit[h] > 0);
+      credit_one[h] = (credit[h] == credit_t'(1));
+      credit_two[h] = (credit[h] == credit_t'(2));
+    end
+  end
+
+  // A registered debit is shared when its entry has no credit as it is
+  // applied. That is decided as the debit is registered, from the value the
+  // entry takes at the same edge, so shared_ok reads one flop.
+  always_comb begin
+    for (int h = 0; h < NumHopIds; h++) begin
+      pos_next[h] = (h != 0) && link_up_q[h/GroupSize] && !rec_shared_set && (credit_next[h] > 0);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // State
+
   // Upstream loss returns the counters to their link-down values, as the
   // packets it removes from the buffer would otherwise stay pending.
   always_ff @(posedge clk) begin
-    if (rst || !link_up || clear) begin
-      for (int h = 0; h < NumHopIds; h++) begin
+    for (int h = 0; h < NumHopIds; h++) begin
+      if (rst || !link_up_q[h/GroupSize] || clear) begin
         credit[h]  <= '0;
         pending[h] <= '0;
         alloc[h]   <= '0;
-      end
-    end else if (rec_shared_set) begin
-      // A resync rewrites every entry, so drop the old credits now and let
-      // each SYNC start from zero; pending packets are still owed.
-      for (int h = 0; h < NumHopIds; h++) begin
+      end else if (h == 0) begin
+        credit[h]  <= '0;
+        pending[h] <= '0;
+        alloc[h]   <= '0;
+      end else if (rec_shared_set) begin
+        // A resync rewrites every entry, so drop the old credits now and let
+        // each SYNC start from zero; pending packets are still owed.
         credit[h]  <= '0;
         pending[h] <= pending_next[h];
         alloc[h]   <= '0;
-      end
-    end else begin
-      for (int h = 0; h < NumHopIds; h++) begin
+      end else begin
         credit[h]  <= credit_next[h];
         pending[h] <= pending_next[h];
         alloc[h]   <= alloc_next[h];
@@ -317,30 +421,37 @@ module hu_lane_tx_credit
     end
   end
 
-  // shared count
   always_ff @(posedge clk) begin
-    if (rst || !link_up || clear) begin
-      for (int k = 0; k < NumEvents; k++) ev_delta_q[k] <= '0;
+    if (rst || !link_up_q[0] || clear) begin
+      events_q <= '0;
+      picked_set_q <= 1'b0;
+      for (int k = 0; k < NumEvents; k++) begin
+        picked_q[k] <= '0;
+        picked_hits_q[k] <= '0;
+        picked_first_q[k] <= 1'b0;
+        ev_delta_q[k] <= '0;
+      end
       shared_free <= '0;
     end else begin
+      events_q <= events;
+      picked_set_q <= rec_set;
       for (int k = 0; k < NumEvents; k++) begin
-        ev_delta_q[k] <= (ev_first[k] && !rec_shared_set) ? delta[k] : '0;
+        picked_q[k] <= picked[k];
+        picked_hits_q[k] <= picked_hits[k];
+        picked_first_q[k] <= ev_first[k] && !rec_shared_set;
+        ev_delta_q[k] <= picked_first_q[k] ? delta[k] : '0;
       end
 
-      // A debit takes its shared credit in its own cycle, so the crossbar's
-      // next decision two cycles on already sees it. Grants reach the count
-      // a cycle later.
       if (rec_shared_set) shared_free <= shared_t'(crec_q.count);
       else
         shared_free <= shared_free + shared_t'(ev_delta_q[EvCrec])
             + shared_t'(ev_delta_q[EvRefund]) + shared_t'(ev_delta_q[EvSelf])
             - shared_t'(debit_shared);
-
     end
   end
 
-  // Sync state. Recovery and upstream loss drop it at once, so a packet
-  // cannot start before the partner's SHARED_SET.
+  // Sync state. Recovery and link down drop it at once, so a packet cannot
+  // start before the partner's SHARED_SET.
   always_ff @(posedge clk) begin
     if (rst || !link_up || link_recovery || clear) begin
       sync_state <= SyncNone;
@@ -349,51 +460,58 @@ module hu_lane_tx_credit
       sync_state <= SyncBusy;
       hop_synced <= '0;
     end else begin
-      for (int h = 1; h < NumHopIds; h++) begin
-        if (rec_sync && (crec_q.hopid == hopid_t'(h))) hop_synced[h] <= 1'b1;
-      end
+      hop_synced <= hop_synced | (rec_sync ? crec_hit_q : '0);
       if (rec_sync_done) sync_state <= SyncDone;
     end
   end
 
   assign synced = (sync_state == SyncDone);
 
-  // A decision in the cycle a SET or SHARED_SET is applied would read the
-  // old credit and debit after it has gone. ded_ok is held low for that
-  // cycle, for the SET's own HopID or for every HopID on a SHARED_SET. Both
-  // terms come from registers, so the select stays as deep as before.
+  // ---------------------------------------------------------------------
+  // Crossbar status
+
+  // A decision reads ded_ok one cycle before its debit reaches the event
+  // register, and the debit is applied a cycle later. A SET applied in
+  // either of the two cycles after the decision would change the credit
+  // under it, so ded_ok of that HopID is held low while the SET is in
+  // either record register, and every HopID is held for a SHARED_SET.
+  assign set_hold = (early_set ? rec_early_hit : '0) | (rec_set ? crec_hit_q : '0);
+
   always_comb begin
-    ded_ok[0] = 1'b0;
-    for (int h = 1; h < NumHopIds; h++) ded_credit[h] = (credit[h] > 0);
-    ded_credit[0] = 1'b0;
-    for (int h = 1; h < NumHopIds; h++) begin
-      ded_ok[h] = synced && ded_credit[h] && !rec_shared_set && !(rec_set && crec_hit_q[h]);
+    for (int h = 0; h < NumHopIds; h++) begin
+      logic credit_left;
+      logic last_left;
+      credit_left = debit_hit_q[h] ? (credit[h] > credit_t'(1)) : credit_pos[h];
+      last_left = debit_hit_q[h] ? credit_two[h] : credit_one[h];
+      ded_ok[h] = (h != 0) && synced && credit_left && !set_hold[h] && !early_shared_set
+          && !rec_shared_set;
+      ded_last[h] = ded_ok[h] && last_left;
     end
   end
 
-  // Link-down status. Counters at zero stay there unless some event comes
-  // in, so the flag follows the state a cycle late on the way up and never
-  // on the way down.
+  // A SET that deepens an overdraft reaches the shared count three cycles
+  // after it is applied, so shared_ok is held low from the cycle the SET is
+  // registered until its change has landed. A decision in that window could
+  // otherwise spend a shared credit that the SET has taken.
+  assign set_shrink = early_set || rec_set || picked_set_q || ev_delta_q[EvCrec][DeltaBits-1];
+  assign shared_ok = synced && !set_shrink &&
+      (debit_shared ? (shared_free > shared_t'(1)) : (shared_free > 0));
+
+  // Link-down status. Counters at zero stay there unless an event is
+  // applied, so the flag follows the state a cycle late on the way up and
+  // never on the way down.
   always_comb begin
     for (int h = 0; h < NumHopIds; h++) entry_zero[h] = (credit[h] == '0) && (pending[h] == '0);
   end
 
   assign at_zero = (&entry_zero) && (shared_free == '0) && (ev_delta_q[EvCrec] == '0)
-      && (ev_delta_q[EvRefund] == '0) && (ev_delta_q[EvSelf] == '0);
-  assign any_event = crec_q_valid || debit_valid || refund_valid || self_refund_valid
-      || handover_valid;
+      && (ev_delta_q[EvRefund] == '0) && (ev_delta_q[EvSelf] == '0) && !picked_first_q[EvCrec]
+      && !picked_first_q[EvRefund] && !picked_first_q[EvSelf];
+  assign any_event = crec_q_valid || debit_q || refund_q || self_q || handover_q;
 
   always_ff @(posedge clk) begin
-    if (rst || !link_up || clear) credits_clear <= 1'b1;
+    if (rst || !link_up_q[0] || clear) credits_clear <= 1'b1;
     else credits_clear <= at_zero && !any_event;
   end
-
-  assign debit_shared = debit_valid && (debit_hopid != '0) && !ded_credit[debit_hopid];
-  // A SET that deepens an overdraft reaches the shared count two cycles
-  // after its record, so shared_ok is held low in the record's cycle and
-  // while the negative change is on its way. A crossbar decision in either
-  // cycle would otherwise spend a shared credit that the SET has taken.
-  assign set_shrink = rec_set || ev_delta_q[EvCrec][DeltaBits-1];
-  assign shared_ok = synced && (shared_free > 0) && !set_shrink;
 
 endmodule

@@ -296,6 +296,7 @@ module hu_core
     assign proto_egr[k].refund_hopid = egr[Xp].refund_hopid;
     assign egr[Xp].room_ret = proto_egr[k].room_ret;
     assign egr[Xp].ded_ok = proto_egr[k].ded_ok;
+    assign egr[Xp].ded_last = proto_egr[k].ded_last;
     assign egr[Xp].shared_ok = proto_egr[k].shared_ok;
     assign egr[Xp].hold = proto_egr[k].hold;
     assign egr[Xp].discard = proto_egr[k].discard;

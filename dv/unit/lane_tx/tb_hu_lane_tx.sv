@@ -237,9 +237,10 @@ module tb_hu_lane_tx;
     egr.refund_valid = 1'b0;
   endtask
 
-  // DUT eligibility against the model, once the last event has settled
+  // DUT eligibility against the model, once the last event has settled. A
+  // record reaches shared_ok in the fifth cycle after it is presented.
   task automatic compare_credits(input string where);
-    repeat (3) @(negedge clk);
+    repeat (4) @(negedge clk);
     for (int h = 1; h < NumHopIds; h++) begin
       check(egr.ded_ok[h] == (synced && credit[h] > 0), $sformatf(
             "%s: ded_ok[%0d] %0b, model credit %0d", where, h, egr.ded_ok[h], credit[h]));
@@ -462,11 +463,14 @@ module tb_hu_lane_tx;
     check(empty, "empty low with every packet sent");
   endtask
 
-  // An empty egress has returned all its room and shows nothing on the lane
+  // An empty egress has returned all its room and shows nothing on the
+  // lane. Room comes back a cycle after its beat leaves, and a beat arriving
+  // now has already been taken off the room.
   always @(posedge clk) begin
     if (!rst && empty) begin
-      check(room == RoomBeats && !lane.valid, $sformatf(
-            "empty with room %0d and lane valid %0b", room, lane.valid));
+      check(room + int'(egr.valid) == RoomBeats && !lane.valid, $sformatf(
+            "empty with room %0d, a beat arriving %0b and lane valid %0b", room, egr.valid,
+            lane.valid));
     end
   end
 
@@ -1060,6 +1064,72 @@ module tb_hu_lane_tx;
     probe(33, "HopID 33 after the race");
   endtask
 
+  // The crossbar decides at most every second cycle and presents its debit
+  // in the cycle after the decision. Deciding that way, a HopID must take
+  // exactly its credits, the dedicated ones first with ded_last on the last
+  // of them, then as many shared ones as the pool holds.
+  task automatic pace_debits(input int h, input bit shared, input string where);
+    int n;
+    int lasts;
+    int expect_n;
+    int last_at;
+    expect_n = (credit[h] > 0) ? credit[h] : 0;
+    if (shared && shared_free > 0) expect_n += shared_free;
+    last_at = (credit[h] > 0) ? credit[h] : 0;
+    n = 0;
+    lasts = 0;
+    while (n < 300) begin
+      bit offered;
+      offered = egr.ded_ok[h] || (shared && egr.shared_ok);
+      check(egr.ded_ok[h] == (synced && credit[h] > 0), $sformatf(
+            "%s: ded_ok[%0d] %0b at a decision, model credit %0d", where, h, egr.ded_ok[h],
+            credit[h]));
+      check(egr.ded_last[h] == (synced && credit[h] == 1), $sformatf(
+            "%s: ded_last[%0d] %0b at a decision, model credit %0d", where, h, egr.ded_last[h],
+            credit[h]));
+      if (shared) begin
+        check(egr.shared_ok == (synced && shared_free > 0), $sformatf(
+              "%s: shared_ok %0b at a decision, model shared count %0d", where, egr.shared_ok,
+              shared_free));
+      end
+      if (!offered) break;
+      if (egr.ded_last[h]) begin
+        lasts++;
+        check(n + 1 == last_at, $sformatf("%s: ded_last on debit %0d of %0d dedicated", where,
+                                          n + 1, last_at));
+      end
+      @(negedge clk);
+      debit(h);
+      n++;
+    end
+    check(n == expect_n, $sformatf("%s: HopID %0d took %0d paced debits, model %0d", where, h, n,
+                                   expect_n));
+    check(lasts == ((last_at > 0) ? 1 : 0), $sformatf("%s: ded_last seen %0d times", where, lasts));
+  endtask
+
+  task automatic phase_pace();
+    ready_pct = 100;
+    wait_drained();
+    ese[36] = 1'b1;
+    send_rec(CrecSet, 35, 5, 0);
+    send_rec(CrecSet, 36, 2, 0);
+    compare_credits("before paced debits");
+    pace_debits(35, 1'b0, "dedicated only");
+    compare_credits("HopID 35 used up");
+    pace_debits(36, 1'b1, "dedicated then shared");
+    compare_credits("HopID 36 and the pool used up");
+    while (pending[35] > 0) refund(35);
+    while (pending[36] > 0) refund(36);
+    compare_credits("paced debits refunded");
+    pace_debits(35, 1'b0, "dedicated again");
+    while (pending[35] > 0) refund(35);
+    send_rec(CrecSet, 35, 1, 0);
+    compare_credits("allocation 1");
+    pace_debits(35, 1'b0, "a single credit");
+    while (pending[35] > 0) refund(35);
+    compare_credits("end of paced debits");
+  endtask
+
   initial begin
     string test;
     if (!$value$plusargs("test=%s", test)) test = "all";
@@ -1089,6 +1159,7 @@ module tb_hu_lane_tx;
     if (test == "clear_hold_inside" || test == "all") phase_clear_hold(1'b1);
     if (test == "clear_credits" || test == "all") phase_clear_credits();
     if (test == "set_ded_race" || test == "all") phase_set_ded_race();
+    if (test == "pace" || test == "all") phase_pace();
 
     wait_drained();
     $display("checks %0d errors %0d, %0d packets sent, %0d received", checks, errors, sent,
