@@ -67,5 +67,8 @@ bind hu_xbar_sched hu_xbar_sched_chk #(
     .settle_flow (drain_flow),
     .req_valid   (req_valid),
     .k_valid     (k_valid),
-    .k_onehot    (k_onehot)
+    .k_onehot    (k_onehot),
+    .p_spent     (p_spent),
+    .s_valid     (s_valid),
+    .s_picked    (Flows'(s_slice) << (s_group * GroupW))
 );

@@ -30,7 +30,10 @@ module hu_xbar_sched_chk #(
     input logic [ FlowBits-1:0] settle_flow,
     input logic                 req_valid,
     input logic                 k_valid,
-    input logic [    Flows-1:0] k_onehot
+    input logic [    Flows-1:0] k_onehot,
+    input logic                 p_spent,
+    input logic                 s_valid,
+    input logic [    Flows-1:0] s_picked
 );
 
   localparam int unsigned MaxBeats = 8;
@@ -107,6 +110,15 @@ module hu_xbar_sched_chk #(
 
   a_kill_idle :
   assert property (@(posedge clk) disable iff (rst || clear) !k_valid |-> k_onehot == '0);
+
+  // A pick that took the last usable credit of its flow keeps that flow out
+  // of the next pick, which the select made from a vector sampled before
+  // the debit
+  a_spent_not_repicked :
+  assert property (@(posedge clk) disable iff (rst || clear)
+      p_commit && p_spent && !discard |-> ##2 !s_valid || !s_picked[$past(
+      p_flow, 2
+  )]);
 
   a_idle_in_reset :
   assert property (@(posedge clk) rst |=> !(debit_valid || refund_valid || req_valid));

@@ -262,6 +262,7 @@ module hu_xbar
         .pv_old      (pv_old),
         .pv_new      (pv_new),
         .ded_ok      (egr[e].ded_ok),
+        .ded_last    (egr[e].ded_last),
         .shared_ok   (egr[e].shared_ok),
         .hold        (egr[e].hold),
         .discard     (egr[e].discard),

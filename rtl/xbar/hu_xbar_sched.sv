@@ -36,6 +36,7 @@ module hu_xbar_sched
 
     // egress unit state
     input  logic   [NumHopIds-1:0] ded_ok,
+    input  logic   [NumHopIds-1:0] ded_last,
     input  logic                   shared_ok,
     input  logic                   hold,
     input  logic                   discard,
@@ -125,6 +126,7 @@ module hu_xbar_sched
   logic [Flows-1:0] cnt_nz;
   logic [Flows-1:0] cnt_one;
   logic [Flows-1:0] credit_now;
+  logic [Flows-1:0] credit_spent;
   logic [Flows-1:0] fresh;
   logic [Flows-1:0] elig;
   logic [Flows-1:0] lv[Levels];
@@ -133,7 +135,7 @@ module hu_xbar_sched
   logic s_valid;
   level_t s_level;
   group_t s_group;
-  slice_t s_mask;
+  slice_t s_slice;
 
   // k_valid is read only by the bound checker, which asserts the kill
   // one-hot against it.
@@ -195,6 +197,9 @@ module hu_xbar_sched
       cnt_one[f] = (count[f] == count_t'(1));
       if (!HasCredits || (f == 0)) credit_now[f] = 1'b1;
       else credit_now[f] = ded_ok[f] || (fese[f] && shared_ok);
+      // the debit of this pick takes the last credit the flow can use
+      if (!HasCredits || (f == 0)) credit_spent[f] = 1'b0;
+      else credit_spent[f] = ded_last[f] && !(fese[f] && shared_ok);
       fresh[f] = fvalid[f] && cnt_nz[f] && (credit_now[f] || discard);
       elig[f] = fvalid[f] && (cnt_nz[f] || ev_hit[f]) && (credit_now[f] || discard) &&
           (!hold || discard);
@@ -211,56 +216,61 @@ module hu_xbar_sched
     end
   end
 
-  // Select stage: level, then group from the start point. The previous
-  // pick is killed here when it took the flow's last packet, because the
-  // vector was sampled before its count came down. The kill one-hot is zero
-  // unless k_valid, so k_valid itself stays off this path.
+  // Select stage: level, then group from the start point. Each level works
+  // out its own candidate group and the flows in it at or after the start,
+  // and the level picks one of them, so the pick stage starts from a
+  // registered 16-flow slice instead of selecting the level and group
+  // itself. The previous pick is killed here when it took the flow's last
+  // packet or its last usable credit, because the vector was sampled before
+  // the count and the credit came down. The kill one-hot is zero unless
+  // k_valid, so k_valid itself stays off this path.
   logic [Flows-1:0] lvk[Levels];
   logic [Groups-1:0] gany[Levels];
   logic [Levels-1:0] lany;
-  logic [Levels-1:0] hi_any;
-  slice_t ge_mask[Levels];
+  group_t cand_group[Levels];
+  slice_t cand_slice[Levels];
   logic sel_found;
   level_t sel_level;
-  group_t sel_group;
-  slice_t sel_mask;
 
   always_comb begin
     for (int p = 0; p < Levels; p++) begin
       group_t   gs;
+      group_t   gn;
       ingroup_t is;
       slice_t   slice;
+      slice_t   ge_mask;
       lvk[p] = lv[p] & ~k_onehot;
       for (int g = 0; g < Groups; g++) gany[p][g] = |lvk[p][g*GroupW+:GroupW];
       lany[p] = |gany[p];
       gs = (Groups > 1) ? group_t'(start[p] >> InGroupBits) : '0;
       is = ingroup_t'(start[p]);
       slice = lvk[p][gs*GroupW+:GroupW];
-      ge_mask[p] = ~((slice_t'(1) << is) - slice_t'(1));
-      hi_any[p] = |(slice & ge_mask[p]);
+      ge_mask = ~((slice_t'(1) << is) - slice_t'(1));
+
+      // next group with anything, wrapping back to the start group
+      gn = gs;
+      for (int g = Groups - 1; g >= 0; g--) begin
+        if (gany[p][g]) gn = group_t'(g);
+      end
+      for (int g = Groups - 1; g >= 0; g--) begin
+        if (gany[p][g] && (group_t'(g) > gs)) gn = group_t'(g);
+      end
+
+      if (|(slice & ge_mask)) begin
+        cand_group[p] = gs;
+        cand_slice[p] = slice & ge_mask;
+      end else begin
+        cand_group[p] = gn;
+        cand_slice[p] = lvk[p][gn*GroupW+:GroupW];
+      end
     end
   end
 
   always_comb begin
-    group_t gs;
     sel_found = |lany;
     sel_level = '0;
     for (int p = 0; p < Levels; p++) begin
       if (lany[p]) sel_level = level_t'(p);
-    end
-    gs = (Groups > 1) ? group_t'(start[sel_level] >> InGroupBits) : '0;
-    sel_group = gs;
-    sel_mask = '1;
-    if (hi_any[sel_level]) begin
-      sel_mask = ge_mask[sel_level];
-    end else begin
-      // next group with anything, wrapping back to the start group
-      for (int g = Groups - 1; g >= 0; g--) begin
-        if (gany[sel_level][g]) sel_group = group_t'(g);
-      end
-      for (int g = Groups - 1; g >= 0; g--) begin
-        if (gany[sel_level][g] && (group_t'(g) > gs)) sel_group = group_t'(g);
-      end
     end
   end
 
@@ -274,6 +284,7 @@ module hu_xbar_sched
   logic p_ok;
   logic p_commit;
   logic p_last;
+  logic p_spent;
   xp_t p_src;
   hopid_t p_queue;
   served_t p_served;
@@ -302,19 +313,18 @@ module hu_xbar_sched
 
   // The pick is one-hot, so every field is selected by AND-OR
   always_comb begin
-    p_slice = '0;
+    p_slice = s_slice;
     p_fresh = '0;
     for (int g = 0; g < Groups; g++) begin
-      p_slice |= lv[s_level][g*GroupW+:GroupW] & {GroupW{s_group == group_t'(g)}};
       p_fresh |= fresh[g*GroupW+:GroupW] & {GroupW{s_group == group_t'(g)}};
     end
-    p_slice &= s_mask;
     p_onehot = p_slice & (~p_slice + slice_t'(1));
     p_found = |p_slice;
     p_index = '0;
     p_src = '0;
     p_queue = '0;
     p_last = 1'b0;
+    p_spent = 1'b0;
     for (int j = 0; j < GroupW; j++) begin
       p_index |= ingroup_t'(j) & {InGroupBits{p_onehot[j]}};
     end
@@ -325,6 +335,7 @@ module hu_xbar_sched
         p_src |= fsrc[g*GroupW+j] & {XpBits{hit}};
         p_queue |= fqueue[g*GroupW+j] & {$bits(hopid_t) {hit}};
         p_last |= cnt_one[g*GroupW+j] && hit;
+        p_spent |= credit_spent[g*GroupW+j] && hit;
       end
     end
     p_flow = (Groups > 1) ? flow_t'({s_group, p_index}) : flow_t'(p_index);
@@ -361,17 +372,17 @@ module hu_xbar_sched
       s_valid  <= 1'b0;
       s_level  <= '0;
       s_group  <= '0;
-      s_mask   <= '0;
+      s_slice  <= '0;
       k_valid  <= 1'b0;
       k_onehot <= '0;
     end else begin
       s_valid  <= !s_valid && sel_found;
       s_level  <= sel_level;
-      s_group  <= sel_group;
-      s_mask   <= sel_mask;
-      k_valid  <= p_commit && p_last;
+      s_group  <= cand_group[sel_level];
+      s_slice  <= cand_slice[sel_level];
+      k_valid  <= p_commit && (p_last || (p_spent && !discard));
       k_onehot <= '0;
-      if (p_commit && p_last) k_onehot[p_flow] <= 1'b1;
+      if (p_commit && (p_last || (p_spent && !discard))) k_onehot[p_flow] <= 1'b1;
     end
   end
 

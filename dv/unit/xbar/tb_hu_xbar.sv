@@ -73,6 +73,7 @@ module tb_hu_xbar
   logic hold_m[N];
   logic discard_m[N];
   logic [NumHopIds-1:0] ded_ok_m[N];
+  logic [NumHopIds-1:0] ded_last_m[N];
   logic shared_ok_m[N];
 
   // Seen from the crossbar
@@ -114,6 +115,7 @@ module tb_hu_xbar
     assign egr[x].hold = hold_m[x];
     assign egr[x].discard = discard_m[x];
     assign egr[x].ded_ok = ded_ok_m[x];
+    assign egr[x].ded_last = ded_last_m[x];
     assign egr[x].shared_ok = shared_ok_m[x];
 
     assign dq_req_valid[x] = deq[x].req_valid;
@@ -240,11 +242,12 @@ module tb_hu_xbar
     return (len + 31) / 32;
   endfunction
 
-  // ded_ok and shared_ok follow the credit registers combinationally, so a
-  // debit is seen in the cycle after it.
+  // ded_ok, ded_last and shared_ok follow the credit registers
+  // combinationally, so a debit is seen in the cycle after it.
   always_comb begin
     for (int x = 0; x < N; x++) begin
       for (int h = 0; h < NumHopIds; h++) ded_ok_m[x][h] = is_lane(x) ? (credit[x][h] > 0) : 1'b1;
+      for (int h = 0; h < NumHopIds; h++) ded_last_m[x][h] = is_lane(x) && (h != 0) && (credit[x][h] == 1);
       shared_ok_m[x] = is_lane(x) ? (shared_free[x] > 0) : 1'b1;
     end
   end

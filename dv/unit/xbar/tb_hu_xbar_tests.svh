@@ -188,6 +188,33 @@ task automatic test_ese_shared();
   finish_traffic(2000);
 endtask
 
+// A flow of Weight 4 with one dedicated credit shares an egress with a
+// flow that always has credit. Each time the first flow spends its only
+// credit, the next decision must go to the other flow, so the egress
+// decides every second cycle.
+task automatic test_last_credit();
+  int base_a;
+  int base_b;
+  int got_a;
+  int got_b;
+  set_path(3, 10, 1, 20, 2, 4, 1'b0, 1);
+  set_path(4, 11, 1, 21, 2, 1, 1'b0, 127);
+  ret_min = 2;
+  ret_max = 6;
+  feeder(3, 10, 12, 1'b1);
+  feeder(4, 11, 12, 1'b1);
+  wait_cycles(500);
+  base_a = debits[1][20];
+  base_b = debits[1][21];
+  wait_cycles(4000);
+  got_a = debits[1][20] - base_a;
+  got_b = debits[1][21] - base_b;
+  $display("last_credit: %0d and %0d decisions in 4000 cycles", got_a, got_b);
+  check(got_a >= 100, $sformatf("flow on its last credit decided %0d times", got_a));
+  check(got_a + got_b >= 1996, $sformatf("%0d decisions in 4000 cycles", got_a + got_b));
+  finish_traffic(5000);
+endtask
+
 // Two egresses contend for one ingress with credit-limited paths
 task automatic test_contention();
   set_path(3, 10, 1, 20, 2, 2, 1'b0, 3);
@@ -813,6 +840,7 @@ task automatic run_test(input string name);
     "weight_groups": test_weight_groups();
     "priority": test_priority();
     "ese_shared": test_ese_shared();
+    "last_credit": test_last_credit();
     "contention": test_contention();
     "removal": test_removal();
     "b2b64": test_b2b64();
