@@ -79,6 +79,10 @@ module hu_lane_tx_credit
   logic rec_early_valid;
   crec_t rec_early;
   hops_t rec_early_hit;
+  logic early_set;
+  logic early_shared_set;
+  logic rec_set;
+  logic rec_shared_set;
   logic crec_q_valid;
   crec_t crec_q;
   hops_t crec_hit_q;
@@ -99,7 +103,8 @@ module hu_lane_tx_credit
 
   // Events of a clear cycle or of a down link are dropped here. Events
   // already registered are dropped by the counter reset, which reads the
-  // link a cycle late for the same reason.
+  // link a cycle late for the same reason. SET and SHARED_SET are decoded
+  // ahead of both record registers, as they hold ded_ok and shared_ok.
   assign accept = link_up && !clear;
 
   always_ff @(posedge clk) begin
@@ -107,6 +112,10 @@ module hu_lane_tx_credit
       rec_early_valid <= 1'b0;
       rec_early <= '0;
       rec_early_hit <= '0;
+      early_set <= 1'b0;
+      early_shared_set <= 1'b0;
+      rec_set <= 1'b0;
+      rec_shared_set <= 1'b0;
       crec_q_valid <= 1'b0;
       crec_q <= '0;
       crec_hit_q <= '0;
@@ -126,6 +135,10 @@ module hu_lane_tx_credit
       rec_early_valid <= crec_valid && accept;
       rec_early <= crec;
       rec_early_hit <= decode(1'b1, crec.hopid);
+      early_set <= crec_valid && accept && (crec.op == CrecSet);
+      early_shared_set <= crec_valid && accept && (crec.op == CrecSharedSet);
+      rec_set <= early_set && accept;
+      rec_shared_set <= early_shared_set && accept;
       crec_q_valid <= rec_early_valid && accept;
       crec_q <= rec_early;
       crec_hit_q <= rec_early_hit;
@@ -174,12 +187,8 @@ module hu_lane_tx_credit
   shared_t shared_free;
 
   logic rec_add;
-  logic rec_set;
-  logic rec_shared_set;
   logic rec_sync;
   logic rec_sync_done;
-  logic early_set;
-  logic early_shared_set;
   sync_e sync_state;
   hops_t hop_synced;
   logic all_synced;
@@ -198,13 +207,9 @@ module hu_lane_tx_credit
   // own synced bit below, so these decodes need no HopID select.
   assign all_synced = &hop_synced[NumHopIds-1:1];
   assign rec_add = crec_q_valid && (crec_q.op == CrecAdd);
-  assign rec_set = crec_q_valid && (crec_q.op == CrecSet);
-  assign rec_shared_set = crec_q_valid && (crec_q.op == CrecSharedSet);
   assign rec_sync = crec_q_valid && (crec_q.op == CrecSync) && (sync_state == SyncBusy);
   assign rec_sync_done = crec_q_valid && (crec_q.op == CrecSyncDone) && (sync_state == SyncBusy)
       && all_synced;
-  assign early_set = rec_early_valid && (rec_early.op == CrecSet);
-  assign early_shared_set = rec_early_valid && (rec_early.op == CrecSharedSet);
 
   typedef struct packed {
     logic       rec_add;
