@@ -12,22 +12,23 @@ module hu_lane_tx_credit_chk
     input logic                         rst,
     input logic                         clear,
     input logic                         link_up,
+    input logic                         counters_up,
     input logic                         link_recovery,
     input logic                         crec_q_valid,
     input crec_t                        crec_q,
-    input logic                         debit_valid,
-    input hopid_t                       debit_hopid,
-    input logic                         refund_valid,
-    input hopid_t                       refund_hopid,
+    input logic        [ NumHopIds-1:0] debit_hit,
+    input logic        [ NumHopIds-1:0] refund_hit,
     input logic                         self_refund_valid,
     input logic                         handover_valid,
-    input hopid_t                       handover_hopid,
+    input logic        [ NumHopIds-1:0] handover_hit,
     input logic                         synced,
     input logic signed [CreditBits-1:0] credit           [NumHopIds],
     input logic        [  PendBits-1:0] pending          [NumHopIds],
     input logic        [           7:0] alloc            [NumHopIds],
     input logic signed [SharedBits-1:0] shared_free,
-    input logic signed [ DeltaBits-1:0] ev_delta_q       [        3]
+    input logic signed [ DeltaBits-1:0] ev_delta_q       [        3],
+    input logic                         picked_first     [        3],
+    input logic signed [ DeltaBits-1:0] picked_delta     [        3]
 );
 
   typedef logic signed [15:0] sum_t;
@@ -49,7 +50,8 @@ module hu_lane_tx_credit_chk
   logic [NumHopIds-1:0] above_bad;
 
   // A packet reaches the partner when its last beat is taken while the
-  // credits are in step and it is not poisoned.
+  // credits are in step and it is not poisoned. The events are the ones the
+  // counters apply in this cycle, a cycle after they arrive.
   assign delivered  = handover_valid && !self_refund_valid && synced;
 
   // Resync state. SHARED_SET opens it, each HopID's first SYNC sets that
@@ -72,13 +74,13 @@ module hu_lane_tx_credit_chk
   // ghost counters
   // upstream loss clears the unit as a link drop does
   always_ff @(posedge clk) begin
-    if (rst || !link_up || clear) pool <= '0;
+    if (rst || !counters_up || clear) pool <= '0;
     else if (crec_q_valid && crec_q.op == CrecSharedSet) pool <= sum_t'(crec_q.count);
   end
 
   always_ff @(posedge clk) begin
     for (int h = 0; h < NumHopIds; h++) begin
-      if (rst || !link_up || h == 0) begin
+      if (rst || !counters_up || h == 0) begin
         rogue[h]   <= 1'b0;
         pend[h]    <= '0;
         owed[h]    <= '0;
@@ -89,14 +91,14 @@ module hu_lane_tx_credit_chk
         logic first_sync;
         logic counted;
         hit_rec = crec_q_valid && (crec_q.hopid == hopid_t'(h));
-        hit_debit = debit_valid && debit_hopid == hopid_t'(h);
+        hit_debit = debit_hit[h];
         first_sync = hit_rec && crec_q.op == CrecSync && sync_busy && !hop_synced[h];
         counted = hit_rec && hop_synced[h];
 
         // a refund that finds nothing pending was written off by a link drop
         pend[h] <= clear ? '0 : pend[h] + sum_t'(hit_debit)
-            - sum_t'(refund_valid && refund_hopid == hopid_t'(h) && (pend[h] != 0 || hit_debit))
-            - sum_t'(handover_valid && handover_hopid == hopid_t'(h));
+            - sum_t'(refund_hit[h] && (pend[h] != 0 || hit_debit))
+            - sum_t'(handover_hit[h]);
 
         // An ADD of more than the partner holds is the partner's fault, so
         // the balance of that HopID is not checked until its next SYNC.
@@ -106,7 +108,7 @@ module hu_lane_tx_credit_chk
 
         if (first_sync) owed[h] <= sum_t'(crec_q.held);
         else
-          owed[h] <= owed[h] + sum_t'(delivered && handover_hopid == hopid_t'(h))
+          owed[h] <= owed[h] + sum_t'(delivered && handover_hit[h])
               - ((counted && crec_q.op == CrecAdd) ? sum_t'(crec_q.count) : '0);
 
         if (first_sync || (counted && crec_q.op == CrecSet)) granted[h] <= sum_t'(crec_q.count);
@@ -117,7 +119,10 @@ module hu_lane_tx_credit_chk
 
   always_comb begin
     shared_pipe = sum_t'(shared_free);
-    for (int k = 0; k < 3; k++) shared_pipe = shared_pipe + sum_t'(ev_delta_q[k]);
+    for (int k = 0; k < 3; k++) begin
+      shared_pipe = shared_pipe + sum_t'(ev_delta_q[k]);
+      if (picked_first[k]) shared_pipe = shared_pipe + sum_t'(picked_delta[k]);
+    end
     overdraft_sum = '0;
     for (int h = 0; h < NumHopIds; h++) begin
       if (credit[h] < 0) overdraft_sum = overdraft_sum - sum_t'(credit[h]);

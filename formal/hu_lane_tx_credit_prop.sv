@@ -68,8 +68,9 @@ module hu_lane_tx_credit_prop
     if (initial_cycle) assume (rst);
   end
 
-  // Ghost state. A record is applied one cycle after it arrives, as in the
-  // unit, so every ghost counter changes in the cycle the unit's does.
+  // Ghost state. A debit, refund or handover is applied one cycle after it
+  // arrives and a record two cycles after, as in the unit, so every ghost
+  // counter changes in the cycle the unit's does.
   typedef enum logic [1:0] {
     PhaseIdle,
     PhaseSync,
@@ -78,23 +79,55 @@ module hu_lane_tx_credit_prop
 
   phase_e phase;
   hopid_t sync_next;
+  logic accept;
+  logic link_up_q;
+  logic rec_early_valid;
+  crec_t rec_early;
   logic rec_valid;
   crec_t rec;
+  logic ev_debit;
+  hopid_t ev_debit_hopid;
+  logic ev_refund;
+  hopid_t ev_refund_hopid;
+  logic ev_handover;
+  hopid_t ev_handover_hopid;
+  logic ev_delivered;
   ghost_t pool;
   ghost_t [Flows-1:0] owed;
   ghost_t [Flows-1:0] pend;
   ghost_t [Flows-1:0] alloc;
   logic delivered;
   logic [Flows-1:0] sync_seen;
-  logic in_flight_add;
+
+  assign accept = link_up && !clear;
 
   always_ff @(posedge clk) begin
     if (rst) begin
+      link_up_q <= 1'b0;
+      rec_early_valid <= 1'b0;
+      rec_early <= '0;
       rec_valid <= 1'b0;
       rec <= '0;
+      ev_debit <= 1'b0;
+      ev_debit_hopid <= '0;
+      ev_refund <= 1'b0;
+      ev_refund_hopid <= '0;
+      ev_handover <= 1'b0;
+      ev_handover_hopid <= '0;
+      ev_delivered <= 1'b0;
     end else begin
-      rec_valid <= crec_valid;
-      rec <= crec;
+      link_up_q <= link_up;
+      rec_early_valid <= crec_valid && accept;
+      rec_early <= crec;
+      rec_valid <= rec_early_valid && accept;
+      rec <= rec_early;
+      ev_debit <= debit_valid && accept && (debit_hopid != '0);
+      ev_debit_hopid <= debit_hopid;
+      ev_refund <= refund_valid && accept && (refund_hopid != '0);
+      ev_refund_hopid <= refund_hopid;
+      ev_handover <= handover_valid && accept && (handover_hopid != '0);
+      ev_handover_hopid <= handover_hopid;
+      ev_delivered <= delivered && accept;
     end
   end
 
@@ -115,7 +148,7 @@ module hu_lane_tx_credit_prop
     end
   end
 
-  assign delivered = handover_valid && !self_refund_valid && synced;
+  assign delivered = handover_valid && !self_refund_valid && synced && (handover_hopid != '0);
 
   // HopIDs whose SYNC the unit has applied since Recovery or link up
   always_ff @(posedge clk) begin
@@ -128,13 +161,13 @@ module hu_lane_tx_credit_prop
 
   // upstream loss clears the unit as a link drop does
   always_ff @(posedge clk) begin
-    if (rst || !link_up || clear) pool <= '0;
+    if (rst || !link_up_q || clear) pool <= '0;
     else if (rec_valid && rec.op == CrecSharedSet) pool <= rec.count;
   end
 
   always_ff @(posedge clk) begin
     for (int h = 0; h < Flows; h++) begin
-      if (rst || !link_up) begin
+      if (rst || !link_up_q) begin
         owed[h]  <= '0;
         pend[h]  <= '0;
         alloc[h] <= '0;
@@ -145,13 +178,14 @@ module hu_lane_tx_credit_prop
         // a refund that finds nothing pending was written off by a link drop
         // or upstream loss
         pend[h] <= clear ? '0 : pend[h]
-            + ghost_t'(debit_valid && debit_hopid == hopid_t'(h) && h != 0)
-            - ghost_t'(refund_valid && refund_hopid == hopid_t'(h) && h != 0 && pend[h] != '0)
-            - ghost_t'(handover_valid && handover_hopid == hopid_t'(h) && h != 0);
+            + ghost_t'(ev_debit && ev_debit_hopid == hopid_t'(h))
+            - ghost_t'(ev_refund && ev_refund_hopid == hopid_t'(h) && (pend[h] != '0 ||
+            (ev_debit && ev_debit_hopid == hopid_t'(h))))
+            - ghost_t'(ev_handover && ev_handover_hopid == hopid_t'(h));
 
         if (hit_rec && rec.op == CrecSync) owed[h] <= rec.held;
         else
-          owed[h] <= owed[h] + ghost_t'(delivered && handover_hopid == hopid_t'(h) && h != 0)
+          owed[h] <= owed[h] + ghost_t'(ev_delivered && ev_handover_hopid == hopid_t'(h))
               - ((hit_rec && rec.op == CrecAdd) ? ghost_t'(rec.count) : '0);
 
         if (hit_rec && (rec.op == CrecSet || rec.op == CrecSync)) alloc[h] <= rec.count;
@@ -171,7 +205,11 @@ module hu_lane_tx_credit_prop
   // Partner: SHARED_SET, SYNC for HopIDs 1 upwards, SYNC_DONE, then ADD and
   // SET only, never while the link is down or in Recovery. An ADD returns
   // no more than the partner holds of that HopID.
-  assign in_flight_add = rec_valid && rec.op == CrecAdd && rec.hopid == crec.hopid;
+  ghost_t in_flight_add;
+
+  assign in_flight_add = ((rec_valid && rec.op == CrecAdd && rec.hopid == crec.hopid) ?
+      rec.count : '0) + ((rec_early_valid && rec_early.op == CrecAdd &&
+      rec_early.hopid == crec.hopid) ? rec_early.count : '0);
 
   always_comb begin
     if (!link_up || link_recovery) assume (!crec_valid);
@@ -189,7 +227,11 @@ module hu_lane_tx_credit_prop
       if (crec.op == CrecSync) assume (crec.held <= 8'(MaxAlloc));
       if (crec.op == CrecAdd) begin
         assume (crec.count != '0);
-        assume (crec.count <= owed[crec.hopid] - (in_flight_add ? rec.count : '0));
+        // a SYNC still on its way will reset what the partner holds
+        assume (!(rec_valid && rec.op == CrecSync && rec.hopid == crec.hopid));
+        assume (!(rec_early_valid && rec_early.op == CrecSync && rec_early.hopid == crec.hopid));
+        assume (in_flight_add <= owed[crec.hopid]);
+        assume (crec.count <= owed[crec.hopid] - in_flight_add);
       end
     end
   end
@@ -205,11 +247,17 @@ module hu_lane_tx_credit_prop
       logic hit_debit;
       logic hit_refund;
       logic hit_handover;
+      ghost_t pend_now;
       hit_debit = debit_valid && debit_hopid == hopid_t'(h);
       hit_refund = refund_valid && refund_hopid == hopid_t'(h);
       hit_handover = handover_valid && handover_hopid == hopid_t'(h);
-      assume ((pend[h] >= ghost_t'(hit_refund) + ghost_t'(hit_handover))
-          || (pend[h] == '0 && hit_refund && !hit_handover && !hit_debit));
+      // pending once the events already registered are applied
+      pend_now = pend[h] + ghost_t'(ev_debit && ev_debit_hopid == hopid_t'(h))
+          - ghost_t'(ev_refund && ev_refund_hopid == hopid_t'(h) && (pend[h] != '0 ||
+          (ev_debit && ev_debit_hopid == hopid_t'(h))))
+          - ghost_t'(ev_handover && ev_handover_hopid == hopid_t'(h));
+      assume ((pend_now >= ghost_t'(hit_refund) + ghost_t'(hit_handover))
+          || (pend_now == '0 && hit_refund && !hit_handover && !hit_debit));
     end
     if (!link_up) assume (!refund_valid && !handover_valid && !debit_valid);
     if (self_refund_valid) assume (handover_valid && synced && !link_recovery);
@@ -218,7 +266,10 @@ module hu_lane_tx_credit_prop
     // A handover while the credits are out of step is the last beat of a
     // packet cut by Recovery. SYNC counted that packet as pending, so the
     // balance holds only if the cut ends before the SYNC of its HopID.
-    if (CutBeforeSync && handover_valid && !synced) assume (!sync_seen[handover_hopid]);
+    if (CutBeforeSync && handover_valid && !synced) begin
+      assume (!sync_seen[handover_hopid]);
+      assume (!(rec_valid && rec.op == CrecSync && rec.hopid == handover_hopid));
+    end
   end
 
   // Sums over the table
@@ -235,7 +286,10 @@ module hu_lane_tx_credit_prop
       granted[h] = ghost_t'(u_dut.alloc[h]);
     end
     shared_pipe = sum_t'(u_dut.shared_free);
-    for (int k = 0; k < 3; k++) shared_pipe = shared_pipe + sum_t'(u_dut.ev_delta_q[k]);
+    for (int k = 0; k < 3; k++) begin
+      shared_pipe = shared_pipe + sum_t'(u_dut.ev_delta_q[k]);
+      if (u_dut.picked_first_q[k]) shared_pipe = shared_pipe + sum_t'(u_dut.delta[k]);
+    end
     overdraft_sum = '0;
     for (int h = 0; h < Flows; h++) begin
       if (credit[h] < 0) overdraft_sum = overdraft_sum - credit[h];

@@ -40,7 +40,7 @@ module hu_lane_tx_credit
   localparam int unsigned SharedBits = 10;
   localparam int unsigned NumEvents = 3;
   localparam int unsigned GroupSize = 16;
-  localparam int unsigned Groups = NumHopIds / GroupSize;
+  localparam int unsigned Groups = (NumHopIds + GroupSize - 1) / GroupSize;
 
   typedef logic signed [CreditBits-1:0] credit_t;
   typedef logic signed [DeltaBits-1:0] delta_t;
