@@ -451,24 +451,32 @@ SYNC_DONE           only while syncing and every HopID 1 to 127 is synced, the s
 
 The crossbar may schedule a flow on HopID h when the sender is synced and
 c(h) > 0 (``ded_ok``), or when its path has ESE set, the sender is synced
-and S > 0 (``shared_ok``). ``shared_ok`` is also held low in the cycle a
-SET is applied and in the next one, while a deeper overdraft from that SET
-is still on its way into S, so no decision can spend a shared credit the SET
-has taken. In the same way ``ded_ok`` of h is held low in the cycle a SET of
-h or a SHARED_SET is applied. A decision in that cycle would read the credit
-from before the record, and its debit could then find c(h) at or below zero
-and be booked as shared on a flow with ESE clear. A debit and an ADD, SET or
-refund of the same HopID in the same cycle both apply. All of these
-operations commute, so the order in which ADD and SET records of one HopID
-arrive does not matter.
+and S > 0 (``shared_ok``). The sender registers every event before it
+applies it. A debit or refund presented in cycle t is applied at the end of
+cycle t + 1, and a credit record presented in cycle t at the end of cycle
+t + 2. A debit and an ADD, SET or refund of the same HopID applied in the
+same cycle both apply, and the debit is shared exactly when c(h) is at or
+below zero as it is applied. All of these operations commute, so the order
+in which ADD and SET records of one HopID arrive does not matter.
+
+A SET can lower c(h) under a decision that read the old value. ``ded_ok``
+of h is therefore held low in cycles t + 1 and t + 2 after a SET of h is
+presented in cycle t, and every ``ded_ok`` is held low in the same way after
+a SHARED_SET. Without this, the debit of a decision in either cycle could
+find c(h) at or below zero and be booked as shared on a flow with ESE clear.
+``shared_ok`` is held low from cycle t + 1 to t + 3 after any SET, and in
+cycle t + 4 too when that SET deepens an overdraft, because the change
+reaches S only then. No decision can therefore spend a shared credit the
+SET has taken.
 
 pending(h) counts packets of h that were debited but whose last beat the
-logical layer has not accepted. The sender settles an accepted last beat in
-the next cycle, so pending(h) falls one cycle after ``tx_ready`` takes it.
-A refund comes from the crossbar when a debited packet is refused by its
-buffer or loses its ingress to another egress. A poisoned packet is dropped
-by the logical layer, so the sender refunds the credit it debited (as an
-ADD(h, 1) to itself) in that same following cycle.
+logical layer has not accepted. An accepted last beat is handed to the
+counters in the next cycle and applied in the one after, so pending(h)
+falls two cycles after ``tx_ready`` takes it. A refund comes from the
+crossbar when a debited packet is refused by its buffer or loses its
+ingress to another egress. A poisoned packet is dropped by the logical
+layer, so the sender refunds the credit it debited (as an ADD(h, 1) to
+itself) at the same time.
 
 The sender has three states. It is unsynced after reset, when the link goes
 down, in the cycle ``link_recovery`` rises and after upstream loss.
@@ -494,20 +502,26 @@ during the sequence, the sequence starts again at the next link up. While
 ``link_recovery`` is high the receiver sends no record, and its returns wait
 in the counters.
 
-When a link goes down, the sender clears all credit state (c = 0, S = 0,
-not synced) and drops its output buffer, counting each dropped packet as
-LinkDiscard. The crossbar egress then takes and discards every packet
-offered to it, without credits, counted as LinkDiscard. Flows of HopID 0
-are also discarded while the link is down.
+When a link goes down, the sender clears all credit state (c = 0, S = 0, not
+synced) and drops its output buffer, counting each dropped packet as
+LinkDiscard. The sender is unsynced from the cycle after ``link_up`` falls,
+and its counters read zero from the cycle after that. It ignores every
+debit, refund and record presented while the link is down, and a record
+presented in the cycle before. From the cycle after ``link_up`` falls, the
+crossbar egress takes and discards every packet offered to it, without
+credits, counted as LinkDiscard. Flows of HopID 0 are also discarded while
+the link is down. A packet decided in the cycle ``link_up`` falls is sent to
+the egress as usual and dropped there, also counted as LinkDiscard.
 
-While the link is in Recovery, flows are held and not discarded. The
-logical layer settles everything handed to it (delivers or drops it),
-packets and credit records alike, before it raises ``link_recovery``. On
-entering Recovery the sender discards the rest of a packet whose first
-beats were already handed over, counts it as LinkDiscard, treats it as not
-pending (pending(h) -= 1 with no refund) and resumes at a packet boundary.
-Packets wholly in the output buffer stay and remain pending, so SYNC charges
-them once.
+While the link is in Recovery, flows are held and not discarded, from the
+cycle after ``link_recovery`` rises. A packet decided in the first Recovery
+cycle waits in the egress output buffer and stays pending. The logical layer
+settles everything handed to it (delivers or drops it), packets and credit
+records alike, before it raises ``link_recovery``. On entering Recovery the
+sender discards the rest of a packet whose first beats were already handed
+over, counts it as LinkDiscard, treats it as not pending (pending(h) -= 1
+with no refund) and resumes at a packet boundary. Packets wholly in the
+output buffer stay and remain pending, so SYNC charges them once.
 
 Path setup and removal
 ----------------------
@@ -628,6 +642,46 @@ short of its Length is completed with zero beats by the egress. The egress
 rewrites the HopID to the Output HopID of the path, regenerates the HEC,
 puts the header in DW0 and pads the payload with zeros to a whole DW. PDF,
 SuppID and Length are carried unchanged, and reserved bits are sent as zero.
+
+Egress status
+-------------
+
+A lane egress reports its credit and link state to the crossbar on these
+signals of ``hu_egr_if``. Every one of them comes from a register or from
+registers through a few gates, and none depends on an input of the egress
+in the same cycle. The other egresses carry no credits and tie ``ded_ok``
+and ``shared_ok`` high, ``ded_last``, ``hold`` and ``discard`` low.
+
+==============  =====  ===================================================================
+Signal          Bits   Meaning
+==============  =====  ===================================================================
+``room_ret``    1      one beat of the output buffer freed, in the cycle after it left
+``ded_ok``      128    bit h: the sender is synced and c(h) > 0 (bit 0: the link was up, out of Recovery)
+``ded_last``    128    bit h: ``ded_ok`` of h is high and c(h) = 1
+``shared_ok``   1      the sender is synced and S > 0
+``hold``        1      the link was in Recovery in the previous cycle
+``discard``     1      the link was down in the previous cycle
+``debit_*``     1, 7   in: one credit of a HopID taken, in the cycle after the decision
+``refund_*``    1, 7   in: a debited credit given back
+==============  =====  ===================================================================
+
+``ded_ok``, ``ded_last`` and ``shared_ok`` count a debit from the cycle
+after it is presented, although the counters apply it a cycle later. This
+holds because the egress decides at most every two cycles, so at most one
+debit is ever on its way. For example, with c(h) = 2, a decision in cycle
+s reads ``ded_ok`` high and ``ded_last`` low, its debit is presented in
+s + 1, and in s + 2 ``ded_ok`` is still high with ``ded_last`` now high.
+A decision in s + 2 takes the last credit, and from s + 4 ``ded_ok`` of h is
+low.
+
+An egress chooses each flow from eligibility sampled before the debit of
+its previous decision reaches the counters, so a flow whose last credit was
+just taken could look eligible to the next decision and would then be
+refused by the credit check, losing that decision. When
+a decision takes a debit with ``ded_last`` high and the flow cannot fall
+back on a shared credit (ESE clear or ``shared_ok`` low), the egress leaves
+that flow out of its next decision. A refund or ADD that arrives meanwhile
+makes the flow eligible again from the decision after.
 
 Latency
 -------

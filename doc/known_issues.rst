@@ -83,6 +83,43 @@ Host interface receive      -259 ps              not measured again
 The full-build figures moved by about 150 ps between runs of nearly the
 same RTL, so a single figure per unit is a guide only.
 
+Since then each unit is budgeted for a layout of its own (``syn/unit.sdc``).
+Every unit input arrives 733 ps after the clock edge, and every unit output
+must be out by 633 ps, which leaves 100 ps for the wire to the next unit.
+The lane streams are the router's own ports and keep the router's budget.
+Under these rules the lane egress and the crossbar were synthesized alone
+for the host build (``make synth-unit UNIT=hu_lane_tx`` and
+``UNIT=hu_xbar``), before and after the credit pipeline of the lane egress
+and the registered select slice of the scheduler:
+
+==============  ===================================  ===================================
+Unit            Before                               After
+==============  ===================================  ===================================
+Lane egress     -445.9 ps, ``room_ret``, ``hold``,   +66.9 ps (shared count change, from
+                ``discard`` and ``ded_ok[0]`` were   a register), 72,626 cells; the
+                combinational from the crossbar      layout estimate misses by 19 ps on
+                stream and the link state, and the   ``ded_ok`` (0.8%)
+                credit deltas missed by 196 ps from
+                the debit HopID
+Crossbar        -36.5 ps (stray counts, from the     -147.5 ps (stray counts, from the
+                enqueue events); scheduler +33 ps    enqueue events); scheduler -0.5 ps
+                (packet count from ``s_level``),     (flow table from a path change
+                round robin start +307 ps            event), packet count +11.2 ps (from
+                                                     ``shared_ok``), round robin start
+                                                     +282 ps
+==============  ===================================  ===================================
+
+Static timing of the unplaced netlist gives these figures, the scheduler's
+from ``tools/timing_ends.tcl`` on the crossbar netlist. The crossbar still
+misses the target. Its worst paths are the stray counts of the crossbar
+top, which are being reworked apart from this change, and the scheduler's
+flow table write from a path change event, 0.5 ps short. The device
+build's lane egress was not synthesized alone, and no unit was laid out
+under the new budgets. In the lane egress the link state and every credit
+event now reach the counters through a register, so the paths from the
+link unit into the credit deltas that failed in the device build now end
+at those registers.
+
 Layout
 ======
 
@@ -164,10 +201,6 @@ Weaknesses found by review and probes
 * A packet that starts on a downstream port in the cycle of upstream loss
   is finished as a poisoned zero beat. The disconnect tests accept it
   because it is poisoned.
-* A flow whose last credit was just debited can be picked once more by the
-  crossbar, and the credit recheck cancels it at the cost of one decision
-  slot. Removing it needs a one-credit-left signal per HopID from the lane
-  egress.
 * The unplug walk of a path table waits one cycle for each configuration
   write to that table and for each cycle that carries both a configuration
   read and a lookup, so its 128-cycle bound holds under any stream of
