@@ -244,9 +244,9 @@ module hu_lane_tx_credit_prop
   always_comb begin
     if (debit_valid && debit_hopid != '0) assume (ded_ok[debit_hopid] || shared_ok);
     for (int h = 1; h < Flows; h++) begin
-      logic hit_debit;
-      logic hit_refund;
-      logic hit_handover;
+      logic   hit_debit;
+      logic   hit_refund;
+      logic   hit_handover;
       ghost_t pend_now;
       hit_debit = debit_valid && debit_hopid == hopid_t'(h);
       hit_refund = refund_valid && refund_hopid == hopid_t'(h);

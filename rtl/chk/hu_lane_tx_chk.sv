@@ -140,11 +140,7 @@ module hu_lane_tx_chk
       link_up && link_recovery
   ));
   a_discard_down :
-  assert property (@(posedge clk) disable iff (rst) $past(
-      !rst
-  ) |-> discard == $past(
-      !link_up
-  ));
+  assert property (@(posedge clk) disable iff (rst) $past(!rst) |-> discard == $past(!link_up));
 
   // lane side
   // a clear completes packets and keeps a waiting beat, so it lifts neither rule

@@ -74,32 +74,32 @@ module hu_lane_tx_credit
   // ---------------------------------------------------------------------
   // Event registers
 
-  logic accept;
+  logic   accept;
 
-  logic rec_early_valid;
-  crec_t rec_early;
-  hops_t rec_early_hit;
-  logic early_set;
-  logic early_shared_set;
-  logic rec_set;
-  logic rec_shared_set;
-  logic crec_q_valid;
-  crec_t crec_q;
-  hops_t crec_hit_q;
+  logic   rec_early_valid;
+  crec_t  rec_early;
+  hops_t  rec_early_hit;
+  logic   early_set;
+  logic   early_shared_set;
+  logic   rec_set;
+  logic   rec_shared_set;
+  logic   crec_q_valid;
+  crec_t  crec_q;
+  hops_t  crec_hit_q;
 
-  logic debit_q;
+  logic   debit_q;
   hopid_t debit_hopid_q;
-  hops_t debit_hit_q;
-  logic debit_shared;
-  hops_t pos_next;
-  logic refund_q;
+  hops_t  debit_hit_q;
+  logic   debit_shared;
+  hops_t  pos_next;
+  logic   refund_q;
   hopid_t refund_hopid_q;
-  hops_t refund_hit_q;
-  logic self_q;
+  hops_t  refund_hit_q;
+  logic   self_q;
   hopid_t self_hopid_q;
-  hops_t self_hit_q;
-  logic handover_q;
-  hops_t handover_hit_q;
+  hops_t  self_hit_q;
+  logic   handover_q;
+  hops_t  handover_hit_q;
 
   // Events of a clear cycle or of a down link are dropped here. Events
   // already registered are dropped by the counter reset, which reads the
@@ -365,8 +365,8 @@ module hu_lane_tx_credit
       update_t update;
       /* verilator lint_on UNUSEDSIGNAL */
       update = entry_update(picked_hits_q[k], picked_q[k], events_q);
-      delta[k] = overdraft(picked_q[k].credit - credit_t'(picked_hits_q[k].debit))
-          - overdraft(update.credit);
+      delta[k] = overdraft(picked_q[k].credit - credit_t'(picked_hits_q[k].debit)) -
+          overdraft(update.credit);
     end
   end
 
@@ -470,7 +470,7 @@ module hu_lane_tx_credit
     end
   end
 
-  assign synced = (sync_state == SyncDone);
+  assign synced   = (sync_state == SyncDone);
 
   // ---------------------------------------------------------------------
   // Crossbar status

@@ -468,9 +468,10 @@ module tb_hu_lane_tx;
   // now has already been taken off the room.
   always @(posedge clk) begin
     if (!rst && empty) begin
-      check(room + int'(egr.valid) == RoomBeats && !lane.valid, $sformatf(
-            "empty with room %0d, a beat arriving %0b and lane valid %0b", room, egr.valid,
-            lane.valid));
+      check(
+          room + int'(egr.valid) == RoomBeats && !lane.valid, $sformatf(
+          "empty with room %0d, a beat arriving %0b and lane valid %0b", room, egr.valid, lane.valid
+          ));
     end
   end
 
@@ -1081,29 +1082,37 @@ module tb_hu_lane_tx;
     while (n < 300) begin
       bit offered;
       offered = egr.ded_ok[h] || (shared && egr.shared_ok);
-      check(egr.ded_ok[h] == (synced && credit[h] > 0), $sformatf(
-            "%s: ded_ok[%0d] %0b at a decision, model credit %0d", where, h, egr.ded_ok[h],
-            credit[h]));
+      check(
+          egr.ded_ok[h] == (synced && credit[h] > 0), $sformatf(
+          "%s: ded_ok[%0d] %0b at a decision, model credit %0d", where, h, egr.ded_ok[h], credit[h]
+          ));
       check(egr.ded_last[h] == (synced && credit[h] == 1), $sformatf(
-            "%s: ded_last[%0d] %0b at a decision, model credit %0d", where, h, egr.ded_last[h],
-            credit[h]));
+            "%s: ded_last[%0d] %0b at a decision, model credit %0d",
+            where,
+            h,
+            egr.ded_last[h],
+            credit[h]
+            ));
       if (shared) begin
         check(egr.shared_ok == (synced && shared_free > 0), $sformatf(
-              "%s: shared_ok %0b at a decision, model shared count %0d", where, egr.shared_ok,
-              shared_free));
+              "%s: shared_ok %0b at a decision, model shared count %0d",
+              where,
+              egr.shared_ok,
+              shared_free
+              ));
       end
       if (!offered) break;
       if (egr.ded_last[h]) begin
         lasts++;
-        check(n + 1 == last_at, $sformatf("%s: ded_last on debit %0d of %0d dedicated", where,
-                                          n + 1, last_at));
+        check(n + 1 == last_at, $sformatf(
+              "%s: ded_last on debit %0d of %0d dedicated", where, n + 1, last_at));
       end
       @(negedge clk);
       debit(h);
       n++;
     end
-    check(n == expect_n, $sformatf("%s: HopID %0d took %0d paced debits, model %0d", where, h, n,
-                                   expect_n));
+    check(n == expect_n, $sformatf(
+          "%s: HopID %0d took %0d paced debits, model %0d", where, h, n, expect_n));
     check(lasts == ((last_at > 0) ? 1 : 0), $sformatf("%s: ded_last seen %0d times", where, lasts));
   endtask
 

@@ -247,7 +247,8 @@ module tb_hu_xbar
   always_comb begin
     for (int x = 0; x < N; x++) begin
       for (int h = 0; h < NumHopIds; h++) ded_ok_m[x][h] = is_lane(x) ? (credit[x][h] > 0) : 1'b1;
-      for (int h = 0; h < NumHopIds; h++) ded_last_m[x][h] = is_lane(x) && (h != 0) && (credit[x][h] == 1);
+      for (int h = 0; h < NumHopIds; h++)
+      ded_last_m[x][h] = is_lane(x) && (h != 0) && (credit[x][h] == 1);
       shared_ok_m[x] = is_lane(x) ? (shared_free[x] > 0) : 1'b1;
     end
   end
