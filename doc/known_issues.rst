@@ -19,6 +19,9 @@ Missed targets
   or leave router DRC violations. See "Layout" below.
 * Equivalence. Not every routed unit is proved equal to its RTL. See
   "Layout" below.
+* Formal in CI. The bounded ``shared`` and ``balance`` jobs of the lane
+  egress credit proof exceed their 600 s limit since the credit pipeline
+  was added, so ``make formal`` fails. See "Failing tests" below.
 * Coverage in CI. ``make coverage`` exists and checks lines, branches and
   the test plan's cover points, but it is not part of ``make ci``. Its run
   takes over an hour on this machine, and its last full run was not clean.
@@ -194,6 +197,24 @@ Failing tests
 
 No listed test fails in the simulator (``make test``). Under Verilator,
 see "Coverage" above.
+
+The lane egress credit pipeline, ``ded_last`` and the scheduler's select
+slice were checked only in part, for lack of machine time:
+
+* In the simulator, every lane egress and crossbar unit test and every test
+  of both builds (35 host, 59 device) passed.
+* Under Verilator the 19 lane egress unit tests passed, and 21 of the 28
+  crossbar unit tests had passed, none failed, when the run was stopped for
+  lack of time. The host and device testbenches were not built under
+  Verilator for this change. Both builds had compiled fewer than a tenth of
+  their files after 25 minutes on the loaded machine and were stopped, so no
+  top-level test has run under Verilator since.
+* In ``make formal`` the lane egress ``lemmas`` job passes. The bounded
+  ``shared`` and ``balance`` jobs now run past their 600 s limit and fail as
+  time-outs. With a longer limit ``balance`` passed all 20 cycles in 32
+  minutes, and ``shared`` had reached 12 of its 14 cycles with no failure
+  after 34 minutes. The SVA form of the credit checker passed in
+  ``lane_tx_all``, ``lane_tx_sync_order`` and ``lane_tx_stale_refund``.
 
 Weaknesses found by review and probes
 =====================================

@@ -95,7 +95,7 @@ target in `tools/README.rst`.
 | Upstream disconnect, paths gone and buffers free | 300 cycles | every path invalid, every store empty and every credit counter reset 5 cycles after the loss, loaded on every adapter | `make test` (`dev.loss_target`) |
 | Weight 4 against Weight 1 | 4:1 | 4.00 | `make test` (`xbar.weights`) |
 | Line and branch coverage of the RTL | 90% in every unit | 98.4% of lines and 97.5% of branches over 232 tests, every unit above 90%; 340 of 350 cover points hit and two device tests fail under Verilator, so the target fails and is not in `make ci` (see `doc/known_issues.rst`) | `make coverage` |
-| Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | 26 killed, 2 proved equivalent, 2 waived as equivalent | `make mutants` |
+| Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | 26 killed, 2 proved equivalent, 2 waived as equivalent; the 11 rows added for the lane egress credit pipeline, the one-credit-left signal and the scheduler's select slice were run alone and all killed | `make mutants` |
 | Clock, slow corner | 2222 ps | not met: static timing of the unplaced host netlist -180.7 ps | `make synth` |
 | Area and cells before placement | none given | host 978,485 cells, 175,760 square micrometres with the macros | `make synth` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at both corners | 12 of the host build's 18 unit layouts run, 7 pass, 5 miss hold at the fast corner or leave DRC violations; the device build is not laid out (see `pnr/README.rst`) | `make pnr` |
