@@ -203,17 +203,19 @@ slice were checked only in part, for lack of machine time:
 
 * In the simulator, every lane egress and crossbar unit test and every test
   of both builds (35 host, 59 device) passed.
-* Under Verilator the 19 lane egress unit tests passed, and 21 of the 28
-  crossbar unit tests had passed, none failed, when the run was stopped for
-  lack of time. The host and device testbenches were not built under
-  Verilator for this change. Both builds had compiled fewer than a tenth of
-  their files after 25 minutes on the loaded machine and were stopped, so no
-  top-level test has run under Verilator since.
+* Under Verilator the 19 lane egress unit tests passed and 27 of the 28
+  crossbar unit tests passed. ``xbar.stray`` fails under Verilator after
+  these changes (131 of 132 streamed strays counted as discarded when it
+  checks) and passes in the simulator. It is listed as known in its
+  ``tests.txt`` and was not looked into yet. The host and device testbenches
+  were not built under Verilator for this change. Both builds had compiled
+  fewer than a tenth of their files after 25 minutes on the loaded machine
+  and were stopped, so no top-level test has run under Verilator since.
 * In ``make formal`` the lane egress ``lemmas`` job passes. The bounded
   ``shared`` and ``balance`` jobs now run past their 600 s limit and fail as
   time-outs. With a longer limit ``balance`` passed all 20 cycles in 32
-  minutes, and ``shared`` had reached 12 of its 14 cycles with no failure
-  after 34 minutes. The SVA form of the credit checker passed in
+  minutes, and ``shared`` had reached 13 of its 14 cycles with no failure
+  after 40 minutes. The SVA form of the credit checker passed in
   ``lane_tx_all``, ``lane_tx_sync_order`` and ``lane_tx_stale_refund``.
 
 Weaknesses found by review and probes
