@@ -19,6 +19,9 @@ Missed targets
   or leave router DRC violations. See "Layout" below.
 * Equivalence. Not every routed unit is proved equal to its RTL. See
   "Layout" below.
+* Formal in CI. The bounded ``shared`` and ``balance`` jobs of the lane
+  egress credit proof exceed their 600 s limit since the credit pipeline
+  was added, so ``make formal`` fails. See "Failing tests" below.
 * Coverage in CI. ``make coverage`` exists and checks lines, branches and
   the test plan's cover points, but it is not part of ``make ci``. Its run
   takes over an hour on this machine, and its last full run was not clean.
@@ -94,7 +97,7 @@ occupancy read, and from the store clear to the USB3 link ready, the room
 return and the counter events. These outputs are now driven from
 registers, or no longer read the clear. After the change:
 
-===================================  ========================================
+===================================  =================================
 Unit and parameters                  Worst slack, unit alone, before placement
 ===================================  ===============================================
 Lane ingress, host 1 and 3           +45.5 ps (credit SET pick into the pending SETs)
@@ -143,6 +146,43 @@ them it is -25.5 ps, at the dequeue request HopID and egress sent to the
 buffers. These outputs stay combinational from the scheduler's request
 registers through the ingress grant, because registering them would add a
 cycle to the idle latency.
+=======
+Since then each unit is budgeted for a layout of its own (``syn/unit.sdc``).
+Every unit input arrives 733 ps after the clock edge, and every unit output
+must be out by 633 ps, which leaves 100 ps for the wire to the next unit.
+The lane streams are the router's own ports and keep the router's budget.
+Under these rules the lane egress and the crossbar were synthesized alone
+for the host build (``make synth-unit UNIT=hu_lane_tx`` and
+``UNIT=hu_xbar``), before and after the credit pipeline of the lane egress
+and the registered select slice of the scheduler:
+
+==============  ===================================  ===================================
+Unit            Before                               After
+==============  ===================================  ===================================
+Lane egress     -445.9 ps, ``room_ret``, ``hold``,   +66.9 ps (shared count change, from
+                ``discard`` and ``ded_ok[0]`` were   a register), 72,626 cells; the
+                combinational from the crossbar      layout estimate misses by 19 ps on
+                stream and the link state, and the   ``ded_ok`` (0.8%)
+                credit deltas missed by 196 ps from
+                the debit HopID
+Crossbar        -36.5 ps (stray counts, from the     -147.5 ps (stray counts, from the
+                enqueue events); scheduler +33 ps    enqueue events); scheduler -0.5 ps
+                (packet count from ``s_level``),     (flow table from a path change
+                round robin start +307 ps            event), packet count +11.2 ps (from
+                                                     ``shared_ok``), round robin start
+                                                     +282 ps
+==============  ===================================  ===================================
+
+Static timing of the unplaced netlist gives these figures, the scheduler's
+from ``tools/timing_ends.tcl`` on the crossbar netlist. The crossbar still
+misses the target. Its worst paths are the stray counts of the crossbar
+top, which are being reworked apart from this change, and the scheduler's
+flow table write from a path change event, 0.5 ps short. The device
+build's lane egress was not synthesized alone, and no unit was laid out
+under the new budgets. In the lane egress the link state and every credit
+event now reach the counters through a register, so the paths from the
+link unit into the credit deltas that failed in the device build now end
+at those registers.
 
 Layout
 ======
@@ -224,6 +264,26 @@ Failing tests
 No listed test fails in the simulator (``make test``). Under Verilator,
 see "Coverage" above.
 
+The lane egress credit pipeline, ``ded_last`` and the scheduler's select
+slice were checked only in part, for lack of machine time:
+
+* In the simulator, every lane egress and crossbar unit test and every test
+  of both builds (35 host, 59 device) passed.
+* Under Verilator the 19 lane egress unit tests passed and 27 of the 28
+  crossbar unit tests passed. ``xbar.stray`` fails under Verilator after
+  these changes (131 of 132 streamed strays counted as discarded when it
+  checks) and passes in the simulator. It is listed as known in its
+  ``tests.txt`` and was not looked into yet. The host and device testbenches
+  were not built under Verilator for this change. Both builds had compiled
+  fewer than a tenth of their files after 25 minutes on the loaded machine
+  and were stopped, so no top-level test has run under Verilator since.
+* In ``make formal`` the lane egress ``lemmas`` job passes. The bounded
+  ``shared`` and ``balance`` jobs now run past their 600 s limit and fail as
+  time-outs. With a longer limit ``balance`` passed all 20 cycles in 32
+  minutes, and ``shared`` had reached 13 of its 14 cycles with no failure
+  after 40 minutes. The SVA form of the credit checker passed in
+  ``lane_tx_all``, ``lane_tx_sync_order`` and ``lane_tx_stale_refund``.
+
 Weaknesses found by review and probes
 =====================================
 
@@ -234,10 +294,6 @@ Weaknesses found by review and probes
   clear cycle. Avoiding it would mean withdrawing that beat in the same
   cycle, which puts the clear on the transmit valid, an output that leaves
   from a register. The lane ingress and USB3 adapter play no part in it.
-* A flow whose last credit was just debited can be picked once more by the
-  crossbar, and the credit recheck cancels it at the cost of one decision
-  slot. Removing it needs a one-credit-left signal per HopID from the lane
-  egress.
 * After a path takes over a free crossbar flow while strays of its own
   queue still wait, its egress picks that flow again after each ask that
   is turned into a stray discard. Other flows of the same Priority on that
