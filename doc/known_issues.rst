@@ -97,7 +97,7 @@ occupancy read, and from the store clear to the USB3 link ready, the room
 return and the counter events. These outputs are now driven from
 registers, or no longer read the clear. After the change:
 
-===================================  =================================
+===================================  ===============================================
 Unit and parameters                  Worst slack, unit alone, before placement
 ===================================  ===============================================
 Lane ingress, host 1 and 3           +45.5 ps (credit SET pick into the pending SETs)
@@ -109,7 +109,7 @@ USB3 adapter, device 7               +118.7 ps (the same path)
 The USB3 link ready still reads the reset, since it must be low in every
 cycle of reset. The reset is out of timing until placement, so this path is
 first timed by the layout. Neither unit has been laid out again.
-=======
+
 The packet buffer was then measured alone under the unit boundary budget of
 ``syn/unit.sdc`` (inputs at 733 ps, outputs due by 633 ps), for each of its
 three parameter sets, with ``tools/synth_unit.tcl``. The first column is the
@@ -146,7 +146,7 @@ them it is -25.5 ps, at the dequeue request HopID and egress sent to the
 buffers. These outputs stay combinational from the scheduler's request
 registers through the ingress grant, because registering them would add a
 cycle to the idle latency.
-=======
+
 Since then each unit is budgeted for a layout of its own (``syn/unit.sdc``).
 Every unit input arrives 733 ps after the clock edge, and every unit output
 must be out by 633 ps, which leaves 100 ps for the wire to the next unit.
