@@ -189,10 +189,7 @@ module hu_tb_lane #(
   // 80 Gb/s and 450 MHz the link carries 200/9 bytes a cycle.
   longint next_start = 0;
 
-  // A packet may start in the cycle after the previous eop beat. The lines
-  // are cleared only in a cycle where no packet starts, so no signal gets
-  // two nonblocking assignments in one time step.
-  bit external_drive = 0;
+  // A packet may start in the cycle after the previous eop beat
   initial begin
     @(posedge clk);
     forever begin
@@ -209,11 +206,18 @@ module hu_tb_lane #(
           started = 1;
         end
       end
-      if (!started) begin
-        if (!external_drive && rx_valid) clear_lines();
-        @(posedge clk);
-      end
+      if (!started) @(posedge clk);
     end
+  end
+
+  // Idle lines. They are cleared at the falling edge after a rising edge that
+  // drove no beat, never at the rising edge itself, because a clear and the
+  // first beat of the next packet in one time step are two nonblocking
+  // assignments to one signal, and Verilator may commit them out of order.
+  bit beat_driven = 0;
+  always @(negedge clk) begin
+    if (!beat_driven && rx_valid) clear_lines();
+    beat_driven = 0;
   end
 
   task automatic clear_lines();
@@ -230,10 +234,7 @@ module hu_tb_lane #(
     item.packet = packet;
     item.fault = 0;
     item.dw_delta = 0;
-    external_drive = 1;
     drive_packet(item);
-    clear_lines();
-    external_drive = 0;
   endtask
 
   task automatic drive_packet(send_item_t item);
@@ -252,6 +253,7 @@ module hu_tb_lane #(
     sent_count++;
     for (int b = 0; b < beats; b++) begin
       if (!link_up || (b > 0 && rst)) break;
+      beat_driven = 1;
       rx_valid <= 1;
       rx_sop <= (b == 0);
       rx_eop <= (b == beats - 1);
