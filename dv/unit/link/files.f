@@ -7,4 +7,3 @@ rtl/link/hu_link.sv
 rtl/chk/hu_link_chk.sv
 rtl/chk/hu_link_bind.sv
 dv/unit/link/tb_hu_link.sv
-dv/unit/link/tb_hu_link_clear.sv

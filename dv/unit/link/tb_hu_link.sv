@@ -1,18 +1,25 @@
-// Testbench of the link unit: states, pulses and Hot Plug Events, on a
-// downstream port of each build and the device build's upstream port
+// Testbench of the link unit. +test=states runs the link states, pulses and
+// Hot Plug Events on a downstream port of each build and the device build's
+// upstream port; +test=loss_clear and +test=upstream_down run the three links
+// of a device router against upstream loss and a down upstream link.
 module tb_hu_link;
   import hu_pkg::*;
   import hu_own_pkg::*;
   import hu_build_pkg::*;
 
   localparam int unsigned NumDuts = 3;
+  localparam int unsigned NumLinks = 3;
   localparam int unsigned Watchdog = 100_000;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
+  adp_ctl_t lane0_ctl;
+
+  //--------------------------------------------------------------------------
+  // Single links: host port 1, device port 0 (upstream), device port 2
+
   logic link_up = 1'b0;
   logic link_recovery = 1'b0;
-  adp_ctl_t lane0_ctl;
   logic notify_ready = 1'b1;
 
   logic lane_disable[NumDuts];
@@ -26,7 +33,6 @@ module tb_hu_link;
   hu_link_if st[NumDuts] ();
   hu_notify_if notify[NumDuts] ();
 
-  // host port 1, device port 0 (upstream), device port 2
   localparam bit IsUpstream[NumDuts] = '{1'b0, 1'b1, 1'b0};
   localparam int unsigned PortOf[NumDuts] = '{1, 0, 2};
 
@@ -83,6 +89,57 @@ module tb_hu_link;
       .remove_paths (remove_paths[2]),
       .upstream_loss(upstream_loss[2])
   );
+
+  //--------------------------------------------------------------------------
+  // The three links of a device router, with the clear and router state 0
+  // that the core and configuration unit derive from the upstream port
+
+  logic dev_link_up[NumLinks];
+  logic dev_notify_ready[NumLinks];
+  logic dev_lane_disable[NumLinks];
+  logic dev_remove_paths[NumLinks];
+  logic dev_upstream_loss[NumLinks];
+  logic dev_clear;
+  logic dev_unplugged;
+  logic dev_notify_valid[NumLinks];
+  logic dev_notify_unplug[NumLinks];
+
+  hu_link_if dev_st[NumLinks] ();
+  hu_notify_if dev_notify[NumLinks] ();
+
+  // the core drives clear from the upstream port's loss
+  assign dev_clear = dev_upstream_loss[0];
+
+  // Router state 0 as the configuration unit keeps it: from reset and from
+  // the cycle after a loss until the cycle after the upstream link is up
+  always @(posedge clk) begin
+    if (rst || dev_upstream_loss[0]) dev_unplugged <= 1'b1;
+    else if (dev_st[0].up) dev_unplugged <= 1'b0;
+  end
+
+  for (genvar p = 0; p < NumLinks; p++) begin : g_link
+    hu_link #(
+        .Build(BuildDevice),
+        .Port (p)
+    ) u_link (
+        .clk          (clk),
+        .rst          (rst),
+        .clear        (dev_clear),
+        .unplugged    (dev_unplugged),
+        .link_up      (dev_link_up[p]),
+        .link_recovery(1'b0),
+        .lane0_ctl    (lane0_ctl),
+        .lane_disable (dev_lane_disable[p]),
+        .st           (dev_st[p]),
+        .notify       (dev_notify[p]),
+        .remove_paths (dev_remove_paths[p]),
+        .upstream_loss(dev_upstream_loss[p])
+    );
+
+    assign dev_notify[p].ready  = dev_notify_ready[p];
+    assign dev_notify_valid[p]  = dev_notify[p].valid;
+    assign dev_notify_unplug[p] = dev_notify[p].unplug;
+  end
 
   always #1 clk = !clk;
 
@@ -214,11 +271,7 @@ module tb_hu_link;
     end
   endtask
 
-  initial begin
-    lane0_ctl = '0;
-    repeat (3) @(posedge clk);
-    rst <= 1'b0;
-    @(posedge clk);
+  task automatic test_states();
     for (int d = 0; d < NumDuts; d++) check(!notify_valid[d], "event queued out of reset");
 
     // plug, Recovery, unplug
@@ -299,6 +352,189 @@ module tb_hu_link;
     repeat (4) @(posedge clk);
     drive(1'b0, 1'b0);
     compare_all("reset with the link up");
+
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Device router links
+
+  // Events raised and delivered per port
+  bit raised[NumLinks][$];
+  bit delivered[NumLinks][$];
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      for (int p = 1; p < NumLinks; p++) begin
+        if (dev_notify_valid[p] && dev_notify_ready[p]) begin
+          delivered[p].push_back(dev_notify_unplug[p]);
+        end
+      end
+    end
+  end
+
+  task automatic forget_all();
+    for (int p = 0; p < NumLinks; p++) begin
+      raised[p].delete();
+      delivered[p].delete();
+    end
+  endtask
+
+  // Change a downstream link and note the event it must raise
+  task automatic set_link(input int p, input bit up);
+    dev_link_up[p] <= up;
+    if (p != 0) raised[p].push_back(!up);
+  endtask
+
+  task automatic expect_none_pending(input string where);
+    for (int p = 1; p < NumLinks; p++) begin
+      check(!dev_notify_valid[p], $sformatf("%s: port %0d still presents an event", where, p));
+    end
+  endtask
+
+  task automatic expect_delivered(input string where, input bit expected[NumLinks][$]);
+    for (int p = 1; p < NumLinks; p++) begin
+      check(delivered[p] == expected[p], $sformatf(
+            "%s: port %0d delivered %p, expected %p", where, p, delivered[p], expected[p]));
+    end
+  endtask
+
+  // Unplugs wait on both downstream ports when the upstream port drops
+  task automatic test_pending_at_loss();
+    bit none[NumLinks][$];
+    forget_all();
+    for (int p = 0; p < NumLinks; p++) dev_notify_ready[p] <= 1'b0;
+    set_link(0, 1'b1);
+    set_link(1, 1'b1);
+    set_link(2, 1'b1);
+    repeat (3) @(posedge clk);
+    set_link(1, 1'b0);
+    set_link(2, 1'b0);
+    repeat (3) @(posedge clk);
+    for (int p = 1; p < NumLinks; p++) begin
+      check(dev_notify_valid[p], $sformatf("port %0d presents no event before the loss", p));
+    end
+    dev_link_up[0] <= 1'b0;
+    @(posedge clk);
+    @(negedge clk);
+    check(dev_upstream_loss[0], "no loss pulse in the cycle the upstream link dropped");
+    @(negedge clk);
+    expect_none_pending("cycle after the loss");
+    for (int p = 0; p < NumLinks; p++) dev_notify_ready[p] <= 1'b1;
+    repeat (20) @(posedge clk);
+    expect_delivered("unplugs pending at the loss", none);
+  endtask
+
+  // The downstream unplugs fall in the very cycle of the loss
+  task automatic test_unplug_with_loss();
+    bit none[NumLinks][$];
+    forget_all();
+    for (int p = 0; p < NumLinks; p++) dev_notify_ready[p] <= 1'b0;
+    dev_link_up[0] <= 1'b1;
+    dev_link_up[1] <= 1'b1;
+    dev_link_up[2] <= 1'b1;
+    repeat (3) @(posedge clk);
+    dev_link_up[0] <= 1'b0;
+    dev_link_up[1] <= 1'b0;
+    dev_link_up[2] <= 1'b0;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    expect_none_pending("unplugs in the cycle of the loss");
+    for (int p = 0; p < NumLinks; p++) dev_notify_ready[p] <= 1'b1;
+    repeat (20) @(posedge clk);
+    expect_delivered("unplugs in the cycle of the loss", none);
+  endtask
+
+  // Events after the upstream link is back are queued and sent as usual
+  task automatic test_events_after_loss();
+    bit expected[NumLinks][$];
+    forget_all();
+    for (int p = 0; p < NumLinks; p++) dev_notify_ready[p] <= 1'b1;
+    dev_link_up[0] <= 1'b1;
+    repeat (2) @(posedge clk);
+    dev_link_up[0] <= 1'b0;
+    repeat (3) @(posedge clk);
+    dev_link_up[0] <= 1'b1;
+    repeat (3) @(posedge clk);
+    set_link(1, 1'b1);
+    set_link(2, 1'b1);
+    repeat (3) @(posedge clk);
+    set_link(2, 1'b0);
+    repeat (20) @(posedge clk);
+    expected = raised;
+    expect_delivered("events after the loss", expected);
+  endtask
+
+  // Plugs and unplugs while the upstream link is down queue nothing, and a
+  // change from the cycle the router leaves state 0 is queued as usual
+  task automatic upstream_down(input string where);
+    bit none[NumLinks][$];
+    bit expected[NumLinks][$];
+    forget_all();
+    for (int p = 0; p < NumLinks; p++) dev_notify_ready[p] <= 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      set_link(1, 1'b1);
+      @(posedge clk);
+      set_link(2, 1'b1);
+      repeat (3) @(posedge clk);
+      set_link(1, 1'b0);
+      set_link(2, 1'b0);
+      repeat (3) @(posedge clk);
+    end
+    set_link(1, 1'b1);
+    repeat (20) @(posedge clk);
+    expect_none_pending({where, ", upstream down"});
+    expect_delivered({where, ", upstream down"}, none);
+
+    // The upstream link comes up in cycle t and the router is in state 1 from
+    // t + 2. A plug first seen in t + 1 is queued, one seen in t is not.
+    forget_all();
+    dev_link_up[0] <= 1'b1;
+    set_link(2, 1'b1);
+    raised[2].delete();
+    @(posedge clk);
+    set_link(1, 1'b0);
+    repeat (3) @(posedge clk);
+    set_link(2, 1'b0);
+    repeat (3) @(posedge clk);
+    set_link(1, 1'b1);
+    repeat (20) @(posedge clk);
+    expected = raised;
+    check(expected[1].size() == 2 && expected[2].size() == 1, "unexpected model of raised events");
+    expect_delivered({where, ", upstream up"}, expected);
+  endtask
+
+  task automatic test_upstream_down();
+    upstream_down("after reset");
+
+    dev_link_up[0] <= 1'b0;
+    dev_link_up[1] <= 1'b0;
+    dev_link_up[2] <= 1'b0;
+    repeat (4) @(posedge clk);
+    upstream_down("after upstream loss");
+  endtask
+
+  initial begin
+    string test;
+    lane0_ctl = '0;
+    for (int p = 0; p < NumLinks; p++) begin
+      dev_link_up[p] = 1'b0;
+      dev_notify_ready[p] = 1'b1;
+    end
+    if (!$value$plusargs("test=%s", test)) test = "states";
+    repeat (3) @(posedge clk);
+    rst <= 1'b0;
+    @(posedge clk);
+
+    case (test)
+      "states": test_states();
+      "loss_clear": begin
+        test_pending_at_loss();
+        test_unplug_with_loss();
+        test_events_after_loss();
+      end
+      "upstream_down": test_upstream_down();
+      default: check(1'b0, $sformatf("unknown test %s", test));
+    endcase
 
     $display("checks %0d errors %0d", checks, errors);
     if (checks > 0 && errors == 0) $display("TEST PASSED (%0d checks)", checks);
