@@ -13,12 +13,12 @@ module hu_cov_buf
     input logic              drop_nopath,
     input logic              stall,
     input logic              free_empty,
-    input logic              request,
+    input logic              request_take,
+    input logic              request_empty,
+    input logic              decided,
     input logic              granted,
     input logic              discarded,
     input logic              stale,
-    input logic              queue_empty,
-    input logic              head_incomplete,
     input logic              reading,
     input logic              pev_valid,
     input logic        [7:0] pev_queue,
@@ -47,6 +47,13 @@ module hu_cov_buf
 
   arrival_e arrival;
   request_e outcome;
+  logic request_empty_q;
+
+  // The queue count is read in the request cycle, as the decision follows a
+  // cycle or more later
+  always_ff @(posedge clk) begin
+    if (request_take) request_empty_q <= request_empty;
+  end
 
   covergroup cg_buf_arrival with function sample (bit valid, arrival_e arrival);
     cp_arrival: coverpoint arrival iff (valid) {
@@ -83,16 +90,14 @@ module hu_cov_buf
     if (granted) outcome = OutGranted;
     else if (discarded) outcome = OutPoisonedHead;
     else if (stale) outcome = OutDetached;
-    else if (queue_empty) outcome = OutEmpty;
+    else if (request_empty_q) outcome = OutEmpty;
     else outcome = OutIncomplete;
   end
 
   always @(posedge clk) begin
     cover_arrival.sample(!rst && arrive && (admit || drop_overflow || drop_nopath || stall),
                          arrival);
-    cover_request.sample(
-        !rst && request && (granted || discarded || stale || queue_empty || head_incomplete),
-        outcome);
+    cover_request.sample(!rst && decided, outcome);
   end
 
   c_free_list_empty :

@@ -7,6 +7,7 @@ import os
 import re
 import subprocess
 import sys
+import threading
 import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -14,28 +15,62 @@ ROOT = os.path.dirname(os.path.dirname(HERE))
 sys.path.insert(0, os.path.dirname(HERE))
 from run_tests import PASS_MARK, collect  # noqa: E402
 
-# Warnings belong to the lint target and never stop a coverage build
+# Warnings belong to the lint target, except that a cover module bound to a
+# signal that is missing or has no driver stops the build
 VERILATOR = ["verilator", "--main", "--exe", "--timing", "--assert",
-             "--coverage-line", "--coverage-user",
-             "-Wno-fatal", "-Wno-lint", "-Wno-style"]
+             "--coverage-line", "--coverage-user", "--output-split", "20000",
+             "-Wno-fatal", "-Wno-lint", "-Wno-style",
+             "-Wwarn-IMPLICIT", "-Werror-IMPLICIT", "-Wwarn-UNDRIVEN", "-Werror-UNDRIVEN"]
 
-# gcc spends many minutes at -O1 on the huge functions that testbench
-# initial blocks become, so a generated file past this size gets -O0
-LARGE_FILE = 3 << 20
+# Verilator inlines every task into its caller, so each top-level testbench
+# became one coroutine of some 600,000 lines that gcc took most of an hour to
+# compile. These builds keep tasks as functions. Verilator then flags tasks
+# that touch module variables (IMPURE), which is harmless here because none is
+# called from combinational logic, and emits calls to private members from
+# its fork wrappers, which gcc accepts only without access checks.
+TOP_LEVEL = ["-fno-inline-funcs", "-Wno-IMPURE"]
+TOP_LEVEL_CPPFLAGS = "-fno-access-control"
 
 NOT_COUNTED = ("rtl/chk/", "rtl/common/macro_models/")
 NOT_UNITS = ("chk", "pkg", "if")
 
 
-def run_logged(command, log, timeout):
+def run_logged(command, log, timeout, env=None, usage=None):
+    """Run a command into a log. Its processor time and that of the children it
+    waited for is added to usage[0]."""
     log.write(" ".join(command) + "\n")
     log.flush()
-    try:
-        return subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                               timeout=timeout).returncode
-    except subprocess.TimeoutExpired:
+    process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, env=env)
+    expired = threading.Event()
+    timer = threading.Timer(timeout, lambda: (expired.set(), process.kill()))
+    timer.start()
+    _, status, resources = os.wait4(process.pid, 0)
+    timer.cancel()
+    if usage is not None:
+        usage[0] += resources.ru_utime + resources.ru_stime
+    if expired.is_set():
         log.write(f"\nrun_cov: time-out after {timeout} s\n")
         return -1
+    return os.waitstatus_to_exitcode(status)
+
+
+class JobSlots:
+    """A GNU make jobserver shared by every compile and test of the run."""
+
+    def __init__(self, folder, slots):
+        self.path = os.path.join(folder, "jobserver")
+        if os.path.exists(self.path):
+            os.remove(self.path)
+        os.mkfifo(self.path)
+        self.fd = os.open(self.path, os.O_RDWR)
+        os.write(self.fd, b"+" * slots)
+        self.env = dict(os.environ, MAKEFLAGS=f" -j{slots} --jobserver-auth=fifo:{self.path}")
+
+    def __enter__(self):
+        os.read(self.fd, 1)
+
+    def __exit__(self, *error):
+        os.write(self.fd, b"+")
 
 
 # Exclusions become coverage_off lines of a Verilator configuration file
@@ -90,28 +125,40 @@ def write_exclusions(out):
 
 # Build and run
 
-def build(group, out, config, jobs, timeout):
+def build(group, out, config, slots, timeout):
+    """Verilate and compile one testbench. A slot is held throughout, and make
+    takes further slots for its parallel compiles."""
     folder = os.path.join(out, "obj", group["name"])
     model = "V" + group["top"]
-    with open(os.path.join(out, "log", group["name"] + ".build.log"), "w") as log:
-        command = VERILATOR + ["--top-module", group["top"], os.path.join(HERE, "coverage.vlt"),
-                               config, "-f", group["files"], "-f", os.path.join(HERE, "cover.f"),
-                               "--Mdir", folder]
+    top_level = group["name"].startswith(("top.", "dev."))
+    times = [0.0, 0.0, 0.0]
+    usage = [0.0]
+    with slots, open(os.path.join(out, "log", group["name"] + ".build.log"), "w") as log:
+        started = time.time()
+        command = VERILATOR + (TOP_LEVEL if top_level else []) + [
+            "--top-module", group["top"], os.path.join(HERE, "coverage.vlt"), config,
+            "-f", group["files"], "-f", os.path.join(HERE, "cover.f"), "--Mdir", folder]
         if run_logged(command, log, timeout) != 0:
-            return None, log.name
+            return None, log.name, times
+        times[0] = time.time() - started
         with open(os.path.join(folder, "coverage.mk"), "w") as rules:
             rules.write(f"include {model}.mk\nOPT_FAST = -O1\nOPT_SLOW = -O0\nOPT_GLOBAL = -O1\n")
-            for name in sorted(os.listdir(folder)):
-                if name.endswith(".cpp") and os.path.getsize(os.path.join(folder, name)) > LARGE_FILE:
-                    rules.write(f"{name[:-4]}.o: OPT_FAST = -O0\n")
-                    # The precompiled header carries -O1, so these files go without it
-                    rules.write(f"{name[:-4]}.o: VK_PCH_I_FAST = -include {model}__pch.h\n")
-        if run_logged(["make", "-C", folder, "-f", "coverage.mk", f"-j{jobs}"], log, timeout) != 0:
-            return None, log.name
-    return os.path.join(folder, model), log.name
+            if top_level:
+                rules.write(f"CPPFLAGS += {TOP_LEVEL_CPPFLAGS}\n")
+        if run_logged(["make", "-C", folder, "-f", "coverage.mk"], log, timeout, slots.env,
+                      usage) != 0:
+            return None, log.name, times
+        times[1] = time.time() - started - times[0]
+        times[2] = usage[0]
+    return os.path.join(folder, model), log.name, times
 
 
-def run(test, binary, out, timeout):
+def run(test, binary, out, timeout, slots):
+    with slots:
+        return run_one(test, binary, out, timeout)
+
+
+def run_one(test, binary, out, timeout):
     data = os.path.join(out, "dat", test["name"] + ".dat")
     if os.path.exists(data):
         os.remove(data)
@@ -182,6 +229,41 @@ def cover_points(points):
     return covers
 
 
+def declared_points():
+    """Cover properties and coverpoint bins as the cover modules declare them."""
+    declared = []
+    for name in sorted(os.listdir(HERE)):
+        if not name.endswith(".sv"):
+            continue
+        path = os.path.relpath(os.path.join(HERE, name), ROOT)
+        with open(os.path.join(HERE, name)) as handle:
+            text = re.sub(r"//.*", "", handle.read())
+        for match in re.finditer(r"(\w+)\s*:\s*cover\s+property", text):
+            declared.append((path, match.group(1)))
+        for group in re.finditer(r"\bcovergroup\s+(\w+)(.*?)\bendgroup", text, re.S):
+            body = group.group(2)
+            for point in re.finditer(r"(\w+)\s*:\s*coverpoint[^{;]*\{", body):
+                depth, end = 1, point.end()
+                while depth and end < len(body):
+                    depth += {"{": 1, "}": -1}.get(body[end], 0)
+                    end += 1
+                for bin_name in re.findall(r"(?<![\w])bins\s+(\w+)", body[point.end():end]):
+                    declared.append((path, f"{group.group(1)}.{point.group(1)}.{bin_name}"))
+    return declared
+
+
+def not_built(covers):
+    """Declared points that no build carries, such as a cover property that
+    Verilator removed or a bin that it never created."""
+    names = collections.defaultdict(list)
+    for path, name in covers:
+        names[path].append(name)
+    return [(path, name) for path, name in declared_points()
+            if not any(found == name or found.startswith(name + ".") or
+                       (found.startswith(name) and found[len(name):].strip("[]0-9_") == "")
+                       for found in names[path])]
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -190,8 +272,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--only", default="", help="run the tests whose name contains this")
     parser.add_argument("--out", default="build/coverage")
-    parser.add_argument("--jobs", type=int, default=3)
-    parser.add_argument("--build-jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=3,
+                        help="compiles and tests that run at once, shared by all builds")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds for one test")
     parser.add_argument("--build-timeout", type=int, default=5400, help="seconds for one build step")
     parser.add_argument("--target", type=float, default=90.0)
@@ -238,20 +320,27 @@ def main():
         print(f"run_cov: data of {len(data)} of {len(tests)} tests that passed in an earlier run")
     else:
         print(f"run_cov: {len(tests)} tests in {len(groups)} builds")
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        builds = {pool.submit(build, g, out, config, args.build_jobs, args.build_timeout): g
+    slots = JobSlots(out, max(1, args.jobs))
+    build_seconds = {}
+    builds_done = started
+    threads = len(groups) + max(1, args.jobs)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=threads) as pool:
+        builds = {pool.submit(build, g, out, config, slots, args.build_timeout): g
                   for g in groups.values()}
         runs = {}
         for job in concurrent.futures.as_completed(builds):
             group = builds[job]
-            binary, log_path = job.result()
-            print(f"  build {group['name']:40s} {'ok' if binary else 'FAIL ' + log_path}",
-                  flush=True)
+            binary, log_path, times = job.result()
+            build_seconds[group["name"]] = times
+            state = (f"ok, {times[0]:.0f} s Verilator, {times[1]:.0f} s C++ "
+                     f"({times[2]:.0f} s processor time)" if binary else f"FAIL {log_path}")
+            print(f"  build {group['name']:40s} {state}", flush=True)
             if not binary:
                 failed.append(f"build {group['name']} (log {log_path})")
                 continue
             for test in group["tests"]:
-                runs[pool.submit(run, test, binary, out, args.timeout)] = test
+                runs[pool.submit(run, test, binary, out, args.timeout, slots)] = test
+        builds_done = time.time()
         for job in concurrent.futures.as_completed(runs):
             test = runs[job]
             passed, dat, log_path = job.result()
@@ -265,6 +354,12 @@ def main():
                 failed.append(f"test {test['name']} (log {log_path})")
                 state = f"FAIL (log {log_path})"
             print(f"  run   {test['name']:40s} {state}", flush=True)
+    if build_seconds:
+        slowest = max(build_seconds, key=lambda name: sum(build_seconds[name]))
+        print(f"builds: all done after {builds_done - started:.0f} s, slowest {slowest} "
+              f"({build_seconds[slowest][0]:.0f} s Verilator, {build_seconds[slowest][1]:.0f} s C++), "
+              f"C++ processor time of all builds "
+              f"{sum(times[2] for times in build_seconds.values()):.0f} s")
     if not data:
         print("run_cov: no test passed, so there is no coverage data")
         print(f"coverage: 0 passed, {len(tests) - len(known)} failed")
@@ -308,6 +403,7 @@ def main():
     points = cover_points(points)
     missed = sorted((path, line, name) for (path, name), (line, count) in points.items()
                     if count == 0)
+    absent = not_built(points) if full_run else []
     with open(os.path.join(out, "cover_points.txt"), "w") as handle:
         for (path, name), (line, count) in sorted(points.items()):
             handle.write(f"{count:10d}  {path}:{line}  {name}\n")
@@ -319,6 +415,8 @@ def main():
           f"(counts in {os.path.join(out, 'cover_points.txt')})")
     for path, line, name in missed:
         print(f"  not hit: {path}:{line} {name}")
+    for path, name in absent:
+        print(f"  declared but in no build: {path} {name}")
     if known:
         print(f"known issues failing, not counted: {' '.join(sorted(known))}")
     if below:
@@ -330,7 +428,7 @@ def main():
         print(f"coverage: {len(data)} passed, {len(tests) - len(data) - len(known)} failed")
 
     # A partial run checks its tests only, as its figures cannot reach the target
-    if failed or (full_run and (below or missed or not points)):
+    if failed or (full_run and (below or missed or absent or not points)):
         return 1
     return 0
 
