@@ -5,8 +5,10 @@ OUT ?= ../build/model
 
 all: notify credit
 
+# A finished notification run enables only its no-op terminal rule, so any
+# state with no enabled rule is a deadlock
 notify:
-	./check.sh notify.m notify $(OUT)
+	DEADLOCK=stuck ./check.sh notify.m notify $(OUT)
 
 # The credit model runs in four configurations, one per kind of link event
 # and one with allocation changes, because all of them together take far

@@ -1,6 +1,6 @@
 #!/bin/sh
 # Generate, build and run one model: check.sh MODEL NAME OUTDIR [CONST=VALUE...]
-# Fails when the model finds an error or runs past LIMIT seconds.
+# Fails when the model finds an error or a deadlock, or runs past LIMIT seconds.
 set -u
 model=$1
 name=$2
@@ -19,7 +19,7 @@ for setting in "$@"; do
   sed -i "s/^\(  $const *: \)[0-9]*;/\1$value;/" "$src"
 done
 
-rumur --deadlock-detection off "$src" --output "$out/$name.c" || exit 1
+rumur --deadlock-detection "${DEADLOCK:-stuttering}" "$src" --output "$out/$name.c" || exit 1
 ${CC:-cc} -O2 -mcx16 -std=c11 "$out/$name.c" -o "$out/$name" -lpthread || exit 1
 
 start=$(date +%s)

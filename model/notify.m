@@ -230,6 +230,14 @@ ruleset i : 0 .. DownDepth - 1 do
   end;
 end;
 
+-- Every event retired and Path 0 empty: the run is over. Deadlock detection
+-- reports any other state in which no rule is enabled.
+rule "run finished"
+  occurred = NumEvents & sent = NumEvents & !outstanding & up.len = 0 & down.len = 0
+==>
+begin
+end;
+
 invariant "retired only after the CM handled it"
   forall e : event_t do
     retired[e] = 1 -> handled[e] = 1
