@@ -308,11 +308,29 @@ when every coverage point on it was hit. We do not use the lcov file that
 the merge also writes for the figures, because it counts every point once
 per instance and lists line blocks as branches.
 
-The target fails when any of these holds:
+Each testbench is compiled once per run, and every test of that testbench
+runs the same binary with its own seed and plusargs. The compiles and the
+tests share one pool of job slots (``--jobs``, all cores under ``make``).
+Verilator normally inlines every task into its caller, which turned each
+top-level testbench into one function of some 600,000 lines and took gcc
+most of an hour. The two top-level builds keep tasks as functions
+(``-fno-inline-funcs``), so their C++ splits into many small files. The unit
+builds stay inlined, because one unit test (``cfg.sleep_race_device``)
+crashed in Verilator's runtime when its testbench was built the other way,
+and their largest files are compiled at ``-O0``. Everything else is compiled
+at ``-O1``. Compiling all of it at ``-O0`` took slightly more processor time
+for the device testbench and ran its ``mix`` test five times slower.
+
+The build stops when a cover module is bound to a signal that does not
+exist (Verilator would otherwise create an implicit net and the points fed
+by it would read as never hit) or to a signal with no driver. The target
+fails when any of these holds:
 
 * a listed test fails under Verilator and is not under a ``# known:`` line;
 * a unit is below 90% of its lines or of its branches;
 * a cover point below was never hit;
+* a cover property or coverpoint bin declared in ``dv/cov`` is missing from
+  the merged data, for example because Verilator removed it;
 * a rule in ``dv/cov/exclusions`` has no reason or matches no line.
 
 With ``--only`` the script runs a part of the suite, and then only a failing
@@ -430,8 +448,9 @@ this because Verilator writes garbage counts for a covergroup whose
 Protocol models
 ===============
 
-``make model`` runs the two Murphi models in ``model/`` outside CI. Each
-must finish in under five minutes and find no error. ``model/README.rst``
+``make model`` runs the two Murphi models in ``model/`` as part of
+``make ci``. Each must finish in under five minutes and find no error and
+no deadlock. ``model/README.rst``
 says what each one checks and leaves out.
 
 .. list-table::

@@ -22,14 +22,20 @@ VERILATOR = ["verilator", "--main", "--exe", "--timing", "--assert",
              "-Wno-fatal", "-Wno-lint", "-Wno-style",
              "-Wwarn-IMPLICIT", "-Werror-IMPLICIT", "-Wwarn-UNDRIVEN", "-Werror-UNDRIVEN"]
 
-# Verilator inlines every task into its caller, so each top-level testbench
+# Verilator inlines every task into its caller, so a top-level testbench
 # became one coroutine of some 600,000 lines that gcc took most of an hour to
-# compile. These builds keep tasks as functions. Verilator then flags tasks
-# that touch module variables (IMPURE), which is harmless here because none is
-# called from combinational logic, and emits calls to private members from
-# its fork wrappers, which gcc accepts only without access checks.
-TOP_LEVEL = ["-fno-inline-funcs", "-Wno-IMPURE"]
-TOP_LEVEL_CPPFLAGS = "-fno-access-control"
+# compile. Top-level builds keep tasks as functions instead. Verilator then
+# flags tasks that touch module variables (IMPURE), which is harmless here
+# because no testbench calls one from combinational logic, and its fork
+# wrappers call private members, which gcc accepts only without access checks.
+# Unit testbenches stay inlined: tb_cfg's sleep_race crashed freeing a task's
+# coroutine frame when built this way.
+NO_INLINE = ["-fno-inline-funcs", "-Wno-IMPURE"]
+NO_INLINE_CPPFLAGS = "-fno-access-control"
+
+# gcc spends many minutes at -O1 on the huge functions that inlined testbench
+# tasks become, so a generated file past this size gets -O0
+LARGE_FILE = 3 << 20
 
 NOT_COUNTED = ("rtl/chk/", "rtl/common/macro_models/")
 NOT_UNITS = ("chk", "pkg", "if")
@@ -135,7 +141,7 @@ def build(group, out, config, slots, timeout):
     usage = [0.0]
     with slots, open(os.path.join(out, "log", group["name"] + ".build.log"), "w") as log:
         started = time.time()
-        command = VERILATOR + (TOP_LEVEL if top_level else []) + [
+        command = VERILATOR + (NO_INLINE if top_level else []) + [
             "--top-module", group["top"], os.path.join(HERE, "coverage.vlt"), config,
             "-f", group["files"], "-f", os.path.join(HERE, "cover.f"), "--Mdir", folder]
         if run_logged(command, log, timeout) != 0:
@@ -144,7 +150,12 @@ def build(group, out, config, slots, timeout):
         with open(os.path.join(folder, "coverage.mk"), "w") as rules:
             rules.write(f"include {model}.mk\nOPT_FAST = -O1\nOPT_SLOW = -O0\nOPT_GLOBAL = -O1\n")
             if top_level:
-                rules.write(f"CPPFLAGS += {TOP_LEVEL_CPPFLAGS}\n")
+                rules.write(f"CPPFLAGS += {NO_INLINE_CPPFLAGS}\n")
+            for name in sorted(os.listdir(folder)):
+                if name.endswith(".cpp") and os.path.getsize(os.path.join(folder, name)) > LARGE_FILE:
+                    rules.write(f"{name[:-4]}.o: OPT_FAST = -O0\n")
+                    # The precompiled header carries -O1, so these files go without it
+                    rules.write(f"{name[:-4]}.o: VK_PCH_I_FAST = -include {model}__pch.h\n")
         if run_logged(["make", "-C", folder, "-f", "coverage.mk"], log, timeout, slots.env,
                       usage) != 0:
             return None, log.name, times
@@ -159,6 +170,7 @@ def run(test, binary, out, timeout, slots):
 
 
 def run_one(test, binary, out, timeout):
+    """Run one test. Gives whether it passed, its data and log, and its processor time."""
     data = os.path.join(out, "dat", test["name"] + ".dat")
     if os.path.exists(data):
         os.remove(data)
@@ -168,10 +180,11 @@ def run_one(test, binary, out, timeout):
     command = [binary, f"+verilator+seed+{test['seed']}", f"+verilator+coverage+file+{data}"]
     log_path = os.path.join(out, "log", test["name"] + ".log")
     with open(log_path, "w") as log:
-        code = run_logged(command + plusargs, log, timeout)
+        usage = [0.0]
+        code = run_logged(command + plusargs, log, timeout, usage=usage)
     with open(log_path, errors="replace") as log:
         marked = any(line.startswith(PASS_MARK) for line in log)
-    return code == 0 and marked and os.path.exists(data), data, log_path
+    return code == 0 and marked and os.path.exists(data), data, log_path, usage[0]
 
 
 # Figures
@@ -322,6 +335,7 @@ def main():
         print(f"run_cov: {len(tests)} tests in {len(groups)} builds")
     slots = JobSlots(out, max(1, args.jobs))
     build_seconds = {}
+    test_seconds = 0.0
     builds_done = started
     threads = len(groups) + max(1, args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=threads) as pool:
@@ -343,7 +357,8 @@ def main():
         builds_done = time.time()
         for job in concurrent.futures.as_completed(runs):
             test = runs[job]
-            passed, dat, log_path = job.result()
+            passed, dat, log_path, seconds = job.result()
+            test_seconds += seconds
             if passed:
                 data.append(dat)
                 state = "PASS"
@@ -360,6 +375,7 @@ def main():
               f"({build_seconds[slowest][0]:.0f} s Verilator, {build_seconds[slowest][1]:.0f} s C++), "
               f"C++ processor time of all builds "
               f"{sum(times[2] for times in build_seconds.values()):.0f} s")
+    print(f"tests: processor time {test_seconds:.0f} s")
     if not data:
         print("run_cov: no test passed, so there is no coverage data")
         print(f"coverage: 0 passed, {len(tests) - len(known)} failed")
