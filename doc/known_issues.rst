@@ -20,9 +20,9 @@ Missed targets
 * Equivalence. Not every routed unit is proved equal to its RTL. See
   "Layout" below.
 * Coverage in CI. ``make coverage`` exists and checks lines, branches and
-  the test plan's cover points, but it is not part of ``make ci``. Its run
-  takes over an hour on this machine, and its last full run was not clean.
-  See "Coverage" below.
+  the test plan's cover points, but it is not part of ``make ci``, because
+  no full run has yet been timed on a machine that CI could rely on. See
+  "Coverage" below.
 
 Timing
 ======
@@ -108,13 +108,15 @@ finished.
 Coverage
 ========
 
-``make coverage`` builds every listed test under Verilator with line,
+``make coverage`` builds every testbench under Verilator with line,
 branch and cover point coverage, merges the data with Verilator's own
 tools and fails on a unit below 90% of lines or branches, on a listed test
-that fails under Verilator, and on a cover point that is not hit. Its last
-full run took 70 minutes on a loaded machine, on the tree from before the
-last credit, Sleep and crossbar fixes. It passed 232 of 235 tests and
-measured:
+that fails under Verilator, on a cover point that is not hit or missing
+from the data, and on a cover module bound to a missing or undriven
+signal. The last full run that finished took 70 minutes on a loaded
+machine, on the tree from before the last credit, Sleep and crossbar fixes,
+and the device testbench alone compiled for over 45 minutes. It passed 232
+of 235 tests and measured:
 
 =========  =================  =================
 Unit       Lines              Branches
@@ -134,29 +136,42 @@ xbar       428/430 (99.5%)    133/136 (97.8%)
 total      3326/3380 (98.4%)  1209/1240 (97.5%)
 =========  =================  =================
 
-The target still fails, for these reasons:
+Since then the three causes it listed have been dealt with:
 
-* ``dev.drop_return`` and ``dev.counter_sets`` stop under Verilator at the
-  port checker's ``a_sop_first`` on the receive stream of port 1, and pass
-  in the simulator. Both are listed as known in ``dv/dev/tests.txt``. The
-  other device tests that stopped there before now pass under Verilator,
-  since the device testbench uses the one lane partner of both builds, so
-  the two left point at a second case in that partner's driver that is not
-  found yet. (``dev.loss_target`` was still a known failure in that tree
-  and passes since.)
-* 340 of 350 cover points were hit. The ten missed are all in the packet
-  buffer's cover module, whose bind still names signals that the split of
-  the buffer moved (``head_sop``, ``stall``, ``dq_path_valid``,
-  ``dq_count_nz``), so its arrival and request points read as not hit.
-* The run does not fit CI's time, so it is not part of ``make ci``. The
-  Verilator build of the device testbench alone compiled for over 45
-  minutes.
+* ``dev.drop_return`` and ``dev.counter_sets`` stopped at ``a_sop_first``
+  on port 1's receive stream because of the lane partner's driver. A packet
+  driven directly (``drive_packet_now``) cleared the receive lines after its
+  last beat, and the next such packet set them in the same time step.
+  Verilator commits the two nonblocking assignments to one signal in source
+  order rather than in the order they ran, so the first beat of the second
+  packet was lost. The driver now clears idle lines at the falling edge, and
+  both tests pass under Verilator and in the simulator.
+* The packet buffer's cover module is bound to the signals of the split
+  buffer, and its eleven arrival and dequeue bins are hit by the buffer's
+  unit tests alone. Verilator had created implicit nets for the four moved
+  names. The coverage build now stops on an implicit net or an undriven
+  signal, and the report fails on a declared point that no build carries.
+* The top-level testbenches are built with their tasks kept as functions,
+  and each testbench is compiled once with all compiles and tests sharing
+  the run's job slots. The device testbench now takes about 4 minutes of
+  processor time to compile (most of an hour before), and the whole set of
+  21 builds about 17 processor-minutes.
+
+No full run has finished on the current tree. The machine was shared with
+other compiles and layout runs at a load average of 70 to 110 on its 8
+cores, where a run spent over 40 minutes compiling alone, so the time of
+a full run on 8 free cores is not known and coverage stays out of
+``make ci``. The unit builds keep inlined tasks, because
+``cfg.sleep_race_device`` crashed in Verilator's runtime (an invalid free of
+a task's coroutine frame) when its testbench was built with tasks as
+functions.
 
 Failing tests
 =============
 
-No listed test fails in the simulator (``make test``). Under Verilator,
-see "Coverage" above.
+No listed test is known to fail in the simulator (``make test``) or under
+Verilator. The last full coverage run on the current tree did not finish
+(see "Coverage" above).
 
 Weaknesses found by review and probes
 =====================================

@@ -71,13 +71,20 @@ The test command is `make ci`. It runs `make lint` (Verilator `-Wall` and
 slang on both builds), `make test` (every unit and top-level test on fixed
 seeds with assertions on, some from a random start state), `make elab`
 (each build read as synthesis reads it, refusing latches, combinational
-loops, undriven and multiply driven nets), `make mutants` and `make formal`.
-On the development machine (8 cores) `.ci/run` took 17 minutes from a
-clean clone with an empty HOME.
+loops, undriven and multiply driven nets), `make mutants`, `make formal`
+and `make model` (the protocol models, with deadlock detection). On the
+development machine (8 cores) `.ci/run` took 17 minutes from a clean clone
+with an empty HOME before the models were added. The models add 4.4
+minutes of processor time, and took 30 minutes when run together on that
+machine at a load average of about 100.
 
-Outside CI, `make coverage` builds every listed test under Verilator and
-reports line, branch and cover point coverage (see `doc/test_plan.rst`),
-`make model` runs the protocol models, `make synth` synthesizes both builds,
+`make coverage` compiles each testbench once under Verilator, runs every
+listed test on its build and reports line, branch and cover point coverage
+(see `doc/test_plan.rst`). The device testbench now compiles in about 4
+minutes of processor time (5 minutes on 4 jobs at a load average of 70),
+where it took over 45 minutes before. No full run has finished on the
+shared machine since, so coverage is not in `make ci` yet (see
+`doc/known_issues.rst`). Outside CI, `make synth` synthesizes both builds,
 `make timing` writes the host build's timing reports, `make pnr` lays out
 each unit of both builds, `make eqcheck` proves each routed unit equal to
 its RTL and `make gate` runs the synthesized host netlist in the simulator.
@@ -94,7 +101,7 @@ target in `tools/README.rst`.
 | Header faults over all 32 bits, one- and two-bit | every one-bit fault delivered, every other dropped and counted | 100,000 injected, all as required | `make test` (`dev.hec_s1` to `dev.hec_s4`, `top.hec_100k`) |
 | Upstream disconnect, paths gone and buffers free | 300 cycles | every path invalid, every store empty and every credit counter reset 5 cycles after the loss, loaded on every adapter | `make test` (`dev.loss_target`) |
 | Weight 4 against Weight 1 | 4:1 | 4.00 | `make test` (`xbar.weights`) |
-| Line and branch coverage of the RTL | 90% in every unit | 98.4% of lines and 97.5% of branches over 232 tests, every unit above 90%; 340 of 350 cover points hit and two device tests fail under Verilator, so the target fails and is not in `make ci` (see `doc/known_issues.rst`) | `make coverage` |
+| Line and branch coverage of the RTL | 90% in every unit | 98.4% of lines and 97.5% of branches, every unit above 90%, in the last full run, on an earlier tree; no full run yet on the current tree, so not in `make ci` (see `doc/known_issues.rst`) | `make coverage` |
 | Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | 26 killed, 2 proved equivalent, 2 waived as equivalent | `make mutants` |
 | Clock, slow corner | 2222 ps | not met: static timing of the unplaced host netlist -180.7 ps | `make synth` |
 | Area and cells before placement | none given | host 978,485 cells, 175,760 square micrometres with the macros | `make synth` |
