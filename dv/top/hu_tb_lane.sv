@@ -174,14 +174,14 @@ module hu_tb_lane #(
   endfunction
 
   function automatic void start_resync();
-    rx_synced = 0;
+    rx_synced   = 0;
     resync_step = 0;
   endfunction
 
   // Allocation of a HopID at the partner's receiver; sent as SET
   function automatic void grant(int hopid, int alloc, bit ise);
     rx_alloc[hopid] = alloc;
-    rx_ise[hopid] = ise;
+    rx_ise[hopid]   = ise;
     if (rx_synced) record_q.push_back({RecSet, 7'(hopid), 8'(alloc), 8'h00});
   endfunction
 
@@ -198,9 +198,9 @@ module hu_tb_lane #(
       if (send_q.size() != 0 && !rst && link_up && !link_recovery && !stopping) begin
         send_item_t item;
         item = send_q[0];
-        if ((ignore_credit[item.packet.hopid] ||
-             tx_credit.can_send(item.packet.hopid, send_shared[item.packet.hopid])) &&
-            (full_rate || cycle >= next_start)) begin
+        if ((ignore_credit[item.packet.hopid] || tx_credit.can_send(
+                item.packet.hopid, send_shared[item.packet.hopid]
+            )) && (full_rate || cycle >= next_start)) begin
           void'(send_q.pop_front());
           drive_packet(item);
           started = 1;
@@ -222,10 +222,10 @@ module hu_tb_lane #(
 
   task automatic clear_lines();
     rx_valid <= 0;
-    rx_sop <= 0;
-    rx_eop <= 0;
-    rx_data <= '0;
-    rx_dws <= '0;
+    rx_sop   <= 0;
+    rx_eop   <= 0;
+    rx_data  <= '0;
+    rx_dws   <= '0;
   endtask
 
   // Drive at once, bypassing the queue and the credit gate
@@ -239,8 +239,8 @@ module hu_tb_lane #(
 
   task automatic drive_packet(send_item_t item);
     dws_t words;
-    int total;
-    int beats;
+    int   total;
+    int   beats;
     sending = 1;
     tx_credit.debit(item.packet.hopid);
     words = lane_dws(item.packet.header() ^ item.fault, item.packet.data, item.packet.len);
@@ -255,9 +255,9 @@ module hu_tb_lane #(
       if (!link_up || (b > 0 && rst)) break;
       beat_driven = 1;
       rx_valid <= 1;
-      rx_sop <= (b == 0);
-      rx_eop <= (b == beats - 1);
-      rx_dws <= (b == beats - 1) ? 4'(total - 8 * b) : 4'd8;
+      rx_sop   <= (b == 0);
+      rx_eop   <= (b == beats - 1);
+      rx_dws   <= (b == beats - 1) ? 4'(total - 8 * b) : 4'd8;
       for (int d = 0; d < 8; d++) rx_data[32*d+:32] <= (8 * b + d < total) ? words[8*b+d] : 32'h0;
       @(posedge clk);
     end
@@ -295,7 +295,7 @@ module hu_tb_lane #(
         tx_credit.clear();
         record_q.delete();
         resync_step = -1;
-        rx_synced = 0;
+        rx_synced   = 0;
       end
       in_reset = 1;
     end else if (in_reset) begin
@@ -308,9 +308,10 @@ module hu_tb_lane #(
   always @(posedge clk) begin
     if (!rst && lr_req) begin
       lr_req_count++;
-      if (auto_recovery && link_up && !link_recovery) fork
-        recover();
-      join_none
+      if (auto_recovery && link_up && !link_recovery)
+        fork
+          recover();
+        join_none
     end
   end
 
@@ -433,7 +434,7 @@ module hu_tb_lane #(
         end else crec_in <= {RecSyncDone, 7'd0, 8'h00, 8'h00};
         if (resync_step == 128) begin
           resync_step = -1;
-          rx_synced = 1;
+          rx_synced   = 1;
         end else resync_step++;
       end else if (record_q.size() != 0) begin
         crec_in_valid <= 1;
