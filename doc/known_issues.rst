@@ -154,14 +154,16 @@ Since then the three causes it listed have been dealt with:
 * The top-level testbenches are built with their tasks kept as functions,
   and each testbench is compiled once with all compiles and tests sharing
   the run's job slots. The device testbench now takes about 4 minutes of
-  processor time to compile (most of an hour before), and the whole set of
-  21 builds about 17 processor-minutes.
+  processor time to compile (most of an hour before). The unit builds,
+  which keep inlined tasks, take between half a minute and four minutes of
+  processor time each.
 
 No full run has finished on the current tree. The machine was shared with
 other compiles and layout runs at a load average of 70 to 110 on its 8
-cores, where a run spent over 40 minutes compiling alone, so the time of
-a full run on 8 free cores is not known and coverage stays out of
-``make ci``. The unit builds keep inlined tasks, because
+cores, where a run spent over 40 minutes compiling alone. A run on the
+current tree had passed 81 of the 242 tests, none failing, after 80
+minutes. The time of a full run on 8 free cores is therefore not known,
+and coverage stays out of ``make ci``. The unit builds keep inlined tasks, because
 ``cfg.sleep_race_device`` crashed in Verilator's runtime (an invalid free of
 a task's coroutine frame) when its testbench was built with tasks as
 functions.
