@@ -22,7 +22,7 @@ module hu_cov_buf
     input logic              reading,
     input logic              pev_valid,
     input logic        [7:0] pev_queue,
-    input path_entry_t       pev_old,
+    input path_entry_t       event_old,
     input path_entry_t       pev_new,
     input logic              walking,
     input logic              shared_in_use
@@ -105,6 +105,12 @@ module hu_cov_buf
 
   c_flush_while_reading :
   cover property (@(posedge clk) disable iff (rst) walking && reading);
+
+  // The buffer keeps only the removal test of the old entry, so we register
+  // the event's old entry here, in step with pev_new
+  path_entry_t pev_old;
+
+  always_ff @(posedge clk) pev_old <= event_old;
 
   logic [7:0] cleared_queue_q;
   logic cleared_q;
