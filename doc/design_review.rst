@@ -325,3 +325,100 @@ in the host interface changes.
      - ``ded_ok`` of h is held low in the cycle its SET is applied, and of
        every HopID in the cycle a SHARED_SET is applied.
      - ``lane_tx.lane_tx_set_ded_race``, ``a_dedicated_debit``
+
+Review of the Sleep, walk, stray and pipeline changes
+=====================================================
+
+The next changes were reviewed by working cases through the specification
+and then through the RTL, its checkers and the tests that cover it: Sleep
+entry and wake in the host build, the priority of the unplug walk, the
+crossbar stray drain and takeover, the lane egress credit pipeline, the
+lane ingress and USB3 clear, and the packet buffer's registered admission.
+One fault was found, in the stray drain. Where no fault was found, the row
+names the cases that were worked and those that were not reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 29
+     - Sleep entry and wake. Cases worked: a ``wake`` pulse in c - 1, c,
+       c + 1 and c + 2 around ``sleep_idle`` high in c; a write that sets
+       Sleep in the cycle of a wake (it keeps ``sleep_idle`` low, so the
+       wake is never kept); TopologyID Valid cleared in the decision
+       cycle; a plug first seen in c + 1 with DHP clear, whose event is
+       queued in c + 2 and valid in c + 3, when the control unit's hold
+       (Sleep a cycle late) is already up; the hold released a cycle late
+       on wake; WAKE set in w + 1. Not reached: the host interface idle
+       against a transmit doorbell in flight, USB3 wake from ``u1``, the
+       VSEC version read.
+     - None found
+     - None needed
+     - ``cfg.sleep_race``, ``cfg.sleep_hold``, ``cfg.sleep_clear`` (both
+       builds), ``dev.wake_plug``, rerun and passing
+   * - 30
+     - Unplug walk priority. Cases worked: the registered ``ready_next``
+       low in walk cycles 1 to 128 and the configuration unit's hold in
+       2 to 129; a write to HopID 1 taken in walk cycle 1, which commits in
+       walk cycle 2 as the walk reads that entry (the walk's bypass clears
+       Valid and emits its own event, a cycle after the write's event); the
+       60-DW write from DW 20h, whose held PATH_CS_0 waits for its partner
+       until walk cycle 130; a second unplug restarting the walk.
+     - None found
+     - None needed
+     - ``path_tab.unplug_writes``, ``path_tab.unplug_reads``,
+       ``dev.walk_reads``, rerun and passing
+   * - 31
+     - Three queues of one busy ingress hold strays: 12, 15 and 17, where
+       17 belongs to a path that took its flow over. A drain takes 12, and
+       the rotation moves to 13. The egress of the taken-over flow then
+       asks for 17, gets a discard of its oldest stray, and that take moves
+       the rotation to 18. The next drain wraps round to 12 again, so 15 is
+       skipped for as long as each drain gap holds one such ask. In the
+       test the stray of queue 15 waited 7 drains and 199 open cycles.
+       With Q = 3 and k = 1 the stated bound allows 2 drains and 99 cycles.
+     - Spec mismatch (stray drain bound), cells held longer
+     - Open. Moving the rotation only on drain takes (not on takeover
+       asks) would restore the bound, and the round robin rule would say
+       so.
+     - ``xbar.stray_turns`` (fails, known)
+   * - 32
+     - Lane egress credit pipeline. Cases worked: the example with
+       c(h) = 2 and decisions in s and s + 2; a debit and a refund of one
+       HopID registered together at c(h) = 0 (the debit is booked shared,
+       the refund's delta gives the shared credit back, net zero); a
+       refund that lifts c(h) from 0 registered with a debit presented in
+       the same cycle (booked dedicated); the ``ded_last`` exclusion
+       against the rule with ESE and ``shared_ok``. Not reached: Link
+       Recovery and link down with a debit in its register, ADD and SYNC
+       against a registered debit, the last shared credit taken by two
+       flows on stale ``shared_ok``.
+     - None found in the cases worked
+     - None needed
+     - ``xbar.last_credit`` and the lane egress checker, not rerun here
+   * - 33
+     - Lane ingress and USB3 clear. Cases worked: a USB3 item cut by the
+       clear, whose later beats arrive without a start and are dropped
+       until the next start; a beat taken in the clear cycle, dropped with
+       the flush; an item committed in the cycle before the clear; the
+       reassembly's cut item ended with a zero beat and ``empty`` held low
+       for it. Not reached: the lane ingress credit record register and
+       occupancy read.
+     - None found in the cases worked
+     - None needed
+     - Not rerun here
+   * - 34
+     - Packet buffer. Case worked: the NoPath backlog at 254 with a walker
+       free and a no-path drop in one cycle, after which the backlog reads
+       255 and the walker is held in the next cycle, so no count is lost.
+       Not reached: the precomputed admission, the counts and free list a
+       cycle late, the registered ``flush_busy``, the ready no longer
+       gated by clear, and the counter-set backlog.
+     - None found in the case worked
+     - None needed
+     - Not covered (see "Known issues"), not rerun here

@@ -277,9 +277,18 @@ functions.
 Failing tests
 =============
 
-No listed test is known to fail in the simulator (``make test``) or under
-Verilator. The last full coverage run on the current tree did not finish
-(see "Coverage" above).
+Apart from ``xbar.stray_turns`` below, no listed test is known to fail in
+the simulator (``make test``) or under Verilator. The last full coverage run
+on the current tree did not finish (see "Coverage" above).
+
+``xbar.stray_turns`` fails in the simulator. An ask of an egress that is
+turned into the discard of a taken-over queue's stray also moves the
+ingress stray rotation, to the queue after it. When such asks fall between
+drains, the drains wrap round to the lowest queue with strays and skip the
+queues between it and the taken-over one. In the test a stray waited 7
+drains and 199 open cycles where the stated bound ("Stray drain" in the
+interface specification) allows 2 drains and 99 cycles. It is a bound
+mismatch only, as the stray is still taken and counted later.
 
 The lane egress credit pipeline, ``ded_last`` and the scheduler's select
 slice were checked only in part, for lack of machine time:

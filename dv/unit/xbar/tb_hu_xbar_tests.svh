@@ -1048,6 +1048,108 @@ task automatic check_takeover(input int first, input int queued_early, input int
   end
 endtask
 
+// Three stray queues on a busy ingress, the highest of them left by a path
+// that took its flow over. Each time a drain takes the lowest queue, the
+// taken-over flow's egress is let out of Recovery long enough to ask once,
+// which discards one of its strays. The stray in the middle queue must still
+// be taken within Q drains and within 33Qk open cycles of its enqueue event.
+localparam int TurnQueueLow = 12;
+localparam int TurnQueueMid = 15;
+localparam int TurnQueueHigh = 17;
+localparam int TurnQueues = 3;
+localparam int TurnWindow = 6;
+bit turn_gate;
+int turn_open_start;
+int turn_open_taken;
+int turn_drains;
+int turn_worst_drains;
+
+always @(posedge clk) begin
+  if (!rst && !clear && turn_gate) begin
+    if (dut.stray_take[3] && !dut.win_stray[3]) begin
+      if (dut.stray_take_queue[3] == hopid_t'(TurnQueueLow)) begin
+        fork
+          begin
+            hold_m[1] = 1'b0;
+            repeat (TurnWindow) @(posedge clk);
+            hold_m[1] = 1'b1;
+          end
+        join_none
+      end
+      if (dut.stray_waiting[3][TurnQueueMid]) begin
+        if (dut.stray_take_queue[3] == hopid_t'(TurnQueueMid)) turn_drains = 0;
+        else turn_drains++;
+        if (turn_drains > turn_worst_drains) turn_worst_drains = turn_drains;
+      end
+    end
+    if (ev_valid[3] && ev_in_hopid[3] == hopid_t'(TurnQueueMid)) turn_open_start = open_cycles;
+    if (dut.stray_take[3] && dut.stray_take_queue[3] == hopid_t'(TurnQueueMid))
+      turn_open_taken = open_cycles - turn_open_start;
+  end
+end
+
+task automatic test_stray_turns();
+  path_entry_t e;
+
+  // ingress 3 kept busy by paths of its own
+  set_path(3, 10, 2, 31, 2, 1, 1'b0, 16);
+  set_path(3, 11, 4, 40, 2, 1, 1'b0, 16);
+  set_path(3, 14, 4, 42, 2, 1, 1'b0, 16);
+  feeder(3, 10, 8, 1'b1);
+  feeder(3, 11, 8, 1'b1);
+  feeder(3, 14, 8, 1'b1);
+
+  // strays of the low and middle queues, owners on ingress 5
+  set_path(5, 13, 4, 41, 2, 1, 1'b0, 16);
+  set_path(3, TurnQueueLow, 4, 41, 2, 1, 1'b0, 16);
+  set_path(5, 16, 2, 30, 2, 1, 1'b0, 16);
+  set_path(3, TurnQueueMid, 2, 30, 2, 1, 1'b0, 16);
+  feeder(5, 13, 4, 1'b0);
+  feeder(5, 16, 4, 1'b0);
+
+  // the high queue's path queues strays behind a held egress and then
+  // takes over the flow
+  set_path(5, 18, 1, 50, 2, 1, 1'b0, 16);
+  set_path(3, TurnQueueHigh, 1, 50, 2, 1, 1'b0, 16);
+  wait_cycles(300);
+  hold_m[1] = 1'b1;
+  for (int k = 0; k < 8; k++) offer(3, TurnQueueHigh, 64);
+  wait_cycles(12);
+  remove_path(5, 18);
+  e = ptab[3][TurnQueueHigh];
+  e.dw1.weight = 4'd3;
+  rewrite_path(3, TurnQueueHigh, e);
+  for (int k = 0; k < 4; k++) offer(3, TurnQueueHigh, 64);
+  wait_cycles(20);
+
+  // a long run on the low queue, then one stray on the middle one
+  turn_drains = 0;
+  turn_worst_drains = 0;
+  turn_open_taken = -1;
+  for (int k = 0; k < 12; k++) offer(3, TurnQueueLow, 256);
+  wait_cycles(20);
+  turn_gate = 1'b1;
+  offer(3, TurnQueueMid, 256);
+  wait_cycles(1500);
+  turn_gate = 1'b0;
+  hold_m[1] = 1'b0;
+
+  $display("stray_turns: middle stray waited %0d drains and %0d open cycles", turn_worst_drains,
+           turn_open_taken);
+  check(turn_open_taken >= 0, "the middle stray was never taken");
+  check(turn_worst_drains <= TurnQueues - 1, $sformatf(
+        "the middle stray waited %0d drains of the other queues, %0d queues hold strays",
+        turn_worst_drains, TurnQueues));
+  check(turn_open_taken <= StrayGap * TurnQueues, $sformatf(
+        "the middle stray was taken after %0d open cycles, bound %0d", turn_open_taken,
+        StrayGap * TurnQueues));
+  finish_traffic(5000);
+  count_strays();
+  check(discarded[1] + discarded[2] + discarded[4] == stray_streamed && stray_streamed == stray_sent,
+        $sformatf("%0d strays, %0d streamed, %0d discarded", stray_sent, stray_streamed,
+                  discarded[1] + discarded[2] + discarded[4]));
+endtask
+
 task automatic run_test(input string name);
   stop_feed = 1'b0;
   case (name)
@@ -1070,6 +1172,7 @@ task automatic run_test(input string name);
     "stray_event": test_stray_event();
     "stray_load": test_stray_load();
     "takeover": test_takeover();
+    "stray_turns": test_stray_turns();
     "random": test_random(10000);
     "latency": test_latency();
     "clear": test_flush(1'b0);
