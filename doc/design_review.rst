@@ -385,8 +385,10 @@ names the cases that were worked and those that were not reached.
      - Spec mismatch (stray drain bound), cells held longer
      - Open. Moving the rotation only on drain takes (not on takeover
        asks) would restore the bound, and the round robin rule would say
-       so.
-     - ``xbar.stray_turns`` (fails, known)
+       so. With that one-line change the test passed (1 drain, 43 open
+       cycles). The change was tried and taken out again, not committed.
+     - ``xbar.stray_turns`` (fails in the simulator and under Verilator,
+       known)
    * - 32
      - Lane egress credit pipeline. Cases worked: the example with
        c(h) = 2 and decisions in s and s + 2; a debit and a refund of one

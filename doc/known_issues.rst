@@ -286,7 +286,8 @@ turned into the discard of a taken-over queue's stray also moves the
 ingress stray rotation, to the queue after it. When such asks fall between
 drains, the drains wrap round to the lowest queue with strays and skip the
 queues between it and the taken-over one. In the test a stray waited 7
-drains and 199 open cycles where the stated bound ("Stray drain" in the
+drains and 199 open cycles in the simulator, and 3 drains and 100 open
+cycles under Verilator, where the stated bound ("Stray drain" in the
 interface specification) allows 2 drains and 99 cycles. It is a bound
 mismatch only, as the stray is still taken and counted later.
 
