@@ -402,7 +402,7 @@ names the cases that were worked and those that were not reached.
        flows on stale ``shared_ok``.
      - None found in the cases worked
      - None needed
-     - ``xbar.last_credit`` and the lane egress checker, not rerun here
+     - ``xbar.last_credit``, rerun and passing
    * - 33
      - Lane ingress and USB3 clear. Cases worked: a USB3 item cut by the
        clear, whose later beats arrive without a start and are dropped
@@ -413,7 +413,7 @@ names the cases that were worked and those that were not reached.
        occupancy read.
      - None found in the cases worked
      - None needed
-     - Not rerun here
+     - ``usb3.usb3_clear``, rerun and passing
    * - 34
      - Packet buffer. Case worked: the NoPath backlog at 254 with a walker
        free and a no-path drop in one cycle, after which the backlog reads
