@@ -16,5 +16,6 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/if/hu_cret_if.sv" -match "*occ_req*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/if/hu_enqev_if.sv" -match "*in_hopid*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/if/hu_deq_if.sv" -match "*req_egress*"
 
-// The formatter reads one bit of the slot kind; the other selects the source slot earlier
+// The formatter never reads the bypass bit of its slot, which picks the stored or
+// the arriving beat one stage earlier (f_raw)
 lint_off -rule UNUSEDSIGNAL -file "rtl/lane_tx/hu_lane_tx.sv" -match "*fmt_slot*"
