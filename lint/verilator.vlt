@@ -12,8 +12,8 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/if/hu_axil_if.sv" -match "*addr*"
 // The buffer answers an occupancy read every cycle, so the request strobe is informative only
 lint_off -rule UNUSEDSIGNAL -file "rtl/if/hu_cret_if.sv" -match "*occ_req*"
 
-// Checked by the buffer testbench and the crossbar checkers; the crossbar itself does not need them
-lint_off -rule UNUSEDSIGNAL -file "rtl/if/hu_enqev_if.sv" -match "*in_hopid*"
+// The buffer serves a dequeue request by queue alone. The egress is carried for
+// the crossbar ingress checker only.
 lint_off -rule UNUSEDSIGNAL -file "rtl/if/hu_deq_if.sv" -match "*req_egress*"
 
 // The formatter never reads the bypass bit of its slot, which picks the stored or
