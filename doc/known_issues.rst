@@ -334,3 +334,32 @@ Weaknesses found by review and probes
 * The host interface adapter applies a path change only to descriptors
   read after it, and completes a descriptor whose packet a router clear
   dropped with OK status (the host build never raises a clear).
+
+Review findings
+===============
+
+These were found by reading the tree before release and are not fixed yet,
+either because the fix changes a measured figure or a test outcome, or
+because the file is still being changed.
+
+* ``README.md`` line 100: the 64-byte throughput row gives the same figures
+  before and after the one-credit-left signal, so the comparison says
+  nothing. One figure from a run on the current tree would do.
+* ``README.md`` line 105: the mutant figures (26 killed, 2 equivalent, 2
+  waived, and 11 rows run alone) cover 41 rows, while
+  ``dv/mutants/table.tsv`` holds 72. The other rows have no result given.
+* ``Makefile`` line 14 and ``README.md`` line 74: ``make ci`` runs ``make
+  model``, which is meant to run outside CI.
+* ``dv/top/hu_tb_env.svh`` line 446 and ``dv/dev/hu_dev_env.svh`` line 775:
+  a test passes when ``checks > 0``, but the reference model self-check adds
+  two checks and ``end_checks`` one more before that point, so the guard can
+  never fail. A test that checks nothing of its own would still pass. The
+  guard should count only the checks made after ``run_test`` starts.
+* ``dv/mutants/table.tsv`` row M43: the old text has moved from line 622 to
+  line 623 of ``rtl/ctl/hu_ctl.sv``. The mutant run still finds it by its
+  text, and the row is left until that file settles.
+* ``rtl/buf/hu_buf_rd.sv`` line 230: ``make elab`` warns four times that the
+  beat select of ``head_data`` and ``head_meta.beat_zero`` can pass the end
+  of the word in the protocol and control stores, whose words are one beat
+  wide. ``out_beat`` never leaves 0 there, so the read is always in range,
+  but the warning stays in every elaboration log.
