@@ -345,6 +345,15 @@ because the file is still being changed.
 * ``README.md`` line 100: the 64-byte throughput row gives the same figures
   before and after the one-credit-left signal, so the comparison says
   nothing. One figure from a run on the current tree would do.
+* ``doc/interface.rst`` line 762: the throughput figure counts the 4-byte
+  header with the payload. With 64-byte payloads every packet takes three
+  beats on the lane, so 22.67 bytes per cycle of header and payload is
+  21.3 bytes per cycle (76.8 Gb/s at 450 MHz) of payload alone, below 22.2.
+  The requirements budget the 115 Gb/s of an adapter as headroom for
+  headers and padding, which reads as a payload target. Both throughput
+  tests (``dv/top/hu_tb_tests.svh`` line 664, ``dv/dev/hu_dev_tests.svh``
+  line 410) count the header, so ``top.throughput_64`` and
+  ``dev.throughput_64`` pass either way until the target is settled.
 * ``README.md`` line 105: the mutant figures (26 killed, 2 equivalent, 2
   waived, and 11 rows run alone) cover 41 rows, while
   ``dv/mutants/table.tsv`` holds 72. The other rows have no result given.
