@@ -352,8 +352,8 @@ because the file is still being changed.
   The requirements budget the 115 Gb/s of an adapter as headroom for
   headers and padding, which reads as a payload target. Both throughput
   tests (``dv/top/hu_tb_tests.svh`` line 664, ``dv/dev/hu_dev_tests.svh``
-  line 410) count the header, so ``top.throughput_64`` and
-  ``dev.throughput_64`` pass either way until the target is settled.
+  line 410) count the header. ``top.throughput_64`` and
+  ``dev.throughput_64`` pass on that count and would fail on payload alone.
 * ``README.md`` line 105: the mutant figures (26 killed, 2 equivalent, 2
   waived, and 11 rows run alone) cover 41 rows, while
   ``dv/mutants/table.tsv`` holds 72. The other rows have no result given.
