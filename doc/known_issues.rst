@@ -277,9 +277,9 @@ functions.
 Failing tests
 =============
 
-No listed test is known to fail in the simulator (``make test``) or under
-Verilator. The last full coverage run on the current tree did not finish
-(see "Coverage" above).
+No listed test is known to fail in the simulator (``make test``). Under
+Verilator ``xbar.stray`` fails, as described below. The last full coverage
+run on the current tree did not finish (see "Coverage" above).
 
 The lane egress credit pipeline, ``ded_last`` and the scheduler's select
 slice were checked only in part, for lack of machine time:
