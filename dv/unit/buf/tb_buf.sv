@@ -225,6 +225,11 @@ module tb_buf #(
     if (!ok) fail(msg);
   endfunction
 
+  // Beats of a packet of len payload bytes, one beat per 32 bytes
+  function automatic int beats_for(int len);
+    return (len + BeatBytes - 1) / BeatBytes;
+  endfunction
+
   function automatic int queue_of(pkt_desc_t d);
     return IsCtl ? int'(d.out_adp) : int'(d.in_hopid);
   endfunction
@@ -683,7 +688,7 @@ module tb_buf #(
     p.desc.out_adp = IsCtl ? adp_t'(h) : adp_t'($urandom);
     p.desc.out_hopid = IsCtl ? hopid_t'(0) : hopid_t'($urandom);
     p.queue = h;
-    p.limit = int'(len_beats(p.desc.len));
+    p.limit = beats_for(int'(p.desc.len));
     p.beats = p.limit;
     roll = $urandom_range(99);
     if (roll < short_pct && p.limit > 1) p.beats = $urandom_range(p.limit - 1, 1);

@@ -94,6 +94,11 @@ module hu_hia_tb;
     end
   end
 
+  // Beats of a packet of len payload bytes, one beat per 32 bytes
+  function automatic int beats_for(int len);
+    return (len + BeatBytes - 1) / BeatBytes;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Path table model of adapter 5
   path_entry_t paths[NumHopIds];
@@ -170,11 +175,11 @@ module hu_hia_tb;
         enq_cur.data[BeatBytes*enq_beat+k] = beat_byte(enq.data, k);
         check(!enq.poison, "enq: poison from the adapter");
         enq_beat++;
-        check(enq_beat <= int'(len_beats(enq_cur.desc.len)), "enq: packet longer than its length");
+        check(enq_beat <= beats_for(int'(enq_cur.desc.len)), "enq: packet longer than its length");
         if (enq.eop) begin
           bit matched;
           string why;
-          check(enq_beat == int'(len_beats(enq_cur.desc.len)), $sformatf(
+          check(enq_beat == beats_for(int'(enq_cur.desc.len)), $sformatf(
                 "enq: %0d beats for %0d bytes", enq_beat, enq_cur.desc.len));
           matched = 0;
           while (!matched && tx_exp.size() > 0) begin
@@ -245,7 +250,7 @@ module hu_hia_tb;
 
   task automatic send_rx(input pkt_t pkt, input bit poison_sop, input bit poison_eop);
     int beats;
-    beats = int'(len_beats(pkt.desc.len));
+    beats = beats_for(int'(pkt.desc.len));
     while (room < beats) @(posedge clk);
     room -= beats;
     if (verbose) $display("%0d: egress packet of %0d bytes, room %0d", cycles, pkt.desc.len, room);
@@ -994,7 +999,7 @@ module hu_hia_tb;
       int len;
       len = (n % 2 == 0) ? 32 * (1 + n) : 4;
       post_tx(len, valid_hopid(), 1'b0, 1'b0);
-      beats += int'(len_beats(len_t'(len)));
+      beats += beats_for(len);
     end
     axil_write(RTxProd, tx_prod);
     wait_cycles(400);
