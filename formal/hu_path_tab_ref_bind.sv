@@ -22,6 +22,6 @@ bind hu_path_tab hu_path_tab_ref_chk #(
     .ev_hopid     (ev.hopid),
     .ev_old       (ev.old_entry),
     .ev_new       (ev.new_entry),
-    .walk_clear   (walk_clear),
-    .walk_hopid   (walk_s2_hopid_q)
+    .walk_clear   (walk_active_q),
+    .walk_hopid   (walk_hopid_q)
 );

@@ -92,12 +92,17 @@ module hu_path_tab_ref_chk
   end
 
   // The unplug walk clears Valid in cycles the unit chooses, so its timing
-  // is taken from the unit. The entries it clears are the reference's own.
+  // is taken from the unit. The entries it clears are the reference's own,
+  // and a clear wins over a write that commits to the same entry in the
+  // same cycle.
   always_ff @(posedge clk) begin
     for (int h = 0; h < NumHopIds; h++) begin
-      if (rst || clear) table_ref[h] <= reference_clean('0);
-      else if (w_valid && w_hopid == hopid_t'(h)) table_ref[h] <= merged;
-      else if (walk_clear && walk_hopid == hopid_t'(h)) table_ref[h].dw1.valid <= 1'b0;
+      if (rst || clear) begin
+        table_ref[h] <= reference_clean('0);
+      end else begin
+        if (w_valid && w_hopid == hopid_t'(h)) table_ref[h] <= merged;
+        if (walk_clear && walk_hopid == hopid_t'(h)) table_ref[h].dw1.valid <= 1'b0;
+      end
     end
   end
 
@@ -113,8 +118,18 @@ module hu_path_tab_ref_chk
   path_entry_t event_old;
   path_entry_t event_new;
   path_entry_t walk_old;
+  logic walk_q;
+  hopid_t walk_hopid_q;
+  path_entry_t walk_old_q;
 
-  assign walk_old = table_ref[walk_hopid];
+  // The event of a walked entry leaves one cycle after its clear
+  assign walk_old = (w_valid && w_hopid == walk_hopid) ? merged : table_ref[walk_hopid];
+
+  always_ff @(posedge clk) begin
+    walk_q <= !rst && !clear && walk_clear && walk_old.dw1.valid;
+    walk_hopid_q <= walk_hopid;
+    walk_old_q <= walk_old;
+  end
 
   always_ff @(posedge clk) begin
     look_q <= !rst && look_req;
@@ -125,16 +140,16 @@ module hu_path_tab_ref_chk
     read_q2 <= !rst && !clear && read_q1;
     read_expect <= (read_hopid_q1 == '0) ? control : table_ref[read_hopid_q1];
 
-    event_q <= !rst && !clear && ((w_valid && changed) || (walk_clear && walk_old.dw1.valid));
-    if (w_valid) begin
+    event_q <= !rst && !clear && ((w_valid && changed) || walk_q);
+    if (walk_q) begin
+      event_hopid <= walk_hopid_q;
+      event_old <= walk_old_q;
+      event_new <= walk_old_q;
+      event_new.dw1.valid <= 1'b0;
+    end else begin
       event_hopid <= w_hopid;
       event_old   <= table_ref[w_hopid];
       event_new   <= merged;
-    end else begin
-      event_hopid <= walk_hopid;
-      event_old <= walk_old;
-      event_new <= walk_old;
-      event_new.dw1.valid <= 1'b0;
     end
   end
 
