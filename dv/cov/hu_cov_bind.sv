@@ -96,7 +96,7 @@ bind hu_buf hu_cov_buf u_cover (
     .reading      (rd.valid),
     .pev_valid    (pev_valid),
     .pev_queue    (8'(pev_queue)),
-    .pev_old      (pev_old),
+    .path_old     (pathev.old_entry),
     .pev_new      (pev_new),
     .walking      (walk_count != '0),
     .shared_in_use(shared_used != '0)

@@ -22,7 +22,7 @@ module hu_cov_buf
     input logic              reading,
     input logic              pev_valid,
     input logic        [7:0] pev_queue,
-    input path_entry_t       pev_old,
+    input path_entry_t       path_old,
     input path_entry_t       pev_new,
     input logic              walking,
     input logic              shared_in_use
@@ -105,6 +105,12 @@ module hu_cov_buf
 
   c_flush_while_reading :
   cover property (@(posedge clk) disable iff (rst) walking && reading);
+
+  // The buffer does not register the old entry of a path event, so we keep
+  // our own copy in step with pev_valid and pev_new
+  path_entry_t pev_old;
+
+  always_ff @(posedge clk) pev_old <= path_old;
 
   logic [7:0] cleared_queue_q;
   logic cleared_q;
