@@ -376,7 +376,7 @@ because the file is still being changed.
   of the word in the protocol and control stores, whose words are one beat
   wide. ``out_beat`` never leaves 0 there, so the read is always in range,
   but the warning stays in every elaboration log.
-* ``Makefile`` line 100: ``make format`` formats every tracked ``.sv``
+* ``Makefile`` line 93: ``make format`` formats every tracked ``.sv``
   file, but 14 testbench files are not in Verible's form (the top and
   device testbenches, the reference model, and the configuration, host
   interface and crossbar unit testbenches), so running it would rewrite
