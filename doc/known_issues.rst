@@ -278,8 +278,9 @@ Failing tests
 =============
 
 Apart from ``xbar.stray_turns`` below, no listed test is known to fail in
-the simulator (``make test``) or under Verilator. The last full coverage run
-on the current tree did not finish (see "Coverage" above).
+the simulator (``make test``). Under Verilator ``xbar.stray`` fails, as
+described below. The last full coverage run on the current tree did not
+finish (see "Coverage" above).
 
 ``xbar.stray_turns`` fails in the simulator. An ask of an egress that is
 turned into the discard of a taken-over queue's stray also moves the
@@ -344,3 +345,50 @@ Weaknesses found by review and probes
 * The host interface adapter applies a path change only to descriptors
   read after it, and completes a descriptor whose packet a router clear
   dropped with OK status (the host build never raises a clear).
+
+Review findings
+===============
+
+These were found by reading the tree before release and are not fixed yet,
+either because the fix changes a measured figure or a test outcome, or
+because the file is still being changed.
+
+* ``README.md`` line 100: the 64-byte throughput row gives the same figures
+  before and after the one-credit-left signal, so the comparison says
+  nothing. One figure from a run on the current tree would do.
+* ``doc/interface.rst`` line 762: the throughput figure counts the 4-byte
+  header with the payload. With 64-byte payloads every packet takes three
+  beats on the lane, so 22.67 bytes per cycle of header and payload is
+  21.3 bytes per cycle (76.8 Gb/s at 450 MHz) of payload alone, below 22.2.
+  The requirements budget the 115 Gb/s of an adapter as headroom for
+  headers and padding, which reads as a payload target. Both throughput
+  tests (``dv/top/hu_tb_tests.svh`` line 664, ``dv/dev/hu_dev_tests.svh``
+  line 410) count the header. ``top.throughput_64`` and
+  ``dev.throughput_64`` pass on that count and would fail on payload alone.
+* ``README.md`` line 105: the mutant figures (26 killed, 2 equivalent, 2
+  waived, and 11 rows run alone) cover 41 rows, while
+  ``dv/mutants/table.tsv`` holds 72. The other rows have no result given.
+* ``Makefile`` line 14 and ``README.md`` line 75: ``make ci`` runs ``make
+  model``, which is meant to run outside CI.
+* ``Makefile`` line 70: the proof of the routed netlists is the target
+  ``eqcheck``, the name of one tool, which ``README.md`` line 89 and
+  ``pnr/README.rst`` lines 139, 188 and 230 repeat. A neutral name (for
+  example ``equiv``) keeps the tool's name inside ``tools/``.
+* ``dv/top/hu_tb_env.svh`` line 446 and ``dv/dev/hu_dev_env.svh`` line 775:
+  a test passes when ``checks > 0``, but the reference model self-check adds
+  two checks and ``end_checks`` one more before that point, so the guard can
+  never fail. A test that checks nothing of its own would still pass. The
+  guard should count only the checks made after ``run_test`` starts.
+* ``dv/mutants/table.tsv`` row M43: the old text has moved from line 622 to
+  line 623 of ``rtl/ctl/hu_ctl.sv``. The mutant run still finds it by its
+  text, and the row is left until that file settles.
+* ``rtl/buf/hu_buf_rd.sv`` line 230: ``make elab`` warns four times that the
+  beat select of ``head_data`` and ``head_meta.beat_zero`` can pass the end
+  of the word in the protocol and control stores, whose words are one beat
+  wide. ``out_beat`` never leaves 0 there, so the read is always in range,
+  but the warning stays in every elaboration log.
+* ``Makefile`` line 93: ``make format`` formats every tracked ``.sv``
+  file, but 14 testbench files are not in Verible's form (the top and
+  device testbenches, the reference model, and the configuration, host
+  interface and crossbar unit testbenches), so running it would rewrite
+  them. Every RTL file is in Verible's form.
