@@ -663,7 +663,8 @@ in three cases:
   takeover case below.
 
 The queue is chosen round robin: the first queue holding strays at or after
-the queue that follows the last one taken, in HopID order and wrapping
+the queue that follows the last one taken in one of the first two cases
+(a takeover discard leaves the rotation alone), in HopID order and wrapping
 around. The first two cases take no stray in the cycle after a take or
 after a removal on that ingress.
 

@@ -266,7 +266,7 @@ module hu_xbar
           else count[h] <= count[h] + StrayBits'(up) - StrayBits'(down);
           if (up) egress[h] <= new_egress;
         end
-        if (stray_take[i]) rotate <= stray_take_queue[i] + hopid_t'(1);
+        if (stray_take[i] && !win_stray[i]) rotate <= stray_take_queue[i] + hopid_t'(1);
 
         drain_valid[i]  <= (stray_waiting[i] != '0) && !stray_take[i] && !removal[i];
         drain_queue[i]  <= next_queue;
