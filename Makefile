@@ -11,7 +11,7 @@ JOBS ?= $(shell nproc)
 
 .PHONY: ci lint test elab mutants model synth synth-unit timing pnr eqcheck gate tool-versions format clean
 
-ci: lint test elab mutants formal model
+ci: lint test elab mutants formal
 
 lint:
 	@set -e; for b in $(BUILDS); do \

@@ -368,8 +368,6 @@ because the file is still being changed.
 * ``README.md`` line 105: the mutant figures (26 killed, 2 equivalent, 2
   waived, and 11 rows run alone) cover 41 rows, while
   ``dv/mutants/table.tsv`` holds 72. The other rows have no result given.
-* ``Makefile`` line 14 and ``README.md`` line 75: ``make ci`` runs ``make
-  model``, which is meant to run outside CI.
 * ``Makefile`` line 70: the proof of the routed netlists is the target
   ``eqcheck``, the name of one tool, which ``README.md`` line 89 and
   ``pnr/README.rst`` lines 139, 188 and 230 repeat. A neutral name (for

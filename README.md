@@ -71,12 +71,9 @@ The test command is `make ci`. It runs `make lint` (Verilator `-Wall` and
 slang on both builds), `make test` (every unit and top-level test on fixed
 seeds with assertions on, some from a random start state), `make elab`
 (each build read as synthesis reads it, refusing latches, combinational
-loops, undriven and multiply driven nets), `make mutants`, `make formal`
-and `make model` (the protocol models, with deadlock detection). On the
-development machine (8 cores) `.ci/run` took 17 minutes from a clean clone
-with an empty HOME before the models were added. The models add 4.4
-minutes of processor time, and took 30 minutes when run together on that
-machine at a load average of about 100.
+loops, undriven and multiply driven nets), `make mutants` and `make formal`.
+`make model` runs the protocol models, with deadlock detection, outside
+CI. The models take 4.4 minutes of processor time.
 
 `make coverage` compiles each testbench once under Verilator, runs every
 listed test on its build and reports line, branch and cover point coverage
