@@ -155,8 +155,14 @@ The target still fails, for these reasons:
 Failing tests
 =============
 
-No listed test fails in the simulator (``make test``). Under Verilator,
-see "Coverage" above.
+These fail in the simulator (``make test``) and are listed under
+``# known:`` in their ``tests.txt``. Under Verilator, see also "Coverage"
+above.
+
+* ``dev.walk_writes``. The unplug walk of a path table waits one cycle for
+  each configuration write commit, so three 60-DW writes during the walk
+  leave HopIDs 120 to 127 valid in a read issued 132 cycles after the
+  unplug.
 
 Weaknesses found by review and probes
 =====================================

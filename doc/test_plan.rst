@@ -190,6 +190,10 @@ allocation).
      - device
      - 60-DW reads of a path table one after another while the unplug walk clears it. Valid never comes back, a read issued 132 cycles or more after the unplug finds every entry invalid (the walk's 128 cycles, which reads do not extend, and four for the link unit to see the link go down), and only Valid is cleared
      - listed
+   * - ``dev.walk_writes``
+     - device
+     - three 60-DW writes to the path table of port 1, posted back to back so that their commits fall in the unplug walk; a read of HopIDs 120 to 127 issued 132 cycles after the unplug finds them invalid, and every entry ends as the writes and the walk leave it
+     - listed
    * - ``dev.shared_output``, ``dev.shared_output_owner``
      - device
      - two paths from adapters 3 and 1 to Output HopID 20 of adapter 5. The first one set up owns the flow and every packet of the other is discarded and counted as LinkDiscard. Removing the stray changes nothing for the owner, and removing the owner leaves the stray discarded until the owner is set up again

@@ -1266,6 +1266,7 @@
       "pca_lower": test_pca_lower();
       "walk_reads": test_walk_reads();
       "shared_output": test_shared_output();
+      "walk_writes": test_walk_writes();
       default: fail($sformatf("no test called %s", name));
     endcase
   endtask
