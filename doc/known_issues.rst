@@ -163,6 +163,15 @@ above.
   each configuration write commit, so three 60-DW writes during the walk
   leave HopIDs 120 to 127 valid in a read issued 132 cycles after the
   unplug.
+* ``dev.stray_load``, ``dev.stray_load_q2``. Strays are drained only while
+  their ingress has nothing else in flight, so under line-rate load on
+  other paths of port 0 they wait thousands of cycles, far past the drain
+  bound of 33Qk cycles.
+* ``dev.takeover_weight``, ``dev.takeover_ise``, ``dev.takeover_ese``,
+  ``dev.takeover_ce``, ``dev.takeover_counter``. After the owner is removed
+  and only one of these fields of the stray path is rewritten, some packets
+  queued before the rewrite are sent and later ones discarded instead, so
+  packets of the path are discarded after an earlier one was sent.
 
 Weaknesses found by review and probes
 =====================================

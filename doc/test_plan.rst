@@ -194,6 +194,14 @@ allocation).
      - device
      - three 60-DW writes to the path table of port 1, posted back to back so that their commits fall in the unplug walk; a read of HopIDs 120 to 127 issued 132 cycles after the unplug finds them invalid, and every entry ends as the writes and the walk leave it
      - listed
+   * - ``dev.stray_load``, ``dev.stray_load_q2``
+     - device
+     - port 0 at line rate on four paths, with bursts of four 256-byte strays on one (or two) stray paths to Output HopIDs of adapter 5 that paths of port 1 own. Every stray's credit comes back within 33Qk cycles of the first arrival of its burst, plus 12 cycles a take and 40 for the header check, the discard and the ADD record, and LinkDiscard at adapter 5 counts every stray
+     - listed
+   * - ``dev.takeover_*``
+     - device
+     - a stray path of port 0 among line-rate load, its owner removed, then only Weight, ISE, ESE, CE or Counter ID of the stray path rewritten. Its packets leave as a run of discarded ones followed by sent ones in order, LinkDiscard counts the discarded ones, and every packet sent after the rewrite was answered arrives
+     - listed
    * - ``dev.shared_output``, ``dev.shared_output_owner``
      - device
      - two paths from adapters 3 and 1 to Output HopID 20 of adapter 5. The first one set up owns the flow and every packet of the other is discarded and counted as LinkDiscard. Removing the stray changes nothing for the owner, and removing the owner leaves the stray discarded until the owner is set up again

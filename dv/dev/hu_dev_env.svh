@@ -16,6 +16,7 @@
   ref_pkt expected[int][$];
   int missing_allowed = 0;
   int delivered = 0;
+  int delivered_serials[$];
   int serial = 0;
 
   // Drops the model predicts, by adapter and error counter
@@ -101,6 +102,7 @@
       else fail($sformatf("%s: %s never arrived, a later one on its path did", where, lost.show()));
     end
     checks++;
+    delivered_serials.push_back(expected[key][0].serial);
     void'(expected[key].pop_front());
     delivered++;
     if (seen.hopid != 0) data_out++;

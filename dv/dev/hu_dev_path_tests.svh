@@ -260,3 +260,200 @@
     copies = event_copies;
     while (event_copies == copies && cycle < read_at + 3000) @(posedge clk);
   endtask
+
+  //--------------------------------------------------------------------------
+  // Stray drain under load
+
+  // Arrivals of strays at the port 0 receiver and their credits returned by
+  // ADD, one entry per cell, for the stray HopIDs of the test
+  bit stray_hop[128];
+  longint stray_in_cycle[int][$];
+  longint stray_back_cycle[int][$];
+
+  always @(posedge clk) begin
+    if (!rst && p0_rx_valid && p0_rx_sop && stray_hop[p0_rx_data[22:16]])
+      stray_in_cycle[p0_rx_data[22:16]].push_back(cycle);
+    if (!rst && p0_crec_out_valid && p0_crec_out[25:23] == RecAdd && stray_hop[p0_crec_out[22:16]])
+      repeat (p0_crec_out[15:8]) stray_back_cycle[p0_crec_out[22:16]].push_back(cycle);
+  end
+
+  // Load paths of port 0 to both downstream ports, with room for a burst of
+  // every path at the partners
+  task automatic port0_load_paths();
+    path_setup(Up, 8, Down1, 16, 20, 1, 0, 0, 64);
+    path_setup(Up, 9, Down1, 17, 20, 1, 0, 0, 64);
+    path_setup(Up, 12, Down2, 24, 20, 1, 0, 0, 64);
+    path_setup(Up, 13, Down2, 25, 20, 1, 0, 0, 64);
+  endtask
+
+  function automatic int load_hopid();
+    int choice[4] = '{8, 9, 12, 13};
+    return choice[$urandom_range(3)];
+  endfunction
+
+  // +queues=Q stray paths on port 0 (HopIDs 11, 14 and 15), each on an
+  // Output HopID of adapter 5 that a path of port 1 owns. Port 0 runs at
+  // line rate on four other paths, and every +gap=N load packets
+  // (default 300) a burst of +burst=k (default 4) 256-byte strays goes out
+  // on each stray path. Every stray must have its cell back, seen as its
+  // credit in an ADD record, within 33Qk cycles of the first arrival of its
+  // burst, plus 12 cycles a take for the request queue to make room behind
+  // the packet at the head of the stream, plus 40 cycles for the header
+  // check, the discard and the ADD record.
+  task automatic test_stray_load();
+    int queues;
+    int burst;
+    int gap;
+    int bursts;
+    int bound;
+    int worst;
+    int late;
+    int stray_hops[3] = '{11, 14, 15};
+    if (!$value$plusargs("queues=%d", queues)) queues = 1;
+    if (!$value$plusargs("burst=%d", burst)) burst = 4;
+    if (!$value$plusargs("gap=%d", gap)) gap = 300;
+    bursts = 6;
+    start_all();
+    for (int q = 0; q < queues; q++) begin
+      path_setup(Down1, 10 + q, Down2, 20 + q, 4);
+      stray_hop[stray_hops[q]] = 1;
+    end
+    repeat (20) @(posedge clk);
+    for (int q = 0; q < queues; q++) path_setup(Up, stray_hops[q], Down2, 20 + q, 8);
+    port0_load_paths();
+    repeat (50) @(posedge clk);
+
+    lane0.full_rate = 1;
+    for (int b = 0; b < bursts; b++) begin
+      for (int i = 0; i < gap; i++) lane_send(0, data_pkt(4'h9, load_hopid(), $urandom_range(256, 64)));
+      for (int i = 0; i < burst; i++)
+        for (int q = 0; q < queues; q++) stray_send(data_pkt(4'h9, stray_hops[q], 256));
+    end
+    for (int i = 0; i < gap; i++) lane_send(0, data_pkt(4'h9, load_hopid(), $urandom_range(256, 64)));
+    drain(100000);
+
+    // Each stray against the first arrival of its burst
+    bound = 33 * queues * burst + 12 * burst + 40;
+    worst = 0;
+    late = 0;
+    for (int q = 0; q < queues; q++) begin
+      int h;
+      h = stray_hops[q];
+      check(stray_in_cycle[h].size() == bursts * burst && stray_back_cycle[h].size() == bursts * burst,
+            $sformatf("HopID %0d: %0d strays arrived and %0d credits came back, expected %0d", h,
+                      stray_in_cycle[h].size(), stray_back_cycle[h].size(), bursts * burst));
+      for (int j = 0; j < stray_in_cycle[h].size() && j < stray_back_cycle[h].size(); j++) begin
+        longint first;
+        longint took;
+        first = stray_in_cycle[h][j-j%burst];
+        took = stray_back_cycle[h][j] - first;
+        if (took > worst) worst = took;
+        if (took > bound) late++;
+      end
+    end
+    $display("stray drain: %0d queues, bursts of %0d, worst %0d cycles from the first arrival of a burst to a credit back, bound %0d",
+             queues, burst, worst, bound);
+    check(late == 0, $sformatf("%0d strays took longer than %0d cycles to come back, the worst %0d", late,
+                               bound, worst));
+    check_counters(Down2, CntLinkDiscard, CntLinkDiscard);
+    check_counters(Up, CntNoPath, CntOverflow);
+    check_balance();
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Takeover of a free flow by a rewritten stray path
+
+  // Path A (port 1 HopID 10) owns Output HopID 20 of adapter 5 and path B
+  // (port 0 HopID 11) is a stray on it. Port 0 is loaded at line rate, so
+  // strays of B wait in its buffer. A is removed, then only +field=weight,
+  // ise, ese, ce or counter of B is rewritten, which takes the flow over.
+  // B's packets must leave as a run of discarded ones followed by sent ones,
+  // in order, the discarded ones counted as LinkDiscard, and every packet
+  // sent after the rewrite was answered must arrive.
+  int takeover_serials[$];
+
+  task automatic takeover_send(bit may_drop);
+    ref_pkt packet;
+    ref_pkt out;
+    packet = data_pkt(4'h9, 11, $urandom_range(256, 64));
+    packet.in_adp = Up;
+    out = packet.copy();
+    out.source = packet;
+    out.hopid = 7'd20;
+    out.in_hopid = 7'd11;
+    out.may_drop = may_drop;
+    expect_at(Down2, out);
+    takeover_serials.push_back(packet.serial);
+    data_in++;
+    lane0.send(packet);
+  endtask
+
+  task automatic test_takeover();
+    string field;
+    bit [31:0] dw1;
+    dws_t values;
+    int first_sent;
+    int sent;
+    int gaps;
+    if (!$value$plusargs("field=%s", field)) field = "weight";
+    start_all();
+    path_setup(Down1, 10, Down2, 20, 4, 1, 0, 0, 16);
+    repeat (20) @(posedge clk);
+    path_setup(Up, 11, Down2, 20, 12);
+    port0_load_paths();
+    repeat (50) @(posedge clk);
+
+    // B's packets among the load, strays from the start
+    lane0.full_rate = 1;
+    for (int i = 0; i < 400; i++) begin
+      lane_send(0, data_pkt(4'h9, load_hopid(), $urandom_range(256, 64)));
+      if (i % 4 == 3) takeover_send(1);
+    end
+    repeat (600) @(posedge clk);
+    path_remove(Down1, 10);
+
+    // The rewrite, while B's packets keep coming
+    fork
+      begin
+        dw1 = model.path_space[Up][2*11+1];
+        case (field)
+          "ise": dw1[26] = ~dw1[26];
+          "ese": dw1[27] = ~dw1[27];
+          "ce": dw1[23] = ~dw1[23];
+          "counter": dw1[22:12] = dw1[22:12] + 11'd3;
+          default: dw1[3:0] = dw1[3:0] + 4'd2;
+        endcase
+        cfg_write1(SpacePath, Up, 2 * 11 + 1, dw1);
+      end
+      for (int i = 0; i < 200; i++) begin
+        lane_send(0, data_pkt(4'h9, load_hopid(), $urandom_range(256, 64)));
+        if (i % 4 == 3) takeover_send(1);
+      end
+    join
+    for (int i = 0; i < 400; i++) begin
+      lane_send(0, data_pkt(4'h9, load_hopid(), $urandom_range(256, 64)));
+      if (i % 4 == 3) takeover_send(0);
+    end
+    drain(100000);
+
+    // A run of discarded packets, then the sent ones
+    first_sent = -1;
+    sent = 0;
+    gaps = 0;
+    foreach (takeover_serials[i]) begin
+      bit was_sent;
+      was_sent = 0;
+      foreach (delivered_serials[d]) if (delivered_serials[d] == takeover_serials[i]) was_sent = 1;
+      if (was_sent) begin
+        if (first_sent < 0) first_sent = i;
+        sent++;
+      end else if (first_sent >= 0) gaps++;
+    end
+    $display("takeover: %0d packets of the rewritten path, the first sent is number %0d, %0d sent, %0d discarded after a sent one",
+             takeover_serials.size(), first_sent, sent, gaps);
+    check(gaps == 0, $sformatf("%0d packets of the rewritten path discarded after an earlier one was sent", gaps));
+    check(first_sent >= 0, "no packet of the rewritten path was sent");
+    predicted[Down2][CntLinkDiscard] = takeover_serials.size() - sent;
+    check_counters(Down2, CntLinkDiscard, CntLinkDiscard);
+    check_balance();
+  endtask

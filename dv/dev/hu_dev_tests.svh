@@ -1267,6 +1267,8 @@
       "walk_reads": test_walk_reads();
       "shared_output": test_shared_output();
       "walk_writes": test_walk_writes();
+      "stray_load": test_stray_load();
+      "takeover": test_takeover();
       default: fail($sformatf("no test called %s", name));
     endcase
   endtask
