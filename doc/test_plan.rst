@@ -182,6 +182,30 @@ allocation).
      - device
      - each wake source in Sleep, with its enable bit set (``sleep_ready`` falls one cycle after the event, two for a plug or unplug) and with it clear (the router stays in Sleep until the wake pin). A plug or unplug in Sleep raises its Hot Plug Event either way
      - listed
+   * - ``top.sleep_entry``
+     - host
+     - Sleep requested through the host interface with the router idle: ``sleep_ready`` two cycles after an idle cycle, ROUTER_CS_6 in state 3, traffic and AXI4-Lite accesses in Sleep (CTRL reads SLEEP), then the wake pin with an INT_STATUS read presented in the first cycle in state 1. WAKE reads as the specification gives for the cycle the read was accepted, ``irq`` is high from the cycle after the wake, and the interrupt service reads WAKE once and clears it
+     - listed
+   * - ``top.sleep_cancel``
+     - host
+     - Sleep set while packets for port 1 are held, then cleared before the router is idle. The router stays Enumerated and Sleep Ready never rises
+     - listed
+   * - ``top.wake_pin``, ``top.wake_plug0*``, ``top.wake_plug1*``, ``top.wake_usb0*``, ``top.wake_usb1*``
+     - host
+     - each wake source of the host build in Sleep, with its enable bit set (``sleep_ready`` falls one cycle after the event, two for a plug) and clear (the router stays in Sleep and no Hot Plug Event is sent until the wake pin). WAKE is set and cleared by the interrupt service after every wake, a plug's event is written to the receive ring only after the wake, and for the pin a CTRL read presented in the first cycle in state 1 reads SLEEP as ``sleep_ready`` of the cycle before it was accepted
+     - listed
+   * - ``top.entry_race``, ``dev.entry_race``, ``top.entry_race_hold``, ``dev.entry_race_hold``
+     - both
+     - a packet held for a downstream port while Sleep is requested, then released. The wake pin is swept over the cycles around the first idle cycle c, and each round is checked against the entry rule and the kept wake: Sleep from c + 2, for exactly one cycle when the pin was kept, and not left when the pin came before the window. The ``_hold`` variants add a DHP-set unplug first seen in cycle c, so a kept wake must last until the later entry in cycle c + 4
+     - listed
+   * - ``top.hpe_entry_c``, ``top.hpe_entry_c1``, ``dev.hpe_entry_c``, ``dev.hpe_entry_c1``
+     - both
+     - Wake on Plug and DHP clear, an unplug first seen in cycle c or c + 1 of Sleep entry. No Hot Plug Event leaves the router in Sleep: in cycle c the router stays Enumerated until the event is acknowledged, in cycle c + 1 it enters Sleep and the event follows the next wake, exactly once
+     - listed
+   * - ``top.version``, ``dev.version``
+     - both
+     - VSEC DW 0Fh reads version 1.0 (00000100h)
+     - listed
    * - ``dev.pca_lower``
      - device
      - Path Credits Allocated lowered on a path whose packets wait for a held port. The queued packets are flushed and counted, the partner's credit view never exceeds the new allocation, and packets in equal packets out plus counted drops

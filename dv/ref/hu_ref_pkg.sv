@@ -14,6 +14,9 @@ package hu_ref_pkg;
   localparam bit [31:0] RefCrcXorOut = 32'hFFFFFFFF;
   localparam bit [31:0] RefCrcCheck = 32'hE3069283;
 
+  // Design version 1.0 in the VSEC, major in 15:8 and minor in 7:0
+  localparam bit [31:0] RefVersion = 32'h0000_0100;
+
   // Control packet types
   localparam bit [3:0] PdfRead = 4'h1;
   localparam bit [3:0] PdfWrite = 4'h2;

@@ -158,6 +158,26 @@ module hu_tb_cm (
     s_axil_rready = !rst;
   end
 
+  // Cycle count, the same as the testbench's
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // INT_STATUS as the service read it, and when
+  bit [31:0] int_status_log[$];
+  longint int_status_cycle[$];
+
+  // First AW cycle of each receive buffer write, by descriptor index, and
+  // the write cycle of every Hot Plug Event taken
+  longint rx_write_cycle[int];
+  longint hotplug_write_cycle[$];
+
+  always @(posedge clk) begin
+    if (!rst && m_axi_awvalid && m_axi_awready && m_axi_awid == 4'd1 &&
+        m_axi_awaddr >= RxBufs && m_axi_awaddr < RxBufs + 256 * RxSize &&
+        m_axi_awaddr[7:0] == 8'h00)
+      rx_write_cycle[int'((m_axi_awaddr - RxBufs) / 256)] = cycle;
+  end
+
   // Register access, one at a time
   bit bus_busy = 0;
   bit service_running = 0;
@@ -280,6 +300,41 @@ module hu_tb_cm (
     bus_busy = 0;
   endtask
 
+  // The bus for a caller that times its own accesses: no queued access is
+  // started until it is released
+  task automatic hold_bus();
+    while (bus_busy || bus_jobs.size() != 0) @(posedge clk);
+    bus_busy = 1;
+  endtask
+
+  function automatic void release_bus();
+    bus_busy = 0;
+  endfunction
+
+  // A read by a caller that holds the bus. The address is presented from
+  // the cycle after the call, and accepted is the cycle of its handshake.
+  task automatic read_direct(bit [11:0] addr, output bit [31:0] data, output longint accepted);
+    int guard;
+    s_axil_arvalid <= 1;
+    s_axil_araddr <= addr;
+    guard = 0;
+    do begin
+      @(posedge clk);
+      guard++;
+    end while (!s_axil_arready && guard < 1000);
+    accepted = cycle;
+    s_axil_arvalid <= 0;
+    while (!s_axil_rvalid && guard < 1000) begin
+      @(posedge clk);
+      guard++;
+    end
+    data = s_axil_rdata;
+    if (guard >= 1000) begin
+      $error("cm: register read %03h got no response", addr);
+      errors++;
+    end
+  endtask
+
   // Rings
   task automatic post_rx(int index);
     longint desc;
@@ -385,6 +440,8 @@ module hu_tb_cm (
         if (rst) continue;
         irq_count++;
         reg_read(RegIntStatus, status);
+        int_status_log.push_back(status);
+        int_status_cycle.push_back(cycle);
         reg_write(RegIntStatus, status);
         if (status[3:2] != 0) begin
           bit [31:0] err;
@@ -446,6 +503,7 @@ module hu_tb_cm (
       dw3 = bytes_to_dws(packet.data)[2];
       hotplug_seen++;
       notif_log.push_back(dw3);
+      hotplug_write_cycle.push_back(rx_write_cycle.exists(index) ? rx_write_cycle[index] : -1);
       if (!is_copy(dw3[30:29])) hotplug_events++;
       note_event(dw3[30:29]);
       ack_q.push_back(packet);

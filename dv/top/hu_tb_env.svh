@@ -449,6 +449,7 @@
   endtask
 
   `include "hu_tb_tests.svh"
+  `include "hu_tb_sleep_tests.svh"
 
   initial begin
     int seed_failures;

@@ -61,6 +61,7 @@ module hu_tb_host;
   logic [3:0] s_axil_wstrb;
   logic [1:0] s_axil_bresp, s_axil_rresp;
   logic irq;
+  logic wake = 0;
   logic sleep_ready;
 
   hu_host_router dut (
@@ -183,7 +184,7 @@ module hu_tb_host;
       .s_axil_rdata     (s_axil_rdata),
       .s_axil_rresp     (s_axil_rresp),
       .irq              (irq),
-      .wake             (1'b0),
+      .wake             (wake),
       .sleep_ready      (sleep_ready)
   );
 

@@ -1060,6 +1060,12 @@
         balance_enabled = 1;
         test_hec();
       end
+      "sleep_entry": test_sleep_entry();
+      "sleep_cancel": test_sleep_cancel();
+      "wake_source": test_wake_source();
+      "entry_race": test_entry_race();
+      "hpe_entry": test_hpe_entry();
+      "version": test_version();
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
