@@ -163,6 +163,21 @@ above.
   each configuration write commit, so three 60-DW writes during the walk
   leave HopIDs 120 to 127 valid in a read issued 132 cycles after the
   unplug.
+* ``top.sleep_entry``, ``top.wake_*``, ``top.entry_race``,
+  ``top.entry_race_hold``, ``top.hpe_entry_c``, ``top.hpe_entry_c1``. The
+  host build has no Sleep yet (Sleep, Wake on Plug and Wake on USB3 read as
+  zero and ignore writes), so ``sleep_ready`` never rises. ``top.sleep_cancel``
+  passes only because the router never enters Sleep.
+* ``top.version``, ``dev.version``. VSEC DW 0Fh reads zero instead of the
+  design version 1.0 (00000100h).
+* ``dev.entry_race``. A wake pin kept during entry leaves the router in
+  state 1 without the one Sleep cycle that the specification gives
+  (``sleep_ready`` high for exactly one cycle, then state 1).
+* ``dev.entry_race_hold``. A plug or unplug of a downstream port in the
+  idle cycle does not hold entry off.
+* ``dev.hpe_entry_c``, ``dev.hpe_entry_c1``. With Wake on Plug clear, a Hot
+  Plug Event of an unplug first seen in the two cycles before entry is sent
+  while the router is in Sleep.
 * ``dev.stray_load``, ``dev.stray_load_q2``. Strays are drained only while
   their ingress has nothing else in flight, so under line-rate load on
   other paths of port 0 they wait thousands of cycles, far past the drain
@@ -190,13 +205,14 @@ Weaknesses found by review and probes
 * Packets of a second path on an Output HopID that another path owns are
   drained only while their ingress has nothing else in flight, so under
   sustained traffic from that ingress they hold their cells until the load
-  pauses. They are counted as LinkDiscard.
+  pauses. They are counted as LinkDiscard. ``dev.stray_load`` fails on it.
 * When the owner of a crossbar flow has been removed and the connection
   manager then rewrites only Weight, ISE, ESE, CE or Counter ID of a second
   path on the same Output HopID, that path takes over the flow while its
   earlier packets are still counted for discard. Some packets queued before
   the rewrite may then be sent and the same number of later ones
-  discarded. Packet and credit counts still balance. No test covers it.
+  discarded. Packet and credit counts still balance. The
+  ``dev.takeover_*`` tests fail on it.
 * A walker free and a no-path drop in one cycle leave the second NoPath
   count in a backlog, given in the next cycle with neither. Poisoned
   counter-set events also wait per set while new packets are counted.

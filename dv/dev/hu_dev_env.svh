@@ -782,6 +782,7 @@
   `include "hu_dev_tests.svh"
   `include "hu_dev_state_tests.svh"
   `include "hu_dev_path_tests.svh"
+  `include "hu_dev_sleep_tests.svh"
 
   initial begin
     model = new(1);

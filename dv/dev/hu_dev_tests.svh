@@ -1269,6 +1269,9 @@
       "walk_writes": test_walk_writes();
       "stray_load": test_stray_load();
       "takeover": test_takeover();
+      "entry_race": test_entry_race();
+      "hpe_entry": test_hpe_entry();
+      "version": test_version();
       default: fail($sformatf("no test called %s", name));
     endcase
   endtask
