@@ -168,6 +168,26 @@
       check(covered.exists(offsets[i]), $sformatf("no round had the pin at offset %0d from the idle cycle",
                                                   offsets[i]));
     if (hold != 0 && !p1_link_up) port_up(1);
+    write_wake_round();
+  endtask
+
+  // A write that clears Sleep in Sleep is a wake too. A write to ROUTER_CS_5
+  // taken in the cycle after idle cannot be made from the ports, because a
+  // request in progress keeps the router from being idle.
+  task automatic write_wake_round();
+    longint released;
+    longint asked;
+    path_setup(Down1, 8, Down2, 16, 8, 1);
+    hold_and_request(released);
+    wait_sleep_ready(2000);
+    check(sleep_ready === 1'b1, "no entry after the release");
+    model.sleeping = 1;
+    repeat (50) @(posedge clk);
+    asked = cycle;
+    cfg_write1(SpaceRouter, 0, 5, 32'h8000_0000);
+    check(sleep_ready === 1'b0 && sleep_fall_cycle > asked, "a write clearing Sleep in Sleep did not wake the router");
+    sleep_after_wake();
+    drain();
   endtask
 
   //--------------------------------------------------------------------------

@@ -420,6 +420,33 @@
     foreach (offsets[i])
       check(covered.exists(offsets[i]), $sformatf("no round had the pin at offset %0d from the idle cycle",
                                                   offsets[i]));
+    write_wake_round();
+  endtask
+
+  // A write that clears Sleep in Sleep is a wake too. A write to ROUTER_CS_5
+  // taken in the cycle after idle cannot be made from the ports, because a
+  // request in progress keeps the router from being idle.
+  task automatic write_wake_round();
+    longint released;
+    longint asked;
+    if (!p0_link_up) begin
+      lane0.bring_up();
+      model.link_up[Port0] = 1;
+      wait_synced();
+      path_setup(Port0, 8, Port1, 16, 8, 1);
+    end
+    hold_and_request(released);
+    wait_sleep_ready(2000);
+    check(sleep_ready === 1'b1, "no entry after the release");
+    model.sleeping = 1;
+    repeat (50) @(posedge clk);
+    asked = cycle;
+    request_sleep(3'b000);
+    model.wake();
+    check(sleep_ready === 1'b0 && sleep_fall_cycle > asked, "a write clearing Sleep in Sleep did not wake the router");
+    check_wake_cause(sleep_fall_cycle);
+    after_wake();
+    drain();
   endtask
 
   //--------------------------------------------------------------------------
