@@ -196,7 +196,7 @@ allocation).
      - listed
    * - ``top.entry_race``, ``dev.entry_race``, ``top.entry_race_hold``, ``dev.entry_race_hold``
      - both
-     - a packet held for a downstream port while Sleep is requested, then released. The wake pin is swept over the cycles around the first idle cycle c, and each round is checked against the entry rule and the kept wake: Sleep from c + 2, for exactly one cycle when the pin was kept, and not left when the pin came before the window. The ``_hold`` variants add a DHP-set unplug first seen in cycle c, so a kept wake must last until the later entry in cycle c + 4
+     - a packet held for a downstream port while Sleep is requested, then released. The wake pin is swept over the cycles around the first idle cycle c, and each round is checked against the entry rule and the kept wake: Sleep from c + 2, for exactly one cycle when the pin was kept, and not left when the pin came before the window. The ``_hold`` variants add a DHP-set unplug first seen in cycle c, so a kept wake must last until the later entry in cycle c + 4. A last round wakes the router by a write that clears Sleep in Sleep. A write to ROUTER_CS_5 taken in cycle c + 1 cannot be made from the ports, because a request in progress keeps ``sleep_idle`` low, so no test holds entry off that way
      - listed
    * - ``top.hpe_entry_c``, ``top.hpe_entry_c1``, ``dev.hpe_entry_c``, ``dev.hpe_entry_c1``
      - both
