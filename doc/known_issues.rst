@@ -292,16 +292,6 @@ cycles under Verilator, where the stated bound ("Stray drain" in the
 interface specification) allows 2 drains and 99 cycles. It is a bound
 mismatch only, as the stray is still taken and counted later.
 
-The Sleep, wake, version, stray drain, takeover and unplug walk tests added
-last (``top.sleep_entry``, ``top.sleep_cancel``, ``top.wake_*``,
-``top.entry_race*``, ``top.hpe_entry_c*``, ``top.version`` and
-``dev.walk_writes``, ``dev.stray_load*``, ``dev.takeover_*``,
-``dev.entry_race*``, ``dev.hpe_entry_c*``, ``dev.version``) pass in the
-simulator on the current RTL. They are listed as known until they have run
-under Verilator on it, because both top-level builds were still compiling
-when this list was written. The host tests passed under Verilator on the
-RTL of the Sleep, crossbar and path table changes before the later merges.
-
 The lane egress credit pipeline, ``ded_last`` and the scheduler's select
 slice were checked only in part, for lack of machine time:
 
