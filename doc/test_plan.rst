@@ -182,6 +182,30 @@ allocation).
      - device
      - each wake source in Sleep, with its enable bit set (``sleep_ready`` falls one cycle after the event, two for a plug or unplug) and with it clear (the router stays in Sleep until the wake pin). A plug or unplug in Sleep raises its Hot Plug Event either way
      - listed
+   * - ``top.sleep_entry``
+     - host
+     - Sleep requested through the host interface with the router idle: ``sleep_ready`` two cycles after an idle cycle, ROUTER_CS_6 in state 3, traffic and AXI4-Lite accesses in Sleep (CTRL reads SLEEP), then the wake pin with an INT_STATUS read presented in the first cycle in state 1. WAKE reads as the specification gives for the cycle the read was accepted, ``irq`` is high from the cycle after the wake, and the interrupt service reads WAKE once and clears it
+     - listed
+   * - ``top.sleep_cancel``
+     - host
+     - Sleep set while packets for port 1 are held, then cleared before the router is idle. The router stays Enumerated and Sleep Ready never rises
+     - listed
+   * - ``top.wake_pin``, ``top.wake_plug0*``, ``top.wake_plug1*``, ``top.wake_usb0*``, ``top.wake_usb1*``
+     - host
+     - each wake source of the host build in Sleep, with its enable bit set (``sleep_ready`` falls one cycle after the event, two for a plug) and clear (the router stays in Sleep and no Hot Plug Event is sent until the wake pin). WAKE is set and cleared by the interrupt service after every wake, a plug's event is written to the receive ring only after the wake, and for the pin a CTRL read presented in the first cycle in state 1 reads SLEEP as ``sleep_ready`` of the cycle before it was accepted
+     - listed
+   * - ``top.entry_race``, ``dev.entry_race``, ``top.entry_race_hold``, ``dev.entry_race_hold``
+     - both
+     - a packet held for a downstream port while Sleep is requested, then released. The wake pin is swept over the cycles around the first idle cycle c, and each round is checked against the entry rule and the kept wake: Sleep from c + 2, for exactly one cycle when the pin was kept, and not left when the pin came before the window. The ``_hold`` variants add a DHP-set unplug first seen in cycle c, so a kept wake must last until the later entry in cycle c + 4. A last round wakes the router by a write that clears Sleep in Sleep. A write to ROUTER_CS_5 taken in cycle c + 1 cannot be made from the ports, because a request in progress keeps ``sleep_idle`` low, so no test holds entry off that way
+     - listed
+   * - ``top.hpe_entry_c``, ``top.hpe_entry_c1``, ``dev.hpe_entry_c``, ``dev.hpe_entry_c1``
+     - both
+     - Wake on Plug and DHP clear, an unplug first seen in cycle c or c + 1 of Sleep entry. No Hot Plug Event leaves the router in Sleep: in cycle c the router stays Enumerated until the event is acknowledged, in cycle c + 1 it enters Sleep and the event follows the next wake, exactly once
+     - listed
+   * - ``top.version``, ``dev.version``
+     - both
+     - VSEC DW 0Fh reads version 1.0 (00000100h)
+     - listed
    * - ``dev.pca_lower``
      - device
      - Path Credits Allocated lowered on a path whose packets wait for a held port. The queued packets are flushed and counted, the partner's credit view never exceeds the new allocation, and packets in equal packets out plus counted drops
@@ -189,6 +213,18 @@ allocation).
    * - ``dev.walk_reads``
      - device
      - 60-DW reads of a path table one after another while the unplug walk clears it. Valid never comes back, a read issued 132 cycles or more after the unplug finds every entry invalid (the walk's 128 cycles, which reads do not extend, and four for the link unit to see the link go down), and only Valid is cleared
+     - listed
+   * - ``dev.walk_writes``
+     - device
+     - three 60-DW writes to the path table of port 1, posted back to back so that their commits fall in the unplug walk; a read of HopIDs 120 to 127 issued 132 cycles after the unplug finds them invalid, and every entry ends as the writes and the walk leave it
+     - listed
+   * - ``dev.stray_load``, ``dev.stray_load_q2``
+     - device
+     - port 0 at line rate on four paths, with bursts of four 256-byte strays on one (or two) stray paths to Output HopIDs of adapter 5 that paths of port 1 own. Every stray's credit comes back within 33Qk cycles of the first arrival of its burst, plus 12 cycles a take and 40 for the header check, the discard and the ADD record, and LinkDiscard at adapter 5 counts every stray
+     - listed
+   * - ``dev.takeover_*``
+     - device
+     - a stray path of port 0 among line-rate load, its owner removed, then only Weight, ISE, ESE, CE or Counter ID of the stray path rewritten. Its packets leave as a run of discarded ones followed by sent ones in order, LinkDiscard counts the discarded ones, and every packet sent after the rewrite was answered arrives
      - listed
    * - ``dev.shared_output``, ``dev.shared_output_owner``
      - device
