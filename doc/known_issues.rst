@@ -10,6 +10,15 @@ passes.
 Missed targets
 ==============
 
+* Throughput at 64-byte payloads. Each USB4 port must forward 80 Gb/s of
+  payload. A packet with a 64-byte payload and its 4-byte header takes three
+  32-byte beats on the lane, so the lane carries at most 21.33 bytes of
+  payload per cycle (76.8 Gb/s at 450 MHz), below the 22.2 bytes per
+  cycle. ``top.throughput_64`` and ``dev.throughput_64`` measure 22.67 and
+  22.66 bytes per cycle counting the header as the specification's
+  Throughput section does, and pass on that count. Meeting the target on
+  payload needs the lane stream to start a packet inside a beat, a change
+  of the logical layer interface that this release does not make.
 * Clock. The clock of 2222 ps at the slow corner is not met. Synthesis of
   the full builds (``make synth``) reports the figures under "Timing"
   below, and the fixes of the worst paths that followed were measured unit
@@ -356,15 +365,6 @@ because the file is still being changed.
 * ``README.md`` line 100: the 64-byte throughput row gives the same figures
   before and after the one-credit-left signal, so the comparison says
   nothing. One figure from a run on the current tree would do.
-* ``doc/interface.rst`` line 762: the throughput figure counts the 4-byte
-  header with the payload. With 64-byte payloads every packet takes three
-  beats on the lane, so 22.67 bytes per cycle of header and payload is
-  21.3 bytes per cycle (76.8 Gb/s at 450 MHz) of payload alone, below 22.2.
-  The requirements budget the 115 Gb/s of an adapter as headroom for
-  headers and padding, which reads as a payload target. Both throughput
-  tests (``dv/top/hu_tb_tests.svh`` line 664, ``dv/dev/hu_dev_tests.svh``
-  line 410) count the header. ``top.throughput_64`` and
-  ``dev.throughput_64`` pass on that count and would fail on payload alone.
 * ``README.md`` line 105: the mutant figures (26 killed, 2 equivalent, 2
   waived, and 11 rows run alone) cover 41 rows, while
   ``dv/mutants/table.tsv`` holds 72. The other rows have no result given.

@@ -94,7 +94,7 @@ target in `tools/README.rst`.
 |---|---|---|---|
 | Idle header latency, lane ingress to lane egress | 14 cycles | 14 cycles | `make test` (`top.latency`, `dev.latency`) |
 | Throughput per USB4 port, 64 to 256-byte payloads, all ports loaded | 22.2 bytes/cycle (80 Gb/s) | 29.5 (host), 29.2 (device) | `make test` (`top.throughput`, `dev.throughput`) |
-| Throughput per USB4 port, 64-byte payloads | 22.2 bytes/cycle | before the one-credit-left signal: 22.67 (host), 22.66 (device); after it: 22.67 (host), 22.66 (device) | `make test` (`top.throughput_64`, `dev.throughput_64`) |
+| Throughput per USB4 port, 64-byte payloads | 80 Gb/s of payload (22.2 bytes/cycle) | not met: 22.67 bytes/cycle of header and payload (host), 22.66 (device), the same before and after the one-credit-left signal; a 68-byte packet takes three 32-byte beats, so this is 21.33 bytes/cycle (76.8 Gb/s) of payload | `make test` (`top.throughput_64`, `dev.throughput_64`) |
 | Header faults over all 32 bits, one- and two-bit | every one-bit fault delivered, every other dropped and counted | 100,000 injected, all as required | `make test` (`dev.hec_s1` to `dev.hec_s4`, `top.hec_100k`) |
 | Upstream disconnect, paths gone and buffers free | 300 cycles | every path invalid, every store empty and every credit counter reset 5 cycles after the loss, loaded on every adapter | `make test` (`dev.loss_target`) |
 | Weight 4 against Weight 1 | 4:1 | 4.00 | `make test` (`xbar.weights`) |
