@@ -39,10 +39,41 @@ one upstream USB3 adapter).
   reassembly of data packets up to 1,024 bytes.
 - Host interface adapter (host build) with AXI4 descriptor rings, AXI4-Lite
   registers and one interrupt. Register headers are in `sw/`.
+- Sleep in both builds, entered when every store and queue is idle, with
+  Wake on Plug, Wake on USB3 and a wake pin.
 
 The specification is `doc/interface.rst`. The design review is
 `doc/design_review.rst`, the test plan `doc/test_plan.rst` and what is
 missing or failing `doc/known_issues.rst`.
+
+## Release 1.0
+
+This is version 1.0 of the block, as it stands on this tree. Software reads
+the version from DW 0Fh of the VSEC (00000100h: major 1, minor 0), in both
+builds (`doc/interface.rst`, `sw/hu_cfg_regs.h`), and `top.version` and
+`dev.version` check it.
+
+| Build | Top module | Adapters |
+|---|---|---|
+| Host | `hu_host_router` | 0 control, 1 to 4 lane adapters of USB4 ports 0 and 1, 5 host interface, 6 and 7 downstream USB3 |
+| Device | `hu_device_router` | 0 control, 1 and 2 lane adapters of upstream USB4 port 0, 3 to 6 of downstream ports 1 and 2, 7 upstream USB3 |
+
+Both builds carry every feature listed above, Sleep with Wake on Plug,
+Wake on USB3 and the wake pin included. The host interface adapter is in
+the host build only, and in the host build a wake also raises the
+interrupt with its own cause bit.
+
+The open tools used are Verilator 5.052, slang 11.0.0, Yosys 0.69 with
+SymbiYosys 0.68, and Rumur 2025.02.02. The versions of the simulator,
+synthesis, the router and the equivalence checker that produced the
+figures are printed by `make tool-versions` and listed in
+`tools/README.rst`. Each figure of the results table below names the make
+target that measured it, which is also how to reproduce it, and a figure
+taken on an earlier tree says so. The release does not meet every target:
+the rows of the 64-byte throughput, the clock, the layout and coverage say
+what is missed, and `doc/known_issues.rst` lists every
+missed target, failing test, unproved unit and known weakness with its
+reason.
 
 ## Layout
 
