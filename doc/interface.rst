@@ -1181,7 +1181,9 @@ layout. Every counter is 32 bits, saturates at FFFFFFFFh and is cleared by
 a write of any value (WC). The counters space registers every event before
 it counts it, so a count changes one cycle after the event that causes it.
 An event and a clear in the same cycle, or a clear in the cycle after the
-event, leave 1.
+event, leave 1. The lane egress events of a port (Poisoned and LinkDiscard
+of its Lane 0 adapter) are merged with the crossbar's discards of that port
+in a register on the way, so they count one cycle later still.
 
 ====  ==============  ============================================================
 DW    Counter         Counts

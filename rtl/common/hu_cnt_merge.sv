@@ -1,6 +1,9 @@
 // Merges the counter pulses of two sources into one. A pulse that meets
 // another on the same counter waits in a backlog of up to seven and goes out
-// on a later idle cycle; a pulse that finds the backlog full is lost.
+// on a later idle cycle; a pulse that finds the backlog full is lost. The
+// merged pulses and set events leave from registers, one cycle after the
+// sources, because the configuration unit reads them across the unit
+// boundary.
 module hu_cnt_merge
   import hu_own_pkg::*;
 (
@@ -19,7 +22,6 @@ module hu_cnt_merge
     logic send_backlog;
 
     assign send_backlog = (backlog[e] != '0) && !first.err_inc[e];
-    assign merged.err_inc[e] = first.err_inc[e] || extra_inc[e] || (backlog[e] != '0);
 
     always_ff @(posedge clk) begin
       if (rst) begin
@@ -30,10 +32,22 @@ module hu_cnt_merge
         backlog[e] <= backlog[e] - 1'b1;
       end
     end
+
+    always_ff @(posedge clk) begin
+      if (rst) merged.err_inc[e] <= 1'b0;
+      else merged.err_inc[e] <= first.err_inc[e] || extra_inc[e] || (backlog[e] != '0);
+    end
   end
 
-  assign merged.set_valid = first.set_valid;
-  assign merged.set_id = first.set_id;
-  assign merged.set_kind = first.set_kind;
+  // Set events
+  always_ff @(posedge clk) begin
+    if (rst) merged.set_valid <= 1'b0;
+    else merged.set_valid <= first.set_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    merged.set_id   <= first.set_id;
+    merged.set_kind <= first.set_kind;
+  end
 
 endmodule

@@ -24,7 +24,13 @@ module tb_cnt_merge;
 
   // Model: every input pulse is a token, one token leaves a counter per
   // cycle, and at most seven tokens may wait. Tokens past that are lost.
+  // The merged outputs are registered, so each cycle's model outputs are
+  // compared one cycle later.
   int unsigned tokens[NumErrCnt];
+  bit expect_pulse_q[NumErrCnt];
+  bit expect_set_valid_q = 1'b0;
+  logic [10:0] expect_set_id_q;
+  cnt_set_e expect_set_kind_q;
   longint unsigned pulses_in[NumErrCnt];
   longint unsigned pulses_out[NumErrCnt];
   longint unsigned lost[NumErrCnt];
@@ -42,12 +48,15 @@ module tb_cnt_merge;
     end
   endtask
 
-  // Reset empties the backlog, and its pulses count as lost
+  // Reset empties the backlog, and its pulses count as lost. The output
+  // registers were last loaded in the reset cycle, which is not modelled.
   task automatic reset_model();
     foreach (tokens[e]) begin
       lost[e] += tokens[e];
       tokens[e] = 0;
+      expect_pulse_q[e] = 1'b0;
     end
+    expect_set_valid_q = 1'b0;
   endtask
 
   // Compare outputs and step the model, between the falling and rising edges
@@ -56,15 +65,12 @@ module tb_cnt_merge;
       int unsigned waiting;
       bit expect_pulse;
 
+      check(merged.err_inc[e] == expect_pulse_q[e], $sformatf(
+            "counter %0d pulse %0b, model %0b", e, merged.err_inc[e], expect_pulse_q[e]));
+
       waiting = tokens[e] + first.err_inc[e] + extra_inc[e];
       expect_pulse = waiting != 0;
-      check(merged.err_inc[e] == expect_pulse, $sformatf(
-            "counter %0d pulse %0b, model %0b (waiting %0d)",
-            e,
-            merged.err_inc[e],
-            expect_pulse,
-            waiting
-            ));
+      expect_pulse_q[e] = expect_pulse;
 
       pulses_in[e] += first.err_inc[e] + extra_inc[e];
       if (first.err_inc[e] && extra_inc[e]) both_cycles++;
@@ -80,11 +86,14 @@ module tb_cnt_merge;
       tokens[e] = waiting;
     end
 
-    check(merged.set_valid == first.set_valid, "set_valid not passed through");
-    if (first.set_valid) begin
-      check(merged.set_id == first.set_id, "set_id not passed through");
-      check(merged.set_kind == first.set_kind, "set_kind not passed through");
+    check(merged.set_valid == expect_set_valid_q, "set_valid not passed through");
+    if (expect_set_valid_q) begin
+      check(merged.set_id == expect_set_id_q, "set_id not passed through");
+      check(merged.set_kind == expect_set_kind_q, "set_kind not passed through");
     end
+    expect_set_valid_q = first.set_valid;
+    expect_set_id_q = first.set_id;
+    expect_set_kind_q = first.set_kind;
   endtask
 
   task automatic drive(input int unsigned first_pct, input int unsigned extra_pct);
@@ -119,6 +128,7 @@ module tb_cnt_merge;
     idle_inputs();
     foreach (tokens[e]) begin
       tokens[e] = 0;
+      expect_pulse_q[e] = 1'b0;
       pulses_in[e] = 0;
       pulses_out[e] = 0;
       lost[e] = 0;
@@ -151,7 +161,7 @@ module tb_cnt_merge;
 
     // Drain and balance: every pulse came out or was lost
     #1 check_cycle();
-    for (int unsigned cycle = 0; cycle < 2 * BacklogDepth; cycle++) begin
+    for (int unsigned cycle = 0; cycle < 2 * BacklogDepth + 1; cycle++) begin
       @(negedge clk);
       #1 check_cycle();
     end
