@@ -871,8 +871,10 @@ Code        Name          Sent when
 ==========  ============  ======================================================
 
 Events wait in an event queue of 8 entries in the order they occur. Hot
-Plug Events are queued by the link units, which wait while the queue is
-full. An error Notification that finds the queue full is dropped and
+Plug Events come from the link units. The control unit takes each one into
+a register of that port's own and moves it to the queue in a later cycle,
+lower port numbers first. A link unit waits while its register is full and
+cannot move on, which happens when the queue is full. An error Notification that finds the queue full is dropped and
 counted as Ctl. Events from two sources in one cycle are queued in an order
 that is free.
 

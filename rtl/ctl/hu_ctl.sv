@@ -203,6 +203,14 @@ module hu_ctl
   logic [127:0] notif_data;
   logic err_valid;
   logic err_ready;
+  logic [NumPorts-1:0] intake_full_q;
+  logic intake_valid[NumPorts];
+  logic intake_ready[NumPorts];
+  logic intake_hotplug_q[NumPorts];
+  logic intake_unplug_q[NumPorts];
+  adp_field_t intake_adapter_q[NumPorts];
+  event_code_e intake_code_q[NumPorts];
+  logic intake_idle_next;
   logic ev_valid[NumPorts];
   logic ev_ready[NumPorts];
   logic ev_hotplug[NumPorts];
@@ -622,6 +630,42 @@ module hu_ctl
     assign notify[p].ready = ev_ready[p];
   end
 
+  // Each link unit's event waits one cycle in a register of its own, so that
+  // notify ready comes from flops and not from another port's valid.
+  for (genvar p = 0; p < NumPorts; p++) begin : g_intake
+    assign ev_ready[p] = !intake_full_q[p] || intake_ready[p];
+    assign intake_valid[p] = intake_full_q[p];
+
+    always_ff @(posedge clk) begin
+      if (rst || forget) begin
+        intake_full_q[p] <= 1'b0;
+      end else if (ev_valid[p] && ev_ready[p]) begin
+        intake_full_q[p] <= 1'b1;
+      end else if (intake_ready[p]) begin
+        intake_full_q[p] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (ev_valid[p] && ev_ready[p]) begin
+        intake_hotplug_q[p] <= ev_hotplug[p];
+        intake_unplug_q[p]  <= ev_unplug[p];
+        intake_adapter_q[p] <= ev_adapter[p];
+        intake_code_q[p]    <= ev_code[p];
+      end
+    end
+  end
+
+  always_comb begin
+    intake_idle_next = 1'b1;
+    for (int p = 0; p < NumPorts; p++) begin
+      if ((intake_full_q[p] && !intake_ready[p]) || (ev_valid[p] && ev_ready[p])) begin
+        intake_idle_next = 1'b0;
+      end
+    end
+    if (rst || forget) intake_idle_next = 1'b1;
+  end
+
   assign err_valid = (state_q == EsErr);
 
   hu_ctl_notif #(
@@ -630,12 +674,12 @@ module hu_ctl
       .clk          (clk),
       .rst          (rst),
       .flush        (forget),
-      .ev_valid     (ev_valid),
-      .ev_ready     (ev_ready),
-      .ev_hotplug   (ev_hotplug),
-      .ev_unplug    (ev_unplug),
-      .ev_adapter   (ev_adapter),
-      .ev_code      (ev_code),
+      .ev_valid     (intake_valid),
+      .ev_ready     (intake_ready),
+      .ev_hotplug   (intake_hotplug_q),
+      .ev_unplug    (intake_unplug_q),
+      .ev_adapter   (intake_adapter_q),
+      .ev_code      (intake_code_q),
       .err_valid    (err_valid),
       .err_ready    (err_ready),
       .err_adapter  (err_adp_q),
@@ -667,7 +711,7 @@ module hu_ctl
   end
 
   always_ff @(posedge clk) begin
-    idle <= notif_idle_next && engine_idle_next;
+    idle <= notif_idle_next && engine_idle_next && intake_idle_next;
   end
 
 endmodule
