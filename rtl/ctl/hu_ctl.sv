@@ -640,10 +640,12 @@ module hu_ctl
   end
 
   // Each link unit's event waits one cycle in a register of its own, so that
-  // notify ready comes from flops and not from another port's valid.
+  // notify ready comes from flops and not from another port's valid. Link
+  // units send only Hot Plug Events, so the Sleep hold closes the register
+  // as a whole, and an event taken just before the hold waits in it.
   for (genvar p = 0; p < NumPorts; p++) begin : g_intake
-    assign ev_ready[p] = !intake_full_q[p] || intake_ready[p];
-    assign intake_valid[p] = intake_full_q[p];
+    assign ev_ready[p] = !hotplug_hold_q && (!intake_full_q[p] || intake_ready[p]);
+    assign intake_valid[p] = intake_full_q[p] && !(hotplug_hold_q && intake_hotplug_q[p]);
 
     always_ff @(posedge clk) begin
       if (rst || forget) begin
