@@ -700,18 +700,20 @@ clear at the end of walk cycle h + 1 (entry 127 in cycle 128), and its event
 comes two cycles later, in walk cycle h + 3.
 
 The walk has priority over the configuration unit. Path space reads and
-writes of that adapter are held at the configuration unit from walk cycle 2
-to walk cycle 129, and the control unit waits with the request, so the
+writes of that adapter are held at the configuration unit from walk cycle 1
+to walk cycle 128, and the control unit waits with the request, so the
 response comes that much later and the bound holds under any stream of
-configuration accesses. The path table tells the configuration unit a cycle
-ahead (its ``ready_next`` is low in walk cycles 1 to 128). An access taken
-in walk cycle 0 or 1 takes effect before the walk reaches its entry, so an
-entry that such a write made valid is cleared by the walk with an event of
-its own. An access taken from walk cycle 130 on takes effect after the walk
-and keeps what it wrote.
+configuration accesses. The configuration unit sends an access to the path
+table in the cycle after it takes it, and the table tells it in time (its
+``ready_next`` is low in walk cycles 1 to 128). An access taken in walk
+cycle 0 reaches the table in walk cycle 1 and takes effect before the walk
+reaches its entry, so an entry that such a write made valid is cleared by
+the walk with an event of its own. An access taken from walk cycle 129 on
+reaches the table from walk cycle 130, after the walk, and keeps what it
+wrote.
 
 For example, take a 60-DW Write Request to that path space from DW 20h
-(entries 10h to 2Dh) whose first DW is taken in walk cycle 1. That DW is
+(entries 10h to 2Dh) whose first DW is taken in walk cycle 0. That DW is
 PATH_CS_0 of entry 10h and waits for its partner, which is held with the
 rest, so the whole request takes effect from walk cycle 130 on, one DW per
 cycle, and its Write Response comes about 128 cycles later than without the
@@ -1442,7 +1444,7 @@ Sleep entry and a plug or unplug                    Entry waits (see Hot Plug Ev
 Counter increment and clear in one cycle            The counter reads 1.
 Counter increment and read in one cycle             The read returns the value before or after the increment, which is kept.
 Path write and unplug walk on one entry             The walk wins. Path space accesses of that adapter are held from walk
-                                                    cycle 2 to 129 and then take effect after the walk (see "Path tables").
+                                                    cycle 1 to 128 and then take effect after the walk (see "Path tables").
 Upstream loss and anything else                     Upstream loss wins. Everything it clears is cleared in that cycle.
 Link Recovery and a packet half handed over         The rest is discarded and counted, the packet is not pending.
 Link down and a packet half received                The packet is poisoned at its delivered end (Framing).

@@ -1,11 +1,13 @@
 // Configuration unit. It takes one DW access per cycle from the control unit
-// and answers every DW, read or write, exactly three cycles later, in order.
-// Router, adapter and counter words come from local registers; path words go
-// to the adapter's path table, which answers reads two cycles after the
-// request. Two DWs of one path entry written by one request are committed
-// together, so traffic never sees half an entry. Counter words are read and
-// cleared one cycle after the request, from the stage 1 registers, so the
-// request decode stays out of the counters' paths.
+// and answers every DW, read or write, four cycles after it takes it, in
+// order. Router, adapter and counter words come from local registers; path
+// words go to the adapter's path table a cycle after the request, from
+// registers, and the table answers reads two cycles after that. Two DWs of
+// one path entry written by one request are committed together, so traffic
+// never sees half an entry. Counter words are read and cleared one cycle
+// after the request, from the stage 1 registers, so the request decode stays
+// out of the counters' paths. A DW that cannot be taken at once waits in a
+// skid register, so req_ready comes from a register.
 module hu_cfg
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -55,10 +57,30 @@ module hu_cfg
     return has_path_table(Build, adp) ? PathSpaceDws : cfg_addr_t'(0);
   endfunction
 
+  // Request skid
+  logic skid_full_q;
+  logic skid_write_q;
+  logic skid_last_q;
+  cfg_space_e skid_space_q;
+  adp_field_t skid_adp_q;
+  cfg_addr_t skid_addr_q;
+  logic [31:0] skid_wdata_q;
+  logic handshake;
+
+  // Request under decode, from the skid register or the control unit
+  logic cur_valid;
+  logic cur_write;
+  logic cur_last;
+  cfg_space_e cur_space;
+  adp_field_t cur_adp;
+  cfg_addr_t cur_addr;
+  logic [31:0] cur_wdata;
+
   cfg_addr_t limit;
   logic in_range;
   logic accept;
-  logic write_ok;
+  logic local_write;
+  logic rtr_write;
   logic [$clog2(NumAdp)-1:0] adp_index;
   logic adp_exists;
 
@@ -72,14 +94,19 @@ module hu_cfg
   logic flush_hold;
   logic pt_wr_valid;
   logic [$clog2(NumAdp)-1:0] pt_wr_adp;
-  hopid_t pt_wr_hopid;
   logic [1:0] pt_wr_mask;
-  path_entry_t pt_wr_entry;
   logic pt_rd_valid;
   logic [NumAdp-1:0] pt_ready_next;
-  logic [NumAdp-1:0] pt_ready_q;
   logic path_wait;
   logic hold_go;
+
+  // Path table port registers
+  logic [NumAdp-1:0] pt_wr_valid_q;
+  hopid_t pt_wr_hopid_q;
+  logic [1:0] pt_wr_mask_q;
+  path_entry_t pt_wr_entry_q;
+  logic [NumAdp-1:0] pt_rd_valid_q;
+  hopid_t pt_rd_hopid_q;
 
   // Read pipeline
   logic s1_valid_q;
@@ -97,6 +124,12 @@ module hu_cfg
   logic [$clog2(NumAdp)-1:0] s2_adp_q;
   logic s2_dw_q;
   logic [31:0] s2_local_q;
+  logic s3_valid_q;
+  logic s3_err_q;
+  logic s3_path_q;
+  logic [$clog2(NumAdp)-1:0] s3_adp_q;
+  logic s3_dw_q;
+  logic [31:0] s3_word_q;
   logic [31:0] local_word;
   path_entry_t path_word;
 
@@ -107,13 +140,47 @@ module hu_cfg
   logic [NumAdp-1:0] pt_answer;
   logic path_missing;
 
+  // Skid register: it follows the control unit while empty and holds a DW
+  // that was handed over but not taken.
+  assign req.req_ready = !rst && !skid_full_q;
+  assign handshake = req.req_valid && req.req_ready;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      skid_full_q <= 1'b0;
+    end else if (skid_full_q) begin
+      if (accept) skid_full_q <= 1'b0;
+    end else if (handshake && !accept) begin
+      skid_full_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!skid_full_q) begin
+      skid_write_q <= req.req_write;
+      skid_last_q  <= req.req_last;
+      skid_space_q <= req.req_space;
+      skid_adp_q   <= req.req_adp;
+      skid_addr_q  <= req.req_addr;
+      skid_wdata_q <= req.req_wdata;
+    end
+  end
+
+  assign cur_valid = skid_full_q || handshake;
+  assign cur_write = skid_full_q ? skid_write_q : req.req_write;
+  assign cur_last  = skid_full_q ? skid_last_q : req.req_last;
+  assign cur_space = skid_full_q ? skid_space_q : req.req_space;
+  assign cur_adp   = skid_full_q ? skid_adp_q : req.req_adp;
+  assign cur_addr  = skid_full_q ? skid_addr_q : req.req_addr;
+  assign cur_wdata = skid_full_q ? skid_wdata_q : req.req_wdata;
+
   // Request decode
-  assign adp_exists = (req.req_adp <= adp_field_t'(MaxAdapter));
-  assign adp_index  = req.req_adp[$clog2(NumAdp)-1:0];
+  assign adp_exists = (cur_adp <= adp_field_t'(MaxAdapter));
+  assign adp_index  = cur_adp[$clog2(NumAdp)-1:0];
 
   always_comb begin
     limit = '0;
-    unique case (req.req_space)
+    unique case (cur_space)
       CsRouter:  limit = RouterSpaceDws;
       CsCounter: limit = adp_exists ? CntSpaceDws : cfg_addr_t'(0);
       CsAdapter: begin
@@ -129,51 +196,43 @@ module hu_cfg
     endcase
   end
 
-  assign in_range = (req.req_addr < limit);
+  assign in_range = (cur_addr < limit);
 
   // Path writes: the even DW of an entry waits for its odd partner from the
   // same request. Anything else arriving while a DW waits stalls one cycle
   // while the waiting DW is written alone.
-  assign path_write = req.req_valid && req.req_write && in_range && (req.req_space == CsPath);
-  assign partner = hold_valid_q && path_write && req.req_addr[0] &&
-      (req.req_addr[7:1] == hold_hopid_q) && (adp_index == hold_adp_q);
-  assign flush_hold = hold_valid_q && req.req_valid && !partner;
+  assign path_write = cur_valid && cur_write && in_range && (cur_space == CsPath);
+  assign partner = hold_valid_q && path_write && cur_addr[0] &&
+      (cur_addr[7:1] == hold_hopid_q) && (adp_index == hold_adp_q);
+  assign flush_hold = hold_valid_q && cur_valid && !partner;
 
-  // A path table lowers ready_next for the length of an unplug walk. Its
-  // registered copy holds every access to that adapter's path space, and a
-  // waiting DW is not written alone meanwhile.
-  always_ff @(posedge clk) begin
-    if (rst) pt_ready_q <= '1;
-    else pt_ready_q <= pt_ready_next;
-  end
+  // A path table lowers ready_next for the length of an unplug walk. An
+  // access taken now reaches the table in the next cycle, so ready_next is
+  // used as it comes: it holds every access to that adapter's path space,
+  // and a waiting DW is not written alone meanwhile.
+  assign path_wait = cur_valid && (cur_space == CsPath) && !pt_ready_next[adp_index];
+  assign hold_go = flush_hold && pt_ready_next[hold_adp_q];
 
-  assign path_wait = req.req_valid && (req.req_space == CsPath) && !pt_ready_q[adp_index];
-  assign hold_go = flush_hold && pt_ready_q[hold_adp_q];
-
-  assign req.req_ready = !rst && !flush_hold && !path_wait;
-  assign accept = req.req_valid && req.req_ready;
-  assign write_ok = accept && req.req_write && in_range;
+  assign accept = cur_valid && !flush_hold && !path_wait;
+  // Register space writes. Only a waiting path DW holds them, so they are
+  // decoded apart from accept to keep the walk and partner checks off the
+  // register enables.
+  assign local_write = cur_valid && !hold_valid_q && cur_write;
+  assign rtr_write = local_write && (cur_space == CsRouter) && (cur_addr < RouterSpaceDws);
 
   always_comb begin
     pt_wr_valid = 1'b0;
     pt_wr_adp = hold_adp_q;
-    pt_wr_hopid = hold_hopid_q;
     pt_wr_mask = 2'b01;
-    pt_wr_entry = '0;
-    pt_wr_entry.dw0 = path_cs0_t'(hold_data_q);
     if (flush_hold) begin
       pt_wr_valid = hold_go;
     end else if (accept && path_write) begin
-      pt_wr_adp   = adp_index;
-      pt_wr_hopid = req.req_addr[7:1];
-      if (req.req_addr[0]) begin
+      pt_wr_adp = adp_index;
+      if (cur_addr[0]) begin
         pt_wr_valid = 1'b1;
         pt_wr_mask = partner ? 2'b11 : 2'b10;
-        pt_wr_entry.dw1 = path_cs1_t'(req.req_wdata);
-      end else if (req.req_last) begin
+      end else if (cur_last) begin
         pt_wr_valid = 1'b1;
-        pt_wr_mask = 2'b01;
-        pt_wr_entry.dw0 = path_cs0_t'(req.req_wdata);
       end
     end
   end
@@ -183,28 +242,53 @@ module hu_cfg
       hold_valid_q <= 1'b0;
     end else if (hold_go || (pt_wr_valid && partner)) begin
       hold_valid_q <= 1'b0;
-    end else if (accept && path_write && !req.req_addr[0] && !req.req_last) begin
+    end else if (accept && path_write && !cur_addr[0] && !cur_last) begin
       hold_valid_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (accept && path_write && !req.req_addr[0]) begin
-      hold_hopid_q <= req.req_addr[7:1];
+    if (accept && path_write && !cur_addr[0]) begin
+      hold_hopid_q <= cur_addr[7:1];
       hold_adp_q   <= adp_index;
-      hold_data_q  <= req.req_wdata;
+      hold_data_q  <= cur_wdata;
     end
   end
 
-  assign pt_rd_valid = accept && !req.req_write && in_range && (req.req_space == CsPath);
+  assign pt_rd_valid = accept && !cur_write && in_range && (cur_space == CsPath);
+
+  // Path table accesses leave from registers a cycle after they are taken. A
+  // write taken in the cycle of upstream loss is dropped, because the tables
+  // clear in that cycle and it would otherwise land after the clear.
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < NumAdp; a++) begin
+      if (rst || upstream_loss) pt_wr_valid_q[a] <= 1'b0;
+      else pt_wr_valid_q[a] <= pt_wr_valid && (pt_wr_adp == 3'(a));
+      if (rst) pt_rd_valid_q[a] <= 1'b0;
+      else pt_rd_valid_q[a] <= pt_rd_valid && (adp_index == 3'(a));
+    end
+  end
+
+  // The entry and HopID are picked without the decode, because the mask
+  // decides which DW counts. A waiting DW is always PATH_CS_0 of what is
+  // written next, alone or with its partner, and an odd DW is always PATH_CS_1.
+  always_ff @(posedge clk) begin
+    pt_wr_mask_q <= pt_wr_mask;
+    if (cur_valid) begin
+      pt_wr_hopid_q <= hold_valid_q ? hold_hopid_q : cur_addr[7:1];
+      pt_wr_entry_q.dw0 <= path_cs0_t'((hold_valid_q || cur_addr[0]) ? hold_data_q : cur_wdata);
+      pt_wr_entry_q.dw1 <= path_cs1_t'(cur_wdata);
+      pt_rd_hopid_q <= cur_addr[7:1];
+    end
+  end
 
   for (genvar a = 0; a < NumAdp; a++) begin : g_pt
-    assign pt[a].wr_valid = pt_wr_valid && (pt_wr_adp == a);
-    assign pt[a].wr_hopid = pt_wr_hopid;
-    assign pt[a].wr_mask = pt_wr_mask;
-    assign pt[a].wr_entry = pt_wr_entry;
-    assign pt[a].rd_valid = pt_rd_valid && (adp_index == a);
-    assign pt[a].rd_hopid = req.req_addr[7:1];
+    assign pt[a].wr_valid = pt_wr_valid_q[a];
+    assign pt[a].wr_hopid = pt_wr_hopid_q;
+    assign pt[a].wr_mask = pt_wr_mask_q;
+    assign pt[a].wr_entry = pt_wr_entry_q;
+    assign pt[a].rd_valid = pt_rd_valid_q[a];
+    assign pt[a].rd_hopid = pt_rd_hopid_q;
     assign pt_entry[a] = pt[a].rd_entry;
     assign pt_answer[a] = pt[a].rd_resp_valid;
     assign pt_ready_next[a] = pt[a].ready_next;
@@ -219,10 +303,10 @@ module hu_cfg
       .clk          (clk),
       .rst          (rst),
       .upstream_loss(upstream_loss),
-      .wr_valid     (write_ok && (req.req_space == CsRouter)),
-      .wr_addr      (req.req_addr[3:0]),
-      .wr_data      (req.req_wdata),
-      .rd_addr      (req.req_addr[3:0]),
+      .wr_valid     (rtr_write),
+      .wr_addr      (cur_addr[3:0]),
+      .wr_data      (cur_wdata),
+      .rd_addr      (cur_addr[3:0]),
       .rd_data      (rtr_rd),
       .upstream_up  (lane_state[UpAdp] == LsUp),
       .stores_idle  (stores_idle),
@@ -257,10 +341,10 @@ module hu_cfg
         .clk          (clk),
         .rst          (rst),
         .upstream_loss(upstream_loss),
-        .wr_valid     (write_ok && (req.req_space == CsAdapter) && adp_exists && (adp_index == a)),
-        .wr_addr      (req.req_addr[3:0]),
-        .wr_data      (req.req_wdata),
-        .rd_addr      (req.req_addr[3:0]),
+        .wr_valid     (local_write && in_range && (cur_space == CsAdapter) && (adp_index == a)),
+        .wr_addr      (cur_addr[3:0]),
+        .wr_data      (cur_wdata),
+        .rd_addr      (cur_addr[3:0]),
         .rd_data      (adp_rd[a]),
         .lane_state   (lane_state[a]),
         .link_up      (link_up[a]),
@@ -298,18 +382,18 @@ module hu_cfg
     for (int a = 0; a < NumAdp; a++) begin
       if (rst || upstream_loss) s1_cnt_wr_q[a] <= 1'b0;
       else
-        s1_cnt_wr_q[a] <= write_ok && (req.req_space == CsCounter) && adp_exists &&
+        s1_cnt_wr_q[a] <= local_write && in_range && (cur_space == CsCounter) &&
             (adp_index == 3'(a));
     end
   end
 
   always_ff @(posedge clk) begin
     s1_err_q <= !in_range;
-    s1_space_q <= req.req_space;
+    s1_space_q <= cur_space;
     s1_adp_q <= adp_index;
-    s1_dw_q <= req.req_addr[0];
-    s1_write_q <= req.req_write;
-    s1_cnt_addr_q <= req.req_addr[5:0];
+    s1_dw_q <= cur_addr[0];
+    s1_write_q <= cur_write;
+    s1_cnt_addr_q <= cur_addr[5:0];
   end
 
   always_comb begin
@@ -320,7 +404,7 @@ module hu_cfg
     endcase
   end
 
-  // Stage 2: the path table answers
+  // Stage 2: counter words are out
   always_ff @(posedge clk) begin
     if (rst) begin
       s2_valid_q <= 1'b0;
@@ -338,25 +422,41 @@ module hu_cfg
     s2_local_q <= (s1_write_q || s1_err_q) ? 32'h0 : local_word;
   end
 
-  assign path_word = pt_entry[s2_adp_q];
+  // Stage 3: the path table answers
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s3_err_q  <= s2_err_q;
+    s3_path_q <= s2_path_q;
+    s3_adp_q  <= s2_adp_q;
+    s3_dw_q   <= s2_dw_q;
+    s3_word_q <= s2_cnt_q ? cnt_rd[s2_adp_q] : s2_local_q;
+  end
+
+  assign path_word = pt_entry[s3_adp_q];
 
   // A path read that the table did not answer is reported as an error
-  assign path_missing = s2_valid_q && s2_path_q && !s2_err_q && !pt_answer[s2_adp_q];
+  assign path_missing = s3_valid_q && s3_path_q && !s3_err_q && !pt_answer[s3_adp_q];
 
   // Response
   always_ff @(posedge clk) begin
     if (rst) begin
       req.resp_valid <= 1'b0;
     end else begin
-      req.resp_valid <= s2_valid_q;
+      req.resp_valid <= s3_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    req.resp_err <= s2_err_q || path_missing;
-    if (s2_path_q && !s2_err_q) req.resp_rdata <= s2_dw_q ? path_word.dw1 : path_word.dw0;
-    else if (s2_cnt_q) req.resp_rdata <= cnt_rd[s2_adp_q];
-    else req.resp_rdata <= s2_local_q;
+    req.resp_err <= s3_err_q || path_missing;
+    if (s3_path_q && !s3_err_q) req.resp_rdata <= s3_dw_q ? path_word.dw1 : path_word.dw0;
+    else req.resp_rdata <= s3_word_q;
   end
 
 endmodule

@@ -7,6 +7,10 @@ bind hu_cfg hu_cfg_chk #(
     .upstream_loss(upstream_loss),
     .req_valid(req.req_valid),
     .req_ready(req.req_ready),
+    .skid_full(skid_full_q),
+    .cur_valid(cur_valid),
+    .taken(accept),
+    .hold_ready(pt_ready_next[hold_adp_q]),
     .resp_valid(req.resp_valid),
     .path_missing(path_missing),
     .hold_valid(hold_valid_q),
@@ -23,6 +27,5 @@ bind hu_cfg hu_cfg_chk #(
     .hotplug(hotplug),
     .usb3_activity(usb3_activity),
     .wake_kept(u_rtr.wake_kept_q),
-    .sleep_clear_write(write_ok && (req.req_space == CsRouter) && (req.req_addr[3:0] == 4'h5) &&
-                       !req.req_wdata[0])
+    .sleep_clear_write(rtr_write && (cur_addr[3:0] == 4'h5) && !cur_wdata[0])
 );

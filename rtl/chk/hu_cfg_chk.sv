@@ -12,6 +12,10 @@ module hu_cfg_chk
 
     input logic req_valid,
     input logic req_ready,
+    input logic skid_full,
+    input logic cur_valid,
+    input logic taken,
+    input logic hold_ready,
     input logic resp_valid,
     input logic path_missing,
     input logic hold_valid,
@@ -32,22 +36,25 @@ module hu_cfg_chk
     input logic         sleep_clear_write
 );
 
-  localparam int unsigned Latency = 3;
-
-  logic accept;
-
-  assign accept = req_valid && req_ready;
+  localparam int unsigned Latency = 4;
 
   // Nothing is taken during reset
   a_no_ready_in_reset :
   assert property (@(posedge clk) rst |-> !req_ready);
 
-  // Every accepted DW is answered exactly three cycles later
+  // A DW handed over while the skid register is full would be lost
+  a_skid_holds_off :
+  assert property (@(posedge clk) skid_full |-> !req_ready);
+
+  a_skid_loaded :
+  assert property (@(posedge clk) disable iff (rst) req_valid && req_ready && !taken |=> skid_full);
+
+  // Every DW taken is answered exactly four cycles later
   a_resp_follows_req :
-  assert property (@(posedge clk) disable iff (rst) !rst && accept |-> ##Latency resp_valid);
+  assert property (@(posedge clk) disable iff (rst) !rst && taken |-> ##Latency resp_valid);
 
   a_resp_has_req :
-  assert property (@(posedge clk) disable iff (rst) resp_valid |-> $past(accept, Latency));
+  assert property (@(posedge clk) disable iff (rst) resp_valid |-> $past(taken, Latency));
 
   // The path table answers every read two cycles later
   a_path_answered :
@@ -56,7 +63,7 @@ module hu_cfg_chk
   // A held even DW is committed with its partner or alone in the next cycle
   a_hold_resolved :
   assert property (@(posedge clk) disable iff (rst || upstream_loss)
-      !upstream_loss && hold_valid && req_valid && !partner |=> !hold_valid);
+      !upstream_loss && hold_valid && cur_valid && !partner && hold_ready |=> !hold_valid);
 
   a_write_mask :
   assert property (@(posedge clk) pt_wr_valid |-> (pt_wr_mask != 2'b00));

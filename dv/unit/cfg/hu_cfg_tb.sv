@@ -9,6 +9,9 @@ module hu_cfg_tb
     parameter build_e Build = BuildHost
 );
 
+  // A DW is answered Latency cycles after the first cycle with req_ready high
+  // that follows its handshake, so the wait of a DW held in the skid register
+  // is added.
   localparam int unsigned Latency = 3;
   localparam int unsigned WatchdogCycles = 400000;
   localparam bit IsDevice = (Build == BuildDevice);
@@ -327,6 +330,7 @@ module hu_cfg_tb
 
   resp_t resp_q[$];
   int unsigned accept_cycles[$];
+  bit ready_seen[int unsigned];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -337,6 +341,7 @@ module hu_cfg_tb
       end
     end else begin
       if (req.req_valid && req.req_ready) accept_cycles.push_back(cycle);
+      ready_seen[cycle] = req.req_ready;
       if (debug)
         $display(
             "%0d: valid %0b ready %0b resp %0b addr %0h",
@@ -353,11 +358,15 @@ module hu_cfg_tb
           $error("response without a request");
         end else begin
           int unsigned at;
+          int unsigned ready_at;
           at = accept_cycles.pop_front();
+          ready_at = at + 1;
+          while (ready_at < cycle && !ready_seen[ready_at]) ready_at++;
           checks++;
-          if (cycle - at != Latency) begin
+          if (cycle - ready_at != Latency) begin
             errors++;
-            $error("response %0d cycles after its request", cycle - at);
+            $error("response %0d cycles after its request, ready again %0d cycles after it",
+                   cycle - at, ready_at - at);
           end
         end
         r.err  = req.resp_err;
