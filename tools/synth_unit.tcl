@@ -40,3 +40,5 @@ report_results > $out/results.txt
 report_wns > $out/wns.txt
 report_checks -path_count 40 -group_path_count 2 -format end > $out/paths_end.txt
 report_checks -path_count 4 > $out/paths_full.txt
+report_checks -to [all_outputs] -path_count 5000 -group_path_count 5000 -format end > $out/outputs_end.txt
+report_checks -to [all_registers -data_pins] -path_count 20 -group_path_count 20 -format end > $out/registers_end.txt
