@@ -1161,6 +1161,31 @@ module hu_ctl_tb
     settle(50);
     expect_out(exp, "held event acknowledged");
     expect_true(idle, "not idle after the held event was acknowledged");
+
+    // An event taken in the cycle Sleep begins waits in the control unit
+    // until the wake, and the unit is not idle meanwhile
+    taken0 = nt_taken[0];
+    @(negedge clk);
+    nt_valid[0]   <= 1'b1;
+    nt_hotplug[0] <= 1'b1;
+    nt_unplug[0]  <= 1'b0;
+    nt_adapter[0] <= adp_field_t'(1);
+    rtr.asleep = 1'b1;
+    @(negedge clk);
+    nt_valid[0] <= 1'b0;
+    expect_true(nt_taken[0] == taken0 + 1, "event in the cycle Sleep begins not taken");
+    for (int n = 0; n < 300; n++) begin
+      @(negedge clk);
+      checks++;
+      if (idle) fail($sformatf("idle %0d cycles into Sleep with an event taken", n));
+    end
+    expect_out(exp, "nothing sent in Sleep for an event taken as it began");
+    rtr.asleep = 1'b0;
+    expect_copy(hot_plug_event(1, 0, 3), 0, "event taken as Sleep began, after the wake");
+    acknowledge(1, 3);
+    settle(50);
+    expect_out(exp, "event taken as Sleep began acknowledged");
+    expect_true(idle, "not idle after the event taken as Sleep began");
   endtask
 
   // Clear and reset in the middle of traffic, then a request at once
