@@ -214,8 +214,7 @@ Weaknesses found by review and probes
   gated by ``rst`` without a register, because they must be low in reset and
   high in the first cycle after it. Once layout times the reset, that path
   cannot meet the unit boundary budget. The configuration unit's request
-  ready also follows the request and the path tables' registered
-  ``ready_next`` without a register.
+  ready is gated by ``rst`` in the same way, beside its skid register.
 * The buffer queue proof is full at 2 cells and 2 queues only. At 4 cells
   it did not converge in ten minutes.
 * The USB3 adapter's ``empty`` status rises one cycle late after a clear,

@@ -57,10 +57,10 @@ reset in mid-traffic, and a transfer in the first cycle after each.
      - padding for 1 to 8 DWs; HEC regenerated; each record kind; SYNC with pending; poisoned refund; Recovery with a half-sent packet; hold until SYNC_DONE; link down with a full buffer
    * - ctl
      - ``crc_*``, ``route_*``, ``request_*``, ``dup_*``, ``notif_*``, ``clear_*``, ``mix_*``, ``hold_*``
-     - each PDF local and forwarded; each error code; bad CRC and bad Length; duplicate hit and miss after wrap; retransmit; stale, repeated and wrong-kind acknowledgements; event queue full; Hot Plug Event held in Sleep while an error Notification goes out, then sent after the wake
+     - each PDF local and forwarded; each error code; bad CRC and bad Length; duplicate hit and miss after wrap; retransmit; stale, repeated and wrong-kind acknowledgements; event queue full; Hot Plug Event held in Sleep while an error Notification goes out, then sent after the wake; an event taken in the cycle Sleep begins, which waits in the control unit and keeps it busy until the wake
    * - cfg
      - ``regs_*``, ``state_*``, ``counters_*``, ``path_*``, ``reset_*``, ``sleep_*``
-     - every register read after reset, the version included; every RW field written; every write restriction; each router state transition in both builds; counter saturation and clear with increment in one cycle; each wake source swept from one cycle before to three cycles after c, with its enable set and clear; a port change in each cycle around entry; wakes kept through ROUTER_CS_5 writes that hold entry off, and dropped by a write that clears Sleep
+     - every register read after reset, the version included; every RW field written; every write restriction; each router state transition in both builds; counter saturation and clear with increment in one cycle; each wake source swept from one cycle before to three cycles after c, with its enable set and clear; a port change in each cycle around entry; wakes kept through ROUTER_CS_5 writes that hold entry off, and dropped by a write that clears Sleep; each answer four cycles after its DW is taken, a DW held in the skid register behind a waiting path DW
    * - usb3
      - ``usb3_tx``, ``usb3_rx``, ``usb3_seq``, ``usb3_enable``, ``usb3_tx_bad``, ``usb3_abort``, ``usb3_term``, ``usb3_clear``, ``usb3_all_backpressure``
      - each item kind; data packets of 17, 256, 257, 512 and 1044 bytes; each reassembly discard case; remote termination on each of its inputs
