@@ -1059,8 +1059,9 @@ which means that in one cycle:
 * the USB3 segmentation and reassembly stores are empty, with no item or
   packet in progress in either direction;
 * no Hot Plug Event waits in a link unit;
-* the control unit's event queue is empty, no notification waits for its
-  acknowledgement, and no request or response is in progress;
+* the control unit's event registers and event queue are empty, no
+  notification waits for its acknowledgement, and no request or response
+  is in progress;
 * in the host build, the host interface adapter is idle: no transmit
   descriptor has been fetched and not completed, no AXI4 transaction is
   outstanding, no receive packet waits in the output buffer or is being
@@ -1173,7 +1174,9 @@ Hot Plug Events and Sleep
 No Hot Plug Event leaves the router while it is in Sleep. The entry rule
 keeps a plug or unplug just before entry out of Sleep, and while the router
 is in Sleep the control unit takes no Hot Plug Event from the link units.
-Error Notifications are still sent in Sleep.
+An event that the control unit took in the cycle the router entered Sleep
+waits in its event register until the wake. Error Notifications are still
+sent in Sleep.
 
 A plug or unplug in Sleep with Wake on Plug clear queues its event in its
 link unit (unless DHP is set on that port), and the event is sent after the
