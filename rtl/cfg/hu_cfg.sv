@@ -7,7 +7,7 @@
 // never sees half an entry. Counter words are read and cleared one cycle
 // after the request, from the stage 1 registers, so the request decode stays
 // out of the counters' paths. A DW that cannot be taken at once waits in a
-// skid register, so req_ready comes from a register.
+// skid register, so req_ready does not depend on the request.
 module hu_cfg
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -199,8 +199,8 @@ module hu_cfg
   assign in_range = (cur_addr < limit);
 
   // Path writes: the even DW of an entry waits for its odd partner from the
-  // same request. Anything else arriving while a DW waits stalls one cycle
-  // while the waiting DW is written alone.
+  // same request. Anything else arriving while a DW waits is held a cycle in
+  // the skid register while the waiting DW is written alone.
   assign path_write = cur_valid && cur_write && in_range && (cur_space == CsPath);
   assign partner = hold_valid_q && path_write && cur_addr[0] &&
       (cur_addr[7:1] == hold_hopid_q) && (adp_index == hold_adp_q);
@@ -214,6 +214,7 @@ module hu_cfg
   assign hold_go = flush_hold && pt_ready_next[hold_adp_q];
 
   assign accept = cur_valid && !flush_hold && !path_wait;
+
   // Register space writes. Only a waiting path DW holds them, so they are
   // decoded apart from accept to keep the walk and partner checks off the
   // register enables.
