@@ -111,6 +111,36 @@ the same way after its walk change, has a worst slack of +228.6 ps for a
 lane adapter and +292.9 ps for a protocol adapter, and meets the layout
 estimate as well.
 
+The configuration unit, the control unit and the counter merge were then
+measured alone in the same way, before and after their outputs that other
+units read were moved onto registers (the path table ports and request
+ready of the configuration unit, the Hot Plug Event readies of the control
+unit, the merged counter events). Slack is the worst over the unit's
+outputs and over its register inputs:
+
+============  ======  ==============  =============  =====================
+Unit          Build   Outputs before  Outputs after  Register inputs after
+============  ======  ==============  =============  =====================
+Configuration host    -510.9 ps       +343.6 ps      +160.0 ps
+Configuration device  -442.1 ps       +293.7 ps      +124.1 ps
+Control       host    -195.9 ps       +254.1 ps      +50.2 ps
+Control       device  -197.2 ps       +248.9 ps      +259.6 ps
+Counter merge both    -187.6 ps       +502.4 ps      +1180.8 ps
+============  ======  ==============  =============  =====================
+
+Before, the worst outputs were the path table write entry (configuration
+unit), ``notify[1].ready`` from ``notify[0].valid`` (control unit) and
+``merged.err_inc`` (counter merge). After, the worst are ``sleep_ready`` and
+``req.req_ready`` from registers, the request data to the configuration unit
+and ``notify[*].ready`` at +251 ps or more, and the merged set events. The
+worst register inputs before were -8.5 ps (host) and +29.6 ps (device) in
+the configuration unit, at the counter sets from ``upstream_loss``, and
++229.1 ps and +198.0 ps in the control unit, at its CRC stage from
+``egr.sop``, a path that this change did not touch. ``syn/unit.sdc`` sets
+the output delay to 2222 - 633 ps, which takes the 50 ps setup uncertainty
+off a second time, so these output figures are 50 ps stricter than the
+boundary rule of the layout. No layout was run.
+
 Layout
 ======
 
