@@ -815,18 +815,20 @@ clear at the end of walk cycle h + 1 (entry 127 in cycle 128), and its event
 comes two cycles later, in walk cycle h + 3.
 
 The walk has priority over the configuration unit. Path space reads and
-writes of that adapter are held at the configuration unit from walk cycle 2
-to walk cycle 129, and the control unit waits with the request, so the
+writes of that adapter are held at the configuration unit from walk cycle 1
+to walk cycle 128, and the control unit waits with the request, so the
 response comes that much later and the bound holds under any stream of
-configuration accesses. The path table tells the configuration unit a cycle
-ahead (its ``ready_next`` is low in walk cycles 1 to 128). An access taken
-in walk cycle 0 or 1 takes effect before the walk reaches its entry, so an
-entry that such a write made valid is cleared by the walk with an event of
-its own. An access taken from walk cycle 130 on takes effect after the walk
-and keeps what it wrote.
+configuration accesses. The configuration unit sends an access to the path
+table in the cycle after it takes it, and the table tells it in time (its
+``ready_next`` is low in walk cycles 1 to 128). An access taken in walk
+cycle 0 reaches the table in walk cycle 1 and takes effect before the walk
+reaches its entry, so an entry that such a write made valid is cleared by
+the walk with an event of its own. An access taken from walk cycle 129 on
+reaches the table from walk cycle 130, after the walk, and keeps what it
+wrote.
 
 For example, take a 60-DW Write Request to that path space from DW 20h
-(entries 10h to 2Dh) whose first DW is taken in walk cycle 1. That DW is
+(entries 10h to 2Dh) whose first DW is taken in walk cycle 0. That DW is
 PATH_CS_0 of entry 10h and waits for its partner, which is held with the
 rest, so the whole request takes effect from walk cycle 130 on, one DW per
 cycle, and its Write Response comes about 128 cycles later than without the
@@ -1010,8 +1012,10 @@ Code        Name          Sent when
 ==========  ============  ======================================================
 
 Events wait in an event queue of 8 entries in the order they occur. Hot
-Plug Events are queued by the link units, which wait while the queue is
-full. An error Notification that finds the queue full is dropped and
+Plug Events come from the link units. The control unit takes each one into
+a register of that port's own and moves it to the queue in a later cycle,
+lower port numbers first. A link unit waits while its register is full and
+cannot move on, which happens when the queue is full. An error Notification that finds the queue full is dropped and
 counted as Ctl. Events from two sources in one cycle are queued in an order
 that is free.
 
@@ -1170,8 +1174,9 @@ which means that in one cycle:
 * the USB3 segmentation and reassembly stores are empty, with no item or
   packet in progress in either direction;
 * no Hot Plug Event waits in a link unit;
-* the control unit's event queue is empty, no notification waits for its
-  acknowledgement, and no request or response is in progress;
+* the control unit's event registers and event queue are empty, no
+  notification waits for its acknowledgement, and no request or response
+  is in progress;
 * in the host build, the host interface adapter is idle: no transmit
   descriptor has been fetched and not completed, no AXI4 transaction is
   outstanding, no receive packet waits in the output buffer or is being
@@ -1284,7 +1289,9 @@ Hot Plug Events and Sleep
 No Hot Plug Event leaves the router while it is in Sleep. The entry rule
 keeps a plug or unplug just before entry out of Sleep, and while the router
 is in Sleep the control unit takes no Hot Plug Event from the link units.
-Error Notifications are still sent in Sleep.
+An event that the control unit took in the cycle the router entered Sleep
+waits in its event register until the wake. Error Notifications are still
+sent in Sleep.
 
 A plug or unplug in Sleep with Wake on Plug clear queues its event in its
 link unit (unless DHP is set on that port), and the event is sent after the
@@ -1413,7 +1420,9 @@ layout. Every counter is 32 bits, saturates at FFFFFFFFh and is cleared by
 a write of any value (WC). The counters space registers every event before
 it counts it, so a count changes one cycle after the event that causes it.
 An event and a clear in the same cycle, or a clear in the cycle after the
-event, leave 1.
+event, leave 1. The lane egress events of a port (Poisoned and LinkDiscard
+of its Lane 0 adapter) are merged with the crossbar's discards of that port
+in a register on the way, so they count one cycle later still.
 
 ====  ==============  ============================================================
 DW    Counter         Counts
@@ -1553,7 +1562,7 @@ Sleep entry and a plug or unplug                    Entry waits (see Hot Plug Ev
 Counter increment and clear in one cycle            The counter reads 1.
 Counter increment and read in one cycle             The read returns the value before or after the increment, which is kept.
 Path write and unplug walk on one entry             The walk wins. Path space accesses of that adapter are held from walk
-                                                    cycle 2 to 129 and then take effect after the walk (see "Path tables").
+                                                    cycle 1 to 128 and then take effect after the walk (see "Path tables").
 Upstream loss and anything else                     Upstream loss wins. Everything it clears is cleared in that cycle.
 Link Recovery and a packet half handed over         The rest is discarded and counted, the packet is not pending.
 Link down and a packet half received                The packet is poisoned at its delivered end (Framing).
