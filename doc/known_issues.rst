@@ -192,7 +192,7 @@ under the new budgets. In the lane egress the link state and every credit
 event now reach the counters through a register, so the paths from the
 link unit into the credit deltas that failed in the device build now end
 at those registers.
-=======
+
 The configuration unit, the control unit and the counter merge were then
 measured alone in the same way, before and after their outputs that other
 units read were moved onto registers (the path table ports and request
