@@ -266,9 +266,12 @@ module hu_lane_tx_credit_prop
     // A handover while the credits are out of step is the last beat of a
     // packet cut by Recovery. SYNC counted that packet as pending, so the
     // balance holds only if the cut ends before the SYNC of its HopID.
+    // The handover is applied a cycle after it is presented, so that SYNC
+    // must not be in either record register yet.
     if (CutBeforeSync && handover_valid && !synced) begin
       assume (!sync_seen[handover_hopid]);
       assume (!(rec_valid && rec.op == CrecSync && rec.hopid == handover_hopid));
+      assume (!(rec_early_valid && rec_early.op == CrecSync && rec_early.hopid == handover_hopid));
     end
   end
 
