@@ -12,8 +12,8 @@ balance: depth 20
 
 [engines]
 lemmas: abc pdr
-shared: abc bmc3
-balance: abc bmc3
+shared: smtbmc bitwuzla
+balance: smtbmc bitwuzla
 
 [script]
 lemmas: read_slang hu_pkg.sv hu_own_pkg.sv hu_lane_tx_credit.sv hu_lane_tx_credit_prop.sv --top hu_lane_tx_credit_prop -G Part=1
