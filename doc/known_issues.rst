@@ -165,7 +165,7 @@ for the host build (``make synth-unit UNIT=hu_lane_tx`` and
 ``UNIT=hu_xbar``), before and after the credit pipeline of the lane egress
 and the registered select slice of the scheduler:
 
-==============  ===================================  ============================
+==============  ===================================  ===================================
 Unit            Before                               After
 ==============  ===================================  ===================================
 Lane egress     -445.9 ps, ``room_ret``, ``hold``,   +66.9 ps (shared count change, from
@@ -377,6 +377,13 @@ Weaknesses found by review and probes
   ready is gated by ``rst`` in the same way, beside its skid register.
 * The buffer queue proof is full at 2 cells and 2 queues only. At 4 cells
   it did not converge in ten minutes.
+* If a SYNC record and the handover of a cut packet of the same HopID were
+  applied to the lane egress credit state at the same clock edge, the
+  shared count would end one credit low (a shared credit lost, never an
+  over-commit), because the shared count's copy of the SYNC does not see
+  the handover. The router cannot produce that pair, since a cut packet is
+  handed over only in the first Recovery cycle and the SYNC of its HopID
+  comes after resynchronization starts, and the credit proof assumes it.
 * A plug or unplug holds Sleep entry off for two cycles even with DHP set,
   so a downstream port whose ``link_up`` changes at least every other cycle
   keeps the router out of Sleep for as long as it does so.
