@@ -200,15 +200,15 @@ ready of the configuration unit, the Hot Plug Event readies of the control
 unit, the merged counter events). Slack is the worst over the unit's
 outputs and over its register inputs:
 
-============  ======  ==============  =============  =====================
-Unit          Build   Outputs before  Outputs after  Register inputs after
-============  ======  ==============  =============  =====================
-Configuration host    -510.9 ps       +343.6 ps      +160.0 ps
-Configuration device  -442.1 ps       +293.7 ps      +124.1 ps
-Control       host    -195.9 ps       +254.1 ps      +50.2 ps
-Control       device  -197.2 ps       +248.9 ps      +259.6 ps
-Counter merge both    -187.6 ps       +502.4 ps      +1180.8 ps
-============  ======  ==============  =============  =====================
+=============  ======  ==============  =============  =====================
+Unit           Build   Outputs before  Outputs after  Register inputs after
+=============  ======  ==============  =============  =====================
+Configuration  host    -510.9 ps       +343.6 ps      +160.0 ps
+Configuration  device  -442.1 ps       +293.7 ps      +124.1 ps
+Control        host    -195.9 ps       +254.1 ps      +50.2 ps
+Control        device  -197.2 ps       +248.9 ps      +259.6 ps
+Counter merge  both    -187.6 ps       +502.4 ps      +1180.8 ps
+=============  ======  ==============  =============  =====================
 
 Before, the worst outputs were the path table write entry (configuration
 unit), ``notify[1].ready`` from ``notify[0].valid`` (control unit) and
