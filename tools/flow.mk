@@ -7,6 +7,7 @@ TOOL_VERSIONS := tools/versions.sh
 SYNTH_RUN := tools/synth.sh
 SIM_BUILD := tools/sim_build.sh
 SYNTH_REPORT := tools/synth_report.tcl
+UNIT_TIMING := gatesyn tools/unit_timing.tcl
 SYNTH_TOOL := gatesyn
 PNR_RUN := tools/pnr.sh
 EQUIV_RUN := tools/eqcheck.sh
