@@ -45,7 +45,8 @@ UNITS_host := $(UNITS_device) hu_hia
 RTL_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.f') syn/constraints.sdc
 NETLIST_host := $(OUT)/synth/host/$(TOP_host).v
 NETLIST_device := $(OUT)/synth/device/$(TOP_device).v
-PNR_JOBS ?= 2
+PNR_JOBS ?= 6
+PNR_SPARE_GB ?= 6
 
 synth: $(NETLIST_host) $(NETLIST_device)
 	@cat $(OUT)/synth/host/summary.txt $(OUT)/synth/device/summary.txt
@@ -58,7 +59,7 @@ $(OUT)/synth/device/$(TOP_device).v: $(RTL_SOURCES)
 
 # Layout of both builds, then the proof of each routed netlist
 pnr: $(NETLIST_host) $(NETLIST_device)
-	python3 pnr/run.py --pnr $(PNR_RUN) --synth $(OUT)/synth --out $(OUT)/pnr --jobs $(PNR_JOBS) \
+	python3 pnr/run.py --pnr $(PNR_RUN) --synth $(OUT)/synth --out $(OUT)/pnr --jobs $(PNR_JOBS) --spare-gb $(PNR_SPARE_GB) \
 	  --build host $(TOP_host) --build device $(TOP_device)
 
 eqcheck:
@@ -76,9 +77,12 @@ gate: $(NETLIST_host)
 	  else echo "FAIL $$test (exit $$status, see $$log)"; failed=1; fi; \
 	done; [ -z "$$failed" ]
 
-# Synthesis of the host build with its worst endpoints and paths
+# Every unit of both netlists of make synth timed alone under the SDC's
+# boundary rule, with the unit outputs that miss it listed in
+# $(OUT)/port_report.txt
 timing:
-	$(SYNTH_TOOL) $(SYNTH_REPORT) rtl/host.f $(TOP_host) $(OUT)/timing
+	python3 pnr/port_report.py --time "$(UNIT_TIMING)" --synth $(OUT)/synth --out $(OUT)/ports \
+	  --report $(OUT)/port_report.txt --build host $(TOP_host) --build device $(TOP_device)
 
 tool-versions:
 	@$(TOOL_VERSIONS)

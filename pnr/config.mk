@@ -5,6 +5,9 @@ PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 export PLATFORM = asap7
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export SDC_FILE = $(PNR_DIR)/../syn/constraints.sdc
+# A unit's outputs sorted for the SDC's boundary rule, which run.py writes
+# beside its layout (pnr/ports.py); the SDC reads it again after placement
+export UNIT_PORTS ?= $(wildcard $(WORK_HOME)/unit_ports.tcl)
 
 # Corners
 export CORNER = WC

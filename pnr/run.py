@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
 """Lay out each build whole, or unit by unit past the size limit, and summarize."""
 import argparse
-import concurrent.futures
 import pathlib
 import re
 import subprocess
 import sys
+import threading
+import time
 
+import ports
 import summary
 
 WHOLE_LIMIT = 40000
@@ -49,8 +51,18 @@ def plan(netlist, top):
     return total, units, glue, memo
 
 
+def available_gb():
+    with open("/proc/meminfo") as handle:
+        for line in handle:
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1]) / 1024 / 1024
+    return 0.0
+
+
 def layout(command, netlist, module, work):
-    # Each layout reads its own module alone, not the whole netlist
+    # Each layout reads its own module alone, not the whole netlist, with
+    # the unit's outputs sorted for the boundary rule (unit_ports.tcl,
+    # written by pnr/ports.py beside it)
     work.mkdir(parents=True, exist_ok=True)
     text = netlist.read_text()
     start = re.search(rf"^module\s+{re.escape(module)}\b", text, re.M)
@@ -70,6 +82,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--only", nargs="*", default=None, help="lay out these modules alone")
     parser.add_argument("--summary-only", action="store_true")
+    parser.add_argument("--spare-gb", type=float, default=6.0,
+                        help="memory to leave free for others when starting a layout")
+    parser.add_argument("--gb-per-kcell", type=float, default=0.025,
+                        help="memory a layout is expected to take per 1000 cells")
     parser.add_argument("--smallest-first", action="store_true",
                         help="finish as many units as possible in a short time")
     args = parser.parse_args()
@@ -90,16 +106,50 @@ def main():
 
     failed = []
     if not args.summary_only:
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            # Largest first, so the longest layout does not start last
-            order = sorted(jobs, key=lambda job: job[4] if args.smallest_first else -job[4])
-            futures = [pool.submit(layout, args.pnr, netlist, unit, work)
-                       for _, netlist, unit, work, _ in order]
-            for future in concurrent.futures.as_completed(futures):
-                module, code = future.result()
-                print(f"{module}: flow exit {code}", flush=True)
+        # Sort every unit's outputs for the boundary rule of the SDC
+        for build, top in args.build:
+            netlist = args.synth / build / f"{top}.v"
+            subprocess.run([sys.executable, str(pathlib.Path(__file__).with_name("ports.py")),
+                            str(netlist), top, str(args.out / build)], check=True,
+                           stdout=subprocess.DEVNULL)
+        # Largest first, so the longest layout does not start last. A job
+        # starts only while the machine keeps --spare-gb free after the
+        # memory that it and the running jobs are expected to take.
+        order = sorted(jobs, key=lambda job: job[4] if args.smallest_first else -job[4])
+        running = {}
+        lock = threading.Lock()
+
+        def expected_gb(cells):
+            return 0.5 + cells * args.gb_per_kcell / 1000
+
+        def run_one(build, netlist, unit, work):
+            module, code = layout(args.pnr, netlist, unit, work)
+            with lock:
+                running.pop((build, unit), None)
+                print(f"{build} {module}: flow exit {code}", flush=True)
                 if code != 0:
                     failed.append(module)
+
+        threads = []
+        while order:
+            build, netlist, unit, work, cells = order[0]
+            with lock:
+                busy = len(running)
+                held = sum(running.values())
+            need = expected_gb(cells)
+            if busy < args.jobs and (busy == 0 or available_gb() - need - held / 2 >= args.spare_gb):
+                order.pop(0)
+                with lock:
+                    running[(build, unit)] = need
+                print(f"{build} {unit}: started ({cells} cells, {available_gb():.1f} GB free)", flush=True)
+                thread = threading.Thread(target=run_one, args=(build, netlist, unit, work))
+                thread.start()
+                threads.append(thread)
+                time.sleep(5)
+            else:
+                time.sleep(30)
+        for thread in threads:
+            thread.join()
 
     reports = []
     for build, _, unit, work, _ in jobs:
