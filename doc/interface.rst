@@ -225,6 +225,25 @@ that cycle. A lane whose ``link_up`` is high in that cycle counts as having
 just come up, so it starts the credit resynchronization at once. Nothing in
 the router relies on initial values.
 
+Design note: timing budget between units (*own*). The router is laid out
+unit by unit (``pnr/README.rst``), so a path from one unit into another is
+checked in two halves, and the halves add up only under one boundary rule.
+Every unit input may arrive as late as 733 ps after the clock edge (a third
+of the 2222 ps cycle, 733.26 ps exactly). Every unit output that another
+unit reads must arrive by 633 ps: the receiving unit's 733 ps less 100 ps
+for the wire between the two units. In the constraints that is an output
+delay of the period less the receiving unit's input arrival, plus the wire
+allowance, less the 50 ps setup uncertainty, which the check at an output
+already takes off and the receiving unit counts once for the whole path:
+2222 - 733.26 + 100 - 50 = 1538.74 ps. For hold, an output must not change
+before 10 ps, the earliest any unit input is assumed to change (output
+minimum delay 15 - 10 = 5 ps, the hold uncertainty less that 10 ps). So a
+combinational path from a unit input to an output that another unit reads
+always misses, by at least 100 ps, and one side of every such path must
+register it. Outputs that only the router's own outputs read keep the
+router's budget of 733 ps outside, and outputs that nothing reads are not
+timed. The clock is taken to reach every unit's clock port at the same time.
+
 Streams
 =======
 
