@@ -67,14 +67,17 @@ eqcheck:
 	  --build host $(TOP_host) --build device $(TOP_device)
 
 # The host netlist runs enumeration, and leaves reset from unknown state
-# with every control output known
-gate: $(NETLIST_host)
+# with every control output known; the device netlist runs enumeration
+gate: $(NETLIST_host) $(NETLIST_device)
 	@mkdir -p $(OUT)/gate
-	@set -e; for test in "hu_tb_host 1 +test=enum" "hu_gate_reset_tb 1"; do \
-	  log=$(OUT)/gate/$${test%% *}.log; \
-	  status=0; $(GATE_SIM_RUN) $(NETLIST_host) dv/gate/files_host.f $$test > $$log 2>&1 || status=$$?; \
-	  if [ $$status -eq 0 ] && grep -q '^TEST PASSED' $$log; then echo "PASS $$test"; \
-	  else echo "FAIL $$test (exit $$status, see $$log)"; failed=1; fi; \
+	@set -e; for test in "host hu_tb_host 1 +test=enum" "host hu_gate_reset_tb 1" \
+	  "device hu_dev_tb 1 +test=enum"; do \
+	  build=$${test%% *}; run=$${test#* }; \
+	  netlist=$$( [ $$build = host ] && echo $(NETLIST_host) || echo $(NETLIST_device) ); \
+	  log=$(OUT)/gate/$$build.$${run%% *}.log; \
+	  status=0; $(GATE_SIM_RUN) $$netlist dv/gate/files_$$build.f $$run > $$log 2>&1 || status=$$?; \
+	  if [ $$status -eq 0 ] && grep -q '^TEST PASSED' $$log; then echo "PASS $$build $$run"; \
+	  else echo "FAIL $$build $$run (exit $$status, see $$log)"; failed=1; fi; \
 	done; [ -z "$$failed" ]
 
 # Every unit of both netlists of make synth timed alone under the SDC's

@@ -1,0 +1,7 @@
+dv/ref/hu_ref_pkg.sv
++incdir+dv/dev
+dv/top/hu_tb_lane.sv
+dv/top/hu_tb_u3.sv
+dv/dev/hu_dev_tb.sv
+dv/gate/hu_gate_dev_stub.sv
+-f rtl/macros.f
