@@ -14,9 +14,9 @@ Missed targets
   the full builds (``make synth``) reports the figures under "Timing"
   below, and the fixes of the worst paths that followed were measured unit
   by unit only.
-* Layout. ``make pnr`` has laid out only part of the host build and none of
-  the device build, and some of those layouts miss hold at the fast corner
-  or leave router DRC violations. See "Layout" below.
+* Layout. ``make pnr`` has not yet laid out every unit of both builds, and
+  units with outputs that miss the boundary rule between units miss setup
+  in their layouts. See "Timing" and "Layout" below.
 * Equivalence. Not every routed unit is proved equal to its RTL. See
   "Layout" below.
 * Coverage in CI. ``make coverage`` exists and checks lines, branches and
@@ -27,83 +27,77 @@ Missed targets
 Timing
 ======
 
-Four attempts were made at the 2222 ps clock (450 MHz) at the slow corner:
-two before this list was last written (the control unit's CRC-32C as
-parallel XOR, then pipelined selects and counters), and two on the paths
-that static timing of the unplaced host netlist then reported, worst first.
-The inputs that fed deep logic were registered at the unit boundary (the
-transmit ready at the lane egress, the AXI read address ready at the host
-interface, the counter events at the counters space), and the remaining
-long selects were split so that a late one-hot only picks among
-precomputed results.
+Four attempts were made at the 2222 ps clock (450 MHz) at the slow corner
+before this round: the control unit's CRC-32C as parallel XOR, pipelined
+selects and counters, registered inputs that fed deep logic (transmit
+ready at the lane egress, AXI read address ready at the host interface,
+counter events at the counters space), and long selects split so that a
+late one-hot only picks among precomputed results.
 
-The last synthesis of both whole builds (``make synth``) ran on the RTL
-from before the second pair of attempts:
+At the RTL of the start of this round (``30e8b1d``), ``make synth`` gives:
 
 ======  =======  =========  ===========  ================================
 Build   Cells    Registers  Area (um2)   Worst slack, unplaced netlist
 ======  =======  =========  ===========  ================================
-host    906,460  175,798    164,896      -253.5 ps
-device  848,130  158,674    158,708      -361.8 ps
+host    975,553  184,025    175,525      -173.6 ps (total -60.0 ns)
+device  869,794  166,285    163,974      -767.4 ps (total -5.4 us)
 ======  =======  =========  ===========  ================================
 
-The worst paths of the host build then ended at the lane egress credit
-deltas and at the crossbar scheduler's round robin start, and those of the
-device build at the same credit deltas, from the upstream link unit.
+The host build's worst paths end at the lane egress credit deltas
+(``u_lane_tx/u_credit.ev_delta_q``, -173.6 ps, from
+``delivered_hopid_q``), the protocol buffers' poison flags (-131.4 ps, from
+the input queue's read pointer), the lane buffers' ``shared_used`` (-107.2
+ps, from the lane ingress ``s3_sop_q``) and the USB3 reassembly (-107.1
+ps). The device build's worst paths run from the upstream link unit's
+``up_q`` through one cell of the top level that clears the stores
+(``_07989_``, 117 loads left unbuffered for layout, 785 ps) into the
+counters and the buffers' free lists; in layout each unit buffers its own
+``clear``, so that figure says little about the logic.
 
-After the second pair of attempts, synthesis of the host build
-(``make synth``, at the RTL before the last credit and Sleep fixes) gives
-978,485 cells, 175,760 square micrometres and a worst slack of -180.7 ps
-before placement, with -60.6 ns of total negative slack. Its worst paths
-are the lane egress credit deltas (-180.7 ps, from the delivered HopID
-register and from the upstream link unit), the protocol buffer's poison
-flags (-131.4 ps, from its input queue), the lane ingress (-107.2 ps) and
-the USB3 reassembly (-107.1 ps). The device build was not synthesized
-again.
+Boundary rule. Units are laid out alone, so every unit output that another
+unit reads must now arrive by 633 ps (see ``pnr/README.rst``). Timed alone
+under that rule (``make timing``, ``build/flow/port_report.txt``), these
+unit outputs miss it at ``30e8b1d``. The same outputs miss in both builds
+unless noted; slack is of the unplaced netlist.
 
-The units were then measured alone after their changes, each synthesized
-by itself with a third of the cycle of input delay on every port, which
-overstates inputs that come from registers in the router:
-
-==========================  ===================  =====================
-Unit                        Before (host build)  After (unit alone)
-==========================  ===================  =====================
-Lane egress                 -575 ps              -333 ps (from the crossbar refund HopID)
-Lane ingress                -389 ps              internal paths +94 ps, ports -306 ps
-Path table                  -148 ps              +89 ps
-Lane buffer                 -453 ps              -20 ps
-Protocol buffer             -225 ps              -20 ps
-Crossbar scheduler          -325 ps              +53 ps
-USB3 segmentation           -483 ps              -330 ps (host build)
-USB3 reassembly             -283 ps              -327 ps (host build)
-Configuration counters      -216 ps              -217 ps, then the events were registered, not measured again
-Host interface receive      -259 ps              not measured again
-==========================  ===================  =====================
-
-The full-build figures moved by about 150 ps between runs of nearly the
-same RTL, so a single figure per unit is a guide only.
+* Combinational from a unit input, so they miss by at least 100 ps
+  whatever the logic: the configuration unit's path table ports
+  ``pt[n].wr_valid``, ``wr_entry``, ``wr_mask``, ``wr_hopid``, ``rd_valid``
+  and ``rd_hopid`` and its ``req.req_ready``, from the control unit's
+  request (``req.req_adp``), worst -1556.9 ps; the buffers' ``enq.ready``
+  and ``deq.req_ready`` from ``clear`` (to -871.4 ps) and the lane buffers'
+  ``cret.flush_busy`` from ``pathev.hopid`` (-266.1 ps); the lane egress's
+  and the USB3 adapters' ``egr.room_ret`` from ``clear`` (-562.1 ps,
+  -1071.7 ps) and the lane egress's ``egr.ded_ok``, ``hold`` and
+  ``discard`` from ``link.up``; the lane ingress's ``cret.occ_req`` from
+  ``link.recovery`` (-587.4 ps); the control unit's ``notify[n].ready``
+  from ``notify[0].valid`` (-197.7 ps); and every output of the counter
+  merge (``hu_cnt_merge``), which is combinational from end to end (-195.4
+  ps).
+* Behind deep logic from a register: the crossbar's ``deq[n].req_egress``,
+  ``req_queue`` and ``req_valid`` from the schedulers' ``req_src`` (-364.0
+  ps) and its ``rd[n].ready`` from the egress owners (-78.8 ps); the
+  buffers' ``rd.data`` from the word queue's read pointer (-281.8 ps); the
+  lane ingress's ``enq.data`` from ``s3_sop_q`` (-409.5 ps); the USB3
+  adapters' ``cnt.err_inc`` from the segmenter's link queue read pointer
+  (-717.7 ps) and their ``enq.*`` from its output queue (-52.0 ps).
 
 Layout
 ======
 
-``make pnr`` lays out each unit of a build at full size, because both
-builds are far above 40,000 cells (``pnr/README.rst`` lists the units). The
-only layouts run were of the host build, at the RTL of the synthesis
-figures above, on a heavily loaded machine where an 86,000-cell unit took
-50 minutes. Twelve of its eighteen unit layouts were run, and every one
-routed all its nets. Seven passed. Four missed hold at the fast corner
-(lane egress -1.0 ps, host interface -45.2 ps, lane ingress of port 0 -28.5
-ps, control buffer -10.2 ps), and the path table of protocol adapters 1 and
-2 left two end-of-line violations on M5. The hold misses are direct
-register to register paths that the 50 ps clock uncertainty made fail, and
-the SDC now gives hold its own 15 ps uncertainty, which has not been laid
-out yet. The crossbar, both USB3 adapters, the protocol buffers, the
-control unit and the lane ingress of port 1 were not laid out, and no unit
-of the device build was. ``make eqcheck`` proved the lane egress,
-configuration unit, lane ingress of port 0, control buffer, path tables,
-counter merges and link units equal to their RTL. The lane buffer proof
-gave no answer within its budget, and the host interface proof had not
-finished.
+``make pnr`` lays out each unit of a build at full size under the boundary
+rule; ``pnr/README.rst`` has every unit's figures and the RTL they are
+from. This round's layouts are of the netlists of ``30e8b1d``. A layout
+that misses setup only at outputs named under "Timing" above misses by the
+RTL, not by the layout.
+
+State at 20:35 UTC: of the host build, the host interface passes; the
+configuration unit (-672.3 ps at WC, from ``req.req_adp[2]`` to
+``pt[5].wr_valid``) and the protocol buffers (-190.1 ps, from ``clear`` to
+``enq.ready``) route clean and meet hold but miss setup at those outputs;
+the rest are running or waiting for memory. The shared machine left under
+6 GB free, so the device build's crossbar and lane egress layouts were
+stopped to be run again later.
 
 Coverage
 ========
