@@ -78,9 +78,12 @@ def main():
     parser.add_argument("--pnr", required=True, help="command that lays out one module")
     parser.add_argument("--synth", required=True, type=pathlib.Path, help="synthesis output folder")
     parser.add_argument("--out", required=True, type=pathlib.Path)
-    parser.add_argument("--build", nargs=2, action="append", metavar=("BUILD", "TOP"), required=True)
+    parser.add_argument("--build", nargs=2, action="append", metavar=("BUILD", "TOP"), default=[])
+    parser.add_argument("--parts", nargs=2, action="append", metavar=("BUILD", "FOLDER"), default=[],
+                        help="modules synthesized alone, FOLDER/NAME/NAME.v each, laid out as units of BUILD")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--only", nargs="*", default=None, help="lay out these modules alone")
+    parser.add_argument("--only", nargs="*", default=None,
+                        help="lay out these modules alone (MODULE, or BUILD:MODULE for one build)")
     parser.add_argument("--summary-only", action="store_true")
     parser.add_argument("--spare-gb", type=float, default=6.0,
                         help="memory to leave free for others when starting a layout")
@@ -101,11 +104,26 @@ def main():
         if glue:
             print(f"{build}: {glue} cells of the top level are in no unit and are not laid out")
         for unit in units:
-            if args.only is None or unit in args.only:
+            if args.only is None or unit in args.only or f"{build}:{unit}" in args.only:
                 jobs.append((build, netlist, unit, args.out / build / unit, sizes[unit]))
+
+    # A part synthesized alone: every output goes to other logic of the
+    # build, so every output is held to the boundary rule
+    part_outputs = []
+    for build, folder in args.parts:
+        for part in sorted(pathlib.Path(folder).iterdir()):
+            netlist = part / f"{part.name}.v"
+            if not netlist.is_file() or (args.only is not None and part.name not in args.only):
+                continue
+            cells = re.search(r"^cells (\d+)", (part / "results.txt").read_text(), re.M)
+            jobs.append((build, netlist, part.name, args.out / build / part.name, int(cells.group(1))))
+            part_outputs.append(args.out / build / part.name)
 
     failed = []
     if not args.summary_only:
+        for work in part_outputs:
+            work.mkdir(parents=True, exist_ok=True)
+            ports.write_ports(work / "unit_ports.tcl", [], [])
         # Sort every unit's outputs for the boundary rule of the SDC
         for build, top in args.build:
             netlist = args.synth / build / f"{top}.v"
