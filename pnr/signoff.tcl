@@ -49,3 +49,14 @@ foreach corner $::env(CORNERS) {
   report_checks -path_delay min -corner $corner -format full \
     > $::env(REPORTS_DIR)/6_worst_hold_$corner.rpt
 }
+
+# The worst path inside the unit, register to register, apart from the
+# paths through its ports, which the boundary rule judges
+set reg_starts [all_registers -clock_pins]
+set reg_ends [all_registers -data_pins]
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay max -corner $corner -from $reg_starts -to $reg_ends -format full \
+    > $::env(REPORTS_DIR)/6_internal_setup_$corner.rpt
+  report_checks -path_delay min -corner $corner -from $reg_starts -to $reg_ends -format full \
+    > $::env(REPORTS_DIR)/6_internal_hold_$corner.rpt
+}

@@ -57,6 +57,21 @@ def worst_path(path):
     return start.group(1), end.group(1), float(slack.group(1))
 
 
+def internal(reports):
+    """Worst register to register slack per check and corner, where the
+    layout wrote it (6_internal_*.rpt), else None."""
+    figures = {}
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            path = reports / f"6_internal_{check}_{corner}.rpt"
+            if not path.is_file():
+                return None
+            text = path.read_text()
+            slack = re.search(rf"^\s*({NUMBER})\s+slack", text, re.M)
+            figures[f"{check}_{corner}"] = float(slack.group(1)) if slack else None
+    return figures
+
+
 def summarize(layouts):
     """Print one line per (name, REPORTS_DIR) and return 1 unless all pass."""
     header = f"{'unit':<34} {'cells':>7} {'area um2':>10} {'nets':>7} {'routed':>7} {'drc':>4}"
@@ -76,6 +91,11 @@ def summarize(layouts):
                 f"{figures['nets']:7.0f} {figures['routed_nets']:7.0f} {drc:4d}")
         line += "".join(f" {figures[f'{check}_{corner}']:9.1f}"
                         for corner in CORNERS for check in ("setup", "hold"))
+        inside = internal(reports)
+        if inside is not None:
+            line += "  inside:" + "".join(
+                f" {inside[f'{check}_{corner}']:.1f}" if inside[f"{check}_{corner}"] is not None else " -"
+                for corner in CORNERS for check in ("setup", "hold"))
         print(line)
         ok = figures["routed_nets"] == figures["nets"] and drc == 0
         for corner in CORNERS:
