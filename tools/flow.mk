@@ -11,4 +11,5 @@ UNIT_TIMING := gatesyn tools/unit_timing.tcl
 SYNTH_TOOL := gatesyn
 PNR_RUN := tools/pnr.sh
 EQUIV_RUN := tools/eqcheck.sh
+UNIT_STAGES := gatesyn tools/synth_part.tcl
 GATE_SIM_RUN := tools/gate_sim.sh
