@@ -63,7 +63,7 @@ pnr: $(NETLIST_host) $(NETLIST_device)
 	  --build host $(TOP_host) --build device $(TOP_device)
 
 eqcheck:
-	python3 pnr/equiv.py --run $(EQUIV_RUN) --synth $(OUT)/synth --pnr $(OUT)/pnr --out $(OUT)/eqcheck \
+	python3 pnr/equiv.py --run $(EQUIV_RUN) --unit-stages "$(UNIT_STAGES)" --synth $(OUT)/synth --pnr $(OUT)/pnr --out $(OUT)/eqcheck \
 	  --build host $(TOP_host) --build device $(TOP_device)
 
 # The host netlist runs enumeration, and leaves reset from unknown state

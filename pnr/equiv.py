@@ -3,6 +3,7 @@
 import argparse
 import pathlib
 import re
+import shlex
 import subprocess
 import sys
 
@@ -29,10 +30,14 @@ def main():
     parser.add_argument("--out", required=True, type=pathlib.Path)
     parser.add_argument("--build", nargs=2, action="append", metavar=("BUILD", "TOP"), required=True)
     parser.add_argument("--only", nargs="*", default=None, help="prove these modules alone")
+    parser.add_argument("--unit-stages", default=None,
+                        help="command that synthesizes one unit of the elaborated RTL alone "
+                             "(FILELIST TOP SDC OUTDIR NAME), whose stages then guide its proof")
     args = parser.parse_args()
 
     jobs = []
     failed = []
+    top_of = dict(args.build)
     for build, top in args.build:
         netlist = args.synth / build / f"{top}.v"
         if not netlist.is_file():
@@ -66,8 +71,20 @@ def main():
             print(f"{build} {unit}: {error}")
             failed.append(f"{build} {unit}")
             continue
-        # The synthesis stages guide the search, which large units need
+        # The synthesis stages guide the search, which large units need. The
+        # build's own stages are too large for the proof of one unit, so
+        # the unit is synthesized alone from its elaborated RTL for its own.
         hints = args.synth / build / "stages"
+        if args.unit_stages and unit != top_of[build]:
+            alone = args.out / build / "alone" / unit
+            if not (alone / "stages" / "ladder.txt").is_file():
+                alone.mkdir(parents=True, exist_ok=True)
+                code = subprocess.run(shlex.split(args.unit_stages) + [
+                    str(listing), unit, "syn/constraints.sdc", str(alone), unit],
+                    stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL).returncode
+                print(f"{build} {unit}: synthesized alone for its stages, exit {code}")
+            if (alone / "stages" / "ladder.txt").is_file():
+                hints = alone / "stages"
         command = [args.run, str(listing), unit, str(routed), str(args.out / build / unit), str(hints)]
         code = subprocess.run(command).returncode
         if code != 0:
