@@ -11,7 +11,7 @@ make -C "$work" -f "${FLOW_HOME:?FLOW_HOME is not set}/Makefile" \
   SYNTH_NETLIST_FILES="$netlist" WORK_HOME="$work" OPENROAD_EXE="$(command -v laypnr)" \
   vars > "$work/internal.log" 2>&1
 script=$(realpath pnr/internal.tcl)
-cd "$work"
+cd "$FLOW_HOME"
 set -a
 # shellcheck disable=SC1090
 source "$vars"
