@@ -96,10 +96,11 @@ target in `tools/README.rst`.
 | Weight 4 against Weight 1 | 4:1 | 4.00 | `make test` (`xbar.weights`) |
 | Line and branch coverage of the RTL | 90% in every unit | 98.4% of lines and 97.5% of branches over 232 tests, every unit above 90%; 340 of 350 cover points hit and two device tests fail under Verilator, so the target fails and is not in `make ci` (see `doc/known_issues.rst`) | `make coverage` |
 | Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | 26 killed, 2 proved equivalent, 2 waived as equivalent | `make mutants` |
-| Clock, slow corner | 2222 ps | not met: static timing of the unplaced host netlist -180.7 ps | `make synth` |
-| Area and cells before placement | none given | host 978,485 cells, 175,760 square micrometres with the macros | `make synth` |
-| Layout, unit by unit | every net routed, no DRC, no negative slack at both corners | 12 of the host build's 18 unit layouts run, 7 pass, 5 miss hold at the fast corner or leave DRC violations; the device build is not laid out (see `pnr/README.rst`) | `make pnr` |
-| Gate-level netlist | enumeration passes, every control output known after reset | enumeration through the host interface passes, and every control output is known after reset from an unknown start | `make gate` |
+| Clock, slow corner | 2222 ps | not met: static timing of the unplaced netlist -173.6 ps (host), -767.4 ps (device, through one unbuffered cell between units), at RTL `30e8b1d` | `make synth` |
+| Area and cells before placement | none given | host 975,553 cells (184,025 registers), 175,525 square micrometres; device 869,794 cells (166,285 registers), 163,974 square micrometres; with the macros, at RTL `30e8b1d` | `make synth` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, outputs within the boundary rule between units | in progress, see `pnr/README.rst` | `make pnr` |
+| Equivalence of each routed unit to its RTL | every routed unit proved | in progress, see `pnr/README.rst` | `make eqcheck` |
+| Gate-level netlist | enumeration passes, every control output known after reset | host: enumeration through the host interface passes, and every control output is known after reset from an unknown start; device: enumeration passes; at RTL `30e8b1d` | `make gate` |
 
 Missed targets, failing tests and open weaknesses are listed in
 `doc/known_issues.rst`.
