@@ -138,7 +138,20 @@ def main():
         lock = threading.Lock()
 
         def expected_gb(cells):
-            return 0.5 + cells * args.gb_per_kcell / 1000
+            return 0.25 + cells * args.gb_per_kcell / 1000
+
+        def layouts_running():
+            # Layouts under this output folder, of this run or another
+            count = 0
+            folder = str(args.out.resolve())
+            for proc in pathlib.Path("/proc").iterdir():
+                try:
+                    words = (proc / "cmdline").read_bytes().split(b"\0")
+                except OSError:
+                    continue
+                if words and words[0].endswith(b"make") and any(folder.encode() in w for w in words):
+                    count += 1
+            return count
 
         def run_one(build, netlist, unit, work):
             module, code = layout(args.pnr, netlist, unit, work)
@@ -150,13 +163,21 @@ def main():
 
         threads = []
         while order:
-            build, netlist, unit, work, cells = order[0]
             with lock:
                 busy = len(running)
                 held = sum(running.values())
-            need = expected_gb(cells)
-            if busy < args.jobs and (busy == 0 or available_gb() - need - held / 2 >= args.spare_gb):
-                order.pop(0)
+            # The largest that fits now; a smaller one fills a gap that the
+            # next in line does not fit
+            free = available_gb()
+            pick = None
+            for index, job in enumerate(order):
+                if free - expected_gb(job[4]) - held / 2 >= args.spare_gb or (
+                        busy == 0 and layouts_running() == 0):
+                    pick = index
+                    break
+            if busy < args.jobs and pick is not None:
+                build, netlist, unit, work, cells = order.pop(pick)
+                need = expected_gb(cells)
                 with lock:
                     running[(build, unit)] = need
                 print(f"{build} {unit}: started ({cells} cells, {available_gb():.1f} GB free)", flush=True)
