@@ -20,10 +20,17 @@ export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(ma
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 2 2
 
 # Floorplan and placement
 export CORE_UTILIZATION ?= 45
+# The path tables are small blocks around two register file macros, and at
+# 45% the detailed router left spacing violations and shorts on M4 where
+# wires meet the macros' edges; they get more room
+ifneq ($(filter hu_path_tab%,$(DESIGN_NAME)),)
+export CORE_UTILIZATION = 30
+export MACRO_PLACE_HALO = 4 4
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
