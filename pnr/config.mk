@@ -24,12 +24,15 @@ export MACRO_PLACE_HALO ?= 2 2
 
 # Floorplan and placement
 export CORE_UTILIZATION ?= 45
-# The path tables are small blocks around two register file macros, and at
-# 45% the detailed router left spacing violations and shorts on M4 where
-# wires meet the macros' edges; they get more room
-ifneq ($(filter hu_path_tab%,$(DESIGN_NAME)),)
-export CORE_UTILIZATION = 30
-export MACRO_PLACE_HALO = 4 4
+# The path tables and the USB3 adapters hold register file macros with
+# their pins on M4 at one edge. Under the default grid the M5 supply
+# stripes cross those edges, and the detailed router left spacing
+# violations and shorts there (81 to 483 in four layouts). The platform's
+# grid for blocks with macros keeps the stripes a halo away from them.
+ifneq ($(filter hu_path_tab% hu_usb3%,$(DESIGN_NAME)),)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export MACRO_ROWS_HALO_X = 2
+export MACRO_ROWS_HALO_Y = 2
 endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
