@@ -192,8 +192,10 @@ Port                      Dir    Bits   Channel
 ``irq``                   out    1      Interrupt, level
 ========================  =====  =====  ==============================
 
-Device-only ports
------------------
+Sleep ports
+-----------
+
+Both builds have these two ports.
 
 =================  =====  =====  =============================================
 Port               Dir    Bits   Meaning
@@ -425,7 +427,13 @@ requests resynchronizes both ends.
 Returns accumulate in a counter per HopID. In each cycle where no other
 record is due, one ADD is sent with the whole count of one HopID, round
 robin over the HopIDs whose count is nonzero. While the link is down no
-record is sent.
+record is sent. The link inputs are registered on the way in and the
+record on the way out, so a record decided before the receiver saw the
+change can still be presented in the first two cycles after ``link_up``
+falls or ``link_recovery`` rises. The logical layer does not take a record
+in those cycles, and nothing is lost, because the sender clears its credit
+state on link down and the resynchronization that ends Recovery recounts
+every cell.
 
 The receiver classifies each arriving packet from occupancy. occ(h) is the
 number of cells held by HopID h, including cells of a detached queue that
@@ -470,24 +478,32 @@ SYNC_DONE           only while syncing and every HopID 1 to 127 is synced, the s
 
 The crossbar may schedule a flow on HopID h when the sender is synced and
 c(h) > 0 (``ded_ok``), or when its path has ESE set, the sender is synced
-and S > 0 (``shared_ok``). ``shared_ok`` is also held low in the cycle a
-SET is applied and in the next one, while a deeper overdraft from that SET
-is still on its way into S, so no decision can spend a shared credit the SET
-has taken. In the same way ``ded_ok`` of h is held low in the cycle a SET of
-h or a SHARED_SET is applied. A decision in that cycle would read the credit
-from before the record, and its debit could then find c(h) at or below zero
-and be booked as shared on a flow with ESE clear. A debit and an ADD, SET or
-refund of the same HopID in the same cycle both apply. All of these
-operations commute, so the order in which ADD and SET records of one HopID
-arrive does not matter.
+and S > 0 (``shared_ok``). The sender registers every event before it
+applies it. A debit or refund presented in cycle t is applied at the end of
+cycle t + 1, and a credit record presented in cycle t at the end of cycle
+t + 2. A debit and an ADD, SET or refund of the same HopID applied in the
+same cycle both apply, and the debit is shared exactly when c(h) is at or
+below zero as it is applied. All of these operations commute, so the order
+in which ADD and SET records of one HopID arrive does not matter.
+
+A SET can lower c(h) under a decision that read the old value. ``ded_ok``
+of h is therefore held low in cycles t + 1 and t + 2 after a SET of h is
+presented in cycle t, and every ``ded_ok`` is held low in the same way after
+a SHARED_SET. Without this, the debit of a decision in either cycle could
+find c(h) at or below zero and be booked as shared on a flow with ESE clear.
+``shared_ok`` is held low from cycle t + 1 to t + 3 after any SET, and in
+cycle t + 4 too when that SET deepens an overdraft, because the change
+reaches S only then. No decision can therefore spend a shared credit the
+SET has taken.
 
 pending(h) counts packets of h that were debited but whose last beat the
-logical layer has not accepted. The sender settles an accepted last beat in
-the next cycle, so pending(h) falls one cycle after ``tx_ready`` takes it.
-A refund comes from the crossbar when a debited packet is refused by its
-buffer or loses its ingress to another egress. A poisoned packet is dropped
-by the logical layer, so the sender refunds the credit it debited (as an
-ADD(h, 1) to itself) in that same following cycle.
+logical layer has not accepted. An accepted last beat is handed to the
+counters in the next cycle and applied in the one after, so pending(h)
+falls two cycles after ``tx_ready`` takes it. A refund comes from the
+crossbar when a debited packet is refused by its buffer or loses its
+ingress to another egress. A poisoned packet is dropped by the logical
+layer, so the sender refunds the credit it debited (as an ADD(h, 1) to
+itself) at the same time.
 
 The sender has three states. It is unsynced after reset, when the link goes
 down, in the cycle ``link_recovery`` rises and after upstream loss.
@@ -511,22 +527,28 @@ so every cell is either in held or returned later by an ADD, never both. No
 ADD is sent during the sequence. If the link goes down or enters Recovery
 during the sequence, the sequence starts again at the next link up. While
 ``link_recovery`` is high the receiver sends no record, and its returns wait
-in the counters.
+in the counters, apart from the one record described under Receiver.
 
-When a link goes down, the sender clears all credit state (c = 0, S = 0,
-not synced) and drops its output buffer, counting each dropped packet as
-LinkDiscard. The crossbar egress then takes and discards every packet
-offered to it, without credits, counted as LinkDiscard. Flows of HopID 0
-are also discarded while the link is down.
+When a link goes down, the sender clears all credit state (c = 0, S = 0, not
+synced) and drops its output buffer, counting each dropped packet as
+LinkDiscard. The sender is unsynced from the cycle after ``link_up`` falls,
+and its counters read zero from the cycle after that. It ignores every
+debit, refund and record presented while the link is down, and a record
+presented in the cycle before. From the cycle after ``link_up`` falls, the
+crossbar egress takes and discards every packet offered to it, without
+credits, counted as LinkDiscard. Flows of HopID 0 are also discarded while
+the link is down. A packet decided in the cycle ``link_up`` falls is sent to
+the egress as usual and dropped there, also counted as LinkDiscard.
 
-While the link is in Recovery, flows are held and not discarded. The
-logical layer settles everything handed to it (delivers or drops it),
-packets and credit records alike, before it raises ``link_recovery``. On
-entering Recovery the sender discards the rest of a packet whose first
-beats were already handed over, counts it as LinkDiscard, treats it as not
-pending (pending(h) -= 1 with no refund) and resumes at a packet boundary.
-Packets wholly in the output buffer stay and remain pending, so SYNC charges
-them once.
+While the link is in Recovery, flows are held and not discarded, from the
+cycle after ``link_recovery`` rises. A packet decided in the first Recovery
+cycle waits in the egress output buffer and stays pending. The logical layer
+settles everything handed to it (delivers or drops it), packets and credit
+records alike, before it raises ``link_recovery``. On entering Recovery the
+sender discards the rest of a packet whose first beats were already handed
+over, counts it as LinkDiscard, treats it as not pending (pending(h) -= 1
+with no refund) and resumes at a packet boundary. Packets wholly in the
+output buffer stay and remain pending, so SYNC charges them once.
 
 Path setup and removal
 ----------------------
@@ -550,6 +572,8 @@ value, every path becomes invalid, every packet store, egress output buffer
 and USB3 reassembly buffer is emptied, pending notifications are dropped and
 the duplicate filter is cleared. The receivers' return counters are
 cleared. Nothing of this is counted, since the counters return to zero too.
+``u<n>_in_ready`` does not fall for the loss, so a beat that the USB3 link
+hands over in that cycle is dropped with the store.
 
 Pending notifications include the Hot Plug Events that still wait in the
 link units, so no event raised before the loss is sent after it. A plug or
@@ -614,39 +638,132 @@ request when the queue is detached, empty, or its head packet is poisoned
 and complete. It discards such a head packet, counts it as Poisoned and
 returns its cell. On a refusal the egress refunds the credit it debited.
 
-Each egress flow belongs to one path. The first path that becomes valid
-with a given Output Adapter and Output HopID owns the flow (of two set up
-in the same cycle, the one at the higher crossbar port), and a later valid
-path with the same pair is a connection manager error. Packets of
-such a path are strays. No flow counts them, so they take no credit and no
-room in the output buffer. The crossbar keeps a count of strays for each
-queue of the ingress, and the ingress asks for them itself with the discard
-flag, in cycles when it has no request of its own in flight. Each stray is
-streamed to its egress, discarded there and counted as LinkDiscard, so its
-cell returns and no path is stalled behind it. The stray count of a queue
-drops when its request is issued, and the buffer's answer goes to no
-scheduler. A stray that the buffer refuses (poisoned, or flushed while its
-request waits) is therefore never refunded, because it was never debited.
-
-For example, when input HopID 10 of one adapter and input HopID 11 of
-another both lead to Output HopID 20 of the same lane adapter, and HopID 10
-was set up first, every packet that arrives on HopID 11 is discarded at that
-lane adapter until the connection manager removes the path.
-
-Removing a stray path changes nothing for the owner. Removing the owner
-leaves the flow invalid until a path is set up on it again, and the packets
-of a stray path that stays valid are still discarded. Only a removal (Valid
-cleared, or a new Output Adapter, Output HopID or Path Credits Allocated)
-clears the stray count of a queue, since the buffer flushes the queue then.
-A rewrite of Weight, ISE, ESE, CE or Counter ID keeps the count, and the
-strays already queued are still drained.
-
 A poisoned packet that has started at the egress leaves with ``tx_poison``
 set and is counted as Poisoned at the egress adapter. A packet that ends
 short of its Length is completed with zero beats by the egress. The egress
 rewrites the HopID to the Output HopID of the path, regenerates the HEC,
 puts the header in DW0 and pads the payload with zeros to a whole DW. PDF,
 SuppID and Length are carried unchanged, and reserved bits are sent as zero.
+
+Strays
+------
+
+Each egress flow belongs to one path. The first path that becomes valid
+with a given Output Adapter and Output HopID owns the flow (of two set up
+in the same cycle, the one at the higher crossbar port), and a later valid
+path with the same pair is a connection manager error. Packets of such a
+path are strays. No flow counts them, so they take no credit and no room in
+the output buffer. The crossbar keeps a count of strays for each queue of
+the ingress, and the ingress asks the buffer for them itself, with the
+discard flag. Each stray is streamed to its egress, discarded there and
+counted as LinkDiscard, so its cell returns. The stray count of a queue
+drops when its request is issued (the stray is taken), and the buffer's
+answer goes to no scheduler. A stray that the buffer refuses (poisoned, or
+flushed while its request waits) is therefore never refunded, because it
+was never debited.
+
+For example, when input HopID 10 of one adapter and input HopID 11 of
+another both lead to Output HopID 20 of the same lane adapter, and HopID 10
+was set up first, every packet that arrives on HopID 11 is discarded at that
+lane adapter until the connection manager removes the path.
+
+Stray drain
+~~~~~~~~~~~
+
+An ingress takes a stray in a cycle in which its request queue has room,
+in three cases:
+
+* The ingress is idle (no request waiting or owed an answer, no packet left
+  to stream) and no egress asks it in that cycle.
+* 33 cycles or more have passed since it last took a stray. The stray then
+  goes ahead of every egress that asks in that cycle, and those egresses
+  lose as they do to another egress.
+* An egress asks it for a queue that still holds strays, which is the
+  takeover case below.
+
+The queue is chosen round robin: the first queue holding strays at or after
+the queue that follows the last one taken in one of the first two cases
+(a takeover discard leaves the rotation alone), in HopID order and wrapping
+around. The first two cases take no stray in the cycle after a take or
+after a removal on that ingress.
+
+This gives a bound that holds under any load of the ingress. An ingress
+that holds a stray takes one no later than the first cycle that is at least
+33 cycles after its last stray take, at least three cycles after the
+enqueue event of a stray still waiting and not just after a removal on that
+ingress, and in which its request queue has room. The request queue has
+room again at the latest once the packet at the head of the ingress stream
+has left. When Q queues of one ingress hold strays (Q is at most 127), each
+of them has at least one in every Q takes that do not answer an egress ask.
+For example, a burst of k strays on one of Q stray paths of an ingress that
+other paths keep busy is asked for within 33Qk cycles of its first enqueue
+event, counting only cycles in which the request queue has room. Strays
+taken ahead of the egresses use at most one request in 33, so 256-byte
+strays take at most a quarter of the stream of an ingress that other paths
+keep busy.
+
+Removal and takeover
+~~~~~~~~~~~~~~~~~~~~
+
+Removing a stray path changes nothing for the owner. Removing the owner
+frees the flow, and the packets of a stray path that stays valid are still
+discarded. Only a removal (Valid cleared, or a new Output Adapter, Output
+HopID or Path Credits Allocated) clears the stray count of a queue, since
+the buffer flushes the queue then.
+
+The next path change event of a valid path with the pair of a free flow
+takes the flow over. This is a setup, or a rewrite of a path that was
+already valid with that pair, even one that changes only Weight, ISE, ESE,
+CE or Counter ID. The strays that path queued before the takeover stay
+strays. They are discarded and counted as LinkDiscard, and every packet it
+queues afterwards is sent, in order. To keep this order, an ingress never
+sends a packet from a queue that still holds strays. An egress that asks
+for such a queue is granted a discard of that queue's oldest stray instead,
+treats the ask as lost (the credit is refunded, the packet count restored
+and the Weight turn given back) and decides again. The packets of the path
+therefore leave as a run of discarded strays followed by the packets that
+are sent, no packet is sent after a later packet of the same path was
+discarded, and every packet is either sent or counted.
+
+Egress status
+-------------
+
+A lane egress reports its credit and link state to the crossbar on these
+signals of ``hu_egr_if``. Every one of them comes from a register or from
+registers through a few gates, and none depends on an input of the egress
+in the same cycle. The other egresses carry no credits and tie ``ded_ok``
+and ``shared_ok`` high, ``ded_last``, ``hold`` and ``discard`` low.
+
+==============  =====  ===================================================================
+Signal          Bits   Meaning
+==============  =====  ===================================================================
+``room_ret``    1      one beat of the output buffer freed, in the cycle after it left
+``ded_ok``      128    bit h: the sender is synced and c(h) > 0 (bit 0: the link was up, out of Recovery)
+``ded_last``    128    bit h: ``ded_ok`` of h is high and c(h) = 1
+``shared_ok``   1      the sender is synced and S > 0
+``hold``        1      the link was in Recovery in the previous cycle
+``discard``     1      the link was down in the previous cycle
+``debit_*``     1, 7   in: one credit of a HopID taken, in the cycle after the decision
+``refund_*``    1, 7   in: a debited credit given back
+==============  =====  ===================================================================
+
+``ded_ok``, ``ded_last`` and ``shared_ok`` count a debit from the cycle
+after it is presented, although the counters apply it a cycle later. This
+holds because the egress decides at most every two cycles, so at most one
+debit is ever on its way. For example, with c(h) = 2, a decision in cycle
+s reads ``ded_ok`` high and ``ded_last`` low, its debit is presented in
+s + 1, and in s + 2 ``ded_ok`` is still high with ``ded_last`` now high.
+A decision in s + 2 takes the last credit, and from s + 4 ``ded_ok`` of h is
+low.
+
+An egress chooses each flow from eligibility sampled before the debit of
+its previous decision reaches the counters, so a flow whose last credit was
+just taken could look eligible to the next decision and would then be
+refused by the credit check, losing that decision. When
+a decision takes a debit with ``ded_last`` high and the flow cannot fall
+back on a shared credit (ESE clear or ``shared_ok`` low), the egress leaves
+that flow out of its next decision. A refund or ADD that arrives meanwhile
+makes the flow eligible again from the decision after.
 
 Latency
 -------
@@ -710,26 +827,48 @@ a change to an entry that stays invalid.
 
 When a downstream port is unplugged, the router clears Valid of every entry
 of that port's Lane 0 adapter, one entry per cycle in HopID order, with one
-path change event per entry that was valid. The walk reads each entry for
-its event through the configuration copy when no configuration access is
-made, and through the lookup copy beside a configuration read. Valid of
-HopID h is clear at the end of cycle h + 1 after ``remove_all`` (entry 127
-in cycle 128), and its event follows a cycle later. Two cases delay the walk
-by a cycle each: a configuration write, whose event needs the same slot,
-and a cycle with both a configuration read and a lookup. The unplugged
-port's link is down, so its lane ingress makes no lookups, and back-to-back
-configuration reads keep the 128-cycle bound. Other fields keep their values. Paths of other adapters that lead
-to the unplugged port stay valid, and that egress discards what it is
-offered. After upstream loss all paths of all adapters are invalid at once
-and no events are emitted.
+path change event per entry that was valid. Other fields keep their values.
+If ``p<n>_link_up`` is first low in cycle t, the link unit starts the walk in
+cycle t + 1, and we count that as walk cycle 0. Valid of HopID h is then
+clear at the end of walk cycle h + 1 (entry 127 in cycle 128), and its event
+comes two cycles later, in walk cycle h + 3.
+
+The walk has priority over the configuration unit. Path space reads and
+writes of that adapter are held at the configuration unit from walk cycle 2
+to walk cycle 129, and the control unit waits with the request, so the
+response comes that much later and the bound holds under any stream of
+configuration accesses. The path table tells the configuration unit a cycle
+ahead (its ``ready_next`` is low in walk cycles 1 to 128). An access taken
+in walk cycle 0 or 1 takes effect before the walk reaches its entry, so an
+entry that such a write made valid is cleared by the walk with an event of
+its own. An access taken from walk cycle 130 on takes effect after the walk
+and keeps what it wrote.
+
+For example, take a 60-DW Write Request to that path space from DW 20h
+(entries 10h to 2Dh) whose first DW is taken in walk cycle 1. That DW is
+PATH_CS_0 of entry 10h and waits for its partner, which is held with the
+rest, so the whole request takes effect from walk cycle 130 on, one DW per
+cycle, and its Write Response comes about 128 cycles later than without the
+unplug. Had the request started at DW 21h, entry 10h would take its
+PATH_CS_1 in walk cycle 1, before the walk clears it. Accesses to other
+spaces and to other adapters' path spaces wait only while they queue behind
+a held request.
+
+Paths of other adapters that lead to the unplugged port stay valid, and that
+egress discards what it is offered. After upstream loss all paths of all
+adapters are invalid at once and no events are emitted.
 
 When a path is removed, its buffer detaches the queue in one cycle and frees
 the detached cells in the background, one per cycle. A packet already being
 read finishes. Each freed packet is counted as NoPath at the buffer's
 adapter and its credit is returned. The walker does not wait for no-path
 drops. When a free and a drop fall in one cycle, the second NoPath count
-is held in a backlog of up to 255 and given in the next cycle that has
-neither.
+is held in a backlog and given in the next cycle that has neither. The
+backlog holds 255 counts, and while it is full the walker pauses, so no
+count is lost. The counter-set event of a poisoned discard that falls in
+the cycle of a counted overflow drop waits the same way, in a backlog of
+its own set, and while that backlog is full the discard waits at the
+dequeue.
 
 Each buffer drives ``empty`` high when every cell of its store is free, no
 detached cell waits for the walker and no packet is being written or read.
@@ -994,6 +1133,8 @@ DW     Field                  Bits   Access  Reset                Origin
 0Dh    Build code             31:0   RO      48550001h host,      own
                                              48550002h device
 0Eh    Scratch                31:0   RW      0                    own
+0Fh    Version Minor          7:0    RO      00h                  own
+0Fh    Version Major          15:8   RO      01h                  own
 =====  =====================  =====  ======  ===================  ========
 
 "own bits" marks a field that the reference names in ROUTER_CS_4 or in the
@@ -1002,16 +1143,22 @@ including the HiFi values of "USB4 v2 configuration space and tunneling",
 section 11 (Replenish Timeout 3125, Replenish Threshold 0, ReplenishN 30,
 DirSwitchN 255, AdapterTimeSyncInterval 16). They are stored only, since
 time synchronization is not in this router. Configuration Ready follows
-Configuration Valid one cycle later. In the host build Sleep, Wake on Plug
-and Wake on USB3 read as zero and ignore writes.
+Configuration Valid one cycle later.
+
+DW 0Fh of the VSEC holds the version of this router's design, the same in
+both builds. Version 1.0 reads 00000100h: major version 1 in bits 15:8 and
+minor version 0 in bits 7:0. Bits 31:16 read as zero. Software should
+compare the major version for compatibility and treat a larger minor version
+as compatible. The reference gives the VSEC no fields beyond its header, so
+the layout is our own.
 
 Router states
 ~~~~~~~~~~~~~
 
 The states are those of "USB4 v2 configuration space and tunneling",
 section 2.1, encoded in ROUTER_CS_6 bits 5:4. After reset the device build
-is in state 0 and the host build in state 1. The host build never leaves
-states 1 and 2.
+is in state 0 and the host build in state 1. The host build has no upstream
+port, so it never reaches state 0.
 
 =====  ========================  ==================================================  ======
 Code   State                     Left when                                           To
@@ -1019,8 +1166,8 @@ Code   State                     Left when                                      
 0      Uninitialized Unplugged   the upstream link is up                             1
 1      Uninitialized Plugged     TopologyID Valid is set                             2
 2      Enumerated                TopologyID Valid is cleared                         1
-2      Enumerated                Sleep is set and the router is idle (device)        3
-3      Sleep                     a wake source (device)                              1
+2      Enumerated                Sleep is set and the router is idle                 3
+3      Sleep                     a wake source                                       1
 any    any                       upstream loss (device)                              0
 =====  ========================  ==================================================  ======
 
@@ -1031,9 +1178,11 @@ first low in cycle f, the router is in state 0 from cycle f + 2.
 Sleep
 ~~~~~
 
-Sleep exists in the device build only. The CM requests it by setting Sleep
-in ROUTER_CS_5 while the router is Enumerated. The router then waits until
-it is idle, which means that in one cycle:
+Both builds have Sleep. The CM requests it by setting Sleep in ROUTER_CS_5
+while the router is Enumerated. It puts each router to Sleep after the
+routers below it, and the host router last, through the host interface
+adapter like any other request. The router then waits until it is idle,
+which means that in one cycle:
 
 * every packet store is empty, with no packet being written or read;
 * every lane egress output buffer is empty and no packet is part-sent;
@@ -1041,63 +1190,146 @@ it is idle, which means that in one cycle:
   packet in progress in either direction;
 * no Hot Plug Event waits in a link unit;
 * the control unit's event queue is empty, no notification waits for its
-  acknowledgement, and no request or response is in progress.
+  acknowledgement, and no request or response is in progress;
+* in the host build, the host interface adapter is idle: no transmit
+  descriptor has been fetched and not completed, no AXI4 transaction is
+  outstanding, no receive packet waits in the output buffer or is being
+  written, and every write-back of both rings has its write response.
+
+Receive descriptors that were read ahead and wait for a packet do not count
+against idle, because the receive ring must stay enabled to carry the Write
+Response and any later request of the CM. In register terms the host
+interface adapter is idle when TX_BUSY and RX_BUSY in CTRL read 0 and its
+output buffer holds no packet.
 
 The Write Response to the request that sets Sleep is part of this, so it
-leaves the router before Sleep is entered. While the router waits it stays
-Enumerated, traffic keeps flowing and every register can be read and
-written. A CM that clears Sleep before entry leaves the router Enumerated.
-A write to ROUTER_CS_5 holds entry off in its own cycle, so a Sleep that the
-write clears is never entered. A write that arrives just after entry and
-clears Sleep in state 3 counts as a wake, so the router never stays in Sleep
-with Sleep reading 0.
+leaves the router before Sleep is entered. In the host build it has been
+written to the receive ring and its descriptor written back by then. While
+the router waits it stays Enumerated, traffic keeps flowing and every
+register can be read and written. A CM that clears Sleep before entry leaves
+the router Enumerated.
 
-Idle is observed as ``sleep_idle`` (see Verification observation points).
-If ``sleep_idle`` is high in cycle c and in cycle c + 1 the router is still
-Enumerated with Sleep set, the router is in Sleep from cycle c + 2. Router
-State reads 3, Sleep Ready is set and ``sleep_ready`` is high from that
-cycle. For example, when the last packet leaves an egress and
-``sleep_idle`` rises in cycle 1000, ``sleep_ready`` rises in cycle 1002.
+Idle is observed as ``sleep_idle`` (see Verification observation points),
+and entry is decided one cycle after it. If ``sleep_idle`` is high in cycle
+c, the router is in Sleep from cycle c + 2 when all of the following hold in
+cycle c + 1:
 
-The datapath and the control unit keep running in Sleep. Packets are still
-forwarded and every request is answered, so the CM must stop traffic before
-it sets Sleep. A wake source leaves Sleep for state 1. Each source counts
-only while the router is in Sleep, apart from the entry case below.
+* the router is Enumerated with Sleep set;
+* the configuration unit takes no write to ROUTER_CS_5;
+* no downstream port has its ``p<n>_link_up`` first seen at a new value in
+  cycle c - 1 or c (a plug or an unplug, whatever Wake on Plug and DHP say).
+
+Router State reads 3, Sleep Ready is set and ``sleep_ready`` is high from
+cycle c + 2. If a condition fails, the router stays Enumerated in cycle
+c + 2 and the rule applies again from the next cycle in which ``sleep_idle``
+is high. For example, when the last packet leaves an egress and
+``sleep_idle`` rises in cycle 1000, ``sleep_ready`` rises in cycle 1002. If
+port 1 has DHP set and its ``p1_link_up`` is first seen at a new value in
+cycle 1000, ``sleep_ready`` rises in cycle 1004 instead.
+
+The datapath, the control unit and, in the host build, the host interface
+adapter keep running in Sleep. Packets are still forwarded, every request is
+answered and the AXI4-Lite registers can be read and written, so the CM
+must stop traffic before it sets Sleep.
+
+Wake
+~~~~
+
+A wake source leaves Sleep for state 1. Each source counts only while the
+router is in Sleep, apart from the entry window described below.
 
 ==============  ==============  ====================================================  ==============
 Source          Enabled by      Event                                                 State 1 from
 ==============  ==============  ====================================================  ==============
 Wake pin        always          ``wake`` high in cycle t                              cycle t + 1
-Plug            Wake on Plug    ``p1_link_up`` or ``p2_link_up`` first seen at its    cycle t + 2
-                                new value in cycle t (a plug or an unplug)
-USB3 activity   Wake on USB3    ``u0_in_valid`` high in cycle t                       cycle t + 1
+Plug            Wake on Plug    ``p<n>_link_up`` of a downstream port first seen at   cycle t + 2
+                                its new value in cycle t (a plug or an unplug)
+USB3 activity   Wake on USB3    ``u<n>_in_valid`` high in cycle t                     cycle t + 1
 ==============  ==============  ====================================================  ==============
 
-With Wake on Plug and Wake on USB3 clear, a plug, an unplug and USB3
-activity do not wake the router. Wake on Plug does not depend on DHP. The
-upstream port is not a plug source, because its loss takes the router to
-state 0. On a wake the router clears Sleep, Configuration Valid,
-Configuration Ready and TopologyID Valid in the same cycle, keeps every
-other register and every path, and drops ``sleep_ready``. A request that
+The plug sources are ``p1`` and ``p2`` in the device build and ``p0`` and
+``p1`` in the host build. The USB3 sources are ``u0`` (the upstream USB3
+adapter) in the device build and ``u0`` and ``u1`` (both downstream USB3
+adapters) in the host build. USB3 activity counts whether or not the
+adapter takes the beat. With Wake on Plug and Wake on USB3 clear, a plug, an
+unplug and USB3 activity do not wake the router. Wake on Plug does not
+depend on DHP. The upstream port of the device build is not a plug source,
+because its loss takes the router to state 0.
+
+On a wake the router clears Sleep, Configuration Valid, Configuration Ready
+and TopologyID Valid in the same cycle, keeps every other register and
+every path, and drops ``sleep_ready``. A write taken in Sleep that clears
+Sleep also counts as a wake, with state 1 from the cycle after it is taken,
+so the router never stays in Sleep with Sleep reading 0. A request that
 reaches the configuration unit in the first cycle in state 1 reads Router
 State 1 and is answered like any other.
 
-A plug or unplug that wakes the router queues its Hot Plug Event like any
-other (unless DHP is set on that port). The event leaves the router after
-the wake, so the CM sees the router in state 1 and learns which port
-changed. With Wake on Plug clear the event is also queued and sent, and the
-router stays in Sleep. An event queued before cycle c keeps the router out
-of Sleep until it has been acknowledged, while one queued in cycle c or
-c + 1 with Wake on Plug clear is sent in Sleep.
+In the host build every wake also sets WAKE in INT_STATUS of the host
+interface adapter. If ``sleep_ready`` is first low in cycle w, WAKE reads 1
+from cycle w + 1, and ``irq`` is high from cycle w + 1 when WAKE is set in
+INT_MASK and IRQ_EN is set. The host interface adapter section gives the
+register details.
 
-A wake source can fall just before entry, after ``sleep_idle`` was high in
-cycle c. A source that by the table above would put the router in state 1
-in cycle c + 1 or c + 2 is not lost. The router goes from Enumerated to
-state 1 in cycle c + 2 instead of entering Sleep, with the same register
-changes as a wake, and ``sleep_ready`` stays low. For example, with Wake on
-Plug set and ``sleep_idle`` high in cycle 1000, a plug first seen in cycle
-999 or 1000 leaves the router in state 1 from cycle 1002, and one first seen
-in cycle 1001 wakes it from Sleep in cycle 1003.
+Wake during entry
+~~~~~~~~~~~~~~~~~
+
+A wake source can come while entry is being decided. Call the cycle before
+the "State 1 from" cycle of the table the wake cycle of an event (t for the
+pin and USB3 activity, t + 1 for a plug). An enabled source whose wake
+cycle x finds the router Enumerated with Sleep set, with ``sleep_idle``
+high in cycle x - 1 or x, is kept. Whatever writes to ROUTER_CS_5 do in the
+meantime, it stays kept until one of these happens:
+
+* The router enters Sleep by the entry rule. It then wakes in its first
+  Sleep cycle, so ``sleep_ready`` is high for exactly one cycle and the
+  router is in state 1 from the cycle after, with the register changes of
+  any wake and, in the host build, WAKE set.
+* A write clears Sleep before entry. The router stays Enumerated and the
+  wake is dropped.
+* The router leaves Enumerated in another way (TopologyID Valid cleared,
+  upstream loss), and the wake is dropped.
+
+For example, with ``sleep_idle`` high from cycle 1000, the wake pin high in
+cycle 1000, 1001 or 1002 gives ``sleep_ready`` high in cycle 1002 only and
+state 1 from cycle 1003. A pin pulse in cycle 999 is not kept, and the
+router is in Sleep from cycle 1002. If the CM's write to ROUTER_CS_5 that
+keeps Sleep set is taken in cycle 1001, a pin pulse in cycle 1000 or 1001
+is kept, and the router spends one cycle in Sleep at the next entry and
+then goes to state 1.
+
+Hot Plug Events and Sleep
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+No Hot Plug Event leaves the router while it is in Sleep. The entry rule
+keeps a plug or unplug just before entry out of Sleep, and while the router
+is in Sleep the control unit takes no Hot Plug Event from the link units.
+Error Notifications are still sent in Sleep.
+
+A plug or unplug in Sleep with Wake on Plug clear queues its event in its
+link unit (unless DHP is set on that port), and the event is sent after the
+next wake, so the CM sees the router in state 1 and learns which port
+changed. With Wake on Plug set the plug is that wake, and its event follows
+it in the same way. A link unit holds four events, and a further plug or
+unplug of a port whose queue is full drops the newest queued event with it,
+so the last event queued still gives the port's final state.
+
+The table gives what a plug or unplug on a downstream port does near entry,
+with ``sleep_idle`` high in cycle c and the router Enumerated with Sleep
+set. A plug that holds entry off is also a wake kept by the rule above when
+Wake on Plug is set, so the Sleep that follows lasts one cycle.
+
+==========================  ===================================================  ===================================
+``p<n>_link_up`` first      DHP clear on that port                               DHP set on that port
+seen at its new value
+==========================  ===================================================  ===================================
+cycle c - 1                 Enumerated in cycle c + 2. The event is queued and   In Sleep from cycle c + 3
+                            sent. Entry waits for its acknowledgement and for
+                            idle again.
+cycle c                     Enumerated in cycle c + 2, as above                  In Sleep from cycle c + 4
+cycle c + 1 or later        In Sleep from cycle c + 2. With Wake on Plug set     As with DHP clear, with no event
+                            the router is in state 1 from cycle c + 3,
+                            otherwise the event waits until the next wake.
+==========================  ===================================================  ===================================
 
 Adapter space
 -------------
@@ -1334,12 +1566,13 @@ Acknowledgement and retransmit timer in one cycle   The event is retired. One mo
 Hot Plug Events of two ports in one cycle           Both are queued, in an order that is free.
 Wake and a CM write to ROUTER_CS_3 or ROUTER_CS_5   The wake is applied after the write, so Sleep, Configuration Valid
 in one cycle                                        and TopologyID Valid end clear. The other written fields are taken.
-Sleep entry and a CM write to ROUTER_CS_5           Entry waits for a later cycle in which no such write is made.
-in one cycle
+Sleep entry and a CM write to ROUTER_CS_5           Entry waits for a later cycle in which no such write is taken.
+in one cycle                                        A wake that was kept before it stays kept.
+Sleep entry and a plug or unplug                    Entry waits (see Hot Plug Events and Sleep).
 Counter increment and clear in one cycle            The counter reads 1.
 Counter increment and read in one cycle             The read returns the value before or after the increment, which is kept.
-Path write and unplug walk on one entry             The order is free, and the entry ends as whichever of the two took
-                                                    effect last.
+Path write and unplug walk on one entry             The walk wins. Path space accesses of that adapter are held from walk
+                                                    cycle 2 to 129 and then take effect after the walk (see "Path tables").
 Upstream loss and anything else                     Upstream loss wins. Everything it clears is cleared in that cycle.
 Link Recovery and a packet half handed over         The rest is discarded and counted, the packet is not pending.
 Link down and a packet half received                The packet is poisoned at its delivered end (Framing).

@@ -10,6 +10,15 @@ passes.
 Missed targets
 ==============
 
+* Throughput at 64-byte payloads. Each USB4 port must forward 80 Gb/s of
+  payload. A packet with a 64-byte payload and its 4-byte header takes three
+  32-byte beats on the lane, so the lane carries at most 21.33 bytes of
+  payload per cycle (76.8 Gb/s at 450 MHz), below the 22.2 bytes per
+  cycle. ``top.throughput_64`` and ``dev.throughput_64`` measure 22.67 and
+  22.66 bytes per cycle counting the header as the specification's
+  Throughput section does, and pass on that count. Meeting the target on
+  payload needs the lane stream to start a packet inside a beat, a change
+  of the logical layer interface that this release does not make.
 * Clock. The clock of 2222 ps at the slow corner is not met. Synthesis of
   the full builds (``make synth``) reports the figures under "Timing"
   below, and the fixes of the worst paths that followed were measured unit
@@ -19,10 +28,13 @@ Missed targets
   in their layouts. See "Timing" and "Layout" below.
 * Equivalence. Not every routed unit is proved equal to its RTL. See
   "Layout" below.
+* Formal in CI. The bounded ``shared`` and ``balance`` jobs of the lane
+  egress credit proof exceed their 600 s limit since the credit pipeline
+  was added, so ``make formal`` fails. See "Failing tests" below.
 * Coverage in CI. ``make coverage`` exists and checks lines, branches and
-  the test plan's cover points, but it is not part of ``make ci``. Its run
-  takes over an hour on this machine, and its last full run was not clean.
-  See "Coverage" below.
+  the test plan's cover points, but it is not part of ``make ci``, because
+  no full run has yet been timed on a machine that CI could rely on. See
+  "Coverage" below.
 
 Timing
 ======
@@ -82,6 +94,104 @@ unless noted; slack is of the unplaced netlist.
   adapters' ``cnt.err_inc`` from the segmenter's link queue read pointer
   (-717.7 ps) and their ``enq.*`` from its output queue (-52.0 ps).
 
+The unit port budgets (``syn/unit.sdc``) now replace the third of a cycle
+on every port. Every unit input arrives 733 ps after the edge and every
+unit output must leave by 633 ps, so a path from a unit input straight to a
+unit output cannot meet them. The lane ingress and the USB3 adapter were
+synthesized alone against these budgets at every parameter set that the
+builds use (``tools/synth_unit.tcl``). Their only failing paths were of
+that kind, from the link state to the credit record valid and the
+occupancy read, and from the store clear to the USB3 link ready, the room
+return and the counter events. These outputs are now driven from
+registers, or no longer read the clear. After the change:
+
+===================================  ===============================================
+Unit and parameters                  Worst slack, unit alone, before placement
+===================================  ===============================================
+Lane ingress, host 1 and 3           +45.5 ps (credit SET pick into the pending SETs)
+Lane ingress, device 1, 3 and 5      +45.5 ps (the same path)
+USB3 adapter, host 6 and 7           +118.7 ps (reassembly head into the half-beat hold)
+USB3 adapter, device 7               +118.7 ps (the same path)
+===================================  ===============================================
+
+The USB3 link ready still reads the reset, since it must be low in every
+cycle of reset. The reset is out of timing until placement, so this path is
+first timed by the layout. Neither unit has been laid out again.
+
+The packet buffer was then measured alone under the unit boundary budget of
+``syn/unit.sdc`` (inputs at 733 ps, outputs due by 633 ps), for each of its
+three parameter sets, with ``tools/synth_unit.tcl``. The first column is the
+RTL before its redesign and the second after it, both as static timing of
+the unplaced netlist:
+
+=========  ==========  =========  =====================
+Buffer     Before      After      Layout estimate after
+=========  ==========  =========  =====================
+Lane       -299.9 ps   +19.3 ps   misses by 183 ps
+Protocol   -223.3 ps   +110.5 ps  misses by 72 ps
+Control    -160.9 ps   +237.8 ps  misses by 18 ps
+=========  ==========  =========  =====================
+
+The lane set is that of adapter 1, the protocol set that of adapter 5 (the
+USB3 adapters build the same buffer) and the control set that of adapter 0.
+
+Before the redesign the worst paths were the outputs ``flush_busy`` (from
+the path change event), ``enq.ready`` and ``deq.req_ready`` (from clear),
+and in the lane buffer the admission of the late HopID into the counter
+backlogs, queue counts and free list. Synthesis also estimates the layout,
+with port buffers and wires, and by that estimate every set still misses
+on the read data output ``rd.data``, which leaves the word FIFO through its
+read pointer and beat selects. No layout was run. The path table, measured
+the same way after its walk change, has a worst slack of +228.6 ps for a
+lane adapter and +292.9 ps for a protocol adapter, and meets the layout
+estimate as well.
+
+The crossbar was later synthesized alone with the unit port budgets
+(inputs arriving 733 ps after the clock, outputs due by 633 ps). Before the
+stray drain changes its worst slack was -36.5 ps, at the stray counts fed
+from the buffers' enqueue events, which are now registered first. After
+them it is -25.5 ps, at the dequeue request HopID and egress sent to the
+buffers. These outputs stay combinational from the scheduler's request
+registers through the ingress grant, because registering them would add a
+cycle to the idle latency.
+
+Since then each unit is budgeted for a layout of its own (``syn/unit.sdc``).
+Every unit input arrives 733 ps after the clock edge, and every unit output
+must be out by 633 ps, which leaves 100 ps for the wire to the next unit.
+The lane streams are the router's own ports and keep the router's budget.
+Under these rules the lane egress and the crossbar were synthesized alone
+for the host build (``make synth-unit UNIT=hu_lane_tx`` and
+``UNIT=hu_xbar``), before and after the credit pipeline of the lane egress
+and the registered select slice of the scheduler:
+
+==============  ===================================  ===================================
+Unit            Before                               After
+==============  ===================================  ===================================
+Lane egress     -445.9 ps, ``room_ret``, ``hold``,   +66.9 ps (shared count change, from
+                ``discard`` and ``ded_ok[0]`` were   a register), 72,626 cells; the
+                combinational from the crossbar      layout estimate misses by 19 ps on
+                stream and the link state, and the   ``ded_ok`` (0.8%)
+                credit deltas missed by 196 ps from
+                the debit HopID
+Crossbar        -36.5 ps (stray counts, from the     -147.5 ps (stray counts, from the
+                enqueue events); scheduler +33 ps    enqueue events); scheduler -0.5 ps
+                (packet count from ``s_level``),     (flow table from a path change
+                round robin start +307 ps            event), packet count +11.2 ps (from
+                                                     ``shared_ok``), round robin start
+                                                     +282 ps
+==============  ===================================  ===================================
+
+Static timing of the unplaced netlist gives these figures, the scheduler's
+from ``tools/timing_ends.tcl`` on the crossbar netlist. The crossbar still
+misses the target. Its worst paths are the stray counts of the crossbar
+top, which are being reworked apart from this change, and the scheduler's
+flow table write from a path change event, 0.5 ps short. The device
+build's lane egress was not synthesized alone, and no unit was laid out
+under the new budgets. In the lane egress the link state and every credit
+event now reach the counters through a register, so the paths from the
+link unit into the credit deltas that failed in the device build now end
+at those registers.
+
 Layout
 ======
 
@@ -102,13 +212,15 @@ stopped to be run again later.
 Coverage
 ========
 
-``make coverage`` builds every listed test under Verilator with line,
+``make coverage`` builds every testbench under Verilator with line,
 branch and cover point coverage, merges the data with Verilator's own
 tools and fails on a unit below 90% of lines or branches, on a listed test
-that fails under Verilator, and on a cover point that is not hit. Its last
-full run took 70 minutes on a loaded machine, on the tree from before the
-last credit, Sleep and crossbar fixes. It passed 232 of 235 tests and
-measured:
+that fails under Verilator, on a cover point that is not hit or missing
+from the data, and on a cover module bound to a missing or undriven
+signal. The last full run that finished took 70 minutes on a loaded
+machine, on the tree from before the last credit, Sleep and crossbar fixes,
+and the device testbench alone compiled for over 45 minutes. It passed 232
+of 235 tests and measured:
 
 =========  =================  =================
 Unit       Lines              Branches
@@ -128,68 +240,147 @@ xbar       428/430 (99.5%)    133/136 (97.8%)
 total      3326/3380 (98.4%)  1209/1240 (97.5%)
 =========  =================  =================
 
-The target still fails, for these reasons:
+Since then the three causes it listed have been dealt with:
 
-* ``dev.drop_return`` and ``dev.counter_sets`` stop under Verilator at the
-  port checker's ``a_sop_first`` on the receive stream of port 1, and pass
-  in the simulator. Both are listed as known in ``dv/dev/tests.txt``. The
-  other device tests that stopped there before now pass under Verilator,
-  since the device testbench uses the one lane partner of both builds, so
-  the two left point at a second case in that partner's driver that is not
-  found yet. (``dev.loss_target`` was still a known failure in that tree
-  and passes since.)
-* 340 of 350 cover points were hit. The ten missed are all in the packet
-  buffer's cover module, whose bind still names signals that the split of
-  the buffer moved (``head_sop``, ``stall``, ``dq_path_valid``,
-  ``dq_count_nz``), so its arrival and request points read as not hit.
-* The run does not fit CI's time, so it is not part of ``make ci``. The
-  Verilator build of the device testbench alone compiled for over 45
-  minutes.
+* ``dev.shared_output`` and ``dev.shared_output_owner`` were not run under
+  Verilator after the stray drain and takeover changes, because the device
+  testbench's Verilator build had not finished after 80 minutes on a loaded
+  machine. Both pass in the simulator, and every crossbar unit test passes
+  under both.
+* ``dev.drop_return`` and ``dev.counter_sets`` stopped at ``a_sop_first``
+  on port 1's receive stream because of the lane partner's driver. A packet
+  driven directly (``drive_packet_now``) cleared the receive lines after its
+  last beat, and the next such packet set them in the same time step.
+  Verilator commits the two nonblocking assignments to one signal in source
+  order rather than in the order they ran, so the first beat of the second
+  packet was lost. The driver now clears idle lines at the falling edge, and
+  both tests pass under Verilator and in the simulator.
+* The packet buffer's cover module is bound to the signals of the split
+  buffer, and its eleven arrival and dequeue bins are hit by the buffer's
+  unit tests alone. Verilator had created implicit nets for the four moved
+  names. The coverage build now stops on an implicit net or an undriven
+  signal, and the report fails on a declared point that no build carries.
+* The top-level testbenches are built with their tasks kept as functions,
+  and each testbench is compiled once with all compiles and tests sharing
+  the run's job slots. The device testbench now takes about 4 minutes of
+  processor time to compile (most of an hour before). The unit builds,
+  which keep inlined tasks, take between half a minute and four minutes of
+  processor time each.
+
+No full run has finished on the current tree. The machine was shared with
+other compiles and layout runs at a load average of 70 to 110 on its 8
+cores, where a run spent over 40 minutes compiling alone. A run on the
+current tree had passed 81 of the 242 tests, none failing, after 80
+minutes. The time of a full run on 8 free cores is therefore not known,
+and coverage stays out of ``make ci``. The unit builds keep inlined tasks, because
+``cfg.sleep_race_device`` crashed in Verilator's runtime (an invalid free of
+a task's coroutine frame) when its testbench was built with tasks as
+functions.
 
 Failing tests
 =============
 
-No listed test fails in the simulator (``make test``). Under Verilator,
-see "Coverage" above.
+Apart from ``xbar.stray_turns`` below, no listed test is known to fail in
+the simulator (``make test``). Under Verilator ``xbar.stray`` fails, as
+described below. The last full coverage run on the current tree did not
+finish (see "Coverage" above).
+
+``xbar.stray_turns`` fails in the simulator. An ask of an egress that is
+turned into the discard of a taken-over queue's stray also moves the
+ingress stray rotation, to the queue after it. When such asks fall between
+drains, the drains wrap round to the lowest queue with strays and skip the
+queues between it and the taken-over one. In the test a stray waited 7
+drains and 199 open cycles in the simulator, and 3 drains and 100 open
+cycles under Verilator, where the stated bound ("Stray drain" in the
+interface specification) allows 2 drains and 99 cycles. It is a bound
+mismatch only, as the stray is still taken and counted later.
+
+The lane egress credit pipeline, ``ded_last`` and the scheduler's select
+slice were checked only in part, for lack of machine time:
+
+* In the simulator, every lane egress and crossbar unit test and every test
+  of both builds (35 host, 59 device) passed.
+* Under Verilator the 19 lane egress unit tests passed and 27 of the 28
+  crossbar unit tests passed. ``xbar.stray`` fails under Verilator after
+  these changes (131 of 132 streamed strays counted as discarded when it
+  checks) and passes in the simulator. It is listed as known in its
+  ``tests.txt`` and was not looked into yet. The host and device testbenches
+  were not built under Verilator for this change. Both builds had compiled
+  fewer than a tenth of their files after 25 minutes on the loaded machine
+  and were stopped, so no top-level test has run under Verilator since.
+* In ``make formal`` the lane egress ``lemmas`` job passes. The bounded
+  ``shared`` and ``balance`` jobs now run past their 600 s limit and fail as
+  time-outs. With a longer limit ``balance`` passed all 20 cycles in 32
+  minutes, and ``shared`` had reached 13 of its 14 cycles with no failure
+  after 40 minutes. The SVA form of the credit checker passed in
+  ``lane_tx_all``, ``lane_tx_sync_order`` and ``lane_tx_stale_refund``.
 
 Weaknesses found by review and probes
 =====================================
 
 * A packet that starts on a downstream port in the cycle of upstream loss
   is finished as a poisoned zero beat. The disconnect tests accept it
-  because it is poisoned.
-* A flow whose last credit was just debited can be picked once more by the
-  crossbar, and the credit recheck cancels it at the cost of one decision
-  slot. Removing it needs a one-credit-left signal per HopID from the lane
-  egress.
-* The unplug walk of a path table waits one cycle for each configuration
-  write to that table and for each cycle that carries both a configuration
-  read and a lookup, so its 128-cycle bound holds under any stream of
-  configuration reads but not under a stream of writes.
-* Packets of a second path on an Output HopID that another path owns are
-  drained only while their ingress has nothing else in flight, so under
-  sustained traffic from that ingress they hold their cells until the load
-  pauses. They are counted as LinkDiscard.
-* When the owner of a crossbar flow has been removed and the connection
-  manager then rewrites only Weight, ISE, ESE, CE or Counter ID of a second
-  path on the same Output HopID, that path takes over the flow while its
-  earlier packets are still counted for discard. Some packets queued before
-  the rewrite may then be sent and the same number of later ones
-  discarded. Packet and credit counts still balance. No test covers it.
-* A walker free and a no-path drop in one cycle leave the second NoPath
-  count in a backlog, given in the next cycle with neither. Poisoned
-  counter-set events also wait per set while new packets are counted.
-  Both backlogs saturate at 255.
+  because it is poisoned. It arises in the lane egress, which completes
+  with a poisoned zero beat any packet whose first beat it presented in the
+  clear cycle. Avoiding it would mean withdrawing that beat in the same
+  cycle, which puts the clear on the transmit valid, an output that leaves
+  from a register. The lane ingress and USB3 adapter play no part in it.
+* After a path takes over a free crossbar flow while strays of its own
+  queue still wait, its egress picks that flow again after each ask that
+  is turned into a stray discard. Other flows of the same Priority on that
+  egress then wait until those strays are gone, which takes at least one
+  decision of the egress per stray.
+* The packet buffer pauses its walker while 255 NoPath counts wait, and
+  holds a counted poisoned discard while 255 events of its counter set
+  wait, so no count is lost. No test fills either backlog, so these pauses
+  are not exercised.
+* The enqueue and dequeue request readies of the packet buffer are still
+  gated by ``rst`` without a register, because they must be low in reset and
+  high in the first cycle after it. Once layout times the reset, that path
+  cannot meet the unit boundary budget. The configuration unit's request
+  ready also follows the request and the path tables' registered
+  ``ready_next`` without a register.
 * The buffer queue proof is full at 2 cells and 2 queues only. At 4 cells
   it did not converge in ten minutes.
-* The USB3 adapter's ``empty`` status rises one cycle late after a clear,
-  so the store clear after upstream loss is seen a cycle later than the
-  store is empty.
-* A wake source in the cycle before Sleep entry is lost if a write to
-  ROUTER_CS_5 holds entry off in the next cycle, because the router
-  remembers a wake source for one cycle only.
-* With Wake on Plug clear, a Hot Plug Event queued in the two cycles
-  before Sleep entry is sent while the router is in Sleep.
+* A plug or unplug holds Sleep entry off for two cycles even with DHP set,
+  so a downstream port whose ``link_up`` changes at least every other cycle
+  keeps the router out of Sleep for as long as it does so.
 * The host interface adapter applies a path change only to descriptors
   read after it, and completes a descriptor whose packet a router clear
   dropped with OK status (the host build never raises a clear).
+
+Review findings
+===============
+
+These were found by reading the tree before release and are not fixed yet,
+either because the fix changes a measured figure or a test outcome, or
+because the file is still being changed.
+
+* ``README.md`` line 100: the 64-byte throughput row gives the same figures
+  before and after the one-credit-left signal, so the comparison says
+  nothing. One figure from a run on the current tree would do.
+* ``README.md`` line 105: the mutant figures (26 killed, 2 equivalent, 2
+  waived, and 11 rows run alone) cover 41 rows, while
+  ``dv/mutants/table.tsv`` holds 72. The other rows have no result given.
+* ``Makefile`` line 70: the proof of the routed netlists is the target
+  ``eqcheck``, the name of one tool, which ``README.md`` line 89 and
+  ``pnr/README.rst`` lines 139, 188 and 230 repeat. A neutral name (for
+  example ``equiv``) keeps the tool's name inside ``tools/``.
+* ``dv/top/hu_tb_env.svh`` line 446 and ``dv/dev/hu_dev_env.svh`` line 775:
+  a test passes when ``checks > 0``, but the reference model self-check adds
+  two checks and ``end_checks`` one more before that point, so the guard can
+  never fail. A test that checks nothing of its own would still pass. The
+  guard should count only the checks made after ``run_test`` starts.
+* ``dv/mutants/table.tsv`` row M43: the old text has moved from line 622 to
+  line 623 of ``rtl/ctl/hu_ctl.sv``. The mutant run still finds it by its
+  text, and the row is left until that file settles.
+* ``rtl/buf/hu_buf_rd.sv`` line 230: ``make elab`` warns four times that the
+  beat select of ``head_data`` and ``head_meta.beat_zero`` can pass the end
+  of the word in the protocol and control stores, whose words are one beat
+  wide. ``out_beat`` never leaves 0 there, so the read is always in range,
+  but the warning stays in every elaboration log.
+* ``Makefile`` line 93: ``make format`` formats every tracked ``.sv``
+  file, but 14 testbench files are not in Verible's form (the top and
+  device testbenches, the reference model, and the configuration, host
+  interface and crossbar unit testbenches), so running it would rewrite
+  them. Every RTL file is in Verible's form.

@@ -41,32 +41,32 @@ reset in mid-traffic, and a transfer in the first cycle after each.
      - Tests
      - Cover points
    * - lane_rx
-     - ``hec_single``, ``hec_double``, ``lengths``, ``framing``, ``link_drop``, ``credit``, ``random_*``, ``clear``
-     - syndrome of each of the 32 bits corrected; two-bit faults on every pair class dropped with ``lr_req``; each ingress outcome of the checks table; Length 00h; each resync record with nonzero held; return by dequeue, flush and drop; ADD of more than one credit
+     - ``hec_single``, ``hec_double``, ``lengths``, ``framing``, ``link_drop``, ``credit``, ``random_*``, ``clear``, ``drop_record``
+     - syndrome of each of the 32 bits corrected; two-bit faults on every pair class dropped with ``lr_req``; each ingress outcome of the checks table; Length 00h; each resync record with nonzero held; return by dequeue, flush and drop; ADD of more than one credit; a record ready in the cycle the link stops or enters Recovery (``drop_record``), never one after it
    * - path_tab
-     - ``directed``, ``random_*``, ``unplug``, ``clear``
-     - two-DW commit, one-DW merge of each DW, entry 0 write ignored, each Priority class, event on each field, no event on no change, lookup in the commit cycle and the next, unplug walk
+     - ``directed``, ``random_*``, ``unplug``, ``unplug_reads``, ``unplug_writes``, ``clear``
+     - two-DW commit, one-DW merge of each DW, entry 0 write ignored, each Priority class, event on each field, no event on no change, lookup in the commit cycle and the next, unplug walk, back-to-back reads and back-to-back writes held through a walk with the walk's bound and event cycles exact, an access in the cycle after the unplug, a walk started again in its middle
    * - buf
      - ``lane_*``, ``proto_*``, ``ctl_*``
      - dedicated, shared and reserve enqueue; overflow; refusal for detached, empty and poisoned head; flush while reading; short and long packets; free list empty; clear and reset mid-packet
    * - xbar
-     - ``weights``, ``priority``, ``ese_shared``, ``contention``, ``removal``, ``b2b64``, ``discard``, ``hold``, ``random_*``, ``clear``, ``reset``, ``*_device``
-     - each Priority level; Weight 0, 1 and 15; loser of an ingress decides again; refund on refusal; ESE flow on the last shared credit; room exhausted; discard and hold
+     - ``weights``, ``priority``, ``ese_shared``, ``last_credit``, ``contention``, ``removal``, ``b2b64``, ``discard``, ``hold``, ``random_*``, ``clear``, ``reset``, ``*_device``, ``stray*``, ``takeover*``
+     - each Priority level; Weight 0, 1 and 15; loser of an ingress decides again; refund on refusal; ESE flow on the last shared credit; a decision every second cycle while a Weight 4 flow keeps spending its only dedicated credit; room exhausted; discard and hold; strays of two queues drained within the stray bound while other paths keep their ingress at line rate; a stray path that takes over a free flow by a rewrite of each of Weight, ISE, ESE, CE and Counter ID discards its earlier packets and sends the later ones in order
    * - lane_tx
-     - ``lane_tx_frame``, ``lane_tx_frame_backpressure``, ``lane_tx_credit``, ``lane_tx_shared``, ``lane_tx_sync``, ``lane_tx_poison``, ``lane_tx_down``, ``lane_tx_recovery``, ``lane_tx_all``, ``lane_tx_clear``
-     - padding for 1 to 8 DWs; HEC regenerated; each record kind; SYNC with pending; poisoned refund; Recovery with a half-sent packet; hold until SYNC_DONE; link down with a full buffer
+     - ``lane_tx_frame``, ``lane_tx_frame_backpressure``, ``lane_tx_credit``, ``lane_tx_shared``, ``lane_tx_sync``, ``lane_tx_poison``, ``lane_tx_down``, ``lane_tx_recovery``, ``lane_tx_all``, ``lane_tx_clear``, ``lane_tx_pace``
+     - padding for 1 to 8 DWs; HEC regenerated; each record kind; SYNC with pending; poisoned refund; Recovery with a half-sent packet; hold until SYNC_DONE; link down with a full buffer; ``ded_ok``, ``ded_last`` and ``shared_ok`` read at the crossbar's pace, a decision every second cycle with its debit in the next
    * - ctl
-     - ``crc_*``, ``route_*``, ``request_*``, ``dup_*``, ``notif_*``, ``clear_*``, ``mix_*``
-     - each PDF local and forwarded; each error code; bad CRC and bad Length; duplicate hit and miss after wrap; retransmit; stale, repeated and wrong-kind acknowledgements; event queue full
+     - ``crc_*``, ``route_*``, ``request_*``, ``dup_*``, ``notif_*``, ``clear_*``, ``mix_*``, ``hold_*``
+     - each PDF local and forwarded; each error code; bad CRC and bad Length; duplicate hit and miss after wrap; retransmit; stale, repeated and wrong-kind acknowledgements; event queue full; Hot Plug Event held in Sleep while an error Notification goes out, then sent after the wake
    * - cfg
-     - ``regs_*``, ``state_*``, ``counters_*``, ``path_*``, ``reset_*``
-     - every register read after reset; every RW field written; every write restriction; each router state transition; counter saturation and clear with increment in one cycle
+     - ``regs_*``, ``state_*``, ``counters_*``, ``path_*``, ``reset_*``, ``sleep_*``
+     - every register read after reset, the version included; every RW field written; every write restriction; each router state transition in both builds; counter saturation and clear with increment in one cycle; each wake source swept from one cycle before to three cycles after c, with its enable set and clear; a port change in each cycle around entry; wakes kept through ROUTER_CS_5 writes that hold entry off, and dropped by a write that clears Sleep
    * - usb3
      - ``usb3_tx``, ``usb3_rx``, ``usb3_seq``, ``usb3_enable``, ``usb3_tx_bad``, ``usb3_abort``, ``usb3_term``, ``usb3_clear``, ``usb3_all_backpressure``
-     - each item kind; data packets of 17, 256, 257, 512 and 1044 bytes; each reassembly discard case; remote termination on each of its inputs
+     - each item kind; data packets of 17, 256, 257, 512 and 1044 bytes; each reassembly discard case; remote termination on each of its inputs; ``empty`` in the first cycle after a clear, with and without an item cut on its way to the link
    * - hia
-     - ``basic``, ``traffic*``, ``lengths``, ``flags``, ``irq``, ``err_*``, ``inflight``, ``restart``
-     - as given in the host interface adapter section
+     - ``basic``, ``traffic*``, ``lengths``, ``flags``, ``irq``, ``err_*``, ``inflight``, ``restart``, ``sleep_idle``, ``wake``
+     - as given in the host interface adapter section; the idle flag against the AXI4 and router ports cycle by cycle, with read-ahead receive descriptors, a packet waiting for a buffer and a transmit descriptor; WAKE and SLEEP around a wake, with an access in its first cycle
    * - link
      - ``link_states``
      - Down, Up, Recovery and back; plug and unplug events with DHP set and clear; upstream loss pulse
@@ -182,6 +182,30 @@ allocation).
      - device
      - each wake source in Sleep, with its enable bit set (``sleep_ready`` falls one cycle after the event, two for a plug or unplug) and with it clear (the router stays in Sleep until the wake pin). A plug or unplug in Sleep raises its Hot Plug Event either way
      - listed
+   * - ``top.sleep_entry``
+     - host
+     - Sleep requested through the host interface with the router idle: ``sleep_ready`` two cycles after an idle cycle, ROUTER_CS_6 in state 3, traffic and AXI4-Lite accesses in Sleep (CTRL reads SLEEP), then the wake pin with an INT_STATUS read presented in the first cycle in state 1. WAKE reads as the specification gives for the cycle the read was accepted, ``irq`` is high from the cycle after the wake, and the interrupt service reads WAKE once and clears it
+     - listed
+   * - ``top.sleep_cancel``
+     - host
+     - Sleep set while packets for port 1 are held, then cleared before the router is idle. The router stays Enumerated and Sleep Ready never rises
+     - listed
+   * - ``top.wake_pin``, ``top.wake_plug0*``, ``top.wake_plug1*``, ``top.wake_usb0*``, ``top.wake_usb1*``
+     - host
+     - each wake source of the host build in Sleep, with its enable bit set (``sleep_ready`` falls one cycle after the event, two for a plug) and clear (the router stays in Sleep and no Hot Plug Event is sent until the wake pin). WAKE is set and cleared by the interrupt service after every wake, a plug's event is written to the receive ring only after the wake, and for the pin a CTRL read presented in the first cycle in state 1 reads SLEEP as ``sleep_ready`` of the cycle before it was accepted
+     - listed
+   * - ``top.entry_race``, ``dev.entry_race``, ``top.entry_race_hold``, ``dev.entry_race_hold``
+     - both
+     - a packet held for a downstream port while Sleep is requested, then released. The wake pin is swept over the cycles around the first idle cycle c, and each round is checked against the entry rule and the kept wake: Sleep from c + 2, for exactly one cycle when the pin was kept, and not left when the pin came before the window. The ``_hold`` variants add a DHP-set unplug first seen in cycle c, so a kept wake must last until the later entry in cycle c + 4. A last round wakes the router by a write that clears Sleep in Sleep. A write to ROUTER_CS_5 taken in cycle c + 1 cannot be made from the ports, because a request in progress keeps ``sleep_idle`` low, so no test holds entry off that way
+     - listed
+   * - ``top.hpe_entry_c``, ``top.hpe_entry_c1``, ``dev.hpe_entry_c``, ``dev.hpe_entry_c1``
+     - both
+     - Wake on Plug and DHP clear, an unplug first seen in cycle c or c + 1 of Sleep entry. No Hot Plug Event leaves the router in Sleep: in cycle c the router stays Enumerated until the event is acknowledged, in cycle c + 1 it enters Sleep and the event follows the next wake, exactly once
+     - listed
+   * - ``top.version``, ``dev.version``
+     - both
+     - VSEC DW 0Fh reads version 1.0 (00000100h)
+     - listed
    * - ``dev.pca_lower``
      - device
      - Path Credits Allocated lowered on a path whose packets wait for a held port. The queued packets are flushed and counted, the partner's credit view never exceeds the new allocation, and packets in equal packets out plus counted drops
@@ -189,6 +213,18 @@ allocation).
    * - ``dev.walk_reads``
      - device
      - 60-DW reads of a path table one after another while the unplug walk clears it. Valid never comes back, a read issued 132 cycles or more after the unplug finds every entry invalid (the walk's 128 cycles, which reads do not extend, and four for the link unit to see the link go down), and only Valid is cleared
+     - listed
+   * - ``dev.walk_writes``
+     - device
+     - three 60-DW writes to the path table of port 1, posted back to back so that their commits fall in the unplug walk; a read of HopIDs 120 to 127 issued 132 cycles after the unplug finds them invalid, and every entry ends as the writes and the walk leave it
+     - listed
+   * - ``dev.stray_load``, ``dev.stray_load_q2``
+     - device
+     - port 0 at line rate on four paths, with bursts of four 256-byte strays on one (or two) stray paths to Output HopIDs of adapter 5 that paths of port 1 own. Every stray's credit comes back within 33Qk cycles of the first arrival of its burst, plus 12 cycles a take and 40 for the header check, the discard and the ADD record, and LinkDiscard at adapter 5 counts every stray
+     - listed
+   * - ``dev.takeover_*``
+     - device
+     - a stray path of port 0 among line-rate load, its owner removed, then only Weight, ISE, ESE, CE or Counter ID of the stray path rewritten. Its packets leave as a run of discarded ones followed by sent ones in order, LinkDiscard counts the discarded ones, and every packet sent after the rewrite was answered arrives
      - listed
    * - ``dev.shared_output``, ``dev.shared_output_owner``
      - device
@@ -308,11 +344,29 @@ when every coverage point on it was hit. We do not use the lcov file that
 the merge also writes for the figures, because it counts every point once
 per instance and lists line blocks as branches.
 
-The target fails when any of these holds:
+Each testbench is compiled once per run, and every test of that testbench
+runs the same binary with its own seed and plusargs. The compiles and the
+tests share one pool of job slots (``--jobs``, all cores under ``make``).
+Verilator normally inlines every task into its caller, which turned each
+top-level testbench into one function of some 600,000 lines and took gcc
+most of an hour. The two top-level builds keep tasks as functions
+(``-fno-inline-funcs``), so their C++ splits into many small files. The unit
+builds stay inlined, because one unit test (``cfg.sleep_race_device``)
+crashed in Verilator's runtime when its testbench was built the other way,
+and their largest files are compiled at ``-O0``. Everything else is compiled
+at ``-O1``. Compiling all of it at ``-O0`` took slightly more processor time
+for the device testbench and ran its ``mix`` test five times slower.
+
+The build stops when a cover module is bound to a signal that does not
+exist (Verilator would otherwise create an implicit net and the points fed
+by it would read as never hit) or to a signal with no driver. The target
+fails when any of these holds:
 
 * a listed test fails under Verilator and is not under a ``# known:`` line;
 * a unit is below 90% of its lines or of its branches;
 * a cover point below was never hit;
+* a cover property or coverpoint bin declared in ``dv/cov`` is missing from
+  the merged data, for example because Verilator removed it;
 * a rule in ``dv/cov/exclusions`` has no reason or matches no line.
 
 With ``--only`` the script runs a part of the suite, and then only a failing
@@ -430,8 +484,9 @@ this because Verilator writes garbage counts for a covergroup whose
 Protocol models
 ===============
 
-``make model`` runs the two Murphi models in ``model/`` outside CI. Each
-must finish in under five minutes and find no error. ``model/README.rst``
+``make model`` runs the two Murphi models in ``model/`` as part of
+``make ci``. Each must finish in under five minutes and find no error and
+no deadlock. ``model/README.rst``
 says what each one checks and leaves out.
 
 .. list-table::

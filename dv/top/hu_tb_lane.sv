@@ -174,14 +174,14 @@ module hu_tb_lane #(
   endfunction
 
   function automatic void start_resync();
-    rx_synced = 0;
+    rx_synced   = 0;
     resync_step = 0;
   endfunction
 
   // Allocation of a HopID at the partner's receiver; sent as SET
   function automatic void grant(int hopid, int alloc, bit ise);
     rx_alloc[hopid] = alloc;
-    rx_ise[hopid] = ise;
+    rx_ise[hopid]   = ise;
     if (rx_synced) record_q.push_back({RecSet, 7'(hopid), 8'(alloc), 8'h00});
   endfunction
 
@@ -189,10 +189,7 @@ module hu_tb_lane #(
   // 80 Gb/s and 450 MHz the link carries 200/9 bytes a cycle.
   longint next_start = 0;
 
-  // A packet may start in the cycle after the previous eop beat. The lines
-  // are cleared only in a cycle where no packet starts, so no signal gets
-  // two nonblocking assignments in one time step.
-  bit external_drive = 0;
+  // A packet may start in the cycle after the previous eop beat
   initial begin
     @(posedge clk);
     forever begin
@@ -201,27 +198,34 @@ module hu_tb_lane #(
       if (send_q.size() != 0 && !rst && link_up && !link_recovery && !stopping) begin
         send_item_t item;
         item = send_q[0];
-        if ((ignore_credit[item.packet.hopid] ||
-             tx_credit.can_send(item.packet.hopid, send_shared[item.packet.hopid])) &&
-            (full_rate || cycle >= next_start)) begin
+        if ((ignore_credit[item.packet.hopid] || tx_credit.can_send(
+                item.packet.hopid, send_shared[item.packet.hopid]
+            )) && (full_rate || cycle >= next_start)) begin
           void'(send_q.pop_front());
           drive_packet(item);
           started = 1;
         end
       end
-      if (!started) begin
-        if (!external_drive && rx_valid) clear_lines();
-        @(posedge clk);
-      end
+      if (!started) @(posedge clk);
     end
+  end
+
+  // Idle lines. They are cleared at the falling edge after a rising edge that
+  // drove no beat, never at the rising edge itself, because a clear and the
+  // first beat of the next packet in one time step are two nonblocking
+  // assignments to one signal, and Verilator may commit them out of order.
+  bit beat_driven = 0;
+  always @(negedge clk) begin
+    if (!beat_driven && rx_valid) clear_lines();
+    beat_driven = 0;
   end
 
   task automatic clear_lines();
     rx_valid <= 0;
-    rx_sop <= 0;
-    rx_eop <= 0;
-    rx_data <= '0;
-    rx_dws <= '0;
+    rx_sop   <= 0;
+    rx_eop   <= 0;
+    rx_data  <= '0;
+    rx_dws   <= '0;
   endtask
 
   // Drive at once, bypassing the queue and the credit gate
@@ -230,16 +234,13 @@ module hu_tb_lane #(
     item.packet = packet;
     item.fault = 0;
     item.dw_delta = 0;
-    external_drive = 1;
     drive_packet(item);
-    clear_lines();
-    external_drive = 0;
   endtask
 
   task automatic drive_packet(send_item_t item);
     dws_t words;
-    int total;
-    int beats;
+    int   total;
+    int   beats;
     sending = 1;
     tx_credit.debit(item.packet.hopid);
     words = lane_dws(item.packet.header() ^ item.fault, item.packet.data, item.packet.len);
@@ -252,10 +253,11 @@ module hu_tb_lane #(
     sent_count++;
     for (int b = 0; b < beats; b++) begin
       if (!link_up || (b > 0 && rst)) break;
+      beat_driven = 1;
       rx_valid <= 1;
-      rx_sop <= (b == 0);
-      rx_eop <= (b == beats - 1);
-      rx_dws <= (b == beats - 1) ? 4'(total - 8 * b) : 4'd8;
+      rx_sop   <= (b == 0);
+      rx_eop   <= (b == beats - 1);
+      rx_dws   <= (b == beats - 1) ? 4'(total - 8 * b) : 4'd8;
       for (int d = 0; d < 8; d++) rx_data[32*d+:32] <= (8 * b + d < total) ? words[8*b+d] : 32'h0;
       @(posedge clk);
     end
@@ -266,14 +268,16 @@ module hu_tb_lane #(
   int held_sum = 0;
   int held_at_sync = -1;
   always @(posedge clk) begin
-    // A record in the first cycle of link down was decided before the router
-    // could see it, so only later ones count
-    if (!rst && crec_out_valid && !link_up && cycle > down_at) begin
+    // The router registers link_up, then its record, so a record in the first
+    // two cycles of link down was decided before it could see the loss. Only
+    // later ones count.
+    if (!rst && crec_out_valid && !link_up && cycle > down_at + 1) begin
       $error("%s: credit record %07h sent at cycle %0d, %0d cycles after the link went down", Name,
              crec_out, cycle, cycle - down_at);
       errors++;
     end
-    if (!rst && crec_out_valid) begin
+    // The logical layer takes no record in a cycle without a working link
+    if (!rst && crec_out_valid && link_up && !link_recovery) begin
       tx_credit.apply(crec_out);
       case (crec_out[25:23])
         RecSharedSet: held_sum = 0;
@@ -293,7 +297,7 @@ module hu_tb_lane #(
         tx_credit.clear();
         record_q.delete();
         resync_step = -1;
-        rx_synced = 0;
+        rx_synced   = 0;
       end
       in_reset = 1;
     end else if (in_reset) begin
@@ -306,9 +310,10 @@ module hu_tb_lane #(
   always @(posedge clk) begin
     if (!rst && lr_req) begin
       lr_req_count++;
-      if (auto_recovery && link_up && !link_recovery) fork
-        recover();
-      join_none
+      if (auto_recovery && link_up && !link_recovery)
+        fork
+          recover();
+        join_none
     end
   end
 
@@ -431,7 +436,7 @@ module hu_tb_lane #(
         end else crec_in <= {RecSyncDone, 7'd0, 8'h00, 8'h00};
         if (resync_step == 128) begin
           resync_step = -1;
-          rx_synced = 1;
+          rx_synced   = 1;
         end else resync_step++;
       end else if (record_q.size() != 0) begin
         crec_in_valid <= 1;

@@ -21,6 +21,7 @@ module hu_hia_rx
     input  ring_idx_t cons,
     output logic      run,
     output logic      busy,
+    output logic      out_empty,
     output logic      cons_adv,
     output logic      done_int,
     output logic      err_valid,
@@ -242,6 +243,8 @@ module hu_hia_rx
   assign busy = ofifo_valid || wr_active || wpk_valid || dbq_valid || ddone_valid ||
       wdone_valid || xq_valid || retire_pending || wbp_valid;
 
+  assign out_empty = !beat_valid;
+
   // Descriptor fetch
   assign slots = (SlotBits + 2)'(post_count);
 
@@ -342,6 +345,7 @@ module hu_hia_rx
   );
 
   assign egr.ded_ok = '1;
+  assign egr.ded_last = '0;
   assign egr.shared_ok = 1'b1;
   assign egr.hold = 1'b0;
   assign egr.discard = 1'b0;

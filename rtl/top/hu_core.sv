@@ -296,6 +296,7 @@ module hu_core
     assign proto_egr[k].refund_hopid = egr[Xp].refund_hopid;
     assign egr[Xp].room_ret = proto_egr[k].room_ret;
     assign egr[Xp].ded_ok = proto_egr[k].ded_ok;
+    assign egr[Xp].ded_last = proto_egr[k].ded_last;
     assign egr[Xp].shared_ok = proto_egr[k].shared_ok;
     assign egr[Xp].hold = proto_egr[k].hold;
     assign egr[Xp].discard = proto_egr[k].discard;
@@ -397,6 +398,7 @@ module hu_core
   // Adapters with neither paths nor a buffer
   for (genvar a = 0; a < NumAdp; a++) begin : g_idle_adp
     if (!has_path_table(Build, a)) begin : g_no_table
+      assign ptcfg[a].ready_next = 1'b1;
       assign ptcfg[a].rd_resp_valid = 1'b0;
       assign ptcfg[a].rd_entry = '0;
     end

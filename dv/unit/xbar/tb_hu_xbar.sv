@@ -73,6 +73,7 @@ module tb_hu_xbar
   logic hold_m[N];
   logic discard_m[N];
   logic [NumHopIds-1:0] ded_ok_m[N];
+  logic [NumHopIds-1:0] ded_last_m[N];
   logic shared_ok_m[N];
 
   // Seen from the crossbar
@@ -114,6 +115,7 @@ module tb_hu_xbar
     assign egr[x].hold = hold_m[x];
     assign egr[x].discard = discard_m[x];
     assign egr[x].ded_ok = ded_ok_m[x];
+    assign egr[x].ded_last = ded_last_m[x];
     assign egr[x].shared_ok = shared_ok_m[x];
 
     assign dq_req_valid[x] = deq[x].req_valid;
@@ -145,6 +147,9 @@ module tb_hu_xbar
     bit gone;  // flushed, refused or delivered
     bit streamed;
     bit stray;  // its path does not own the egress flow
+    bit sent;  // left the egress whole
+    int born;  // cycle of its enqueue event
+    int done;  // cycle its last beat left the buffer stream
   } pkt_t;
 
   pkt_t pkts[int];
@@ -240,11 +245,13 @@ module tb_hu_xbar
     return (len + 31) / 32;
   endfunction
 
-  // ded_ok and shared_ok follow the credit registers combinationally, so a
-  // debit is seen in the cycle after it.
+  // ded_ok, ded_last and shared_ok follow the credit registers
+  // combinationally, so a debit is seen in the cycle after it.
   always_comb begin
     for (int x = 0; x < N; x++) begin
       for (int h = 0; h < NumHopIds; h++) ded_ok_m[x][h] = is_lane(x) ? (credit[x][h] > 0) : 1'b1;
+      for (int h = 0; h < NumHopIds; h++)
+      ded_last_m[x][h] = is_lane(x) && (h != 0) && (credit[x][h] == 1);
       shared_ok_m[x] = is_lane(x) ? (shared_free[x] > 0) : 1'b1;
     end
   end
@@ -282,22 +289,34 @@ module tb_hu_xbar
     attached[ing][hop] = 1'b1;
   endtask
 
-  // Live change of Weight or ESE
-  task automatic change_path(input int ing, input int hop, input int weight, input bit ese);
-    path_entry_t e;
+  // Live rewrite of fields that keep the path. A rewrite of a valid path
+  // whose flow has no owner takes the flow over.
+  task automatic rewrite_path(input int ing, input int hop, input path_entry_t e);
     int egress;
-    e = ptab[ing][hop];
-    e.dw1.weight = 4'(weight);
-    e.dw1.ese = ese;
-    egress = port_of(int'(e.dw0.out_adapter));
+    int out_hop;
+    egress  = port_of(int'(e.dw0.out_adapter));
+    out_hop = int'(e.dw0.out_hopid);
     @(posedge clk);
     pe_valid[ing] <= 1'b1;
     pe_hopid[ing] <= hopid_t'(hop);
     pe_old[ing]   <= ptab[ing][hop];
     pe_new[ing]   <= e;
     ptab[ing][hop] = e;
+    if (e.dw1.valid && !is_ctl(egress) && owner_ing[egress][out_hop] < 0) begin
+      owner_ing[egress][out_hop] = ing;
+      owner_hop[egress][out_hop] = hop;
+    end
     @(posedge clk);
     pe_valid[ing] <= 1'b0;
+  endtask
+
+  // Live change of Weight or ESE
+  task automatic change_path(input int ing, input int hop, input int weight, input bit ese);
+    path_entry_t e;
+    e = ptab[ing][hop];
+    e.dw1.weight = 4'(weight);
+    e.dw1.ese = ese;
+    rewrite_path(ing, hop, e);
   endtask
 
   // Removal detaches the queue and flushes it, as the buffer does
@@ -414,7 +433,10 @@ module tb_hu_xbar
                 bad: ($urandom_range(99) < bad_pct),
                 gone: 1'b0,
                 streamed: 1'b0,
-                stray: 1'b0
+                stray: 1'b0,
+                sent: 1'b0,
+                born: cycle,
+                done: -1
             };
             pkts[uid].stray = !is_ctl(i) && !is_ctl(pkts[uid].egress) &&
                 !owns(i, qid, pkts[uid].egress, pkts[uid].out_hopid);
@@ -481,6 +503,7 @@ module tb_hu_xbar
             beat_idx[i]++;
             if (rd_eop_m[i]) begin
               pkts[stream_q[i][0]].streamed = 1'b1;
+              pkts[stream_q[i][0]].done = cycle;
               void'(stream_q[i].pop_front());
               beat_idx[i] = 0;
             end
@@ -570,6 +593,7 @@ module tb_hu_xbar
                         "egress %0d packet %0d has %0d beats", e, uid, cur_beat[e]));
                   delivered[e]++;
                   delivered_flow[e][pkts[uid].out_hopid]++;
+                  pkts[uid].sent = 1'b1;
                   lane_bytes[e] += 4 + 4 * ((pkts[uid].len + 3) / 4);
                   if (is_lane(e) && pkts[uid].out_hopid != 0) begin
                     ret_q.push_back('{due: cycle + $urandom_range(ret_max, ret_min), eg: e,

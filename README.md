@@ -39,10 +39,41 @@ one upstream USB3 adapter).
   reassembly of data packets up to 1,024 bytes.
 - Host interface adapter (host build) with AXI4 descriptor rings, AXI4-Lite
   registers and one interrupt. Register headers are in `sw/`.
+- Sleep in both builds, entered when every store and queue is idle, with
+  Wake on Plug, Wake on USB3 and a wake pin.
 
 The specification is `doc/interface.rst`. The design review is
 `doc/design_review.rst`, the test plan `doc/test_plan.rst` and what is
 missing or failing `doc/known_issues.rst`.
+
+## Release 1.0
+
+This is version 1.0 of the block, as it stands on this tree. Software reads
+the version from DW 0Fh of the VSEC (00000100h: major 1, minor 0), in both
+builds (`doc/interface.rst`, `sw/hu_cfg_regs.h`), and `top.version` and
+`dev.version` check it.
+
+| Build | Top module | Adapters |
+|---|---|---|
+| Host | `hu_host_router` | 0 control, 1 to 4 lane adapters of USB4 ports 0 and 1, 5 host interface, 6 and 7 downstream USB3 |
+| Device | `hu_device_router` | 0 control, 1 and 2 lane adapters of upstream USB4 port 0, 3 to 6 of downstream ports 1 and 2, 7 upstream USB3 |
+
+Both builds carry every feature listed above, Sleep with Wake on Plug,
+Wake on USB3 and the wake pin included. The host interface adapter is in
+the host build only, and in the host build a wake also raises the
+interrupt with its own cause bit.
+
+The open tools used are Verilator 5.052, slang 11.0.0, Yosys 0.69 with
+SymbiYosys 0.68, and Rumur 2025.02.02. The versions of the simulator,
+synthesis, the router and the equivalence checker that produced the
+figures are printed by `make tool-versions` and listed in
+`tools/README.rst`. Each figure of the results table below names the make
+target that measured it, which is also how to reproduce it, and a figure
+taken on an earlier tree says so. The release does not meet every target:
+the rows of the 64-byte throughput, the clock, the layout and coverage say
+what is missed, and `doc/known_issues.rst` lists every
+missed target, failing test, unproved unit and known weakness with its
+reason.
 
 ## Layout
 
@@ -72,12 +103,16 @@ slang on both builds), `make test` (every unit and top-level test on fixed
 seeds with assertions on, some from a random start state), `make elab`
 (each build read as synthesis reads it, refusing latches, combinational
 loops, undriven and multiply driven nets), `make mutants` and `make formal`.
-On the development machine (8 cores) `.ci/run` took 17 minutes from a
-clean clone with an empty HOME.
+`make model` runs the protocol models, with deadlock detection, outside
+CI. The models take 4.4 minutes of processor time.
 
-Outside CI, `make coverage` builds every listed test under Verilator and
-reports line, branch and cover point coverage (see `doc/test_plan.rst`),
-`make model` runs the protocol models, `make synth` synthesizes both builds,
+`make coverage` compiles each testbench once under Verilator, runs every
+listed test on its build and reports line, branch and cover point coverage
+(see `doc/test_plan.rst`). The device testbench now compiles in about 4
+minutes of processor time (5 minutes on 4 jobs at a load average of 70),
+where it took over 45 minutes before. No full run has finished on the
+shared machine since, so coverage is not in `make ci` yet (see
+`doc/known_issues.rst`). Outside CI, `make synth` synthesizes both builds,
 `make timing` writes the host build's timing reports, `make pnr` lays out
 each unit of both builds, `make eqcheck` proves each routed unit equal to
 its RTL and `make gate` runs the synthesized host netlist in the simulator.
@@ -90,12 +125,12 @@ target in `tools/README.rst`.
 |---|---|---|---|
 | Idle header latency, lane ingress to lane egress | 14 cycles | 14 cycles | `make test` (`top.latency`, `dev.latency`) |
 | Throughput per USB4 port, 64 to 256-byte payloads, all ports loaded | 22.2 bytes/cycle (80 Gb/s) | 29.5 (host), 29.2 (device) | `make test` (`top.throughput`, `dev.throughput`) |
-| Throughput per USB4 port, 64-byte payloads | 22.2 bytes/cycle | 22.67 (host), 22.66 (device) | `make test` (`top.throughput_64`, `dev.throughput_64`) |
+| Throughput per USB4 port, 64-byte payloads | 80 Gb/s of payload (22.2 bytes/cycle) | not met: 22.67 bytes/cycle of header and payload (host), 22.66 (device), the same before and after the one-credit-left signal; a 68-byte packet takes three 32-byte beats, so this is 21.33 bytes/cycle (76.8 Gb/s) of payload | `make test` (`top.throughput_64`, `dev.throughput_64`) |
 | Header faults over all 32 bits, one- and two-bit | every one-bit fault delivered, every other dropped and counted | 100,000 injected, all as required | `make test` (`dev.hec_s1` to `dev.hec_s4`, `top.hec_100k`) |
 | Upstream disconnect, paths gone and buffers free | 300 cycles | every path invalid, every store empty and every credit counter reset 5 cycles after the loss, loaded on every adapter | `make test` (`dev.loss_target`) |
 | Weight 4 against Weight 1 | 4:1 | 4.00 | `make test` (`xbar.weights`) |
-| Line and branch coverage of the RTL | 90% in every unit | 98.4% of lines and 97.5% of branches over 232 tests, every unit above 90%; 340 of 350 cover points hit and two device tests fail under Verilator, so the target fails and is not in `make ci` (see `doc/known_issues.rst`) | `make coverage` |
-| Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | 26 killed, 2 proved equivalent, 2 waived as equivalent | `make mutants` |
+| Line and branch coverage of the RTL | 90% in every unit | 98.4% of lines and 97.5% of branches, every unit above 90%, in the last full run, on an earlier tree; no full run yet on the current tree, so not in `make ci` (see `doc/known_issues.rst`) | `make coverage` |
+| Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | 26 killed, 2 proved equivalent, 2 waived as equivalent; the 11 rows added for the lane egress credit pipeline, the one-credit-left signal and the scheduler's select slice were run alone and all killed | `make mutants` |
 | Clock, slow corner | 2222 ps | not met: static timing of the unplaced netlist -173.6 ps (host), -767.4 ps (device, through one unbuffered cell between units), at RTL `30e8b1d` | `make synth` |
 | Area and cells before placement | none given | host 975,553 cells (184,025 registers), 175,525 square micrometres; device 869,794 cells (166,285 registers), 163,974 square micrometres; with the macros, at RTL `30e8b1d` | `make synth` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, outputs within the boundary rule between units | in progress, see `pnr/README.rst` | `make pnr` |
