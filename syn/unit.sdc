@@ -11,8 +11,14 @@ set out_required 633
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $in_arrival -clock clk $data_inputs
 set_input_delay -min 10 -clock clk $data_inputs
-set_output_delay -max [expr {$clock_period - $out_required}] -clock clk [all_outputs]
-set_output_delay -min 10 -clock clk [all_outputs]
+# The check at an output takes off the 50 ps setup uncertainty itself, and
+# the receiving unit counts it once for the whole path, so the output delay
+# gives it back: 2222 - 633 - 50 = 1539 ps proves arrival by 633 ps (as in
+# syn/constraints.sdc, see pnr/README.rst). For hold the output must not
+# change before the receiving unit's 10 ps, and the check adds the 15 ps
+# hold uncertainty: minimum output delay 15 - 10 = 5 ps.
+set_output_delay -max [expr {$clock_period - $out_required - 50}] -clock clk [all_outputs]
+set_output_delay -min [expr {15 - 10}] -clock clk [all_outputs]
 
 # The lane streams are the router's own ports and keep the router's budget,
 # a third of the cycle outside
