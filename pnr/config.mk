@@ -25,15 +25,11 @@ export MACRO_PLACE_HALO ?= 2 2
 # Floorplan and placement
 export CORE_UTILIZATION ?= 45
 # The path tables and the USB3 adapters hold register file macros with
-# their pins on M4 at one edge. Under the default grid the M5 supply
-# stripes cross those edges, and the detailed router left spacing
-# violations and shorts there (81 to 483 in four layouts). The platform's
-# grid for blocks with macros keeps the stripes a halo away from them.
-ifneq ($(filter hu_path_tab% hu_usb3%,$(DESIGN_NAME)),)
-export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
-export MACRO_ROWS_HALO_X = 2
-export MACRO_ROWS_HALO_Y = 2
-endif
+# their pins on M4 at one edge, where the detailed router leaves spacing
+# violations and shorts under this grid (doc/known_issues.rst, "Layout").
+# Neither 30% utilization with a 4 um halo nor the platform's grid for
+# blocks with macros (which left the macros' supply pins unconnected) mended
+# it, so they keep the settings of every other unit.
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
