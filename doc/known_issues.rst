@@ -197,17 +197,62 @@ Layout
 
 ``make pnr`` lays out each unit of a build at full size under the boundary
 rule; ``pnr/README.rst`` has every unit's figures and the RTL they are
-from. This round's layouts are of the netlists of ``30e8b1d``. A layout
-that misses setup only at outputs named under "Timing" above misses by the
-RTL, not by the layout.
+from. This round's layouts are of the netlists of ``30e8b1d``, the RTL at
+the start of the round; the designers' changes merged at 22:20 reach every
+unit but the link units and the counter merge, so those layouts stand for
+``30e8b1d`` only.
 
-State at 20:35 UTC: of the host build, the host interface passes; the
-configuration unit (-672.3 ps at WC, from ``req.req_adp[2]`` to
-``pt[5].wr_valid``) and the protocol buffers (-190.1 ps, from ``clear`` to
-``enq.ready``) route clean and meet hold but miss setup at those outputs;
-the rest are running or waiting for memory. The shared machine left under
-6 GB free, so the device build's crossbar and lane egress layouts were
-stopped to be run again later.
+* Boundary. Every finished layout routes all its nets and meets hold at
+  both corners, and every one meets setup from register to register at
+  both corners (the "Reg to reg" column). All but the host interface and
+  the protocol path tables miss setup, and only at outputs that miss the
+  boundary rule by their RTL, listed under "Timing" (worst: configuration
+  unit -672.3 ps host and -709.9 ps device, from ``req.req_adp`` to
+  ``pt[n].wr_valid``; lane egress -310.6 ps host and -407.3 ps device, from
+  ``egr.desc`` to ``egr.room_ret``; buffers -190.1 to -263.4 ps, from
+  ``clear`` or ``pathev.hopid`` to ``enq.ready`` or ``cret.flush_busy``).
+* Register file macros. The layouts of units that hold
+  ``fakeregfile_128x64`` macros, the path tables and the USB3 adapters,
+  left router violations on M4 where wires meet the macros' pin edges,
+  "pins or wires hemmed in by obstructions or supply wires": the host port
+  path table 81 (44 metal spacing, 27 end of line, 10 shorts), the host
+  USB3 adapter ``u_usb3_0`` 231 and the device USB3 adapter 483, and the
+  shorts stop the final extraction, so these have no sign-off figures. The
+  protocol path tables of both builds routed clean. Two changes of the
+  layout settings were tried on the path tables: 30% utilization with a 4
+  um macro halo (device protocol path table: 169 violations), and the
+  platform's supply grid for blocks with macros (device protocol path
+  table: no violation, but the macros' supply pins were left unconnected
+  and the supply check failed; host port path table: 95 violations; the
+  device USB3 adapter's grid could not be built). The settings are back
+  to those of every other unit; the fix is open.
+* Crossbar. The crossbar is 315,886 cells in the host build and 229,498
+  in the device build. The host layout was stopped at 20:33 after 36
+  minutes of global placement (overflow still 0.25), since it could not
+  finish by 23:00, and the device layout was stopped at 20:25 to keep
+  memory free. Its schedulers were synthesized alone as the fallback
+  (``hu_xbar_sched`` for egress 1 of the host build: 51,839 cells; for
+  egress 0: 966; each ingress about 510), but none was laid out in time,
+  and the crossbar's own logic between them would stay unlaid. The
+  crossbar of either build has no layout.
+* Hold. The SDC's own 15 ps hold uncertainty with the 20 ps repair margin
+  cleared every hold miss of the last round; the worst hold at the fast
+  corner of any finished layout is +18.3 ps.
+* Machine. The machine was shared with seven engineers' simulations and
+  compiles (load 70 to 130 on 8 cores, under 3 GB free at times), and
+  layouts started only while 6 GB stayed free. A 40,000-cell unit took
+  about 45 minutes, so several units of both builds were not laid out by
+  23:00 (see the table in ``pnr/README.rst``).
+
+Equivalence. ``make eqcheck`` proved the host configuration unit and both
+host protocol path tables. The host lane buffer, protocol buffers, lane
+egress and host interface gave no answer within the 45-minute wall budget
+(the protocol buffers and the host interface twice, once guided by the
+build's stages and once by the unit's own): each proof got about 330 s of
+processor time in its 45 minutes on the loaded machine. The build's stages
+are over the checker's size limit for a proof of one unit, so ``make
+eqcheck`` now synthesizes each unit alone for stages of its own. These
+proofs are not passes.
 
 Coverage
 ========
