@@ -131,8 +131,8 @@ target in `tools/README.rst`.
 | Weight 4 against Weight 1 | 4:1 | 4.00 | `make test` (`xbar.weights`) |
 | Line and branch coverage of the RTL | 90% in every unit | 98.4% of lines and 97.5% of branches, every unit above 90%, in the last full run, on an earlier tree; no full run yet on the current tree, so not in `make ci` (see `doc/known_issues.rst`) | `make coverage` |
 | Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | 26 killed, 2 proved equivalent, 2 waived as equivalent; the 11 rows added for the lane egress credit pipeline, the one-credit-left signal and the scheduler's select slice were run alone and all killed | `make mutants` |
-| Clock, slow corner | 2222 ps | not met: static timing of the unplaced netlist -173.6 ps (host), -767.4 ps (device, through one unbuffered cell between units), at RTL `30e8b1d` | `make synth` |
-| Area and cells before placement | none given | host 975,553 cells (184,025 registers), 175,525 square micrometres; device 869,794 cells (166,285 registers), 163,974 square micrometres; with the macros, at RTL `30e8b1d` | `make synth` |
+| Clock, slow corner | 2222 ps | not met: static timing of the unplaced netlist -169.6 ps (host), -218.5 ps (device), both at the lane egress credit deltas, at the final RTL `798da71` (start of round `30e8b1d`: -173.6 ps, -767.4 ps) | `make synth` |
+| Area and cells before placement | none given | host 999,563 cells (187,782 registers), 178,334 square micrometres; device 896,775 cells (170,534 registers), 166,760 square micrometres; with the macros, at RTL `798da71` | `make synth` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, outputs within the boundary rule between units | in progress, see `pnr/README.rst` | `make pnr` |
 | Equivalence of each routed unit to its RTL | every routed unit proved | in progress, see `pnr/README.rst` | `make eqcheck` |
 | Gate-level netlist | enumeration passes, every control output known after reset | host: enumeration through the host interface passes, and every control output is known after reset from an unknown start; device: enumeration passes; at RTL `30e8b1d` | `make gate` |
