@@ -46,6 +46,31 @@ ready at the lane egress, AXI read address ready at the host interface,
 counter events at the counters space), and long selects split so that a
 late one-hot only picks among precomputed results.
 
+At the final RTL of this round (``798da71``, after the designers' merges
+of 22:20), one run of ``make synth`` gives:
+
+======  =======  =========  ===========  ================================
+Build   Cells    Registers  Area (um2)   Worst slack, unplaced netlist
+======  =======  =========  ===========  ================================
+host    999,563  187,782    178,334      -169.6 ps (total -40.3 ns)
+device  896,775  170,534    166,760      -218.5 ps (total -16.1 ns)
+======  =======  =========  ===========  ================================
+
+Both builds' worst paths end at the lane egress credit deltas
+(``u_lane_tx/u_credit.ev_delta_q[0][9]``, from ``u_credit.picked_q[0][0]``).
+Then come, in the host build, the crossbar's stray drain egress (-110.4 ps,
+from ``g_stray[4].rotate``) and the host interface's in-flight fetch queue
+(-95.9 ps, from ``u_rx.u_fetch.fetch_idx``), and in the device build the
+control buffer's grant queue count (-109.5 ps, from ``dq_cell[0]``). The
+unit outputs that miss the boundary rule at this RTL are listed by ``make
+timing`` in ``build/flow/port_report.txt``.
+
+The unit-alone figures below that name ``syn/unit.sdc`` were measured with
+an output delay of 2222 - 633 = 1589 ps, which with the 50 ps setup
+uncertainty taken off again asked for outputs by 583 ps, 50 ps earlier than
+the boundary rule; ``syn/unit.sdc`` now gives 1539 ps, so their output
+slacks are 50 ps pessimistic.
+
 At the RTL of the start of this round (``30e8b1d``), ``make synth`` gives:
 
 ======  =======  =========  ===========  ================================
