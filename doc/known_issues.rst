@@ -19,15 +19,17 @@ Missed targets
   Throughput section does, and pass on that count. Meeting the target on
   payload needs the lane stream to start a packet inside a beat, a change
   of the logical layer interface that this release does not make.
-* Clock. The clock of 2222 ps at the slow corner is not met. Synthesis of
-  the full builds (``make synth``) reports the figures under "Timing"
-  below, and the fixes of the worst paths that followed were measured unit
-  by unit only.
-* Layout. ``make pnr`` has not yet laid out every unit of both builds, and
-  units with outputs that miss the boundary rule between units miss setup
-  in their layouts. See "Timing" and "Layout" below.
-* Equivalence. Not every routed unit is proved equal to its RTL. See
-  "Layout" below.
+* Clock. The clock of 2222 ps at the slow corner is not met: at the final
+  RTL of this round ``make synth`` gives -169.6 ps (host) and -218.5 ps
+  (device) before placement, at the lane egress credit deltas, and unit
+  outputs still miss the boundary rule between units. See "Timing" below.
+* Layout. Not every unit of both builds is laid out: the crossbar of
+  neither build, and the units with register file macros leave router
+  violations. The layouts that finished route all nets, meet hold and meet
+  setup from register to register, and miss setup only at outputs that miss
+  the boundary rule. Most are of the start-of-round RTL. See "Layout".
+* Equivalence. Not every routed unit is proved equal to its RTL; five
+  proofs gave no answer. See "Layout" below.
 * Formal in CI. The bounded ``shared`` and ``balance`` jobs of the lane
   egress credit proof exceed their 600 s limit since the credit pipeline
   was added, so ``make formal`` fails. See "Failing tests" below.
