@@ -67,6 +67,26 @@ control buffer's grant queue count (-109.5 ps, from ``dq_cell[0]``). The
 unit outputs that miss the boundary rule at this RTL are listed by ``make
 timing`` in ``build/flow/port_report.txt``.
 
+Timed alone under the boundary rule at ``798da71`` (``make timing``), the
+lane egress, the host interface, the path tables, the link units and the
+host build's USB3 adapters meet it. These outputs still miss it:
+
+* Combinational from a unit input: the configuration unit's path table
+  ports ``pt[n].wr_entry``, ``wr_valid``, ``wr_mask``, ``wr_hopid``,
+  ``rd_valid`` and ``rd_hopid`` and its ``req.req_ready``, from the control
+  unit's request ``req.req_adp`` (-1561.2 ps host, -1531.9 ps device); the
+  control unit's ``notify[n].ready`` from ``notify[n].valid`` (-290.4 ps
+  host, -324.4 ps device); every output of the counter merge (-195.4 ps).
+* Behind deep logic from a register: the lane ingress's ``enq.data``,
+  ``poison``, ``valid`` and ``eop`` from ``s3_sop_q`` (-463.5 ps host,
+  -595.5 ps device); the crossbar's ``deq[n].req_queue``, ``req_egress``
+  and ``req_valid`` from the schedulers' ``req_src`` and ``req_valid``
+  (-397.4 ps host, -295.5 ps device) and its ``rd[n].ready`` (-44.4 ps);
+  the buffers' ``rd.data`` from the word queue's read pointer (lane
+  -326.6 ps host and -301.6 ps device, control -121.5 and -288.4 ps,
+  protocol -25.1 and -99.7 ps); the device USB3 adapter's ``enq.*`` from
+  its segmenter's output queue read pointer (-166.3 ps).
+
 The unit-alone figures below that name ``syn/unit.sdc`` were measured with
 an output delay of 2222 - 633 = 1589 ps, which with the 50 ps setup
 uncertainty taken off again asked for outputs by 583 ps, 50 ps earlier than
