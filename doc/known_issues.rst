@@ -246,8 +246,12 @@ Layout
 rule; ``pnr/README.rst`` has every unit's figures and the RTL they are
 from. This round's layouts are of the netlists of ``30e8b1d``, the RTL at
 the start of the round; the designers' changes merged at 22:20 reach every
-unit but the link units and the counter merge, so those layouts stand for
-``30e8b1d`` only.
+unit but the link units and the counter merges, so the other layouts stand
+for ``30e8b1d`` only. At the final RTL (``798da71``) only the smallest
+changed units were laid out again by 23:00: the host port path table
+passes, the host control buffer routes clean and meets hold and register
+to register setup but misses setup at ``rd.data`` (-176.7 ps WC), and the
+other path tables left router violations.
 
 * Boundary. Every finished layout routes all its nets and meets hold at
   both corners, and every one meets setup from register to register at
@@ -272,7 +276,10 @@ unit but the link units and the counter merge, so those layouts stand for
   table: no violation, but the macros' supply pins were left unconnected
   and the supply check failed; host port path table: 95 violations; the
   device USB3 adapter's grid could not be built). The settings are back
-  to those of every other unit; the fix is open.
+  to those of every other unit; the fix is open. At the final RTL the same
+  settings left 228 to 423 violations in four of the five path tables
+  (only the host port path table routed clean), so this is the first
+  layout problem to solve.
 * Crossbar. The crossbar is 315,886 cells in the host build and 229,498
   in the device build. The host layout was stopped at 20:33 after 36
   minutes of global placement (overflow still 0.25), since it could not
@@ -291,8 +298,10 @@ unit but the link units and the counter merge, so those layouts stand for
   about 45 minutes, so several units of both builds were not laid out by
   23:00 (see the table in ``pnr/README.rst``).
 
-Equivalence. ``make eqcheck`` proved the host configuration unit and both
-host protocol path tables. The host lane buffer, protocol buffers, lane
+Equivalence. ``make eqcheck`` proved 13 routed units equal to their RTL:
+the host configuration unit, protocol path tables, both lane ingresses,
+link units and counter merge, and the device lane ingress of port 0, link
+units and counter merge. The host lane buffer, protocol buffers, lane
 egress and host interface gave no answer within the 45-minute wall budget
 (the protocol buffers and the host interface twice, once guided by the
 build's stages and once by the unit's own): each proof got about 330 s of
