@@ -291,7 +291,8 @@ other path tables left router violations.
   crossbar of either build has no layout.
 * Hold. The SDC's own 15 ps hold uncertainty with the 20 ps repair margin
   cleared every hold miss of the last round; the worst hold at the fast
-  corner of any finished layout is +18.3 ps.
+  corner of any finished layout is +9.4 ps (the counter merges), and no
+  layout needed more than the flow's hold buffer limit.
 * Machine. The machine was shared with seven engineers' simulations and
   compiles (load 70 to 130 on 8 cores, under 3 GB free at times), and
   layouts started only while 6 GB stayed free. A 40,000-cell unit took
