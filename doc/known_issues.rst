@@ -248,10 +248,12 @@ from. This round's layouts are of the netlists of ``30e8b1d``, the RTL at
 the start of the round; the designers' changes merged at 22:20 reach every
 unit but the link units and the counter merges, so the other layouts stand
 for ``30e8b1d`` only. At the final RTL (``798da71``) only the smallest
-changed units were laid out again by 23:00: the host port path table
-passes, the host control buffer routes clean and meets hold and register
-to register setup but misses setup at ``rd.data`` (-176.7 ps WC), and the
-other path tables left router violations.
+changed units were laid out again by 23:00: all five lane ingress layouts
+and the host port path table pass (the lane ingress at +13.3 to +28.0 ps
+WC, its ``enq.*`` outputs, which miss the rule in the unplaced netlist,
+repaired in layout); both control buffers route clean and meet hold and
+register to register setup but miss setup at ``rd.data`` (-176.7 ps host,
+-183.8 ps device, WC); the other four path tables left router violations.
 
 * Boundary. Every finished layout routes all its nets and meets hold at
   both corners, and every one meets setup from register to register at
