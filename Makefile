@@ -45,7 +45,8 @@ UNITS_host := $(UNITS_device) hu_hia
 RTL_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.f') syn/constraints.sdc
 NETLIST_host := $(OUT)/synth/host/$(TOP_host).v
 NETLIST_device := $(OUT)/synth/device/$(TOP_device).v
-PNR_JOBS ?= 2
+PNR_JOBS ?= 6
+PNR_SPARE_GB ?= 6
 
 synth: $(NETLIST_host) $(NETLIST_device)
 	@cat $(OUT)/synth/host/summary.txt $(OUT)/synth/device/summary.txt
@@ -64,27 +65,33 @@ synth-unit:
 
 # Layout of both builds, then the proof of each routed netlist
 pnr: $(NETLIST_host) $(NETLIST_device)
-	python3 pnr/run.py --pnr $(PNR_RUN) --synth $(OUT)/synth --out $(OUT)/pnr --jobs $(PNR_JOBS) \
+	python3 pnr/run.py --pnr $(PNR_RUN) --synth $(OUT)/synth --out $(OUT)/pnr --jobs $(PNR_JOBS) --spare-gb $(PNR_SPARE_GB) \
 	  --build host $(TOP_host) --build device $(TOP_device)
 
 eqcheck:
-	python3 pnr/equiv.py --run $(EQUIV_RUN) --synth $(OUT)/synth --pnr $(OUT)/pnr --out $(OUT)/eqcheck \
+	python3 pnr/equiv.py --run $(EQUIV_RUN) --unit-stages "$(UNIT_STAGES)" --synth $(OUT)/synth --pnr $(OUT)/pnr --out $(OUT)/eqcheck \
 	  --build host $(TOP_host) --build device $(TOP_device)
 
 # The host netlist runs enumeration, and leaves reset from unknown state
-# with every control output known
-gate: $(NETLIST_host)
+# with every control output known; the device netlist runs enumeration
+gate: $(NETLIST_host) $(NETLIST_device)
 	@mkdir -p $(OUT)/gate
-	@set -e; for test in "hu_tb_host 1 +test=enum" "hu_gate_reset_tb 1"; do \
-	  log=$(OUT)/gate/$${test%% *}.log; \
-	  status=0; $(GATE_SIM_RUN) $(NETLIST_host) dv/gate/files_host.f $$test > $$log 2>&1 || status=$$?; \
-	  if [ $$status -eq 0 ] && grep -q '^TEST PASSED' $$log; then echo "PASS $$test"; \
-	  else echo "FAIL $$test (exit $$status, see $$log)"; failed=1; fi; \
+	@set -e; for test in "host hu_tb_host 1 +test=enum" "host hu_gate_reset_tb 1" \
+	  "device hu_dev_tb 1 +test=enum"; do \
+	  build=$${test%% *}; run=$${test#* }; \
+	  netlist=$$( [ $$build = host ] && echo $(NETLIST_host) || echo $(NETLIST_device) ); \
+	  log=$(OUT)/gate/$$build.$${run%% *}.log; \
+	  status=0; $(GATE_SIM_RUN) $$netlist dv/gate/files_$$build.f $$run > $$log 2>&1 || status=$$?; \
+	  if [ $$status -eq 0 ] && grep -q '^TEST PASSED' $$log; then echo "PASS $$build $$run"; \
+	  else echo "FAIL $$build $$run (exit $$status, see $$log)"; failed=1; fi; \
 	done; [ -z "$$failed" ]
 
-# Synthesis of the host build with its worst endpoints and paths
+# Every unit of both netlists of make synth timed alone under the SDC's
+# boundary rule, with the unit outputs that miss it listed in
+# $(OUT)/port_report.txt
 timing:
-	$(SYNTH_TOOL) $(SYNTH_REPORT) rtl/host.f $(TOP_host) $(OUT)/timing
+	python3 pnr/port_report.py --time "$(UNIT_TIMING)" --synth $(OUT)/synth --out $(OUT)/ports \
+	  --report $(OUT)/port_report.txt --build host $(TOP_host) --build device $(TOP_device)
 
 tool-versions:
 	@$(TOOL_VERSIONS)

@@ -19,15 +19,17 @@ Missed targets
   Throughput section does, and pass on that count. Meeting the target on
   payload needs the lane stream to start a packet inside a beat, a change
   of the logical layer interface that this release does not make.
-* Clock. The clock of 2222 ps at the slow corner is not met. Synthesis of
-  the full builds (``make synth``) reports the figures under "Timing"
-  below, and the fixes of the worst paths that followed were measured unit
-  by unit only.
-* Layout. ``make pnr`` has laid out only part of the host build and none of
-  the device build, and some of those layouts miss hold at the fast corner
-  or leave router DRC violations. See "Layout" below.
-* Equivalence. Not every routed unit is proved equal to its RTL. See
-  "Layout" below.
+* Clock. The clock of 2222 ps at the slow corner is not met: at the final
+  RTL of this round ``make synth`` gives -169.6 ps (host) and -218.5 ps
+  (device) before placement, at the lane egress credit deltas, and unit
+  outputs still miss the boundary rule between units. See "Timing" below.
+* Layout. Not every unit of both builds is laid out: the crossbar of
+  neither build, and the units with register file macros leave router
+  violations. The layouts that finished route all nets, meet hold and meet
+  setup from register to register, and miss setup only at outputs that miss
+  the boundary rule. Most are of the start-of-round RTL. See "Layout".
+* Equivalence. Not every routed unit is proved equal to its RTL; five
+  proofs gave no answer. See "Layout" below.
 * Formal in CI. The bounded ``shared`` and ``balance`` jobs of the lane
   egress credit proof exceed their 600 s limit since the credit pipeline
   was added, so ``make formal`` fails. See "Failing tests" below.
@@ -39,61 +41,105 @@ Missed targets
 Timing
 ======
 
-Four attempts were made at the 2222 ps clock (450 MHz) at the slow corner:
-two before this list was last written (the control unit's CRC-32C as
-parallel XOR, then pipelined selects and counters), and two on the paths
-that static timing of the unplaced host netlist then reported, worst first.
-The inputs that fed deep logic were registered at the unit boundary (the
-transmit ready at the lane egress, the AXI read address ready at the host
-interface, the counter events at the counters space), and the remaining
-long selects were split so that a late one-hot only picks among
-precomputed results.
+Four attempts were made at the 2222 ps clock (450 MHz) at the slow corner
+before this round: the control unit's CRC-32C as parallel XOR, pipelined
+selects and counters, registered inputs that fed deep logic (transmit
+ready at the lane egress, AXI read address ready at the host interface,
+counter events at the counters space), and long selects split so that a
+late one-hot only picks among precomputed results.
 
-The last synthesis of both whole builds (``make synth``) ran on the RTL
-from before the second pair of attempts:
+At the final RTL of this round (``798da71``, after the designers' merges
+of 22:20), one run of ``make synth`` gives:
 
 ======  =======  =========  ===========  ================================
 Build   Cells    Registers  Area (um2)   Worst slack, unplaced netlist
 ======  =======  =========  ===========  ================================
-host    906,460  175,798    164,896      -253.5 ps
-device  848,130  158,674    158,708      -361.8 ps
+host    999,563  187,782    178,334      -169.6 ps (total -40.3 ns)
+device  896,775  170,534    166,760      -218.5 ps (total -16.1 ns)
 ======  =======  =========  ===========  ================================
 
-The worst paths of the host build then ended at the lane egress credit
-deltas and at the crossbar scheduler's round robin start, and those of the
-device build at the same credit deltas, from the upstream link unit.
+Both builds' worst paths end at the lane egress credit deltas
+(``u_lane_tx/u_credit.ev_delta_q[0][9]``, from ``u_credit.picked_q[0][0]``).
+Then come, in the host build, the crossbar's stray drain egress (-110.4 ps,
+from ``g_stray[4].rotate``) and the host interface's in-flight fetch queue
+(-95.9 ps, from ``u_rx.u_fetch.fetch_idx``), and in the device build the
+control buffer's grant queue count (-109.5 ps, from ``dq_cell[0]``). The
+unit outputs that miss the boundary rule at this RTL are listed by ``make
+timing`` in ``build/flow/port_report.txt``.
 
-After the second pair of attempts, synthesis of the host build
-(``make synth``, at the RTL before the last credit and Sleep fixes) gives
-978,485 cells, 175,760 square micrometres and a worst slack of -180.7 ps
-before placement, with -60.6 ns of total negative slack. Its worst paths
-are the lane egress credit deltas (-180.7 ps, from the delivered HopID
-register and from the upstream link unit), the protocol buffer's poison
-flags (-131.4 ps, from its input queue), the lane ingress (-107.2 ps) and
-the USB3 reassembly (-107.1 ps). The device build was not synthesized
-again.
+Timed alone under the boundary rule at ``798da71`` (``make timing``), the
+lane egress, the host interface, the path tables, the link units and the
+host build's USB3 adapters meet it. These outputs still miss it:
 
-The units were then measured alone after their changes, each synthesized
-by itself with a third of the cycle of input delay on every port, which
-overstates inputs that come from registers in the router:
+* Combinational from a unit input: the configuration unit's path table
+  ports ``pt[n].wr_entry``, ``wr_valid``, ``wr_mask``, ``wr_hopid``,
+  ``rd_valid`` and ``rd_hopid`` and its ``req.req_ready``, from the control
+  unit's request ``req.req_adp`` (-1561.2 ps host, -1531.9 ps device); the
+  control unit's ``notify[n].ready`` from ``notify[n].valid`` (-290.4 ps
+  host, -324.4 ps device); every output of the counter merge (-195.4 ps).
+* Behind deep logic from a register: the lane ingress's ``enq.data``,
+  ``poison``, ``valid`` and ``eop`` from ``s3_sop_q`` (-463.5 ps host,
+  -595.5 ps device); the crossbar's ``deq[n].req_queue``, ``req_egress``
+  and ``req_valid`` from the schedulers' ``req_src`` and ``req_valid``
+  (-397.4 ps host, -295.5 ps device) and its ``rd[n].ready`` (-44.4 ps);
+  the buffers' ``rd.data`` from the word queue's read pointer (lane
+  -326.6 ps host and -301.6 ps device, control -121.5 and -288.4 ps,
+  protocol -25.1 and -99.7 ps); the device USB3 adapter's ``enq.*`` from
+  its segmenter's output queue read pointer (-166.3 ps).
 
-==========================  ===================  =====================
-Unit                        Before (host build)  After (unit alone)
-==========================  ===================  =====================
-Lane egress                 -575 ps              -333 ps (from the crossbar refund HopID)
-Lane ingress                -389 ps              internal paths +94 ps, ports -306 ps
-Path table                  -148 ps              +89 ps
-Lane buffer                 -453 ps              -20 ps
-Protocol buffer             -225 ps              -20 ps
-Crossbar scheduler          -325 ps              +53 ps
-USB3 segmentation           -483 ps              -330 ps (host build)
-USB3 reassembly             -283 ps              -327 ps (host build)
-Configuration counters      -216 ps              -217 ps, then the events were registered, not measured again
-Host interface receive      -259 ps              not measured again
-==========================  ===================  =====================
+The unit-alone figures below that name ``syn/unit.sdc`` were measured with
+an output delay of 2222 - 633 = 1589 ps, which with the 50 ps setup
+uncertainty taken off again asked for outputs by 583 ps, 50 ps earlier than
+the boundary rule; ``syn/unit.sdc`` now gives 1539 ps, so their output
+slacks are 50 ps pessimistic.
 
-The full-build figures moved by about 150 ps between runs of nearly the
-same RTL, so a single figure per unit is a guide only.
+At the RTL of the start of this round (``30e8b1d``), ``make synth`` gives:
+
+======  =======  =========  ===========  ================================
+Build   Cells    Registers  Area (um2)   Worst slack, unplaced netlist
+======  =======  =========  ===========  ================================
+host    975,553  184,025    175,525      -173.6 ps (total -60.0 ns)
+device  869,794  166,285    163,974      -767.4 ps (total -5.4 us)
+======  =======  =========  ===========  ================================
+
+The host build's worst paths end at the lane egress credit deltas
+(``u_lane_tx/u_credit.ev_delta_q``, -173.6 ps, from
+``delivered_hopid_q``), the protocol buffers' poison flags (-131.4 ps, from
+the input queue's read pointer), the lane buffers' ``shared_used`` (-107.2
+ps, from the lane ingress ``s3_sop_q``) and the USB3 reassembly (-107.1
+ps). The device build's worst paths run from the upstream link unit's
+``up_q`` through one cell of the top level that clears the stores
+(``_07989_``, 117 loads left unbuffered for layout, 785 ps) into the
+counters and the buffers' free lists; in layout each unit buffers its own
+``clear``, so that figure says little about the logic.
+
+Boundary rule. Units are laid out alone, so every unit output that another
+unit reads must now arrive by 633 ps (see ``pnr/README.rst``). Timed alone
+under that rule (``make timing``, ``build/flow/port_report.txt``), these
+unit outputs miss it at ``30e8b1d``. The same outputs miss in both builds
+unless noted; slack is of the unplaced netlist.
+
+* Combinational from a unit input, so they miss by at least 100 ps
+  whatever the logic: the configuration unit's path table ports
+  ``pt[n].wr_valid``, ``wr_entry``, ``wr_mask``, ``wr_hopid``, ``rd_valid``
+  and ``rd_hopid`` and its ``req.req_ready``, from the control unit's
+  request (``req.req_adp``), worst -1556.9 ps; the buffers' ``enq.ready``
+  and ``deq.req_ready`` from ``clear`` (to -871.4 ps) and the lane buffers'
+  ``cret.flush_busy`` from ``pathev.hopid`` (-266.1 ps); the lane egress's
+  and the USB3 adapters' ``egr.room_ret`` from ``clear`` (-562.1 ps,
+  -1071.7 ps) and the lane egress's ``egr.ded_ok``, ``hold`` and
+  ``discard`` from ``link.up``; the lane ingress's ``cret.occ_req`` from
+  ``link.recovery`` (-587.4 ps); the control unit's ``notify[n].ready``
+  from ``notify[0].valid`` (-197.7 ps); and every output of the counter
+  merge (``hu_cnt_merge``), which is combinational from end to end (-195.4
+  ps).
+* Behind deep logic from a register: the crossbar's ``deq[n].req_egress``,
+  ``req_queue`` and ``req_valid`` from the schedulers' ``req_src`` (-364.0
+  ps) and its ``rd[n].ready`` from the egress owners (-78.8 ps); the
+  buffers' ``rd.data`` from the word queue's read pointer (-281.8 ps); the
+  lane ingress's ``enq.data`` from ``s3_sop_q`` (-409.5 ps); the USB3
+  adapters' ``cnt.err_inc`` from the segmenter's link queue read pointer
+  (-717.7 ps) and their ``enq.*`` from its output queue (-52.0 ps).
 
 The unit port budgets (``syn/unit.sdc``) now replace the third of a cycle
 on every port. Every unit input arrives 733 ps after the edge and every
@@ -226,24 +272,76 @@ boundary rule of the layout. No layout was run.
 Layout
 ======
 
-``make pnr`` lays out each unit of a build at full size, because both
-builds are far above 40,000 cells (``pnr/README.rst`` lists the units). The
-only layouts run were of the host build, at the RTL of the synthesis
-figures above, on a heavily loaded machine where an 86,000-cell unit took
-50 minutes. Twelve of its eighteen unit layouts were run, and every one
-routed all its nets. Seven passed. Four missed hold at the fast corner
-(lane egress -1.0 ps, host interface -45.2 ps, lane ingress of port 0 -28.5
-ps, control buffer -10.2 ps), and the path table of protocol adapters 1 and
-2 left two end-of-line violations on M5. The hold misses are direct
-register to register paths that the 50 ps clock uncertainty made fail, and
-the SDC now gives hold its own 15 ps uncertainty, which has not been laid
-out yet. The crossbar, both USB3 adapters, the protocol buffers, the
-control unit and the lane ingress of port 1 were not laid out, and no unit
-of the device build was. ``make eqcheck`` proved the lane egress,
-configuration unit, lane ingress of port 0, control buffer, path tables,
-counter merges and link units equal to their RTL. The lane buffer proof
-gave no answer within its budget, and the host interface proof had not
-finished.
+``make pnr`` lays out each unit of a build at full size under the boundary
+rule; ``pnr/README.rst`` has every unit's figures and the RTL they are
+from. This round's layouts are of the netlists of ``30e8b1d``, the RTL at
+the start of the round; the designers' changes merged at 22:20 reach every
+unit but the link units and the counter merges, so the other layouts stand
+for ``30e8b1d`` only. At the final RTL (``798da71``) only the smallest
+changed units were laid out again by 23:00: all five lane ingress layouts
+and the host port path table pass (the lane ingress at +13.3 to +28.0 ps
+WC, its ``enq.*`` outputs, which miss the rule in the unplaced netlist,
+repaired in layout); both control buffers route clean and meet hold and
+register to register setup but miss setup at ``rd.data`` (-176.7 ps host,
+-183.8 ps device, WC); the other four path tables left router violations.
+
+* Boundary. Every finished layout routes all its nets and meets hold at
+  both corners, and every one meets setup from register to register at
+  both corners (the "Reg to reg" column). All but the host interface and
+  the protocol path tables miss setup, and only at outputs that miss the
+  boundary rule by their RTL, listed under "Timing" (worst: configuration
+  unit -672.3 ps host and -709.9 ps device, from ``req.req_adp`` to
+  ``pt[n].wr_valid``; lane egress -310.6 ps host and -407.3 ps device, from
+  ``egr.desc`` to ``egr.room_ret``; buffers -190.1 to -263.4 ps, from
+  ``clear`` or ``pathev.hopid`` to ``enq.ready`` or ``cret.flush_busy``).
+* Register file macros. The layouts of units that hold
+  ``fakeregfile_128x64`` macros, the path tables and the USB3 adapters,
+  left router violations on M4 where wires meet the macros' pin edges,
+  "pins or wires hemmed in by obstructions or supply wires": the host port
+  path table 81 (44 metal spacing, 27 end of line, 10 shorts), the host
+  USB3 adapter ``u_usb3_0`` 231 and the device USB3 adapter 483, and the
+  shorts stop the final extraction, so these have no sign-off figures. The
+  protocol path tables of both builds routed clean. Two changes of the
+  layout settings were tried on the path tables: 30% utilization with a 4
+  um macro halo (device protocol path table: 169 violations), and the
+  platform's supply grid for blocks with macros (device protocol path
+  table: no violation, but the macros' supply pins were left unconnected
+  and the supply check failed; host port path table: 95 violations; the
+  device USB3 adapter's grid could not be built). The settings are back
+  to those of every other unit; the fix is open. At the final RTL the same
+  settings left 228 to 423 violations in four of the five path tables
+  (only the host port path table routed clean), so this is the first
+  layout problem to solve.
+* Crossbar. The crossbar is 315,886 cells in the host build and 229,498
+  in the device build. The host layout was stopped at 20:33 after 36
+  minutes of global placement (overflow still 0.25), since it could not
+  finish by 23:00, and the device layout was stopped at 20:25 to keep
+  memory free. Its schedulers were synthesized alone as the fallback
+  (``hu_xbar_sched`` for egress 1 of the host build: 51,839 cells; for
+  egress 0: 966; each ingress about 510), but none was laid out in time,
+  and the crossbar's own logic between them would stay unlaid. The
+  crossbar of either build has no layout.
+* Hold. The SDC's own 15 ps hold uncertainty with the 20 ps repair margin
+  cleared every hold miss of the last round; the worst hold at the fast
+  corner of any finished layout is +9.4 ps (the counter merges), and no
+  layout needed more than the flow's hold buffer limit.
+* Machine. The machine was shared with seven engineers' simulations and
+  compiles (load 70 to 130 on 8 cores, under 3 GB free at times), and
+  layouts started only while 6 GB stayed free. A 40,000-cell unit took
+  about 45 minutes, so several units of both builds were not laid out by
+  23:00 (see the table in ``pnr/README.rst``).
+
+Equivalence. ``make eqcheck`` proved 13 routed units equal to their RTL:
+the host configuration unit, protocol path tables, both lane ingresses,
+link units and counter merge, and the device lane ingress of port 0, link
+units and counter merge. The host lane buffer, protocol buffers, lane
+egress and host interface gave no answer within the 45-minute wall budget
+(the protocol buffers and the host interface twice, once guided by the
+build's stages and once by the unit's own): each proof got about 330 s of
+processor time in its 45 minutes on the loaded machine. The build's stages
+are over the checker's size limit for a proof of one unit, so ``make
+eqcheck`` now synthesizes each unit alone for stages of its own. These
+proofs are not passes.
 
 Coverage
 ========

@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
 """Lay out each build whole, or unit by unit past the size limit, and summarize."""
 import argparse
-import concurrent.futures
 import pathlib
 import re
 import subprocess
 import sys
+import threading
+import time
 
+import ports
 import summary
 
 WHOLE_LIMIT = 40000
@@ -49,8 +51,18 @@ def plan(netlist, top):
     return total, units, glue, memo
 
 
+def available_gb():
+    with open("/proc/meminfo") as handle:
+        for line in handle:
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1]) / 1024 / 1024
+    return 0.0
+
+
 def layout(command, netlist, module, work):
-    # Each layout reads its own module alone, not the whole netlist
+    # Each layout reads its own module alone, not the whole netlist, with
+    # the unit's outputs sorted for the boundary rule (unit_ports.tcl,
+    # written by pnr/ports.py beside it)
     work.mkdir(parents=True, exist_ok=True)
     text = netlist.read_text()
     start = re.search(rf"^module\s+{re.escape(module)}\b", text, re.M)
@@ -66,10 +78,17 @@ def main():
     parser.add_argument("--pnr", required=True, help="command that lays out one module")
     parser.add_argument("--synth", required=True, type=pathlib.Path, help="synthesis output folder")
     parser.add_argument("--out", required=True, type=pathlib.Path)
-    parser.add_argument("--build", nargs=2, action="append", metavar=("BUILD", "TOP"), required=True)
+    parser.add_argument("--build", nargs=2, action="append", metavar=("BUILD", "TOP"), default=[])
+    parser.add_argument("--parts", nargs=2, action="append", metavar=("BUILD", "FOLDER"), default=[],
+                        help="modules synthesized alone, FOLDER/NAME/NAME.v each, laid out as units of BUILD")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--only", nargs="*", default=None, help="lay out these modules alone")
+    parser.add_argument("--only", nargs="*", default=None,
+                        help="lay out these modules alone (MODULE, or BUILD:MODULE for one build)")
     parser.add_argument("--summary-only", action="store_true")
+    parser.add_argument("--spare-gb", type=float, default=6.0,
+                        help="memory to leave free for others when starting a layout")
+    parser.add_argument("--gb-per-kcell", type=float, default=0.025,
+                        help="memory a layout is expected to take per 1000 cells")
     parser.add_argument("--smallest-first", action="store_true",
                         help="finish as many units as possible in a short time")
     args = parser.parse_args()
@@ -85,21 +104,91 @@ def main():
         if glue:
             print(f"{build}: {glue} cells of the top level are in no unit and are not laid out")
         for unit in units:
-            if args.only is None or unit in args.only:
+            if args.only is None or unit in args.only or f"{build}:{unit}" in args.only:
                 jobs.append((build, netlist, unit, args.out / build / unit, sizes[unit]))
+
+    # A part synthesized alone: every output goes to other logic of the
+    # build, so every output is held to the boundary rule
+    part_outputs = []
+    for build, folder in args.parts:
+        for part in sorted(pathlib.Path(folder).iterdir()):
+            netlist = part / f"{part.name}.v"
+            if not netlist.is_file() or (args.only is not None and part.name not in args.only):
+                continue
+            cells = re.search(r"^cells (\d+)", (part / "results.txt").read_text(), re.M)
+            jobs.append((build, netlist, part.name, args.out / build / part.name, int(cells.group(1))))
+            part_outputs.append(args.out / build / part.name)
 
     failed = []
     if not args.summary_only:
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            # Largest first, so the longest layout does not start last
-            order = sorted(jobs, key=lambda job: job[4] if args.smallest_first else -job[4])
-            futures = [pool.submit(layout, args.pnr, netlist, unit, work)
-                       for _, netlist, unit, work, _ in order]
-            for future in concurrent.futures.as_completed(futures):
-                module, code = future.result()
-                print(f"{module}: flow exit {code}", flush=True)
+        for work in part_outputs:
+            work.mkdir(parents=True, exist_ok=True)
+            ports.write_ports(work / "unit_ports.tcl", [], [])
+        # Sort every unit's outputs for the boundary rule of the SDC
+        for build, top in args.build:
+            netlist = args.synth / build / f"{top}.v"
+            subprocess.run([sys.executable, str(pathlib.Path(__file__).with_name("ports.py")),
+                            str(netlist), top, str(args.out / build)], check=True,
+                           stdout=subprocess.DEVNULL)
+        # Largest first, so the longest layout does not start last. A job
+        # starts only while the machine keeps --spare-gb free after the
+        # memory that it and the running jobs are expected to take.
+        order = sorted(jobs, key=lambda job: job[4] if args.smallest_first else -job[4])
+        running = {}
+        lock = threading.Lock()
+
+        def expected_gb(cells):
+            return 0.25 + cells * args.gb_per_kcell / 1000
+
+        def layouts_running():
+            # Layouts under this output folder, of this run or another
+            count = 0
+            folder = str(args.out.resolve())
+            for proc in pathlib.Path("/proc").iterdir():
+                try:
+                    words = (proc / "cmdline").read_bytes().split(b"\0")
+                except OSError:
+                    continue
+                if words and words[0].endswith(b"make") and any(folder.encode() in w for w in words):
+                    count += 1
+            return count
+
+        def run_one(build, netlist, unit, work):
+            module, code = layout(args.pnr, netlist, unit, work)
+            with lock:
+                running.pop((build, unit), None)
+                print(f"{build} {module}: flow exit {code}", flush=True)
                 if code != 0:
                     failed.append(module)
+
+        threads = []
+        while order:
+            with lock:
+                busy = len(running)
+                held = sum(running.values())
+            # The largest that fits now; a smaller one fills a gap that the
+            # next in line does not fit
+            free = available_gb()
+            pick = None
+            for index, job in enumerate(order):
+                if free - expected_gb(job[4]) - held / 2 >= args.spare_gb or (
+                        busy == 0 and layouts_running() == 0):
+                    pick = index
+                    break
+            if busy < args.jobs and pick is not None:
+                build, netlist, unit, work, cells = order.pop(pick)
+                need = expected_gb(cells)
+                with lock:
+                    running[(build, unit)] = need
+                print(f"{build} {unit}: started ({cells} cells, {available_gb():.1f} GB free)", flush=True)
+                thread = threading.Thread(target=run_one, args=(build, netlist, unit, work))
+                thread.start()
+                threads.append(thread)
+                time.sleep(5)
+            else:
+                time.sleep(30)
+        for thread in threads:
+            thread.join()
 
     reports = []
     for build, _, unit, work, _ in jobs:
