@@ -9,7 +9,7 @@ TOP_device := hu_device_router
 OUT := build/flow
 JOBS ?= $(shell nproc)
 
-.PHONY: ci lint test elab mutants model synth synth-unit timing pnr eqcheck gate tool-versions format clean
+.PHONY: ci lint test elab mutants model synth synth-unit timing pnr equiv gate tool-versions format clean
 
 ci: lint test elab mutants formal
 
@@ -68,8 +68,8 @@ pnr: $(NETLIST_host) $(NETLIST_device)
 	python3 pnr/run.py --pnr $(PNR_RUN) --synth $(OUT)/synth --out $(OUT)/pnr --jobs $(PNR_JOBS) --spare-gb $(PNR_SPARE_GB) \
 	  --build host $(TOP_host) --build device $(TOP_device)
 
-eqcheck:
-	python3 pnr/equiv.py --run $(EQUIV_RUN) --unit-stages "$(UNIT_STAGES)" --synth $(OUT)/synth --pnr $(OUT)/pnr --out $(OUT)/eqcheck \
+equiv:
+	python3 pnr/equiv.py --run $(EQUIV_RUN) --unit-stages "$(UNIT_STAGES)" --synth $(OUT)/synth --pnr $(OUT)/pnr --out $(OUT)/equiv \
 	  --build host $(TOP_host) --build device $(TOP_device)
 
 # The host netlist runs enumeration, and leaves reset from unknown state

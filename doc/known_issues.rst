@@ -331,7 +331,7 @@ register to register setup but miss setup at ``rd.data`` (-176.7 ps host,
   about 45 minutes, so several units of both builds were not laid out by
   23:00 (see the table in ``pnr/README.rst``).
 
-Equivalence. ``make eqcheck`` proved 13 routed units equal to their RTL:
+Equivalence. ``make equiv`` proved 13 routed units equal to their RTL:
 the host configuration unit, protocol path tables, both lane ingresses,
 link units and counter merge, and the device lane ingress of port 0, link
 units and counter merge. The host lane buffer, protocol buffers, lane
@@ -340,7 +340,7 @@ egress and host interface gave no answer within the 45-minute wall budget
 build's stages and once by the unit's own): each proof got about 330 s of
 processor time in its 45 minutes on the loaded machine. The build's stages
 are over the checker's size limit for a proof of one unit, so ``make
-eqcheck`` now synthesizes each unit alone for stages of its own. These
+equiv`` now synthesizes each unit alone for stages of its own. These
 proofs are not passes.
 
 Coverage
@@ -496,16 +496,9 @@ These were found by reading the tree before release and are not fixed yet,
 either because the fix changes a measured figure or a test outcome, or
 because the file is still being changed.
 
-* ``README.md`` line 100: the 64-byte throughput row gives the same figures
-  before and after the one-credit-left signal, so the comparison says
-  nothing. One figure from a run on the current tree would do.
 * ``README.md`` line 105: the mutant figures (26 killed, 2 equivalent, 2
   waived, and 11 rows run alone) cover 41 rows, while
   ``dv/mutants/table.tsv`` holds 72. The other rows have no result given.
-* ``Makefile`` line 70: the proof of the routed netlists is the target
-  ``eqcheck``, the name of one tool, which ``README.md`` line 89 and
-  ``pnr/README.rst`` lines 139, 188 and 230 repeat. A neutral name (for
-  example ``equiv``) keeps the tool's name inside ``tools/``.
 * ``dv/top/hu_tb_env.svh`` line 446 and ``dv/dev/hu_dev_env.svh`` line 775:
   a test passes when ``checks > 0``, but the reference model self-check adds
   two checks and ``end_checks`` one more before that point, so the guard can

@@ -114,7 +114,7 @@ where it took over 45 minutes before. No full run has finished on the
 shared machine since, so coverage is not in `make ci` yet (see
 `doc/known_issues.rst`). Outside CI, `make synth` synthesizes both builds,
 `make timing` writes the host build's timing reports, `make pnr` lays out
-each unit of both builds, `make eqcheck` proves each routed unit equal to
+each unit of both builds, `make equiv` proves each routed unit equal to
 its RTL and `make gate` runs the synthesized host netlist in the simulator.
 The layout flow is described in `pnr/README.rst`, and the tools behind each
 target in `tools/README.rst`.
@@ -134,7 +134,7 @@ target in `tools/README.rst`.
 | Clock, slow corner | 2222 ps | not met: static timing of the unplaced netlist -169.6 ps (host), -218.5 ps (device), both at the lane egress credit deltas, at the final RTL `798da71` (start of round `30e8b1d`: -173.6 ps, -767.4 ps) | `make synth` |
 | Area and cells before placement | none given | host 999,563 cells (187,782 registers), 178,334 square micrometres; device 896,775 cells (170,534 registers), 166,760 square micrometres; with the macros, at RTL `798da71` | `make synth` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, outputs within the boundary rule between units | not met. At the start-of-round RTL `30e8b1d`, 14 of the host build's 18 unit layouts and 13 of the device build's 17 signed off: all routed, DRC-clean, hold met and register-to-register setup met at both corners; 8 pass (host interface, two path tables, five link units) and the rest miss setup only at outputs that miss the boundary rule by their RTL. The crossbar of neither build was laid out, and the USB3 adapters and two path tables left router violations at their register file macros. At the final RTL `798da71` only the smallest changed units were laid out again by 23:00 (all five lane ingresses and the host port path table pass; the control buffers miss only at `rd.data`; four path tables left router violations); link units and counter merges are unchanged (see `pnr/README.rst`) | `make pnr` |
-| Equivalence of each routed unit to its RTL | every routed unit proved | not met: 13 routed units proved equal (host configuration unit, protocol path tables, both lane ingresses, link units and counter merge; device lane ingress of port 0, link units and counter merge); the host lane egress, lane and protocol buffers and host interface gave no answer in 45 minutes on the loaded machine; the rest were still running or not run at 23:00 (see `pnr/README.rst`) | `make eqcheck` |
+| Equivalence of each routed unit to its RTL | every routed unit proved | not met: 13 routed units proved equal (host configuration unit, protocol path tables, both lane ingresses, link units and counter merge; device lane ingress of port 0, link units and counter merge); the host lane egress, lane and protocol buffers and host interface gave no answer in 45 minutes on the loaded machine; the rest were still running or not run at 23:00 (see `pnr/README.rst`) | `make equiv` |
 | Gate-level netlist | enumeration passes, every control output known after reset | host: enumeration through the host interface passes, and every control output is known after reset from an unknown start; device: enumeration passes; at RTL `30e8b1d` | `make gate` |
 
 Missed targets, failing tests and open weaknesses are listed in
