@@ -129,13 +129,13 @@ target in `tools/README.rst`.
 | Header faults over all 32 bits, one- and two-bit | every one-bit fault delivered, every other dropped and counted | 100,000 injected, all as required | `make test` (`dev.hec_s1` to `dev.hec_s4`, `top.hec_100k`) |
 | Upstream disconnect, paths gone and buffers free | 300 cycles | every path invalid, every store empty and every credit counter reset 5 cycles after the loss, loaded on every adapter | `make test` (`dev.loss_target`) |
 | Weight 4 against Weight 1 | 4:1 | 4.00 | `make test` (`xbar.weights`) |
-| Line and branch coverage of the RTL | 90% in every unit | 98.4% of lines and 97.5% of branches, every unit above 90%, in the last full run, on an earlier tree; no full run yet on the current tree, so not in `make ci` (see `doc/known_issues.rst`) | `make coverage` |
+| Line and branch coverage of the RTL | 90% in every unit | not measured on this tree: no full run finished on the shared machine, so coverage is not in `make ci` (see `doc/known_issues.rst`) | `make coverage` |
 | Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | 26 killed, 2 proved equivalent, 2 waived as equivalent; the 11 rows added for the lane egress credit pipeline, the one-credit-left signal and the scheduler's select slice were run alone and all killed | `make mutants` |
 | Clock, slow corner | 2222 ps | not met: static timing of the unplaced netlist -169.6 ps (host), -218.5 ps (device), both at the lane egress credit deltas, at the final RTL `798da71` (start of round `30e8b1d`: -173.6 ps, -767.4 ps) | `make synth` |
 | Area and cells before placement | none given | host 999,563 cells (187,782 registers), 178,334 square micrometres; device 896,775 cells (170,534 registers), 166,760 square micrometres; with the macros, at RTL `798da71` | `make synth` |
-| Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, outputs within the boundary rule between units | not met. At the start-of-round RTL `30e8b1d`, 14 of the host build's 18 unit layouts and 13 of the device build's 17 signed off: all routed, DRC-clean, hold met and register-to-register setup met at both corners; 8 pass (host interface, two path tables, five link units) and the rest miss setup only at outputs that miss the boundary rule by their RTL. The crossbar of neither build was laid out, and the USB3 adapters and two path tables left router violations at their register file macros. At the final RTL `798da71` only the smallest changed units were laid out again by 23:00 (all five lane ingresses and the host port path table pass; the control buffers miss only at `rd.data`; four path tables left router violations); link units and counter merges are unchanged (see `pnr/README.rst`) | `make pnr` |
-| Equivalence of each routed unit to its RTL | every routed unit proved | not met: 13 routed units proved equal (host configuration unit, protocol path tables, both lane ingresses, link units and counter merge; device lane ingress of port 0, link units and counter merge); the host lane egress, lane and protocol buffers and host interface gave no answer in 45 minutes on the loaded machine; the rest were still running or not run at 23:00 (see `pnr/README.rst`) | `make equiv` |
-| Gate-level netlist | enumeration passes, every control output known after reset | host: enumeration through the host interface passes, and every control output is known after reset from an unknown start; device: enumeration passes; at RTL `30e8b1d` | `make gate` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, outputs within the boundary rule between units | not met, and not run on this tree as a whole. At earlier RTL (`30e8b1d`, and `798da71` for the lane ingresses, control buffers and path tables) every finished layout routed and met hold and register-to-register setup, but most units miss setup at outputs outside the boundary rule, the crossbar was not laid out, and the USB3 adapters and some path tables left router violations at their register file macros (see `pnr/README.rst`) | `make pnr` |
+| Equivalence of each routed unit to its RTL | every routed unit proved | not met, and not run on this tree: of the layouts of earlier RTL, 13 routed units were proved equal and the lane egress, buffers and host interface gave no answer (see `pnr/README.rst`) | `make equiv` |
+| Gate-level netlist | enumeration passes, every control output known after reset | not run on this tree; on the netlists of the start-of-round RTL `30e8b1d` host enumeration, the host reset check and device enumeration passed (see `pnr/README.rst`) | `make gate` |
 
 Missed targets, failing tests and open weaknesses are listed in
 `doc/known_issues.rst`.
