@@ -383,12 +383,9 @@ names the cases that were worked and those that were not reached.
        test the stray of queue 15 waited 7 drains and 199 open cycles.
        With Q = 3 and k = 1 the stated bound allows 2 drains and 99 cycles.
      - Spec mismatch (stray drain bound), cells held longer
-     - Open. Moving the rotation only on drain takes (not on takeover
-       asks) would restore the bound, and the round robin rule would say
-       so. With that one-line change the test passed (1 drain, 43 open
-       cycles). The change was tried and taken out again, not committed.
-     - ``xbar.stray_turns`` (fails in the simulator and under Verilator,
-       known)
+     - The rotation moves only on drain takes, and the round robin rule
+       of the specification says so.
+     - ``xbar.stray_turns`` (passes in the simulator and under Verilator)
    * - 32
      - Lane egress credit pipeline. Cases worked: the example with
        c(h) = 2 and decisions in s and s + 2; a debit and a refund of one

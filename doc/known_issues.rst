@@ -30,9 +30,6 @@ Missed targets
   the boundary rule. Most are of the start-of-round RTL. See "Layout".
 * Equivalence. Not every routed unit is proved equal to its RTL; five
   proofs gave no answer. See "Layout" below.
-* Formal in CI. The bounded ``shared`` and ``balance`` jobs of the lane
-  egress credit proof exceed their 600 s limit since the credit pipeline
-  was added, so ``make formal`` fails. See "Failing tests" below.
 * Coverage in CI. ``make coverage`` exists and checks lines, branches and
   the test plan's cover points, but it is not part of ``make ci``, because
   no full run has yet been timed on a machine that CI could rely on. See
@@ -414,20 +411,12 @@ functions.
 Failing tests
 =============
 
-Apart from ``xbar.stray_turns`` below, no listed test is known to fail in
-the simulator (``make test``). Under Verilator ``xbar.stray`` fails, as
-described below. The last full coverage run on the current tree did not
-finish (see "Coverage" above).
-
-``xbar.stray_turns`` fails in the simulator. An ask of an egress that is
-turned into the discard of a taken-over queue's stray also moves the
-ingress stray rotation, to the queue after it. When such asks fall between
-drains, the drains wrap round to the lowest queue with strays and skip the
-queues between it and the taken-over one. In the test a stray waited 7
-drains and 199 open cycles in the simulator, and 3 drains and 100 open
-cycles under Verilator, where the stated bound ("Stray drain" in the
-interface specification) allows 2 drains and 99 cycles. It is a bound
-mismatch only, as the stray is still taken and counted later.
+No listed test is known to fail in the simulator (``make test``). Every
+crossbar unit test, ``xbar.stray`` and ``xbar.stray_turns`` included,
+passes under Verilator since the stray drain rotation moves on drain takes
+only. The last full coverage run on the current tree did not finish (see
+"Coverage" above), so the top-level tests under Verilator were run only
+test by test, by the engineers who changed them.
 
 The lane egress credit pipeline, ``ded_last`` and the scheduler's select
 slice were checked only in part, for lack of machine time:
@@ -435,19 +424,21 @@ slice were checked only in part, for lack of machine time:
 * In the simulator, every lane egress and crossbar unit test and every test
   of both builds (35 host, 59 device) passed.
 * Under Verilator the 19 lane egress unit tests passed and 27 of the 28
-  crossbar unit tests passed. ``xbar.stray`` fails under Verilator after
+  crossbar unit tests passed. ``xbar.stray`` failed under Verilator after
   these changes (131 of 132 streamed strays counted as discarded when it
-  checks) and passes in the simulator. It is listed as known in its
-  ``tests.txt`` and was not looked into yet. The host and device testbenches
+  checks), and passes under both since the stray drain rotation was
+  mended. The host and device testbenches
   were not built under Verilator for this change. Both builds had compiled
   fewer than a tenth of their files after 25 minutes on the loaded machine
   and were stopped, so no top-level test has run under Verilator since.
-* In ``make formal`` the lane egress ``lemmas`` job passes. The bounded
-  ``shared`` and ``balance`` jobs now run past their 600 s limit and fail as
-  time-outs. With a longer limit ``balance`` passed all 20 cycles in 32
-  minutes, and ``shared`` had reached 13 of its 14 cycles with no failure
-  after 40 minutes. The SVA form of the credit checker passed in
-  ``lane_tx_all``, ``lane_tx_sync_order`` and ``lane_tx_stale_refund``.
+* The bounded ``shared`` and ``balance`` jobs of the lane egress credit
+  proof ran past their 600 s limit with the ``abc bmc3`` engine after the
+  credit pipeline was added. With ``smtbmc bitwuzla`` a first run of
+  ``shared`` failed at step 13 on an input pair the router cannot produce
+  (see the SYNC and handover entry below), and with that pair assumed away
+  both pass at their full depths in about 4.5 and 3 minutes. The SVA form
+  of the credit checker passed in ``lane_tx_all``, ``lane_tx_sync_order``
+  and ``lane_tx_stale_refund``.
 
 Weaknesses found by review and probes
 =====================================
