@@ -487,9 +487,6 @@ These were found by reading the tree before release and are not fixed yet,
 either because the fix changes a measured figure or a test outcome, or
 because the file is still being changed.
 
-* ``README.md`` line 105: the mutant figures (26 killed, 2 equivalent, 2
-  waived, and 11 rows run alone) cover 41 rows, while
-  ``dv/mutants/table.tsv`` holds 72. The other rows have no result given.
 * ``dv/top/hu_tb_env.svh`` line 446 and ``dv/dev/hu_dev_env.svh`` line 775:
   a test passes when ``checks > 0``, but the reference model self-check adds
   two checks and ``end_checks`` one more before that point, so the guard can

@@ -130,7 +130,7 @@ target in `tools/README.rst`.
 | Upstream disconnect, paths gone and buffers free | 300 cycles | every path invalid, every store empty and every credit counter reset 5 cycles after the loss, loaded on every adapter | `make test` (`dev.loss_target`) |
 | Weight 4 against Weight 1 | 4:1 | 4.00 | `make test` (`xbar.weights`) |
 | Line and branch coverage of the RTL | 90% in every unit | not measured on this tree: no full run finished on the shared machine, so coverage is not in `make ci` (see `doc/known_issues.rst`) | `make coverage` |
-| Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | 26 killed, 2 proved equivalent, 2 waived as equivalent; the 11 rows added for the lane egress credit pipeline, the one-credit-left signal and the scheduler's select slice were run alone and all killed | `make mutants` |
+| Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | 80 rows: 76 killed, 2 proved equivalent (M06, M29), 2 waived as equivalent (M21, M28) | `make mutants` |
 | Clock, slow corner | 2222 ps | not met: static timing of the unplaced netlist -169.6 ps (host), -218.5 ps (device), both at the lane egress credit deltas, at the final RTL `798da71` (start of round `30e8b1d`: -173.6 ps, -767.4 ps) | `make synth` |
 | Area and cells before placement | none given | host 999,563 cells (187,782 registers), 178,334 square micrometres; device 896,775 cells (170,534 registers), 166,760 square micrometres; with the macros, at RTL `798da71` | `make synth` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, outputs within the boundary rule between units | not met, and not run on this tree as a whole. At earlier RTL (`30e8b1d`, and `798da71` for the lane ingresses, control buffers and path tables) every finished layout routed and met hold and register-to-register setup, but most units miss setup at outputs outside the boundary rule, the crossbar was not laid out, and the USB3 adapters and some path tables left router violations at their register file macros (see `pnr/README.rst`) | `make pnr` |
