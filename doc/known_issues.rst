@@ -19,10 +19,11 @@ Missed targets
   Throughput section does, and pass on that count. Meeting the target on
   payload needs the lane stream to start a packet inside a beat, a change
   of the logical layer interface that this release does not make.
-* Clock. The clock of 2222 ps at the slow corner is not met: at the final
-  RTL of this round ``make synth`` gives -169.6 ps (host) and -218.5 ps
-  (device) before placement, at the lane egress credit deltas, and unit
-  outputs still miss the boundary rule between units. See "Timing" below.
+* Clock. The clock of 2222 ps at the slow corner is not met: on this tree
+  ``make synth`` gives -123.7 ps (host, lane egress credit deltas from
+  ``picked_q``) and -109.5 ps (device, control buffer grant queue from
+  ``dq_cell``) before placement, and unit outputs still miss the boundary
+  rule between units. See "Timing" below.
 * Layout. Not every unit of both builds is laid out: the crossbar of
   neither build, and the units with register file macros leave router
   violations. The layouts that finished route all nets, meet hold and meet
@@ -45,8 +46,21 @@ ready at the lane egress, AXI read address ready at the host interface,
 counter events at the counters space), and long selects split so that a
 late one-hot only picks among precomputed results.
 
-At the final RTL of this round (``798da71``, after the designers' merges
-of 22:20), one run of ``make synth`` gives:
+On this tree one run of ``make synth`` gives the figures below. Its worst
+paths are the lane egress credit deltas (host -123.7 ps, device -86.7 ps,
+from ``picked_q``), the host interface fetch queue (host -95.9 ps) and the
+control buffer's grant queue (device -109.5 ps).
+
+======  =======  =========  ===========  ================================
+Build   Cells    Registers  Area (um2)   Worst slack, unplaced netlist
+======  =======  =========  ===========  ================================
+host    999,471  188,051    178,378      -123.7 ps (total -31.5 ns)
+device  899,971  170,825    167,004      -109.5 ps (total -19.1 ns)
+======  =======  =========  ===========  ================================
+
+An earlier run, at RTL ``798da71`` (before the registered outputs of the
+configuration unit, control unit and counter merge and the crossbar stray
+rotation fix), gave:
 
 ======  =======  =========  ===========  ================================
 Build   Cells    Registers  Area (um2)   Worst slack, unplaced netlist

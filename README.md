@@ -131,8 +131,8 @@ target in `tools/README.rst`.
 | Weight 4 against Weight 1 | 4:1 | 4.00 | `make test` (`xbar.weights`) |
 | Line and branch coverage of the RTL | 90% in every unit | not measured on this tree: no full run finished on the shared machine, so coverage is not in `make ci` (see `doc/known_issues.rst`) | `make coverage` |
 | Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | 80 rows: 76 killed, 2 proved equivalent (M06, M29), 2 waived as equivalent (M21, M28) | `make mutants` |
-| Clock, slow corner | 2222 ps | not met: static timing of the unplaced netlist -169.6 ps (host), -218.5 ps (device), both at the lane egress credit deltas, at the final RTL `798da71` (start of round `30e8b1d`: -173.6 ps, -767.4 ps) | `make synth` |
-| Area and cells before placement | none given | host 999,563 cells (187,782 registers), 178,334 square micrometres; device 896,775 cells (170,534 registers), 166,760 square micrometres; with the macros, at RTL `798da71` | `make synth` |
+| Clock, slow corner | 2222 ps | not met: static timing of the unplaced netlist -123.7 ps (host, at the lane egress credit deltas, then -95.9 ps at the host interface fetch queue), -109.5 ps (device, at the control buffer's grant queue, then -86.7 ps at the lane egress credit deltas) | `make synth` |
+| Area and cells before placement | none given | host 999,471 cells (188,051 registers), 178,378 square micrometres; device 899,971 cells (170,825 registers), 167,004 square micrometres; with the macros | `make synth` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, outputs within the boundary rule between units | not met, and not run on this tree as a whole. At earlier RTL (`30e8b1d`, and `798da71` for the lane ingresses, control buffers and path tables) every finished layout routed and met hold and register-to-register setup, but most units miss setup at outputs outside the boundary rule, the crossbar was not laid out, and the USB3 adapters and some path tables left router violations at their register file macros (see `pnr/README.rst`) | `make pnr` |
 | Equivalence of each routed unit to its RTL | every routed unit proved | not met, and not run on this tree: of the layouts of earlier RTL, 13 routed units were proved equal and the lane egress, buffers and host interface gave no answer (see `pnr/README.rst`) | `make equiv` |
 | Gate-level netlist | enumeration passes, every control output known after reset | not run on this tree; on the netlists of the start-of-round RTL `30e8b1d` host enumeration, the host reset check and device enumeration passed (see `pnr/README.rst`) | `make gate` |
