@@ -28,7 +28,7 @@ Missed targets
   neither build, and the units with register file macros leave router
   violations. The layouts that finished route all nets, meet hold and meet
   setup from register to register, and miss setup only at outputs that miss
-  the boundary rule. Most are of the start-of-round RTL. See "Layout".
+  the boundary rule. Most are of the earlier RTL ``30e8b1d``. See "Layout".
 * Equivalence. Not every routed unit is proved equal to its RTL; five
   proofs gave no answer. See "Layout" below.
 * Coverage in CI. ``make coverage`` exists and checks lines, branches and
@@ -40,7 +40,7 @@ Timing
 ======
 
 Four attempts were made at the 2222 ps clock (450 MHz) at the slow corner
-before this round: the control unit's CRC-32C as parallel XOR, pipelined
+before the boundary rule was set: the control unit's CRC-32C as parallel XOR, pipelined
 selects and counters, registered inputs that fed deep logic (transmit
 ready at the lane egress, AXI read address ready at the host interface,
 counter events at the counters space), and long selects split so that a
@@ -104,7 +104,7 @@ uncertainty taken off again asked for outputs by 583 ps, 50 ps earlier than
 the boundary rule; ``syn/unit.sdc`` now gives 1539 ps, so their output
 slacks are 50 ps pessimistic.
 
-At the RTL of the start of this round (``30e8b1d``), ``make synth`` gives:
+At the earlier RTL ``30e8b1d``, ``make synth`` gives:
 
 ======  =======  =========  ===========  ================================
 Build   Cells    Registers  Area (um2)   Worst slack, unplaced netlist
@@ -285,11 +285,11 @@ Layout
 
 ``make pnr`` lays out each unit of a build at full size under the boundary
 rule; ``pnr/README.rst`` has every unit's figures and the RTL they are
-from. This round's layouts are of the netlists of ``30e8b1d``, the RTL at
-the start of the round; the designers' changes merged at 22:20 reach every
+from. Most layouts are of the netlists of ``30e8b1d``, an earlier RTL;
+the later changes reach every
 unit but the link units and the counter merges, so the other layouts stand
 for ``30e8b1d`` only. At the final RTL (``798da71``) only the smallest
-changed units were laid out again by 23:00: all five lane ingress layouts
+changed units were laid out again: all five lane ingress layouts
 and the host port path table pass (the lane ingress at +13.3 to +28.0 ps
 WC, its ``enq.*`` outputs, which miss the rule in the unplaced netlist,
 repaired in layout); both control buffers route clean and meet hold and
@@ -324,10 +324,10 @@ register to register setup but miss setup at ``rd.data`` (-176.7 ps host,
   (only the host port path table routed clean), so this is the first
   layout problem to solve.
 * Crossbar. The crossbar is 315,886 cells in the host build and 229,498
-  in the device build. The host layout was stopped at 20:33 after 36
-  minutes of global placement (overflow still 0.25), since it could not
-  finish by 23:00, and the device layout was stopped at 20:25 to keep
-  memory free. Its schedulers were synthesized alone as the fallback
+  in the device build. The host layout was stopped after 36 minutes
+  of global placement (overflow still 0.25), since it could not finish in
+  the time at hand, and the device layout was stopped to keep memory
+  free. Its schedulers were synthesized alone as the fallback
   (``hu_xbar_sched`` for egress 1 of the host build: 51,839 cells; for
   egress 0: 966; each ingress about 510), but none was laid out in time,
   and the crossbar's own logic between them would stay unlaid. The
@@ -336,11 +336,11 @@ register to register setup but miss setup at ``rd.data`` (-176.7 ps host,
   cleared every hold miss of the last round; the worst hold at the fast
   corner of any finished layout is +9.4 ps (the counter merges), and no
   layout needed more than the flow's hold buffer limit.
-* Machine. The machine was shared with seven engineers' simulations and
+* Machine. The machine was shared with many simulations and
   compiles (load 70 to 130 on 8 cores, under 3 GB free at times), and
   layouts started only while 6 GB stayed free. A 40,000-cell unit took
-  about 45 minutes, so several units of both builds were not laid out by
-  23:00 (see the table in ``pnr/README.rst``).
+  about 45 minutes, so several units of both builds were not laid out in
+  the time at hand (see the table in ``pnr/README.rst``).
 
 Equivalence. ``make equiv`` proved 13 routed units equal to their RTL:
 the host configuration unit, protocol path tables, both lane ingresses,
@@ -430,7 +430,7 @@ crossbar unit test, ``xbar.stray`` and ``xbar.stray_turns`` included,
 passes under Verilator since the stray drain rotation moves on drain takes
 only. The last full coverage run on the current tree did not finish (see
 "Coverage" above), so the top-level tests under Verilator were run only
-test by test, by the engineers who changed them.
+test by test, on the changes that touched them.
 
 The lane egress credit pipeline, ``ded_last`` and the scheduler's select
 slice were checked only in part, for lack of machine time:

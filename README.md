@@ -135,7 +135,7 @@ target in `tools/README.rst`.
 | Area and cells before placement | none given | host 999,471 cells (188,051 registers), 178,378 square micrometres; device 899,971 cells (170,825 registers), 167,004 square micrometres; with the macros | `make synth` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, outputs within the boundary rule between units | not met, and not run on this tree as a whole. At earlier RTL (`30e8b1d`, and `798da71` for the lane ingresses, control buffers and path tables) every finished layout routed and met hold and register-to-register setup, but most units miss setup at outputs outside the boundary rule, the crossbar was not laid out, and the USB3 adapters and some path tables left router violations at their register file macros (see `pnr/README.rst`) | `make pnr` |
 | Equivalence of each routed unit to its RTL | every routed unit proved | not met, and not run on this tree: of the layouts of earlier RTL, 13 routed units were proved equal and the lane egress, buffers and host interface gave no answer (see `pnr/README.rst`) | `make equiv` |
-| Gate-level netlist | enumeration passes, every control output known after reset | not run on this tree; on the netlists of the start-of-round RTL `30e8b1d` host enumeration, the host reset check and device enumeration passed (see `pnr/README.rst`) | `make gate` |
+| Gate-level netlist | enumeration passes, every control output known after reset | not run on this tree; on the netlists of the earlier RTL `30e8b1d` host enumeration, the host reset check and device enumeration passed (see `pnr/README.rst`) | `make gate` |
 
 Missed targets, failing tests and open weaknesses are listed in
 `doc/known_issues.rst`.
