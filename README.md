@@ -103,6 +103,8 @@ slang on both builds), `make test` (every unit and top-level test on fixed
 seeds with assertions on, some from a random start state), `make elab`
 (each build read as synthesis reads it, refusing latches, combinational
 loops, undriven and multiply driven nets), `make mutants` and `make formal`.
+On the development machine (8 cores, shared with a synthesis run at the
+time) `.ci/run` took 33 minutes from a clean clone with an empty HOME.
 `make model` runs the protocol models, with deadlock detection, outside
 CI. The models take 4.4 minutes of processor time.
 
