@@ -12,4 +12,5 @@ SYNTH_TOOL := gatesyn
 PNR_RUN := tools/pnr.sh
 EQUIV_RUN := tools/eqcheck.sh
 UNIT_STAGES := gatesyn tools/synth_part.tcl
+SYNTH_UNIT := gatesyn tools/synth_unit.tcl
 GATE_SIM_RUN := tools/gate_sim.sh

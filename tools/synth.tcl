@@ -4,36 +4,9 @@ lassign $argv filelist top sdc out
 set units [lrange $argv 4 end]
 file mkdir $out
 
-# Libraries
-set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
-set libs [concat \
-  [glob $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_2*.lib*] \
-  [glob $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_2*.lib*] \
-  [glob $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_2*.lib*] \
-  [glob $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_2*.lib*] \
-  [list $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib]]
-foreach macro {fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64} {
-  lappend libs $lib_dir/$macro.lib
-}
-foreach lib $libs { read_liberty $lib }
-
-# The layout's platform bars these cells, so synthesis must not use them
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-
-# Sources
-set files {}
-set handle [open $filelist]
-foreach line [split [read $handle] "\n"] {
-  set line [string trim $line]
-  if {$line ne "" && ![string match "#*" $line]} { lappend files $line }
-}
-close $handle
-# SYNTH_PARAMETERS="NAME=VALUE ..." sets top parameters, for a unit taken alone
-set params {}
-if {[info exists ::env(SYNTH_PARAMETERS)]} {
-  foreach param $::env(SYNTH_PARAMETERS) { lappend params -parameter $param }
-}
-read_rtl -top $top {*}$params {*}$files
+source [file join [file dirname [info script]] synth_common.tcl]
+synth_libraries
+synth_read $filelist $top {}
 if {[llength $units] > 0} {
   set_keep_hierarchy -ports {*}$units
 }
