@@ -61,7 +61,7 @@ $(OUT)/synth/device/$(TOP_device).v: $(RTL_SOURCES)
 # make synth-unit UNIT=hu_xbar_sched PARAMS="Xp=1"
 BUILD ?= host
 synth-unit:
-	SYNTH_PARAMETERS="$(PARAMS)" $(SYNTH_RUN) rtl/$(BUILD).f $(UNIT) syn/unit.sdc $(OUT)/unit/$(BUILD)/$(UNIT)
+	$(SYNTH_UNIT) rtl/$(BUILD).f $(UNIT) syn/unit.sdc $(OUT)/unit/$(BUILD)/$(UNIT) $(PARAMS)
 
 # Layout of both builds, then the proof of each routed netlist
 pnr: $(NETLIST_host) $(NETLIST_device)
