@@ -91,17 +91,19 @@ Port ``p<n>`` is USB4 port n: ``p0`` and ``p1`` in the host build, ``p0``
 Port                       Dir    Bits   Meaning
 =========================  =====  =====  ==============================================
 ``p<n>_rx_valid``          in     1      Receive beat present (no ready)
-``p<n>_rx_sop``            in     1      First beat of a packet
-``p<n>_rx_eop``            in     1      Last beat of a packet
+``p<n>_rx_sop``            in     1      A packet starts in this beat
+``p<n>_rx_sop_dw``         in     3      DW of the start (the header), read with ``sop``
+``p<n>_rx_eop``            in     1      A packet ends in this beat
+``p<n>_rx_eop_dw``         in     3      Last DW of the packet that ends, read with ``eop``
 ``p<n>_rx_data``           in     256    Beat, DW k in bits 32k+31:32k
-``p<n>_rx_dws``            in     4      Valid DWs on the eop beat, 1 to 8
 ``p<n>_tx_valid``          out    1      Transmit beat present
 ``p<n>_tx_ready``          in     1      Logical layer takes the beat
-``p<n>_tx_sop``            out    1      First beat of a packet
-``p<n>_tx_eop``            out    1      Last beat of a packet
+``p<n>_tx_sop``            out    1      A packet starts in this beat
+``p<n>_tx_sop_dw``         out    3      DW of the start, read with ``sop``
+``p<n>_tx_eop``            out    1      A packet ends in this beat
+``p<n>_tx_eop_dw``         out    3      Last DW of the packet that ends, read with ``eop``
 ``p<n>_tx_data``           out    256    Beat, same layout as receive
-``p<n>_tx_dws``            out    4      Valid DWs on the eop beat, 1 to 8
-``p<n>_tx_poison``         out    1      On the eop beat: the logical layer must drop this packet on the link
+``p<n>_tx_poison``         out    1      With ``eop``: the logical layer must drop the packet that ends on the link
 ``p<n>_crec_in_valid``     in     1      Credit record from the partner's receiver
 ``p<n>_crec_in``           in     26     The record (``crec_t``)
 ``p<n>_crec_out_valid``    out    1      Credit record for the partner's sender
@@ -252,42 +254,127 @@ Streams
 Lane stream
 -----------
 
-On the lane stream a packet starts on a beat boundary with its transport
-header in DW0 of the first beat. The payload follows from DW1 and is padded
-with zero bytes to a whole DW. DW k of a beat occupies bits 32k+31:32k, and
-byte 0 of a DW is its bits 31:24, so payload byte 4k+j of a beat sits at
-bits 32k+31-8j : 32k+24-8j. Every beat but the eop beat is full, and
-``dws`` on the eop beat gives the valid DWs (1 to 8). A packet of L payload
-bytes has 1 + ceil(L/4) DWs, so a 4-byte packet is one beat with ``dws`` 2
-and a 256-byte packet is nine beats, the last with ``dws`` 1.
+On the lane stream packets are packed at DW granularity. A packet is its
+transport header followed by its payload, padded with zero bytes to a whole
+DW, so a packet of L payload bytes has 1 + ceil(L/4) DWs, and it occupies
+consecutive DWs of consecutive beats. DW k of a beat occupies bits
+32k+31:32k, and byte 0 of a DW is its bits 31:24, so payload byte 4m+j
+(payload DW m) sits at bits 31-8j:24-8j of the DW that holds payload DW m.
+For example, a packet that starts in DW 6 has its header in DW 6, payload
+bytes 0 to 3 in DW 7 (byte 0 in bits 255:248 of the beat), and payload
+bytes 4 to 7 in DW 0 of the next beat.
+
+Each beat with ``valid`` high carries at most one start and at most one
+end:
+
+=========  ==========================================================
+Signal     Meaning
+=========  ==========================================================
+``sop``    a packet starts in this beat, its header in DW ``sop_dw``
+``eop``    a packet ends in this beat, its last DW in DW ``eop_dw``
+=========  ==========================================================
+
+The DWs of a beat belong to packets as follows. A packet is open from its
+start until its end.
+
+==================================  ====================================================
+Beat                                DWs
+==================================  ====================================================
+neither ``sop`` nor ``eop``         all eight continue the open packet
+``eop`` only                        0 to ``eop_dw`` end the open packet, the rest are idle
+``sop`` only                        ``sop_dw`` to 7 start a packet, those before are idle
+``sop`` and ``eop``,                0 to ``eop_dw`` end the open packet, ``sop_dw`` to 7
+``eop_dw`` below ``sop_dw``         start the next one, those between are idle
+``sop`` and ``eop``,                a packet of one beat in ``sop_dw`` to ``eop_dw``,
+``eop_dw`` at or above ``sop_dw``   the rest are idle
+==================================  ====================================================
+
+A packet that is still open when a beat with ``sop`` arrives and that beat
+holds no end for it (the last two rows, or ``sop`` only) ends early at the
+end of the previous beat (see Ingress). A stream that starts every packet in
+DW 0 of a new beat, with ``eop_dw`` giving its last DW, is a legal special
+case of this format in both directions.
+
+Receive
+~~~~~~~
 
 The receive side has no ready. Once a packet starts, its beats arrive on
-consecutive cycles, and the next packet may start in the cycle after the eop
-beat. Receive beats count only while ``link_up`` is high and
+consecutive cycles. Receive beats count only while ``link_up`` is high and
 ``link_recovery`` is low.
 
-The transmit side has a ready. ``tx_poison`` is read on the eop beat. The
+The logical layer keeps receive starts apart by the internal size of the
+earlier packet (the spacing rule). A start in cycle t whose header passes
+the HEC check (zero syndrome or corrected) with a Length of L bytes has
+D = ceil(L/4) payload DWs and takes B = max(1, ceil((D-1)/8)) internal
+beats, and the next start must come in cycle t + B or later. So a 64-byte
+payload (D = 16, 17 DWs on the lane) allows the next start two cycles
+later, which a packed stream meets at 2.125 beats a packet, and a 69-byte
+payload (D = 18, B = 3) needs three cycles, although its 19 DWs take
+only 2.375 beats. A start whose header fails the HEC check opens no window
+and leaves the earlier window in force. A start that comes sooner is an
+overrun: that packet is dropped whole and counted (see Ingress), and the
+earlier packet is not affected. An overrun start still opens its own window
+from its own Length.
+
+Transmit
+~~~~~~~~
+
+The transmit side has a ready, and a beat is taken in a cycle where
+``tx_valid`` and ``tx_ready`` are both high. The router packs its output: a
+packet starts in the DW right after the previous packet's last DW when it is
+ready by the time that beat is built, unless that beat already holds a start
+or the packet would end in a beat that already holds an end, and then it
+starts in DW 0 of a later beat. A packet that is not ready in time starts in
+DW 0 of the first beat built after it is. Idle DWs are sent as zero, and
+``tx_valid`` may be low between two beats of a packet. ``tx_poison`` is
+read with ``eop`` and applies to the packet that ends in that beat. The
 logical layer drops a poisoned packet on the link, so it never reaches the
-partner's receiver. The router presents transmit beats only while
-``link_up`` is high and ``link_recovery`` is low. Once ``tx_valid`` is high,
-the beat stays unchanged until ``tx_ready`` takes it, with two exceptions:
-the beat is withdrawn in the cycle ``link_up`` falls or ``link_recovery``
-rises, because the logical layer takes nothing more then. A packet
-interrupted that way is not continued (see Credits), so the next beat the
-logical layer sees after Recovery has ``sop`` set and the interrupted packet
-never gets an eop beat. On upstream loss a packet whose first beat has been
-presented on a port that stays up is completed with zero beats and
-poisoned, so no beat is withdrawn then.
+partner's receiver.
+
+The router presents transmit beats only while ``link_up`` is high and
+``link_recovery`` is low. Once ``tx_valid`` is high, the beat stays
+unchanged until ``tx_ready`` takes it, with two exceptions: the beat is
+withdrawn in the cycle ``link_up`` falls or ``link_recovery`` rises,
+because the logical layer takes nothing more then. A packet interrupted that
+way is not continued (see Credits), so the first beat the logical layer sees
+after Recovery starts a packet with no packet open, and the interrupted
+packet never gets an end. A packet whose start was in the withdrawn beat was
+not handed over: after Recovery it is sent whole from its header. On
+upstream loss a packet whose first beat has been presented on a port that
+stays up is completed with zero DWs up to its Length and poisoned, so no
+beat is withdrawn then.
 
 Internal stream
 ---------------
 
-Inside the router the header travels as a descriptor (``pkt_desc_t``) beside
-the first beat, and the payload is beat-aligned from byte 0. Payload byte 0
-sits at beat bits 31:24, with the same byte order as the lane stream. A
-packet of L bytes is exactly ceil(L/32) beats, so a 256-byte payload is
-eight beats and a lane packet never has fewer beats than its internal form.
-``poison`` is read on sop (poisoned at start) and on eop (final).
+Inside the router the header travels as a descriptor (``pkt_desc_t``)
+beside the first internal beat, and the payload is beat-aligned. A packet
+may also carry its first payload DW (payload bytes 0 to 3) in the
+descriptor as the head DW (``head``, with ``head_valid`` set), with byte 0
+in bits 31:24. Internal beat i then carries payload DWs 8i+1 to 8i+8, in
+beat DWs 0 to 7, and a packet of D payload DWs takes
+B = max(1, ceil((D-1)/8)) beats: one beat for payloads up to 36 bytes, two
+for 37 to 68 bytes, eight for 256 bytes. Without a head DW internal beat i
+carries payload DWs 8i to 8i+7 and a packet takes ceil(L/32) beats. Bytes
+past Length, in the head DW and in the beats, are zero. A packet whose
+payload fits the head DW (L of 4 or less) still has its one beat, of zeros.
+
+The lane ingress always sends the head form, so a packet with a 65-byte
+payload is two internal beats, where without the head DW it would be three.
+The protocol adapters and the control unit send either form, marked by
+``head_valid``. Every egress takes both forms. The lane egress puts the head
+DW right behind the header on the lane, and the other egresses move a head
+DW back into the payload through one shared module (``hu_head_merge``)
+before the payload reaches their own logic. ``poison`` is read on sop
+(poisoned at start) and on eop (final).
+
+The buffer keeps the head DW with the packet's descriptor, and a dequeue
+grant returns the head packet's Length and form, from which the egress
+counts its internal beats. Under the spacing rule an internal beat of a lane
+packet is complete one lane beat after the lane beat that holds its last
+DW, and the next packet's first internal beat is never ready before the
+current packet's last, so the lane ingress sends one internal beat per
+cycle with no buffer beyond the DWs it carries to the next beat.
 
 Transport header
 ================
@@ -338,8 +425,8 @@ Ingress
 
 A lane receiver checks each packet in the order below, and a drop ends the
 checks for that packet. A packet of L payload bytes must have exactly
-1 + ceil(L/4) DWs. Counters are the adapter's error counters (see the
-counters space).
+1 + ceil(L/4) DWs from its start to its end. Counters are the adapter's
+error counters (see the counters space).
 
 ====  ======================================  ===========================================  ================
 #     Check                                   Outcome                                      Counter
@@ -348,23 +435,29 @@ counters space).
 2     Syndrome of a single-bit error          correct the header, accept                   HecCorrected
 3     Any other syndrome                      drop the packet, pulse ``lr_req``,           HecDropped
                                               no credit returned
-4     HopID 0                                 take a reserve cell, or drop if none free    Overflow on drop
-5     HopID h, entry not valid                drop, return one credit for h at once        NoPath
-6     HopID h, no credit class has room       drop, return one credit for h at once        Overflow
-7     Accepted: the packet ends before its    record the delivered end, poison             Framing
+4     HopID h (not 0), entry not valid        drop, return one credit for h at once        NoPath
+5     Start inside the spacing window of the  drop the packet whole, return one credit     RxOverrun
+      previous start (see Lane stream)        for h at once (none for HopID 0)
+6     HopID 0                                 take a reserve cell, or drop if none free    Overflow on drop
+7     HopID h, no credit class has room       drop, return one credit for h at once        Overflow
+8     Accepted: the packet ends before its    record the delivered end, poison             Framing
       Length
-8     Accepted: the packet runs past its      cut at its Length, poison, ignore the rest   Framing
+9     Accepted: the packet runs past its      cut at its Length, poison, ignore the rest   Framing
       Length
 ====  ======================================  ===========================================  ================
 
 The correction happens before the HopID is used, so a corrected bit that
-turns one HopID into another delivers on the corrected (original) path.
-Checks 7 and 8 can only be seen after the cell is taken, because a lane
-packet is cut-through. A packet also ends early, with the outcome of check
-7, when ``link_up`` falls, ``link_recovery`` rises, a beat with ``sop``
-arrives, or a cycle without ``valid`` comes before its eop beat. A beat
-without ``sop`` outside a packet is ignored and counted as Framing. A
-``dws`` value of 0 or above 8 is read as 8.
+turns one HopID into another delivers on the corrected (original) path, and
+a corrected bit in Length sets both the spacing window and the packet's
+size. The credit of an overrun is returned as for a dropped packet, because
+the sender debited it and no Link Recovery follows to recount it. Checks 8
+and 9 can only be seen after the cell is taken, because a lane packet is
+cut-through. A packet also ends early, with the outcome of check 8, when
+``link_up`` falls, ``link_recovery`` rises, a beat with ``sop`` arrives that
+holds no end for it, or a cycle without ``valid`` comes before its end. Its
+delivered end is then the last DW it received. DWs of a beat without
+``sop`` outside a packet are ignored, and such a beat is counted once as
+Framing.
 
 Reserved header bits and SuppID are carried but not checked. Padding bytes
 are discarded without a check.
@@ -768,19 +861,25 @@ makes the flow eligible again from the decision after.
 Latency
 -------
 
-With an idle router, synced credits and ``tx_ready`` high, the header beat
-of a packet leaves a lane egress (``tx_valid`` and ``tx_sop``) at most 14
-cycles after it arrived at a lane ingress (``rx_valid`` and ``rx_sop``),
-counting the cycle of arrival as 0. ``make test`` measures this in the
-latency test.
+With an idle router, synced credits and ``tx_ready`` high, the beat that
+holds a packet's header leaves a lane egress (``tx_valid`` and ``tx_sop``)
+at most 14 cycles after the beat that held it arrived at a lane ingress
+(``rx_valid`` and ``rx_sop``), counting the cycle of arrival as 0, whatever
+the start DW at either end. ``make test`` measures this in the latency
+tests at every receive start DW.
 
 Throughput
 ----------
 
-Each USB4 port forwards at least 80 Gb/s of 64- to 256-byte payloads, with
-four paths per port and every port loaded on a permutation over 20,000
-cycles. We measure header and payload bytes leaving each port against 22.2
-bytes per cycle, which is 80 Gb/s at 450 MHz.
+Each USB4 port forwards at least 80 Gb/s of payload, which is 22.2 bytes
+per cycle at 450 MHz, with four paths per port and every port loaded on a
+permutation. We count payload bytes leaving each port, without headers or
+padding. The target holds for every payload size from 64 to 256 bytes (a
+short run at each size) and for a mix of 64 to 256-byte payloads over
+20,000 cycles, with cells of random parity in the packet stores. The
+tightest size is 69 bytes, whose packets take three internal beats and
+whose receive starts the spacing rule keeps three cycles apart, 23.0 bytes
+per cycle.
 
 Path tables
 ===========
@@ -1453,7 +1552,8 @@ DW    Counter         Counts
 04h   Overflow        packets dropped at this ingress because no credit class had room
 05h   Poisoned        poisoned packets discarded by this buffer or sent poisoned by this egress
 06h   LinkDiscard     packets discarded at this egress because its link was down or entered Recovery
-07h   Ctl             control packets dropped or refused by the control unit (adapter 0 only)
+07h   Ctl, RxOverrun  adapter 0: control packets dropped or refused by the control unit.
+                      Lane 0 adapter: receive starts dropped for breaking the spacing rule
 ====  ==============  ============================================================
 
 Counter sets follow at 08h: set n (0 to 7) is DWs 08h + 4n to 0Bh + 4n,
@@ -1477,8 +1577,8 @@ and above count nothing.
 Every packet that enters a lane receiver ends as exactly one of the
 following, which is how the testbench balances packets in against packets
 out: delivered intact at an egress, delivered poisoned (Poisoned), or
-dropped and counted once as HecDropped, NoPath, Overflow, Poisoned or
-LinkDiscard, at one adapter. HecCorrected and Framing count causes and are
+dropped and counted once as HecDropped, NoPath, RxOverrun, Overflow,
+Poisoned or LinkDiscard, at one adapter. HecCorrected and Framing count causes and are
 not outcomes. Upstream loss is the one exception, since it removes packets
 without counting them.
 
@@ -1584,7 +1684,13 @@ Path write and unplug walk on one entry             The walk wins. Path space ac
                                                     cycle 1 to 128 and then take effect after the walk (see "Path tables").
 Upstream loss and anything else                     Upstream loss wins. Everything it clears is cleared in that cycle.
 Link Recovery and a packet half handed over         The rest is discarded and counted, the packet is not pending.
-Link down and a packet half received                The packet is poisoned at its delivered end (Framing).
+Link down and a packet half received                The packet is poisoned at its delivered end (Framing). A start that
+                                                    would have shared the beat of the missing end never arrives.
+Link Recovery or link down and a transmit beat      The beat is withdrawn. The packet that ends in it is discarded and
+holding one packet's end and the next one's start   counted (see Link up and Link Recovery). The packet that starts in it
+                                                    was not handed over: on link down it is dropped with the buffer, in
+                                                    Recovery it stays and is sent whole in a later beat.
+Receive start inside the spacing window             The later packet is dropped whole (RxOverrun) and its credit returned.
 ==================================================  ===================================================================
 
 Verification observation points

@@ -1,5 +1,6 @@
 // Crossbar to packet buffer dequeue. A request names a queue; the buffer
-// answers once with a grant carrying the head packet's length, or a refusal,
+// answers once with a grant carrying the head packet's length and form, or a
+// refusal,
 // then streams a granted packet on its hu_pkt_if.
 interface hu_deq_if;
   import hu_pkg::*;
@@ -12,6 +13,7 @@ interface hu_deq_if;
   logic   resp_valid;
   logic   resp_grant;
   len_t   resp_len;
+  logic   resp_head;
 
   modport xbar(
       output req_valid,
@@ -20,7 +22,8 @@ interface hu_deq_if;
       output req_egress,
       input resp_valid,
       input resp_grant,
-      input resp_len
+      input resp_len,
+      input resp_head
   );
   modport buffer(
       input req_valid,
@@ -29,6 +32,7 @@ interface hu_deq_if;
       input req_egress,
       output resp_valid,
       output resp_grant,
-      output resp_len
+      output resp_len,
+      output resp_head
   );
 endinterface

@@ -7,8 +7,11 @@ interface hu_lane_rx_if;
   logic   sop;
   logic   eop;
   beat_t  data;
-  dwcnt_t dws;
+  dwidx_t sop_dw;
+  dwidx_t eop_dw;
 
-  modport src(output valid, output sop, output eop, output data, output dws);
-  modport dst(input valid, input sop, input eop, input data, input dws);
+  modport src(output valid, output sop, output eop, output data, output sop_dw,
+      output eop_dw);
+  modport dst(input valid, input sop, input eop, input data, input sop_dw,
+      input eop_dw);
 endinterface

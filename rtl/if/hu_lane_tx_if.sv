@@ -7,7 +7,8 @@ interface hu_lane_tx_if;
   logic   sop;
   logic   eop;
   beat_t  data;
-  dwcnt_t dws;
+  dwidx_t sop_dw;
+  dwidx_t eop_dw;
   logic   poison;
 
   modport src(
@@ -16,8 +17,10 @@ interface hu_lane_tx_if;
       output sop,
       output eop,
       output data,
-      output dws,
+      output sop_dw,
+      output eop_dw,
       output poison
   );
-  modport dst(input valid, output ready, input sop, input eop, input data, input dws, input poison);
+  modport dst(input valid, output ready, input sop, input eop, input data, input sop_dw,
+      input eop_dw, input poison);
 endinterface

@@ -233,6 +233,10 @@ package hu_own_pkg;
     ErrCtl          = 3'd7
   } err_cnt_e;
 
+  // DW 07h counts control unit drops at adapter 0 and spacing overruns at a
+  // Lane 0 adapter, which never meet in one adapter
+  localparam err_cnt_e ErrRxOverrun = ErrCtl;
+
   localparam int unsigned NumErrCnt = 8;
 
   // Counter set n sits at DW CntErrDws + 4n: packets, drops, poisoned, 0

@@ -16,7 +16,8 @@ package hu_pkg;
   typedef logic [2:0] adp_t;
   typedef logic [5:0] adp_field_t;  // adapter number as the registers hold it
   typedef logic [8:0] len_t;  // payload bytes, 1 to 256
-  typedef logic [3:0] dwcnt_t;  // valid DWs on a lane beat, 1 to 8
+  typedef logic [2:0] dwidx_t;  // DW of a beat, 0 to 7
+  typedef logic [31:0] dw_t;
   typedef logic [3:0] beatcnt_t;  // internal beats of a packet, 1 to 8
 
   // Transport header (section 1). The reference table swaps Length and HEC,
@@ -175,8 +176,12 @@ package hu_pkg;
     ClassShared
   } credit_class_e;
 
-  // Packet descriptor, carried beside the first internal beat
+  // Packet descriptor, carried beside the first internal beat. With
+  // head_valid the first payload DW rides here and beat i holds payload DWs
+  // 8i+1 to 8i+8; without it beat i holds payload DWs 8i to 8i+7.
   typedef struct packed {
+    logic       head_valid;
+    dw_t        head;
     logic [3:0] pdf;
     logic       suppid;
     len_t       len;
@@ -186,8 +191,18 @@ package hu_pkg;
     hopid_t     out_hopid;
   } pkt_desc_t;
 
+  // Internal beats of a packet without a head DW
   function automatic beatcnt_t len_beats(input len_t len);
     return beatcnt_t'((len + 9'd31) >> 5);
+  endfunction
+
+  // Internal beats of a packet in either form: max(1, ceil((D-1)/8)) with a
+  // head DW, where D = ceil(len/4) payload DWs
+  function automatic beatcnt_t pkt_beats(input len_t len, input logic head_valid);
+    logic [6:0] dws;
+    dws = 7'((len + 9'd3) >> 2);
+    if (!head_valid) return len_beats(len);
+    return (dws <= 7'd9) ? beatcnt_t'(1) : beatcnt_t'((dws + 7'd6) >> 3);
   endfunction
 
   // The path in was is gone from now: it turned invalid or goes elsewhere.

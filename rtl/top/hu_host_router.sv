@@ -11,13 +11,15 @@ module hu_host_router
     input  logic         p0_rx_sop,
     input  logic         p0_rx_eop,
     input  logic [255:0] p0_rx_data,
-    input  logic [  3:0] p0_rx_dws,
+    input  logic [  2:0] p0_rx_sop_dw,
+    input  logic [  2:0] p0_rx_eop_dw,
     output logic         p0_tx_valid,
     input  logic         p0_tx_ready,
     output logic         p0_tx_sop,
     output logic         p0_tx_eop,
     output logic [255:0] p0_tx_data,
-    output logic [  3:0] p0_tx_dws,
+    output logic [  2:0] p0_tx_sop_dw,
+    output logic [  2:0] p0_tx_eop_dw,
     output logic         p0_tx_poison,
     input  logic         p0_crec_in_valid,
     input  logic [ 25:0] p0_crec_in,
@@ -33,13 +35,15 @@ module hu_host_router
     input  logic         p1_rx_sop,
     input  logic         p1_rx_eop,
     input  logic [255:0] p1_rx_data,
-    input  logic [  3:0] p1_rx_dws,
+    input  logic [  2:0] p1_rx_sop_dw,
+    input  logic [  2:0] p1_rx_eop_dw,
     output logic         p1_tx_valid,
     input  logic         p1_tx_ready,
     output logic         p1_tx_sop,
     output logic         p1_tx_eop,
     output logic [255:0] p1_tx_data,
-    output logic [  3:0] p1_tx_dws,
+    output logic [  2:0] p1_tx_sop_dw,
+    output logic [  2:0] p1_tx_eop_dw,
     output logic         p1_tx_poison,
     input  logic         p1_crec_in_valid,
     input  logic [ 25:0] p1_crec_in,
@@ -178,13 +182,15 @@ module hu_host_router
   assign lane_rx[0].sop = p0_rx_sop;
   assign lane_rx[0].eop = p0_rx_eop;
   assign lane_rx[0].data = p0_rx_data;
-  assign lane_rx[0].dws = p0_rx_dws;
+  assign lane_rx[0].sop_dw = p0_rx_sop_dw;
+  assign lane_rx[0].eop_dw = p0_rx_eop_dw;
   assign p0_tx_valid = lane_tx[0].valid;
   assign lane_tx[0].ready = p0_tx_ready;
   assign p0_tx_sop = lane_tx[0].sop;
   assign p0_tx_eop = lane_tx[0].eop;
   assign p0_tx_data = lane_tx[0].data;
-  assign p0_tx_dws = lane_tx[0].dws;
+  assign p0_tx_sop_dw = lane_tx[0].sop_dw;
+  assign p0_tx_eop_dw = lane_tx[0].eop_dw;
   assign p0_tx_poison = lane_tx[0].poison;
   assign crec_in[0].valid = p0_crec_in_valid;
   assign crec_in[0].rec = p0_crec_in;
@@ -200,13 +206,15 @@ module hu_host_router
   assign lane_rx[1].sop = p1_rx_sop;
   assign lane_rx[1].eop = p1_rx_eop;
   assign lane_rx[1].data = p1_rx_data;
-  assign lane_rx[1].dws = p1_rx_dws;
+  assign lane_rx[1].sop_dw = p1_rx_sop_dw;
+  assign lane_rx[1].eop_dw = p1_rx_eop_dw;
   assign p1_tx_valid = lane_tx[1].valid;
   assign lane_tx[1].ready = p1_tx_ready;
   assign p1_tx_sop = lane_tx[1].sop;
   assign p1_tx_eop = lane_tx[1].eop;
   assign p1_tx_data = lane_tx[1].data;
-  assign p1_tx_dws = lane_tx[1].dws;
+  assign p1_tx_sop_dw = lane_tx[1].sop_dw;
+  assign p1_tx_eop_dw = lane_tx[1].eop_dw;
   assign p1_tx_poison = lane_tx[1].poison;
   assign crec_in[1].valid = p1_crec_in_valid;
   assign crec_in[1].rec = p1_crec_in;
