@@ -23,6 +23,7 @@ rtl/if/hu_ptcfg_if.sv
 rtl/if/hu_u3_if.sv
 rtl/common/hu_cnt_merge.sv
 rtl/common/hu_fifo.sv
+rtl/common/hu_head_merge.sv
 rtl/common/hu_ram_1r1w.sv
 rtl/common/hu_ram_sp.sv
 rtl/path_tab/hu_path_tab.sv
