@@ -39,13 +39,23 @@ module hu_buf #(
   localparam int unsigned WordBits = WordBeats * BeatBits;
   localparam int unsigned WordsPerCell = MaxIntBeats / WordBeats;
   localparam int unsigned WordIdxBits = $clog2(WordsPerCell);
-  localparam int unsigned DescRamBits = 64;
-  localparam int unsigned DescBits = $bits(pkt_desc_t);
-  localparam int unsigned GrantBits = CellBits + QueueBits + DescBits;
 
   typedef logic [CellBits-1:0] cell_t;
   typedef logic [QueueBits-1:0] queue_t;
   typedef logic [7:0] occ_t;
+
+  // Descriptor as a cell keeps it, with the internal beats that the reader
+  // needs so it does not work them out on its direct path
+  typedef struct packed {
+    beatcnt_t  beats;
+    pkt_desc_t desc;
+  } cell_desc_t;
+
+  localparam int unsigned CellDescBits = $bits(cell_desc_t);
+  localparam int unsigned DescMacroBits = 64;
+  localparam int unsigned DescRamBits = IsLane ?
+      (CellDescBits + DescMacroBits - 1) / DescMacroBits * DescMacroBits : CellDescBits;
+  localparam int unsigned GrantBits = CellBits + QueueBits + CellDescBits;
 
   if (Cells == 0) begin : g_no_buffer
     $fatal(1, "hu_buf: adapter %0d has no packet buffer", Adp);
@@ -55,6 +65,7 @@ module hu_buf #(
   logic                          head_valid;
   logic                          head_poison;
   pkt_desc_t                     head_desc;
+  beatcnt_t                      head_beats;
   queue_t                        sop_queue;
   logic                          admit;
   logic        [  NumQueues-1:0] admit_select;
@@ -129,12 +140,15 @@ module hu_buf #(
   logic                          dq_bad;
   logic                          dq_seen;
   logic                          dq_stale;
+  logic                          dq_dead;
+  logic                          dq_poison_in;
   cell_t                         dq_cell;
   logic                          dq_ok;
   logic                          dq_grant;
   logic                          dq_discard;
   logic                          dq_direct;
   logic                          dq_done;
+  cell_desc_t                    dq_entry;
   pkt_desc_t                     dq_desc;
   logic                          pop;
   logic                          direct_ready;
@@ -144,6 +158,7 @@ module hu_buf #(
   logic                          gq_valid;
   logic                          gq_pop;
   logic        [  GrantBits-1:0] gq_out;
+  cell_desc_t                    gq_entry;
   logic        [            1:0] unused_gq_count;
   cell_t                         look_cell;
   logic                          rd_busy;
@@ -190,6 +205,7 @@ module hu_buf #(
       .head_valid   (head_valid),
       .head_poison  (head_poison),
       .head_desc    (head_desc),
+      .head_beats   (head_beats),
       .sop_queue    (sop_queue),
       .admit        (admit),
       .admit_select (admit_select),
@@ -230,36 +246,31 @@ module hu_buf #(
   //--------------------------------------------------------------------------
   // Descriptors
 
-  if (IsLane) begin : g_desc_ram
-    logic [DescRamBits-1:0] desc_rdata;
-    logic [DescRamBits-DescBits-1:0] unused_desc_pad;
+  // A lane store keeps its descriptors in register file macros, two of them
+  // since the head DW joined the descriptor; the small stores keep flops. Both
+  // read in the request cycle.
+  logic [DescRamBits-1:0] desc_rdata;
 
-    hu_ram_1r1w #(
-        .Depth(Cells),
-        .Width(DescRamBits)
-    ) u_desc (
-        .clk  (clk),
-        .we   (admit),
-        .waddr(free_head),
-        .wdata(DescRamBits'(head_desc)),
-        .re   (req_take),
-        .raddr(req_head),
-        .rdata(desc_rdata)
-    );
+  hu_ram_1r1w #(
+      .Depth(Cells),
+      .Width(DescRamBits)
+  ) u_desc (
+      .clk  (clk),
+      .we   (admit),
+      .waddr(free_head),
+      .wdata(DescRamBits'({head_beats, head_desc})),
+      .re   (req_take),
+      .raddr(req_head),
+      .rdata(desc_rdata)
+  );
 
-    assign dq_desc = pkt_desc_t'(desc_rdata[DescBits-1:0]);
-    assign unused_desc_pad = desc_rdata[DescRamBits-1:DescBits];
-  end else begin : g_desc_regs
-    // A small store reads its descriptor in the decision cycle from the
-    // registered head cell, so the request's queue, which arrives late, only
-    // selects that cell. The cell is held until the decision ends.
-    pkt_desc_t desc_q[Cells];
+  assign dq_entry = cell_desc_t'(desc_rdata[CellDescBits-1:0]);
+  assign dq_desc  = dq_entry.desc;
 
-    always_ff @(posedge clk) begin
-      if (admit) desc_q[free_head] <= head_desc;
-    end
+  if (DescRamBits > CellDescBits) begin : g_desc_pad
+    logic [DescRamBits-CellDescBits-1:0] unused_desc_pad;
 
-    assign dq_desc = desc_q[dq_cell];
+    assign unused_desc_pad = desc_rdata[DescRamBits-1:CellDescBits];
   end
 
   //--------------------------------------------------------------------------
@@ -277,6 +288,9 @@ module hu_buf #(
   logic [Cells-1:0] poison_q;
   logic [Cells-1:0] poison_in_q;
   logic [Cells-1:0] end_select;
+  logic [Cells-1:0] done_next;
+  logic [Cells-1:0] poison_next;
+  logic [Cells-1:0] poison_in_next;
 
   always_ff @(posedge clk) begin
     if (rst || clear) admit_pending <= 1'b0;
@@ -299,16 +313,19 @@ module hu_buf #(
   end
 
   assign end_select = end_valid ? (Cells'(1) << end_cell) : '0;
+  assign done_next = cell_done | end_select;
+  assign poison_next = cell_poison | (end_poison ? end_select : '0);
+  assign poison_in_next = cell_poison_in | (end_poison_in ? end_select : '0);
 
   always_ff @(posedge clk) begin
     if (end_valid) cell_end[end_cell] <= end_beats;
-    poison_q    <= cell_poison | (end_poison ? end_select : '0);
-    poison_in_q <= cell_poison_in | (end_poison_in ? end_select : '0);
+    poison_q    <= poison_next;
+    poison_in_q <= poison_in_next;
   end
 
   always_ff @(posedge clk) begin
     if (rst || clear) done_q <= '0;
-    else done_q <= cell_done | end_select;
+    else done_q <= done_next;
   end
 
   //--------------------------------------------------------------------------
@@ -442,6 +459,21 @@ module hu_buf #(
     end
   end
 
+  // The head's dead (complete and poisoned) flag is taken from the state the
+  // cell will have in the next cycle, so the decision reads it from a flop
+  // and not through a select on dq_cell, which sat on the grant queue's
+  // count path. The checker asserts that it matches the cell state.
+  cell_t state_cell;
+
+  assign state_cell = req_take ? req_head : dq_cell;
+
+  always_ff @(posedge clk) begin
+    if (req_take || dq_valid) begin
+      dq_dead <= done_next[state_cell] && poison_next[state_cell];
+      dq_poison_in <= poison_in_next[state_cell];
+    end
+  end
+
   // A request that waits across a detach of its queue stays refused, even
   // if a new packet reuses the head cell meanwhile
   always_ff @(posedge clk) begin
@@ -457,7 +489,7 @@ module hu_buf #(
   // head here, and only a detach in this cycle needs checking. The checker
   // asserts that the head, count and path valid are unchanged.
   assign dq_ok = dq_valid && !dq_bad && dq_seen && !dq_stale && !(detach && (pev_queue == dq_queue));
-  assign dq_discard = dq_ok && done_q[dq_cell] && poison_q[dq_cell];
+  assign dq_discard = dq_ok && dq_dead;
   assign dq_grant = dq_ok && !dq_discard;
   assign dq_direct = dq_grant && direct_ready;
   assign dq_done = dq_valid &&
@@ -475,7 +507,10 @@ module hu_buf #(
   end
 
   always_ff @(posedge clk) begin
-    if (dq_done) deq.resp_len <= dq_desc.len;
+    if (dq_done) begin
+      deq.resp_len  <= dq_desc.len;
+      deq.resp_head <= dq_desc.head_valid;
+    end
   end
 
   hu_fifo #(
@@ -487,12 +522,14 @@ module hu_buf #(
       .flush    (clear),
       .in_valid (dq_done && dq_grant && !direct_ready),
       .in_ready (gq_in_ready),
-      .in_data  ({dq_cell, dq_queue, dq_desc}),
+      .in_data  ({dq_cell, dq_queue, dq_entry}),
       .out_valid(gq_valid),
       .out_ready(gq_pop),
       .out_data (gq_out),
       .count    (unused_gq_count)
   );
+
+  assign gq_entry = cell_desc_t'(gq_out[CellDescBits-1:0]);
 
   hu_buf_rd #(
       .Cells    (Cells),
@@ -507,11 +544,13 @@ module hu_buf #(
       .direct_cell  (dq_cell),
       .direct_queue (dq_queue),
       .direct_desc  (dq_desc),
+      .direct_beats (dq_entry.beats),
       .grant_valid  (gq_valid),
       .grant_pop    (gq_pop),
       .grant_cell   (gq_out[GrantBits-1-:CellBits]),
-      .grant_queue  (gq_out[DescBits+:QueueBits]),
-      .grant_desc   (pkt_desc_t'(gq_out[DescBits-1:0])),
+      .grant_queue  (gq_out[CellDescBits+:QueueBits]),
+      .grant_desc   (gq_entry.desc),
+      .grant_beats  (gq_entry.beats),
       .look_cell    (look_cell),
       .look_done    (done_q[look_cell]),
       .look_end     (cell_end[look_cell]),
@@ -657,8 +696,8 @@ module hu_buf #(
   logic discard_counted;
 
   assign discard_counted = dq_done && dq_discard && path_set_on[dq_queue] &&
-      !(IsLane && poison_in_q[dq_cell]);
-  assign discard_hold = path_set_on[dq_queue] && !(IsLane && poison_in_q[dq_cell]) &&
+      !(IsLane && dq_poison_in);
+  assign discard_hold = path_set_on[dq_queue] && !(IsLane && dq_poison_in) &&
       owed_full[path_set[dq_queue]];
 
   hu_buf_cnt u_cnt (

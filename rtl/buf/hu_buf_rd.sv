@@ -1,9 +1,10 @@
-// Packet reader of the buffer. It takes granted packets in order, reads
-// their words from the store and streams exactly ceil(len/32) beats. An idle
-// reader takes a grant straight from the dequeue decision and reads the first
-// word in that cycle. A word is read only once it is written, or once the
-// packet is complete; beats past the delivered end come out as zeros and the
-// last beat carries the poison.
+// Packet reader of the buffer. It takes granted packets in order and reads
+// their store words up to a few words ahead of the egress into a small word
+// queue, so a read that loses its bank to a write is retried while the queue
+// still feeds the output. Beats leave through an output register, which a
+// word arriving at an empty queue reaches directly. A word is read only once
+// it is written, or once the packet is complete; beats past the delivered end
+// come out as zeros and the last beat carries the poison.
 module hu_buf_rd #(
     parameter int unsigned Cells = 128,
     parameter int unsigned WordBeats = 2,
@@ -23,6 +24,7 @@ module hu_buf_rd #(
     input  logic              [ CellBits-1:0] direct_cell,
     input  logic              [QueueBits-1:0] direct_queue,
     input  hu_pkg::pkt_desc_t                 direct_desc,
+    input  hu_pkg::beatcnt_t                  direct_beats,
 
     // Granted packets that waited
     input  logic                              grant_valid,
@@ -30,6 +32,7 @@ module hu_buf_rd #(
     input  logic              [ CellBits-1:0] grant_cell,
     input  logic              [QueueBits-1:0] grant_queue,
     input  hu_pkg::pkt_desc_t                 grant_desc,
+    input  hu_pkg::beatcnt_t                  grant_beats,
 
     // Cell state of the packet being read
     output logic [CellBits-1:0] look_cell,
@@ -62,10 +65,12 @@ module hu_buf_rd #(
 
   import hu_pkg::*;
 
-  localparam int unsigned WordFifoDepth = 4;
-  localparam int unsigned MetaBits = $bits(pkt_desc_t) + 2 * WordBeats + 4;
-  localparam int unsigned EntryBits = WordBits + MetaBits;
+  // Two words cover a lost read at one beat per cycle with the output
+  // register in front; see the stream tests of the buffer.
+  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned QueueCountBits = $clog2(QueueDepth + 1);
   localparam int unsigned BeatIdxBits = (WordBeats > 1) ? $clog2(WordBeats) : 1;
+  localparam int unsigned WordShift = $clog2(WordBeats);
 
   typedef struct packed {
     pkt_desc_t            desc;
@@ -77,42 +82,66 @@ module hu_buf_rd #(
     logic                 poison_eop;
   } word_meta_t;
 
+  localparam int unsigned MetaBits = $bits(word_meta_t);
+  localparam int unsigned EntryBits = WordBits + MetaBits;
+
+  typedef logic [BeatIdxBits-1:0] beat_idx_t;
+  typedef logic [WordIdxBits:0] word_count_t;
+
   // Packet being read
-  logic                                     pkt_active;
-  logic       [               CellBits-1:0] pkt_cell;
-  logic       [              QueueBits-1:0] pkt_queue;
-  pkt_desc_t                                pkt_desc;
-  logic       [              WordIdxBits:0] pkt_word;
+  logic                             pkt_active;
+  logic       [       CellBits-1:0] pkt_cell;
+  logic       [      QueueBits-1:0] pkt_queue;
+  pkt_desc_t                        pkt_desc;
+  beatcnt_t                         pkt_limit;
+  word_count_t                      pkt_word;
 
   // Packet of this cycle: the one being read, or the one loaded when idle
-  logic                                     load;
-  logic                                     cur_active;
-  logic       [               CellBits-1:0] cur_cell;
-  logic       [              QueueBits-1:0] cur_queue;
-  pkt_desc_t                                cur_desc;
-  beatcnt_t                                 cur_beats;
-  logic       [              WordIdxBits:0] cur_words;
-  logic       [              WordIdxBits:0] cur_word;
+  logic                             load;
+  logic                             cur_active;
+  logic       [       CellBits-1:0] cur_cell;
+  logic       [      QueueBits-1:0] cur_queue;
+  pkt_desc_t                        cur_desc;
+  beatcnt_t                         cur_beats;
+  word_count_t                      cur_words;
+  word_count_t                      cur_word;
 
-  logic                                     last_word;
-  logic                                     bank;
-  logic                                     readable;
-  logic                                     room;
-  logic                                     issue;
-  word_meta_t                               issue_meta;
+  logic                             last_word;
+  logic                             bank;
+  logic                             readable;
+  logic                             room;
+  logic                             issue;
+  word_meta_t                       issue_meta;
 
-  // Read in flight and word FIFO
-  logic                                     inflight;
-  word_meta_t                               inflight_meta;
-  logic                                     unused_fifo_in_ready;
-  logic                                     fifo_out_valid;
-  logic                                     fifo_pop;
-  logic       [              EntryBits-1:0] fifo_out;
-  logic       [$clog2(WordFifoDepth+1)-1:0] fifo_count;
-  word_meta_t                               head_meta;
-  logic       [               WordBits-1:0] head_data;
-  logic       [            BeatIdxBits-1:0] out_beat;
-  logic                                     head_last_beat;
+  // Read in flight
+  logic                             inflight;
+  word_meta_t                       inflight_meta;
+
+  // Word queue
+  logic                             queue_push;
+  logic                             unused_queue_ready;
+  logic                             queue_valid;
+  logic                             queue_pop;
+  logic       [      EntryBits-1:0] queue_out;
+  logic       [QueueCountBits-1:0] queue_count;
+  word_meta_t                       queue_meta;
+  logic       [       WordBits-1:0] queue_data;
+  beat_idx_t                        queue_beat;
+
+  // Output register and the beat that loads it
+  logic                             out_valid;
+  logic                             out_take;
+  logic                             out_load;
+  logic                             bypass;
+  word_meta_t                       next_meta;
+  logic       [       WordBits-1:0] next_data;
+  beat_idx_t                        next_beat;
+  logic                             next_last;
+  logic                             next_sop;
+  logic                             next_eop;
+
+  //--------------------------------------------------------------------------
+  // Read issue
 
   // Direct grants only reach an idle reader with nothing waiting
   assign direct_ready = !pkt_active && !grant_valid;
@@ -122,17 +151,17 @@ module hu_buf_rd #(
   assign cur_cell = pkt_active ? pkt_cell : grant_valid ? grant_cell : direct_cell;
   assign cur_queue = pkt_active ? pkt_queue : grant_valid ? grant_queue : direct_queue;
   assign cur_desc = pkt_active ? pkt_desc : grant_valid ? grant_desc : direct_desc;
+  assign cur_beats = pkt_active ? pkt_limit : grant_valid ? grant_beats : direct_beats;
   assign cur_word = pkt_active ? pkt_word : '0;
-  assign cur_beats = len_beats(cur_desc.len);
-  assign cur_words = (WordIdxBits + 1)'((32'(cur_beats) + WordBeats - 1) / WordBeats);
+  assign cur_words = word_count_t'((5'(cur_beats) + 5'(WordBeats - 1)) >> WordShift);
 
-  // Issue one word per cycle at most; the last word waits for the packet end
+  // The last word waits for the packet end
   assign last_word = (cur_word == cur_words - 1'b1);
   assign bank = cur_word[0] ^ cur_cell[0];
   assign look_cell = cur_cell;
   assign readable = look_done ||
       (!last_word && wr_active && (wr_cell == cur_cell) && (cur_word < wr_words));
-  assign room = (32'(fifo_count) + 32'(inflight)) < WordFifoDepth;
+  assign room = (32'(queue_count) + 32'(inflight)) < QueueDepth;
   assign issue = cur_active && readable && room && !wr_bank_busy[bank];
 
   assign store_rd_en = issue;
@@ -147,8 +176,10 @@ module hu_buf_rd #(
     issue_meta.poison_sop = look_poison;
     issue_meta.poison_eop = look_poison;
     for (int j = 0; j < WordBeats; j++) begin
-      issue_meta.beat_valid[j] = (32'(cur_word) * WordBeats + j) < 32'(cur_beats);
-      issue_meta.beat_zero[j]  = look_done && ((32'(cur_word) * WordBeats + j) >= 32'(look_end));
+      logic [4:0] beat;
+      beat = 5'((32'(cur_word) << WordShift) + j);
+      issue_meta.beat_valid[j] = beat < 5'(cur_beats);
+      issue_meta.beat_zero[j]  = look_done && (beat >= 5'(look_end));
     end
   end
 
@@ -164,7 +195,7 @@ module hu_buf_rd #(
       pkt_word   <= '0;
     end else if (cur_active) begin
       pkt_active <= !(issue && last_word);
-      pkt_word   <= cur_word + (WordIdxBits + 1)'(issue);
+      pkt_word   <= cur_word + word_count_t'(issue);
     end
   end
 
@@ -173,10 +204,12 @@ module hu_buf_rd #(
       pkt_cell  <= grant_cell;
       pkt_queue <= grant_queue;
       pkt_desc  <= grant_desc;
+      pkt_limit <= grant_beats;
     end else if (load) begin
       pkt_cell  <= direct_cell;
       pkt_queue <= direct_queue;
       pkt_desc  <= direct_desc;
+      pkt_limit <= direct_beats;
     end
   end
 
@@ -184,10 +217,9 @@ module hu_buf_rd #(
   assign free_cell = cur_cell;
   assign free_queue = cur_queue;
 
-  assign busy = pkt_active || inflight || fifo_out_valid;
+  assign busy = pkt_active || inflight || queue_valid || out_valid;
   assign reading = pkt_active;
 
-  // Store output lands in the word FIFO, which is its register
   always_ff @(posedge clk) begin
     if (rst || clear) inflight <= 1'b0;
     else inflight <= issue;
@@ -197,40 +229,82 @@ module hu_buf_rd #(
     if (issue) inflight_meta <= issue_meta;
   end
 
+  //--------------------------------------------------------------------------
+  // Word queue. Issue leaves room for every word in flight, so a push always
+  // finds room.
+
   hu_fifo #(
       .Width(EntryBits),
-      .Depth(WordFifoDepth)
-  ) u_word_fifo (
+      .Depth(QueueDepth)
+  ) u_word_queue (
       .clk      (clk),
       .rst      (rst),
       .flush    (clear),
-      .in_valid (inflight),
-      .in_ready (unused_fifo_in_ready),
+      .in_valid (queue_push),
+      .in_ready (unused_queue_ready),
       .in_data  ({inflight_meta, store_rd_data}),
-      .out_valid(fifo_out_valid),
-      .out_ready(fifo_pop),
-      .out_data (fifo_out),
-      .count    (fifo_count)
+      .out_valid(queue_valid),
+      .out_ready(queue_pop),
+      .out_data (queue_out),
+      .count    (queue_count)
   );
 
-  assign head_meta = word_meta_t'(fifo_out[EntryBits-1:WordBits]);
-  assign head_data = fifo_out[WordBits-1:0];
+  assign queue_meta = word_meta_t'(queue_out[EntryBits-1:WordBits]);
+  assign queue_data = queue_out[WordBits-1:0];
 
-  // Beats go out straight from the FIFO head
-  assign head_last_beat = (out_beat == BeatIdxBits'(WordBeats - 1)) ||
-      !head_meta.beat_valid[(32'(out_beat)+1)%WordBeats];
-  assign fifo_pop = rd.valid && rd.ready && head_last_beat;
+  //--------------------------------------------------------------------------
+  // Output register. The queue head goes first; with the queue empty a word
+  // that arrives from the store loads its first beat here and waits in the
+  // queue for the rest.
 
-  always_ff @(posedge clk) begin
-    if (rst || clear) out_beat <= '0;
-    else if (rd.valid && rd.ready) out_beat <= head_last_beat ? '0 : out_beat + 1'b1;
+  assign out_take = !out_valid || rd.ready;
+  assign bypass = !queue_valid && inflight;
+  assign out_load = out_take && (queue_valid || inflight);
+
+  assign next_meta = bypass ? inflight_meta : queue_meta;
+  assign next_data = bypass ? store_rd_data : queue_data;
+  assign next_beat = bypass ? '0 : queue_beat;
+
+  if (WordBeats > 1) begin : g_beat_last
+    assign next_last = (next_beat == beat_idx_t'(WordBeats - 1)) ||
+        !next_meta.beat_valid[next_beat+1'b1];
+  end else begin : g_word_last
+    logic unused_beat_valid;
+
+    assign unused_beat_valid = next_meta.beat_valid[0];
+    assign next_last = 1'b1;
   end
 
-  assign rd.valid = fifo_out_valid;
-  assign rd.data = head_meta.beat_zero[out_beat] ? '0 : head_data[32'(out_beat)*BeatBits+:BeatBits];
-  assign rd.sop = head_meta.sop && (out_beat == '0);
-  assign rd.eop = head_meta.eop && head_last_beat;
-  assign rd.desc = head_meta.desc;
-  assign rd.poison = (rd.sop && head_meta.poison_sop) || (rd.eop && head_meta.poison_eop);
+  assign next_sop = next_meta.sop && (next_beat == '0);
+  assign next_eop = next_meta.eop && next_last;
+
+  assign queue_pop = out_take && queue_valid && next_last;
+  assign queue_push = inflight && !(out_take && bypass && next_last);
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      queue_beat <= '0;
+    end else if (out_take && (queue_valid || inflight)) begin
+      queue_beat <= next_last ? '0 : next_beat + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) out_valid <= 1'b0;
+    else if (out_take) out_valid <= queue_valid || inflight;
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load) begin
+      rd.data <= next_meta.beat_zero[next_beat] ? '0 :
+          next_data[32'(next_beat)*BeatBits+:BeatBits];
+      rd.sop <= next_sop;
+      rd.eop <= next_eop;
+      rd.desc <= next_meta.desc;
+      rd.poison <= (next_sop && next_meta.poison_sop) || (next_eop && next_meta.poison_eop);
+    end
+  end
+
+  assign rd.valid = out_valid;
 
 endmodule

@@ -40,6 +40,7 @@ module hu_buf_wr #(
     output logic                              head_valid,
     output logic                              head_poison,
     output hu_pkg::pkt_desc_t                 head_desc,
+    output hu_pkg::beatcnt_t                  head_beats,
     output logic              [QueueBits-1:0] sop_queue,
     output logic                              admit,
     output logic              [NumQueues-1:0] admit_select,
@@ -92,7 +93,7 @@ module hu_buf_wr #(
   logic                     pkt_keep;
   cell_t                    pkt_cell;
   logic     [          3:0] pkt_beat;
-  beatcnt_t                 pkt_beats;
+  beatcnt_t                 pkt_limit;
   logic                     beat_keep;
   logic     [          3:0] beat_index;
   beatcnt_t                 beat_limit;
@@ -231,9 +232,11 @@ module hu_buf_wr #(
 
   assign head_pop = head_valid && !stall;
 
-  // Beat bookkeeping; beats past the Length are dropped and poison the packet
+  // Beat bookkeeping in internal beats of either form; beats past the
+  // Length are dropped and poison the packet
+  assign head_beats = pkt_beats(head_desc.len, head_desc.head_valid);
   assign beat_index = head_sop ? 4'd0 : pkt_beat;
-  assign beat_limit = head_sop ? len_beats(head_desc.len) : pkt_beats;
+  assign beat_limit = head_sop ? head_beats : pkt_limit;
   assign beat_keep = head_valid && !stall && (head_sop ? admit : (pkt_open && pkt_keep)) &&
       (beat_index < 4'(beat_limit));
   assign beat_over = head_eop && (beat_index >= 4'(beat_limit));
@@ -258,7 +261,7 @@ module hu_buf_wr #(
   always_ff @(posedge clk) begin
     if (head_pop && head_sop) begin
       pkt_cell  <= free_head;
-      pkt_beats <= len_beats(head_desc.len);
+      pkt_limit <= head_beats;
     end
   end
 

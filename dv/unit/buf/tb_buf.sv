@@ -109,6 +109,7 @@ module tb_buf #(
   int max_reqs = 2;
   int pev_inflight = 0;
   int flush_at = -1;
+  int head_pct = IsLane ? 100 : 50;
 
   //--------------------------------------------------------------------------
   // Scoreboard state
@@ -171,6 +172,7 @@ module tb_buf #(
   bit o_resp_valid;
   bit o_resp_grant;
   int o_resp_len;
+  bit o_resp_head;
   bit o_drop_valid;
   int o_drop_hop;
   bit [NumErrCnt-1:0] o_err;
@@ -201,6 +203,8 @@ module tb_buf #(
   int n_drop_over;
   int n_drop_nopath;
   int n_grant;
+  int n_head_grant;
+  int n_plain_grant;
   int n_refuse;
   int n_discard;
   int n_zero_beats;
@@ -225,9 +229,14 @@ module tb_buf #(
     if (!ok) fail(msg);
   endfunction
 
-  // Beats of a packet of len payload bytes, one beat per 32 bytes
-  function automatic int beats_for(int len);
-    return (len + BeatBytes - 1) / BeatBytes;
+  // Internal beats of a packet of len payload bytes. With a head DW the
+  // first payload DW rides in the descriptor and each beat holds eight more.
+  function automatic int beats_for(int len, bit head);
+    int dws;
+    dws = (len + 3) / 4;
+    if (!head) return (len + BeatBytes - 1) / BeatBytes;
+    if (dws <= 9) return 1;
+    return (dws - 1 + 7) / 8;
   endfunction
 
   function automatic int queue_of(pkt_desc_t d);
@@ -370,6 +379,10 @@ module tb_buf #(
           end else begin
             check(o_resp_len == int'(p.desc.len), $sformatf(
                   "grant length %0d, model expects %0d", o_resp_len, p.desc.len));
+            check(o_resp_head == p.desc.head_valid, $sformatf(
+                  "grant form %0b, model expects %0b", o_resp_head, p.desc.head_valid));
+            if (p.desc.head_valid) n_head_grant++;
+            else n_plain_grant++;
             m_granted.push_back(p);
             n_grant++;
             if (!p.done_by(c)) n_cut_through++;
@@ -687,8 +700,15 @@ module tb_buf #(
     p.desc.in_hopid = IsCtl ? hopid_t'(0) : hopid_t'(h);
     p.desc.out_adp = IsCtl ? adp_t'(h) : adp_t'($urandom);
     p.desc.out_hopid = IsCtl ? hopid_t'(0) : hopid_t'($urandom);
+    p.desc.head_valid = ($urandom_range(99) < head_pct);
+    p.desc.head = '0;
+    if (p.desc.head_valid) begin
+      // bytes past Length are zero, byte 0 in bits 31:24
+      p.desc.head = $urandom;
+      if (p.desc.len < 4) p.desc.head &= ~(32'hffff_ffff >> (8 * p.desc.len));
+    end
     p.queue = h;
-    p.limit = beats_for(int'(p.desc.len));
+    p.limit = beats_for(int'(p.desc.len), p.desc.head_valid);
     p.beats = p.limit;
     roll = $urandom_range(99);
     if (roll < short_pct && p.limit > 1) p.beats = $urandom_range(p.limit - 1, 1);
@@ -913,6 +933,7 @@ module tb_buf #(
     o_resp_valid = deq.resp_valid;
     o_resp_grant = deq.resp_grant;
     o_resp_len = int'(deq.resp_len);
+    o_resp_head = deq.resp_head;
     o_drop_valid = cret.drop_valid;
     o_drop_hop = int'(cret.drop_hopid);
     o_err = cnt.err_inc;
@@ -966,6 +987,7 @@ module tb_buf #(
     void'($value$plusargs("max_reqs=%d", max_reqs));
     void'($value$plusargs("pev_inflight=%d", pev_inflight));
     void'($value$plusargs("flush_at=%d", flush_at));
+    void'($value$plusargs("head_pct=%d", head_pct));
     if (num_hops > MaxHops) num_hops = MaxHops;
     for (int i = 0; i < MaxHops; i++) hops[i] = IsLane ? 1 + i : 8 + i;
 
@@ -1169,6 +1191,7 @@ module tb_buf #(
              n_admit, n_drop_over, n_drop_nopath, n_shared, n_flush);
     $display("tb_buf: granted %0d (%0d cut-through), refused %0d, discarded %0d, zero beats %0d",
              n_grant, n_cut_through, n_refuse, n_discard, n_zero_beats);
+    $display("tb_buf: granted %0d with a head DW and %0d without", n_head_grant, n_plain_grant);
     need("need_cut", n_cut_through, "a grant before the packet was complete");
     need("need_zero", n_zero_beats, "beats past an early end");
     need("need_discard", n_discard, "a poisoned head discarded");
@@ -1179,6 +1202,8 @@ module tb_buf #(
     need("need_race", n_race, "a removal while a request was in flight");
     need("need_first", n_first, "transfers in the first cycle after reset or clear");
     need("need_sets", n_set_events, "counter-set events");
+    need("need_head", n_head_grant, "grants of packets with a head DW");
+    need("need_plain", n_plain_grant, "grants of packets without a head DW");
     $display("tb_buf: removed-path refusals %0d, removal races %0d, first-cycle transfers %0d",
              n_refuse_removed, n_race, n_first);
     $display("tb_buf: empty flag high in %0d cycles, directed removals %0d", n_empty, n_directed);
