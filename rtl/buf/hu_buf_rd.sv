@@ -65,9 +65,10 @@ module hu_buf_rd #(
 
   import hu_pkg::*;
 
-  // Two words cover a lost read at one beat per cycle with the output
-  // register in front; see the stream tests of the buffer.
-  localparam int unsigned QueueDepth = 2;
+  // Three words keep the egress fed through a lost read at one beat per
+  // cycle, also when a packet ends in a one-beat word. Two are not enough at
+  // 69-byte payloads.
+  localparam int unsigned QueueDepth = 3;
   localparam int unsigned QueueCountBits = $clog2(QueueDepth + 1);
   localparam int unsigned BeatIdxBits = (WordBeats > 1) ? $clog2(WordBeats) : 1;
   localparam int unsigned WordShift = $clog2(WordBeats);
