@@ -14,5 +14,6 @@ bind hu_head_merge hu_head_merge_chk u_hu_head_merge_chk (
     .out_eop   (out_eop),
     .out_data  (out_data),
     .out_desc  (out_desc),
-    .out_poison(out_poison)
+    .out_poison(out_poison),
+    .busy_next (busy_next)
 );

@@ -16,7 +16,8 @@ module hu_head_merge_chk
     input logic      out_eop,
     input beat_t     out_data,
     input pkt_desc_t out_desc,
-    input logic      out_poison
+    input logic      out_poison,
+    input logic      busy_next
 );
 
   logic in_open;
@@ -52,10 +53,11 @@ module hu_head_merge_chk
   a_reset_ready :
   assert property (@(posedge clk) (rst || flush) |-> !in_ready);
 
-  // output handshake
+  // The antecedents carry the sampled reset and flush, because disable iff
+  // reads the values after the edge
   a_out_stable :
   assert property (@(posedge clk) disable iff (rst || flush)
-      out_valid && !out_ready && !flush |=> out_valid && $stable(
+      out_valid && !out_ready && !rst && !flush |=> out_valid && $stable(
       out_sop
   ) && $stable(
       out_eop
@@ -89,10 +91,17 @@ module hu_head_merge_chk
   assert property (@(posedge clk) disable iff (rst || flush)
       out_valid && out_sop |-> !out_desc.head_valid && (out_desc.head == '0));
 
+  a_busy_next :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> (out_valid == $past(
+      busy_next
+  )));
+
   // one beat a cycle: a waiting input beat or spill is never held back
   // behind an empty output
   a_no_bubble :
   assert property (@(posedge clk) disable iff (rst || flush)
-      in_valid && (!out_valid || out_ready) && !flush |=> out_valid);
+      in_valid && (!out_valid || out_ready) && !rst && !flush |=> out_valid);
 
 endmodule

@@ -25,7 +25,9 @@ module hu_head_merge
     output logic      out_eop,
     output beat_t     out_data,
     output pkt_desc_t out_desc,
-    output logic      out_poison
+    output logic      out_poison,
+
+    output logic busy_next
 );
 
   localparam int unsigned DwBits = 32;
@@ -83,6 +85,9 @@ module hu_head_merge
     if (rst || flush) spill_pkt_q <= 1'b0;
     else if (take && in_sop) spill_pkt_q <= spill;
   end
+
+  // A beat is held in the next cycle
+  assign busy_next = !rst && !flush && (load ? (spill_q || take) : out_valid);
 
   // Output register
   always_ff @(posedge clk) begin

@@ -22,6 +22,7 @@ module tb_head_merge;
   beat_t out_data;
   pkt_desc_t out_desc;
   logic out_poison;
+  logic busy_next;
 
   hu_head_merge u_dut (
       .clk       (clk),
@@ -40,7 +41,8 @@ module tb_head_merge;
       .out_eop   (out_eop),
       .out_data  (out_data),
       .out_desc  (out_desc),
-      .out_poison(out_poison)
+      .out_poison(out_poison),
+      .busy_next (busy_next)
   );
 
   always #5 clk = ~clk;
@@ -63,7 +65,6 @@ module tb_head_merge;
   int unsigned errors = 0;
   int unsigned packets = 0;
   int unsigned out_beats = 0;
-  longint unsigned busy_cycles = 0;
 
   task automatic check(input bit ok, input string what);
     checks++;
