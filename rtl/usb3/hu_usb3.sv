@@ -121,6 +121,8 @@ module hu_usb3
   assign enq.data = seg_data;
   assign enq.poison = 1'b0;
   assign enq.desc = '{
+          head_valid: 1'b0,
+          head: '0,
           pdf: seg_pdf,
           suppid: 1'b0,
           len: seg_len,

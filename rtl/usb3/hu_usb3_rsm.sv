@@ -1,5 +1,6 @@
 // Router to USB3 link. Tunneled packets wait in the counted output buffer,
-// and a writer moves them into the reassembly store, where a data packet is
+// leave it through the head DW merge, and a writer moves them into the
+// reassembly store, where a data packet is
 // put together from its Start, Middles and End and becomes visible to the
 // link reader only once complete. Anything out of sequence rolls the store
 // back to the last complete item. A Start or Middle that ends halfway
@@ -22,7 +23,7 @@ module hu_usb3_rsm
     input  logic      in_sop,
     input  logic      in_eop,
     input  beat_t     in_data,
-    // only PDF and Length of the descriptor matter on the way out
+    // only PDF, Length and the head DW of the descriptor matter on the way out
     /* verilator lint_off UNUSEDSIGNAL */
     input  pkt_desc_t in_desc,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -63,6 +64,18 @@ module hu_usb3_rsm
     len_t       len;
   } in_t;
 
+  // Counted buffer entry, in either form
+  typedef struct packed {
+    beat_t      data;
+    logic       sop;
+    logic       eop;
+    logic       poison;
+    logic [3:0] pdf;
+    len_t       len;
+    logic       head_valid;
+    dw_t        head;
+  } entry_t;
+
   typedef struct packed {
     logic       sop;
     logic       eop;
@@ -79,10 +92,17 @@ module hu_usb3_rsm
   } out_t;
 
   // output buffer
-  in_t in_entry;
-  in_t fifo_head;
+  entry_t in_entry;
+  entry_t fifo_head;
   logic fifo_valid;
   logic fifo_pop;
+  logic merge_ready;
+  pkt_desc_t merge_in_desc;
+  // the merge output carries only PDF and Length on from the descriptor
+  /* verilator lint_off UNUSEDSIGNAL */
+  pkt_desc_t merge_out_desc;
+  logic merge_busy_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
   in_t head;
   logic head_valid;
   logic head_pop;
@@ -176,11 +196,13 @@ module hu_usb3_rsm
           eop: in_eop,
           poison: in_poison,
           pdf: in_desc.pdf,
-          len: in_desc.len
+          len: in_desc.len,
+          head_valid: in_desc.head_valid,
+          head: in_desc.head
       };
 
   hu_fifo #(
-      .Width($bits(in_t)),
+      .Width($bits(entry_t)),
       .Depth(InBeats)
   ) u_in (
       .clk      (clk),
@@ -195,31 +217,50 @@ module hu_usb3_rsm
       .count    (in_count)
   );
 
-  // Head register. The FIFO read mux is kept off the writer's decisions,
-  // which reach the side memory write in the same cycle.
-  assign fifo_pop = fifo_valid && (!head_valid || head_pop) && !clear;
+  // Head DW merge. Its output register is the writer's head register, which
+  // keeps the FIFO read mux off the writer's decisions, and those reach the
+  // side memory write in the same cycle.
+  assign fifo_pop = fifo_valid && merge_ready;
 
-  // Room goes back a cycle after the pop, from a register. A pop in the
-  // clear cycle returns nothing, because the crossbar restarts its count of
-  // this room in that cycle.
+  // Room goes back a cycle after the pop, from a register, one per beat the
+  // crossbar sent. A pop in the clear cycle returns nothing, because the
+  // crossbar restarts its count of this room in that cycle.
   always_ff @(posedge clk) begin
     if (rst) room_ret <= 1'b0;
     else room_ret <= fifo_pop;
   end
 
-  always_ff @(posedge clk) begin
-    if (rst || clear) begin
-      head_valid <= 1'b0;
-    end else if (fifo_pop) begin
-      head_valid <= 1'b1;
-    end else if (head_pop) begin
-      head_valid <= 1'b0;
-    end
+  always_comb begin
+    merge_in_desc = '0;
+    merge_in_desc.pdf = fifo_head.pdf;
+    merge_in_desc.len = fifo_head.len;
+    merge_in_desc.head_valid = fifo_head.head_valid;
+    merge_in_desc.head = fifo_head.head;
   end
 
-  always_ff @(posedge clk) begin
-    if (fifo_pop) head <= fifo_head;
-  end
+  hu_head_merge u_merge (
+      .clk       (clk),
+      .rst       (rst),
+      .flush     (clear),
+      .in_valid  (fifo_valid),
+      .in_ready  (merge_ready),
+      .in_sop    (fifo_head.sop),
+      .in_eop    (fifo_head.eop),
+      .in_data   (fifo_head.data),
+      .in_desc   (merge_in_desc),
+      .in_poison (fifo_head.poison),
+      .out_valid (head_valid),
+      .out_ready (head_pop),
+      .out_sop   (head.sop),
+      .out_eop   (head.eop),
+      .out_data  (head.data),
+      .out_desc  (merge_out_desc),
+      .out_poison(head.poison),
+      .busy_next (merge_busy_unused)
+  );
+
+  assign head.pdf = merge_out_desc.pdf;
+  assign head.len = merge_out_desc.len;
 
   // ---------------------------------------------------------------------
   // Writer

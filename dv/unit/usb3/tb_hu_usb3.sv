@@ -60,6 +60,8 @@ module tb_hu_usb3;
   int unsigned errors = 0;
   int unsigned cycle = 0;
   int unsigned enq_ready_pct = 100;
+  int unsigned head_pct = 0;
+  int unsigned head_sent = 0;
   int unsigned link_ready_pct = 100;
 
   always @(posedge clk) begin
@@ -213,6 +215,16 @@ module tb_hu_usb3;
         enq_cur.data.delete();
         enq_len  = enq.desc.len;
         enq_desc = enq.desc;
+        // either form is legal, and the head DW comes first
+        if (enq.desc.head_valid) begin
+          for (int k = 0; k < 4; k++) begin
+            if (enq_cur.data.size() < enq_len) enq_cur.data.push_back(enq.desc.head[31-8*k-:8]);
+            else
+              check(enq.desc.head[31-8*k-:8] == 8'h00, "head DW byte past the length is not zero");
+          end
+        end else begin
+          check(enq.desc.head == '0, "head DW not zero without head_valid");
+        end
         check(
             enq.desc.out_adp == adp_t'(PathOutAdp) && enq.desc.out_hopid == hopid_t'(PathOutHopId)
                   && enq.desc.in_adp == adp_t'(Adp) && enq.desc.in_hopid == Usb3OutHopId
@@ -277,10 +289,20 @@ module tb_hu_usb3;
     if (!rst) check(room <= RoomBeats, "room returned beyond the output buffer");
   end
 
+  // A segment goes in head form (head_pct percent of them): its first DW rides
+  // in the descriptor and the beats carry the payload from byte 4.
   task automatic xbar_send(input item_t seg, input bit poison);
     int beats;
-    beats = (seg.data.size() + BeatBytes - 1) / BeatBytes;
+    bit head_form;
+    int first;
+    beat_t head_beat;
+    head_beat = pack(seg.data, 0, 1'b0);
+    head_form = (seg.data.size() > 0) && ($urandom_range(99) < head_pct);
+    first = head_form ? 4 : 0;
+    beats = head_form ? int'(pkt_beats(len_t'(seg.data.size()), 1'b1)) :
+        (seg.data.size() + BeatBytes - 1) / BeatBytes;
     if (beats == 0) beats = 1;
+    if (head_form) head_sent++;
     for (int b = 0; b < beats; b++) begin
       while (room == 0 || $urandom_range(
           9
@@ -292,9 +314,11 @@ module tb_hu_usb3;
       egr.valid = 1'b1;
       egr.sop = (b == 0);
       egr.eop = (b == beats - 1);
-      egr.data = pack(seg.data, b * BeatBytes, 1'b0);
+      egr.data = pack(seg.data, first + b * BeatBytes, 1'b0);
       egr.poison = poison && (b == beats - 1);
       egr.desc = '{
+          head_valid: head_form,
+          head: head_form ? head_beat[31:0] : '0,
           pdf: seg.kind,
           suppid: 1'b0,
           len: len_t'(seg.data.size()),
@@ -735,6 +759,7 @@ module tb_hu_usb3;
   initial begin
     string test;
     if (!$value$plusargs("test=%s", test)) test = "all";
+    void'($value$plusargs("head_pct=%d", head_pct));
     if ($test$plusargs("backpressure")) begin
       enq_ready_pct  = 60;
       link_ready_pct = 60;
@@ -762,6 +787,7 @@ module tb_hu_usb3;
 
     check(tx_expect.size() == 0 && rx_expect.size() == 0, "expected traffic left over");
     if (test != "term") check(empty_low > 0, "empty never went low");
+    if (head_pct > 0) check(head_sent > 0, "no packet sent in head form");
     $display("checks %0d errors %0d, %0d tunneled packets, %0d link items", checks, errors,
              tx_seen, rx_seen);
     if (checks > 0 && errors == 0) $display("TEST PASSED (%0d checks)", checks);
