@@ -82,6 +82,7 @@ bind hu_hia_rx hu_hia_rx_chk u_hia_rx_chk (
     .rst          (rst),
     .beat_push    (egr.valid && !clear),
     .beat_count   (beat_count),
+    .held_beats   (5'(beat_count) + 5'(merged_valid)),
     .rec_push     (egr.valid && egr.eop && !clear),
     .rec_count    (rec_count),
     .post_push    (r_desc && run && !halted),

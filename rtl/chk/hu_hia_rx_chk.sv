@@ -6,6 +6,7 @@ module hu_hia_rx_chk
     input logic       rst,
     input logic       beat_push,
     input logic [4:0] beat_count,
+    input logic [4:0] held_beats,
     input logic       rec_push,
     input logic [4:0] rec_count,
     input logic       post_push,
@@ -32,10 +33,12 @@ module hu_hia_rx_chk
   assert property (@(posedge clk) disable iff (rst) !(beat_push && beat_count == 5'(TxBufBeats)))
   else $error("output buffer overflow");
 
-  assert property (@(posedge clk) disable iff (rst) rec_count <= beat_count)
-  else $error("%0d packets in %0d beats", rec_count, beat_count);
+  // A packet whose last beat went into the head DW merge still has its
+  // record, so the merge output register counts as a held beat
+  assert property (@(posedge clk) disable iff (rst) rec_count <= held_beats)
+  else $error("%0d packets in %0d beats", rec_count, held_beats);
 
-  assert property (@(posedge clk) disable iff (rst) !(rec_push && rec_count == 5'(TxBufBeats)))
+  assert property (@(posedge clk) disable iff (rst) !(rec_push && rec_count == 5'(TxBufBeats + 1)))
   else $error("packet record overflow");
 
   assert property (@(posedge clk) disable iff (rst) !(post_push && post_count == 3'(DescAhead)))

@@ -1,6 +1,8 @@
 // Receive ring engine of the host interface adapter. Packets from the
 // crossbar wait whole in a 16-beat output buffer while posted descriptors are
-// read ahead. Each packet is written to the next posted buffer, and once its
+// read ahead, and leave it through the head DW merge, so their payload is
+// beat-aligned from byte 0. Each packet is written to the next posted buffer,
+// and once its
 // data writes have their responses the descriptor is written back, then
 // retired in ring order, which is where CONS moves and where an error stops
 // the ring.
@@ -96,6 +98,16 @@ module hu_hia_rx
     axi_resp_t resp;
   } dresp_t;
 
+  // Output buffer beat, in either form
+  typedef struct packed {
+    beat_t data;
+    logic  sop;
+    logic  eop;
+    len_t  len;
+    logic  head_valid;
+    dw_t   head;
+  } obeat_t;
+
   // Write-back beat, DW4 to DW7
   typedef struct packed {
     wb_dw7_t     dw7;
@@ -133,10 +145,25 @@ module hu_hia_rx
   logic rec_pop;
   rx_pkt_t rec_head;
   logic [OutBits-1:0] rec_count;
+  obeat_t beat_new;
+  logic fifo_valid;
+  logic fifo_pop;
+  obeat_t fifo_head;
+  logic [OutBits-1:0] beat_count;
+  pkt_desc_t merge_desc;
+  logic merge_ready;
+  logic merged_valid;
+  beat_t merged_data;
   logic beat_valid;
   logic beat_pop;
-  beat_t beat_head;
-  logic [OutBits-1:0] beat_count;
+  // The write side counts beats from Length and takes only the data
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic merged_sop;
+  logic merged_eop;
+  pkt_desc_t merged_desc;
+  logic merged_poison;
+  logic merge_busy_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Write start and bursts
   logic ws_start;
@@ -243,6 +270,8 @@ module hu_hia_rx
   assign busy = ofifo_valid || wr_active || wpk_valid || dbq_valid || ddone_valid ||
       wdone_valid || xq_valid || retire_pending || wbp_valid;
 
+  // A beat is held in the buffer or in the merge
+  assign beat_valid = fifo_valid || merged_valid;
   assign out_empty = !beat_valid;
 
   // Descriptor fetch
@@ -312,8 +341,17 @@ module hu_hia_rx
     if (egr.valid && egr.sop) cap_desc <= egr.desc;
   end
 
+  assign beat_new = '{
+          data: egr.data,
+          sop: egr.sop,
+          eop: egr.eop,
+          len: egr.desc.len,
+          head_valid: egr.desc.head_valid,
+          head: egr.desc.head
+      };
+
   hu_fifo #(
-      .Width(BeatBits),
+      .Width($bits(obeat_t)),
       .Depth(TxBufBeats)
   ) u_beats (
       .clk      (clk),
@@ -321,16 +359,49 @@ module hu_hia_rx
       .flush    (clear),
       .in_valid (egr.valid && !clear),
       .in_ready (unused_ready3),
-      .in_data  (swap_dw_bytes(egr.data)),
-      .out_valid(beat_valid),
-      .out_ready(beat_pop),
-      .out_data (beat_head),
+      .in_data  (beat_new),
+      .out_valid(fifo_valid),
+      .out_ready(fifo_pop),
+      .out_data (fifo_head),
       .count    (beat_count)
   );
 
+  // Head DW merge. Its input needs only the form, Length and head DW.
+  always_comb begin
+    merge_desc = '0;
+    merge_desc.head_valid = fifo_head.head_valid;
+    merge_desc.head = fifo_head.head;
+    merge_desc.len = fifo_head.len;
+  end
+
+  assign fifo_pop = fifo_valid && merge_ready;
+
+  hu_head_merge u_merge (
+      .clk       (clk),
+      .rst       (rst),
+      .flush     (clear),
+      .in_valid  (fifo_valid),
+      .in_ready  (merge_ready),
+      .in_sop    (fifo_head.sop),
+      .in_eop    (fifo_head.eop),
+      .in_data   (fifo_head.data),
+      .in_desc   (merge_desc),
+      .in_poison (1'b0),
+      .out_valid (merged_valid),
+      .out_ready (beat_pop),
+      .out_sop   (merged_sop),
+      .out_eop   (merged_eop),
+      .out_data  (merged_data),
+      .out_desc  (merged_desc),
+      .out_poison(merged_poison),
+      .busy_next (merge_busy_unused)
+  );
+
+  // The merge holds one beat whose room is already back, so one more
+  // packet than the buffer has beats can wait here
   hu_fifo #(
       .Width($bits(rx_pkt_t)),
-      .Depth(TxBufBeats)
+      .Depth(TxBufBeats + 1)
   ) u_recs (
       .clk      (clk),
       .rst      (rst),
@@ -356,7 +427,7 @@ module hu_hia_rx
   assign ws_fail = ws_start && post_head.failed;
   assign post_pop = ws_start;
   assign rec_pop = ws_start && !post_head.failed;
-  assign rec_beats = len_beats(rec_head.desc.len);
+  assign rec_beats = pkt_beats(rec_head.desc.len, 1'b0);
 
   always_comb begin
     hdr_new        = '0;
@@ -430,8 +501,8 @@ module hu_hia_rx
   // completes poisoned.
   assign zeroing = (zero_left != '0);
   assign wlast = (wcount == wpk_head.beats - 1'b1);
-  assign wd_valid = wpk_valid && (zeroing || beat_valid) && !clear;
-  assign wd_data = zeroing ? '0 : beat_head;
+  assign wd_valid = wpk_valid && (zeroing || merged_valid) && !clear;
+  assign wd_data = zeroing ? '0 : swap_dw_bytes(merged_data);
   assign wd_strb = zeroing ? '0 : (wlast ? last_strb(wpk_head.len[4:0]) : '1);
   assign beat_pop = wd_valid && wd_ready && !zeroing;
   assign wpk_pop = wd_valid && wd_ready && wlast;
@@ -445,7 +516,7 @@ module hu_hia_rx
       if (wd_valid && wd_ready) wcount <= wlast ? '0 : wcount + 1'b1;
       if (clear) zero_left <= wpk_count;
       else if (wpk_pop && zeroing) zero_left <= zero_left - 1'b1;
-      egr.room_ret <= beat_pop;
+      egr.room_ret <= fifo_pop;
     end
   end
 

@@ -279,24 +279,26 @@ module hu_hia_tx
   end
 
   always_ff @(posedge clk) begin
-    dec2_pkt.failed         <= dec1_failed;
-    dec2_pkt.resp           <= dec1_resp;
-    dec2_pkt.desc_addr      <= dec1_desc_addr;
-    dec2_pkt.buf_addr       <= dec1_buf_addr;
-    dec2_pkt.status         <= StOk;
-    dec2_pkt.int_           <= dec1_dw3.int_;
-    dec2_pkt.nowb           <= dec1_dw3.nowb;
-    dec2_pkt.ce             <= 1'b0;
-    dec2_pkt.counter_id     <= '0;
-    dec2_pkt.desc.pdf       <= dec1_dw2.pdf;
-    dec2_pkt.desc.suppid    <= dec1_dw2.suppid;
-    dec2_pkt.desc.len       <= dec1_dw2.length;
-    dec2_pkt.desc.in_adp    <= adp_t'(Adp);
-    dec2_pkt.desc.in_hopid  <= dec1_dw2.hopid;
-    dec2_pkt.desc.out_adp   <= '0;
-    dec2_pkt.desc.out_hopid <= '0;
-    dec2_path_valid         <= lookup.valid;
-    dec2_entry              <= lookup.entry;
+    dec2_pkt.failed          <= dec1_failed;
+    dec2_pkt.resp            <= dec1_resp;
+    dec2_pkt.desc_addr       <= dec1_desc_addr;
+    dec2_pkt.buf_addr        <= dec1_buf_addr;
+    dec2_pkt.status          <= StOk;
+    dec2_pkt.int_            <= dec1_dw3.int_;
+    dec2_pkt.nowb            <= dec1_dw3.nowb;
+    dec2_pkt.ce              <= 1'b0;
+    dec2_pkt.counter_id      <= '0;
+    dec2_pkt.desc.head_valid <= 1'b0;
+    dec2_pkt.desc.head       <= '0;
+    dec2_pkt.desc.pdf        <= dec1_dw2.pdf;
+    dec2_pkt.desc.suppid     <= dec1_dw2.suppid;
+    dec2_pkt.desc.len        <= dec1_dw2.length;
+    dec2_pkt.desc.in_adp     <= adp_t'(Adp);
+    dec2_pkt.desc.in_hopid   <= dec1_dw2.hopid;
+    dec2_pkt.desc.out_adp    <= '0;
+    dec2_pkt.desc.out_hopid  <= '0;
+    dec2_path_valid          <= lookup.valid;
+    dec2_entry               <= lookup.entry;
   end
 
   // Status in order of precedence: length, alignment, path
@@ -334,7 +336,7 @@ module hu_hia_tx
   );
 
   // Buffer read requests, split at 4 KiB pages
-  assign head_beats = len_beats(dfifo_head.desc.len);
+  assign head_beats = pkt_beats(dfifo_head.desc.len, 1'b0);
   assign head_skip = dfifo_head.failed || (dfifo_head.status != StOk);
   assign head_start = dfifo_valid && !halted && !req_active && pfifo_ready && rpk_ready &&
       (head_skip || ((BufBits + 1)'(reserved) + (BufBits + 1)'(head_beats) <=
@@ -483,7 +485,7 @@ module hu_hia_tx
       ev_active <= 1'b1;
       ev_drain  <= arr_head.err || halted || clear;
       ev_first  <= 1'b1;
-      ev_left   <= len_beats(pfifo_head.desc.len);
+      ev_left   <= pkt_beats(pfifo_head.desc.len, 1'b0);
     end else begin
       if (ev_beat) begin
         ev_active <= !ev_last;

@@ -8,6 +8,7 @@ rtl/if/hu_egr_if.sv
 rtl/if/hu_lookup_if.sv
 rtl/if/hu_cnt_if.sv
 rtl/common/hu_fifo.sv
+rtl/common/hu_head_merge.sv
 rtl/hia/hu_hia_pkg.sv
 rtl/hia/hu_hia_fetch.sv
 rtl/hia/hu_hia_axi.sv
@@ -20,6 +21,8 @@ rtl/chk/hu_hia_chk.sv
 rtl/chk/hu_hia_tx_chk.sv
 rtl/chk/hu_hia_rx_chk.sv
 rtl/chk/hu_hia_bind.sv
+rtl/chk/hu_head_merge_chk.sv
+rtl/chk/hu_head_merge_bind.sv
 dv/unit/hia/hu_hia_tb_pkg.sv
 dv/unit/hia/hu_hia_tb_mem.sv
 dv/unit/hia/hu_hia_tb.sv

@@ -174,6 +174,8 @@ module hu_hia_tb;
         for (int k = 0; k < BeatBytes; k++)
         enq_cur.data[BeatBytes*enq_beat+k] = beat_byte(enq.data, k);
         check(!enq.poison, "enq: poison from the adapter");
+        check(!enq.sop || (!enq.desc.head_valid && enq.desc.head == '0),
+              "enq: transmit packet not in the form without a head DW");
         enq_beat++;
         check(enq_beat <= beats_for(int'(enq_cur.desc.len)), "enq: packet longer than its length");
         if (enq.eop) begin
@@ -248,9 +250,26 @@ module hu_hia_tb;
     end
   end
 
+  // head_pct percent of the packets come in head form: payload bytes 0 to 3
+  // in the descriptor, the beats from byte 4 on
+  int unsigned head_pct = 0;
+  int unsigned head_sent = 0;
+
   task automatic send_rx(input pkt_t pkt, input bit poison_sop, input bit poison_eop);
     int beats;
-    beats = beats_for(int'(pkt.desc.len));
+    int first;
+    bit head_form;
+    head_form = ($urandom_range(99) < head_pct);
+    pkt.desc.head_valid = head_form;
+    pkt.desc.head = '0;
+    if (head_form) begin
+      for (int k = 0; k < 4; k++) begin
+        if (k < int'(pkt.desc.len)) pkt.desc.head[31-8*k-:8] = pkt.data[k];
+      end
+      head_sent++;
+    end
+    first = head_form ? 4 : 0;
+    beats = head_form ? int'(pkt_beats(pkt.desc.len, 1'b1)) : beats_for(int'(pkt.desc.len));
     while (room < beats) @(posedge clk);
     room -= beats;
     if (verbose) $display("%0d: egress packet of %0d bytes, room %0d", cycles, pkt.desc.len, room);
@@ -261,7 +280,7 @@ module hu_hia_tb;
       beat.data = '0;
       for (int k = 0; k < BeatBytes; k++) begin
         int unsigned idx;
-        idx = BeatBytes * b + k;
+        idx = first + BeatBytes * b + k;
         if (idx < pkt.desc.len) beat.data[32*(k/4)+31-8*(k%4)-:8] = pkt.data[idx];
       end
       beat.sop = (b == 0);
@@ -1156,7 +1175,8 @@ module hu_hia_tb;
         if (aw_id_q.size() > 0 && aw_id_q[0] == 1) rx_beats_out++;
         if (axi.wlast && aw_id_q.size() > 0) void'(aw_id_q.pop_front());
       end
-      if (egr.valid) rx_beats_in++;
+      // W beats owed, counted when a packet starts
+      if (egr.valid && egr.sop) rx_beats_in += beats_for(int'(egr.desc.len));
     end
     quiet_last = quiet;
   end
@@ -1228,10 +1248,10 @@ module hu_hia_tb;
     axil.rready <= 1'b0;
     if (clear_in_fall) begin
       axil.awvalid <= 1'b1;
-      axil.awaddr <= RIntStatus;
-      axil.wvalid <= 1'b1;
-      axil.wdata <= 32'(1) << Wake;
-      axil.wstrb <= 4'hF;
+      axil.awaddr  <= RIntStatus;
+      axil.wvalid  <= 1'b1;
+      axil.wdata   <= 32'(1) << Wake;
+      axil.wstrb   <= 4'hF;
     end
     @(negedge clk);
     check(axil.arready, "INT_STATUS read not accepted in the cycle asleep fell");
@@ -1382,6 +1402,7 @@ module hu_hia_tb;
     if (!$value$plusargs("test=%s", test)) test = "basic";
     if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
     verbose = $test$plusargs("verbose");
+    void'($value$plusargs("head_pct=%d", head_pct));
     axil.awvalid = 1'b0;
     axil.wvalid = 1'b0;
     axil.bready = 1'b0;
@@ -1420,6 +1441,7 @@ module hu_hia_tb;
 
     wait_cycles(20);
     check(egr.ded_ok == '1 && egr.shared_ok && !egr.hold && !egr.discard, "egress credit outputs");
+    if (head_pct > 0) check(head_sent > 0, "no packet sent in head form");
     if (errors == 0 && checks > 0) $display("TEST PASSED %s: %0d checks", test, checks);
     else $display("TEST FAILED %s: %0d errors in %0d checks", test, errors, checks);
     $finish;
