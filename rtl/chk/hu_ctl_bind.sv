@@ -33,6 +33,7 @@ bind hu_ctl hu_ctl_chk #(
     .hotplug_taken(u_notif.in_valid && u_notif.in_ready && u_notif.in_event.hotplug),
     .state_idle   ((u_notif.state_q == u_notif.NsIdle) && (u_notif.queue_count == '0)
         && (state_q == EsIdle) && (rec_count == '0) && !rx_mid_q && !out_valid_q
+        && (in_count == '0) && !merged_valid
         && !u_rxcrc.s1_valid_q && !(u_rxcrc.s2_valid_q && u_rxcrc.s2_last_q) && !u_rxcrc.s3_last_q
         && !u_rxcrc.s4_last_q && !u_rxcrc.out_valid && (intake_full_q == '0))
 );

@@ -1,6 +1,7 @@
-// Control unit. Control packets from the crossbar are written into a ring
-// of beats while their CRC is checked, and a record per packet is queued
-// once the check is done. One packet at a time is then routed: forwarded
+// Control unit. Control packets from the crossbar wait in a counted input
+// buffer, pass the head DW merge, and are written into a ring of beats while
+// their CRC is checked, and a record per packet is queued once the check is
+// done. One packet at a time is then routed: forwarded
 // unchanged up or down, or executed here as a Read or Write Request whose
 // words go through the configuration unit one DW per cycle and whose
 // response is assembled with its CRC before it leaves. Notifications and
@@ -42,6 +43,16 @@ module hu_ctl
     logic        ok;
     logic [31:0] crc;
   } rec_t;
+
+  // Input buffer entry, in either form
+  typedef struct packed {
+    beat_t data;
+    logic  sop;
+    logic  eop;
+    tag_t  tag;
+    logic  head_valid;
+    dw_t   head;
+  } in_t;
 
   typedef enum logic [3:0] {
     EsIdle,
@@ -111,6 +122,26 @@ module hu_ctl
 
   logic flush;
   logic forget;
+
+  // Input buffer and head DW merge
+  in_t in_new;
+  in_t in_head;
+  logic in_valid;
+  logic in_pop;
+  logic [$clog2(RingBeats+1)-1:0] in_count;
+  logic in_room_unused;
+  pkt_desc_t merge_in_desc;
+  logic merge_ready;
+  logic merged_valid;
+  logic merged_sop;
+  logic merged_eop;
+  beat_t merged_data;
+  pkt_desc_t merged_desc;
+  logic merged_poison_unused;
+  logic merge_busy_next;
+  logic ring_ready_q;
+  logic [PtrBits:0] ring_used_q;
+  logic [PtrBits:0] ring_used_next;
 
   // Ingress
   logic rx_valid;
@@ -194,9 +225,6 @@ module hu_ctl
   logic eng_take;
   logic notif_take;
 
-  // Room return
-  logic [PtrBits:0] ret_left_q;
-
   // Notification engine
   logic notif_valid;
   logic [3:0] notif_pdf;
@@ -219,6 +247,7 @@ module hu_ctl
   event_code_e ev_code[NumPorts];
 
   logic notif_idle_next;
+  logic front_idle;
   logic engine_idle_next;
   logic hotplug_hold_q;
 
@@ -228,10 +257,95 @@ module hu_ctl
   assign forget = clear || upstream_loss;
 
   //--------------------------------------------------------------------------
+  // Input buffer, counted by the crossbar, and head DW merge
+
+  assign in_new = '{
+          data: egr.data,
+          sop: egr.sop,
+          eop: egr.eop,
+          tag: tag_t'{egr.desc.pdf, egr.desc.len, egr.desc.in_adp},
+          head_valid: egr.desc.head_valid,
+          head: egr.desc.head
+      };
+
+  hu_fifo #(
+      .Width($bits(in_t)),
+      .Depth(RingBeats)
+  ) u_in (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (flush),
+      .in_valid (egr.valid && !rst && !flush),
+      .in_ready (in_room_unused),
+      .in_data  (in_new),
+      .out_valid(in_valid),
+      .out_ready(in_pop),
+      .out_data (in_head),
+      .count    (in_count)
+  );
+
+  assign in_pop = in_valid && merge_ready;
+
+  always_comb begin
+    merge_in_desc = '0;
+    merge_in_desc.pdf = in_head.tag.pdf;
+    merge_in_desc.len = in_head.tag.len;
+    merge_in_desc.in_adp = in_head.tag.in_adp;
+    merge_in_desc.head_valid = in_head.head_valid;
+    merge_in_desc.head = in_head.head;
+  end
+
+  hu_head_merge u_merge (
+      .clk       (clk),
+      .rst       (rst),
+      .flush     (flush),
+      .in_valid  (in_valid),
+      .in_ready  (merge_ready),
+      .in_sop    (in_head.sop),
+      .in_eop    (in_head.eop),
+      .in_data   (in_head.data),
+      .in_desc   (merge_in_desc),
+      .in_poison (1'b0),
+      .out_valid (merged_valid),
+      .out_ready (ring_ready_q),
+      .out_sop   (merged_sop),
+      .out_eop   (merged_eop),
+      .out_data  (merged_data),
+      .out_desc  (merged_desc),
+      .out_poison(merged_poison_unused),
+      .busy_next (merge_busy_next)
+  );
+
+  // Room goes back one per crossbar beat, as it leaves the input buffer
+  always_ff @(posedge clk) begin
+    if (rst) egr.room_ret <= 1'b0;
+    else egr.room_ret <= in_pop;
+  end
+
+  // Ring fill, in merged beats. A packet's beats are freed when it is
+  // retired, and the ready is registered from the next fill.
+  always_comb begin
+    ring_used_next = ring_used_q + (PtrBits + 1)'(rx_valid) -
+        ((state_q == EsFree) ? (PtrBits + 1)'(beats_q) : '0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || flush) begin
+      ring_used_q  <= '0;
+      ring_ready_q <= 1'b0;
+    end else begin
+      ring_used_q  <= ring_used_next;
+      ring_ready_q <= (ring_used_next < (PtrBits + 1)'(RingBeats));
+    end
+  end
+
+  //--------------------------------------------------------------------------
   // Ingress ring and CRC check
 
-  assign rx_valid = egr.valid && !rst;
-  assign rx_tag = egr.sop ? tag_t'{egr.desc.pdf, egr.desc.len, egr.desc.in_adp} : rx_tag_q;
+  assign rx_valid = merged_valid && ring_ready_q && !rst;
+  assign rx_tag = merged_sop ? tag_t
+'{merged_desc.pdf, merged_desc.len, merged_desc.in_adp}
+      : rx_tag_q;
 
   always_ff @(posedge clk) begin
     if (rst || flush) wr_ptr_q <= '0;
@@ -239,12 +353,12 @@ module hu_ctl
   end
 
   always_ff @(posedge clk) begin
-    if (rx_valid && egr.sop) rx_tag_q <= rx_tag;
+    if (rx_valid && merged_sop) rx_tag_q <= rx_tag;
   end
 
   always_ff @(posedge clk) begin
     if (rst || flush) rx_mid_q <= 1'b0;
-    else if (rx_valid) rx_mid_q <= !egr.eop;
+    else if (rx_valid) rx_mid_q <= !merged_eop;
   end
 
   hu_ram_1r1w #(
@@ -254,7 +368,7 @@ module hu_ctl
       .clk  (clk),
       .we   (rx_valid),
       .waddr(wr_ptr_q),
-      .wdata(egr.data),
+      .wdata(merged_data),
       .re   (ram_re),
       .raddr(ram_raddr),
       .rdata(ram_rdata)
@@ -267,9 +381,9 @@ module hu_ctl
       .rst      (rst),
       .flush    (flush),
       .in_valid (rx_valid),
-      .in_sop   (egr.sop),
-      .in_eop   (egr.eop),
-      .in_data  (egr.data),
+      .in_sop   (merged_sop),
+      .in_eop   (merged_eop),
+      .in_data  (merged_data),
       .in_len   (rx_tag.len),
       .in_tag   (rx_tag),
       .out_valid(crc_valid),
@@ -301,6 +415,14 @@ module hu_ctl
   // Reserved and unneeded fields; the record queue cannot overflow
   assign unused_bits = ^{
       rec_ready,
+      in_room_unused,
+      merged_poison_unused,
+      merged_desc.suppid,
+      merged_desc.in_hopid,
+      merged_desc.out_adp,
+      merged_desc.out_hopid,
+      merged_desc.head_valid,
+      merged_desc.head,
       rtr.config_valid,
       rtr.sleep_req,
       route_high_q[31:24],
@@ -405,7 +527,7 @@ module hu_ctl
       route_high_q <= ram_rdata[0*DwBits+:DwBits];
       route_low_q <= ram_rdata[1*DwBits+:DwBits];
       dw3_q <= req_dw3_t'(ram_rdata[2*DwBits+:DwBits]);
-      beats_q <= len_beats(cur_q.tag.len);
+      beats_q <= pkt_beats(cur_q.tag.len, 1'b0);
     end
     if (state_q == EsDecide) begin
       act_q <= act;
@@ -543,6 +665,8 @@ module hu_ctl
     eng_eop = 1'b0;
     eng_data = ram_rdata;
     eng_desc = '{
+        head_valid: 1'b0,
+        head: '0,
         pdf: cur_q.tag.pdf,
         suppid: 1'b0,
         len: cur_q.tag.len,
@@ -587,6 +711,8 @@ module hu_ctl
       enq.eop <= 1'b1;
       enq.data <= beat_t'(notif_data);
       enq.desc <= '{
+          head_valid: 1'b0,
+          head: '0,
           pdf: notif_pdf,
           suppid: 1'b0,
           len: MinCtlLen,
@@ -605,20 +731,6 @@ module hu_ctl
 
   assign enq.valid  = out_valid_q;
   assign enq.poison = 1'b0;
-
-  //--------------------------------------------------------------------------
-  // Room return, one beat per cycle once a packet is retired
-
-  always_ff @(posedge clk) begin
-    if (rst || flush) begin
-      ret_left_q <= '0;
-    end else begin
-      ret_left_q <= ret_left_q - (PtrBits + 1)'(ret_left_q != '0) +
-          ((state_q == EsFree) ? (PtrBits + 1)'(beats_q) : '0);
-    end
-  end
-
-  assign egr.room_ret = (ret_left_q != '0);
 
   //--------------------------------------------------------------------------
   // Notification engine
@@ -715,15 +827,22 @@ module hu_ctl
     logic next_mid;
     logic next_out;
 
-    next_mid = rx_valid ? !egr.eop : rx_mid_q;
+    next_mid = rx_valid ? !merged_eop : rx_mid_q;
     next_out = (notif_take || eng_take) || (out_valid_q && !enq.ready);
     engine_idle_next = rst || flush || (((state_q == EsIdle) && !rec_valid) || (state_q == EsFree))
         && (rec_count + $bits(rec_count)'(crc_valid) == $bits(rec_count)'(rec_pop)) &&
         !crc_busy_next && !next_mid && !next_out;
   end
 
+  // Nothing buffered or in the merge in the next cycle
+  always_comb begin
+    logic [$bits(in_count)-1:0] in_count_next;
+    in_count_next = in_count + $bits(in_count)'(egr.valid) - $bits(in_count)'(in_pop);
+    front_idle = rst || flush || ((in_count_next == '0) && !merge_busy_next);
+  end
+
   always_ff @(posedge clk) begin
-    idle <= notif_idle_next && engine_idle_next && intake_idle_next;
+    idle <= notif_idle_next && engine_idle_next && intake_idle_next && front_idle;
   end
 
 endmodule

@@ -147,8 +147,10 @@ module hu_ctl_tb
   pkt_t notif_q[$];
   int unsigned ctl_count = 0;
 
+  // As at the crossbar, a room return in the clear cycle is not counted,
+  // because the room is counted afresh then
   always @(posedge clk) begin
-    if (!rst && egr.room_ret) begin
+    if (!rst && !clear && egr.room_ret) begin
       room++;
       if (room > RoomBeats) fail("room returned beyond the buffer size");
     end
@@ -187,20 +189,34 @@ module hu_ctl_tb
   end
 
   // Queue a packet; returns while at most one packet waits, so packets can
-  // follow each other without a gap
+  // follow each other without a gap. head_pct percent of the packets go in
+  // head form, with DW 0 in the descriptor and the beats from DW 1 on.
+  int unsigned head_pct = 0;
+  int unsigned head_sent = 0;
+
   task automatic send(input pkt_t p, input bit flip = 0, input int flip_bit = 0);
     int len = 4 * p.dws.size();
-    int beats = (len + 31) / 32;
+    int beats;
+    int first;
+    bit head_form;
     pkt_desc_t desc;
+    head_form = (p.dws.size() > 0) && ($urandom_range(99) < head_pct);
+    first = head_form ? 1 : 0;
+    beats = head_form ? int'(pkt_beats(len_t'(len), 1'b1)) : (len + 31) / 32;
+    if (flip) p.dws[flip_bit/32][flip_bit%32] ^= 1'b1;
     desc = '0;
     desc.pdf = 4'(p.pdf);
     desc.len = len_t'(len);
     desc.in_adp = adp_t'(p.in_adp);
-    if (flip) p.dws[flip_bit/32][flip_bit%32] ^= 1'b1;
+    desc.head_valid = head_form;
+    desc.head = head_form ? p.dws[0] : '0;
+    if (head_form) head_sent++;
     for (int b = 0; b < beats; b++) begin
       beat_item_t item;
       item.data = '0;
-      for (int j = 0; j < 8; j++) if (8 * b + j < p.dws.size()) item.data[32*j+:32] = p.dws[8*b+j];
+      for (int j = 0; j < 8; j++) begin
+        if (first + 8 * b + j < p.dws.size()) item.data[32*j+:32] = p.dws[first+8*b+j];
+      end
       item.sop  = (b == 0);
       item.eop  = (b == beats - 1);
       item.desc = (b == 0) ? desc : pkt_desc_t'('0);
@@ -737,6 +753,14 @@ module hu_ctl_tb
     settle(60);
     expect_out(exp, "8-byte packet");
     expect_count(count0, 1, "8-byte packet");
+
+    // A payload that fits the head DW alone
+    count0 = ctl_count;
+    p.dws = '{topo[31:0]};
+    send(p);
+    settle(60);
+    expect_out(exp, "4-byte packet");
+    expect_count(count0, 1, "4-byte packet");
   endtask
 
   // Acknowledgements from the CM
@@ -1451,6 +1475,7 @@ module hu_ctl_tb
     egr.refund_valid = 1'b0;
     egr.poison = 1'b0;
     if (!$value$plusargs("test=%s", test)) test = "crc";
+    void'($value$plusargs("head_pct=%d", head_pct));
     do_reset();
     case (test)
       "crc": test_crc();
@@ -1464,6 +1489,7 @@ module hu_ctl_tb
       default: $fatal(1, "unknown test %s", test);
     endcase
     settle(50);
+    if (head_pct > 0) expect_true(head_sent > 0, "no packet sent in head form");
     if (errors == 0 && checks > 0) $display("TEST PASSED: %0d checks", checks);
     else $display("TEST FAILED: %0d errors, %0d checks", errors, checks);
     $finish;
