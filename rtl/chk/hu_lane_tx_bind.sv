@@ -1,6 +1,7 @@
 // Checker binding of the lane egress
 bind hu_lane_tx hu_lane_tx_chk #(
-    .BufBeats(BufBeats)
+    .BufBeats(BufBeats),
+    .CarryDws(CarryDws)
 ) u_hu_lane_tx_chk (
     .clk(clk),
     .rst(rst),
@@ -11,6 +12,7 @@ bind hu_lane_tx hu_lane_tx_chk #(
     .egr_sop(egr.sop),
     .egr_eop(egr.eop),
     .egr_len(egr.desc.len),
+    .egr_head_valid(egr.desc.head_valid),
     .room_ret(egr.room_ret),
     .hold(egr.hold),
     .discard(egr.discard),
@@ -19,17 +21,18 @@ bind hu_lane_tx hu_lane_tx_chk #(
     .lane_sop(lane.sop),
     .lane_eop(lane.eop),
     .lane_data(lane.data),
-    .lane_dws(lane.dws),
+    .lane_sop_dw(lane.sop_dw),
+    .lane_eop_dw(lane.eop_dw),
     .lane_poison(lane.poison),
     .count(count),
-    .handover_valid(handover_valid),
-    .handover_applied(u_credit.handover_hit_q),
-    .out_valid(o_valid),
-    .complete(complete),
+    .carry_dws(carry_dws),
+    .carry(carry),
+    .cut_valid(cut_now && pkt_fc),
+    .handover_applied(u_credit.handover_hit_q | u_credit.cut_hit_q),
     .synced(synced),
     .all_hops_synced(u_credit.all_synced),
     .empty(empty),
-    .staged(seq_in_pkt || seq_tail || f_valid || out_fifo_count != '0 || o_valid || complete),
+    .staged(seq_in_pkt || f_valid || carry_dws != '0 || out_fifo_count != '0 || o_valid || filling),
     .part_sent(tx_in_pkt || cut),
     .credits_clear(credits_clear),
     .credit(u_credit.credit),

@@ -4,6 +4,7 @@ module hu_lane_tx_chk
   import hu_own_pkg::*;
 #(
     parameter int unsigned BufBeats   = 32,
+    parameter int unsigned CarryDws   = 10,
     parameter int unsigned CreditBits = 10,
     parameter int unsigned PendBits   = 8,
     parameter int unsigned SharedBits = 10
@@ -17,6 +18,7 @@ module hu_lane_tx_chk
     input logic egr_sop,
     input logic egr_eop,
     input len_t egr_len,
+    input logic egr_head_valid,
     input logic room_ret,
     input logic hold,
     input logic discard,
@@ -25,13 +27,14 @@ module hu_lane_tx_chk
     input logic lane_sop,
     input logic lane_eop,
     input beat_t lane_data,
-    input dwcnt_t lane_dws,
+    input dwidx_t lane_sop_dw,
+    input dwidx_t lane_eop_dw,
     input logic lane_poison,
     input logic [$clog2(BufBeats+1)-1:0] count,
-    input logic handover_valid,
+    input logic [3:0] carry_dws,
+    input dw_t carry[CarryDws],
+    input logic cut_valid,
     input logic [NumHopIds-1:0] handover_applied,
-    input logic out_valid,
-    input logic complete,
     input logic synced,
     input logic all_hops_synced,
     input logic empty,
@@ -56,7 +59,12 @@ module hu_lane_tx_chk
 
   int occupancy;
   logic egr_in_pkt;
+  int egr_beats;
+  beatcnt_t egr_expect;
   logic lane_in_pkt;
+  logic resumed;
+  int lane_dws;
+  int lane_expect;
   logic counters_zero;
   logic [NumHopIds-1:0] ded_ok_q;
   logic [NumHopIds-1:0] ded_ok_decided;
@@ -73,6 +81,9 @@ module hu_lane_tx_chk
     end
   end
 
+  // ---------------------------------------------------------------------
+  // Crossbar side
+
   // beats the crossbar has put in and not had back
   always_ff @(posedge clk) begin
     if (rst || clear) begin
@@ -83,14 +94,145 @@ module hu_lane_tx_chk
   end
 
   always_ff @(posedge clk) begin
-    if (rst || clear) egr_in_pkt <= 1'b0;
-    else if (egr_valid) egr_in_pkt <= !egr_eop;
+    if (rst || clear) begin
+      egr_in_pkt <= 1'b0;
+      egr_beats  <= 0;
+      egr_expect <= '0;
+    end else if (egr_valid) begin
+      egr_in_pkt <= !egr_eop;
+      egr_beats  <= egr_sop ? 1 : egr_beats + 1;
+      if (egr_sop) egr_expect <= pkt_beats(egr_len, egr_head_valid);
+    end
+  end
+
+  a_room_bound :
+  assert property (@(posedge clk) disable iff (rst || clear) occupancy <= BufBeats);
+  a_room_ret_backed :
+  assert property (@(posedge clk) disable iff (rst || clear) room_ret |-> occupancy > 0 || egr_valid);
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (rst) count <= BufBeats);
+  a_egr_framing :
+  assert property (@(posedge clk) disable iff (rst || clear) egr_valid |-> (egr_sop == !egr_in_pkt));
+  a_egr_len :
+  assert property (@(posedge clk) disable iff (rst || clear)
+      egr_valid && egr_sop |-> egr_len >= 1 && egr_len <= MaxPayloadBytes);
+  // every packet comes in its own form's number of internal beats
+  a_egr_beats :
+  assert property (@(posedge clk) disable iff (rst || clear)
+      egr_valid && egr_eop |-> (egr_sop ? 1 == int'(pkt_beats(egr_len, egr_head_valid)) :
+      egr_beats + 1 == int'(egr_expect)));
+  // the crossbar sees the link state through a flop
+  a_hold_up :
+  assert property (@(posedge clk) disable iff (rst) $past(
+      !rst
+  ) |-> hold == $past(
+      link_up && link_recovery
+  ));
+  a_discard_down :
+  assert property (@(posedge clk) disable iff (rst) $past(!rst) |-> discard == $past(!link_up));
+
+  // ---------------------------------------------------------------------
+  // Lane side
+
+  logic [BeatDws-1:0] owned;
+  logic ends_open;
+  logic one_beat;
+  dw_t header;
+
+  // A sop in a beat with an open packet needs that packet's end before it
+  assign ends_open = lane_eop && lane_in_pkt;
+  assign one_beat = lane_sop && lane_eop && !lane_in_pkt;
+  assign header = lane_data[32*lane_sop_dw+:32];
+
+  always_comb begin
+    for (int k = 0; k < BeatDws; k++) begin
+      owned[k] = (lane_in_pkt && (!lane_eop || dwidx_t'(k) <= lane_eop_dw))
+          || (lane_sop && dwidx_t'(k) >= lane_sop_dw && (!one_beat || dwidx_t'(k) <= lane_eop_dw));
+    end
+  end
+
+  // Packet open on the lane and the DWs it has taken. A packet cut by
+  // Recovery never ends, and the next start may then sit behind idle DWs.
+  always_ff @(posedge clk) begin
+    if (rst || !link_up || link_recovery) begin
+      lane_in_pkt <= 1'b0;
+      lane_dws <= 0;
+      lane_expect <= 0;
+    end else if (lane_valid && lane_ready) begin
+      lane_in_pkt <= lane_sop ? !one_beat : lane_in_pkt && !lane_eop;
+      if (lane_sop) begin
+        lane_dws <= int'(BeatDws) - int'(lane_sop_dw);
+        lane_expect <= 1 + (int'(hdr_len(header[15:8])) + 3) / 4;
+      end else begin
+        lane_dws <= lane_dws + int'(BeatDws);
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (rst || !link_up || link_recovery) lane_in_pkt <= 1'b0;
-    else if (lane_valid && lane_ready) lane_in_pkt <= !lane_eop;
+    if (rst) resumed <= 1'b0;
+    else if (link_recovery && lane_in_pkt) resumed <= 1'b1;
+    else if (lane_valid && lane_ready) resumed <= 1'b0;
   end
+
+  a_lane_stable :
+  assert property (@(posedge clk) disable iff (rst || !link_up || link_recovery)
+      lane_valid && !lane_ready |=> lane_valid && $stable(
+      lane_data
+  ) && $stable(
+      lane_sop
+  ) && $stable(
+      lane_eop
+  ) && $stable(
+      lane_sop_dw
+  ) && $stable(
+      lane_eop_dw
+  ) && $stable(
+      lane_poison
+  ));
+  a_lane_poison_eop :
+  assert property (@(posedge clk) disable iff (rst) lane_valid && lane_poison |-> lane_eop);
+  // one start and one end per beat, the start after the open packet's end
+  a_lane_start_after_end :
+  assert property (@(posedge clk) disable iff (rst || !link_up || link_recovery)
+      lane_valid && lane_sop && lane_in_pkt |-> lane_eop && lane_sop_dw == lane_eop_dw + 3'd1);
+  a_lane_end_open :
+  assert property (@(posedge clk) disable iff (rst || !link_up || link_recovery)
+      lane_valid && lane_eop && !lane_in_pkt |-> lane_sop && lane_eop_dw >= lane_sop_dw);
+  a_lane_start_fresh :
+  assert property (@(posedge clk) disable iff (rst || !link_up || link_recovery)
+      lane_valid && lane_sop && !lane_in_pkt && !resumed |-> lane_sop_dw == '0);
+  a_lane_header :
+  assert property (@(posedge clk) disable iff (rst || !link_up || link_recovery)
+      lane_valid && lane_sop |-> header[7:0] == hec_calc(header[31:8]) && header[26:23] == '0);
+  a_lane_length :
+  assert property (@(posedge clk) disable iff (rst || !link_up || link_recovery)
+      lane_valid && lane_eop && ends_open |-> lane_dws + int'(lane_eop_dw) + 1 == lane_expect);
+  a_lane_length_one :
+  assert property (@(posedge clk) disable iff (rst || !link_up || link_recovery)
+      lane_valid && one_beat |->
+      int'(lane_eop_dw) - int'(lane_sop_dw) + 1 == 1 + (int'(hdr_len(header[15:8])) + 3) / 4);
+  a_lane_quiet_down :
+  assert property (@(posedge clk) disable iff (rst) !link_up |-> !lane_valid);
+  a_lane_quiet_recovery :
+  assert property (@(posedge clk) disable iff (rst) link_recovery |-> !lane_valid);
+
+  for (genvar k = 0; k < BeatDws; k++) begin : g_idle
+    a_lane_idle_dw :
+    assert property (@(posedge clk) disable iff (rst || !link_up || link_recovery)
+        lane_valid && !owned[k] |-> lane_data[32*k+:32] == '0);
+  end
+
+  // The packer keeps DWs past its count at zero, so idle DWs go out as zero
+  a_carry_bound :
+  assert property (@(posedge clk) disable iff (rst) carry_dws <= 4'(CarryDws));
+  for (genvar k = 0; k < CarryDws; k++) begin : g_carry
+    a_carry_zero :
+    assert property (@(posedge clk) disable iff (rst) 4'(k) >= carry_dws |-> carry[k] == '0);
+  end
+
+  // ---------------------------------------------------------------------
+  // Credits
 
   // Shared count with the changes still in its pipeline, as the credit
   // rules define it
@@ -120,57 +262,6 @@ module hu_lane_tx_chk
       || (refund_valid && (refund_hopid == debit_hopid))
       || (self_refund_valid && (self_refund_hopid == debit_hopid));
 
-  // crossbar side
-  a_room_bound :
-  assert property (@(posedge clk) disable iff (rst || clear) occupancy <= BufBeats);
-  a_room_ret_backed :
-  assert property (@(posedge clk) disable iff (rst || clear) room_ret |-> occupancy > 0 || egr_valid);
-  a_count_bound :
-  assert property (@(posedge clk) disable iff (rst) count <= BufBeats);
-  a_egr_framing :
-  assert property (@(posedge clk) disable iff (rst || clear) egr_valid |-> (egr_sop == !egr_in_pkt));
-  a_egr_len :
-  assert property (@(posedge clk) disable iff (rst || clear)
-      egr_valid && egr_sop |-> egr_len >= 1 && egr_len <= MaxPayloadBytes);
-  // the crossbar sees the link state through a flop
-  a_hold_up :
-  assert property (@(posedge clk) disable iff (rst) $past(
-      !rst
-  ) |-> hold == $past(
-      link_up && link_recovery
-  ));
-  a_discard_down :
-  assert property (@(posedge clk) disable iff (rst) $past(!rst) |-> discard == $past(!link_up));
-
-  // lane side
-  // a clear completes packets and keeps a waiting beat, so it lifts neither rule
-  a_lane_stable :
-  assert property (@(posedge clk) disable iff (rst || !link_up || link_recovery)
-      lane_valid && !lane_ready |=> lane_valid && $stable(
-      lane_data
-  ) && $stable(
-      lane_sop
-  ) && $stable(
-      lane_eop
-  ) && $stable(
-      lane_dws
-  ) && $stable(
-      lane_poison
-  ));
-  a_lane_dws :
-  assert property (@(posedge clk) disable iff (rst)
-      lane_valid |-> (lane_eop ? (lane_dws >= 1 && lane_dws <= BeatDws) : lane_dws == BeatDws));
-  a_lane_poison_eop :
-  assert property (@(posedge clk) disable iff (rst) lane_valid && lane_poison |-> lane_eop);
-  a_lane_framing :
-  assert property (@(posedge clk) disable iff (rst || !link_up || link_recovery)
-      lane_valid |-> (lane_sop == !lane_in_pkt));
-  a_lane_quiet_down :
-  assert property (@(posedge clk) disable iff (rst) !link_up |-> !lane_valid);
-  a_lane_quiet_recovery :
-  assert property (@(posedge clk) disable iff (rst) link_recovery |-> !lane_valid);
-
-  // credits
   a_pending_handover :
   assert property (@(posedge clk) disable iff (rst || clear || !link_up)
       (handover_applied & ~pending_nz) == '0);
@@ -181,10 +272,6 @@ module hu_lane_tx_chk
   assert property (@(posedge clk) disable iff (rst) synced |-> all_hops_synced);
   a_synced_quiet_recovery :
   assert property (@(posedge clk) disable iff (rst) link_recovery |=> !synced);
-
-  // a beat kept over a clear owes its zero beat
-  a_complete_kept :
-  assert property (@(posedge clk) disable iff (rst) complete |-> out_valid);
 
   // Packets outstanding on a HopID stay within its allocation plus the
   // shared credits it holds. A debit past the allocation must find a shared
@@ -200,7 +287,15 @@ module hu_lane_tx_chk
   assert property (@(posedge clk) disable iff (rst || !link_up || clear)
       debit_valid && (debit_hopid != '0) && ded_ok_decided[debit_hopid] |-> !shared_debit);
 
-  // status
+  // A packet cut by Recovery leaves pending in the first Recovery cycle,
+  // ahead of any SYNC of the resynchronization
+  a_cut_handover :
+  assert property (@(posedge clk) disable iff (rst)
+      cut_valid |-> link_up && link_recovery && !$past(link_recovery));
+
+  // ---------------------------------------------------------------------
+  // Status
+
   a_empty :
   assert property (@(posedge clk) disable iff (rst)
       empty |-> count == '0 && !staged && !part_sent && !lane_valid);
@@ -218,14 +313,5 @@ module hu_lane_tx_chk
 
   a_lane_reset :
   assert property (@(posedge clk) rst |=> !lane_valid);
-
-  // A packet cut by Recovery leaves pending in the first Recovery cycle,
-  // ahead of any SYNC of the resynchronization
-  a_cut_handover :
-  assert property (@(posedge clk) disable iff (rst) handover_valid && !$past(
-      lane_valid && lane_ready
-  ) |-> link_recovery && !$past(
-      link_recovery
-  ));
 
 endmodule

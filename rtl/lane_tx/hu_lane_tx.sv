@@ -1,8 +1,8 @@
-// Lane egress. Internal beats from the crossbar land in an output buffer, and
-// a sequencer reads them back one per cycle into a two-stage formatter that
-// rewrites the header with the output HopID and a fresh HEC, shifts the
-// payload one DW behind it and pads the last DW. A link drop or Recovery
-// discards what the link can no longer take, and credits live in
+// Lane egress. Internal beats from the crossbar land in an output buffer, a
+// sequencer cuts each packet into chunks (header and head DW first, then the
+// beat-aligned payload), and a packer places the chunks at the next free DW
+// of the lane beat under one start and one end per beat. A link drop or
+// Recovery discards what the link can no longer take, and credits live in
 // hu_lane_tx_credit.
 module hu_lane_tx
   import hu_pkg::*;
@@ -30,51 +30,67 @@ module hu_lane_tx
   localparam int unsigned HalfBits = BeatBits / 2;
   localparam int unsigned OutDepth = 4;
   localparam int unsigned EpochBits = 2;
-  localparam int unsigned LaneBytesBits = 10;
+  localparam int unsigned ChunkDws = BeatDws + 2;
+  localparam int unsigned CarryDws = ChunkDws;
+  localparam int unsigned StageDws = BeatDws + ChunkDws;
 
   typedef logic [EpochBits-1:0] epoch_t;
-  typedef logic [LaneBytesBits-1:0] lane_bytes_t;
+  typedef logic [6:0] pktdws_t;  // DWs of a packet on the lane, 2 to 65
+  typedef logic [3:0] chunkdws_t;  // DWs of a chunk, 0 to 10
+  typedef logic [4:0] stagedws_t;  // DWs staged in the packer, 0 to 18
 
   typedef struct packed {
     logic [3:0] pdf;
     logic       suppid;
     len_t       len;
+    logic       head_valid;
+    dw_t        head;
     hopid_t     hopid;
     logic       poison;
     logic       doomed;
     epoch_t     epoch;
   } pkt_info_t;
 
-  typedef enum logic [1:0] {
-    SlotFirst,
-    SlotMiddle,
-    SlotTail
-  } slot_e;
+  // Attributes of the packet a chunk or the carry belongs to
+  typedef struct packed {
+    hopid_t  hopid;
+    logic    fc;
+    logic    poison;
+    epoch_t  epoch;
+    pktdws_t total;
+  } pkt_meta_t;
 
   typedef struct packed {
-    slot_e      kind;
-    logic       bypass;
-    logic       sop;
-    logic       eop;
-    logic       poison;
-    logic [5:0] bytes;
-    hdr_t       hdr;
-    hopid_t     hopid;
-    epoch_t     epoch;
-  } slot_t;
+    logic      first;
+    logic      last;
+    logic      ram;
+    chunkdws_t dws;
+    logic [1:0] tail_bytes;
+    hdr_t      hdr;
+    logic      head_valid;
+    dw_t       head;
+    pkt_meta_t meta;
+  } chunk_t;
 
   typedef struct packed {
-    beat_t  data;
-    logic   sop;
-    logic   eop;
-    dwcnt_t dws;
-    logic   poison;
-    logic   filler;
-    hopid_t hopid;
-    epoch_t epoch;
+    beat_t   data;
+    logic    sop;
+    dwidx_t  sop_dw;
+    logic    eop;
+    dwidx_t  eop_dw;
+    logic    poison;
+    hopid_t  end_hopid;
+    logic    end_fc;
+    hopid_t  start_hopid;
+    logic    start_fc;
+    pktdws_t start_total;
+    epoch_t  epoch;
+    logic    filler;
   } lane_beat_t;
 
-  // write side
+  // ---------------------------------------------------------------------
+  // Output buffer write
+
   logic [PtrBits-1:0] wr_ptr;
   logic [PtrBits-1:0] rd_ptr;
   logic [CountBits-1:0] count;
@@ -84,6 +100,7 @@ module hu_lane_tx
   logic wr_en;
   logic room_back;
   beat_t egr_data_q;
+  beat_t ram_rdata;
   epoch_t epoch;
 
   pkt_info_t info_in;
@@ -91,8 +108,8 @@ module hu_lane_tx
   logic info_push;
   logic info_pop;
   // The packet FIFO and the output queue cannot overflow, because the
-  // crossbar sends only into counted room and the sequencer reserves
-  // output space before it reads, so their ready and fill outputs are unused.
+  // crossbar sends only into counted room and the packer emits only into
+  // counted space, so their ready and fill outputs are unused.
   /* verilator lint_off UNUSEDSIGNAL */
   logic info_ready;
   logic info_valid;
@@ -100,99 +117,9 @@ module hu_lane_tx
   logic out_fifo_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // sequencer
-  logic avail;
-  logic bypass;
-  logic head_sop;
-  logic head_eop;
-  logic head_poison;
-  pkt_info_t head_info;
-  logic space;
-  logic head_drop;
-  logic start_ok;
   logic take;
-  logic take_tail;
-  logic pop;
-  logic seq_in_pkt;
-  logic seq_drop;
-  logic seq_tail;
-  pkt_info_t seq_info;
-  beatcnt_t seq_beats;
-  lane_bytes_t seq_left;
-  logic seq_poison;
-  // poison and doomed of the packet are taken from the head beat instead
-  /* verilator lint_off UNUSEDSIGNAL */
-  pkt_info_t cur_info;
-  /* verilator lint_on UNUSEDSIGNAL */
-  beatcnt_t cur_beats;
-  lane_bytes_t cur_left;
-  logic cur_poison;
-  logic cur_short;
-  logic cur_need_tail;
-  logic [2:0] last_dw;
-  logic drop_eop;
-
-  // formatter and output
-  logic f_valid;
-  slot_t f_slot;
-  logic slot_new;
-  logic direct;
-  logic fmt_valid;
-  slot_t fmt_slot;
-  beat_t fmt_raw;
-  slot_t s_slot;
-  beat_t ram_rdata;
-  beat_t f_raw;
-  beat_t f_beat;
-  logic [31:0] carry;
-  lane_beat_t f_out;
-  logic out_fifo_in_valid;
-  logic out_fifo_valid;
-  logic out_fifo_pop;
-  lane_beat_t out_fifo_data;
-  logic [$clog2(OutDepth+1)-1:0] out_fifo_count;
-  logic o_valid;
-  lane_beat_t o_beat;
-  logic o_load;
-  logic o_drop;
-  logic o_fc;
-  logic present;
-  logic accept;
-  logic shown;
-  logic complete;
-  logic fill;
-  lane_beat_t fill_beat;
-  logic tx_in_pkt;
-  logic cut;
-  logic cut_now;
-  hopid_t pkt_hopid;
-  logic pkt_fc;
-
-  // credits
-  logic delivered_q;
-  logic delivered_poison_q;
-  hopid_t delivered_hopid_q;
-  logic handover_valid;
-  hopid_t handover_hopid;
-  logic self_refund_valid;
-  logic synced;
-  logic [NumHopIds-1:0] ded_credit;
-  logic [NumHopIds-1:0] ded_credit_last;
-  logic control_ok;
-  logic link_hold;
-  logic link_down;
-
-  // counters
-  logic [2:0] discard_owed;
-  logic poisoned_q;
-  logic discard_event_seq;
-  logic discard_event_out;
-
-  // status
-  logic quiet;
-
-  // ---------------------------------------------------------------------
-  // Output buffer write
+  logic chunk_take;
+  logic bypass;
 
   assign wr_en = egr.valid && !clear;
 
@@ -202,7 +129,12 @@ module hu_lane_tx
       slot_eop[wr_ptr] <= egr.eop;
       slot_poison[wr_ptr] <= egr.poison;
     end
-    if (egr.valid) egr_data_q <= egr.data;
+  end
+
+  // A bypassed beat that waits for the packer keeps its data here, so the
+  // register loads only with the chunk it belongs to.
+  always_ff @(posedge clk) begin
+    if (chunk_take && bypass) egr_data_q <= egr.data;
   end
 
   for (genvar half = 0; half < 2; half++) begin : g_store
@@ -214,7 +146,7 @@ module hu_lane_tx
         .we   (wr_en),
         .waddr(wr_ptr),
         .wdata(egr.data[half*HalfBits+:HalfBits]),
-        .re   (take && !bypass),
+        .re   (chunk_take && !bypass),
         .raddr(rd_ptr),
         .rdata(ram_rdata[half*HalfBits+:HalfBits])
     );
@@ -226,14 +158,18 @@ module hu_lane_tx
           pdf: egr.desc.pdf,
           suppid: egr.desc.suppid,
           len: egr.desc.len,
+          head_valid: egr.desc.head_valid,
+          head: egr.desc.head,
           hopid: egr.desc.out_hopid,
           poison: egr.poison,
           doomed: !link.up,
           epoch: epoch
       };
 
+  logic seq_in_pkt;
+
   assign info_push = wr_en && egr.sop && !(take && bypass);
-  assign info_pop = take && !bypass && head_sop && !seq_in_pkt;
+  assign info_pop = take && !bypass && slot_sop[rd_ptr] && !seq_in_pkt;
 
   hu_fifo #(
       .Width($bits(pkt_info_t)),
@@ -266,8 +202,8 @@ module hu_lane_tx
       count  <= '0;
     end else begin
       if (wr_en) wr_ptr <= wr_ptr + 1'b1;
-      if (pop) rd_ptr <= rd_ptr + 1'b1;
-      count <= count + CountBits'(wr_en) - CountBits'(pop);
+      if (take) rd_ptr <= rd_ptr + 1'b1;
+      count <= count + CountBits'(wr_en) - CountBits'(take);
     end
   end
 
@@ -275,7 +211,7 @@ module hu_lane_tx
   // crossbar reads it from a flop.
   always_ff @(posedge clk) begin
     if (rst) room_back <= 1'b0;
-    else room_back <= pop && !clear;
+    else room_back <= take && !clear;
   end
 
   assign egr.room_ret = room_back;
@@ -283,8 +219,35 @@ module hu_lane_tx
   // ---------------------------------------------------------------------
   // Sequencer
 
-  // An empty buffer hands the arriving beat straight to the formatter, which
-  // takes its data from the input register instead of the store.
+  logic avail;
+  logic head_sop;
+  logic head_eop;
+  logic head_poison;
+  pkt_info_t head_info;
+  logic head_drop;
+  logic start_ok;
+  logic slot_free;
+  logic synced;
+
+  logic seq_drop;
+  logic [6:0] seq_rem;
+  logic seq_poison;
+  pkt_info_t seq_info;
+
+  // poison and doomed of the packet are taken from the head beat instead
+  /* verilator lint_off UNUSEDSIGNAL */
+  pkt_info_t cur_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [6:0] pay_dws;
+  logic [6:0] beat_pay;
+  logic [6:0] cur_rem;
+  logic [3:0] cur_dws;
+  logic [6:0] rem_after;
+  logic cur_poison;
+  logic drop_eop;
+  chunk_t s_chunk;
+
+  // An empty buffer hands the arriving beat straight to the packer
   assign bypass = (count == '0);
   assign avail = !bypass || wr_en;
   assign head_sop = bypass ? egr.sop : slot_sop[rd_ptr];
@@ -292,53 +255,47 @@ module hu_lane_tx
   assign head_poison = bypass ? egr.poison : slot_poison[rd_ptr];
   assign head_info = bypass ? info_in : info_head;
 
-  assign space = (CountBits'(out_fifo_count) + CountBits'(f_valid)) < CountBits'(OutDepth);
   assign head_drop = head_info.doomed || (head_info.epoch != epoch) || !link.up || !head_sop;
   assign start_ok = !link.recovery && ((head_info.hopid == '0) || synced);
 
   always_comb begin
     take = 1'b0;
-    take_tail = 1'b0;
-    if (seq_tail) begin
-      take_tail = space && !clear;
-    end else if (seq_in_pkt) begin
-      take = avail && (seq_drop || space) && !clear;
-    end else if (avail && !clear) begin
-      take = head_drop || (start_ok && space);
+    chunk_take = 1'b0;
+    if (!clear) begin
+      if (seq_in_pkt) begin
+        if (seq_drop) take = avail;
+        else chunk_take = avail && slot_free;
+      end else if (avail) begin
+        if (head_drop) take = 1'b1;
+        else chunk_take = start_ok && slot_free;
+      end
     end
+    if (chunk_take) take = 1'b1;
   end
 
-  assign pop = take;
-
-  // packet bookkeeping of the beat taken now
+  // Payload DWs that the beats of a packet carry, and those of this chunk.
+  // The crossbar sends exactly the beats of the packet's form, with zeros
+  // past a short packet's delivered end, so the last chunk is the eop beat.
   always_comb begin
-    if (seq_in_pkt) begin
-      cur_info   = seq_info;
-      cur_beats  = seq_beats + 1'b1;
-      cur_left   = seq_left;
-      cur_poison = seq_poison || head_poison;
-    end else begin
-      cur_info   = head_info;
-      cur_beats  = beatcnt_t'(1);
-      cur_left   = lane_bytes_t'(head_info.len) + lane_bytes_t'(4);
-      cur_poison = head_info.poison || head_poison;
-    end
-    last_dw = 3'((cur_info.len + len_t'(3)) >> 2);
-    cur_short = (cur_beats != len_beats(cur_info.len));
-
-    // the last DW fills its beat, so one more lane beat carries it
-    cur_need_tail = !cur_short && (last_dw == '0);
+    cur_info = seq_in_pkt ? seq_info : head_info;
+    pay_dws = 7'((cur_info.len + len_t'(3)) >> 2);
+    beat_pay = cur_info.head_valid ? pay_dws - 7'd1 : pay_dws;
+    cur_rem = seq_in_pkt ? seq_rem : beat_pay;
+    cur_dws = (cur_rem > 7'(BeatDws)) ? 4'(BeatDws) : 4'(cur_rem);
+    rem_after = cur_rem - 7'(cur_dws);
+    cur_poison = (seq_in_pkt ? seq_poison : head_info.poison) || head_poison;
   end
 
   always_comb begin
-    s_slot = '0;
-    s_slot.kind = seq_in_pkt ? SlotMiddle : SlotFirst;
-    s_slot.bypass = bypass;
-    s_slot.sop = !seq_in_pkt;
-    s_slot.eop = head_eop && !cur_need_tail;
-    s_slot.poison = cur_poison || (head_eop && cur_short);
-    s_slot.bytes = (cur_left > lane_bytes_t'(BeatBytes)) ? 6'(BeatBytes) : 6'(cur_left);
-    s_slot.hdr = '{
+    logic first;
+    first = !seq_in_pkt;
+    s_chunk = '0;
+    s_chunk.first = first;
+    s_chunk.last = head_eop;
+    s_chunk.ram = !bypass;
+    s_chunk.dws = 4'(cur_dws) + (first ? 4'd1 + 4'(cur_info.head_valid) : 4'd0);
+    s_chunk.tail_bytes = cur_info.len[1:0];
+    s_chunk.hdr = '{
         pdf: cur_info.pdf,
         suppid: cur_info.suppid,
         rsvd: '0,
@@ -346,107 +303,235 @@ module hu_lane_tx
         length: cur_info.len[7:0],
         hec: '0
     };
-    s_slot.hopid = cur_info.hopid;
-    s_slot.epoch = cur_info.epoch;
-    if (seq_tail) begin
-      s_slot = '0;
-      s_slot.kind = SlotTail;
-      s_slot.eop = 1'b1;
-      s_slot.poison = seq_poison;
-      s_slot.bytes = (seq_left > lane_bytes_t'(BeatBytes)) ? 6'(BeatBytes) : 6'(seq_left);
-      s_slot.hopid = seq_info.hopid;
-      s_slot.epoch = seq_info.epoch;
-    end
+    s_chunk.head_valid = first && cur_info.head_valid;
+    s_chunk.head = cur_info.head;
+    s_chunk.meta = '{
+        hopid: cur_info.hopid,
+        fc: (cur_info.hopid != '0),
+        poison: cur_poison,
+        epoch: cur_info.epoch,
+        total: pay_dws + 7'd1
+    };
   end
 
-  assign drop_eop = take && head_eop && (seq_in_pkt ? seq_drop : head_drop);
-  assign discard_event_seq = drop_eop;
+  assign drop_eop = take && !chunk_take && head_eop && (seq_in_pkt ? seq_drop : head_drop);
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
       seq_in_pkt <= 1'b0;
       seq_drop   <= 1'b0;
-      seq_tail   <= 1'b0;
-      seq_info   <= '0;
-      seq_beats  <= '0;
-      seq_left   <= '0;
+      seq_rem    <= '0;
       seq_poison <= 1'b0;
-    end else if (take_tail) begin
-      seq_tail <= 1'b0;
+      seq_info   <= '0;
     end else if (take) begin
       if (!seq_in_pkt) begin
         seq_info <= head_info;
         seq_drop <= head_drop;
       end
       seq_in_pkt <= !head_eop;
-      seq_tail <= head_eop && cur_need_tail && !(seq_in_pkt ? seq_drop : head_drop);
-      seq_beats <= cur_beats;
-      seq_left <= (cur_left > lane_bytes_t'(BeatBytes)) ? cur_left - lane_bytes_t'(BeatBytes) : '0;
-      seq_poison <= s_slot.poison;
+      seq_rem <= rem_after;
+      seq_poison <= cur_poison;
     end
   end
 
   // ---------------------------------------------------------------------
-  // Formatter
+  // Packer
+
+  logic f_valid;
+  chunk_t f_chunk;
+  logic f_can;
+  logic f_consume;
+  logic direct;
+  logic s_next;
+  logic ch_valid;
+  logic ch_go;
+  chunk_t ch;
+  beat_t ch_raw;
+  dw_t cv[ChunkDws];
+
+  dw_t carry[CarryDws];
+  chunkdws_t carry_dws;
+  logic carry_sop;
+  logic carry_closed;
+  pkt_meta_t carry_meta;
+
+  logic closed;
+  logic join_ok;
+  stagedws_t offset;
+  stagedws_t staged;
+  dw_t stage[StageDws];
+  logic hold;
+  logic f_emit;
+  lane_beat_t f_out;
+  logic [$clog2(OutDepth+1)-1:0] out_fifo_count;
+
+  // The packer takes a chunk while the beat it builds has a free DW and the
+  // output queue has room, both from registers, so the sequencer sees no
+  // path from tx_ready.
+  assign f_can = (out_fifo_count != OutDepth[$clog2(OutDepth+1)-1:0]);
+  assign f_consume = f_valid && f_can && (carry_dws <= 4'd7);
+  assign slot_free = !f_valid || f_consume;
+  assign direct = chunk_take && bypass && !f_valid && f_can && (carry_dws <= 4'd7);
+  assign s_next = chunk_take && !direct;
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
       f_valid <= 1'b0;
-      f_slot  <= '0;
-    end else begin
-      f_valid <= slot_new && !direct;
-      f_slot  <= s_slot;
+      f_chunk <= '0;
+    end else if (s_next) begin
+      f_valid <= 1'b1;
+      f_chunk <= s_chunk;
+    end else if (f_consume) begin
+      f_valid <= 1'b0;
     end
   end
 
-  assign f_raw = f_slot.bypass ? egr_data_q : ram_rdata;
+  assign ch_valid = f_valid || direct;
+  assign ch = f_valid ? f_chunk : s_chunk;
+  assign ch_raw = f_valid ? (ch.ram ? ram_rdata : egr_data_q) : egr.data;
+  assign ch_go = ch_valid && f_can && (carry_dws <= 4'd7);
 
-  // A slot that needs no store read (an arriving beat on an empty buffer,
-  // or a tail) is formatted in its own cycle when the formatter is free,
-  // which saves a cycle of idle latency.
-  assign slot_new = take_tail || (take && !(seq_in_pkt ? seq_drop : head_drop));
-  assign direct = slot_new && !f_valid && (take_tail || bypass);
-  assign fmt_valid = f_valid || direct;
-  assign fmt_slot = f_valid ? f_slot : s_slot;
-  assign fmt_raw = f_valid ? f_raw : egr.data;
-
+  // Chunk as DWs: header, head DW, then the beat. DWs past the chunk and
+  // bytes past Length are zero.
   always_comb begin
     hdr_t header;
-
-    header = fmt_slot.hdr;
+    logic [31:0] tail_mask;
+    header = ch.hdr;
     header.hec = hec_calc(header[31:8]);
-
-    unique case (fmt_slot.kind)
-      SlotFirst: f_beat = {fmt_raw[BeatBits-33:0], header};
-      SlotMiddle: f_beat = {fmt_raw[BeatBits-33:0], carry};
-      default: f_beat = {{(BeatBits - 32) {1'b0}}, carry};
+    unique case (ch.tail_bytes)
+      2'd1: tail_mask = 32'hFF000000;
+      2'd2: tail_mask = 32'hFFFF0000;
+      2'd3: tail_mask = 32'hFFFFFF00;
+      default: tail_mask = 32'hFFFFFFFF;
     endcase
+    for (int k = 0; k < ChunkDws; k++) begin
+      int idx;
+      idx = ch.first ? k - 1 - int'(ch.head_valid) : k;
+      cv[k] = '0;
+      if (ch.first && k == 0) cv[k] = header;
+      else if (ch.head_valid && k == 1) cv[k] = ch.head;
+      else if (idx >= 0 && idx < int'(BeatDws)) cv[k] = ch_raw[32*idx+:32];
+      if (chunkdws_t'(k) >= ch.dws) cv[k] = '0;
+      if (ch.last && chunkdws_t'(k + 1) == ch.dws) cv[k] = cv[k] & tail_mask;
+    end
+  end
 
-    // zero the bytes past the payload, padding included
-    for (int dw = 0; dw < BeatDws; dw++) begin
-      for (int j = 0; j < 4; j++) begin
-        if (4 * dw + j >= int'(fmt_slot.bytes)) f_beat[32*dw+31-8*j-:8] = '0;
-      end
+  // A closed carry is the end of a packet waiting for the next one. The
+  // next packet joins its beat unless the beat already holds a start or the
+  // packet would end in it as well, and otherwise starts a beat of its own.
+  assign closed = carry_closed && (carry_dws != '0);
+  assign join_ok = !carry_sop && (7'(carry_dws) + ch.meta.total > 7'(BeatDws))
+      && (ch.meta.epoch == carry_meta.epoch);
+  assign offset = (closed && !join_ok) ? stagedws_t'(BeatDws) : stagedws_t'(carry_dws);
+  assign staged = ch_go ? offset + stagedws_t'(ch.dws) : stagedws_t'(carry_dws);
+
+  always_comb begin
+    for (int j = 0; j < StageDws; j++) begin
+      stage[j] = '0;
+      if (j < CarryDws && stagedws_t'(j) < stagedws_t'(carry_dws)) stage[j] = carry[j];
+      else if (ch_go && stagedws_t'(j) >= offset && stagedws_t'(j) < offset + stagedws_t'(ChunkDws))
+        stage[j] = cv[j-int'(offset)];
+    end
+  end
+
+  // A last chunk that leaves its beat part full waits a cycle for the next
+  // packet if the sequencer has just taken its first chunk, so that packet
+  // can join the beat.
+  assign hold = ch_go && (staged < stagedws_t'(BeatDws)) && s_next && !(carry_sop || ch.first);
+  assign f_emit = f_can && ((carry_dws >= 4'd8) || (ch_go && !hold) || (!ch_valid && closed && !s_next));
+
+  always_comb begin
+    logic carry_end;
+    logic chunk_end;
+    f_out = '0;
+    for (int j = 0; j < BeatDws; j++) f_out.data[32*j+:32] = stage[j];
+    f_out.epoch = (carry_dws != '0) ? carry_meta.epoch : ch.meta.epoch;
+
+    if (carry_sop && carry_dws != '0) begin
+      f_out.sop = 1'b1;
+      f_out.sop_dw = '0;
+      f_out.start_hopid = carry_meta.hopid;
+      f_out.start_fc = carry_meta.fc;
+      f_out.start_total = carry_meta.total;
+    end else if (ch_go && ch.first && offset < stagedws_t'(BeatDws)) begin
+      f_out.sop = 1'b1;
+      f_out.sop_dw = dwidx_t'(offset);
+      f_out.start_hopid = ch.meta.hopid;
+      f_out.start_fc = ch.meta.fc;
+      f_out.start_total = ch.meta.total;
     end
 
-    f_out.data = f_beat;
-    f_out.sop = fmt_slot.sop;
-    f_out.eop = fmt_slot.eop;
-    f_out.dws = (fmt_slot.bytes == '0) ? dwcnt_t'(BeatDws) : dwcnt_t'((fmt_slot.bytes + 6'd3) >> 2);
-    f_out.poison = fmt_slot.poison;
-    f_out.filler = 1'b0;
-    f_out.hopid = fmt_slot.hopid;
-    f_out.epoch = fmt_slot.epoch;
+    carry_end = closed && (carry_dws <= 4'd8);
+    chunk_end = ch_go && ch.last && (staged <= stagedws_t'(BeatDws));
+    if (carry_end) begin
+      f_out.eop = 1'b1;
+      f_out.eop_dw = dwidx_t'(carry_dws - 4'd1);
+      f_out.poison = carry_meta.poison;
+      f_out.end_hopid = carry_meta.hopid;
+      f_out.end_fc = carry_meta.fc;
+    end else if (chunk_end) begin
+      f_out.eop = 1'b1;
+      f_out.eop_dw = dwidx_t'(staged - stagedws_t'(1));
+      f_out.poison = ch.meta.poison;
+      f_out.end_hopid = ch.meta.hopid;
+      f_out.end_fc = ch.meta.fc;
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (fmt_valid && (fmt_slot.kind != SlotTail)) carry <= fmt_raw[BeatBits-1-:32];
+    if (rst || clear) begin
+      carry_dws <= '0;
+      carry_sop <= 1'b0;
+      carry_closed <= 1'b0;
+      carry_meta <= '0;
+      for (int k = 0; k < CarryDws; k++) carry[k] <= '0;
+    end else if (f_emit) begin
+      for (int k = 0; k < CarryDws; k++) carry[k] <= stage[BeatDws+k];
+      carry_dws <= (staged > stagedws_t'(BeatDws)) ? chunkdws_t'(staged - stagedws_t'(BeatDws)) : '0;
+      if (ch_go) begin
+        carry_sop <= ch.first && (offset == stagedws_t'(BeatDws));
+        carry_closed <= ch.last && (staged > stagedws_t'(BeatDws));
+        carry_meta <= ch.meta;
+      end else begin
+        carry_sop <= 1'b0;
+        carry_closed <= carry_closed && (carry_dws > 4'd8);
+      end
+    end else if (hold) begin
+      for (int k = 0; k < CarryDws; k++) carry[k] <= stage[k];
+      carry_dws <= chunkdws_t'(staged);
+      carry_closed <= 1'b1;
+      carry_meta <= ch.meta;
+    end
   end
 
   // ---------------------------------------------------------------------
   // Output register with a small queue behind it
 
-  assign out_fifo_in_valid = fmt_valid && !(o_load && !out_fifo_valid && !fill);
+  logic out_fifo_in_valid;
+  logic out_fifo_valid;
+  logic out_fifo_pop;
+  lane_beat_t out_fifo_data;
+  logic o_valid;
+  lane_beat_t o_beat;
+  logic o_load;
+  logic o_drop;
+  logic present;
+  logic accept;
+  logic shown;
+  logic filling;
+  pktdws_t fill_left;
+  lane_beat_t fill_beat;
+  logic tx_in_pkt;
+  pktdws_t lane_rest;
+  logic cut;
+  logic cut_now;
+  logic cut_keep;
+  logic cut_trim;
+  hopid_t pkt_hopid;
+  logic pkt_fc;
+
+  assign filling = (fill_left != '0);
+  assign out_fifo_in_valid = f_emit && !(o_load && !out_fifo_valid && !filling);
 
   hu_fifo #(
       .Width($bits(lane_beat_t)),
@@ -464,26 +549,40 @@ module hu_lane_tx
       .count    (out_fifo_count)
   );
 
-  // A beat is dropped here when its link epoch has passed, or when it is the
-  // rest of a packet cut by Recovery. A flow-controlled packet does not start
-  // before the credits are resynchronized, because the partner's SYNC counts
-  // only what it has already received.
-  assign o_fc = (o_beat.hopid != '0) && !o_beat.filler;
-  assign o_drop = o_valid && (!link.up || (o_beat.epoch != epoch) || cut);
+  // DWs of the packet still open after a beat, were the beat taken now
+  function automatic pktdws_t rest_after(input logic sop, input dwidx_t sop_dw, input logic eop,
+                                         input dwidx_t eop_dw, input pktdws_t total,
+                                         input logic open, input pktdws_t rest);
+    if (sop && !(eop && eop_dw >= sop_dw)) return total - pktdws_t'(BeatDws) + pktdws_t'(sop_dw);
+    if (open && !eop) return rest - pktdws_t'(BeatDws);
+    return '0;
+  endfunction
+
+  pktdws_t o_rest;
+
+  assign o_rest = rest_after(o_beat.sop, o_beat.sop_dw, o_beat.eop, o_beat.eop_dw,
+                             o_beat.start_total, tx_in_pkt, lane_rest);
+
+  // A beat of a packet cut by Recovery is dropped, except the one that holds
+  // its end and the next start: that beat loses the old DWs and stays, so
+  // the next packet goes out whole.
+  assign cut_keep = cut && o_beat.eop && o_beat.sop;
+  assign o_drop = o_valid && (!link.up || (o_beat.epoch != epoch) || (cut && !cut_keep));
+  assign cut_trim = o_valid && cut_keep && !o_drop;
 
   // In a clear cycle only a beat already on the lane stays up, so nothing
-  // new starts while the buffers empty.
-  assign present = o_valid && !o_drop && (!clear || shown) && !link.recovery
-      && !(o_beat.sop && o_fc && !synced);
+  // new starts while the buffers empty. A flow-controlled packet does not
+  // start before the credits are resynchronized.
+  assign present = o_valid && !o_drop && !cut && (!clear || shown) && !link.recovery
+      && !(o_beat.sop && o_beat.start_fc && !synced);
   assign accept = present && lane.ready;
   assign o_load = !o_valid || accept || o_drop;
-  assign fill = complete && link.up;
-  assign out_fifo_pop = o_load && out_fifo_valid && !clear && !fill;
+  assign out_fifo_pop = o_load && out_fifo_valid && !clear && !filling;
 
   always_comb begin
     fill_beat = '0;
-    fill_beat.eop = 1'b1;
-    fill_beat.dws = dwcnt_t'(BeatDws);
+    fill_beat.eop = (fill_left <= pktdws_t'(BeatDws));
+    fill_beat.eop_dw = dwidx_t'(fill_left - pktdws_t'(1));
     fill_beat.poison = 1'b1;
     fill_beat.filler = 1'b1;
     fill_beat.epoch = epoch;
@@ -495,43 +594,56 @@ module hu_lane_tx
     else shown <= present && !lane.ready;
   end
 
-  // A clear completes a started packet with a poisoned zero beat, so the
-  // logical layer drops it. A beat still waiting on the lane must stay as it
-  // is, so it is kept and the zero beat follows it. Kept beats are marked as
-  // filler because the clear has already settled their credit.
+  // A clear completes a started packet with zero DWs up to its Length,
+  // poisoned, so the logical layer drops it. A beat still waiting on the
+  // lane must stay as it is, so it is kept and the zeros follow it. Kept
+  // beats are marked as filler because the clear has already settled their
+  // credit.
   always_ff @(posedge clk) begin
     if (rst) begin
-      o_valid  <= 1'b0;
-      o_beat   <= '0;
-      complete <= 1'b0;
+      o_valid   <= 1'b0;
+      o_beat    <= '0;
+      fill_left <= '0;
     end else if (clear) begin
       if (present && !lane.ready) begin
         o_beat.filler <= 1'b1;
-        complete <= !o_beat.eop && link.up;
+        o_beat.end_fc <= 1'b0;
+        o_beat.start_fc <= 1'b0;
+        fill_left <= link.up ? o_rest : '0;
       end else begin
-        o_valid  <= (accept ? !o_beat.eop : (tx_in_pkt && !cut)) && link.up;
-        o_beat   <= fill_beat;
-        complete <= 1'b0;
+        o_valid <= 1'b0;
+        if (!link.up) fill_left <= '0;
+        else if (accept) fill_left <= o_rest;
+        else fill_left <= (tx_in_pkt && !cut) ? lane_rest : '0;
       end
     end else if (o_load) begin
-      o_valid  <= fill || out_fifo_valid || fmt_valid;
-      o_beat   <= fill ? fill_beat : (out_fifo_valid ? out_fifo_data : f_out);
-      complete <= 1'b0;
-    end else if (!link.up) begin
-      complete <= 1'b0;
+      o_valid <= filling || out_fifo_valid || f_emit;
+      o_beat  <= filling ? fill_beat : (out_fifo_valid ? out_fifo_data : f_out);
+      if (!link.up) fill_left <= '0;
+      else if (filling)
+        fill_left <= (fill_left > pktdws_t'(BeatDws)) ? fill_left - pktdws_t'(BeatDws) : '0;
+    end else begin
+      if (!link.up) fill_left <= '0;
+      if (cut_trim) begin
+        for (int j = 0; j < BeatDws; j++) begin
+          if (dwidx_t'(j) <= o_beat.eop_dw) o_beat.data[32*j+:32] <= '0;
+        end
+        o_beat.eop <= 1'b0;
+        o_beat.poison <= 1'b0;
+        o_beat.end_fc <= 1'b0;
+      end
     end
   end
 
-  // The packet on the lane, whose pending count Recovery releases
+  // The packet open on the lane, whose pending count Recovery releases. A
+  // clear has already written it off, so a later cut must not hand it over.
   always_ff @(posedge clk) begin
-    if (accept && o_beat.sop) pkt_hopid <= o_beat.hopid;
+    if (accept && o_beat.sop) pkt_hopid <= o_beat.start_hopid;
   end
 
-  // A clear has already written off the packet on the lane, so a later cut
-  // must not hand it over again.
   always_ff @(posedge clk) begin
     if (rst || clear) pkt_fc <= 1'b0;
-    else if (accept && o_beat.sop) pkt_fc <= o_fc;
+    else if (accept && o_beat.sop) pkt_fc <= o_beat.start_fc;
   end
 
   assign cut_now = link.up && link.recovery && tx_in_pkt && !cut;
@@ -539,26 +651,42 @@ module hu_lane_tx
   always_ff @(posedge clk) begin
     if (rst || !link.up || (clear && cut)) begin
       tx_in_pkt <= 1'b0;
+      lane_rest <= '0;
       cut <= 1'b0;
     end else begin
-      if (accept) tx_in_pkt <= !o_beat.eop;
-      if (link.recovery && tx_in_pkt && !cut) cut <= 1'b1;
-      else if (o_drop && cut && o_beat.eop) begin
+      if (accept) begin
+        lane_rest <= o_rest;
+        tx_in_pkt <= (o_rest != '0);
+      end
+      if (cut_now) begin
+        cut <= 1'b1;
+      end else if (cut && o_valid && o_beat.eop && (cut_keep || o_drop)) begin
         cut <= 1'b0;
         tx_in_pkt <= 1'b0;
+        lane_rest <= '0;
       end
     end
   end
 
   assign lane.valid = present;
   assign lane.sop = o_beat.sop;
+  assign lane.sop_dw = o_beat.sop_dw;
   assign lane.eop = o_beat.eop;
+  assign lane.eop_dw = o_beat.eop_dw;
   assign lane.data = o_beat.data;
-  assign lane.dws = o_beat.dws;
   assign lane.poison = o_beat.poison && o_beat.eop;
 
   // ---------------------------------------------------------------------
   // Credits
+
+  logic delivered_q;
+  logic delivered_poison_q;
+  hopid_t delivered_hopid_q;
+  logic [NumHopIds-1:0] ded_credit;
+  logic [NumHopIds-1:0] ded_credit_last;
+  logic control_ok;
+  logic link_hold;
+  logic link_down;
 
   // The credit side of a delivered packet follows its last beat by a cycle,
   // so tx_ready reaches only the output stage and the credit select starts
@@ -569,22 +697,19 @@ module hu_lane_tx
       delivered_q <= 1'b0;
       delivered_poison_q <= 1'b0;
     end else begin
-      delivered_q <= accept && o_beat.eop && o_fc && !clear;
-      delivered_poison_q <= accept && o_beat.eop && o_beat.poison && o_fc;
+      delivered_q <= accept && o_beat.eop && o_beat.end_fc && !clear;
+      delivered_poison_q <= accept && o_beat.eop && o_beat.poison && o_beat.end_fc;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (accept) delivered_hopid_q <= o_beat.hopid;
+    if (accept) delivered_hopid_q <= o_beat.end_hopid;
   end
 
   // A packet cut by Recovery stops being pending as Recovery starts, before
-  // the partner's SYNC counts what it holds. A cut needs a packet still on
-  // the lane, so it never meets the delivery of an eop beat.
-  assign handover_valid = delivered_q || (cut_now && pkt_fc);
-  assign handover_hopid = cut_now ? pkt_hopid : delivered_hopid_q;
-  assign self_refund_valid = delivered_poison_q;
-
+  // the partner's SYNC counts what it holds. Its cut can meet the delivery
+  // of the packet that ended in the beat where it started, so the two
+  // reach the counters on ports of their own.
   hu_lane_tx_credit u_credit (
       .clk              (clk),
       .rst              (rst),
@@ -597,10 +722,12 @@ module hu_lane_tx
       .debit_hopid      (egr.debit_hopid),
       .refund_valid     (egr.refund_valid),
       .refund_hopid     (egr.refund_hopid),
-      .self_refund_valid(self_refund_valid),
+      .self_refund_valid(delivered_poison_q),
       .self_refund_hopid(delivered_hopid_q),
-      .handover_valid   (handover_valid),
-      .handover_hopid   (handover_hopid),
+      .handover_valid   (delivered_q),
+      .handover_hopid   (delivered_hopid_q),
+      .cut_valid        (cut_now && pkt_fc),
+      .cut_hopid        (pkt_hopid),
       .ded_ok           (ded_credit),
       .ded_last         (ded_credit_last),
       .shared_ok        (egr.shared_ok),
@@ -639,9 +766,13 @@ module hu_lane_tx
   // ---------------------------------------------------------------------
   // Counters
 
+  logic [2:0] discard_owed;
+  logic poisoned_q;
+  logic discard_event_out;
+
   // Beats left over from a clear are not counted, since the counters were
   // cleared with everything else.
-  assign discard_event_out = o_drop && o_beat.eop && !o_beat.filler;
+  assign discard_event_out = (o_drop && o_beat.eop && !o_beat.filler) || cut_trim;
 
   always_ff @(posedge clk) begin
     if (rst) poisoned_q <= 1'b0;
@@ -652,8 +783,7 @@ module hu_lane_tx
     if (rst) begin
       discard_owed <= '0;
     end else begin
-      discard_owed <= discard_owed + 3'(discard_event_seq) + 3'(discard_event_out)
-          - 3'(discard_owed != '0);
+      discard_owed <= discard_owed + 3'(drop_eop) + 3'(discard_event_out) - 3'(discard_owed != '0);
     end
   end
 
@@ -666,11 +796,13 @@ module hu_lane_tx
   // ---------------------------------------------------------------------
   // Empty status
 
+  logic quiet;
+
   // Nothing moves in a quiet unit without a new beat, so a quiet cycle
   // without egr.valid leaves the next one quiet as well. The flag rises a
   // cycle after the last beat leaves.
-  assign quiet = (count == '0) && !seq_in_pkt && !seq_tail && !f_valid && (out_fifo_count == '0)
-      && !o_valid && !complete && !tx_in_pkt && !cut;
+  assign quiet = (count == '0) && !seq_in_pkt && !f_valid && (carry_dws == '0)
+      && (out_fifo_count == '0) && !o_valid && !filling && !tx_in_pkt && !cut;
 
   always_ff @(posedge clk) begin
     if (rst) empty <= 1'b1;

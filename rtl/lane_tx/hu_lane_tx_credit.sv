@@ -26,6 +26,8 @@ module hu_lane_tx_credit
     input hopid_t self_refund_hopid,
     input logic   handover_valid,
     input hopid_t handover_hopid,
+    input logic   cut_valid,
+    input hopid_t cut_hopid,
 
     output logic [NumHopIds-1:0] ded_ok,
     output logic [NumHopIds-1:0] ded_last,
@@ -100,6 +102,8 @@ module hu_lane_tx_credit
   hops_t  self_hit_q;
   logic   handover_q;
   hops_t  handover_hit_q;
+  logic   cut_q;
+  hops_t  cut_hit_q;
 
   // Events of a clear cycle or of a down link are dropped here. Events
   // already registered are dropped by the counter reset, which reads the
@@ -131,6 +135,8 @@ module hu_lane_tx_credit
       self_hit_q <= '0;
       handover_q <= 1'b0;
       handover_hit_q <= '0;
+      cut_q <= 1'b0;
+      cut_hit_q <= '0;
     end else begin
       rec_early_valid <= crec_valid && accept;
       rec_early <= crec;
@@ -155,6 +161,8 @@ module hu_lane_tx_credit
       self_hit_q <= decode(self_refund_valid && accept, self_refund_hopid);
       handover_q <= handover_valid && accept;
       handover_hit_q <= decode(handover_valid && accept, handover_hopid);
+      cut_q <= cut_valid && accept;
+      cut_hit_q <= decode(cut_valid && accept, cut_hopid);
     end
   end
 
@@ -225,6 +233,7 @@ module hu_lane_tx_credit
     logic refund;
     logic self_refund;
     logic handover;
+    logic cut;
   } hits_t;
 
   typedef struct packed {
@@ -261,13 +270,14 @@ module hu_lane_tx_credit
     hit_self = hit.self_refund && entry.synced;
 
     update.pending = entry.pending + pend_t'(hit.debit) - pend_t'(hit_refund)
-        - pend_t'(hit.handover);
+        - pend_t'(hit.handover) - pend_t'(hit.cut);
 
     // A SYNC recomputes the credit from pending, so a refund of a HopID that
     // is not synced only lowers pending.
     if (hit_sync) begin
       base = credit_t'(events.rec_count) - credit_t'(events.rec_held) - credit_t'(entry.pending);
-      late = credit_t'(hit_refund) + credit_t'(hit.handover) - credit_t'(hit.debit);
+      late = credit_t'(hit_refund) + credit_t'(hit.handover) + credit_t'(hit.cut)
+          - credit_t'(hit.debit);
     end else begin
       base = entry.credit;
       if (events.rec_add && hit_crec_synced) base = entry.credit + credit_t'(events.rec_count);
@@ -315,7 +325,8 @@ module hu_lane_tx_credit
           debit: debit_hit_q[h],
           refund: refund_hit_q[h],
           self_refund: self_hit_q[h],
-          handover: handover_hit_q[h]
+          handover: handover_hit_q[h],
+          cut: cut_hit_q[h]
       };
       update = entry_update(hit, entry_of[h], events);
       credit_next[h] = update.credit;
@@ -353,7 +364,8 @@ module hu_lane_tx_credit
           debit: debit_q && (debit_hopid_q == ev_hopid[k]),
           refund: refund_q && (refund_hopid_q == ev_hopid[k]),
           self_refund: self_q && (self_hopid_q == ev_hopid[k]),
-          handover: 1'b0
+          handover: 1'b0,
+          cut: 1'b0
       };
     end
   end
@@ -512,7 +524,7 @@ module hu_lane_tx_credit
   assign at_zero = (&entry_zero) && (shared_free == '0) && (ev_delta_q[EvCrec] == '0)
       && (ev_delta_q[EvRefund] == '0) && (ev_delta_q[EvSelf] == '0) && !picked_first_q[EvCrec]
       && !picked_first_q[EvRefund] && !picked_first_q[EvSelf];
-  assign any_event = crec_q_valid || debit_q || refund_q || self_q || handover_q;
+  assign any_event = crec_q_valid || debit_q || refund_q || self_q || handover_q || cut_q;
 
   always_ff @(posedge clk) begin
     if (rst || !link_up_q[0] || clear) credits_clear <= 1'b1;
