@@ -161,6 +161,7 @@ module hu_buf #(
   cell_desc_t                    gq_entry;
   logic        [            1:0] unused_gq_count;
   cell_t                         look_cell;
+  cell_t                         look_new_cell;
   logic                          rd_busy;
   logic                          rd_reading;
   logic                          rd_free_valid;
@@ -459,20 +460,17 @@ module hu_buf #(
     end
   end
 
-  // The head's dead (complete and poisoned) flag is taken from the state the
-  // cell will have in the next cycle, so the decision reads it from a flop
-  // and not through a select on dq_cell, which sat on the grant queue's
-  // count path. The checker asserts that it matches the cell state.
-  cell_t state_cell;
-
-  assign state_cell = req_take ? req_head : dq_cell;
+  // The head cell is also kept one-hot, so the decision finds whether it is
+  // dead (complete and poisoned) through an AND-OR of registers rather than a
+  // select on dq_cell, which sat on the grant queue's count path.
+  logic [Cells-1:0] dq_cell_select;
 
   always_ff @(posedge clk) begin
-    if (req_take || dq_valid) begin
-      dq_dead <= done_next[state_cell] && poison_next[state_cell];
-      dq_poison_in <= poison_in_next[state_cell];
-    end
+    if (req_take) dq_cell_select <= Cells'(1) << req_head;
   end
+
+  assign dq_dead = |(dq_cell_select & done_q & poison_q);
+  assign dq_poison_in = |(dq_cell_select & poison_in_q);
 
   // A request that waits across a detach of its queue stays refused, even
   // if a new packet reuses the head cell meanwhile
@@ -555,6 +553,10 @@ module hu_buf #(
       .look_done    (done_q[look_cell]),
       .look_end     (cell_end[look_cell]),
       .look_poison  (poison_q[look_cell]),
+      .look_new_cell  (look_new_cell),
+      .look_new_done  (done_q[look_new_cell]),
+      .look_new_end   (cell_end[look_new_cell]),
+      .look_new_poison(poison_q[look_new_cell]),
       .wr_active    (wr_active),
       .wr_cell      (wr_cell),
       .wr_words     (wr_words),

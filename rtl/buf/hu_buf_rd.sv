@@ -34,11 +34,15 @@ module hu_buf_rd #(
     input  hu_pkg::pkt_desc_t                 grant_desc,
     input  hu_pkg::beatcnt_t                  grant_beats,
 
-    // Cell state of the packet being read
+    // Cell state of the packet being read, and of the one loaded when idle
     output logic [CellBits-1:0] look_cell,
     input  logic                look_done,
     input  logic [         3:0] look_end,
     input  logic                look_poison,
+    output logic [CellBits-1:0] look_new_cell,
+    input  logic                look_new_done,
+    input  logic [         3:0] look_new_end,
+    input  logic                look_new_poison,
 
     // Write progress of the cell being written
     input logic                 wr_active,
@@ -96,20 +100,29 @@ module hu_buf_rd #(
   pkt_desc_t                        pkt_desc;
   beatcnt_t                         pkt_limit;
   word_count_t                      pkt_word;
+  word_count_t                      pkt_words;
+  logic                             pkt_last;
+  logic                             pkt_readable;
+  logic                             pkt_issue;
 
-  // Packet of this cycle: the one being read, or the one loaded when idle
+  // Packet loaded when idle, at its first word
   logic                             load;
-  logic                             cur_active;
-  logic       [       CellBits-1:0] cur_cell;
-  logic       [      QueueBits-1:0] cur_queue;
-  pkt_desc_t                        cur_desc;
-  beatcnt_t                         cur_beats;
-  word_count_t                      cur_words;
-  word_count_t                      cur_word;
+  logic       [       CellBits-1:0] new_cell;
+  logic       [      QueueBits-1:0] new_queue;
+  pkt_desc_t                        new_desc;
+  beatcnt_t                         new_beats;
+  logic                             new_last;
+  logic                             new_readable;
+  logic                             new_issue;
 
+  // Word of this cycle
+  logic       [       CellBits-1:0] cur_cell;
+  beatcnt_t                         cur_beats;
+  word_count_t                      cur_word;
+  logic                             cur_done;
+  logic       [                3:0] cur_end;
+  logic                             cur_poison;
   logic                             last_word;
-  logic                             bank;
-  logic                             readable;
   logic                             room;
   logic                             issue;
   word_meta_t                       issue_meta;
@@ -138,32 +151,52 @@ module hu_buf_rd #(
   logic       [       WordBits-1:0] next_data;
   beat_idx_t                        next_beat;
   logic                             next_last;
+  logic                             next_zero;
+  beat_t                            next_beat_data;
   logic                             next_sop;
   logic                             next_eop;
 
   //--------------------------------------------------------------------------
-  // Read issue
+  // Read issue. The packet being read and the packet loaded when idle decide
+  // their issue apart, each from its own cell state, so the load of the next
+  // grant does not wait on the idle path through the grant queue.
+
+  function automatic word_count_t words_of(input beatcnt_t beats);
+    return word_count_t'((5'(beats) + 5'(WordBeats - 1)) >> WordShift);
+  endfunction
+
+  assign room = (32'(queue_count) + 32'(inflight)) < QueueDepth;
+
+  // The last word waits for the packet end
+  assign pkt_words = words_of(pkt_limit);
+  assign pkt_last = (pkt_word == pkt_words - 1'b1);
+  assign look_cell = pkt_cell;
+  assign pkt_readable = look_done ||
+      (!pkt_last && wr_active && (wr_cell == pkt_cell) && (pkt_word < wr_words));
+  assign pkt_issue = pkt_active && pkt_readable && room &&
+      !wr_bank_busy[pkt_word[0]^pkt_cell[0]];
 
   // Direct grants only reach an idle reader with nothing waiting
   assign direct_ready = !pkt_active && !grant_valid;
   assign load = !pkt_active && (direct_valid || grant_valid);
+  assign new_cell = grant_valid ? grant_cell : direct_cell;
+  assign new_queue = grant_valid ? grant_queue : direct_queue;
+  assign new_desc = grant_valid ? grant_desc : direct_desc;
+  assign new_beats = grant_valid ? grant_beats : direct_beats;
+  assign new_last = (words_of(new_beats) == word_count_t'(1));
+  assign look_new_cell = new_cell;
+  assign new_readable = look_new_done ||
+      (!new_last && wr_active && (wr_cell == new_cell) && (wr_words != '0));
+  assign new_issue = load && new_readable && room && !wr_bank_busy[new_cell[0]];
 
-  assign cur_active = pkt_active || load;
-  assign cur_cell = pkt_active ? pkt_cell : grant_valid ? grant_cell : direct_cell;
-  assign cur_queue = pkt_active ? pkt_queue : grant_valid ? grant_queue : direct_queue;
-  assign cur_desc = pkt_active ? pkt_desc : grant_valid ? grant_desc : direct_desc;
-  assign cur_beats = pkt_active ? pkt_limit : grant_valid ? grant_beats : direct_beats;
+  assign issue = pkt_active ? pkt_issue : new_issue;
+  assign last_word = pkt_active ? pkt_last : new_last;
+  assign cur_cell = pkt_active ? pkt_cell : new_cell;
+  assign cur_beats = pkt_active ? pkt_limit : new_beats;
   assign cur_word = pkt_active ? pkt_word : '0;
-  assign cur_words = word_count_t'((5'(cur_beats) + 5'(WordBeats - 1)) >> WordShift);
-
-  // The last word waits for the packet end
-  assign last_word = (cur_word == cur_words - 1'b1);
-  assign bank = cur_word[0] ^ cur_cell[0];
-  assign look_cell = cur_cell;
-  assign readable = look_done ||
-      (!last_word && wr_active && (wr_cell == cur_cell) && (cur_word < wr_words));
-  assign room = (32'(queue_count) + 32'(inflight)) < QueueDepth;
-  assign issue = cur_active && readable && room && !wr_bank_busy[bank];
+  assign cur_done = pkt_active ? look_done : look_new_done;
+  assign cur_end = pkt_active ? look_end : look_new_end;
+  assign cur_poison = pkt_active ? look_poison : look_new_poison;
 
   assign store_rd_en = issue;
   assign store_rd_cell = cur_cell;
@@ -171,32 +204,36 @@ module hu_buf_rd #(
 
   always_comb begin
     issue_meta = '0;
-    issue_meta.desc = cur_desc;
+    issue_meta.desc = pkt_active ? pkt_desc : new_desc;
     issue_meta.sop = (cur_word == '0);
     issue_meta.eop = last_word;
-    issue_meta.poison_sop = look_poison;
-    issue_meta.poison_eop = look_poison;
+    issue_meta.poison_sop = cur_poison;
+    issue_meta.poison_eop = cur_poison;
     for (int j = 0; j < WordBeats; j++) begin
       logic [4:0] beat;
       beat = 5'((32'(cur_word) << WordShift) + j);
       issue_meta.beat_valid[j] = beat < 5'(cur_beats);
-      issue_meta.beat_zero[j]  = look_done && (beat >= 5'(look_end));
+      issue_meta.beat_zero[j]  = cur_done && (beat >= 5'(cur_end));
     end
   end
 
   // A waiting grant follows the last word of the packet before it
-  assign grant_pop = grant_valid && (!pkt_active || (issue && last_word));
+  assign grant_pop = grant_valid && (!pkt_active || (pkt_issue && pkt_last));
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
       pkt_active <= 1'b0;
       pkt_word   <= '0;
-    end else if (pkt_active && issue && last_word) begin
-      pkt_active <= grant_valid;
-      pkt_word   <= '0;
-    end else if (cur_active) begin
-      pkt_active <= !(issue && last_word);
-      pkt_word   <= cur_word + word_count_t'(issue);
+    end else if (pkt_active) begin
+      if (pkt_issue && pkt_last) begin
+        pkt_active <= grant_valid;
+        pkt_word   <= '0;
+      end else begin
+        pkt_word <= pkt_word + word_count_t'(pkt_issue);
+      end
+    end else if (load) begin
+      pkt_active <= !(new_issue && new_last);
+      pkt_word   <= word_count_t'(new_issue);
     end
   end
 
@@ -216,7 +253,7 @@ module hu_buf_rd #(
 
   assign free_valid = issue && last_word;
   assign free_cell = cur_cell;
-  assign free_queue = cur_queue;
+  assign free_queue = pkt_active ? pkt_queue : new_queue;
 
   assign busy = pkt_active || inflight || queue_valid || out_valid;
   assign reading = pkt_active;
@@ -266,14 +303,18 @@ module hu_buf_rd #(
   assign next_data = bypass ? store_rd_data : queue_data;
   assign next_beat = bypass ? '0 : queue_beat;
 
-  if (WordBeats > 1) begin : g_beat_last
+  if (WordBeats > 1) begin : g_beat_select
     assign next_last = (next_beat == beat_idx_t'(WordBeats - 1)) ||
         !next_meta.beat_valid[next_beat+1'b1];
-  end else begin : g_word_last
+    assign next_zero = next_meta.beat_zero[next_beat];
+    assign next_beat_data = next_data[32'(next_beat)*BeatBits+:BeatBits];
+  end else begin : g_word_beat
     logic unused_beat_valid;
 
     assign unused_beat_valid = next_meta.beat_valid[0];
     assign next_last = 1'b1;
+    assign next_zero = next_meta.beat_zero[0];
+    assign next_beat_data = next_data;
   end
 
   assign next_sop = next_meta.sop && (next_beat == '0);
@@ -297,8 +338,7 @@ module hu_buf_rd #(
 
   always_ff @(posedge clk) begin
     if (out_load) begin
-      rd.data <= next_meta.beat_zero[next_beat] ? '0 :
-          next_data[32'(next_beat)*BeatBits+:BeatBits];
+      rd.data <= next_zero ? '0 : next_beat_data;
       rd.sop <= next_sop;
       rd.eop <= next_eop;
       rd.desc <= next_meta.desc;

@@ -274,8 +274,10 @@ module tb_buf_stream;
       // nothing moves in reset
     end else begin
       // a read that finds its bank taken by a write
-      if (dut.u_rd.cur_active && dut.u_rd.readable && dut.u_rd.room &&
-          dut.wr_bank_busy[dut.u_rd.bank]) begin
+      if (dut.u_rd.room && (dut.u_rd.pkt_active ?
+          (dut.u_rd.pkt_readable && dut.wr_bank_busy[dut.u_rd.pkt_word[0]^dut.u_rd.pkt_cell[0]]) :
+          (dut.u_rd.load && dut.u_rd.new_readable && dut.wr_bank_busy[dut.u_rd.new_cell[0]])))
+      begin
         lost_reads++;
         if (watching) stream_lost++;
       end
