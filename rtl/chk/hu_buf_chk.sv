@@ -9,7 +9,9 @@ module hu_buf_chk #(
     parameter int unsigned WordIdxBits = 2,
     parameter int unsigned CellBits = $clog2(Cells),
     parameter int unsigned CountBits = $clog2(Cells + 1),
-    parameter int unsigned QueueBits = $clog2(NumQueues)
+    parameter int unsigned QueueBits = $clog2(NumQueues),
+    parameter int unsigned WordBeats = IsLane ? 2 : 1,
+    parameter int unsigned WordBits = WordBeats * hu_pkg::BeatBits
 ) (
     input logic clk,
     input logic rst,
@@ -30,6 +32,24 @@ module hu_buf_chk #(
     input logic                        rd_eop,
     input logic                        rd_poison,
     input logic [hu_pkg::BeatBits-1:0] rd_data,
+    input hu_pkg::pkt_desc_t rd_desc,
+    input logic resp_grant,
+    input logic resp_head,
+    input hu_pkg::pkt_desc_t head_desc,
+    input logic decide_ok,
+    input logic decide_grant,
+    input logic [CellBits-1:0] decide_cell,
+    input logic [Cells-1:0] decide_cell_select,
+    input logic decide_dead,
+    input logic [Cells-1:0] cell_dead,
+
+    input logic                 word_arrive,
+    input logic [ WordBits-1:0] word_data,
+    input logic [WordBeats-1:0] word_beat_valid,
+    input logic [WordBeats-1:0] word_beat_zero,
+    input logic                 word_sop,
+    input logic                 word_eop,
+    input logic                 read_last,
 
     input logic                   store_rd_en,
     input logic [   CellBits-1:0] store_rd_cell,
@@ -239,6 +259,93 @@ module hu_buf_chk #(
           walk_map[queue_cells[pev_queue][i]] <= 1'b1;
         end
         queue_cells[pev_queue].delete();
+      end
+    end
+  end
+
+  // The head cell's one-hot copy and the dead flag read through it, wherever
+  // the request found a head
+  a_cell_select :
+  assert property (decide_ok |-> (decide_cell_select == (Cells'(1) << decide_cell)) &&
+      (decide_dead == cell_dead[decide_cell]));
+
+  // Store reads run word by word through a packet, and a packet starts only
+  // after the last word of the one before
+  logic                   issue_open;
+  logic [   CellBits-1:0] issue_cell;
+  logic [WordIdxBits-1:0] issue_word;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      issue_open <= 1'b0;
+    end else if (store_rd_en) begin
+      issue_open <= !read_last;
+      issue_cell <= store_rd_cell;
+      issue_word <= store_rd_word;
+    end
+  end
+
+  a_issue_order :
+  assert property (store_rd_en |-> (issue_open ?
+      ((store_rd_cell == issue_cell) && (store_rd_word == issue_word + 1'b1)) :
+      (store_rd_word == '0)));
+
+  // Every word read from the store leaves on rd once, beat by beat and in
+  // order, whether it waited in the read queue or went straight to the
+  // output register. Each packet leaves with the descriptor and head DW it
+  // was admitted with, and its grant carries the form of that descriptor.
+  typedef struct {
+    logic [hu_pkg::BeatBits-1:0] data;
+    logic                        sop;
+    logic                        eop;
+  } beat_entry_t;
+
+  beat_entry_t         beats_due [$];
+  int                  cells_due [$];
+  hu_pkg::pkt_desc_t   admitted  [Cells];
+  logic                decided_q;
+  logic [CellBits-1:0] decided_cell_q;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      beats_due.delete();
+      cells_due.delete();
+      decided_q <= 1'b0;
+    end else begin
+      if (admit) admitted[free_head] <= head_desc;
+      if (store_rd_en && store_rd_word == '0) cells_due.push_back(int'(store_rd_cell));
+      decided_q <= decide_grant;
+      decided_cell_q <= decide_cell;
+      if (resp_valid && resp_grant) begin
+        a_grant_form :
+        assert (decided_q && resp_head == admitted[decided_cell_q].head_valid)
+        else $error("grant of cell %0d carries form %0b", decided_cell_q, resp_head);
+      end
+      if (rd_valid && rd_ready) begin
+        a_beat_due :
+        assert (beats_due.size() != 0 && rd_data == beats_due[0].data &&
+                rd_sop == beats_due[0].sop && rd_eop == beats_due[0].eop)
+        else $error("read beat lost, duplicated or out of order");
+        if (beats_due.size() != 0) void'(beats_due.pop_front());
+        if (rd_sop) begin
+          a_head_kept :
+          assert (cells_due.size() != 0 && rd_desc == admitted[cells_due[0]])
+          else $error("descriptor or head DW of the packet read differs from its admission");
+          if (cells_due.size() != 0) void'(cells_due.pop_front());
+        end
+      end
+      if (word_arrive) begin
+        for (int j = 0; j < WordBeats; j++) begin
+          if (word_beat_valid[j]) begin
+            beat_entry_t entry;
+            entry.data = word_beat_zero[j] ? '0 :
+                word_data[j*hu_pkg::BeatBits+:hu_pkg::BeatBits];
+            entry.sop = word_sop && (j == 0);
+            entry.eop = word_eop &&
+                ((j == WordBeats - 1) || !word_beat_valid[(j+1)%WordBeats]);
+            beats_due.push_back(entry);
+          end
+        end
       end
     end
   end
