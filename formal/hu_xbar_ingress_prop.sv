@@ -30,6 +30,7 @@ module hu_xbar_ingress_prop
     input logic                                       deq_resp_valid,
     input logic                                       deq_resp_grant,
     input len_t                                       deq_resp_len,
+    input logic                                       deq_resp_head,
     input logic                                       head_pop
 );
 
@@ -54,6 +55,7 @@ module hu_xbar_ingress_prop
   logic   [       1:0] res_slot;
   logic                res_grant;
   len_t                res_len;
+  logic                res_head;
   logic                head_valid;
   logic   [XpBits-1:0] head_egress;
   logic                head_discard;
@@ -95,11 +97,13 @@ module hu_xbar_ingress_prop
       .deq_resp_valid  (deq_resp_valid),
       .deq_resp_grant  (deq_resp_grant),
       .deq_resp_len    (deq_resp_len),
+      .deq_resp_head   (deq_resp_head),
       .res_valid       (res_valid),
       .res_egress      (res_egress),
       .res_slot        (res_slot),
       .res_grant       (res_grant),
       .res_len         (res_len),
+      .res_head        (res_head),
       .head_valid      (head_valid),
       .head_egress     (head_egress),
       .head_discard    (head_discard),

@@ -9,6 +9,7 @@ bind hu_xbar hu_xbar_chk #(
     .egr_sop         (out_sop),
     .egr_eop         (out_eop),
     .egr_room_ret    (room_ret),
+    .egr_desc        (out_desc),
     .take            (take),
     .head_egress     (head_egress),
     .busy            (busy),

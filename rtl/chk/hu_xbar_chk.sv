@@ -1,5 +1,6 @@
 // Crossbar invariants: room, framing, one source per egress, stray drain order
 module hu_xbar_chk
+  import hu_pkg::*;
   import hu_build_pkg::*;
 #(
     parameter build_e Build = BuildHost,
@@ -11,10 +12,11 @@ module hu_xbar_chk
     input logic rst,
     input logic clear,
 
-    input logic [NumXp-1:0] egr_valid,
-    input logic [NumXp-1:0] egr_sop,
-    input logic [NumXp-1:0] egr_eop,
-    input logic [NumXp-1:0] egr_room_ret,
+    input logic      [NumXp-1:0] egr_valid,
+    input logic      [NumXp-1:0] egr_sop,
+    input logic      [NumXp-1:0] egr_eop,
+    input logic      [NumXp-1:0] egr_room_ret,
+    input pkt_desc_t             egr_desc    [NumXp],
 
     input logic [ NumXp-1:0] take,
     input logic [XpBits-1:0] head_egress[NumXp],
@@ -69,6 +71,10 @@ module hu_xbar_chk
     logic in_packet;
     logic [NumXp-1:0] sources;
     logic [XpBits-1:0] owner_last;
+    int beats_want;
+    int beats_seen;
+    int want_now;
+    int seen_now;
 
     // Output buffer space as the egress frees it, kept apart from the
     // scheduler's reservations
@@ -81,6 +87,20 @@ module hu_xbar_chk
         space <= space - int'(egr_valid[e]) + int'(egr_room_ret[e]);
         owner_last <= owner[e];
         if (egr_valid[e]) in_packet <= !egr_eop[e];
+      end
+    end
+
+    // Beats of the open packet against its length and form, which the
+    // scheduler trimmed its room reservation to
+    always_comb begin
+      want_now = egr_sop[e] ? int'(pkt_beats(egr_desc[e].len, egr_desc[e].head_valid)) : beats_want;
+      seen_now = egr_sop[e] ? 1 : beats_seen + 1;
+    end
+
+    always_ff @(posedge clk) begin
+      if (egr_valid[e]) begin
+        beats_want <= want_now;
+        beats_seen <= seen_now;
       end
     end
 
@@ -101,6 +121,10 @@ module hu_xbar_chk
 
     a_no_sop_inside :
     assert property (@(posedge clk) disable iff (rst || clear) egr_valid[e] && in_packet |-> !egr_sop[e]);
+
+    a_packet_beats :
+    assert property (@(posedge clk) disable iff (rst || clear)
+        egr_valid[e] |-> (egr_eop[e] ? seen_now == want_now : seen_now < want_now));
 
     a_one_source :
     assert property (@(posedge clk) disable iff (rst || clear) $onehot0(sources));

@@ -70,7 +70,8 @@ module hu_xbar_ingress_chk #(
   a_pop_head :
   assert property (@(posedge clk) disable iff (rst || clear) head_pop |-> head_valid);
 
+  // The request leaves a register, which the first edge of reset clears
   a_no_request_in_reset :
-  assert property (@(posedge clk) rst |-> !deq_req_valid);
+  assert property (@(posedge clk) rst |=> !deq_req_valid);
 
 endmodule

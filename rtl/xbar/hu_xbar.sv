@@ -1,9 +1,9 @@
 // Crossbar between the packet buffers and the egress units. Every egress
 // runs its own scheduler and asks the ingress that holds the chosen queue
-// for one packet; every ingress grants one asking egress per cycle and
-// streams its granted packets in order. An egress takes beats from one
-// owning ingress at a time, switching only between packets, and each beat
-// passes one register on its way out.
+// for one packet; every ingress grants one asking egress per cycle, in the
+// cycle of the ask, and streams its granted packets in order. An egress
+// takes beats from one owning ingress at a time, switching only between
+// packets, and each beat passes one register on its way out.
 module hu_xbar
   import hu_pkg::*;
   import hu_build_pkg::*;
@@ -74,16 +74,20 @@ module hu_xbar
   logic [NumXp-1:0] win[NumXp];
   logic win_stray[NumXp];
   logic lose_valid[NumXp];
+  logic lose_valid_q[NumXp];
+  logic [SlotBits-1:0] lose_slot_q[NumXp];
 
   logic in_res_valid[NumXp];
   xp_t in_res_egress[NumXp];
   logic [SlotBits-1:0] in_res_slot[NumXp];
   logic in_res_grant[NumXp];
   len_t in_res_len[NumXp];
+  logic in_res_head[NumXp];
 
   logic [NumSlots-1:0] res_valid[NumXp];
   logic [NumSlots-1:0] res_grant[NumXp];
   len_t res_len[NumXp][NumSlots];
+  logic [NumSlots-1:0] res_head[NumXp];
 
   // Stream heads and egress owners
   logic head_valid[NumXp];
@@ -154,9 +158,10 @@ module hu_xbar
   for (genvar i = 0; i < NumXp; i++) begin : g_stray
     logic [StrayBits-1:0] count[NumHopIds];
     xp_t egress[NumHopIds];
-    hopid_t rotate;
+    group_t rotate_group;
+    slice_t rotate_mask;
+    hopid_t rotate_next;
     hopid_t next_queue;
-    xp_t next_egress;
     logic new_valid;
     hopid_t new_queue;
     xp_t new_egress;
@@ -182,29 +187,25 @@ module hu_xbar
       removed_queue <= pv_hopid[i];
     end
 
-    always_comb begin
-      for (int unsigned h = 0; h < NumHopIds; h++) stray_waiting[i][h] = (count[h] != '0);
-    end
+    // Every stray of a queue goes to one egress, because a new output is a
+    // removal, which clears the count. The drain therefore reads the egress
+    // of its queue when it issues.
+    assign drain_egress[i] = egress[drain_queue[i]];
 
     // Lowest queue with strays at or after the rotation, else the lowest.
     // Each group of 16 queues finds its first queue, and its first at or
     // after the rotation's place in a group, beside the group choice, so
     // only an 8-way select follows the choice. A 128-queue priority chain
-    // does not fit the cycle.
+    // does not fit the cycle. The rotation is kept as its group and its
+    // mask within a group, so no decode sits in front of the search.
     always_comb begin
-      group_t rotate_group;
-      slice_t rotate_mask;
       logic [Groups-1:0] any_full;
       logic [Groups-1:0] any_high;
       ingroup_t first_full[Groups];
       ingroup_t first_high[Groups];
-      xp_t egress_full[Groups];
-      xp_t egress_high[Groups];
       logic use_high;
       group_t pick_group;
 
-      rotate_group = group_t'(rotate >> $clog2(GroupW));
-      rotate_mask  = ~((slice_t'(1) << ingroup_t'(rotate)) - slice_t'(1));
       for (int g = 0; g < Groups; g++) begin
         slice_t full;
         slice_t high;
@@ -214,17 +215,9 @@ module hu_xbar
         any_high[g] = (high != '0);
         first_full[g] = '0;
         first_high[g] = '0;
-        egress_full[g] = '0;
-        egress_high[g] = '0;
         for (int j = GroupW - 1; j >= 0; j--) begin
-          if (full[j]) begin
-            first_full[g]  = ingroup_t'(j);
-            egress_full[g] = egress[g*GroupW+j];
-          end
-          if (high[j]) begin
-            first_high[g]  = ingroup_t'(j);
-            egress_high[g] = egress[g*GroupW+j];
-          end
+          if (full[j]) first_full[g] = ingroup_t'(j);
+          if (high[j]) first_high[g] = ingroup_t'(j);
         end
       end
 
@@ -241,36 +234,53 @@ module hu_xbar
         end
       end
 
-      next_queue  = {pick_group, use_high ? first_high[pick_group] : first_full[pick_group]};
-      next_egress = use_high ? egress_high[pick_group] : egress_full[pick_group];
+      next_queue = {pick_group, use_high ? first_high[pick_group] : first_full[pick_group]};
     end
+
+    // A drain take always takes the candidate, so the rotation moves past
+    // drain_queue, which is a register, rather than past the late take queue.
+    assign rotate_next = drain_queue[i] + hopid_t'(1);
 
     always_ff @(posedge clk) begin
       if (rst || clear) begin
         for (int unsigned h = 0; h < NumHopIds; h++) begin
-          count[h]  <= '0;
+          count[h] <= '0;
           egress[h] <= '0;
+          stray_waiting[i][h] <= 1'b0;
         end
-        rotate <= '0;
+        rotate_group <= '0;
+        rotate_mask <= '1;
         drain_valid[i] <= 1'b0;
         drain_queue[i] <= '0;
-        drain_egress[i] <= '0;
       end else begin
         for (int unsigned h = 0; h < NumHopIds; h++) begin
           logic up;
           logic down;
+          logic cleared;
           up = new_valid && (new_queue == hopid_t'(h)) &&
               !(removed_valid && (removed_queue == hopid_t'(h)));
           down = stray_take[i] && (stray_take_queue[i] == hopid_t'(h));
-          if (removal[i] && (pv_hopid[i] == hopid_t'(h))) count[h] <= '0;
-          else count[h] <= count[h] + StrayBits'(up) - StrayBits'(down);
+          cleared = removal[i] && (pv_hopid[i] == hopid_t'(h));
+          // both outcomes of the late take are formed first, then selected
+          if (cleared) begin
+            count[h] <= '0;
+            stray_waiting[i][h] <= 1'b0;
+          end else if (down) begin
+            count[h] <= count[h] + StrayBits'(up) - StrayBits'(1);
+            stray_waiting[i][h] <= up || (count[h] > StrayBits'(1));
+          end else begin
+            count[h] <= count[h] + StrayBits'(up);
+            stray_waiting[i][h] <= up || (count[h] != '0);
+          end
           if (up) egress[h] <= new_egress;
         end
-        if (stray_take[i] && !win_stray[i]) rotate <= stray_take_queue[i] + hopid_t'(1);
+        if (stray_take[i] && !win_stray[i]) begin
+          rotate_group <= group_t'(rotate_next >> $clog2(GroupW));
+          rotate_mask  <= ~((slice_t'(1) << ingroup_t'(rotate_next)) - slice_t'(1));
+        end
 
-        drain_valid[i]  <= (stray_waiting[i] != '0) && !stray_take[i] && !removal[i];
-        drain_queue[i]  <= next_queue;
-        drain_egress[i] <= next_egress;
+        drain_valid[i] <= (stray_waiting[i] != '0) && !stray_take[i] && !removal[i];
+        drain_queue[i] <= next_queue;
       end
     end
   end
@@ -304,11 +314,13 @@ module hu_xbar
         .deq_resp_valid  (deq[i].resp_valid),
         .deq_resp_grant  (deq[i].resp_grant),
         .deq_resp_len    (deq[i].resp_len),
+        .deq_resp_head   (deq[i].resp_head),
         .res_valid       (in_res_valid[i]),
         .res_egress      (in_res_egress[i]),
         .res_slot        (in_res_slot[i]),
         .res_grant       (in_res_grant[i]),
         .res_len         (in_res_len[i]),
+        .res_head        (in_res_head[i]),
         .head_valid      (head_valid[i]),
         .head_egress     (head_egress[i]),
         .head_discard    (head_discard[i]),
@@ -317,7 +329,8 @@ module hu_xbar
   end
 
   // Outcomes routed back to the egresses. An ask turned into a stray
-  // discard counts as lost.
+  // discard counts as lost. The loss is registered, since the grant comes
+  // late in the cycle of the ask, and the scheduler takes it a cycle later.
   always_comb begin
     for (int unsigned e = 0; e < NumXp; e++) begin
       lose_valid[e] = req_valid[e];
@@ -326,14 +339,24 @@ module hu_xbar
       end
       res_valid[e] = '0;
       res_grant[e] = '0;
+      res_head[e]  = '0;
       for (int unsigned s = 0; s < NumSlots; s++) res_len[e][s] = '0;
       for (int unsigned i = 0; i < NumXp; i++) begin
         if (in_res_valid[i] && (in_res_egress[i] == xp_t'(e))) begin
           res_valid[e][in_res_slot[i]] = 1'b1;
           res_grant[e][in_res_slot[i]] = in_res_grant[i];
           res_len[e][in_res_slot[i]]   = in_res_len[i];
+          res_head[e][in_res_slot[i]]  = in_res_head[i];
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned e = 0; e < NumXp; e++) begin
+      if (rst || clear) lose_valid_q[e] <= 1'b0;
+      else lose_valid_q[e] <= lose_valid[e];
+      lose_slot_q[e] <= req_slot[e];
     end
   end
 
@@ -370,11 +393,12 @@ module hu_xbar
         .req_queue   (req_queue[e]),
         .req_slot    (req_slot[e]),
         .req_discard (req_discard[e]),
-        .lose_valid  (lose_valid[e]),
-        .lose_slot   (req_slot[e]),
+        .lose_valid  (lose_valid_q[e]),
+        .lose_slot   (lose_slot_q[e]),
         .res_valid   (res_valid[e]),
         .res_grant   (res_grant[e]),
-        .res_len     (res_len[e])
+        .res_len     (res_len[e]),
+        .res_head    (res_head[e])
     );
   end
 

@@ -1,9 +1,9 @@
 // Request side of one crossbar ingress. Egresses that request this ingress
-// in the same cycle are granted round robin, and the winner goes straight
-// to the buffer's dequeue port, or waits in a two-entry queue while the
-// buffer is not ready. Each accepted request is remembered in order until
-// the buffer answers, and each granted packet in order until it has
-// streamed. Stray packets, which no egress flow owns, are asked for here
+// in the same cycle are granted round robin, and the winner is registered
+// for the buffer's dequeue port, with a two-entry queue behind the register
+// while the buffer is not ready. Each accepted request is remembered in
+// order until the buffer answers, and each granted packet in order until it
+// has streamed. Stray packets, which no egress flow owns, are asked for here
 // with the discard flag when the ingress is idle, and ahead of the egresses
 // once StrayWait cycles have passed since the last one.
 module hu_xbar_ingress
@@ -46,6 +46,7 @@ module hu_xbar_ingress
     input  logic   deq_resp_valid,
     input  logic   deq_resp_grant,
     input  len_t   deq_resp_len,
+    input  logic   deq_resp_head,
 
     // answer to the requesting egress
     output logic                res_valid,
@@ -53,6 +54,7 @@ module hu_xbar_ingress
     output logic [SlotBits-1:0] res_slot,
     output logic                res_grant,
     output len_t                res_len,
+    output logic                res_head,
 
     // granted packets in stream order
     output logic              head_valid,
@@ -66,6 +68,7 @@ module hu_xbar_ingress
   localparam int unsigned StreamDepth = PendDepth;
   localparam int unsigned StrayWait = 32;
   localparam int unsigned AgeBits = $clog2(StrayWait + 1);
+  localparam int unsigned RoomBits = $clog2(StreamDepth + 1);
 
   typedef logic [XpBits-1:0] xp_t;
 
@@ -121,15 +124,20 @@ module hu_xbar_ingress
   logic q_out_ready;
   ask_t q_out;
 
-  ask_t ask;
+  // Registered dequeue request
+  logic out_valid;
+  ask_t out_ask;
+  adp_t out_adp;
+  logic out_free;
+  logic out_load;
+  ask_t out_next;
 
   // Fill levels that the request gating already bounds
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(QueueDepth+1)-1:0] q_count;
   logic stream_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic ask_valid;
   logic pend_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic pend_valid;
   pend_t pend_head;
   logic [$clog2(PendDepth+1)-1:0] pend_count;
@@ -137,7 +145,8 @@ module hu_xbar_ingress
 
   stream_t stream_head;
   logic [$clog2(StreamDepth+1)-1:0] stream_count;
-  logic [$clog2(StreamDepth+1):0] room_out;
+  logic [RoomBits-1:0] room_out;
+  logic [RoomBits-1:0] room_next;
 
   // Round-robin grant among asking egresses. An ask for a queue that still
   // holds strays is granted as a discard of the oldest stray and reported
@@ -151,9 +160,9 @@ module hu_xbar_ingress
 
   assign stray_due = drain_valid && (stray_age == AgeBits'(StrayWait));
 
-  // The pick and its fields do not wait for room in the request queue,
-  // because they reach the buffer's dequeue port directly. Room gates only
-  // the grant itself.
+  // The asks arrive late in the cycle, after the schedulers' credit
+  // recheck, while the blocked lookups and the drain candidate come from
+  // registers. Room in the request queue gates only the grant itself.
   always_comb begin
     // lowest asking egress at or after the pointer, else the lowest
     any_pick = 1'b0;
@@ -202,7 +211,7 @@ module hu_xbar_ingress
     stray_take_queue = win_ask.hop;
   end
 
-  assign idle = !q_out_valid && (pend_count == '0) && (stream_count == '0);
+  assign idle = !out_valid && !q_out_valid && (pend_count == '0) && (stream_count == '0);
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
@@ -223,16 +232,14 @@ module hu_xbar_ingress
     end
   end
 
-  // Dequeue request, bypassing the queue when it is empty
-  assign ask_valid = q_out_valid || any_ask;
-  assign ask = q_out_valid ? q_out : win_ask;
-  // held low in reset, because the queues only clear on the first edge
-  assign deq_req_valid = !rst && ask_valid && pend_ready && (room_out != '0);
-  assign deq_req_queue = ask.hop;
-  assign deq_req_egress = egress_adp(ask.egress);
+  // Dequeue request register, loaded from the queue, or straight from the
+  // grant when the queue is empty
   assign accept = deq_req_valid && deq_req_ready;
-  assign q_out_ready = accept;
-  assign q_in_valid = any_ask && (q_out_valid || !accept);
+  assign out_free = !out_valid || accept;
+  assign out_load = out_free && (q_out_valid || any_ask);
+  assign out_next = q_out_valid ? q_out : win_ask;
+  assign q_out_ready = out_free;
+  assign q_in_valid = any_ask && !(out_free && !q_out_valid);
 
   hu_fifo #(
       .Width($bits(ask_t)),
@@ -250,6 +257,37 @@ module hu_xbar_ingress
       .count    (q_count)
   );
 
+  // Slots for answers still owed and packets not yet streamed, as they will
+  // stand after this cycle. The request is presented only while one is free,
+  // so the answer queue and the stream queue never overflow.
+  always_comb begin
+    room_next = room_out - RoomBits'(accept) + RoomBits'(head_pop) +
+        RoomBits'(deq_resp_valid && pend_valid && !deq_resp_grant);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      out_valid <= 1'b0;
+      deq_req_valid <= 1'b0;
+      room_out <= RoomBits'(StreamDepth);
+    end else begin
+      out_valid <= out_load || !out_free;
+      deq_req_valid <= (out_load || !out_free) && (room_next != '0);
+      room_out <= room_next;
+    end
+  end
+
+  // qualified by out_valid
+  always_ff @(posedge clk) begin
+    if (out_load) begin
+      out_ask <= out_next;
+      out_adp <= egress_adp(out_next.egress);
+    end
+  end
+
+  assign deq_req_queue  = out_ask.hop;
+  assign deq_req_egress = out_adp;
+
   // Requests waiting for the buffer's answer
   hu_fifo #(
       .Width($bits(pend_t)),
@@ -260,7 +298,7 @@ module hu_xbar_ingress
       .flush    (clear),
       .in_valid (accept),
       .in_ready (pend_ready),
-      .in_data  ({ask.egress, ask.slot, ask.discard, ask.stray}),
+      .in_data  ({out_ask.egress, out_ask.slot, out_ask.discard, out_ask.stray}),
       .out_valid(pend_valid),
       .out_ready(deq_resp_valid),
       .out_data (pend_head),
@@ -273,12 +311,9 @@ module hu_xbar_ingress
   assign res_slot = pend_head.slot;
   assign res_grant = deq_resp_grant;
   assign res_len = deq_resp_len;
+  assign res_head = deq_resp_head;
 
-  // Granted packets. A request is sent only while the answers still owed
-  // and the packets not yet streamed leave room here, so a grant never
-  // finds this queue full.
-  assign room_out = ($clog2(StreamDepth + 1) + 1)'(StreamDepth) - pend_count - stream_count;
-
+  // Granted packets in stream order
   hu_fifo #(
       .Width($bits(stream_t)),
       .Depth(StreamDepth)

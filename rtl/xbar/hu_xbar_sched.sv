@@ -3,7 +3,8 @@
 // eligible vector per Priority level. A select stage picks the level and the
 // 16-flow group from the weighted round robin start point, and the next
 // cycle finds the flow, rechecks its credit and commits the count, debit,
-// room and request slot before the following select reads them. Requests
+// room and request slot before the following select reads them. The commit
+// is also the request, which the ingress grants in the same cycle. Requests
 // that lose the ingress grant or are refused are refunded by one drain per
 // cycle.
 module hu_xbar_sched
@@ -46,19 +47,20 @@ module hu_xbar_sched
     output logic                   refund_valid,
     output hopid_t                 refund_hopid,
 
-    // request to an ingress, one cycle
+    // request to an ingress, in the cycle of the commit
     output logic                  req_valid,
     output logic   [  XpBits-1:0] req_src,
     output hopid_t                req_queue,
     output logic   [SlotBits-1:0] req_slot,
     output logic                  req_discard,
 
-    // request outcome
+    // request outcome, the loss a cycle after the request
     input logic                lose_valid,
     input logic [SlotBits-1:0] lose_slot,
     input logic [NumSlots-1:0] res_valid,
     input logic [NumSlots-1:0] res_grant,
-    input len_t                res_len   [NumSlots]
+    input len_t                res_len   [NumSlots],
+    input logic [NumSlots-1:0] res_head
 );
 
   localparam int unsigned MyAdp = xbar_adapter(Build, Xp);
@@ -431,7 +433,7 @@ module hu_xbar_sched
         if (sl_busy[s] && !sl_done[s] && res_valid[s]) begin
           sl_done[s]  <= 1'b1;
           sl_grant[s] <= res_grant[s];
-          sl_beats[s] <= len_beats(res_len[s]);
+          sl_beats[s] <= pkt_beats(res_len[s], res_head[s]);
         end
       end
 
@@ -553,29 +555,29 @@ module hu_xbar_sched
     end
   end
 
-  // Outputs
+  // Credit events to the egress unit
   always_ff @(posedge clk) begin
     if (rst || clear) begin
-      debit_valid <= 1'b0;
-      debit_hopid <= '0;
+      debit_valid  <= 1'b0;
+      debit_hopid  <= '0;
       refund_valid <= 1'b0;
       refund_hopid <= '0;
-      req_valid <= 1'b0;
-      req_src <= '0;
-      req_queue <= '0;
-      req_slot <= '0;
-      req_discard <= 1'b0;
     end else begin
-      debit_valid <= p_commit && HasCredits && (p_flow != '0) && !discard;
-      debit_hopid <= hopid_t'(p_flow);
+      debit_valid  <= p_commit && HasCredits && (p_flow != '0) && !discard;
+      debit_hopid  <= hopid_t'(p_flow);
       refund_valid <= drain_refund;
       refund_hopid <= hopid_t'(drain_flow);
-      req_valid <= p_commit;
-      req_src <= p_src;
-      req_queue <= p_queue;
-      req_slot <= slot_new;
-      req_discard <= discard;
     end
   end
+
+  // The ingress registers its grant, so the request leaves unregistered.
+  // The source and queue come from the registered slice through the one-hot
+  // pick and are settled early, and only the valid waits for the credit
+  // recheck.
+  assign req_valid   = p_commit;
+  assign req_src     = p_src;
+  assign req_queue   = p_queue;
+  assign req_slot    = slot_new;
+  assign req_discard = discard;
 
 endmodule
