@@ -21,6 +21,7 @@ module tb_hu_xbar
   int ret_min;  // credit return delay after a packet leaves
   int ret_max;
   bit returns_on;
+  int head_pct;  // packets carrying a head DW, percent
 
   logic clk;
   logic rst;
@@ -63,6 +64,7 @@ module tb_hu_xbar
   logic dq_resp_valid[N];
   logic dq_resp_grant[N];
   len_t dq_resp_len[N];
+  logic dq_resp_head[N];
   logic rd_valid_m[N];
   logic rd_sop_m[N];
   logic rd_eop_m[N];
@@ -105,6 +107,7 @@ module tb_hu_xbar
     assign deq[x].resp_valid = dq_resp_valid[x];
     assign deq[x].resp_grant = dq_resp_grant[x];
     assign deq[x].resp_len = dq_resp_len[x];
+    assign deq[x].resp_head = dq_resp_head[x];
     assign rd[x].valid = rd_valid_m[x];
     assign rd[x].sop = rd_sop_m[x];
     assign rd[x].eop = rd_eop_m[x];
@@ -142,6 +145,7 @@ module tb_hu_xbar
     int egress;
     int out_hopid;
     int len;
+    bit head;  // first payload DW rides in the descriptor
     int seq;
     bit bad;  // poisoned and complete at the head: the buffer refuses it
     bit gone;  // flushed, refused or delivered
@@ -241,8 +245,19 @@ module tb_hu_xbar
     return d;
   endfunction
 
-  function automatic int beats_of(input int len);
-    return (len + 31) / 32;
+  function automatic dw_t head_of(input int uid);
+    return {8'hd5, uid[23:0]};
+  endfunction
+
+  // Internal beats: with a head DW the beats carry payload DWs 2 to D, at
+  // least one beat, and without it all D payload DWs
+  function automatic int beats_of(input int len, input bit head);
+    int dws;
+    int rest;
+    dws = (len + 3) / 4;
+    if (!head) return (dws + 7) / 8;
+    rest = dws - 1;
+    return (rest <= 8) ? 1 : (rest + 7) / 8;
   endfunction
 
   // ded_ok, ded_last and shared_ok follow the credit registers
@@ -343,10 +358,16 @@ module tb_hu_xbar
   // Traffic sources: one enqueue per ingress per cycle at most
   int want[N][$];  // queue ids with a packet to enqueue, in order
   int want_len[N][$];
+  bit want_head[N][$];
 
-  task automatic offer(input int ing, input int qid, input int len);
+  task automatic offer_form(input int ing, input int qid, input int len, input bit head);
     want[ing].push_back(qid);
     want_len[ing].push_back(len);
+    want_head[ing].push_back(head);
+  endtask
+
+  task automatic offer(input int ing, input int qid, input int len);
+    offer_form(ing, qid, len, $urandom_range(99) < head_pct);
   endtask
 
   function automatic int egress_of_queue(input int ing, input int qid);
@@ -417,9 +438,11 @@ module tb_hu_xbar
         if (want[i].size() != 0) begin
           int qid;
           int len;
+          bit head;
           int uid;
-          qid = want[i].pop_front();
-          len = want_len[i].pop_front();
+          qid  = want[i].pop_front();
+          len  = want_len[i].pop_front();
+          head = want_head[i].pop_front();
           if (is_ctl(i) || attached[i][qid]) begin
             uid = next_uid++;
             pkts[uid] = '{
@@ -429,6 +452,7 @@ module tb_hu_xbar
                 egress: egress_of_queue(i, qid),
                 out_hopid: out_hop_of_queue(i, qid),
                 len: len,
+                head: head,
                 seq: path_seq[i][qid]++,
                 bad: ($urandom_range(99) < bad_pct),
                 gone: 1'b0,
@@ -487,6 +511,7 @@ module tb_hu_xbar
             dq_resp_valid[i] <= 1'b1;
             dq_resp_grant[i] <= r.grant;
             dq_resp_len[i]   <= r.grant ? len_t'(pkts[r.uid].len) : len_t'($urandom_range(256, 1));
+            dq_resp_head[i]  <= r.grant ? pkts[r.uid].head : 1'($urandom_range(1));
             if (r.grant) begin
               stream_q[i].push_back(r.uid);
               granted_eg[pkts[r.uid].egress]++;
@@ -515,6 +540,8 @@ module tb_hu_xbar
             pkt_desc_t d;
             uid = stream_q[i][0];
             d = '0;
+            d.head_valid = pkts[uid].head;
+            d.head = pkts[uid].head ? head_of(uid) : '0;
             d.len = len_t'(pkts[uid].len);
             d.in_adp = adp_t'(xbar_adapter(Build, i));
             d.in_hopid = hopid_t'(pkts[uid].in_hopid);
@@ -523,7 +550,7 @@ module tb_hu_xbar
             d.pdf = 4'(uid);
             rd_valid_m[i] <= 1'b1;
             rd_sop_m[i] <= (beat_idx[i] == 0);
-            rd_eop_m[i] <= (beat_idx[i] == beats_of(pkts[uid].len) - 1);
+            rd_eop_m[i] <= (beat_idx[i] == beats_of(pkts[uid].len, pkts[uid].head) - 1);
             rd_data_m[i] <= beat_of(uid, beat_idx[i]);
             rd_desc_m[i] <= d;
             rd_poison_m[i] <= 1'b0;
@@ -565,6 +592,8 @@ module tb_hu_xbar
                     eg_desc[e].len == len_t'(p.len) && eg_desc[e].out_hopid == hopid_t'
                     (p.out_hopid) && eg_desc[e].in_hopid == hopid_t'(p.in_hopid),
                     $sformatf("egress %0d descriptor of packet %0d", e, uid));
+                check(eg_desc[e].head_valid == p.head && eg_desc[e].head == (p.head ? head_of(
+                      uid) : '0), $sformatf("egress %0d head DW of packet %0d", e, uid));
                 check(p.seq > last_seq[e][p.ing][p.qid], $sformatf(
                       "egress %0d packet %0d out of order on ingress %0d queue %0d",
                       e,
@@ -589,7 +618,7 @@ module tb_hu_xbar
                 uid = cur_uid[e];
                 in_pkt[e] = 1'b0;
                 if (pkts.exists(uid)) begin
-                  check(cur_beat[e] == beats_of(pkts[uid].len), $sformatf(
+                  check(cur_beat[e] == beats_of(pkts[uid].len, pkts[uid].head), $sformatf(
                         "egress %0d packet %0d has %0d beats", e, uid, cur_beat[e]));
                   delivered[e]++;
                   delivered_flow[e][pkts[uid].out_hopid]++;
@@ -699,6 +728,7 @@ module tb_hu_xbar
       ev_in_hopid[x] = '0;
       dq_resp_grant[x] = 1'b0;
       dq_resp_len[x] = '0;
+      dq_resp_head[x] = 1'b0;
       cap[x] = tx_buf_beats(Build, xbar_adapter(Build, x));
       drain_pct[x] = 100;
       ready_pct[x] = 100;
@@ -801,6 +831,7 @@ module tb_hu_xbar
     ret_min = 4;
     ret_max = 20;
     returns_on = 1'b1;
+    head_pct = 50;
     bad_pct = 0;
     cycle = 0;
     checks = 0;

@@ -449,7 +449,11 @@ task automatic test_flush(input bit use_reset);
   setup_random();
   wait_cycles(3000);
   stop_feed = 1'b1;
-  for (int i = 0; i < N; i++) want[i].delete();
+  for (int i = 0; i < N; i++) begin
+    want[i].delete();
+    want_len[i].delete();
+    want_head[i].delete();
+  end
   @(posedge clk);
   if (use_reset) begin
     rst <= 1'b1;
@@ -457,6 +461,8 @@ task automatic test_flush(input bit use_reset);
   end else begin
     clear <= 1'b1;
   end
+  // the two packets must not be drawn as poisoned heads, which are refused
+  bad_pct = 0;
   @(negedge clk);
   offer(0, xbar_adapter(Build, 1), 64);
   offer(1, 0, 32);
@@ -647,14 +653,17 @@ endtask
 // side afterwards leaves nothing behind.
 int stray_sent;
 int stray_streamed;
+int stray_settled;  // streamed early enough for its discard to be counted
 
 task automatic count_strays();
   stray_sent = 0;
   stray_streamed = 0;
+  stray_settled = 0;
   foreach (pkts[uid]) begin
     if (pkts[uid].stray) begin
       stray_sent++;
       if (pkts[uid].streamed) stray_streamed++;
+      if (pkts[uid].streamed && pkts[uid].done < cycle - 1) stray_settled++;
     end
   end
 endtask
@@ -695,8 +704,9 @@ task automatic test_stray();
     check(rate[0][k] > 300 && rate[1][k] * 5 >= rate[0][k] * 4, $sformatf(
           "path %0d sent %0d alone and %0d beside the strays", k, rate[0][k], rate[1][k]));
   end
-  check(discarded[1] > 100 && discarded[1] == stray_streamed, $sformatf(
-        "%0d strays discarded, %0d streamed", discarded[1], stray_streamed));
+  // traffic still runs, so the last stray streamed may still be on its way
+  check(discarded[1] > 100 && discarded[1] >= stray_settled && discarded[1] <= stray_streamed,
+        $sformatf("%0d strays discarded, %0d streamed", discarded[1], stray_streamed));
 
   // the other ingress removes its stray path, then sets it up again
   base[0] = delivered_flow[1][20];
@@ -1150,6 +1160,102 @@ task automatic test_stray_turns();
                   discarded[1] + discarded[2] + discarded[4]));
 endtask
 
+// Shortest and longest payload of each internal beat count with a head DW:
+// one beat up to 36 bytes, then beat count b from 32b - 27 to 32b + 4 bytes
+function automatic int head_len(input int beats, input bit longest);
+  if (beats == 1) return longest ? 36 : 1;
+  if (longest) return (32 * beats + 4 > 256) ? 256 : 32 * beats + 4;
+  return 32 * beats - 27;
+endfunction
+
+// Packets with a head DW at both ends of every beat count from 1 to 8, each
+// beside a packet of the same length without one, to a lane, a protocol and
+// the control egress through stalls and gaps
+task automatic test_head_beats();
+  int seen[3][9];
+  int egresses[3];
+  egresses = '{1, N - 1, 0};
+  set_path(3, 10, 1, 20, 2, 1, 1'b0, 100);
+  set_path(4, 11, N - 1, 21, 2, 1, 1'b0, 100);
+  bubble_pct = 20;
+  resp_lat_max = 3;
+  ready_pct[3] = 70;
+  drain_pct[1] = 60;
+  drain_pct[N-1] = 40;
+  drain_pct[0] = 80;
+  for (int round = 0; round < 3; round++) begin
+    for (int b = 1; b <= 8; b++) begin
+      for (int k = 0; k < 2; k++) begin
+        offer_form(3, 10, head_len(b, k), 1'b1);
+        offer_form(3, 10, head_len(b, k), 1'b0);
+        offer_form(4, 11, head_len(b, k), 1'b1);
+        offer_form(4, 11, head_len(b, k), 1'b0);
+        offer_form(2, 0, head_len(b, k), 1'b1);
+        offer_form(2, 0, head_len(b, k), 1'b0);
+      end
+    end
+    wait_cycles(400);
+  end
+  finish_traffic(5000);
+
+  // every sent head-form packet had its beats checked at the sink
+  foreach (pkts[uid]) begin
+    if (pkts[uid].sent && pkts[uid].head) begin
+      for (int k = 0; k < 3; k++) begin
+        if (pkts[uid].egress == egresses[k]) seen[k][beats_of(pkts[uid].len, 1'b1)]++;
+      end
+    end
+  end
+  for (int k = 0; k < 3; k++) begin
+    for (int b = 1; b <= 8; b++) begin
+      check(seen[k][b] == 6, $sformatf(
+            "egress %0d sent %0d head-form packets of %0d beats, wanted 6", egresses[k], seen[k][b],
+            b));
+    end
+  end
+endtask
+
+// The room reserved for a maximum packet is trimmed to the packet's beats
+// from the grant's length and form. With a sink that never drains, an
+// egress decides while it has room for 8 beats, so packets of b beats fill
+// its buffer of C beats with floor((C - 8) / b) + 1 packets.
+task automatic room_case(input int e, input int ing, input int qid, input int len, input bit head);
+  int beats;
+  int expected;
+  int base;
+  beats = beats_of(len, head);
+  expected = (cap[e] - MaxIntBeats) / beats + 1;
+  base = delivered[e];
+  drain_pct[e] = 0;
+  for (int k = 0; k < expected + 3; k++) offer_form(ing, qid, len, head);
+  wait_cycles(400);
+  check(delivered[e] - base == expected && occ[e] == expected * beats, $sformatf(
+        "egress %0d, %0d bytes %s a head DW: %0d packets and %0d beats in a %0d-beat buffer, wanted %0d",
+        e,
+        len,
+        head ? "with" : "without",
+        delivered[e] - base,
+        occ[e],
+        cap[e],
+        expected
+        ));
+  drain_pct[e] = 100;
+  quiesce(3000);
+endtask
+
+task automatic test_room_head();
+  int lens[6] = '{36, 37, 68, 69, 132, 256};
+  set_path(3, 10, 1, 20, 2, 1, 1'b0, 120);
+  set_path(4, 11, N - 1, 21, 2, 1, 1'b0, 120);
+  for (int k = 0; k < 6; k++) begin
+    for (int f = 0; f < 2; f++) begin
+      room_case(1, 3, 10, lens[k], f[0]);
+      room_case(N - 1, 4, 11, lens[k], f[0]);
+    end
+  end
+  finish_traffic(5000);
+endtask
+
 task automatic run_test(input string name);
   stop_feed = 1'b0;
   case (name)
@@ -1178,6 +1284,8 @@ task automatic run_test(input string name);
     "clear": test_flush(1'b0);
     "reset": test_flush(1'b1);
     "room_clear": test_room_clear();
+    "head_beats": test_head_beats();
+    "room_head": test_room_head();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
