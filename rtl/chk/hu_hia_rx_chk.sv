@@ -9,6 +9,8 @@ module hu_hia_rx_chk
     input logic [4:0] held_beats,
     input logic       rec_push,
     input logic [4:0] rec_count,
+    input logic       r_desc,
+    input logic       fetch_queued,
     input logic       post_push,
     input logic [2:0] post_count,
     input logic       ddone_push,
@@ -40,6 +42,11 @@ module hu_hia_rx_chk
 
   assert property (@(posedge clk) disable iff (rst) !(rec_push && rec_count == 5'(TxBufBeats + 1)))
   else $error("packet record overflow");
+
+  // A descriptor beat finds its read in the fetch queue, not still on its
+  // way in
+  assert property (@(posedge clk) disable iff (rst) r_desc |-> fetch_queued)
+  else $error("descriptor read data ahead of its fetch queue entry");
 
   assert property (@(posedge clk) disable iff (rst) !(post_push && post_count == 3'(DescAhead)))
   else $error("posted descriptor queue overflow");

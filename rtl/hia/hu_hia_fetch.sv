@@ -1,7 +1,9 @@
 // Descriptor fetch of one ring. It walks the ring from CONS towards PROD,
 // issues one single-beat read per descriptor while the ring has a free
 // look-ahead slot, and keeps the address of every read in flight so the
-// returning beat can be matched to its descriptor. Both rings use it.
+// returning beat can be matched to its descriptor. Both rings use it. A read
+// enters the in-flight queue a cycle after its request is taken, and is
+// counted against the slots in between.
 module hu_hia_fetch
   import hu_pkg::*;
   import hu_hia_pkg::*;
@@ -40,6 +42,9 @@ module hu_hia_fetch
   logic [31:0] start_lo;
   logic [SlotBits+1:0] slots;
   logic unused_ready;
+  logic queue_valid;
+  logic taken_q;
+  axi_addr_t taken_addr_q;
 
   // Ring end and start address, settled while the ring is idle. BASE, SIZE
   // and CONS only change while the ring is stopped, and a start comes at
@@ -54,7 +59,7 @@ module hu_hia_fetch
     end
   end
 
-  assign slots = (SlotBits + 2)'(out_count) + held;
+  assign slots = (SlotBits + 2)'(out_count) + (SlotBits + 2)'(taken_q) + held;
   assign rdd_valid = active && (fetch_idx != prod) && (slots < (SlotBits + 2)'(Slots));
   assign rdd_addr = {base[63:32], fetch_lo};
   assign rdd_beats = beatcnt_t'(1);
@@ -72,6 +77,21 @@ module hu_hia_fetch
     end
   end
 
+  // The handshake is registered before the queue because the ready comes
+  // through the read arbiter from the other ring's request, and that path
+  // cannot also reach every entry's write enable in one cycle. The read
+  // data comes two cycles after the handshake at the earliest, so the queue
+  // entry is always there before its beat.
+  always_ff @(posedge clk) begin
+    if (rst) taken_q <= 1'b0;
+    else taken_q <= rdd_valid && rdd_ready;
+  end
+
+  // The address is taken every cycle, so no enable hangs on the ready
+  always_ff @(posedge clk) begin
+    taken_addr_q <= rdd_addr;
+  end
+
   hu_fifo #(
       .Width($bits(axi_addr_t)),
       .Depth(Slots)
@@ -79,13 +99,15 @@ module hu_hia_fetch
       .clk      (clk),
       .rst      (rst),
       .flush    (1'b0),
-      .in_valid (rdd_valid && rdd_ready),
+      .in_valid (taken_q),
       .in_ready (unused_ready),
-      .in_data  (rdd_addr),
-      .out_valid(out_valid),
+      .in_data  (taken_addr_q),
+      .out_valid(queue_valid),
       .out_ready(out_pop),
       .out_data (out_addr),
       .count    (out_count)
   );
+
+  assign out_valid = queue_valid || taken_q;
 
 endmodule
