@@ -1,4 +1,4 @@
-// Testbench of the lane egress: framing, HEC and the credit protocol
+// Testbench of the lane egress: packed framing, HEC and the credit protocol
 module tb_hu_lane_tx;
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -12,11 +12,13 @@ module tb_hu_lane_tx;
   typedef byte unsigned bytes_t[$];
 
   typedef struct {
-    hopid_t     hopid;
-    logic [3:0] pdf;
-    logic       suppid;
-    bytes_t     data;
-    logic       poison;
+    int unsigned id;
+    hopid_t      hopid;
+    logic [3:0]  pdf;
+    logic        suppid;
+    bytes_t      data;
+    logic        poison;
+    bit          head_form;
   } pkt_t;
 
   logic clk = 1'b0;
@@ -166,11 +168,17 @@ module tb_hu_lane_tx;
     link.resync = 1'b0;
   end
 
+  // Two threads may send records, one record at a time
+  bit crec_busy = 1'b0;
+
   task automatic send_rec(input crec_op_e op, input int h, input int count, input int held);
+    while (crec_busy) @(negedge clk);
+    crec_busy = 1'b1;
     crec.valid = 1'b1;
     crec.rec   = '{op: op, hopid: hopid_t'(h), count: 8'(count), held: 8'(held)};
     @(negedge clk);
     crec.valid = 1'b0;
+    crec_busy  = 1'b0;
     unique case (op)
       CrecAdd: if (hop_synced[h]) model_add(h, count);
       CrecSet:
@@ -277,6 +285,11 @@ module tb_hu_lane_tx;
   pkt_t expect_q[$];
   int room = RoomBeats;
   int unsigned sent = 0;
+  int unsigned next_id = 1;
+  int unsigned drive_id = 0;
+  int head_mode = 2;  // 0 no head DW, 1 head DW, 2 either
+  int gap_pct = 12;
+  bit wait_sync = 1'b0;  // decide only while synced, as a crossbar in Recovery holds
 
   always @(posedge clk) begin
     if (rst || clear) room = RoomBeats;
@@ -286,34 +299,61 @@ module tb_hu_lane_tx;
 
   function automatic pkt_t random_pkt(input int h, input int len);
     pkt_t p;
+    p.id = 0;
     p.hopid = hopid_t'(h);
     p.pdf = 4'($urandom);
     p.suppid = 1'($urandom);
     p.poison = 1'b0;
+    p.head_form = (head_mode == 2) ? 1'($urandom) : (head_mode == 1);
     for (int i = 0; i < len; i++) p.data.push_back(byte'($urandom));
     return p;
   endfunction
 
-  // Sends a packet the crossbar has already decided on; with short set, the
-  // last beats stay zero and the packet is poisoned, as a short packet is.
-  task automatic xbar_send(input pkt_t p, input bit expect_out);
+  // Internal beats of a packet in its form, from the internal stream rules
+  function automatic int model_beats(input int len, input bit head_form);
+    int dws;
+    dws = (len + 3) / 4;
+    if (!head_form) return (len + BeatBytes - 1) / BeatBytes;
+    return (dws <= 9) ? 1 : (dws + 6) / 8;
+  endfunction
+
+  // DWs of a packet on the lane
+  function automatic int model_lane_dws(input int len);
+    return 1 + (len + 3) / 4;
+  endfunction
+
+  // Sends a packet the crossbar has already decided on. A poisoned packet
+  // carries poison on its last beat, as a short packet completed by the
+  // buffer does.
+  task automatic xbar_send(input pkt_t p_in, input bit expect_out);
+    pkt_t p;
     int beats;
-    beats = (p.data.size() + BeatBytes - 1) / BeatBytes;
+    int first;
+    dw_t head;
+    p = p_in;
+    p.id = next_id++;
+    beats = model_beats(p.data.size(), p.head_form);
+    first = p.head_form ? 4 : 0;
+    head = dw_t'($urandom);
+    if (p.head_form) begin
+      for (int j = 0; j < 4; j++) head[31-8*j-:8] = (j < p.data.size()) ? p.data[j] : 8'h00;
+    end
     if (expect_out) expect_q.push_back(p);
     for (int b = 0; b < beats; b++) begin
-      while (room == 0 || $urandom_range(
-          7
-      ) == 0) begin
+      while (room == 0 || $urandom_range(99) < gap_pct) begin
         egr.valid = 1'b0;
         @(negedge clk);
       end
       room--;
+      drive_id = p.id;
       egr.valid = 1'b1;
       egr.sop = (b == 0);
       egr.eop = (b == beats - 1);
-      egr.data = pack(p.data, b * BeatBytes);
+      egr.data = pack(p.data, first + b * BeatBytes);
       egr.poison = p.poison && (b == beats - 1);
       egr.desc = '{
+          head_valid: p.head_form,
+          head: head,
           pdf: p.pdf,
           suppid: p.suppid,
           len: len_t'(p.data.size()),
@@ -335,29 +375,74 @@ module tb_hu_lane_tx;
     int h;
     h = p.hopid;
     if (h != 0) begin
+      while (wait_sync && !synced) @(negedge clk);
       while (!(credit[h] > 0 || (ese[h] && shared_free > 0))) send_rec(CrecAdd, h, 1, 0);
       debit(h);
     end
     xbar_send(p, 1'b1);
   endtask
 
+  // A packet is ready for the beat that holds the end of the packet before
+  // it when its first beat is already in the output buffer as that end's
+  // last internal beat leaves the buffer. The egress must then pack it
+  // right behind that end unless the rules of the beat forbid it.
+  typedef struct packed {
+    int unsigned id;
+    logic        last;
+  } beat_tag_t;
+
+  beat_tag_t beat_tags[$];
+  bit ready_after[int unsigned];
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      beat_tags.delete();
+    end else begin
+      if (egr.room_ret && beat_tags.size() > 0) begin
+        beat_tag_t tag;
+        tag = beat_tags.pop_front();
+        if (tag.last) ready_after[tag.id] = (beat_tags.size() > 0);
+      end
+      if (egr.valid) beat_tags.push_back('{id: drive_id, last: egr.eop});
+    end
+  end
+
   // -----------------------------------------------------------------------
   // Logical layer stand-in
 
-  pkt_t rx_cur;
-  int rx_dws;
+  dw_t rx_dws[$];
   bit rx_mid = 1'b0;
-  bit rx_cut = 1'b0;
-  bit rx_held = 1'b0;
-  logic [260:0] held_beat;
+  bit rx_loose = 1'b0;
+  bit rx_resumed = 1'b0;
+  bit rx_resumed_end = 1'b0;
+  int loose_from = 0;
+  bit kept_pending = 1'b0;
+  int unsigned rx_beat = 0;
+  bit stall_shared = 1'b0;
+  bit strict = 1'b0;
+  bit last_valid = 1'b0;
+  int unsigned last_beat;
+  int last_dw;
+  bit last_had_start;
+  int unsigned last_id;
+  int unsigned joins = 0;
+  int unsigned dense_checks = 0;
+  bit seen_sop_dw[BeatDws];
+  bit seen_eop_dw[BeatDws];
   bit hold_q = 1'b0;
-  logic [260:0] hold_beat_q;
+  logic [267:0] hold_beat_q;
   int unsigned received = 0;
   int unsigned discard_count = 0;
   int unsigned poison_count = 0;
 
-  always @(posedge clk) begin
-    lane.ready <= !rst && ($urandom_range(99) < ready_pct);
+  function automatic bit shared_beat();
+    return lane.valid && lane.sop && lane.eop && rx_mid;
+  endfunction
+
+  // Ready is driven for the beat on the lane, so a test can hold a beat
+  // that ends one packet and starts the next.
+  always @(negedge clk) begin
+    lane.ready = !rst && ($urandom_range(99) < ready_pct) && !(stall_shared && shared_beat());
   end
 
   always @(posedge clk) begin
@@ -367,8 +452,8 @@ module tb_hu_lane_tx;
     end
   end
 
-  function automatic logic [260:0] lane_beat();
-    return {lane.sop, lane.eop, lane.poison, lane.dws, lane.data};
+  function automatic logic [267:0] lane_beat();
+    return {lane.sop, lane.sop_dw, lane.eop, lane.eop_dw, lane.poison, lane.data};
   endfunction
 
   // A beat on the lane stays, unchanged, until it is taken, unless the link
@@ -382,73 +467,160 @@ module tb_hu_lane_tx;
     hold_beat_q = lane_beat();
   end
 
+  function automatic dw_t lane_dw(input int k);
+    return lane.data[32*k+:32];
+  endfunction
+
+  // Where the next packet must start, by the rules of the transmit stream
+  task automatic check_placement();
+    pkt_t next;
+    int total;
+    bit dense_ok;
+    bit required;
+    if (!last_valid || rx_loose || expect_q.size() == 0) return;
+    next = expect_q[0];
+    total = model_lane_dws(next.data.size());
+    dense_ok = (last_dw < 7) && !last_had_start && (total > 7 - last_dw);
+    required = strict && dense_ok && next.id == last_id + 1 && ready_after.exists(last_id)
+        && ready_after[last_id];
+    if (last_beat == rx_beat) begin
+      joins++;
+      check(dense_ok, $sformatf("packet of %0d DWs joined a beat ending at DW %0d (start there %0b)",
+                                total, last_dw, last_had_start));
+      if (required) dense_checks++;
+    end else if (required) begin
+      dense_checks++;
+      check(1'b0, $sformatf("packet %0d of %0d DWs was ready but DWs %0d to 7 went idle", next.id,
+                            total, last_dw + 1));
+    end
+  endtask
+
+  task automatic note_end(input bit had_start, input int unsigned id);
+    last_valid = !rx_resumed_end;
+    last_beat = rx_beat;
+    last_dw = lane.eop_dw;
+    last_had_start = had_start;
+    last_id = id;
+  endtask
+
   always @(posedge clk) begin
     if (!rst && lane.valid && lane.ready) begin
-      check(lane.dws >= 1 && lane.dws <= 8, "dws out of range");
-      check(lane.eop || lane.dws == 8, "beat count_before the last is not full");
-      if (lane.sop) begin
-        check(!rx_mid, "packet starts inside another");
-        rx_mid = 1'b1;
-        rx_cur.data.delete();
-        rx_dws = 0;
-      end else begin
-        check(rx_mid, "beat outside a packet");
+      bit open_before;
+      bit one_beat;
+      bit in_kept;
+      int last_k;
+      open_before = rx_mid;
+      one_beat = lane.sop && lane.eop && !open_before;
+      in_kept = kept_pending;
+      kept_pending = 1'b0;
+      if (lane.sop) seen_sop_dw[lane.sop_dw] = 1'b1;
+      if (lane.eop) seen_eop_dw[lane.eop_dw] = 1'b1;
+      check(!lane.poison || lane.eop, "poison without an end");
+      if (lane.sop && open_before) begin
+        check(lane.eop && lane.sop_dw == lane.eop_dw + 3'd1, $sformatf(
+              "start at DW %0d in a beat of an open packet that ends at DW %0d (eop %0b)",
+              lane.sop_dw, lane.eop_dw, lane.eop));
       end
-      for (int k = 0; k < 4 * int'(lane.dws); k++) rx_cur.data.push_back(beat_byte(lane.data, k));
-      for (int k = 4 * int'(lane.dws); k < BeatBytes; k++) begin
-        check(beat_byte(lane.data, k) == 0, "byte past the valid DWs is not zero");
+      if (lane.eop && !open_before) begin
+        check(lane.sop && lane.eop_dw >= lane.sop_dw, "end with no packet open");
       end
-      if (lane.eop) begin
-        rx_mid = 1'b0;
-        if (rx_cut) begin
-          rx_cut = 1'b0;
-          check(
-              (lane.poison && lane.data == '0 && !lane.sop) || (rx_held && lane_beat() == held_beat),
-              "packet cut by clear does not end with a poisoned zero beat or its kept beat");
-          rx_held = 1'b0;
-        end else begin
-          finish_packet(lane.poison);
+      if (lane.sop && !open_before && !rx_resumed) begin
+        check(lane.sop_dw == 0, $sformatf("start at DW %0d behind idle DWs", lane.sop_dw));
+      end
+
+      // idle DWs are zero
+      for (int k = 0; k < BeatDws; k++) begin
+        bit owned;
+        owned = (open_before && (!lane.eop || k <= lane.eop_dw))
+            || (lane.sop && k >= lane.sop_dw && (!one_beat || k <= lane.eop_dw));
+        if (!owned) check(lane_dw(k) == '0, $sformatf("idle DW %0d is not zero", k));
+      end
+
+      if (open_before) begin
+        last_k = lane.eop ? int'(lane.eop_dw) : BeatDws - 1;
+        for (int k = 0; k <= last_k; k++) rx_dws.push_back(lane_dw(k));
+        if (in_kept) loose_from = rx_dws.size();
+        if (lane.eop) begin
+          rx_mid = 1'b0;
+          finish_packet(lane.poison, in_kept);
+          note_end(1'b0, last_id);
         end
       end
+      if (lane.sop) begin
+        check_placement();
+        rx_dws.delete();
+        rx_loose = in_kept;
+        last_k = one_beat ? int'(lane.eop_dw) : BeatDws - 1;
+        for (int k = lane.sop_dw; k <= last_k; k++) rx_dws.push_back(lane_dw(k));
+        if (in_kept) loose_from = rx_dws.size();
+        if (one_beat) begin
+          finish_packet(lane.poison, in_kept);
+          note_end(1'b1, last_id);
+        end else begin
+          rx_mid = 1'b1;
+        end
+      end
+      rx_resumed = 1'b0;
+      rx_resumed_end = 1'b0;
+      rx_beat++;
     end
 
-    // A packet under way after the clear, or whose beat waits on the lane,
-    // must be completed.
+    // A packet under way at a clear, or started in the beat that waits on
+    // the lane, is completed with zeros and poisoned, unless that beat
+    // holds its end.
     if (!rst && clear) begin
-      rx_held = lane.valid && !lane.ready;
-      held_beat = lane_beat();
-      rx_cut = rx_mid || rx_held;
+      kept_pending = lane.valid && !lane.ready;
+      rx_loose = rx_mid;
+      loose_from = rx_dws.size();
+      last_valid = 1'b0;
     end
+    if (!rst && (!link.up || link.recovery)) last_valid = 1'b0;
   end
 
-  task automatic finish_packet(input logic poison);
+  task automatic finish_packet(input logic poison, input bit in_kept);
     logic [31:0] header;
     pkt_t exp;
     int len;
-    header = {rx_cur.data[0], rx_cur.data[1], rx_cur.data[2], rx_cur.data[3]};
+    int header_len;
+    header = rx_dws[0];
+    header_len = (header[15:8] == 0) ? 256 : int'(header[15:8]);
     received++;
+    check(header[7:0] == model_hec(header), $sformatf("HEC of header %08h", header));
+    check(rx_dws.size() == model_lane_dws(header_len), $sformatf(
+          "header length %0d sent as %0d DWs", header_len, rx_dws.size()));
+    if (rx_loose) begin
+      rx_loose = 1'b0;
+      if (!in_kept) begin
+        check(poison, "packet completed after a clear is not poisoned");
+        for (int i = loose_from; i < rx_dws.size(); i++) begin
+          check(rx_dws[i] == '0, $sformatf("DW %0d of a completion after a clear is not zero", i));
+        end
+      end
+      return;
+    end
     if (expect_q.size() == 0) begin
       check(1'b0, "unexpected packet on the lane");
       return;
     end
     exp = expect_q.pop_front();
+    last_id = exp.id;
     len = exp.data.size();
     check(poison == exp.poison, $sformatf("poison %0b, expected %0b", poison, exp.poison));
     if (exp.hopid != 0) begin
       pending[exp.hopid]--;
       if (poison && hop_synced[exp.hopid]) model_add(exp.hopid, 1);
     end
-    if (exp.poison) return;
     check(
         header[31:28] == exp.pdf && header[27] == exp.suppid && header[26:23] == 0
               && header[22:16] == exp.hopid && header[15:8] == 8'(len),
         $sformatf("header %08h for HopID %0d PDF %0h length %0d", header, exp.hopid, exp.pdf, len));
-    check(header[7:0] == model_hec(header), $sformatf("HEC of header %08h", header));
-    check(rx_cur.data.size() == 4 + 4 * ((len + 3) / 4), $sformatf(
-          "length %0d sent as %0d lane bytes", len, rx_cur.data.size()));
-    for (int i = 0; i < rx_cur.data.size() - 4; i++) begin
-      check(rx_cur.data[4+i] == ((i < len) ? exp.data[i] : 8'h00), $sformatf(
-            "payload byte %0d of a %0d-byte packet", i, len));
+    check(rx_dws.size() == model_lane_dws(len), $sformatf(
+          "length %0d sent as %0d lane DWs", len, rx_dws.size()));
+    for (int i = 0; i < 4 * (rx_dws.size() - 1); i++) begin
+      byte unsigned got;
+      got = rx_dws[1+i/4][31-8*(i%4)-:8];
+      check(got == ((i < len) ? exp.data[i] : 8'h00), $sformatf(
+            "payload byte %0d of a %0d-byte packet (head DW %0b)", i, len, exp.head_form));
     end
   endtask
 
@@ -511,17 +683,210 @@ module tb_hu_lane_tx;
   // -----------------------------------------------------------------------
   // Phases
 
+  // Every payload length in both forms, so every start and end DW
   task automatic phase_frame();
     int order[$];
-    for (int len = 1; len <= MaxPayloadBytes; len++) order.push_back(len);
+    for (int len = 1; len <= 2 * MaxPayloadBytes; len++) order.push_back(len);
     order.shuffle();
-    foreach (order[i]) send_flow(random_pkt($urandom_range(NumHopIds - 1), order[i]));
+    foreach (order[i]) begin
+      pkt_t p;
+      p = random_pkt($urandom_range(NumHopIds - 1), (order[i] - 1) % MaxPayloadBytes + 1);
+      p.head_form = (order[i] > MaxPayloadBytes);
+      send_flow(p);
+    end
     // a 256-byte packet followed directly by a 4-byte one, and HopID 0
     send_flow(random_pkt(5, 256));
     send_flow(random_pkt(5, 4));
     for (int i = 0; i < 20; i++) send_flow(random_pkt(0, $urandom_range(256, 1)));
     wait_drained();
     check(received == sent, $sformatf("%0d packets sent, %0d received", sent, received));
+    // an idle lane takes each packet as it comes, so only ends cover every DW
+    check_dw_coverage(ready_pct < 100);
+  endtask
+
+  task automatic check_dw_coverage(input bit starts);
+    for (int k = 0; k < BeatDws; k++) begin
+      if (starts) check(seen_sop_dw[k], $sformatf("no packet started at DW %0d", k));
+      check(seen_eop_dw[k], $sformatf("no packet ended at DW %0d", k));
+    end
+  endtask
+
+  // Back to back behind a slow lane: the output buffer stays full, so each
+  // packet is ready in time and must be packed right behind the one before
+  // it unless the beat already holds a start or it would end there too.
+  task automatic phase_pack(input int min_len, input int max_len, input int count,
+                           input int min_checks);
+    int unsigned dws;
+    int unsigned beats;
+    int unsigned taken_before;
+    ready_pct = 0;
+    strict = 1'b1;
+    fork
+      begin
+        for (int i = 0; i < count; i++) begin
+          send_flow(random_pkt($urandom_range(4, 1), $urandom_range(max_len, min_len)));
+        end
+      end
+      begin
+        while (room > 0) @(negedge clk);
+        ready_pct = 40 + $urandom_range(50);
+      end
+    join
+    wait_drained();
+    strict = 1'b0;
+    check(dense_checks >= min_checks, $sformatf(
+          "only %0d of %0d packets had their placement checked", dense_checks, count));
+    $display("packing: %0d joins, %0d placements checked", joins, dense_checks);
+    check_dw_coverage(1'b1);
+  endtask
+
+  // The packet open on the lane when Recovery starts is discarded there and
+  // is no longer pending. The next start may sit behind idle DWs.
+  int unsigned cuts = 0;
+
+  function automatic void cut_open_packet();
+    pkt_t p;
+    if (!rx_mid) return;
+    p = expect_q.pop_front();
+    if (p.hopid != 0) pending[p.hopid]--;
+    rx_mid = 1'b0;
+    rx_dws.delete();
+    rx_resumed = 1'b1;
+    cuts++;
+  endfunction
+
+  task automatic enter_recovery();
+    link.recovery = 1'b1;
+    model_unsync();
+    cut_open_packet();
+  endtask
+
+  task automatic leave_recovery(input int allocation);
+    int count_of[NumHopIds];
+    int held_of [NumHopIds];
+    link.recovery = 1'b0;
+    link.resync   = 1'b1;
+    @(negedge clk);
+    link.resync = 1'b0;
+    for (int h = 0; h < NumHopIds; h++) begin
+      count_of[h] = allocation;
+      held_of[h]  = 0;
+    end
+    resync(count_of, held_of);
+  endtask
+
+  // Sends packets of HopID h until a beat that ends one packet and starts
+  // the next waits on the lane, and holds that beat there.
+  bit sender_done;
+  bit shared_found;
+
+  task automatic reach_shared_beat(input int h);
+    sender_done  = 1'b0;
+    shared_found = 1'b0;
+    stall_shared = 1'b1;
+    fork
+      begin
+        for (int i = 0; i < 40 && !shared_found; i++) begin
+          send_flow(random_pkt(h, $urandom_range(120, 20)));
+        end
+        sender_done = 1'b1;
+      end
+    join_none
+    while (!shared_beat() && !sender_done) @(negedge clk);
+    shared_found = 1'b1;
+    check(shared_beat(), "no beat ended one packet and started the next");
+  endtask
+
+  // Recovery while the beat on the lane ends the open packet and starts the
+  // next: the open one is cut and counted, the next goes out whole later.
+  task automatic phase_recovery_shared();
+    int count_before;
+    int rounds;
+    int unsigned cuts_before;
+    ready_pct = 30;
+    cuts_before = cuts;
+    rounds = 0;
+    for (int round = 0; round < 6; round++) begin
+      reach_shared_beat(14);
+      count_before = discard_count;
+      enter_recovery();
+      stall_shared = 1'b0;
+      repeat ($urandom_range(12, 3)) @(negedge clk);
+      check(discard_count == count_before + 1, "the cut packet is not counted once");
+      wait fork;
+      leave_recovery(30);
+      compare_credits("after Recovery on a shared beat");
+      wait_drained();
+      probe(14, "HopID 14 after Recovery on a shared beat");
+      rounds++;
+    end
+    check(cuts - cuts_before == rounds, $sformatf("%0d cuts in %0d rounds", cuts - cuts_before,
+                                                   rounds));
+  endtask
+
+  // Link down while the beat on the lane ends one packet and starts the
+  // next: both are dropped with the buffer and counted.
+  task automatic phase_down_shared();
+    int count_before;
+    int lost;
+    ready_pct = 30;
+    reach_shared_beat(15);
+    wait fork;
+    count_before = discard_count;
+    lost = expect_q.size();
+    link_go_down();
+    stall_shared = 1'b0;
+    expect_q.delete();
+    rx_mid = 1'b0;
+    rx_dws.delete();
+    repeat (60) @(negedge clk);
+    check(!lane.valid, "lane valid with the link down");
+    check(room == RoomBeats, $sformatf("room %0d after the drop", room));
+    check(discard_count == count_before + lost, $sformatf(
+          "%0d packets counted at link down, %0d lost", discard_count - count_before, lost));
+    compare_credits("with the link down");
+    bring_up(30);
+    for (int i = 0; i < 10; i++) send_flow(random_pkt(15, $urandom_range(256, 1)));
+    wait_drained();
+    probe(15, "HopID 15 after link down on a shared beat");
+  endtask
+
+  // Back-to-back traffic with Recovery at random points, some of them on a
+  // beat that ends one packet and starts the next, then the credit balance.
+  task automatic phase_disturb();
+    int count_before;
+    int unsigned cuts_before;
+    bit done;
+    ready_pct = 70;
+    wait_sync = 1'b1;
+    count_before = discard_count;
+    cuts_before = cuts;
+    done = 1'b0;
+    fork
+      begin
+        for (int i = 0; i < 300; i++) send_flow(random_pkt($urandom_range(6, 1), $urandom_range(256, 1)));
+        done = 1'b1;
+      end
+      while (!done) begin
+        repeat ($urandom_range(300, 60)) @(negedge clk);
+        if (done) break;
+        stall_shared = $urandom_range(1);
+        while (!done && !(rx_mid && (!stall_shared || shared_beat()))) @(negedge clk);
+        if (done) break;
+        enter_recovery();
+        stall_shared = 1'b0;
+        repeat ($urandom_range(10, 2)) @(negedge clk);
+        leave_recovery(12);
+      end
+    join
+    stall_shared = 1'b0;
+    wait_sync = 1'b0;
+    wait_drained();
+    check(discard_count == count_before + (cuts - cuts_before), $sformatf(
+          "%0d discards counted for %0d cuts", discard_count - count_before, cuts - cuts_before));
+    check(cuts > cuts_before, "no packet was cut");
+    compare_credits("after Recovery under traffic");
+    for (int h = 1; h <= 6; h++) probe(h, "after Recovery under traffic");
   endtask
 
   // Two ESE flows on the last shared credit: the crossbar decides at most
@@ -652,6 +1017,7 @@ module tb_hu_lane_tx;
     link_go_down();
     expect_q.delete();
     rx_mid = 1'b0;
+    rx_dws.delete();
     repeat (100) @(negedge clk);
     check(!lane.valid, "lane valid with the link down");
     check(room == RoomBeats, $sformatf("room %0d after the drop", room));
@@ -679,12 +1045,8 @@ module tb_hu_lane_tx;
     join_none
     wait (rx_mid == 1'b1);
     @(negedge clk);
-    link.recovery = 1'b1;
-    model_unsync();
     count_before = discard_count;
-    void'(expect_q.pop_front());
-    pending[13]--;
-    rx_mid = 1'b0;
+    enter_recovery();
     repeat (30) @(negedge clk);
     check(discard_count == count_before + 1, "the cut packet is not counted once");
     wait fork;
@@ -723,7 +1085,7 @@ module tb_hu_lane_tx;
     poisons   = poison_count;
     ready_pct = 100;
     repeat (40) @(negedge clk);
-    check(!rx_cut && !rx_mid, "half-sent packet not completed after clear");
+    check(!rx_mid && !rx_loose, "half-sent packet not completed after clear");
     check(discard_count == discards, "clear counted discards");
     check(poison_count == poisons, "the completion after clear counted as poisoned");
     check(room == RoomBeats, "room not restored by clear");
@@ -770,12 +1132,12 @@ module tb_hu_lane_tx;
     expect_q.delete();
     model_clear();
     poisons = poison_count;
-    check(rx_held, "no beat waiting on the lane at the clear");
-    check(rx_cut == 1'b1, "no packet to complete after the clear");
+    check(kept_pending, "no beat waiting on the lane at the clear");
+    check(rx_mid || rx_loose || kept_pending, "no packet to complete after the clear");
     repeat (10) @(negedge clk);
     ready_pct = 100;
     repeat (40) @(negedge clk);
-    check(!rx_cut && !rx_mid, "packet not completed after the clear");
+    check(!rx_mid && !rx_loose && !kept_pending, "packet not completed after the clear");
     check(discard_count == discards, "clear counted discards");
     check(poison_count == poisons, "the completion after clear counted as poisoned");
     check(room == RoomBeats, "room not restored by clear");
@@ -791,6 +1153,46 @@ module tb_hu_lane_tx;
     compare_credits("after clear with a beat held");
     probe(19, "HopID 19 after clear with a beat held");
     send_flow(random_pkt(19, 64));
+    wait_drained();
+  endtask
+
+  // A clear while the beat on the lane ends one packet and starts the next:
+  // the beat stays, and the packet it starts is completed with zeros.
+  task automatic phase_clear_shared();
+    int count_of [NumHopIds];
+    int held_of  [NumHopIds];
+    int discards;
+    int poisons;
+    ready_pct = 30;
+    reach_shared_beat(16);
+    wait fork;
+    // a beat first shown in the clear cycle is not kept, so let it be seen
+    @(negedge clk);
+    discards = discard_count;
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    stall_shared = 1'b0;
+    expect_q.delete();
+    model_clear();
+    poisons = poison_count;
+    check(kept_pending, "no beat waiting on the lane at the clear");
+    repeat (60) @(negedge clk);
+    check(!rx_mid && !rx_loose && !kept_pending, "packet not completed after the clear");
+    check(discard_count == discards, "clear counted discards");
+    check(poison_count == poisons, "the completion after clear counted as poisoned");
+    check(room == RoomBeats, "room not restored by clear");
+    link.recovery = 1'b1;
+    repeat (5) @(negedge clk);
+    link.recovery = 1'b0;
+    for (int h = 0; h < NumHopIds; h++) begin
+      count_of[h] = 9;
+      held_of[h]  = 0;
+    end
+    resync(count_of, held_of);
+    compare_credits("after clear on a shared beat");
+    probe(16, "HopID 16 after clear on a shared beat");
+    send_flow(random_pkt(16, 64));
     wait_drained();
   endtask
 
@@ -1169,6 +1571,12 @@ module tb_hu_lane_tx;
     if (test == "clear_credits" || test == "all") phase_clear_credits();
     if (test == "set_ded_race" || test == "all") phase_set_ded_race();
     if (test == "pace" || test == "all") phase_pace();
+    if (test == "pack" || test == "all") phase_pack(64, 256, 400, 150);
+    if (test == "pack_small" || test == "all") phase_pack(1, 80, 400, 20);
+    if (test == "recovery_shared" || test == "all") phase_recovery_shared();
+    if (test == "down_shared" || test == "all") phase_down_shared();
+    if (test == "disturb" || test == "all") phase_disturb();
+    if (test == "clear_shared" || test == "all") phase_clear_shared();
 
     wait_drained();
     $display("checks %0d errors %0d, %0d packets sent, %0d received", checks, errors, sent,
