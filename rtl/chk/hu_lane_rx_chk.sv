@@ -14,7 +14,10 @@ module hu_lane_rx_chk #(
     input logic                    enq_sop,
     input logic                    enq_eop,
     input logic                    enq_poison,
+    input hu_pkg::beat_t           enq_data,
     input hu_pkg::pkt_desc_t       enq_desc,
+    input logic                    start_accept,
+    input logic                    sending_more,
     input logic                    crec_valid,
     input hu_own_pkg::crec_t       crec,
     input logic                    occ_req,
@@ -50,8 +53,25 @@ module hu_lane_rx_chk #(
   len_t     len;
 
   assign link_ok = link_up && !link_recovery;
+
+  function automatic dw_t head_mask(input len_t length);
+    dw_t mask;
+    for (int b = 0; b < 4; b++) mask[31-8*b-:8] = (b < int'(length)) ? 8'hFF : 8'h00;
+    return mask;
+  endfunction
+
+  // Bytes of the last internal beat of the head form that the Length covers
+  function automatic beat_t tail_mask(input len_t length);
+    beat_t mask;
+    int    used;
+    used = int'(length) - 4 - 32 * (int'(pkt_beats(length, 1'b1)) - 1);
+    for (int b = 0; b < BeatBytes; b++) begin
+      mask[32*(b/4)+31-8*(b%4)-:8] = (b < used) ? 8'hFF : 8'h00;
+    end
+    return mask;
+  endfunction
   assign beats = enq_sop ? beatcnt_t'(1) : beats_q + beatcnt_t'(1);
-  assign len = enq_sop ? enq_desc.len : len_q;
+  assign len   = enq_sop ? enq_desc.len : len_q;
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
@@ -88,16 +108,43 @@ module hu_lane_rx_chk #(
   else $error("lane ingress: gap inside a packet");
 
   a_enq_beats :
-  assert property (enq_valid |-> beats <= len_beats(len))
+  assert property (enq_valid |-> beats <= pkt_beats(len, 1'b1))
   else $error("lane ingress: packet longer than its Length");
 
   a_enq_whole :
-  assert property (enq_valid && enq_eop && !enq_poison |-> beats == len_beats(len))
+  assert property (enq_valid && enq_eop && !enq_poison |-> beats == pkt_beats(len, 1'b1))
   else $error("lane ingress: short packet not poisoned");
 
   a_enq_desc :
   assert property (enq_valid && enq_sop |-> enq_desc.in_adp == adp_t'(Adp) && enq_desc.len != '0)
   else $error("lane ingress: bad descriptor");
+
+  // The lane ingress always sends the head form, with zeros past the Length
+  a_enq_head :
+  assert property (enq_valid && enq_sop |-> enq_desc.head_valid)
+  else $error("lane ingress: first beat without its head DW");
+
+  a_enq_head_pad :
+  assert property (enq_valid && enq_sop |-> (enq_desc.head & ~head_mask(enq_desc.len)) == '0)
+  else $error("lane ingress: head DW bytes past the Length");
+
+  a_enq_pad :
+  assert property (enq_valid && beats == pkt_beats(
+      len, 1'b1
+  ) |-> (enq_data & ~tail_mask(
+      len
+  )) == '0)
+  else $error("lane ingress: beat bytes past the Length");
+
+  // A spacing overrun is dropped whole, and the spacing rule keeps a new
+  // packet from starting before the last one has left
+  a_overrun_drop :
+  assert property (err_inc[ErrRxOverrun] |-> !(enq_valid && enq_sop))
+  else $error("lane ingress: overrun start enqueued");
+
+  a_start_alone :
+  assert property (start_accept |-> !sending_more)
+  else $error("lane ingress: start accepted while a packet is still being sent");
 
   a_sop_poison :
   assert property (enq_valid && enq_sop && !enq_eop |-> !enq_poison)
