@@ -1,6 +1,6 @@
-// Lane ingress testbench. The testbench plays the logical layer, the path
-// table, the packet buffer's credit returns and the link unit, and a model
-// written from the interface specification predicts every enqueued beat,
+// Lane ingress testbench. It plays the logical layer, the path table, the
+// buffer's credit returns and the link unit, and a model of the receive rules
+// reads the same beats as the design and predicts every enqueued packet,
 // counter pulse and credit record.
 module tb_lane_rx;
 
@@ -9,7 +9,7 @@ module tb_lane_rx;
   import hu_build_pkg::*;
 
   localparam int unsigned Adp = 1;
-  localparam int unsigned Watchdog = 400000;
+  localparam int unsigned Watchdog = 600000;
   localparam int unsigned Latency = 4;
   localparam int unsigned PoolCells = 32;
 
@@ -79,6 +79,38 @@ module tb_lane_rx;
     return {covered, crc8_bits(72'(covered), 24)};
   endfunction
 
+  function automatic bit header_good(logic [31:0] header);
+    return crc8_bits(72'(header[31:8]), 24) == header[7:0];
+  endfunction
+
+  // Header decode: accepted as is, or with the one flipped bit that makes it
+  // good, or not at all
+  function automatic int decode_header(input logic [31:0] header, output logic [31:0] fixed);
+    fixed = header;
+    if (header_good(header)) return 0;
+    for (int b = 0; b < 32; b++) begin
+      logic [31:0] trial;
+      trial = header ^ (32'd1 << b);
+      if (header_good(trial)) begin
+        fixed = trial;
+        return 1;
+      end
+    end
+    return 2;
+  endfunction
+
+  function automatic int unsigned length_bytes(logic [7:0] length);
+    return (length == 0) ? 256 : int'(length);
+  endfunction
+
+  // Internal beats of the head form
+  function automatic int unsigned head_form_beats(int unsigned len);
+    int unsigned dws;
+    dws = (len + 3) / 4;
+    if (dws <= 1) return 1;
+    return (dws - 1 + 7) / 8;
+  endfunction
+
   // Path table of the testbench, answered one cycle after the request
   path_entry_t paths[NumHopIds];
 
@@ -90,90 +122,62 @@ module tb_lane_rx;
     return e;
   endfunction
 
+  function automatic path_entry_t entry_of(hopid_t h);
+    return (h == '0) ? control_entry() : paths[h];
+  endfunction
+
   always_ff @(posedge clk) begin
     lookup.valid <= lookup.req;
-    lookup.entry <= (lookup.hopid == '0) ? control_entry() : paths[lookup.hopid];
+    lookup.entry <= entry_of(lookup.hopid);
   end
 
-  // Stimulus, driven at the falling edge
+  //--------------------------------------------------------------------------
+  // Lane items: one per cycle, with the link state of that cycle
+
   typedef struct {
     logic   valid;
     logic   sop;
+    dwidx_t sop_dw;
     logic   eop;
+    dwidx_t eop_dw;
     beat_t  data;
-    dwcnt_t dws;
+    bit     down;
+    bit     recovery;
   } beat_item_t;
 
-  beat_item_t  lane_queue[$];
-  int unsigned lane_sent [$];  // cycle of each sop that was driven
+  beat_item_t lane_queue[$];
+  longint unsigned queued_total = 0;  // items ever queued
 
-  typedef struct {
-    pkt_desc_t   desc;
-    beat_t       beats[$];
-    logic        poison;
-    int unsigned sop_cycle;
-    int          count_set;  // counter set of the path, -1 for none
-  } expect_t;
+  function automatic beat_item_t idle_item();
+    beat_item_t item;
+    item.valid = 1'b0;
+    item.sop = 1'b0;
+    item.sop_dw = dwidx_t'($urandom);
+    item.eop = 1'b0;
+    item.eop_dw = dwidx_t'($urandom);
+    item.data = {8{$urandom}};
+    item.down = 0;
+    item.recovery = 0;
+    return item;
+  endfunction
 
-  expect_t expect_pkt[$];
-  int unsigned sop_seq = 0;  // sop beats queued so far
-  int unsigned sop_cycles[int unsigned];  // driven cycle per sop number
-  int unsigned expect_sop_number[$];  // sop number of each expected packet
+  task automatic push_item(beat_item_t item);
+    lane_queue.push_back(item);
+    queued_total++;
+  endtask
 
-  // Counter model
-  int unsigned want_err[NumErrCnt];
-  int unsigned got_err[NumErrCnt];
-  int unsigned want_lr = 0;
-  int unsigned got_lr = 0;
-  int unsigned want_set_packets[CntSets];
-  int unsigned want_set_poisoned[CntSets];
-  int unsigned got_set_packets[CntSets];
-  int unsigned got_set_poisoned[CntSets];
+  // Position in lane_queue of the item with absolute number n
+  function automatic int queue_slot(longint unsigned n);
+    return int'(n - (queued_total - lane_queue.size()));
+  endfunction
 
-  // Credit model: owed returns per HopID, buffer occupancy, pending SETs
-  int owed[NumHopIds];
-  int occ[NumHopIds];
-  bit set_due[NumHopIds];
-  int unsigned flush_low_since = 0;
-  logic flush_busy_drv = 1'b0;
-  bit returns_on = 1'b0;
-  int unsigned drop_rate = 0;
-  hopid_t drop_queue[$];
-  int unsigned drop_cycle[$];
+  //--------------------------------------------------------------------------
+  // Packets to send, and the packer that lays them into beats
 
-  // Resync tracking
-  bit in_resync = 1'b0;
-  int unsigned resync_next = 0;
-  bit resync_seen_done = 1'b0;
-  int unsigned resyncs_done = 0;
-  int unsigned adds_seen = 0;
-  int unsigned sets_seen = 0;
-  logic [7:0] occ_answer = '0;
-  logic occ_answer_due = 1'b0;
-  logic [7:0] held_sent[NumHopIds];
-
-  // Link drive
-  logic link_up_drv = 1'b0;
-  logic link_rec_drv = 1'b0;
-  logic came_up_drv = 1'b0;
-  logic resync_drv = 1'b0;
-  logic went_down_drv = 1'b0;
-  logic link_up_last = 1'b0;
-
-  assign link.up = link_up_drv;
-  assign link.recovery = link_rec_drv;
-  assign link.came_up = came_up_drv;
-  assign link.resync = resync_drv;
-  assign link.went_down = went_down_drv;
-  assign cret.flush_busy = flush_busy_drv;
-
-  // Packet builder. Every lane packet is described by its DWs and how it
-  // ends; the model below reads only this description.
   typedef enum {
-    EndEop,
-    EndGap,
-    EndSop,
-    EndDrop
+    EndEop,  // eop at the last DW
+    EndGap,  // no eop, the beat is filled and a cycle without valid follows
+    EndSop   // no eop, the beat is filled and the next packet starts next
   } end_e;
 
   typedef struct {
@@ -181,11 +185,12 @@ module tb_lane_rx;
     logic [3:0]  pdf;
     logic        suppid;
     int unsigned len;
-    logic [31:0] dws[$];   // DW0 is the header as sent, faults included
-    int unsigned flips;    // header bits flipped
+    logic [31:0] dws[$];       // header as sent, then the payload DWs as sent
+    int unsigned flips;
     end_e        ending;
-    int unsigned orphans;  // beats sent after a gap, without sop
-    bit          bad_dws;  // eop beat dws written as 0 when it is 8
+    int          start_dw;     // -1: right after the previous packet
+    int unsigned idle_before;  // extra cycles without valid before the start
+    bit          overrun;      // start as early as packing allows, ignoring spacing
   } frame_t;
 
   function automatic frame_t new_frame(hopid_t hopid, int unsigned len);
@@ -199,198 +204,465 @@ module tb_lane_rx;
     for (int i = 0; i < (len + 3) / 4; i++) begin
       logic [31:0] word;
       word = $urandom;
-      // Zero padding after the last byte
-      for (int j = 0; j < 4; j++) if (4 * i + j >= len) word[31-8*j-:8] = '0;
+      // Padding is sent as zero, but the router must not rely on it.
+      for (int j = 0; j < 4; j++)
+      if (4 * i + j >= len && $urandom_range(0, 3) != 0) word[31-8*j-:8] = '0;
       f.dws.push_back(word);
     end
-    f.flips   = 0;
-    f.ending  = EndEop;
-    f.orphans = 0;
-    f.bad_dws = 0;
+    f.flips = 0;
+    f.ending = EndEop;
+    f.start_dw = -1;
+    f.idle_before = 0;
+    f.overrun = 0;
     return f;
   endfunction
 
-  function automatic int unsigned bits_total(frame_t f);
-    return f.dws.size();
-  endfunction
+  task automatic flip_header(ref frame_t f, input int unsigned a, input int signed b);
+    f.dws[0][a] = ~f.dws[0][a];
+    f.flips = 1;
+    if (b >= 0) begin
+      f.dws[0][b] = ~f.dws[0][b];
+      f.flips = 2;
+    end
+  endtask
 
-  // Model of the checks, in the order the specification gives them
-  task automatic model_frame(frame_t f, int unsigned sop_number);
-    int unsigned total;
-    int unsigned delivered;
-    int unsigned bytes_in;
-    int unsigned beats_out;
-    bit short_or_long;
-    path_entry_t entry;
+  beat_item_t      pk_beat;
+  bit              pk_open = 0;
+  int unsigned     pk_pos = 0;
+  longint unsigned pk_number = 0;
+  longint          last_good_start = -1000;
+  int unsigned     last_good_beats = 1;
+  bit              pk_cut_next = 0;  // the previous packet waits for a start to end it
+
+  task automatic pk_close();
+    if (pk_open) push_item(pk_beat);
+    pk_open = 0;
+  endtask
+
+  task automatic pk_new();
+    pk_beat = idle_item();
+    pk_beat.valid = 1'b1;
+    pk_number = queued_total;
+    pk_pos = 0;
+    pk_open = 1;
+  endtask
+
+  task automatic queue_idle(int unsigned cycles);
+    pk_close();
+    repeat (cycles) push_item(idle_item());
+  endtask
+
+  // Lay a packet into the stream and return the numbers of the items that
+  // hold its start and its last DW
+  task automatic queue_frame(frame_t f, output longint unsigned start_number,
+                             output longint unsigned end_number);
+    int unsigned count;
+    int unsigned first_dw;
+    bit          here;
+    longint      earliest;
+
+    count = f.dws.size();
+    first_dw = (f.start_dw < 0) ? pk_pos : f.start_dw;
+    earliest = f.overrun || pk_cut_next ? longint'(queued_total) :
+        last_good_start + longint'(last_good_beats);
+    here = pk_open && !pk_beat.sop && pk_pos < 8 && first_dw >= pk_pos && f.idle_before == 0 &&
+        longint'(pk_number) >= earliest &&
+        !(pk_beat.eop && f.ending == EndEop && first_dw + count <= 8);
+    if (pk_cut_next) here = 0;
+    if (!here) begin
+      pk_close();
+      repeat (f.idle_before) push_item(idle_item());
+      while (longint'(queued_total) < earliest) push_item(idle_item());
+      pk_new();
+      first_dw = (f.start_dw < 0) ? 0 : f.start_dw;
+    end
+    pk_cut_next = 0;
+
+    pk_beat.sop = 1'b1;
+    pk_beat.sop_dw = dwidx_t'(first_dw);
+    start_number = pk_number;
+    pk_pos = first_dw;
+    for (int k = 0; k < count; k++) begin
+      if (pk_pos == 8) begin
+        pk_close();
+        pk_new();
+      end
+      pk_beat.data[32*pk_pos+:32] = f.dws[k];
+      pk_pos++;
+    end
+    end_number = pk_number;
+
+    case (f.ending)
+      EndEop: begin
+        pk_beat.eop = 1'b1;
+        pk_beat.eop_dw = dwidx_t'(pk_pos - 1);
+        if (pk_pos == 8) pk_close();
+      end
+      EndGap: begin
+        pk_close();
+        push_item(idle_item());
+      end
+      default: begin
+        pk_close();
+        pk_cut_next = 1;
+      end
+    endcase
+    if (f.flips <= 1) begin
+      last_good_start = longint'(start_number);
+      last_good_beats = head_form_beats(f.len);
+    end
+  endtask
+
+  task automatic send(frame_t f);
+    longint unsigned start_number;
+    longint unsigned end_number;
+    queue_frame(f, start_number, end_number);
+  endtask
+
+  // Items from number n on see the link down or in Recovery
+  task automatic cut_link(longint unsigned n, int unsigned cycles, bit recovery);
+    pk_close();
+    while (queued_total < n + cycles) push_item(idle_item());
+    for (longint unsigned k = n; k < n + cycles; k++) begin
+      int slot;
+      slot = queue_slot(k);
+      if (recovery) lane_queue[slot].recovery = 1;
+      else lane_queue[slot].down = 1;
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Model of the receive rules, fed with every cycle's inputs
+
+  typedef struct {
+    pkt_desc_t   desc;
+    beat_t       beats[$];
+    logic        poison;
+    int unsigned start_cycle;
+    int          count_set;    // counter set of the path, -1 for none
+  } expect_t;
+
+  typedef struct {
+    bit          accepted;
+    logic [31:0] dws[$];
+    pkt_desc_t   desc;
+    int unsigned start_cycle;
+    int          count_set;
+  } model_open_t;
+
+  expect_t     expect_pkt          [        $];
+  model_open_t mopen;
+  bit          m_open = 0;
+  int          m_last_good = -1000;
+  int unsigned m_last_beats = 1;
+  int unsigned model_starts = 0;
+  int unsigned model_accepts = 0;
+  bit          start_dw_seen       [        8];
+  bit          end_dw_seen         [        8];
+
+  // Counter model
+  int unsigned want_err            [NumErrCnt];
+  int unsigned got_err             [NumErrCnt];
+  int unsigned want_lr = 0;
+  int unsigned got_lr = 0;
+  int unsigned want_set_packets    [  CntSets];
+  int unsigned want_set_poisoned   [  CntSets];
+  int unsigned got_set_packets     [  CntSets];
+  int unsigned got_set_poisoned    [  CntSets];
+
+  // Credit returns of the ingress's own drops, due in the cycle the design
+  // hands them to its counters
+  int unsigned own_due_cycle       [        $];
+  hopid_t      own_due_hopid       [        $];
+
+  task automatic model_close();
+    int unsigned len;
+    int unsigned payload;
+    int unsigned dws;
+    int unsigned used;
+    int unsigned beats;
     expect_t x;
+    logic [31:0] head;
 
-    total = 1 + (f.len + 3) / 4;
-    delivered = f.dws.size();
-    if (f.ending != EndEop) delivered = 8 * (f.dws.size() / 8);
-    want_err[ErrFraming] += f.orphans;
+    m_open = 0;
+    if (!mopen.accepted) return;
+    len = mopen.desc.len;
+    payload = mopen.dws.size() - 1;
+    dws = (len + 3) / 4;
+    used = (payload < dws) ? payload : dws;
+    if (payload > dws) beats = head_form_beats(len);
+    else beats = (payload <= 9) ? 1 : (payload - 1 + 7) / 8;
 
-    if (f.flips == 1) want_err[ErrHecCorrected]++;
-    if (f.flips >= 2) begin
-      want_err[ErrHecDropped]++;
-      want_lr++;
-      return;
+    head = '0;
+    if (used >= 1) begin
+      head = mopen.dws[1];
+      for (int b = 0; b < 4; b++) if (b >= len) head[31-8*b-:8] = '0;
     end
-
-    entry = (f.hopid == 0) ? control_entry() : paths[f.hopid];
-    if (!entry.dw1.valid) begin
-      want_err[ErrNoPath]++;
-      owed[f.hopid]++;
-      return;
-    end
-
-    short_or_long = (delivered != total) || (f.ending != EndEop);
-    bytes_in = 4 * (delivered - 1);
-    if (bytes_in > f.len) bytes_in = f.len;
-    beats_out = (bytes_in + 31) / 32;
-    if (beats_out == 0) beats_out = 1;
-
-    x.desc = '0;
-    x.desc.pdf = f.pdf;
-    x.desc.suppid = f.suppid;
-    x.desc.len = len_t'(f.len);
-    x.desc.in_adp = adp_t'(Adp);
-    x.desc.in_hopid = f.hopid;
-    x.desc.out_adp = adp_t'(entry.dw0.out_adapter);
-    x.desc.out_hopid = entry.dw0.out_hopid;
-    x.poison = short_or_long;
+    x.desc = mopen.desc;
+    x.desc.head = head;
+    x.poison = (payload != dws);
+    x.start_cycle = mopen.start_cycle;
+    x.count_set = mopen.count_set;
     x.beats.delete();
-    for (int b = 0; b < beats_out; b++) begin
+    for (int i = 0; i < beats; i++) begin
       beat_t beat;
       beat = '0;
-      for (int byte_index = 0; byte_index < 32; byte_index++) begin
-        int unsigned n;
-        n = 32 * b + byte_index;
-        if (n < bytes_in) begin
-          beat[32*(byte_index/4)+31-8*(byte_index%4)-:8] = f.dws[1+n/4][31-8*(n%4)-:8];
+      for (int j = 0; j < 8; j++) begin
+        int unsigned k;
+        k = 8 * i + 1 + j;
+        if (k < used) begin
+          logic [31:0] word;
+          word = mopen.dws[1+k];
+          for (int b = 0; b < 4; b++) if (4 * k + b >= len) word[31-8*b-:8] = '0;
+          beat[32*j+:32] = word;
         end
       end
       x.beats.push_back(beat);
     end
-    x.sop_cycle = 0;
-    x.count_set = (entry.dw1.ce && entry.dw1.counter_id < CntSets) ? int'(entry.dw1.counter_id) : -1;
     expect_pkt.push_back(x);
-    expect_sop_number.push_back(sop_number);
-
-    if (short_or_long) want_err[ErrFraming]++;
-    if (entry.dw1.ce && entry.dw1.counter_id < CntSets) begin
-      want_set_packets[entry.dw1.counter_id]++;
-      if (short_or_long) want_set_poisoned[entry.dw1.counter_id]++;
+    if (x.poison) want_err[ErrFraming]++;
+    if (x.count_set >= 0) begin
+      want_set_packets[x.count_set]++;
+      if (x.poison) want_set_poisoned[x.count_set]++;
     end
   endtask
 
-  // Turn a frame into lane beats on the queue
-  task automatic queue_frame(frame_t f);
-    int unsigned beats;
-    int unsigned sop_number;
-    beats = (f.dws.size() + 7) / 8;
-    if (f.ending != EndEop) beats = f.dws.size() / 8;
-    sop_number = sop_seq++;
-    model_frame(f, sop_number);
-    for (int b = 0; b < beats; b++) begin
-      beat_item_t  item;
-      int unsigned in_beat;
-      item.valid = 1'b1;
-      item.sop = (b == 0);
-      item.eop = (f.ending == EndEop) && (b == beats - 1);
-      item.data = '0;
-      in_beat = 0;
-      for (int k = 0; k < 8; k++) begin
-        if (8 * b + k < f.dws.size()) begin
-          item.data[32*k+:32] = f.dws[8*b+k];
-          in_beat++;
+  task automatic model_start(logic [31:0] header, dwidx_t sop_dw);
+    logic [31:0] fixed;
+    int outcome;
+    hdr_t h;
+    path_entry_t e;
+
+    model_starts++;
+    start_dw_seen[sop_dw] = 1;
+    mopen.accepted = 0;
+    mopen.dws.delete();
+    mopen.dws.push_back(header);
+    mopen.start_cycle = cycle;
+    m_open = 1;
+
+    outcome = decode_header(header, fixed);
+    if (outcome == 2) begin
+      want_err[ErrHecDropped]++;
+      want_lr++;
+      return;
+    end
+    if (outcome == 1) want_err[ErrHecCorrected]++;
+    h = hdr_t'(fixed);
+    e = entry_of(h.hopid);
+
+    if (!e.dw1.valid) begin
+      want_err[ErrNoPath]++;
+      if (h.hopid != '0) begin
+        own_due_cycle.push_back(cycle + Latency);
+        own_due_hopid.push_back(h.hopid);
+      end
+    end else if (int'(cycle) < m_last_good + int'(m_last_beats)) begin
+      want_err[ErrRxOverrun]++;
+      if (h.hopid != '0) begin
+        own_due_cycle.push_back(cycle + Latency);
+        own_due_hopid.push_back(h.hopid);
+      end
+    end else begin
+      mopen.accepted = 1;
+      model_accepts++;
+      mopen.desc = '0;
+      mopen.desc.head_valid = 1'b1;
+      mopen.desc.pdf = h.pdf;
+      mopen.desc.suppid = h.suppid;
+      mopen.desc.len = len_t'(length_bytes(h.length));
+      mopen.desc.in_adp = adp_t'(Adp);
+      mopen.desc.in_hopid = h.hopid;
+      mopen.desc.out_adp = adp_t'(e.dw0.out_adapter);
+      mopen.desc.out_hopid = e.dw0.out_hopid;
+      mopen.count_set = (e.dw1.ce && e.dw1.counter_id < CntSets) ? int'(e.dw1.counter_id) : -1;
+    end
+    m_last_good  = cycle;
+    m_last_beats = head_form_beats(length_bytes(h.length));
+  endtask
+
+  // One cycle of lane input, read as the interface specification gives it
+  task automatic model_cycle(beat_item_t item);
+    bit seen;
+    seen = item.valid && !item.down && !item.recovery;
+    if (!seen) begin
+      if (m_open) model_close();
+      return;
+    end
+    if (m_open) begin
+      if (item.eop && (!item.sop || item.eop_dw < item.sop_dw)) begin
+        for (int k = 0; k <= item.eop_dw; k++) mopen.dws.push_back(item.data[32*k+:32]);
+        end_dw_seen[item.eop_dw] = 1;
+        model_close();
+      end else if (item.sop) begin
+        model_close();
+      end else begin
+        for (int k = 0; k < 8; k++) mopen.dws.push_back(item.data[32*k+:32]);
+      end
+    end else if (!item.sop) begin
+      want_err[ErrFraming]++;
+    end
+    if (item.sop) begin
+      model_start(item.data[32*item.sop_dw+:32], item.sop_dw);
+      if (item.eop && item.eop_dw >= item.sop_dw) begin
+        for (int k = item.sop_dw + 1; k <= item.eop_dw; k++)
+        mopen.dws.push_back(item.data[32*k+:32]);
+        end_dw_seen[item.eop_dw] = 1;
+        model_close();
+      end else begin
+        for (int k = item.sop_dw + 1; k < 8; k++) mopen.dws.push_back(item.data[32*k+:32]);
+      end
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Credit model: owed returns per HopID, buffer occupancy, pending SETs
+
+  int owed[NumHopIds];
+  int occ[NumHopIds];
+  bit set_due[NumHopIds];
+  logic flush_busy_drv = 1'b0;
+  bit returns_on = 1'b0;
+  int unsigned drop_rate = 0;
+  hopid_t drop_queue[$];
+  int unsigned drop_cycle[$];
+
+  // Resync tracking
+  bit in_resync = 1'b0;
+  int unsigned resync_next = 0;
+  int unsigned resyncs_done = 0;
+  int unsigned adds_seen = 0;
+  int unsigned sets_seen = 0;
+  logic [7:0] occ_answer = '0;
+  logic occ_answer_due = 1'b0;
+  logic [7:0] held_sent[NumHopIds];
+
+  // Link drive: the test holds the link down or in Recovery, or a lane item
+  // does for its own cycle. The link unit's pulses follow a cycle later.
+  bit link_hold_down = 1'b1;
+  bit link_hold_rec = 1'b0;
+  logic link_up_drv = 1'b0;
+  logic link_rec_drv = 1'b0;
+  logic came_up_drv = 1'b0;
+  logic resync_drv = 1'b0;
+  logic went_down_drv = 1'b0;
+
+  assign link.up = link_up_drv;
+  assign link.recovery = link_rec_drv;
+  assign link.came_up = came_up_drv;
+  assign link.resync = resync_drv;
+  assign link.went_down = went_down_drv;
+  assign cret.flush_busy = flush_busy_drv;
+
+  //--------------------------------------------------------------------------
+  // Output monitor. The design's packets are collected whole and compared in
+  // order with the model's once both exist.
+
+  typedef struct {
+    pkt_desc_t   desc;
+    beat_t       beats[$];
+    logic        poison;
+    int unsigned sop_cycle;
+  } got_t;
+
+  got_t        got_pkt               [$];
+  got_t        cur;
+  bit          cur_open = 1'b0;
+  int unsigned cur_last_cycle = 0;
+  int unsigned packets_compared = 0;
+  int unsigned poisoned_compared = 0;
+
+  task automatic compare_packets();
+    while (got_pkt.size() != 0 && expect_pkt.size() != 0) begin
+      got_t g;
+      expect_t x;
+      g = got_pkt.pop_front();
+      x = expect_pkt.pop_front();
+      checks++;
+      packets_compared++;
+      if (x.poison) poisoned_compared++;
+      if (g.desc != x.desc) begin
+        fail($sformatf(
+             "packet of cycle %0d: descriptor %p, expected %p", x.start_cycle, g.desc, x.desc));
+      end
+      if (g.sop_cycle != x.start_cycle + Latency) begin
+        fail($sformatf(
+             "packet of cycle %0d enqueued in cycle %0d, not after %0d cycles",
+             x.start_cycle,
+             g.sop_cycle,
+             Latency
+             ));
+      end
+      if (g.poison != x.poison) begin
+        fail($sformatf(
+             "packet of cycle %0d (Length %0d): poison %0b, expected %0b",
+             x.start_cycle,
+             x.desc.len,
+             g.poison,
+             x.poison
+             ));
+      end
+      if (g.beats.size() != x.beats.size()) begin
+        fail($sformatf(
+             "packet of cycle %0d (Length %0d): %0d beats, expected %0d",
+             x.start_cycle,
+             x.desc.len,
+             g.beats.size(),
+             x.beats.size()
+             ));
+      end else begin
+        for (int i = 0; i < g.beats.size(); i++) begin
+          if (g.beats[i] != x.beats[i]) begin
+            fail($sformatf(
+                 "packet of cycle %0d (Length %0d) beat %0d: %h, expected %h",
+                 x.start_cycle,
+                 x.desc.len,
+                 i,
+                 g.beats[i],
+                 x.beats[i]
+                 ));
+          end
         end
       end
-      item.dws = dwcnt_t'(item.eop ? in_beat : 8);
-      if (item.eop && f.bad_dws && in_beat == 8) item.dws = '0;
-      // Garbage beyond the valid DWs of the eop beat is ignored.
-      if (item.eop) for (int k = in_beat; k < 8; k++) item.data[32*k+:32] = $urandom;
-      lane_queue.push_back(item);
-    end
-    if (f.ending == EndGap) begin
-      beat_item_t idle;
-      idle = '{1'b0, 1'b0, 1'b0, '0, '0};
-      lane_queue.push_back(idle);
-      for (int o = 0; o < f.orphans; o++) begin
-        beat_item_t orphan;
-        orphan = '{1'b1, 1'b0, (o == f.orphans - 1), {8{$urandom}}, 4'd8};
-        lane_queue.push_back(orphan);
-      end
     end
   endtask
-
-  task automatic queue_idle(int unsigned cycles);
-    repeat (cycles) lane_queue.push_back('{1'b0, 1'b0, 1'b0, '0, '0});
-  endtask
-
-  // Output monitors
-  expect_t     cur;
-  bit          cur_open = 1'b0;
-  int unsigned cur_beat = 0;
-  int unsigned driven_sops = 0;
 
   task automatic check_enq();
     if (!enq.valid) return;
     checks++;
     if (enq.sop) begin
-      int unsigned number;
       if (cur_open) fail($sformatf("cycle %0d: sop inside a packet", cycle));
-      if (expect_pkt.size() == 0) begin
-        fail($sformatf("cycle %0d: unexpected packet on HopID %0d", cycle, enq.desc.in_hopid));
-        return;
-      end
-      cur = expect_pkt.pop_front();
-      number = expect_sop_number.pop_front();
+      cur.desc = enq.desc;
+      cur.beats.delete();
+      cur.sop_cycle = cycle;
       cur_open = 1'b1;
-      cur_beat = 0;
-      if (enq.desc != cur.desc) begin
-        fail($sformatf("cycle %0d: descriptor %p, expected %p", cycle, enq.desc, cur.desc));
-      end
-      if (!sop_cycles.exists(number) || cycle - sop_cycles[number] != Latency) begin
-        fail($sformatf("cycle %0d: enqueue latency is not %0d cycles", cycle, Latency));
-      end
-      if (cur.desc.in_hopid != '0) begin
+      if (enq.desc.in_hopid != '0) begin
+        path_entry_t e;
+        e = paths[enq.desc.in_hopid];
         // A packet the buffer drops is not enqueued, so it leaves the
-        // packets count of its set
+        // packets count of its set.
         if (drop_rate != 0 && $urandom_range(0, 99) < drop_rate) begin
-          drop_queue.push_back(cur.desc.in_hopid);
+          drop_queue.push_back(enq.desc.in_hopid);
           drop_cycle.push_back(cycle);
-          if (cur.count_set >= 0) want_set_packets[cur.count_set]--;
+          if (e.dw1.ce && e.dw1.counter_id < CntSets) want_set_packets[e.dw1.counter_id]--;
         end else begin
-          occ[cur.desc.in_hopid]++;
+          occ[enq.desc.in_hopid]++;
         end
       end
-    end
-    if (!cur_open) begin
+    end else if (!cur_open) begin
       fail($sformatf("cycle %0d: beat outside a packet", cycle));
       return;
+    end else if (cur_last_cycle != cycle - 1) begin
+      fail($sformatf("cycle %0d: gap inside a packet", cycle));
     end
-    if (cur_beat >= cur.beats.size()) begin
-      fail($sformatf("cycle %0d: packet longer than %0d beats", cycle, cur.beats.size()));
-    end else if (enq.data != cur.beats[cur_beat]) begin
-      fail($sformatf(
-           "cycle %0d: beat %0d of HopID %0d is %h, expected %h",
-           cycle,
-           cur_beat,
-           cur.desc.in_hopid,
-           enq.data,
-           cur.beats[cur_beat]
-           ));
+    cur_last_cycle = cycle;
+    cur.beats.push_back(enq.data);
+    if (!enq.eop && enq.poison) fail($sformatf("cycle %0d: poison without eop", cycle));
+    if (enq.eop) begin
+      cur.poison = enq.poison;
+      got_pkt.push_back(cur);
+      cur_open = 1'b0;
     end
-    if (enq.eop != (cur_beat == cur.beats.size() - 1)) begin
-      fail($sformatf(
-           "cycle %0d: eop %0b on beat %0d of %0d", cycle, enq.eop, cur_beat, cur.beats.size()));
-    end
-    if (enq.eop && enq.poison != cur.poison) begin
-      fail($sformatf("cycle %0d: poison %0b, expected %0b", cycle, enq.poison, cur.poison));
-    end
-    if (enq.sop && !enq.eop && enq.poison) fail("poison on sop of a packet not known bad");
-    cur_beat++;
-    if (enq.eop) cur_open = 1'b0;
   endtask
 
   task automatic check_counters();
@@ -414,7 +686,9 @@ module tb_lane_rx;
   task automatic check_crec();
     crec_t r;
     if (!crec.valid) begin
-      if (in_resync) fail($sformatf("cycle %0d: gap in the resync records", cycle));
+      if (in_resync && link_up_drv && !link_rec_drv) begin
+        fail($sformatf("cycle %0d: gap in the resync records", cycle));
+      end
       return;
     end
     r = crec.rec;
@@ -501,7 +775,7 @@ module tb_lane_rx;
     cret.deq_valid   = 1'b0;
     cret.flush_valid = 1'b0;
     cret.drop_valid  = 1'b0;
-    // the buffer reports a drop in the cycle after the first beat
+    // The buffer reports a drop in the cycle after the first beat.
     if (drop_queue.size() != 0 && drop_cycle[0] < cycle) begin
       cret.drop_valid = 1'b1;
       cret.drop_hopid = drop_queue.pop_front();
@@ -531,13 +805,20 @@ module tb_lane_rx;
     end
   endtask
 
+  //--------------------------------------------------------------------------
   // One cycle: check what the last edge produced, then drive the next inputs
+
+  logic [1:0] up_hist = '0;
+  logic [1:0] rec_hist = '0;
+
   task automatic step();
     logic due;
     logic [7:0] value;
+    beat_item_t item;
     @(negedge clk);
     cycle++;
     check_enq();
+    compare_packets();
     check_counters();
     check_crec();
     link_up_prev = link_up_drv;
@@ -549,29 +830,41 @@ module tb_lane_rx;
     drive_returns();
     occ_answer_due = due;
     occ_answer = value;
+    while (own_due_cycle.size() != 0 && own_due_cycle[0] == cycle) begin
+      owed[own_due_hopid[0]]++;
+      void'(own_due_cycle.pop_front());
+      void'(own_due_hopid.pop_front());
+    end
 
-    came_up_drv = 1'b0;
-    resync_drv = 1'b0;
-    went_down_drv = 1'b0;
     pathev.valid = 1'b0;
     clear = 1'b0;
 
-    if (lane_queue.size() != 0) begin
-      beat_item_t item;
-      item = lane_queue.pop_front();
-      lane.valid = item.valid;
-      lane.sop = item.sop;
-      lane.eop = item.eop;
-      lane.data = item.data;
-      lane.dws = item.dws;
-      if (item.valid && item.sop) sop_cycles[driven_sops++] = cycle;
-    end else begin
-      lane.valid = 1'b0;
-      lane.sop   = 1'b0;
-      lane.eop   = 1'b0;
-      lane.data  = {8{$urandom}};
-      lane.dws   = '0;
+    if (lane_queue.size() != 0) item = lane_queue.pop_front();
+    else item = idle_item();
+    lane.valid = item.valid;
+    lane.sop = item.sop;
+    lane.sop_dw = item.sop_dw;
+    lane.eop = item.eop;
+    lane.eop_dw = item.eop_dw;
+    lane.data = item.data;
+
+    link_up_drv = !(link_hold_down || item.down);
+    link_rec_drv = link_hold_rec || item.recovery;
+    item.down = !link_up_drv;
+    item.recovery = link_rec_drv;
+    model_cycle(item);
+
+    // The link unit's pulses, a cycle after the change
+    went_down_drv = up_hist[1] && !up_hist[0];
+    came_up_drv = !up_hist[1] && up_hist[0];
+    resync_drv = up_hist[0] && rec_hist[1] && !rec_hist[0];
+    up_hist = {up_hist[0], link_up_drv};
+    rec_hist = {rec_hist[0], link_rec_drv};
+    if (went_down_drv) begin
+      for (int h = 0; h < NumHopIds; h++) owed[h] = 0;
+      in_resync = 1'b0;
     end
+    if (!link_up_drv || link_rec_drv) in_resync = 1'b0;
   endtask
 
   task automatic run(int unsigned cycles);
@@ -579,8 +872,11 @@ module tb_lane_rx;
   endtask
 
   task automatic drain();
+    pk_close();
     while (lane_queue.size() != 0) step();
-    run(8);
+    run(12);
+    last_good_start = -1000;
+    pk_cut_next = 0;
   endtask
 
   // Path changes go out as events, as the path table sends them
@@ -612,24 +908,29 @@ module tb_lane_rx;
     return e;
   endfunction
 
-  // Link events
+  // Link events from the test itself
   task automatic link_comes_up();
-    link_up_drv  = 1'b1;
-    link_rec_drv = 1'b0;
-    step();
-    came_up_drv = 1'b1;
-    run(140);
+    link_hold_down = 1'b0;
+    link_hold_rec  = 1'b0;
+    run(142);
     if (in_resync) fail("resync did not finish in 140 cycles");
   endtask
 
   task automatic link_goes_down();
-    link_up_drv = 1'b0;
-    step();
-    went_down_drv = 1'b1;
-    step();
+    link_hold_down = 1'b1;
+    run(2);
   endtask
 
-  // Test bodies
+  task automatic recovery(int unsigned cycles);
+    link_hold_rec = 1'b1;
+    run(cycles);
+    link_hold_rec = 1'b0;
+    run(142);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Stimulus helpers
+
   int unsigned hop_pool[$];
 
   task automatic setup_paths(int unsigned valid_count, int unsigned invalid_count);
@@ -645,11 +946,12 @@ module tb_lane_rx;
 
   function automatic int unsigned random_len();
     case ($urandom_range(
-        0, 5
+        0, 7
     ))
       0: return 256;
       1: return $urandom_range(1, 4);
-      2: return $urandom_range(25, 36);
+      2: return $urandom_range(25, 40);
+      3: return $urandom_range(60, 72);
       default: return $urandom_range(1, 256);
     endcase
   endfunction
@@ -659,25 +961,72 @@ module tb_lane_rx;
     return hopid_t'(hop_pool[$urandom_range(0, hop_pool.size()-1)]);
   endfunction
 
-  task automatic flip_header(ref frame_t f, input int unsigned a, input int signed b);
-    f.dws[0][a] = ~f.dws[0][a];
-    f.flips = 1;
-    if (b >= 0) begin
-      f.dws[0][b] = ~f.dws[0][b];
-      f.flips = 2;
+  function automatic hopid_t pick_valid_hop();
+    for (int tries = 0; tries < 64; tries++) begin
+      hopid_t h;
+      h = hopid_t'(hop_pool[$urandom_range(0, hop_pool.size()-1)]);
+      if (paths[h].dw1.valid) return h;
     end
+    return '0;
+  endfunction
+
+  // A framing fault on a frame, or none
+  task automatic spoil_frame(ref frame_t f, input int unsigned kind);
+    case (kind)
+      0: begin
+        int unsigned cut;
+        cut = $urandom_range(1, f.dws.size() - 1);
+        repeat (cut) void'(f.dws.pop_back());
+      end
+      1: repeat ($urandom_range(1, 20)) f.dws.push_back($urandom);
+      2: f.ending = EndGap;
+      3: f.ending = EndSop;
+      default: ;
+    endcase
   endtask
 
-  // Every single-bit error over the header, on several lengths
+  //--------------------------------------------------------------------------
+  // Tests
+
+  // Every start DW with every Length, packed as tightly as spacing allows
+  task automatic test_lengths();
+    setup_paths(4, 0);
+    for (int dw = 0; dw < 8; dw++) begin
+      for (int len = 1; len <= 256; len++) begin
+        frame_t f;
+        f = new_frame(pick_valid_hop(), len);
+        f.start_dw = dw;
+        send(f);
+      end
+    end
+    for (int i = 0; i < 64; i++) begin
+      frame_t f;
+      f = new_frame(pick_hop(), 256);
+      if (i % 2 == 1) f.start_dw = $urandom_range(0, 7);
+      send(f);
+      send(new_frame(pick_hop(), 4));
+    end
+    for (int len = 1; len <= 256; len++) send(new_frame(pick_hop(), len));
+    drain();
+    checks++;
+    for (int dw = 0; dw < 8; dw++) begin
+      if (!start_dw_seen[dw] || !end_dw_seen[dw])
+        fail($sformatf("DW %0d never started or ended a packet", dw));
+    end
+    if (want_err[ErrRxOverrun] != 0) fail("spacing by the rule still gave overruns");
+  endtask
+
+  // Every single-bit error over the header, Length bits included
   task automatic test_hec_single();
     setup_paths(6, 2);
-    for (int rep = 0; rep < 4; rep++) begin
+    for (int rep = 0; rep < 6; rep++) begin
       for (int bit_index = 0; bit_index < 32; bit_index++) begin
         frame_t f;
         f = new_frame(pick_hop(), random_len());
         flip_header(f, bit_index, -1);
-        queue_frame(f);
-        if ($urandom_range(0, 1) == 0) queue_idle($urandom_range(1, 3));
+        if ($urandom_range(0, 1) == 0) f.start_dw = $urandom_range(0, 7);
+        send(f);
+        if ($urandom_range(0, 3) == 0) queue_idle($urandom_range(1, 3));
       end
     end
     drain();
@@ -696,10 +1045,24 @@ module tb_lane_rx;
         frame_t f;
         f = new_frame(7'h21, random_len());
         flip_header(f, bit_index, -1);
-        queue_frame(f);
+        send(f);
       end
       drain();
     end
+
+    // A corrected Length bit sets the spacing window: the next start comes
+    // right at the end of the true window
+    for (int bit_index = 8; bit_index < 16; bit_index++) begin
+      frame_t f;
+      f = new_frame(pick_valid_hop(), $urandom_range(37, 256));
+      flip_header(f, bit_index, -1);
+      f.start_dw = $urandom_range(0, 7);
+      send(f);
+      send(new_frame(pick_valid_hop(), random_len()));
+    end
+    drain();
+    checks++;
+    if (want_err[ErrRxOverrun] != 0) fail("a corrected Length broke the spacing window");
   endtask
 
   // Every two-bit error is dropped, counted and requests Link Recovery
@@ -710,95 +1073,91 @@ module tb_lane_rx;
         frame_t f;
         f = new_frame(pick_hop(), $urandom_range(1, 40));
         flip_header(f, a, b);
-        queue_frame(f);
+        if ($urandom_range(0, 1) == 0) f.start_dw = $urandom_range(0, 7);
+        send(f);
       end
     end
     // Good packets after all that still flow
-    for (int i = 0; i < 20; i++) queue_frame(new_frame(pick_hop(), random_len()));
+    for (int i = 0; i < 20; i++) send(new_frame(pick_hop(), random_len()));
     drain();
   endtask
 
-  // Every length, Length 00h, and a 256-byte packet right before a 4-byte one
-  task automatic test_lengths();
-    setup_paths(4, 0);
-    for (int len = 1; len <= 256; len++) begin
-      queue_frame(new_frame(pick_hop(), len));
-    end
-    for (int i = 0; i < 16; i++) begin
-      queue_frame(new_frame(pick_hop(), 256));
-      queue_frame(new_frame(pick_hop(), 4));
-    end
-    drain();
-  endtask
-
-  // Early and late ends, gaps, a sop inside a packet, stray beats, odd dws
+  // Early and late ends, gaps, a start inside a packet, stray beats, and a
+  // start beat whose end belongs to no packet
   task automatic test_framing();
     setup_paths(5, 1);
-    for (int i = 0; i < 400; i++) begin
+    for (int i = 0; i < 500; i++) begin
       frame_t f;
-      int unsigned kind;
       f = new_frame(pick_hop(), random_len());
-      kind = $urandom_range(0, 6);
-      case (kind)
-        0: begin
-          int unsigned cut;
-          cut = $urandom_range(1, f.dws.size() - 1);
-          repeat (cut) void'(f.dws.pop_back());
-        end
+      if ($urandom_range(0, 1) == 0) f.start_dw = $urandom_range(0, 7);
+      spoil_frame(f, $urandom_range(0, 5));
+      send(f);
+      case ($urandom_range(
+          0, 9
+      ))
+        0: queue_idle($urandom_range(1, 2));
         1: begin
-          repeat ($urandom_range(1, 20)) f.dws.push_back($urandom);
+          // stray beats outside a packet
+          beat_item_t stray;
+          pk_close();
+          push_item(idle_item());
+          repeat ($urandom_range(
+              1, 3
+          )) begin
+            stray = idle_item();
+            stray.valid = 1'b1;
+            stray.eop = 1'($urandom);
+            push_item(stray);
+          end
+          push_item(idle_item());
         end
         2: begin
-          if (f.dws.size() > 8) begin
-            f.ending  = EndGap;
-            f.orphans = $urandom_range(1, 3);
-          end
-        end
-        3: begin
-          if (f.dws.size() > 8) f.ending = EndSop;
-        end
-        4: begin
-          f.bad_dws = 1;
-          while (f.dws.size() % 8 != 0) f.dws.push_back('0);
+          // a start whose beat also carries an end for no packet
+          frame_t g;
+          longint unsigned start_number;
+          longint unsigned end_number;
+          pk_close();
+          g = new_frame(pick_hop(), $urandom_range(30, 256));
+          g.start_dw = $urandom_range(1, 7);
+          queue_frame(g, start_number, end_number);
+          pk_close();
+          lane_queue[queue_slot(start_number)].eop = 1'b1;
+          lane_queue[queue_slot(start_number)].eop_dw = dwidx_t'($urandom_range(0, g.start_dw - 1));
         end
         default: ;
       endcase
-      queue_frame(f);
-      if ($urandom_range(0, 2) == 0) queue_idle($urandom_range(1, 2));
     end
     drain();
+    checks++;
+    if (want_err[ErrFraming] < 100) fail("framing test produced few framing errors");
   endtask
 
-  // Link drop in mid-packet, then the resync
+  // Link drops and Recovery in mid-packet, with the next start in the beat
+  // that would have held the end
   task automatic test_link_drop();
     setup_paths(5, 0);
     returns_on = 1'b1;
-    for (int round = 0; round < 6; round++) begin
+    for (int round = 0; round < 12; round++) begin
       frame_t f;
-      int unsigned keep_beats;
-      for (int i = 0; i < 10; i++) queue_frame(new_frame(pick_hop(), random_len()));
-      f = new_frame(pick_hop(), $urandom_range(40, 256));
-      keep_beats = $urandom_range(1, (f.dws.size() - 1) / 8);
-      f.ending = EndDrop;
-      while (f.dws.size() > 8 * keep_beats) void'(f.dws.pop_back());
-      queue_frame(f);
-      // The last beat must see the link up for one cycle.
-      while (lane_queue.size() != 0) step();
-      step();
-      if (round % 2 == 0) begin
-        link_goes_down();
-        for (int h = 0; h < NumHopIds; h++) owed[h] = 0;
-        run($urandom_range(3, 20));
-        run(8);
-        link_comes_up();
-      end else begin
-        link_rec_drv = 1'b1;
-        run($urandom_range(10, 20));
-        link_rec_drv = 1'b0;
-        step();
-        resync_drv = 1'b1;
-        run(140);
-      end
+      frame_t g;
+      longint unsigned f_start;
+      longint unsigned f_end;
+      longint unsigned g_start;
+      longint unsigned g_end;
+      longint unsigned cut_at;
+      for (int i = 0; i < 8; i++) send(new_frame(pick_hop(), random_len()));
+      f = new_frame(pick_valid_hop(), $urandom_range(40, 256));
+      f.start_dw = $urandom_range(0, 7);
+      queue_frame(f, f_start, f_end);
+      g = new_frame(pick_valid_hop(), random_len());
+      g.overrun = (round % 3 == 0);
+      queue_frame(g, g_start, g_end);
+      pk_close();
+      if (round % 2 == 0) cut_at = f_end;
+      else cut_at = $urandom_range(int'(f_start) + 1, int'(f_end));
+      cut_link(cut_at, g_end + 3 - cut_at, round % 4 == 3);
+      drain();
+      run(150);
     end
     returns_on = 1'b0;
     drain();
@@ -813,7 +1172,7 @@ module tb_lane_rx;
     for (int round = 0; round < 12; round++) begin
       int unsigned wait_cycles;
       returns_on = 1'b0;
-      for (int i = 0; i < 12; i++) queue_frame(new_frame(pick_hop(), random_len()));
+      for (int i = 0; i < 12; i++) send(new_frame(pick_hop(), random_len()));
       drain();
       returns_on  = 1'b1;
       wait_cycles = 0;
@@ -823,27 +1182,18 @@ module tb_lane_rx;
           wait_cycles++;
         end
       end else begin
-        link_rec_drv = 1'b1;
+        link_hold_rec = 1'b1;
         run(4);
-        link_rec_drv = 1'b0;
-        step();
-        resync_drv = 1'b1;
-        run($urandom_range(3, 100));
+        link_hold_rec = 1'b0;
+        run($urandom_range(4, 100));
       end
-      in_resync = 1'b0;
       if (crec.valid) drops_behind_record++;
       if (round % 4 < 2) begin
         link_goes_down();
-        for (int h = 0; h < NumHopIds; h++) owed[h] = 0;
         run($urandom_range(3, 10));
         link_comes_up();
       end else begin
-        link_rec_drv = 1'b1;
-        run($urandom_range(3, 10));
-        link_rec_drv = 1'b0;
-        step();
-        resync_drv = 1'b1;
-        run(140);
+        recovery($urandom_range(3, 10));
       end
     end
     returns_on = 1'b0;
@@ -860,7 +1210,10 @@ module tb_lane_rx;
     returns_on = 1'b1;
     drop_rate  = 10;
     for (int i = 0; i < 600; i++) begin
-      queue_frame(new_frame(pick_hop(), random_len()));
+      frame_t f;
+      f = new_frame(pick_hop(), random_len());
+      f.overrun = ($urandom_range(0, 9) == 0);
+      send(f);
       if ($urandom_range(0, 3) == 0) queue_idle($urandom_range(1, 4));
     end
     drain();
@@ -883,7 +1236,7 @@ module tb_lane_rx;
       flush_busy_drv = ($urandom_range(0, 1) == 1);
       run($urandom_range(0, 10));
       flush_busy_drv = 1'b0;
-      for (int i = 0; i < 20; i++) queue_frame(new_frame(pick_hop(), random_len()));
+      for (int i = 0; i < 20; i++) send(new_frame(pick_hop(), random_len()));
       drain();
     end
     drop_rate = 0;
@@ -899,15 +1252,13 @@ module tb_lane_rx;
     returns_on = 1'b0;
 
     // A resync with cells held, then everything returned
-    for (int i = 0; i < 60; i++) queue_frame(new_frame(pick_hop(), random_len()));
+    for (int i = 0; i < 60; i++) send(new_frame(pick_hop(), random_len()));
     drain();
-    link_rec_drv = 1'b1;
+    link_hold_rec = 1'b1;
     run(5);
-    link_rec_drv = 1'b0;
-    step();
-    resync_drv = 1'b1;
+    link_hold_rec = 1'b0;
     returns_on = 1'b1;
-    run(140);
+    run(142);
     while (1) begin
       int unsigned left;
       left = 0;
@@ -918,6 +1269,84 @@ module tb_lane_rx;
     returns_on = 1'b0;
   endtask
 
+  // Starts inside the spacing window: repeated on one path, on HopID 0,
+  // behind a header the HEC drops, and from the window an overrun opens
+  task automatic test_overrun();
+    hopid_t h;
+    setup_paths(6, 1);
+    returns_on = 1'b1;
+    h = pick_valid_hop();
+    // 11 DWs open a window of two cycles but end in the second beat, so each
+    // start lands in the window of the one before
+    for (int i = 0; i < 200; i++) begin
+      frame_t f;
+      f = new_frame(h, $urandom_range(37, 40));
+      f.overrun = 1;
+      send(f);
+    end
+    for (int i = 0; i < 40; i++) begin
+      frame_t f;
+      frame_t g;
+      f = new_frame(pick_hop(), $urandom_range(69, 256));
+      f.start_dw = $urandom_range(0, 7);
+      if (i % 4 == 3) repeat (f.dws.size() - 20) void'(f.dws.pop_back());
+      send(f);
+      case (i % 4)
+        0: begin
+          g = new_frame('0, $urandom_range(1, 12));
+          g.overrun = 1;
+          send(g);
+        end
+        1: begin
+          // a dropped header opens no window, so the start behind it is
+          // still judged against the long packet
+          g = new_frame(pick_valid_hop(), $urandom_range(1, 8));
+          flip_header(g, 3, 20);
+          g.overrun = 1;
+          send(g);
+          g = new_frame(pick_valid_hop(), $urandom_range(1, 8));
+          g.overrun = 1;
+          send(g);
+        end
+        2: begin
+          // an overrun opens its own window, which the next start also breaks
+          g = new_frame(pick_valid_hop(), $urandom_range(37, 40));
+          g.overrun = 1;
+          send(g);
+          g = new_frame(pick_valid_hop(), $urandom_range(1, 8));
+          g.overrun = 1;
+          send(g);
+        end
+        default: begin
+          // the long packet ends early; a start inside its window but past
+          // the window of the overrun behind it is accepted
+          g = new_frame(pick_valid_hop(), $urandom_range(1, 4));
+          g.overrun = 1;
+          send(g);
+          g = new_frame(pick_valid_hop(), $urandom_range(1, 4));
+          g.overrun = 1;
+          g.start_dw = $urandom_range(0, 7);
+          send(g);
+        end
+      endcase
+      if ($urandom_range(0, 2) == 0) queue_idle($urandom_range(1, 3));
+    end
+    // traffic on the path still flows and every credit comes back
+    for (int i = 0; i < 40; i++) send(new_frame(h, random_len()));
+    drain();
+    while (1) begin
+      int unsigned left;
+      left = 0;
+      for (int k = 0; k < NumHopIds; k++) left += occ[k];
+      if (left == 0) break;
+      step();
+    end
+    run(300);
+    returns_on = 1'b0;
+    checks++;
+    if (want_err[ErrRxOverrun] < 100) fail($sformatf("only %0d overruns", want_err[ErrRxOverrun]));
+  endtask
+
   // Upstream loss in the middle of a packet: everything in flight is gone,
   // the rest of the cut packet arrives as stray beats, and the paths and
   // return counters start from nothing.
@@ -926,17 +1355,22 @@ module tb_lane_rx;
     returns_on = 1'b1;
     for (int round = 0; round < 8; round++) begin
       frame_t f;
-      int unsigned lead;
-      for (int i = 0; i < 8; i++) queue_frame(new_frame(pick_hop(), random_len()));
+      longint unsigned f_start;
+      longint unsigned f_end;
+      for (int i = 0; i < 8; i++) send(new_frame(pick_hop(), random_len()));
       f = new_frame(pick_hop(), $urandom_range(253, 256));
-      queue_frame(f);
-      while (lane_queue.size() > 9) step();
-      lead = $urandom_range(1, 8);
-      while (lane_queue.size() > 9 - lead) step();
+      f.start_dw = $urandom_range(0, 3);
+      queue_frame(f, f_start, f_end);
+      pk_close();
+      while (queued_total - lane_queue.size() < f_start + longint'($urandom_range(1, 7))) step();
       clear = 1'b1;
       expect_pkt.delete();
-      expect_sop_number.delete();
+      got_pkt.delete();
       cur_open = 1'b0;
+      m_open = 0;
+      m_last_good = -1000;
+      own_due_cycle.delete();
+      own_due_hopid.delete();
       for (int i = 0; i < NumErrCnt; i++) begin
         want_err[i] = 0;
         got_err[i]  = 0;
@@ -957,19 +1391,19 @@ module tb_lane_rx;
       end
       drop_queue.delete();
       drop_cycle.delete();
-      want_err[ErrFraming] = lane_queue.size();
       drain();
       // Stray beats only, nothing enqueued
-      for (int i = 0; i < 10; i++) queue_frame(new_frame(pick_hop(), random_len()));
+      for (int i = 0; i < 10; i++) send(new_frame(pick_hop(), random_len()));
       drain();
       setup_paths(6, 2);
     end
-    for (int i = 0; i < 40; i++) queue_frame(new_frame(pick_hop(), random_len()));
+    for (int i = 0; i < 40; i++) send(new_frame(pick_hop(), random_len()));
     drain();
     returns_on = 1'b0;
   endtask
 
-  // Everything at once, with random path changes between bursts
+  // Everything at once, with random idle under the spacing rule and random
+  // path changes between bursts
   task automatic test_random();
     setup_paths(10, 3);
     returns_on = 1'b1;
@@ -978,6 +1412,7 @@ module tb_lane_rx;
       for (int i = 0; i < 60; i++) begin
         frame_t f;
         f = new_frame(pick_hop(), random_len());
+        if ($urandom_range(0, 2) == 0) f.start_dw = $urandom_range(0, 7);
         case ($urandom_range(
             0, 19
         ))
@@ -987,13 +1422,12 @@ module tb_lane_rx;
             a = $urandom_range(0, 30);
             flip_header(f, a, $urandom_range(a + 1, 31));
           end
-          2: if (f.dws.size() > 2) void'(f.dws.pop_back());
-          3: f.dws.push_back($urandom);
-          4: if (f.dws.size() > 8) f.ending = EndSop;
+          2, 3, 4: spoil_frame(f, $urandom_range(0, 3));
+          5: f.overrun = 1;
+          6: f.idle_before = $urandom_range(1, 3);
           default: ;
         endcase
-        queue_frame(f);
-        if ($urandom_range(0, 3) == 0) queue_idle($urandom_range(1, 3));
+        send(f);
       end
       drain();
       begin
@@ -1024,11 +1458,15 @@ module tb_lane_rx;
         "Overflow",
         "Poisoned",
         "LinkDiscard",
-        "Ctl"
+        "RxOverrun"
     };
+    pk_close();
     run(300);
+    compare_packets();
     if (expect_pkt.size() != 0)
       fail($sformatf("%0d expected packets never came", expect_pkt.size()));
+    if (got_pkt.size() != 0)
+      fail($sformatf("%0d packets came that the model did not expect", got_pkt.size()));
     if (cur_open) fail("last packet never ended");
     for (int i = 0; i < NumErrCnt; i++) begin
       checks++;
@@ -1058,6 +1496,9 @@ module tb_lane_rx;
       if (set_due[h]) fail($sformatf("HopID %0d: SET never sent", h));
     end
     if (resyncs_done == 0) fail("no resync was seen");
+    if (in_resync) fail("a resync never finished");
+    $display("%0d starts, %0d accepted, %0d packets compared (%0d poisoned)", model_starts,
+             model_accepts, packets_compared, poisoned_compared);
     $display("credit records: %0d ADD, %0d SET, %0d resyncs", adds_seen, sets_seen, resyncs_done);
   endtask
 
@@ -1081,11 +1522,16 @@ module tb_lane_rx;
       got_set_packets[n]   = 0;
       got_set_poisoned[n]  = 0;
     end
+    for (int k = 0; k < 8; k++) begin
+      start_dw_seen[k] = 0;
+      end_dw_seen[k]   = 0;
+    end
     lane.valid = 1'b0;
     lane.sop = 1'b0;
+    lane.sop_dw = '0;
     lane.eop = 1'b0;
+    lane.eop_dw = '0;
     lane.data = '0;
-    lane.dws = '0;
     pathev.valid = 1'b0;
     pathev.hopid = '0;
     pathev.old_entry = '0;
@@ -1098,9 +1544,10 @@ module tb_lane_rx;
     cret.drop_hopid = '0;
     cret.occ_count = '0;
 
-    // The testbench's own HEC against its check value
+    // The testbench's own HEC against its check value and a worked header
     checks++;
     if (crc8_bits(72'h31_32_33_34_35_36_37_38_39, 72) != 8'hA1) fail("HEC check value is not A1h");
+    if (make_header(4'h1, 1'b0, '0, 8'h10) != 32'h10001087) fail("worked Read Request header");
 
     repeat (3) @(negedge clk);
     rst = 1'b0;
@@ -1113,6 +1560,7 @@ module tb_lane_rx;
       "framing": test_framing();
       "link_drop": test_link_drop();
       "drop_record": test_drop_record();
+      "overrun": test_overrun();
       "credit": begin
         test_credit();
         if (adds_seen == 0 || sets_seen == 0) fail("credit test saw no ADD or no SET");
