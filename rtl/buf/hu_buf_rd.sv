@@ -95,8 +95,8 @@ module hu_buf_rd #(
 
   // Packet being read
   logic                             pkt_active;
-  logic       [       CellBits-1:0] pkt_cell;
-  logic       [      QueueBits-1:0] pkt_queue;
+  logic        [      CellBits-1:0] pkt_cell;
+  logic        [     QueueBits-1:0] pkt_queue;
   pkt_desc_t                        pkt_desc;
   beatcnt_t                         pkt_limit;
   word_count_t                      pkt_word;
@@ -107,8 +107,8 @@ module hu_buf_rd #(
 
   // Packet loaded when idle, at its first word
   logic                             load;
-  logic       [       CellBits-1:0] new_cell;
-  logic       [      QueueBits-1:0] new_queue;
+  logic        [      CellBits-1:0] new_cell;
+  logic        [     QueueBits-1:0] new_queue;
   pkt_desc_t                        new_desc;
   beatcnt_t                         new_beats;
   logic                             new_last;
@@ -116,11 +116,11 @@ module hu_buf_rd #(
   logic                             new_issue;
 
   // Word of this cycle
-  logic       [       CellBits-1:0] cur_cell;
+  logic        [      CellBits-1:0] cur_cell;
   beatcnt_t                         cur_beats;
   word_count_t                      cur_word;
   logic                             cur_done;
-  logic       [                3:0] cur_end;
+  logic        [               3:0] cur_end;
   logic                             cur_poison;
   logic                             last_word;
   logic                             room;
@@ -136,10 +136,10 @@ module hu_buf_rd #(
   logic                             unused_queue_ready;
   logic                             queue_valid;
   logic                             queue_pop;
-  logic       [      EntryBits-1:0] queue_out;
-  logic       [QueueCountBits-1:0] queue_count;
+  logic        [     EntryBits-1:0] queue_out;
+  logic        [QueueCountBits-1:0] queue_count;
   word_meta_t                       queue_meta;
-  logic       [       WordBits-1:0] queue_data;
+  logic        [      WordBits-1:0] queue_data;
   beat_idx_t                        queue_beat;
 
   // Output register and the beat that loads it
@@ -148,7 +148,7 @@ module hu_buf_rd #(
   logic                             out_load;
   logic                             bypass;
   word_meta_t                       next_meta;
-  logic       [       WordBits-1:0] next_data;
+  logic        [      WordBits-1:0] next_data;
   beat_idx_t                        next_beat;
   logic                             next_last;
   logic                             next_zero;
@@ -173,8 +173,7 @@ module hu_buf_rd #(
   assign look_cell = pkt_cell;
   assign pkt_readable = look_done ||
       (!pkt_last && wr_active && (wr_cell == pkt_cell) && (pkt_word < wr_words));
-  assign pkt_issue = pkt_active && pkt_readable && room &&
-      !wr_bank_busy[pkt_word[0]^pkt_cell[0]];
+  assign pkt_issue = pkt_active && pkt_readable && room && !wr_bank_busy[pkt_word[0]^pkt_cell[0]];
 
   // Direct grants only reach an idle reader with nothing waiting
   assign direct_ready = !pkt_active && !grant_valid;
@@ -213,7 +212,7 @@ module hu_buf_rd #(
       logic [4:0] beat;
       beat = 5'((32'(cur_word) << WordShift) + j);
       issue_meta.beat_valid[j] = beat < 5'(cur_beats);
-      issue_meta.beat_zero[j]  = cur_done && (beat >= 5'(cur_end));
+      issue_meta.beat_zero[j] = cur_done && (beat >= 5'(cur_end));
     end
   end
 
@@ -317,10 +316,10 @@ module hu_buf_rd #(
     assign next_beat_data = next_data;
   end
 
-  assign next_sop = next_meta.sop && (next_beat == '0);
-  assign next_eop = next_meta.eop && next_last;
+  assign next_sop   = next_meta.sop && (next_beat == '0);
+  assign next_eop   = next_meta.eop && next_last;
 
-  assign queue_pop = out_take && queue_valid && next_last;
+  assign queue_pop  = out_take && queue_valid && next_last;
   assign queue_push = inflight && !(out_take && bypass && next_last);
 
   always_ff @(posedge clk) begin

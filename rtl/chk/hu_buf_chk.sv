@@ -23,25 +23,25 @@ module hu_buf_chk #(
     input logic head_sop,
     input logic pkt_open,
 
-    input logic                        req_valid,
-    input logic                        req_ready,
-    input logic                        resp_valid,
-    input logic                        rd_valid,
-    input logic                        rd_ready,
-    input logic                        rd_sop,
-    input logic                        rd_eop,
-    input logic                        rd_poison,
-    input logic [hu_pkg::BeatBits-1:0] rd_data,
-    input hu_pkg::pkt_desc_t rd_desc,
-    input logic resp_grant,
-    input logic resp_head,
-    input hu_pkg::pkt_desc_t head_desc,
-    input logic decide_ok,
-    input logic decide_grant,
-    input logic [CellBits-1:0] decide_cell,
-    input logic [Cells-1:0] decide_cell_select,
-    input logic decide_dead,
-    input logic [Cells-1:0] cell_dead,
+    input logic                                     req_valid,
+    input logic                                     req_ready,
+    input logic                                     resp_valid,
+    input logic                                     rd_valid,
+    input logic                                     rd_ready,
+    input logic                                     rd_sop,
+    input logic                                     rd_eop,
+    input logic                                     rd_poison,
+    input logic              [hu_pkg::BeatBits-1:0] rd_data,
+    input hu_pkg::pkt_desc_t                        rd_desc,
+    input logic                                     resp_grant,
+    input logic                                     resp_head,
+    input hu_pkg::pkt_desc_t                        head_desc,
+    input logic                                     decide_ok,
+    input logic                                     decide_grant,
+    input logic              [        CellBits-1:0] decide_cell,
+    input logic              [           Cells-1:0] decide_cell_select,
+    input logic                                     decide_dead,
+    input logic              [           Cells-1:0] cell_dead,
 
     input logic                 word_arrive,
     input logic [ WordBits-1:0] word_data,
@@ -300,11 +300,11 @@ module hu_buf_chk #(
     logic                        eop;
   } beat_entry_t;
 
-  beat_entry_t         beats_due [$];
-  int                  cells_due [$];
-  hu_pkg::pkt_desc_t   admitted  [Cells];
-  logic                decided_q;
-  logic [CellBits-1:0] decided_cell_q;
+  beat_entry_t                      beats_due      [    $];
+  int                               cells_due      [    $];
+  hu_pkg::pkt_desc_t                admitted       [Cells];
+  logic                             decided_q;
+  logic              [CellBits-1:0] decided_cell_q;
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
@@ -338,11 +338,9 @@ module hu_buf_chk #(
         for (int j = 0; j < WordBeats; j++) begin
           if (word_beat_valid[j]) begin
             beat_entry_t entry;
-            entry.data = word_beat_zero[j] ? '0 :
-                word_data[j*hu_pkg::BeatBits+:hu_pkg::BeatBits];
-            entry.sop = word_sop && (j == 0);
-            entry.eop = word_eop &&
-                ((j == WordBeats - 1) || !word_beat_valid[(j+1)%WordBeats]);
+            entry.data = word_beat_zero[j] ? '0 : word_data[j*hu_pkg::BeatBits+:hu_pkg::BeatBits];
+            entry.sop  = word_sop && (j == 0);
+            entry.eop  = word_eop && ((j == WordBeats - 1) || !word_beat_valid[(j+1)%WordBeats]);
             beats_due.push_back(entry);
           end
         end

@@ -93,7 +93,8 @@ module tb_buf_stream;
         int dw;
         dw = first + 8 * i + k;
         if (dw < dws) p.data[i][32*k+:32] = $urandom;
-        if (dw == dws - 1 && (len % 4) != 0) p.data[i][32*k+:32] &= ~(32'hffff_ffff >> (8 * (len % 4)));
+        if (dw == dws - 1 && (len % 4) != 0)
+          p.data[i][32*k+:32] &= ~(32'hffff_ffff >> (8 * (len % 4)));
       end
     end
     if (head && len < 4) p.desc.head &= ~(32'hffff_ffff >> (8 * len));
@@ -179,16 +180,16 @@ module tb_buf_stream;
       tx_beat = 0;
     end
     enq.valid = 1'b1;
-    enq.sop = (tx_beat == 0);
-    enq.eop = (tx_beat == tx_pkt.beats - 1);
-    enq.desc = tx_pkt.desc;
-    enq.data = tx_pkt.data[tx_beat];
+    enq.sop   = (tx_beat == 0);
+    enq.eop   = (tx_beat == tx_pkt.beats - 1);
+    enq.desc  = tx_pkt.desc;
+    enq.data  = tx_pkt.data[tx_beat];
   endtask
 
   task automatic drive_deq();
     int hop;
-    deq.req_valid = 1'b0;
-    deq.req_queue = '0;
+    deq.req_valid  = 1'b0;
+    deq.req_queue  = '0;
     deq.req_egress = '0;
     if (!asking || asked.size() + granted.size() >= max_ahead) return;
     hop = -1;
@@ -208,7 +209,7 @@ module tb_buf_stream;
     int hop;
     Pkt p;
     hop = int'(deq.req_queue) - FirstHop;
-    p = wait_hop[hop].pop_front();
+    p   = wait_hop[hop].pop_front();
     foreach (wait_all[i]) begin
       if (wait_all[i] == p) begin
         wait_all.delete(i);
@@ -226,8 +227,8 @@ module tb_buf_stream;
     if (asked.size() == 0) return;
     p = asked.pop_front();
     check(deq.resp_grant, $sformatf("packet %0d refused", p.id));
-    check(int'(deq.resp_len) == int'(p.desc.len), $sformatf("packet %0d grant length %0d", p.id,
-                                                            deq.resp_len));
+    check(int'(deq.resp_len) == int'(p.desc.len), $sformatf(
+          "packet %0d grant length %0d", p.id, deq.resp_len));
     check(deq.resp_head == p.desc.head_valid, $sformatf("packet %0d grant form", p.id));
     granted.push_back(p);
   endtask
@@ -245,10 +246,10 @@ module tb_buf_stream;
       check(1'b0, "beat outside a packet");
       return;
     end
-    check(rd.data == rx_pkt.data[rx_beat], $sformatf("packet %0d beat %0d data", rx_pkt.id,
-                                                     rx_beat));
-    check(rd.eop == (rx_beat == rx_pkt.beats - 1), $sformatf("packet %0d eop on beat %0d",
-                                                             rx_pkt.id, rx_beat));
+    check(rd.data == rx_pkt.data[rx_beat], $sformatf("packet %0d beat %0d data", rx_pkt.id, rx_beat
+          ));
+    check(rd.eop == (rx_beat == rx_pkt.beats - 1), $sformatf(
+          "packet %0d eop on beat %0d", rx_pkt.id, rx_beat));
     check(!rd.poison, $sformatf("packet %0d poisoned", rx_pkt.id));
     rx_beat++;
     if (rd.eop) begin
@@ -341,7 +342,7 @@ module tb_buf_stream;
   task automatic wait_drained();
     while (send_q.size() != 0 || tx_pkt != null || wait_all.size() != 0 || asked.size() != 0 ||
            granted.size() != 0 || rx_pkt != null)
-    @(posedge clk);
+      @(posedge clk);
     repeat (4) @(posedge clk);
   endtask
 
@@ -392,8 +393,8 @@ module tb_buf_stream;
     latency_seen = -1;
     asking = 1'b1;
     wait_drained();
-    check(latency_seen == ReadLatency, $sformatf("idle read took %0d cycles, expected %0d",
-                                                 latency_seen, ReadLatency));
+    check(latency_seen == ReadLatency, $sformatf(
+          "idle read took %0d cycles, expected %0d", latency_seen, ReadLatency));
 
     // Stream: the writer sends back to back, the reader follows in arrival
     // order a few packets behind, and the read port must never go idle
@@ -413,15 +414,15 @@ module tb_buf_stream;
     watching = 1'b0;
     wait_drained();
 
-    $display("tb_buf_stream: %0d-byte payloads, %0d stream packets, %0d cycles watched",
-             len, stream_packets, watched);
+    $display("tb_buf_stream: %0d-byte payloads, %0d stream packets, %0d cycles watched", len,
+             stream_packets, watched);
     $display("tb_buf_stream: lost reads %0d (%0d while watched), bubbles %0d, parity changes %0d",
              lost_reads, stream_lost, bubbles, parity_changes);
     $display("tb_buf_stream: idle read latency %0d cycles, %0d packets read", latency_seen,
              rx_count);
     check(rx_count == next_id, $sformatf("%0d packets read of %0d sent", rx_count, next_id));
-    check(stream_lost >= need_lost, $sformatf("only %0d lost reads while watched, needed %0d",
-                                              stream_lost, need_lost));
+    check(stream_lost >= need_lost, $sformatf(
+          "only %0d lost reads while watched, needed %0d", stream_lost, need_lost));
     check(parity_changes >= stream_packets / 5, $sformatf(
           "only %0d parity changes in %0d stream packets", parity_changes, stream_packets));
     check(buf_empty, "store not empty at the end");
