@@ -38,6 +38,7 @@ module hu_lane_tx_credit
 
   localparam int unsigned CreditBits = 10;
   localparam int unsigned DeltaBits = CreditBits + 1;
+  localparam int unsigned WideBits = CreditBits + 2;
   localparam int unsigned PendBits = 8;
   localparam int unsigned SharedBits = 10;
   localparam int unsigned NumEvents = 3;
@@ -46,6 +47,7 @@ module hu_lane_tx_credit
 
   typedef logic signed [CreditBits-1:0] credit_t;
   typedef logic signed [DeltaBits-1:0] delta_t;
+  typedef logic signed [WideBits-1:0] wide_t;
   typedef logic [PendBits-1:0] pend_t;
   typedef logic signed [SharedBits-1:0] shared_t;
   typedef logic [NumHopIds-1:0] hops_t;
@@ -67,10 +69,6 @@ module hu_lane_tx_credit
     hit = valid ? (NumHopIds'(1) << hopid) : '0;
     hit[0] = 1'b0;
     return hit;
-  endfunction
-
-  function automatic delta_t overdraft(input credit_t value);
-    return (value < 0) ? -delta_t'(value) : '0;
   endfunction
 
   // ---------------------------------------------------------------------
@@ -370,15 +368,60 @@ module hu_lane_tx_credit
     end
   end
 
+  // The change of one event is od(x) - od(y), with x the entry's credit
+  // less its debit, y the credit after the update and od(v) = max(0, -v).
+  // We form y, -x and y - x as three sums side by side and select one by
+  // the signs of x and y, so no add waits for another. This path closes
+  // the cycle only written this way.
   always_comb begin
     for (int k = 0; k < NumEvents; k++) begin
-      // only the credit of the picked entry feeds the shared count
-      /* verilator lint_off UNUSEDSIGNAL */
-      update_t update;
-      /* verilator lint_on UNUSEDSIGNAL */
-      update = entry_update(picked_hits_q[k], picked_q[k], events_q);
-      delta[k] = overdraft(picked_q[k].credit - credit_t'(picked_hits_q[k].debit)) -
-          overdraft(update.credit);
+      hits_t hit;
+      entry_t entry;
+      logic crec_synced;
+      logic sync;
+      logic refund;
+      logic add_count;
+      logic sub_alloc;
+      logic x_neg;
+      logic y_neg;
+      wide_t value;
+      wide_t count;
+      wide_t plus;
+      wide_t minus_a;
+      wide_t minus_b;
+      wide_t bits;
+      wide_t debit;
+      wide_t y;
+      delta_t neg_x;
+      delta_t inc;
+
+      hit = picked_hits_q[k];
+      entry = picked_q[k];
+      crec_synced = hit.crec && entry.synced;
+      sync = events_q.rec_sync && hit.crec && !entry.synced;
+      refund = hit.refund && ((entry.pending != '0) || hit.debit);
+      add_count = (events_q.rec_add || events_q.rec_set) && crec_synced;
+      sub_alloc = events_q.rec_set && crec_synced;
+
+      value = wide_t'(entry.credit);
+      count = wide_t'(events_q.rec_count);
+      debit = wide_t'(hit.debit);
+      plus = (!sync && add_count) ? count : '0;
+      minus_a = sync ? wide_t'(events_q.rec_held) : (sub_alloc ? wide_t'(entry.alloc) : '0);
+      minus_b = sync ? wide_t'(entry.pending) : '0;
+      bits = sync ? wide_t'(refund) + wide_t'(hit.handover) + wide_t'(hit.cut) :
+          wide_t'(refund && entry.synced) + wide_t'(hit.self_refund && entry.synced);
+
+      y = (sync ? count : value) + plus - minus_a - minus_b + bits - debit;
+      neg_x = delta_t'(debit - value);
+      inc = delta_t'((sync ? count : '0) + plus - minus_a - minus_b + bits - (sync ? value : '0));
+
+      x_neg = (entry.credit < 0) || ((entry.credit == '0) && hit.debit);
+      y_neg = y[WideBits-1];
+      if (x_neg && y_neg) delta[k] = inc;
+      else if (x_neg) delta[k] = neg_x;
+      else if (y_neg) delta[k] = delta_t'(y);
+      else delta[k] = '0;
     end
   end
 
