@@ -54,6 +54,8 @@ module hu_lane_tx_credit_prop
       .self_refund_hopid(handover_hopid),
       .handover_valid   (handover_valid),
       .handover_hopid   (handover_hopid),
+      .cut_valid        (1'b0),
+      .cut_hopid        ('0),
       .ded_ok           (ded_ok),
       .shared_ok        (shared_ok),
       .synced           (synced)
