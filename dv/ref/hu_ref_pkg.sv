@@ -64,6 +64,7 @@ package hu_ref_pkg;
   localparam int CntPoisoned = 5;
   localparam int CntLinkDiscard = 6;
   localparam int CntCtl = 7;
+  localparam int CntRxOverrun = 7;
 
   localparam int LanePool = 32;
   localparam int LaneNfc = 4;
@@ -374,6 +375,102 @@ package hu_ref_pkg;
     foreach (words[i]) result.push_back(words[i]);
     return result;
   endfunction
+
+  // Internal beats of a lane packet in the head form: max(1, ceil((D-1)/8))
+  // for D payload DWs. The receive spacing rule keeps starts this far apart.
+  function automatic int head_beats(int len);
+    int payload_dws;
+    payload_dws = (len + 3) / 4;
+    return (payload_dws <= 1) ? 1 : (payload_dws - 1 + 7) / 8;
+  endfunction
+
+  // Payload bytes carried by DW index of a lane packet (DW 0 is the header)
+  function automatic int payload_bytes_in_dw(int len, int index);
+    int rest;
+    if (index < 1) return 0;
+    rest = len - 4 * (index - 1);
+    return (rest >= 4) ? 4 : (rest > 0) ? rest : 0;
+  endfunction
+
+  // Receive spacing rule as a lane receiver applies it
+  class ref_spacing;
+    longint open_at;
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      open_at = 0;
+    endfunction
+
+    function bit allows(longint cycle);
+      return cycle >= open_at;
+    endfunction
+
+    // A start in cycle with the header as received. Returns 1 for an
+    // overrun. A header that fails the HEC opens no window, and an overrun
+    // still opens its own.
+    function bit start(longint cycle, bit [31:0] received);
+      bit [31:0] fixed;
+      bit overrun;
+      if (classify_header(received, fixed) == 2) return 0;
+      overrun = cycle < open_at;
+      open_at = cycle + head_beats(length_of(fixed));
+      return overrun;
+    endfunction
+  endclass
+
+  // Payload bytes leaving a port over a window of cycles
+  class ref_rate;
+    longint bytes;
+    longint cycles;
+
+    function void clear();
+      bytes  = 0;
+      cycles = 0;
+    endfunction
+
+    function real per_cycle();
+      return (cycles == 0) ? 0.0 : real'(bytes) / real'(cycles);
+    endfunction
+  endclass
+
+  // One packet handed to the lane model, with how to send it and what
+  // happened to it on the wire
+  class lane_item;
+    ref_pkt packet;
+    bit [31:0] fault;
+    int dw_delta;
+    bit overrun;
+    int start_dw;
+    bit drop_at_end;
+    bit report;
+    bit now;
+    int gap;
+    dws_t words;
+    bit on_wire;
+    bit done;
+    bit was_overrun;
+    longint start_cycle;
+    int placed_dw;
+
+    function new(ref_pkt packet, bit [31:0] fault = 0, int dw_delta = 0);
+      this.packet = packet;
+      this.fault = fault;
+      this.dw_delta = dw_delta;
+      overrun = 0;
+      start_dw = -1;
+      drop_at_end = 0;
+      report = 0;
+      now = 0;
+      gap = -1;
+      on_wire = 0;
+      done = 0;
+      was_overrun = 0;
+      placed_dw = -1;
+    endfunction
+  endclass
 
   // Control packets: route string, DW3, data, CRC
   typedef bit [55:0] route_t;

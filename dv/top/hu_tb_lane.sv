@@ -6,15 +6,17 @@ module hu_tb_lane #(
     input  logic         rst,
     output logic         rx_valid,
     output logic         rx_sop,
+    output logic [  2:0] rx_sop_dw,
     output logic         rx_eop,
+    output logic [  2:0] rx_eop_dw,
     output logic [255:0] rx_data,
-    output logic [  3:0] rx_dws,
     input  logic         tx_valid,
     output logic         tx_ready,
     input  logic         tx_sop,
+    input  logic [  2:0] tx_sop_dw,
     input  logic         tx_eop,
+    input  logic [  2:0] tx_eop_dw,
     input  logic [255:0] tx_data,
-    input  logic [  3:0] tx_dws,
     input  logic         tx_poison,
     output logic         crec_in_valid,
     output logic [ 25:0] crec_in,
@@ -27,9 +29,18 @@ module hu_tb_lane #(
 );
   import hu_ref_pkg::*;
 
-  // Knobs the test sets; the pool takes effect at the next resync
+  // Knobs the test sets. The receive stream is packed at DW granularity and
+  // keeps the spacing rule. beat_aligned starts every packet in DW 0 of a
+  // new beat. gap_percent of the starts wait 1 to gap_dws_max idle DWs,
+  // which gives random start DWs and idle beats. break_spacing ignores the
+  // spacing rule for every packet (lane_item.overrun does it for one).
+  // full_rate lifts the 80 Gb/s limit. pool takes effect at the next resync.
   int pool = 32;
   bit full_rate = 0;
+  bit beat_aligned = 0;
+  int gap_percent = 10;
+  int gap_dws_max = 12;
+  bit break_spacing = 0;
   int ready_percent = 100;
   int free_delay_min = 4;
   int free_delay_max = 12;
@@ -38,22 +49,33 @@ module hu_tb_lane #(
   bit send_shared[128];
   bit ignore_credit[128];
 
-  // What went out and came back
+  // What went out and came back. Items sent with report set land in
+  // started once their start beat is built, or in lost if the link dropped
+  // before it.
+  lane_item started[$];
+  lane_item lost[$];
   ref_pkt received[$];
   longint received_cycle[$];
   longint received_sop_cycle[$];
   longint sop_cycle;
   int sent_count;
+  int overrun_count;
   int received_count;
   int poisoned_count;
   int partial_count;
+  int drop_with_start;
+  int shared_end_start;
   int errors;
   int lr_req_count;
   int recoveries;
   longint recovery_log[$];
+  longint payload_bytes;
+  int start_dw_seen[8];
+  int end_dw_seen[8];
 
   // Partner's sender view of the router's receiver
   ref_credit_tx tx_credit;
+  ref_spacing spacing;
 
   // Partner's receiver, which grants the router's sender
   int rx_alloc[128];
@@ -70,21 +92,19 @@ module hu_tb_lane #(
 
   longint cycle;
 
-  typedef struct {
-    ref_pkt packet;
-    bit [31:0] fault;
-    int dw_delta;
-  } send_item_t;
-  send_item_t send_q[$];
+  lane_item send_q[$];
 
-  // Header faults, framing faults and stream state
-  bit sending;
-  bit in_packet;
-  dws_t packet_dws;
-  bit [31:0] packet_header;
+  // Packet open on the receive stream, link and Recovery state
+  bit open = 0;
+  bit [31:0] open_words[$];
+  lane_item open_item;
+  longint next_start = 0;
+  longint down_at = 0;
+  bit stopping = 0;
 
   initial begin
     tx_credit = new({Name, " sender"});
+    spacing = new();
     for (int h = 0; h < 128; h++) begin
       send_shared[h] = 0;
       ignore_credit[h] = 0;
@@ -93,11 +113,16 @@ module hu_tb_lane #(
       rx_occ[h] = 0;
       rx_ret[h] = 0;
     end
+    for (int d = 0; d < 8; d++) begin
+      start_dw_seen[d] = 0;
+      end_dw_seen[d] = 0;
+    end
     rx_valid = 0;
     rx_sop = 0;
+    rx_sop_dw = '0;
     rx_eop = 0;
+    rx_eop_dw = '0;
     rx_data = '0;
-    rx_dws = '0;
     crec_in_valid = 0;
     crec_in = '0;
     link_up = 0;
@@ -107,23 +132,24 @@ module hu_tb_lane #(
     resync_step = -1;
     add_next = 1;
     cycle = 0;
-    sending = 0;
-    in_packet = 0;
+    payload_bytes = 0;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
 
   // Queue a packet; fault flips header bits, dw_delta ends it early or late
   task automatic send(ref_pkt packet, bit [31:0] fault = 0, int dw_delta = 0);
-    send_item_t item;
-    item.packet = packet;
-    item.fault = fault;
-    item.dw_delta = dw_delta;
+    lane_item item;
+    item = new(packet, fault, dw_delta);
+    send_q.push_back(item);
+  endtask
+
+  task automatic send_item(lane_item item);
     send_q.push_back(item);
   endtask
 
   function automatic bit idle();
-    return send_q.size() == 0 && !sending;
+    return send_q.size() == 0 && !open;
   endfunction
 
   // Link control
@@ -134,22 +160,26 @@ module hu_tb_lane #(
     start_resync();
   endtask
 
-  longint down_at = 0;
   task automatic take_down();
     @(posedge clk);
-    down_at = cycle + 1;
+    link_down_now(cycle + 1);
+  endtask
+
+  // first_low is the value cycle reads at the first edge that samples the
+  // link down
+  function automatic void link_down_now(longint first_low);
+    down_at = first_low;
     link_up <= 0;
     link_recovery <= 0;
     tx_credit.clear();
     clear_receiver();
-  endtask
+  endfunction
 
   // New packets stop at once; one already started ends before Recovery
-  bit stopping = 0;
   task automatic recover();
     recoveries++;
     stopping = 1;
-    while (sending) @(posedge clk);
+    while (open) @(posedge clk);
     @(posedge clk);
     tx_credit.synced = 0;
     link_recovery <= 1;
@@ -185,84 +215,201 @@ module hu_tb_lane #(
     if (rx_synced) record_q.push_back({RecSet, 7'(hopid), 8'(alloc), 8'h00});
   endfunction
 
-  // Send driver: one packet at a time, beats on consecutive cycles. At
-  // 80 Gb/s and 450 MHz the link carries 200/9 bytes a cycle.
-  longint next_start = 0;
+  // Drive at once, ahead of the queue and past the credit gate and the
+  // rate limit, and return once its last DW is on the wire
+  task automatic drive_packet_now(ref_pkt packet);
+    lane_item item;
+    item = new(packet);
+    item.now = 1;
+    send_q.push_front(item);
+    while (!item.done) @(posedge clk);
+  endtask
 
-  // A packet may start in the cycle after the previous eop beat
-  initial begin
-    @(posedge clk);
-    forever begin
-      bit started;
-      started = 0;
-      if (send_q.size() != 0 && !rst && link_up && !link_recovery && !stopping) begin
-        send_item_t item;
-        item = send_q[0];
-        if ((ignore_credit[item.packet.hopid] || tx_credit.can_send(
-                item.packet.hopid, send_shared[item.packet.hopid]
-            )) && (full_rate || cycle >= next_start)) begin
-          void'(send_q.pop_front());
-          drive_packet(item);
-          started = 1;
+  // Receive packer. Beats are built at the falling edge so that whatever a
+  // test queues at a rising edge is seen by the next beat.
+  always @(negedge clk) build_beat();
+
+  function automatic void abort_open();
+    open = 0;
+    open_words.delete();
+    open_item.done = 1;
+  endfunction
+
+  function automatic void build_beat();
+    bit [31:0] beat[8];
+    bit valid;
+    bit sop;
+    bit eop;
+    int sop_dw;
+    int eop_dw;
+    int pos;
+    lane_item ended;
+    lane_item begun;
+    valid = 0;
+    sop = 0;
+    eop = 0;
+    sop_dw = 0;
+    eop_dw = 0;
+    pos = 0;
+    ended = null;
+    begun = null;
+    for (int d = 0; d < 8; d++) beat[d] = '0;
+
+    // No beat counts in reset, while the link is down or in Recovery
+    if (rst || !link_up || link_recovery) begin
+      if (open) abort_open();
+      drive(0, 0, 0, 0, 0, beat);
+      return;
+    end
+
+    // Rest of the open packet, from DW 0
+    if (open) begin
+      valid = 1;
+      while (pos < 8 && open_words.size() != 0) begin
+        beat[pos] = open_words.pop_front();
+        pos++;
+      end
+      if (open_words.size() == 0) begin
+        eop = 1;
+        eop_dw = pos - 1;
+        open = 0;
+        ended = open_item;
+      end
+    end
+
+    // At most one start, behind any end
+    if (pos < 8 && (!valid || eop)) begin
+      int at;
+      if (place_start(pos, eop, at)) begin
+        begun = send_q.pop_front();
+        start_packet(begun, at);
+        valid = 1;
+        sop = 1;
+        sop_dw = at;
+        pos = at;
+        while (pos < 8 && open_words.size() != 0) begin
+        beat[pos] = open_words.pop_front();
+        pos++;
+      end
+        if (open_words.size() == 0) begin
+          eop = 1;
+          eop_dw = pos - 1;
+          open = 0;
+          ended = begun;
         end
       end
-      if (!started) @(posedge clk);
     end
-  end
 
-  // Idle lines. They are cleared at the falling edge after a rising edge that
-  // drove no beat, never at the rising edge itself, because a clear and the
-  // first beat of the next packet in one time step are two nonblocking
-  // assignments to one signal, and Verilator may commit them out of order.
-  bit beat_driven = 0;
-  always @(negedge clk) begin
-    if (!beat_driven && rx_valid) clear_lines();
-    beat_driven = 0;
-  end
+    // A link drop in place of this packet's end beat, which takes the start
+    // sharing that beat with it
+    if (ended != null && ended.drop_at_end) begin
+      if (begun != null) begin
+        if (begun != ended) drop_with_start++;
+        begun.on_wire = 0;
+        sent_count--;
+      end
+      if (open) abort_open();
+      ended.done = 1;
+      if (begun != null) begun.done = 1;
+      link_down_now(cycle);
+      drive(0, 0, 0, 0, 0, beat);
+      if (begun != null && begun.report) begin
+        if (begun.on_wire) started.push_back(begun);
+        else lost.push_back(begun);
+      end
+      return;
+    end
 
-  task automatic clear_lines();
-    rx_valid <= 0;
-    rx_sop   <= 0;
-    rx_eop   <= 0;
-    rx_data  <= '0;
-    rx_dws   <= '0;
-  endtask
+    if (ended != null) ended.done = 1;
+    if (begun != null && begun.report) started.push_back(begun);
+    if (sop) start_dw_seen[sop_dw]++;
+    if (eop) end_dw_seen[eop_dw]++;
+    if (sop && eop && eop_dw < sop_dw) shared_end_start++;
+    drive(valid, sop, sop_dw, eop, eop_dw, beat);
+  endfunction
 
-  // Drive at once, bypassing the queue and the credit gate
-  task automatic drive_packet_now(ref_pkt packet);
-    send_item_t item;
-    item.packet = packet;
-    item.fault = 0;
-    item.dw_delta = 0;
-    drive_packet(item);
-  endtask
+  function automatic void drive(bit valid, bit sop, int sop_dw, bit eop, int eop_dw,
+                                bit [31:0] beat[8]);
+    rx_valid  <= valid;
+    rx_sop    <= sop;
+    rx_sop_dw <= 3'(sop_dw);
+    rx_eop    <= eop;
+    rx_eop_dw <= 3'(eop_dw);
+    for (int d = 0; d < 8; d++) rx_data[32*d+:32] <= beat[d];
+  endfunction
 
-  task automatic drive_packet(send_item_t item);
+  // Whether the head of the queue starts in this beat, and at which DW.
+  // pos is the first free DW and has_end says the beat already holds an end.
+  function automatic bit place_start(int pos, bit has_end, output int at);
+    lane_item item;
+    int hopid;
+    at = pos;
+    if (send_q.size() == 0 || stopping) return 0;
+    item = send_q[0];
+    hopid = item.packet.hopid;
+    if (item.words.size() == 0) item.words = wire_words(item);
+    if (!item.now) begin
+      if (!ignore_credit[hopid] && !tx_credit.can_send(hopid, send_shared[hopid])) return 0;
+      if (!full_rate && cycle < next_start) return 0;
+    end
+    if (!break_spacing && !item.overrun && !spacing.allows(cycle)) return 0;
+
+    // Idle DWs ahead of the start, drawn once per packet
+    if (item.gap < 0)
+      item.gap = (!item.now && gap_percent > 0 && $urandom_range(99) < gap_percent) ?
+          $urandom_range(gap_dws_max, 1) : 0;
+    if (item.start_dw >= 0) begin
+      if (pos > item.start_dw) return 0;
+      at = item.start_dw;
+    end else if (beat_aligned) begin
+      if (pos != 0) return 0;
+      if (item.gap > 0) begin
+        item.gap = (item.gap > 8) ? item.gap - 8 : 0;
+        return 0;
+      end
+    end else begin
+      if (pos + item.gap > 7) begin
+        item.gap -= 8 - pos;
+        return 0;
+      end
+      at = pos + item.gap;
+    end
+
+    // A beat holds one end, so a packet that would end beside another
+    // waits for the next beat
+    if (has_end && at + item.words.size() <= 8) begin
+      item.gap = 0;
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // The DWs of a packet on the wire, early or late ends included
+  function automatic dws_t wire_words(lane_item item);
     dws_t words;
-    int   total;
-    int   beats;
-    sending = 1;
-    tx_credit.debit(item.packet.hopid);
+    int total;
     words = lane_dws(item.packet.header() ^ item.fault, item.packet.data, item.packet.len);
     total = words.size() + item.dw_delta;
     if (total < 1) total = 1;
+    while (words.size() > total) void'(words.pop_back());
     while (words.size() < total) words.push_back(32'h0);
-    beats = (total + 7) / 8;
-    next_start = cycle + (9 * 4 * total + 199) / 200;
+    return words;
+  endfunction
+
+  function automatic void start_packet(lane_item item, int at);
+    tx_credit.debit(item.packet.hopid);
+    item.was_overrun = spacing.start(cycle, item.packet.header() ^ item.fault);
+    if (item.was_overrun) overrun_count++;
+    item.on_wire = 1;
+    item.start_cycle = cycle;
+    item.placed_dw = at;
     item.packet.sent_cycle = cycle;
+    next_start = cycle + (9 * 4 * item.words.size() + 199) / 200;
     sent_count++;
-    for (int b = 0; b < beats; b++) begin
-      if (!link_up || (b > 0 && rst)) break;
-      beat_driven = 1;
-      rx_valid <= 1;
-      rx_sop   <= (b == 0);
-      rx_eop   <= (b == beats - 1);
-      rx_dws   <= (b == beats - 1) ? 4'(total - 8 * b) : 4'd8;
-      for (int d = 0; d < 8; d++) rx_data[32*d+:32] <= (8 * b + d < total) ? words[8*b+d] : 32'h0;
-      @(posedge clk);
-    end
-    sending = 0;
-  endtask
+    open = 1;
+    open_item = item;
+    open_words = item.words;
+  endfunction
 
   // Credit records from the router
   int held_sum = 0;
@@ -295,6 +442,7 @@ module hu_tb_lane #(
     if (rst) begin
       if (!in_reset) begin
         tx_credit.clear();
+        spacing.clear();
         record_q.delete();
         resync_step = -1;
         rx_synced   = 0;
@@ -317,43 +465,99 @@ module hu_tb_lane #(
     end
   end
 
-  // Transmit stream monitor
-  // Ready is held low in reset, as the router's port checker expects
+  // Transmit stream. Ready is held low in reset, as the router's port
+  // checker expects, and while the link takes nothing.
   bit ready_draw = 0;
   always @(posedge clk) ready_draw <= ($urandom_range(99) < ready_percent);
-  assign tx_ready = ready_draw && !rst;
+  assign tx_ready = ready_draw && !rst && link_up && !link_recovery;
+
+  bit tx_open = 0;
+  bit [31:0] tx_words[$];
+  int tx_len;
+  bit held = 0;
+  logic [266:0] held_beat;
+
+  function automatic logic [266:0] beat_now();
+    return {tx_sop, tx_sop_dw, tx_eop, tx_eop_dw, tx_poison, tx_data};
+  endfunction
 
   always @(posedge clk) begin
-    if (!rst && tx_valid && tx_ready) take_beat();
+    if (rst) begin
+      tx_open = 0;
+      held = 0;
+    end else if (!link_up || link_recovery) begin
+      if (tx_valid) begin
+        $error("%s: transmit beat presented while the link is %s", Name,
+               link_up ? "in Recovery" : "down");
+        errors++;
+      end
+      if (tx_open) partial_count++;
+      tx_open = 0;
+      held = 0;
+    end else begin
+      if (held && !(tx_valid && beat_now() === held_beat)) begin
+        $error("%s: transmit beat changed or withdrawn before it was taken", Name);
+        errors++;
+      end
+      if (tx_valid && tx_ready) take_beat();
+      held = tx_valid && !tx_ready;
+      held_beat = beat_now();
+    end
   end
 
+  function automatic void tx_error(string text);
+    $error("%s: transmit %s", Name, text);
+    errors++;
+  endfunction
+
   function automatic void take_beat();
-    int count;
+    bit used[8];
+    bit one_beat;
+    bit ends_open;
+    one_beat = tx_sop && tx_eop && tx_eop_dw >= tx_sop_dw;
+    ends_open = tx_eop && !one_beat;
+    for (int d = 0; d < 8; d++) used[d] = 0;
+
+    // The open packet continues from DW 0
+    if (tx_open) begin
+      if (tx_sop && !ends_open) begin
+        tx_error($sformatf("start in DW %0d while a packet is open and this beat holds no end for it",
+                           tx_sop_dw));
+        partial_count++;
+        tx_open = 0;
+      end else begin
+        for (int d = 0; d <= (ends_open ? int'(tx_eop_dw) : 7); d++) begin
+          add_dw(tx_data[32*d+:32]);
+          used[d] = 1;
+        end
+        if (ends_open) finish_packet();
+      end
+    end else if (ends_open) tx_error($sformatf("end in DW %0d with no packet open", tx_eop_dw));
+    else if (!tx_sop) tx_error("beat outside a packet");
+
     if (tx_sop) begin
-      if (in_packet) partial_count++;
-      in_packet = 1;
+      tx_open = 1;
       sop_cycle = cycle;
-      packet_dws.delete();
-    end else if (!in_packet) begin
-      $error("%s: transmit beat without a start of packet", Name);
-      errors++;
-      return;
+      tx_words.delete();
+      tx_len = 0;
+      for (int d = tx_sop_dw; d <= (one_beat ? int'(tx_eop_dw) : 7); d++) begin
+        add_dw(tx_data[32*d+:32]);
+        used[d] = 1;
+      end
+      if (one_beat) finish_packet();
     end
-    count = tx_eop ? int'(tx_dws) : 8;
-    if (tx_eop && (tx_dws == 0 || tx_dws > 8)) begin
-      $error("%s: dws %0d on the last beat", Name, tx_dws);
-      errors++;
+
+    // Idle DWs are zero
+    for (int d = 0; d < 8; d++) begin
+      if (!used[d] && tx_data[32*d+:32] != 0)
+        tx_error($sformatf("idle DW %0d is %08h", d, tx_data[32*d+:32]));
     end
-    if (!tx_eop && tx_dws != 8 && tx_dws != 0) begin
-      $error("%s: dws %0d on a beat that is not the last", Name, tx_dws);
-      errors++;
-    end
-    for (int d = 0; d < count; d++) packet_dws.push_back(tx_data[32*d+:32]);
-    if (tx_eop) begin
-      in_packet = 0;
-      if (tx_poison) poisoned_count++;
-      else finish_packet();
-    end
+  endfunction
+
+  function automatic void add_dw(bit [31:0] word);
+    if (tx_words.size() == 0) tx_len = length_of(word);
+    tx_words.push_back(word);
+    payload_bytes += payload_bytes_in_dw(tx_len, tx_words.size() - 1);
   endfunction
 
   function automatic void finish_packet();
@@ -361,28 +565,26 @@ module hu_tb_lane #(
     bit [31:0] header;
     bytes_t body;
     int len;
-    header = packet_dws[0];
-    if (syndrome(header) != 0) begin
-      $error("%s: transmitted header %08h has a bad HEC", Name, header);
-      errors++;
-    end
+    tx_open = 0;
+    header = tx_words[0];
+    if (syndrome(header) != 0) tx_error($sformatf("header %08h has a bad HEC", header));
     len = length_of(header);
-    if (packet_dws.size() != 1 + (len + 3) / 4) begin
-      $error("%s: header %08h with %0d DWs, expected %0d", Name, header, packet_dws.size(),
-             1 + (len + 3) / 4);
-      errors++;
+    if (tx_words.size() != 1 + (len + 3) / 4)
+      tx_error($sformatf("header %08h with %0d DWs from start to end, expected %0d", header,
+                         tx_words.size(), 1 + (len + 3) / 4));
+    if (tx_poison) begin
+      poisoned_count++;
+      return;
     end
     packet = new(header[31:28], header[22:16], len);
     packet.suppid = header[27];
-    for (int i = 1; i < packet_dws.size(); i++) begin
-      for (int j = 0; j < 4; j++) body.push_back(packet_dws[i][31-8*j-:8]);
+    for (int i = 1; i < tx_words.size(); i++) begin
+      for (int j = 0; j < 4; j++) body.push_back(tx_words[i][31-8*j-:8]);
     end
     for (int i = 0; i < body.size(); i++) begin
       if (i < len) packet.data.push_back(body[i]);
-      else if (body[i] != 0) begin
-        $error("%s: padding byte %0d of header %08h is %02h", Name, i, header, body[i]);
-        errors++;
-      end
+      else if (body[i] != 0)
+        tx_error($sformatf("padding byte %0d of header %08h is %02h", i, header, body[i]));
     end
     received.push_back(packet);
     received_cycle.push_back(cycle);
