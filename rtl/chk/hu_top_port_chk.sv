@@ -9,13 +9,17 @@ module hu_top_port_chk #(
     input logic [     NumP-1:0] link_recovery,
     input logic [     NumP-1:0] rx_valid,
     input logic [     NumP-1:0] rx_sop,
+    input logic [   NumP*3-1:0] rx_sop_dw,
     input logic [     NumP-1:0] rx_eop,
+    input logic [   NumP*3-1:0] rx_eop_dw,
+    input logic [ NumP*256-1:0] rx_data,
     input logic [     NumP-1:0] tx_valid,
     input logic [     NumP-1:0] tx_ready,
     input logic [     NumP-1:0] tx_sop,
+    input logic [   NumP*3-1:0] tx_sop_dw,
     input logic [     NumP-1:0] tx_eop,
+    input logic [   NumP*3-1:0] tx_eop_dw,
     input logic [ NumP*256-1:0] tx_data,
-    input logic [   NumP*4-1:0] tx_dws,
     input logic [     NumP-1:0] tx_poison,
     input logic [    NumU3-1:0] u3_in_valid,
     input logic [    NumU3-1:0] u3_in_ready,
@@ -31,7 +35,8 @@ module hu_top_port_chk #(
   for (genvar p = 0; p < NumP; p++) begin : g_port
     hu_stream_chk #(
         .Width   (1),
-        .HasReady(1'b0)
+        .HasReady(1'b0),
+        .Packed  (1'b1)
     ) u_rx (
         .clk    (clk),
         .rst    (rst),
@@ -39,12 +44,17 @@ module hu_top_port_chk #(
         .valid  (rx_valid[p]),
         .ready  (1'b1),
         .sop    (rx_sop[p]),
+        .sop_dw (rx_sop_dw[p*3+:3]),
         .eop    (rx_eop[p]),
+        .eop_dw (rx_eop_dw[p*3+:3]),
+        .data   (rx_data[p*256+:256]),
         .payload(1'b0)
     );
 
     hu_stream_chk #(
-        .Width(261)
+        .Width      (1),
+        .Packed     (1'b1),
+        .CheckLength(1'b1)
     ) u_tx (
         .clk    (clk),
         .rst    (rst),
@@ -52,17 +62,16 @@ module hu_top_port_chk #(
         .valid  (tx_valid[p]),
         .ready  (tx_ready[p]),
         .sop    (tx_sop[p]),
+        .sop_dw (tx_sop_dw[p*3+:3]),
         .eop    (tx_eop[p]),
-        .payload({tx_poison[p], tx_dws[p*4+:4], tx_data[p*256+:256]})
+        .eop_dw (tx_eop_dw[p*3+:3]),
+        .data   (tx_data[p*256+:256]),
+        .payload(tx_poison[p])
     );
 
-    // Poison only on the last beat, DW count 1 to 8
+    // Poison only with an end
     a_tx_poison_last :
     assert property (@(posedge clk) disable iff (rst) tx_valid[p] && tx_poison[p] |-> tx_eop[p]);
-
-    a_tx_dws_range :
-    assert property (@(posedge clk) disable iff (rst)
-        tx_valid[p] && tx_eop[p] |-> tx_dws[p*4+:4] inside {[4'd1 : 4'd8]});
   end
 
   for (genvar u = 0; u < NumU3; u++) begin : g_u3
@@ -79,7 +88,10 @@ module hu_top_port_chk #(
         .valid  (u3_in_valid[u]),
         .ready  (u3_in_ready[u]),
         .sop    (u3_in_sop[u]),
+        .sop_dw (3'd0),
         .eop    (u3_in_eop[u]),
+        .eop_dw (3'd0),
+        .data   ('0),
         .payload(1'b0)
     );
 
@@ -92,7 +104,10 @@ module hu_top_port_chk #(
         .valid  (u3_out_valid[u]),
         .ready  (u3_out_ready[u]),
         .sop    (u3_out_sop[u]),
+        .sop_dw (3'd0),
         .eop    (u3_out_eop[u]),
+        .eop_dw (3'd0),
+        .data   ('0),
         .payload(u3_out_data[u*256+:256])
     );
   end
