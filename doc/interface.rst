@@ -361,8 +361,11 @@ payload fits the head DW (L of 4 or less) still has its one beat, of zeros.
 
 The lane ingress always sends the head form, so a packet with a 65-byte
 payload is two internal beats, where without the head DW it would be three.
-The protocol adapters and the control unit send either form, marked by
-``head_valid``. Every egress takes both forms. The lane egress puts the head
+The protocol adapters and the control unit may send either form, marked by
+``head_valid``. In this router the USB3 segmentation, the host interface
+transmit ring and the control unit (responses, notifications, Hot Plug
+Events and forwarded control packets, whatever form they arrived in) send
+the form without a head DW. Every egress takes both forms. The lane egress puts the head
 DW right behind the header on the lane, and the other egresses move a head
 DW back into the payload through one shared module (``hu_head_merge``)
 before the payload reaches their own logic. ``poison`` is read on sop

@@ -376,8 +376,11 @@ cycle when it is ready, each whole and in ring order. A packet whose data has
 all arrived follows the one before it with no idle cycle between them. A packet starts only
 once all of its data has arrived, so an error response on a buffer read
 never leaves part of a packet in the router. Packets from the crossbar are written to the
-adapter's output buffer of 16 beats, and a beat's room is returned to the
-crossbar when the beat has been sent on W. The adapter counts a transmit
+adapter's output buffer of 16 beats, in either internal form, and a beat's
+room is returned to the crossbar when the beat leaves that buffer for the
+head DW merge, which puts a head DW back in front of the payload before the
+packet is written to memory. Transmit packets enter the router without a
+head DW. The adapter counts a transmit
 packet without a valid path in the NoPath error counter of adapter 5, and
 counts every packet it sends into the router in the counter set of its path
 when the path has CE set.

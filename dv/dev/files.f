@@ -6,6 +6,8 @@ rtl/chk/hu_cfg_bind.sv
 rtl/chk/hu_cfg_chk.sv
 rtl/chk/hu_ctl_bind.sv
 rtl/chk/hu_ctl_chk.sv
+rtl/chk/hu_head_merge_bind.sv
+rtl/chk/hu_head_merge_chk.sv
 rtl/chk/hu_lane_rx_bind.sv
 rtl/chk/hu_lane_rx_chk.sv
 rtl/chk/hu_lane_tx_bind.sv

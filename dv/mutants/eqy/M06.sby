@@ -9,7 +9,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang hu_pkg.sv hu_own_pkg.sv hu_build_pkg.sv hu_fifo.sv hu_ram_1r1w.sv fakeregfile_128x64.sv mutant.sv M06_ref.sv --top hu_usb3_rsm
+read_slang hu_pkg.sv hu_own_pkg.sv hu_build_pkg.sv hu_fifo.sv hu_head_merge.sv hu_ram_1r1w.sv fakeregfile_128x64.sv mutant.sv M06_ref.sv --top hu_usb3_rsm
 prep -top hu_usb3_rsm
 
 [files]
@@ -17,6 +17,7 @@ prep -top hu_usb3_rsm
 @ROOT@/rtl/pkg/hu_own_pkg.sv
 @ROOT@/rtl/pkg/hu_build_pkg.sv
 @ROOT@/rtl/common/hu_fifo.sv
+@ROOT@/rtl/common/hu_head_merge.sv
 @ROOT@/rtl/common/hu_ram_1r1w.sv
 @ROOT@/rtl/common/macro_models/fakeregfile_128x64.sv
 @MUTANT@
