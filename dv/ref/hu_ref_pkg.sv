@@ -437,7 +437,8 @@ package hu_ref_pkg;
   endclass
 
   // One packet handed to the lane model, with how to send it and what
-  // happened to it on the wire
+  // happened to it on the wire. gap -1 lets the model draw the idle DWs
+  // ahead of the start, and 0 packs the packet tight.
   class lane_item;
     ref_pkt packet;
     bit [31:0] fault;

@@ -9,6 +9,7 @@
 
   // Expected packets per output stream, keyed by adapter * 128 + HopID
   ref_pkt expected[int][$];
+  int predicted = 0;
   int missing_allowed = 0;
   int delivered = 0;
   int serial = 0;
@@ -45,6 +46,15 @@
   // Prediction of a packet leaving at out_adp
   function automatic void expect_at(int out_adp, ref_pkt packet);
     expected[out_adp*128+packet.hopid].push_back(packet);
+    predicted++;
+  endfunction
+
+  // Predictions still waiting that may be lost, and those that may not
+  function automatic int forgiven_left();
+    int count;
+    count = 0;
+    foreach (expected[key]) for (int i = 0; i < expected[key].size(); i++) if (expected[key][i].may_drop) count++;
+    return count;
   endfunction
 
   function automatic int outstanding();
@@ -91,8 +101,10 @@
     delivered++;
   endfunction
 
-  // Route a packet through the model from adapter in_adp
-  function automatic void predict(int in_adp, ref_pkt packet, bit [31:0] fault, int dw_delta);
+  // Route a packet through the model from adapter in_adp. A lane packet
+  // that started inside the spacing window is an overrun.
+  function automatic void predict(int in_adp, ref_pkt packet, bit [31:0] fault, int dw_delta,
+                                  bit overrun = 0);
     bit [31:0] fixed;
     int kind_of_header;
     int out_adp;
@@ -106,6 +118,10 @@
     if (kind_of_header == 1) predicted_drops[in_adp][CntHecCorrected]++;
     if (!model.route(in_adp, fixed[22:16], out_adp, out_hopid)) begin
       predicted_drops[in_adp][CntNoPath]++;
+      return;
+    end
+    if (overrun) begin
+      predicted_drops[in_adp][CntRxOverrun]++;
       return;
     end
     if (dw_delta != 0) predicted_drops[in_adp][CntFraming]++;
@@ -165,13 +181,46 @@
   endfunction
 
   task automatic lane_send(int port, ref_pkt packet, bit [31:0] fault = 0, int dw_delta = 0);
-    packet.fault = fault;
-    packet.in_adp = 2 * port + 1;
-    lane_in++;
-    predict(2 * port + 1, packet, fault, dw_delta);
-    if (port == 0) lane0.send(packet, fault, dw_delta);
-    else lane1.send(packet, fault, dw_delta);
+    lane_item item;
+    item = new(packet, fault, dw_delta);
+    lane_send_item(port, item);
   endtask
+
+  // Lane packets are predicted once the lane model has placed their start,
+  // because only then is it known whether the start broke the spacing rule
+  task automatic lane_send_item(int port, lane_item item);
+    item.packet.fault = item.fault;
+    item.packet.in_adp = 2 * port + 1;
+    item.report = 1;
+    if (port == 0) lane0.send_item(item);
+    else lane1.send_item(item);
+  endtask
+
+  int lane_lost = 0;
+  function automatic void take_starts();
+    lane_item item;
+    while (lane0.started.size() != 0) begin
+      item = lane0.started.pop_front();
+      lane_in++;
+      predict(1, item.packet, item.fault, item.dw_delta, item.was_overrun);
+    end
+    while (lane1.started.size() != 0) begin
+      item = lane1.started.pop_front();
+      lane_in++;
+      predict(3, item.packet, item.fault, item.dw_delta, item.was_overrun);
+    end
+    lane_lost += lane0.lost.size() + lane1.lost.size();
+    lane0.lost.delete();
+    lane1.lost.delete();
+  endfunction
+
+  always @(posedge clk) take_starts();
+
+  // Everything in flight may be lost
+  function automatic void forgive_all();
+    take_starts();
+    foreach (expected[key]) for (int i = 0; i < expected[key].size(); i++) expected[key][i].may_drop = 1;
+  endfunction
 
   task automatic hia_send(ref_pkt packet);
     predict(5, packet, 0, 0);
@@ -391,7 +440,9 @@
 
   // Packets in at the lanes against packets out and counted drops. Every
   // lane packet ends delivered intact, or counted once as HecDropped,
-  // NoPath, Overflow, Poisoned or LinkDiscard.
+  // NoPath, RxOverrun, Overflow, Poisoned or LinkDiscard. RxOverrun shares
+  // DW 07h with the control unit's own counter, so it is read at the Lane 0
+  // adapters only.
   bit balance_enabled = 0;
   int lane_in = 0;
   int lane_delivered = 0;
@@ -409,7 +460,9 @@
   task automatic balance_check();
     int values[8];
     int drops;
+    int overruns;
     int sum[8];
+    overruns = 0;
     for (int c = 0; c < 8; c++) sum[c] = 0;
     for (int adp = 0; adp < 8; adp++) begin
       read_counters(adp, values);
@@ -422,12 +475,18 @@
       check(values[CntFraming] >= predicted_drops[adp][CntFraming], $sformatf(
             "adapter %0d Framing is %0d, the model predicts at least %0d", adp,
             values[CntFraming], predicted_drops[adp][CntFraming]));
+      if (model.kind[adp] == KindLane0) begin
+        overruns += values[CntRxOverrun];
+        check(values[CntRxOverrun] == predicted_drops[adp][CntRxOverrun], $sformatf(
+              "adapter %0d RxOverrun is %0d, the model predicts %0d", adp, values[CntRxOverrun],
+              predicted_drops[adp][CntRxOverrun]));
+      end
     end
-    drops = sum[CntHecDropped] + sum[CntNoPath] + sum[CntOverflow] + sum[CntPoisoned] +
+    drops = sum[CntHecDropped] + sum[CntNoPath] + overruns + sum[CntOverflow] + sum[CntPoisoned] +
         sum[CntLinkDiscard];
-    $display("balance: %0d lane packets in, %0d delivered, %0d counted drops (HecDropped %0d, NoPath %0d, Overflow %0d, Poisoned %0d, LinkDiscard %0d)",
-             lane_in, lane_delivered, drops, sum[CntHecDropped], sum[CntNoPath], sum[CntOverflow],
-             sum[CntPoisoned], sum[CntLinkDiscard]);
+    $display("balance: %0d lane packets in, %0d delivered, %0d counted drops (HecDropped %0d, NoPath %0d, RxOverrun %0d, Overflow %0d, Poisoned %0d, LinkDiscard %0d)",
+             lane_in, lane_delivered, drops, sum[CntHecDropped], sum[CntNoPath], overruns,
+             sum[CntOverflow], sum[CntPoisoned], sum[CntLinkDiscard]);
     check(lane_in == lane_delivered + drops, $sformatf(
           "%0d lane packets in, but %0d delivered and %0d counted drops", lane_in, lane_delivered,
           drops));
@@ -442,8 +501,15 @@
     failures += usb0.errors + usb1.errors + cm.errors + cm.mem.errors;
   endtask
 
+  // Every prediction of the model is delivered, or was allowed to be lost
+  // and either lost or still waiting
   task automatic finish();
-    if (failures == 0 && checks > 0) $display("TEST PASSED %s: %0d checks", test_name, checks);
+    take_starts();
+    check(outstanding() == 0, $sformatf("%0d packets the model predicts never arrived", outstanding()));
+    check(predicted == delivered + missing_allowed + forgiven_left(), $sformatf(
+          "the model predicted %0d packets: %0d delivered, %0d lost as allowed, %0d allowed and waiting",
+          predicted, delivered, missing_allowed, forgiven_left()));
+    if (failures == 0) $display("TEST PASSED %s: %0d checks", test_name, checks);
     else $display("TEST FAILED %s: %0d failures in %0d checks", test_name, failures, checks);
     $finish;
   endtask

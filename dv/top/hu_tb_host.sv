@@ -8,20 +8,20 @@ module hu_tb_host;
 
   // Router pins
   logic p0_rx_valid, p0_rx_sop, p0_rx_eop;
+  logic [2:0] p0_rx_sop_dw, p0_rx_eop_dw;
   logic [255:0] p0_rx_data;
-  logic [3:0] p0_rx_dws;
   logic p0_tx_valid, p0_tx_ready, p0_tx_sop, p0_tx_eop, p0_tx_poison;
+  logic [2:0] p0_tx_sop_dw, p0_tx_eop_dw;
   logic [255:0] p0_tx_data;
-  logic [3:0] p0_tx_dws;
   logic p0_crec_in_valid, p0_crec_out_valid;
   logic [25:0] p0_crec_in, p0_crec_out;
   logic p0_link_up, p0_link_recovery, p0_lr_req, p0_lane_disable;
   logic p1_rx_valid, p1_rx_sop, p1_rx_eop;
+  logic [2:0] p1_rx_sop_dw, p1_rx_eop_dw;
   logic [255:0] p1_rx_data;
-  logic [3:0] p1_rx_dws;
   logic p1_tx_valid, p1_tx_ready, p1_tx_sop, p1_tx_eop, p1_tx_poison;
+  logic [2:0] p1_tx_sop_dw, p1_tx_eop_dw;
   logic [255:0] p1_tx_data;
-  logic [3:0] p1_tx_dws;
   logic p1_crec_in_valid, p1_crec_out_valid;
   logic [25:0] p1_crec_in, p1_crec_out;
   logic p1_link_up, p1_link_recovery, p1_lr_req, p1_lane_disable;
@@ -69,15 +69,17 @@ module hu_tb_host;
       .rst              (rst),
       .p0_rx_valid      (p0_rx_valid),
       .p0_rx_sop        (p0_rx_sop),
+      .p0_rx_sop_dw     (p0_rx_sop_dw),
       .p0_rx_eop        (p0_rx_eop),
+      .p0_rx_eop_dw     (p0_rx_eop_dw),
       .p0_rx_data       (p0_rx_data),
-      .p0_rx_dws        (p0_rx_dws),
       .p0_tx_valid      (p0_tx_valid),
       .p0_tx_ready      (p0_tx_ready),
       .p0_tx_sop        (p0_tx_sop),
+      .p0_tx_sop_dw     (p0_tx_sop_dw),
       .p0_tx_eop        (p0_tx_eop),
+      .p0_tx_eop_dw     (p0_tx_eop_dw),
       .p0_tx_data       (p0_tx_data),
-      .p0_tx_dws        (p0_tx_dws),
       .p0_tx_poison     (p0_tx_poison),
       .p0_crec_in_valid (p0_crec_in_valid),
       .p0_crec_in       (p0_crec_in),
@@ -89,15 +91,17 @@ module hu_tb_host;
       .p0_lane_disable  (p0_lane_disable),
       .p1_rx_valid      (p1_rx_valid),
       .p1_rx_sop        (p1_rx_sop),
+      .p1_rx_sop_dw     (p1_rx_sop_dw),
       .p1_rx_eop        (p1_rx_eop),
+      .p1_rx_eop_dw     (p1_rx_eop_dw),
       .p1_rx_data       (p1_rx_data),
-      .p1_rx_dws        (p1_rx_dws),
       .p1_tx_valid      (p1_tx_valid),
       .p1_tx_ready      (p1_tx_ready),
       .p1_tx_sop        (p1_tx_sop),
+      .p1_tx_sop_dw     (p1_tx_sop_dw),
       .p1_tx_eop        (p1_tx_eop),
+      .p1_tx_eop_dw     (p1_tx_eop_dw),
       .p1_tx_data       (p1_tx_data),
-      .p1_tx_dws        (p1_tx_dws),
       .p1_tx_poison     (p1_tx_poison),
       .p1_crec_in_valid (p1_crec_in_valid),
       .p1_crec_in       (p1_crec_in),
@@ -195,15 +199,17 @@ module hu_tb_host;
       .rst           (rst),
       .rx_valid      (p0_rx_valid),
       .rx_sop        (p0_rx_sop),
+      .rx_sop_dw     (p0_rx_sop_dw),
       .rx_eop        (p0_rx_eop),
+      .rx_eop_dw     (p0_rx_eop_dw),
       .rx_data       (p0_rx_data),
-      .rx_dws        (p0_rx_dws),
       .tx_valid      (p0_tx_valid),
       .tx_ready      (p0_tx_ready),
       .tx_sop        (p0_tx_sop),
+      .tx_sop_dw     (p0_tx_sop_dw),
       .tx_eop        (p0_tx_eop),
+      .tx_eop_dw     (p0_tx_eop_dw),
       .tx_data       (p0_tx_data),
-      .tx_dws        (p0_tx_dws),
       .tx_poison     (p0_tx_poison),
       .crec_in_valid (p0_crec_in_valid),
       .crec_in       (p0_crec_in),
@@ -222,15 +228,17 @@ module hu_tb_host;
       .rst           (rst),
       .rx_valid      (p1_rx_valid),
       .rx_sop        (p1_rx_sop),
+      .rx_sop_dw     (p1_rx_sop_dw),
       .rx_eop        (p1_rx_eop),
+      .rx_eop_dw     (p1_rx_eop_dw),
       .rx_data       (p1_rx_data),
-      .rx_dws        (p1_rx_dws),
       .tx_valid      (p1_tx_valid),
       .tx_ready      (p1_tx_ready),
       .tx_sop        (p1_tx_sop),
+      .tx_sop_dw     (p1_tx_sop_dw),
       .tx_eop        (p1_tx_eop),
+      .tx_eop_dw     (p1_tx_eop_dw),
       .tx_data       (p1_tx_data),
-      .tx_dws        (p1_tx_dws),
       .tx_poison     (p1_tx_poison),
       .crec_in_valid (p1_crec_in_valid),
       .crec_in       (p1_crec_in),

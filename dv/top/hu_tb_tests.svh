@@ -93,7 +93,8 @@
   // departures shows the Weights.
   int order_log[$];
   always @(posedge clk) begin
-    if (p1_tx_valid && p1_tx_ready && p1_tx_sop && !rst) order_log.push_back(p1_tx_data[22:16]);
+    if (p1_tx_valid && p1_tx_ready && p1_tx_sop && !rst)
+      order_log.push_back(p1_tx_data[32*p1_tx_sop_dw+16+:7]);
   end
 
   task automatic measure_weights();
@@ -138,27 +139,53 @@
   // the header beat at port 1 transmit, both taken at the sampling edge
   longint rx_sop_at[$];
   longint tx_sop_at[$];
+  int tx_sop_dw_at[$];
   always @(posedge clk) begin
     if (!rst && p0_rx_valid && p0_rx_sop) rx_sop_at.push_back(cycle);
-    if (!rst && p1_tx_valid && p1_tx_sop && p1_tx_ready) tx_sop_at.push_back(cycle);
+    if (!rst && p1_tx_valid && p1_tx_sop && p1_tx_ready) begin
+      tx_sop_at.push_back(cycle);
+      tx_sop_dw_at.push_back(p1_tx_sop_dw);
+    end
   end
 
+  // One packet at a time from an idle router, its header in each receive
+  // start DW in turn
   task automatic test_latency();
-    ref_pkt packet;
-    int latency;
+    int worst;
+    int worst_dw;
     lane_paths();
     lane0.full_rate = 1;
     repeat (100) @(posedge clk);
-    packet = data_pkt(4'h9, 8, 64);
-    lane_send(0, packet);
-    drain();
-    if (tx_sop_at.size() != 1 || rx_sop_at.size() != 1) begin
-      fail($sformatf("latency: %0d headers in and %0d out", rx_sop_at.size(), tx_sop_at.size()));
-      return;
+    worst = -1;
+    worst_dw = 0;
+    for (int dw = 0; dw < 8; dw++) begin
+      lane_item item;
+      int latency;
+      rx_sop_at.delete();
+      tx_sop_at.delete();
+      tx_sop_dw_at.delete();
+      item = new(data_pkt(4'h9, 8, 64));
+      item.start_dw = dw;
+      lane_send_item(0, item);
+      drain();
+      if (tx_sop_at.size() != 1 || rx_sop_at.size() != 1) begin
+        fail($sformatf("latency: start DW %0d gave %0d headers in and %0d out", dw,
+                       rx_sop_at.size(), tx_sop_at.size()));
+        continue;
+      end
+      latency = int'(tx_sop_at[0] - rx_sop_at[0]);
+      $display("latency: start DW %0d in, DW %0d out, %0d cycles", dw, tx_sop_dw_at[0], latency);
+      check(item.placed_dw == dw, $sformatf("latency: packet placed at DW %0d, asked %0d",
+                                            item.placed_dw, dw));
+      check(latency <= 14, $sformatf("idle header latency %0d cycles at start DW %0d, above 14",
+                                     latency, dw));
+      if (latency > worst) begin
+        worst = latency;
+        worst_dw = dw;
+      end
     end
-    latency = int'(tx_sop_at[0] - rx_sop_at[0]);
-    $display("latency: idle lane-to-lane header latency %0d cycles (target 14)", latency);
-    check(latency <= 14, $sformatf("idle header latency %0d cycles, above 14", latency));
+    $display("latency: worst idle lane-to-lane header latency %0d cycles at start DW %0d (target 14)",
+             worst, worst_dw);
   endtask
 
   // USB3 tunnel across port 0, both directions
@@ -224,9 +251,9 @@
     repeat (400) @(posedge clk);
 
     // Whatever is in flight is lost; the links stay up through the reset
-    foreach (expected[key]) for (int i = 0; i < expected[key].size(); i++) expected[key][i].may_drop = 1;
     lane0.send_q.delete();
     lane1.send_q.delete();
+    forgive_all();
     while (cm.bus_busy) @(posedge clk);
     rst <= 1;
     repeat (6) @(posedge clk);
@@ -283,13 +310,30 @@
   endtask
 
   // A 256-byte packet directly followed by a 4-byte one
+  // A 256-byte packet that starts in DW 6 ends in DW 6 of its ninth beat,
+  // and the 4-byte packet behind it starts in DW 7 of that beat
   task automatic test_back2back();
+    int paired;
     lane_paths();
     lane0.full_rate = 1;
+    paired = 0;
     for (int i = 0; i < 16; i++) begin
-      lane_send(0, data_pkt(4'h9, 8 + (i % 2), 256));
-      lane_send(0, data_pkt(4'h9, 8 + (i % 2), 4));
+      lane_item long_item;
+      lane_item short_item;
+      while (!lane0.idle() || lane0.tx_credit.credit[8+(i%2)] < 2) @(posedge clk);
+      long_item = new(data_pkt(4'h9, 8 + (i % 2), 256));
+      long_item.start_dw = 6;
+      short_item = new(data_pkt(4'h9, 8 + (i % 2), 4));
+      short_item.gap = 0;
+      lane_send_item(0, long_item);
+      lane_send_item(0, short_item);
+      while (!short_item.done) @(posedge clk);
+      if (short_item.start_cycle == long_item.start_cycle + 8 && short_item.placed_dw == 7) paired++;
     end
+    check(paired == 16, $sformatf("back2back: %0d of 16 short packets started in the end beat of the long one",
+                                  paired));
+
+    // Then packed freely, the short packet on another path
     for (int i = 0; i < 16; i++) begin
       lane_send(0, data_pkt(4'h9, 8, 256));
       lane_send(0, data_pkt(4'h9, 9, 4));
@@ -327,6 +371,7 @@
 
       // Quiesce HopID 11 at its source, then move it
       while (!lane0.idle()) @(posedge clk);
+      take_starts();
       foreach (expected[key]) if (key % 128 == 19 || key % 128 == 25 + round - 1)
         for (int i = 0; i < expected[key].size(); i++) expected[key][i].may_drop = 1;
       path_remove(Port0, 11);
@@ -449,6 +494,7 @@
     int max_len;
     int double_in;
     int companion;
+    int length_faults;
     if (!$value$plusargs("faults=%d", count)) count = 1000;
     if (!$value$plusargs("companion=%d", companion)) companion = 1;
     if (!$value$plusargs("max_len=%d", max_len)) max_len = 64;
@@ -457,6 +503,7 @@
     lane_paths();
     lane0.recovery_cycles = 4;
     doubles = 0;
+    length_faults = 0;
     for (int i = 0; i < count; i++) begin
       bit [31:0] fault;
       int first;
@@ -468,13 +515,18 @@
         fault |= 32'd1 << second;
         doubles++;
       end else if ($urandom_range(7) == 0) fault = 32'd1 << 16;
+      else if ($urandom_range(7) == 0) begin
+        fault = 32'd1 << $urandom_range(15, 8);
+        length_faults++;
+      end
       lane_send(0, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(max_len, 1)), fault);
       if (companion != 0) lane_send(0, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(max_len, 1)));
       if (i % 50 == 49) while (!lane0.idle()) @(posedge clk);
     end
     drain(200000);
-    $display("hec: %0d faults, %0d of two bits, %0d Link Recovery requests", count, doubles,
-             lane0.lr_req_count);
+    $display("hec: %0d faults, %0d of two bits, %0d more in a Length bit alone, %0d Link Recovery requests",
+             count, doubles, length_faults, lane0.lr_req_count);
+    check(length_faults > 0 || count < 100, "no corrected fault in a Length bit");
     check(doubles == 0 || lane0.lr_req_count > 0, "two-bit faults raised no Link Recovery request");
     if (failures != 0) foreach (lane0.recovery_log[i]) $display("hec: Recovery at cycle %0d", lane0.recovery_log[i]);
   endtask
@@ -656,45 +708,94 @@
   endtask
 
   // Throughput: both ports loaded at line rate on a permutation (0 to 1,
-  // 1 to 0), four paths each, payloads of 64 to 256 bytes. Header and
-  // payload bytes leaving each port are measured over 20,000 cycles.
-  longint tx_bytes[2];
-  bit measuring = 0;
-  always @(posedge clk) begin
-    if (measuring && p0_tx_valid && p0_tx_ready) tx_bytes[0] += 4 * (p0_tx_eop ? p0_tx_dws : 8);
-    if (measuring && p1_tx_valid && p1_tx_ready) tx_bytes[1] += 4 * (p1_tx_eop ? p1_tx_dws : 8);
-  end
-
-  task automatic test_throughput();
+  // 1 to 0), four paths each. Payload bytes leaving each port are counted,
+  // headers and padding not. Each run starts with a few packets of random
+  // size, so the cells of the packet stores begin at random parity.
+  // +sweep=1 measures every size from min_len to max_len in a short window
+  // of its own, otherwise one window carries the mix of min_len to max_len.
+  task automatic throughput_run(int min_len, int max_len, int window, output real rate[2]);
+    ref_rate meter[2];
+    longint start_bytes[2];
     int count;
-    int min_len;
-    int max_len;
-    real rate[2];
-    if (!$value$plusargs("packets=%d", count)) count = 4800;
-    if (!$value$plusargs("min_len=%d", min_len)) min_len = 64;
-    if (!$value$plusargs("max_len=%d", max_len)) max_len = 256;
-    watchdog_limit = 400000;
-    lane_paths(20, 64);
-    lane0.full_rate = 1;
-    lane1.full_rate = 1;
+    int warmup;
+    warmup = 300;
+    for (int p = 0; p < 2; p++) begin
+      repeat ($urandom_range(3)) lane_send(p, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(256, 1)));
+    end
+
+    // More packets than the window can carry at line rate
+    count = (warmup + window) * 32 / (min_len + 4) + 20;
     for (int i = 0; i < count; i++) begin
       lane_send(0, data_pkt(4'h9, 8 + (i % 4), $urandom_range(max_len, min_len)));
       lane_send(1, data_pkt(4'h9, 8 + (i % 4), $urandom_range(max_len, min_len)));
     end
-    repeat (2000) @(posedge clk);
-    tx_bytes[0] = 0;
-    tx_bytes[1] = 0;
-    measuring = 1;
-    repeat (20000) @(posedge clk);
-    measuring = 0;
-    check(!lane0.idle() && !lane1.idle(), "the offered load ran out before the measurement ended");
+    repeat (warmup) @(posedge clk);
+    start_bytes[0] = lane0.payload_bytes;
+    start_bytes[1] = lane1.payload_bytes;
+    repeat (window) @(posedge clk);
+    check(!lane0.idle() && !lane1.idle(), $sformatf(
+          "throughput: the offered load of %0d to %0d bytes ran out before the window ended", min_len,
+          max_len));
     for (int p = 0; p < 2; p++) begin
-      rate[p] = real'(tx_bytes[p]) / 20000.0;
-      $display("throughput: port %0d sent %0.2f bytes per cycle (%0.1f Gb/s at 450 MHz, target 22.2)",
-               p, rate[p], rate[p] * 8.0 * 0.45);
-      check(rate[p] >= 22.2, $sformatf("port %0d forwards %0.2f bytes per cycle, below 22.2", p, rate[p]));
+      meter[p] = new();
+      meter[p].bytes = ((p == 0) ? lane0.payload_bytes : lane1.payload_bytes) - start_bytes[p];
+      meter[p].cycles = window;
+      rate[p] = meter[p].per_cycle();
+      check(rate[p] >= 22.2, $sformatf(
+            "throughput: port %0d forwards %0.2f payload bytes per cycle at %0d to %0d bytes, below 22.2",
+            p, rate[p], min_len, max_len));
     end
+    lane0.send_q.delete();
+    lane1.send_q.delete();
     drain(100000);
+  endtask
+
+  task automatic test_throughput();
+    int min_len;
+    int max_len;
+    int window;
+    int sweep;
+    int rounds;
+    real rate[2];
+    real worst;
+    int worst_len;
+    int worst_port;
+    if (!$value$plusargs("min_len=%d", min_len)) min_len = 64;
+    if (!$value$plusargs("max_len=%d", max_len)) max_len = 256;
+    if (!$value$plusargs("sweep=%d", sweep)) sweep = 0;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 1;
+    if (!$value$plusargs("window=%d", window)) window = sweep ? 1000 : 20000;
+    watchdog_limit = 400000 + rounds * (sweep ? max_len - min_len + 1 : 1) * (window + 3000);
+    lane_paths(20, 64);
+    lane0.full_rate = 1;
+    lane1.full_rate = 1;
+    lane0.gap_percent = 0;
+    lane1.gap_percent = 0;
+    worst = 1.0e9;
+    worst_len = 0;
+    worst_port = 0;
+    for (int round = 0; round < rounds; round++) begin
+      for (int len = min_len; len <= (sweep ? max_len : min_len); len++) begin
+        throughput_run(len, sweep ? len : max_len, window, rate);
+        for (int p = 0; p < 2; p++) begin
+          if (rate[p] < worst) begin
+            worst = rate[p];
+            worst_len = len;
+            worst_port = p;
+          end
+        end
+        if (!sweep)
+          for (int p = 0; p < 2; p++)
+            $display("throughput: port %0d forwards %0.2f payload bytes per cycle (%0.1f Gb/s at 450 MHz, target 22.2)",
+                     p, rate[p], rate[p] * 8.0 * 0.45);
+      end
+    end
+    if (sweep || min_len == max_len)
+      $display("throughput: worst %0.2f payload bytes per cycle at %0d bytes on port %0d, over %0d to %0d bytes (target 22.2)",
+               worst, worst_len, worst_port, min_len, max_len);
+    else
+      $display("throughput: worst %0.2f payload bytes per cycle on port %0d, mix of %0d to %0d bytes (target 22.2)",
+               worst, worst_port, min_len, max_len);
   endtask
 
   // Valid cleared and rewritten while old packets sit in the shared pool
@@ -709,7 +810,7 @@
       repeat (100) @(posedge clk);
 
       // Packets still in the router may be flushed, counted as NoPath
-      foreach (expected[key]) for (int i = 0; i < expected[key].size(); i++) expected[key][i].may_drop = 1;
+      forgive_all();
       path_remove(Port0, 8);
       repeat (300) @(posedge clk);
       path_setup(Port0, 8, Port1, 16, 2 + round, 1, 1, 0, 64);
@@ -851,6 +952,110 @@
     end
   endtask
 
+  // Port 0 goes down in place of the end beat of a 256-byte packet, a beat
+  // that also holds the start of the next packet. The cut packet ends at
+  // its delivered end, poisoned, and the next one never reaches the wire.
+  task automatic test_linkdrop_beat();
+    lane_paths();
+    lane0.full_rate = 1;
+    for (int round = 0; round < 4; round++) begin
+      lane_item cut;
+      lane_item next;
+      for (int i = 0; i < 6; i++) lane_send(0, data_pkt(4'h9, 8 + (i % 4), $urandom_range(256, 1)));
+      while (!lane0.idle() || lane0.tx_credit.credit[10] < 1 || lane0.tx_credit.credit[11] < 1)
+        @(posedge clk);
+      cut = new(data_pkt(4'h9, 10, 256));
+      cut.start_dw = $urandom_range(6);
+      cut.drop_at_end = 1;
+      next = new(data_pkt(4'h9, 11, $urandom_range(256, 28)));
+      next.gap = 0;
+      lane_send_item(0, cut);
+      lane_send_item(0, next);
+      while (lane0.link_up) @(posedge clk);
+      check(cut.on_wire && !next.on_wire, $sformatf(
+            "linkdrop_beat: round %0d, cut packet on the wire %0d, next packet on the wire %0d", round,
+            cut.on_wire, next.on_wire));
+      forgive_all();
+      model.unplug(Port0);
+      lane0.send_q.delete();
+      repeat (200) @(posedge clk);
+      lane0.bring_up();
+      model.link_up[Port0] = 1;
+      wait_synced();
+      for (int k = 0; k < 4; k++) path_setup(Port0, 8 + k, Port1, 16 + k, 8, k + 1);
+      repeat (50) @(posedge clk);
+      for (int i = 0; i < 20; i++) lane_send(0, data_pkt(4'h9, 8 + (i % 4), $urandom_range(256, 1)));
+      drain();
+    end
+    check(lane0.drop_with_start == 4, $sformatf(
+          "linkdrop_beat: %0d of 4 drops took a start in the end beat", lane0.drop_with_start));
+  endtask
+
+  // Repeated receive overruns on one path. A packet of 37 to 56 bytes that
+  // starts in DW 0 ends in DW 2 to 6 of its second beat, and the packet
+  // right behind it starts one cycle inside the two-cycle window. Each
+  // overrun returns its credit, so the path keeps its allocation.
+  task automatic test_overrun();
+    int asked;
+    asked = 24;
+    lane_paths();
+    lane0.full_rate = 1;
+    for (int i = 0; i < asked; i++) begin
+      lane_item first;
+      lane_item second;
+      while (!lane0.idle() || lane0.tx_credit.credit[8] < 2) @(posedge clk);
+      first = new(data_pkt(4'h9, 8, $urandom_range(56, 37)));
+      first.start_dw = 0;
+      second = new(data_pkt(4'h9, 8, $urandom_range(256, 37)));
+      second.overrun = 1;
+      second.gap = 0;
+      lane_send_item(0, first);
+      lane_send_item(0, second);
+    end
+    drain();
+    check(lane0.overrun_count == asked, $sformatf("overrun: %0d of %0d starts broke the spacing rule",
+                                                  lane0.overrun_count, asked));
+    repeat (100) @(posedge clk);
+    check(lane0.tx_credit.credit[8] == lane0.tx_credit.alloc[8], $sformatf(
+          "overrun: HopID 8 has %0d credits of %0d after the overruns", lane0.tx_credit.credit[8],
+          lane0.tx_credit.alloc[8]));
+
+    // The path still carries traffic, beyond its allocation
+    for (int i = 0; i < 40; i++) lane_send(0, data_pkt(4'h9, 8, $urandom_range(256, 1)));
+    drain();
+  endtask
+
+  // Early and late ends on one path, whose next hop grants two cells. A
+  // poisoned packet that the egress sends or drops must give its debit
+  // back, so the packets after them still find credits, and none beyond
+  // the grant.
+  task automatic test_eop_credit();
+    int faulty;
+    int counts[8];
+    int poisoned;
+    path_setup(Port0, 8, Port1, 16, 8, 1, 0, 0, 2);
+    repeat (50) @(posedge clk);
+    lane0.full_rate = 1;
+    faulty = 0;
+    for (int i = 0; i < 40; i++) begin
+      int delta;
+      delta = $urandom_range(3, 1);
+      lane_send(0, data_pkt(4'h9, 8, $urandom_range(256, 8)), 0, (i % 2) ? delta : -delta);
+      faulty++;
+      if (i % 4 == 3) lane_send(0, data_pkt(4'h9, 8, $urandom_range(256, 1)));
+    end
+    drain();
+    for (int i = 0; i < 24; i++) lane_send(0, data_pkt(4'h9, 8, $urandom_range(256, 1)));
+    drain();
+    poisoned = 0;
+    for (int adp = Port0; adp <= Port1; adp += 2) begin
+      read_counters(adp, counts);
+      poisoned += counts[CntPoisoned];
+    end
+    check(poisoned == faulty, $sformatf("eop_credit: %0d packets counted Poisoned, %0d sent faulty",
+                                        poisoned, faulty));
+  endtask
+
   // One ingress feeding two egresses on credit-limited paths for 20,000 cycles
   task automatic test_contend();
     watchdog_limit = 400000;
@@ -869,10 +1074,6 @@
     end
     drain(100000);
   endtask
-
-  function automatic void forgive_all();
-    foreach (expected[key]) for (int i = 0; i < expected[key].size(); i++) expected[key][i].may_drop = 1;
-  endfunction
 
   // Counter sets: a path with CE counts its enqueued packets in its set,
   // and a write clears a counter
@@ -1044,6 +1245,18 @@
         test_recovery();
       end
       "linkdrop": test_linkdrop();
+      "linkdrop_beat": begin
+        balance_enabled = 1;
+        test_linkdrop_beat();
+      end
+      "overrun": begin
+        balance_enabled = 1;
+        test_overrun();
+      end
+      "eop_credit": begin
+        balance_enabled = 1;
+        test_eop_credit();
+      end
       "contend": begin
         balance_enabled = 1;
         test_contend();
