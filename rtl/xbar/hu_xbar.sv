@@ -151,6 +151,11 @@ module hu_xbar
   // the cycle after a take or a removal so that it never names a queue from
   // a count that has since changed.
   //
+  // A take comes late in its cycle, from the grant, so the count takes it a
+  // cycle later. Until then a registered flag clears the waiting bit of its
+  // queue if that was the last stray, so everything outside sees the count
+  // with every take applied.
+  //
   // A stray is counted a cycle after its enqueue event, because the event
   // arrives late from the buffer and the flow match behind it is deep. A
   // removal of its queue in the event's own cycle has flushed it already,
@@ -167,6 +172,11 @@ module hu_xbar
     xp_t new_egress;
     logic removed_valid;
     hopid_t removed_queue;
+    logic take_valid;
+    hopid_t take_queue;
+    logic [StrayBits-1:0] count_next[NumHopIds];
+    logic [NumHopIds-1:0] nonzero;
+    logic [NumHopIds-1:0] last_taken;
 
     assign removal[i] = pv_valid[i] && path_removed(pv_old[i], pv_new[i]);
 
@@ -237,6 +247,20 @@ module hu_xbar
       next_queue = {pick_group, use_high ? first_high[pick_group] : first_full[pick_group]};
     end
 
+    always_comb begin
+      for (int unsigned h = 0; h < NumHopIds; h++) begin
+        logic up;
+        logic down;
+        up = new_valid && (new_queue == hopid_t'(h)) &&
+            !(removed_valid && (removed_queue == hopid_t'(h)));
+        // a removal in the take's own cycle has cleared the count already
+        down = take_valid && (take_queue == hopid_t'(h)) && (count[h] != '0);
+        if (removal[i] && (pv_hopid[i] == hopid_t'(h))) count_next[h] = '0;
+        else count_next[h] = count[h] + StrayBits'(up) - StrayBits'(down);
+        stray_waiting[i][h] = nonzero[h] && !last_taken[h];
+      end
+    end
+
     // A drain take always takes the candidate, so the rotation moves past
     // drain_queue, which is a register, rather than past the late take queue.
     assign rotate_next = drain_queue[i] + hopid_t'(1);
@@ -244,36 +268,27 @@ module hu_xbar
     always_ff @(posedge clk) begin
       if (rst || clear) begin
         for (int unsigned h = 0; h < NumHopIds; h++) begin
-          count[h] <= '0;
+          count[h]  <= '0;
           egress[h] <= '0;
-          stray_waiting[i][h] <= 1'b0;
         end
+        nonzero <= '0;
+        last_taken <= '0;
+        take_valid <= 1'b0;
+        take_queue <= '0;
         rotate_group <= '0;
         rotate_mask <= '1;
         drain_valid[i] <= 1'b0;
         drain_queue[i] <= '0;
       end else begin
         for (int unsigned h = 0; h < NumHopIds; h++) begin
-          logic up;
-          logic down;
-          logic cleared;
-          up = new_valid && (new_queue == hopid_t'(h)) &&
-              !(removed_valid && (removed_queue == hopid_t'(h)));
-          down = stray_take[i] && (stray_take_queue[i] == hopid_t'(h));
-          cleared = removal[i] && (pv_hopid[i] == hopid_t'(h));
-          // both outcomes of the late take are formed first, then selected
-          if (cleared) begin
-            count[h] <= '0;
-            stray_waiting[i][h] <= 1'b0;
-          end else if (down) begin
-            count[h] <= count[h] + StrayBits'(up) - StrayBits'(1);
-            stray_waiting[i][h] <= up || (count[h] > StrayBits'(1));
-          end else begin
-            count[h] <= count[h] + StrayBits'(up);
-            stray_waiting[i][h] <= up || (count[h] != '0);
-          end
-          if (up) egress[h] <= new_egress;
+          count[h] <= count_next[h];
+          nonzero[h] <= (count_next[h] != '0);
+          last_taken[h] <= stray_take[i] && (stray_take_queue[i] == hopid_t'(h)) &&
+              (count_next[h] == StrayBits'(1));
+          if (new_valid && (new_queue == hopid_t'(h))) egress[h] <= new_egress;
         end
+        take_valid <= stray_take[i];
+        take_queue <= stray_take_queue[i];
         if (stray_take[i] && !win_stray[i]) begin
           rotate_group <= group_t'(rotate_next >> $clog2(GroupW));
           rotate_mask  <= ~((slice_t'(1) << ingroup_t'(rotate_next)) - slice_t'(1));
