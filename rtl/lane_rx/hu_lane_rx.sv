@@ -102,12 +102,9 @@ module hu_lane_rx #(
   endfunction
 
   function automatic dw_t head_bytes(input logic [7:0] length);
-    case (length)
-      8'd1: return 32'hFF00_0000;
-      8'd2: return 32'hFFFF_0000;
-      8'd3: return 32'hFFFF_FF00;
-      default: return 32'hFFFF_FFFF;
-    endcase
+    dw_t mask;
+    for (int b = 0; b < 4; b++) mask[31-8*b-:8] = {8{length == '0 || 8'(b) < length}};
+    return mask;
   endfunction
 
   function automatic beat_t expand_mask(input bytemask_t mask);
