@@ -11,8 +11,10 @@ bind hu_lane_rx hu_cov_lane_rx u_cover (
     .rst          (rst),
     .lane_valid   (lane.valid),
     .lane_sop     (lane.sop),
+    .lane_sop_dw  (lane.sop_dw),
     .lane_eop     (lane.eop),
-    .lane_header  (lane.data[31:0]),
+    .lane_eop_dw  (lane.eop_dw),
+    .lane_header  (lane_hdr),
     .link_recovery(link.recovery),
     .link_up      (link.up),
     .check_valid  (s1_valid_q),
@@ -20,6 +22,7 @@ bind hu_lane_rx hu_cov_lane_rx u_cover (
     .flip         (flip),
     .hec_fixed    (hec_fixed),
     .hec_bad      (hec_bad),
+    .overrun      (drop_overrun),
     .crec_valid   (crec.valid),
     .crec         (crec.rec)
 );
