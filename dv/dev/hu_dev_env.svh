@@ -9,6 +9,7 @@
   longint cycle = 0;
   longint watchdog_limit = 400000;
   int checks = 0;
+  int base_checks = 0;
   int failures = 0;
   string test_name;
 
@@ -21,6 +22,43 @@
 
   // Drops the model predicts, by adapter and error counter
   int predicted[8][8];
+
+  // Every packet the model expects at an output, and what became of it
+  int expected_total = 0;
+  int forgotten = 0;
+
+  // Outcome of the last packet through predict, kept per port in send order
+  // where the receive spacing rule is followed
+  typedef enum int {
+    OutNone,
+    OutExpected,
+    OutLinkDiscard,
+    OutPoisoned,
+    OutUsb3
+  } outcome_e;
+
+  typedef struct {
+    ref_pkt packet;
+    bit routed;
+    bit framing;
+    outcome_e outcome;
+    ref_pkt out;
+    int out_adp;
+  } sent_t;
+
+  sent_t last_sent;
+  bit spacing_track[3];
+  sent_t sent_order[3][$];
+  ref_spacing spacing[3];
+  int overruns_seen[3];
+  int starts_seen[3];
+
+  // Control packets among the drops that the lane counters count
+  int control_drops = 0;
+
+  // Beats that end a 256-byte packet and start a 4-byte one
+  int rx_open_len[3];
+  int end_256_start_4[3];
 
   // Poisoned packets end as Poisoned at the ingress buffer or the egress
   int poisoned_predicted = 0;
@@ -54,6 +92,7 @@
 
   function automatic void expect_at(int out_adp, ref_pkt packet);
     expected[out_adp*128+packet.hopid].push_back(packet);
+    expected_total++;
   endfunction
 
   function automatic int outstanding();
@@ -69,7 +108,19 @@
   endfunction
 
   function automatic void forget_expected();
-    foreach (expected[key]) expected[key].delete();
+    foreach (expected[key]) begin
+      forgotten += expected[key].size();
+      expected[key].delete();
+    end
+  endfunction
+
+  // Expected packets that are still waiting and may be lost
+  function automatic int waiting_allowed();
+    int count;
+    count = 0;
+    foreach (expected[key])
+      for (int i = 0; i < expected[key].size(); i++) if (expected[key][i].may_drop) count++;
+    return count;
   endfunction
 
   // Packets of one stream arrive in order; an expected packet skipped over
@@ -115,6 +166,12 @@
     int out_adp;
     int out_hopid;
     ref_pkt out;
+    last_sent.packet = packet;
+    last_sent.routed = 0;
+    last_sent.framing = 0;
+    last_sent.outcome = OutNone;
+    last_sent.out = null;
+    last_sent.out_adp = 0;
     header_kind = classify_header(packet.header() ^ fault, fixed);
     if (header_kind == 2) begin
       predicted[in_adp][CntHecDropped]++;
@@ -125,6 +182,9 @@
       predicted[in_adp][CntNoPath]++;
       return;
     end
+    last_sent.routed = 1;
+    last_sent.framing = (dw_delta != 0);
+    last_sent.out_adp = out_adp;
     if (dw_delta != 0) predicted[in_adp][CntFraming]++;
     out = packet.copy();
     out.source = packet;
@@ -134,11 +194,22 @@
     if (dw_delta != 0) out.poison = 1;
     case (model.kind[out_adp])
       KindLane0: begin
-        if (!model.link_up[out_adp]) predicted[out_adp][CntLinkDiscard]++;
-        else if (out.poison) poisoned_predicted++;
-        else expect_at(out_adp, out);
+        if (!model.link_up[out_adp]) begin
+          predicted[out_adp][CntLinkDiscard]++;
+          last_sent.outcome = OutLinkDiscard;
+        end else if (out.poison) begin
+          poisoned_predicted++;
+          last_sent.outcome = OutPoisoned;
+        end else begin
+          expect_at(out_adp, out);
+          last_sent.outcome = OutExpected;
+          last_sent.out = out;
+        end
       end
-      KindUsb3Up: predict_usb3_out(out);
+      KindUsb3Up: begin
+        predict_usb3_out(out);
+        last_sent.outcome = OutUsb3;
+      end
       default: fail($sformatf("path to adapter %0d of kind %0d", out_adp, model.kind[out_adp]));
     endcase
   endfunction
@@ -184,18 +255,43 @@
 
   // Send a packet from the partner of USB4 port p
   task automatic lane_send(int port, ref_pkt packet, bit [31:0] fault = 0, int dw_delta = 0);
+    lane_item item;
+    item = new(packet, fault, dw_delta);
+    lane_send_item(port, item);
+  endtask
+
+  // The same with the item's own placement on the wire. A cut item loses
+  // its end beat to a link drop, so it is predicted as ending early.
+  task automatic lane_send_item(int port, lane_item item, bit cut = 0);
+    ref_pkt packet;
+    bit [31:0] fault;
+    int dw_delta;
+    packet = item.packet;
+    fault = item.fault;
+    dw_delta = cut ? -1 : item.dw_delta;
     packet.fault = fault;
     if (packet.hopid == 0 && port != 0) begin
       ref_pkt out;
       out = packet.copy();
       out.source = packet;
-      if (fault == 0 && dw_delta == 0) expect_at(Up, out);
+      last_sent.packet = packet;
+      last_sent.routed = 1;
+      last_sent.framing = 0;
+      last_sent.outcome = OutNone;
+      last_sent.out = null;
+      last_sent.out_adp = Up;
+      if (fault == 0 && dw_delta == 0) begin
+        expect_at(Up, out);
+        last_sent.outcome = OutExpected;
+        last_sent.out = out;
+      end
     end else predict(2 * port + 1, packet, fault, dw_delta);
+    if (spacing_track[port]) sent_order[port].push_back(last_sent);
     if (packet.hopid != 0) data_in++;
     case (port)
-      0: lane0.send(packet, fault, dw_delta);
-      1: lane1.send(packet, fault, dw_delta);
-      default: lane2.send(packet, fault, dw_delta);
+      0: lane0.send_item(item);
+      1: lane1.send_item(item);
+      default: lane2.send_item(item);
     endcase
   endtask
 
@@ -492,6 +588,182 @@
   endtask
 
   //--------------------------------------------------------------------------
+  // Lane pins by port
+
+  logic pin_rx_valid[3];
+  logic pin_rx_sop[3];
+  logic pin_rx_eop[3];
+  logic [2:0] pin_rx_sop_dw[3];
+  logic [2:0] pin_rx_eop_dw[3];
+  logic [255:0] pin_rx_data[3];
+  logic pin_tx_valid[3];
+  logic pin_tx_ready[3];
+  logic pin_tx_sop[3];
+  logic pin_tx_eop[3];
+  logic [2:0] pin_tx_sop_dw[3];
+  logic [2:0] pin_tx_eop_dw[3];
+  logic [255:0] pin_tx_data[3];
+  logic pin_tx_poison[3];
+  logic pin_link_up[3];
+  logic pin_link_recovery[3];
+
+  assign pin_rx_valid[0] = p0_rx_valid;
+  assign pin_rx_sop[0] = p0_rx_sop;
+  assign pin_rx_eop[0] = p0_rx_eop;
+  assign pin_rx_sop_dw[0] = p0_rx_sop_dw;
+  assign pin_rx_eop_dw[0] = p0_rx_eop_dw;
+  assign pin_rx_data[0] = p0_rx_data;
+  assign pin_tx_valid[0] = p0_tx_valid;
+  assign pin_tx_ready[0] = p0_tx_ready;
+  assign pin_tx_sop[0] = p0_tx_sop;
+  assign pin_tx_eop[0] = p0_tx_eop;
+  assign pin_tx_sop_dw[0] = p0_tx_sop_dw;
+  assign pin_tx_eop_dw[0] = p0_tx_eop_dw;
+  assign pin_tx_data[0] = p0_tx_data;
+  assign pin_tx_poison[0] = p0_tx_poison;
+  assign pin_link_up[0] = p0_link_up;
+  assign pin_link_recovery[0] = p0_link_recovery;
+
+  assign pin_rx_valid[1] = p1_rx_valid;
+  assign pin_rx_sop[1] = p1_rx_sop;
+  assign pin_rx_eop[1] = p1_rx_eop;
+  assign pin_rx_sop_dw[1] = p1_rx_sop_dw;
+  assign pin_rx_eop_dw[1] = p1_rx_eop_dw;
+  assign pin_rx_data[1] = p1_rx_data;
+  assign pin_tx_valid[1] = p1_tx_valid;
+  assign pin_tx_ready[1] = p1_tx_ready;
+  assign pin_tx_sop[1] = p1_tx_sop;
+  assign pin_tx_eop[1] = p1_tx_eop;
+  assign pin_tx_sop_dw[1] = p1_tx_sop_dw;
+  assign pin_tx_eop_dw[1] = p1_tx_eop_dw;
+  assign pin_tx_data[1] = p1_tx_data;
+  assign pin_tx_poison[1] = p1_tx_poison;
+  assign pin_link_up[1] = p1_link_up;
+  assign pin_link_recovery[1] = p1_link_recovery;
+
+  assign pin_rx_valid[2] = p2_rx_valid;
+  assign pin_rx_sop[2] = p2_rx_sop;
+  assign pin_rx_eop[2] = p2_rx_eop;
+  assign pin_rx_sop_dw[2] = p2_rx_sop_dw;
+  assign pin_rx_eop_dw[2] = p2_rx_eop_dw;
+  assign pin_rx_data[2] = p2_rx_data;
+  assign pin_tx_valid[2] = p2_tx_valid;
+  assign pin_tx_ready[2] = p2_tx_ready;
+  assign pin_tx_sop[2] = p2_tx_sop;
+  assign pin_tx_eop[2] = p2_tx_eop;
+  assign pin_tx_sop_dw[2] = p2_tx_sop_dw;
+  assign pin_tx_eop_dw[2] = p2_tx_eop_dw;
+  assign pin_tx_data[2] = p2_tx_data;
+  assign pin_tx_poison[2] = p2_tx_poison;
+  assign pin_link_up[2] = p2_link_up;
+  assign pin_link_recovery[2] = p2_link_recovery;
+
+  function automatic bit [31:0] dw_of(logic [255:0] data, logic [2:0] index);
+    return data[32*index+:32];
+  endfunction
+
+  // Header of the packet that starts in a transmit beat
+  function automatic bit [31:0] tx_header(int port);
+    return dw_of(pin_tx_data[port], pin_tx_sop_dw[port]);
+  endfunction
+
+  function automatic bit [31:0] rx_header(int port);
+    return dw_of(pin_rx_data[port], pin_rx_sop_dw[port]);
+  endfunction
+
+  function automatic bit [6:0] header_hopid(bit [31:0] header);
+    return header[22:16];
+  endfunction
+
+  function automatic bit [3:0] header_pdf(bit [31:0] header);
+    return header[31:28];
+  endfunction
+
+  // A beat whose end belongs to the packet open before it, not to one that
+  // starts in the same beat
+  function automatic bit ends_open(bit sop, bit eop, logic [2:0] sop_dw, logic [2:0] eop_dw);
+    return eop && (!sop || eop_dw < sop_dw);
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Receive spacing rule at the router's pins
+
+  // A routed start inside the window of an earlier start is dropped as an
+  // overrun. A port with spacing_track set maps its starts to the packets
+  // sent through lane_send in order, so an overrun takes its packet out of
+  // the prediction. On any other port the partner must keep the rule.
+  initial
+    for (int p = 0; p < 3; p++) begin
+      spacing_track[p] = 0;
+      spacing[p] = new();
+      overruns_seen[p] = 0;
+      starts_seen[p] = 0;
+      rx_open_len[p] = 0;
+      end_256_start_4[p] = 0;
+    end
+
+  function automatic void drop_expected(ref_pkt out, int out_adp);
+    int key;
+    key = out_adp * 128 + out.hopid;
+    if (!expected.exists(key)) return;
+    for (int i = 0; i < expected[key].size(); i++)
+      if (expected[key][i] == out) begin
+        expected[key].delete(i);
+        expected_total--;
+        return;
+      end
+    fail($sformatf("overrun of %s, which already left the router", out.show()));
+  endfunction
+
+  function automatic void rx_start(int port, bit [31:0] header);
+    bit overrun;
+    sent_t sent;
+    starts_seen[port]++;
+    overrun = spacing[port].start(cycle, header);
+    if (!spacing_track[port]) begin
+      if (overrun) fail($sformatf("port %0d: partner start %08h at cycle %0d breaks the spacing rule",
+                                  port, header, cycle));
+      return;
+    end
+    if (sent_order[port].size() == 0) begin
+      fail($sformatf("port %0d: start %08h at cycle %0d with no packet sent", port, header, cycle));
+      return;
+    end
+    sent = sent_order[port].pop_front();
+    if ((sent.packet.header() ^ sent.packet.fault) != header) begin
+      fail($sformatf("port %0d: start %08h at cycle %0d, expected %s", port, header, cycle,
+                     sent.packet.show()));
+      return;
+    end
+    if (!overrun || !sent.routed) return;
+    overruns_seen[port]++;
+    predicted[2*port+1][CntRxOverrun]++;
+    if (sent.packet.hopid == 0) control_drops++;
+    if (sent.framing) predicted[2*port+1][CntFraming]--;
+    case (sent.outcome)
+      OutExpected: drop_expected(sent.out, sent.out_adp);
+      OutLinkDiscard: predicted[sent.out_adp][CntLinkDiscard]--;
+      OutPoisoned: poisoned_predicted--;
+      OutUsb3: fail($sformatf("port %0d: overrun of a USB3 segment, which the test does not model", port));
+      default: ;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst)
+      for (int p = 0; p < 3; p++)
+        if (pin_rx_valid[p] && pin_link_up[p] && !pin_link_recovery[p]) begin
+          if (pin_rx_sop[p] && rx_open_len[p] == 256 && length_of(rx_header(p)) == 4 &&
+              ends_open(pin_rx_sop[p], pin_rx_eop[p], pin_rx_sop_dw[p], pin_rx_eop_dw[p]))
+            end_256_start_4[p]++;
+          if (pin_rx_sop[p]) begin
+            rx_open_len[p] = length_of(rx_header(p));
+            rx_start(p, rx_header(p));
+          end
+        end
+  end
+
+  //--------------------------------------------------------------------------
   // Traffic out of the router goes to the scoreboard or to the CM
 
   int poisoned_seen_before[3];
@@ -519,19 +791,12 @@
   end
 
   always @(posedge clk) begin
-    if (trace_port >= 0 && cycle >= trace_from && cycle <= trace_to) begin
-      case (trace_port)
-        0: $display("trace %0d: port 0 valid %b ready %b sop %b eop %b dws %0d poison %b DW0 %08h up %b rec %b lr %b",
-                    cycle, p0_tx_valid, p0_tx_ready, p0_tx_sop, p0_tx_eop, p0_tx_dws, p0_tx_poison,
-                    p0_tx_data[31:0], p0_link_up, p0_link_recovery, p0_lr_req);
-        1: $display("trace %0d: port 1 valid %b ready %b sop %b eop %b dws %0d poison %b DW0 %08h up %b rec %b lr %b",
-                    cycle, p1_tx_valid, p1_tx_ready, p1_tx_sop, p1_tx_eop, p1_tx_dws, p1_tx_poison,
-                    p1_tx_data[31:0], p1_link_up, p1_link_recovery, p1_lr_req);
-        default: $display("trace %0d: port 2 valid %b ready %b sop %b eop %b dws %0d poison %b DW0 %08h up %b rec %b lr %b",
-                          cycle, p2_tx_valid, p2_tx_ready, p2_tx_sop, p2_tx_eop, p2_tx_dws, p2_tx_poison,
-                          p2_tx_data[31:0], p2_link_up, p2_link_recovery, p2_lr_req);
-      endcase
-    end
+    if (trace_port >= 0 && trace_port < 3 && cycle >= trace_from && cycle <= trace_to)
+      $display("trace %0d: port %0d valid %b ready %b sop %b at %0d eop %b at %0d poison %b DW0 %08h up %b rec %b",
+               cycle, trace_port, pin_tx_valid[trace_port], pin_tx_ready[trace_port],
+               pin_tx_sop[trace_port], pin_tx_sop_dw[trace_port], pin_tx_eop[trace_port],
+               pin_tx_eop_dw[trace_port], pin_tx_poison[trace_port], pin_tx_data[trace_port][31:0],
+               pin_link_up[trace_port], pin_link_recovery[trace_port]);
   end
 
   //--------------------------------------------------------------------------
@@ -585,11 +850,11 @@
     if (rst) for (int p = 0; p < 3; p++) sender_free[p] = 0;
     else begin
       watch_sender(0, p0_link_up, p0_link_recovery, p0_crec_in_valid, p0_crec_in, p0_tx_valid,
-                   p0_tx_ready, p0_tx_sop, p0_tx_data[22:16]);
+                   p0_tx_ready, p0_tx_sop, header_hopid(tx_header(0)));
       watch_sender(1, p1_link_up, p1_link_recovery, p1_crec_in_valid, p1_crec_in, p1_tx_valid,
-                   p1_tx_ready, p1_tx_sop, p1_tx_data[22:16]);
+                   p1_tx_ready, p1_tx_sop, header_hopid(tx_header(1)));
       watch_sender(2, p2_link_up, p2_link_recovery, p2_crec_in_valid, p2_crec_in, p2_tx_valid,
-                   p2_tx_ready, p2_tx_sop, p2_tx_data[22:16]);
+                   p2_tx_ready, p2_tx_sop, header_hopid(tx_header(2)));
     end
   end
 
@@ -716,7 +981,7 @@
   task automatic check_counters(int adp, int first = 0, int last = 4);
     dws_t values;
     string names[8] = '{"HecCorrected", "HecDropped", "NoPath", "Framing", "Overflow", "Poisoned",
-                        "LinkDiscard", "Ctl"};
+                        "LinkDiscard", "RxOverrun"};
     cfg_read(SpaceCounter, adp, 0, 8, values);
     if (values.size() != 8) return;
     for (int c = first; c <= last; c++)
@@ -726,7 +991,7 @@
 
   function automatic int counted_drops(dws_t values);
     return values[CntHecDropped] + values[CntNoPath] + values[CntOverflow] + values[CntPoisoned] +
-        values[CntLinkDiscard];
+        values[CntLinkDiscard] + values[CntRxOverrun];
   endfunction
 
   // Data packets in against data packets out plus the drops the router counted
@@ -741,6 +1006,7 @@
       if (values.size() == 8) drops += counted_drops(values);
     end
     poisoned_out = lane0.poisoned_count + lane1.poisoned_count + lane2.poisoned_count;
+    drops -= control_drops;
     check(data_in == data_out + drops, $sformatf(
           "packets in %0d, out %0d, counted drops %0d (%0d of them leaving poisoned)", data_in,
           data_out, drops, poisoned_out));
@@ -766,15 +1032,38 @@
   endtask
 
   task automatic end_checks();
+    int waited;
     check_retired();
     repeat (300) @(posedge clk);
+    waited = 0;
+    while (outstanding() != 0 && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
     checks++;
     failures += lane0.end_check() + lane1.end_check() + lane2.end_check();
     failures += usb.errors + cm_errors + sync_errors;
   endtask
 
+  // Every packet the model expected is accounted for: delivered, lost where
+  // the test allowed it, or written off by a reset
   task automatic finish();
-    if (failures == 0 && checks > 0) $display("TEST PASSED %s: %0d checks", test_name, checks);
+    int accounted;
+    int own_checks;
+    accounted = delivered + missing_allowed + waiting_allowed() + forgotten;
+    own_checks = checks - base_checks;
+    $display("%s: %0d packets expected by the model, %0d delivered, %0d allowed losses, %0d written off",
+             test_name, expected_total, delivered, missing_allowed + waiting_allowed(), forgotten);
+    if (accounted != expected_total || outstanding() != 0) begin
+      $error("%s: %0d packets expected by the model, %0d accounted for, %0d never arrived", test_name,
+             expected_total, accounted, outstanding());
+      failures++;
+    end
+    if (own_checks == 0) begin
+      $error("%s: the test made no check of its own", test_name);
+      failures++;
+    end
+    if (failures == 0) $display("TEST PASSED %s: %0d checks", test_name, checks);
     else $display("TEST FAILED %s: %0d failures in %0d checks", test_name, failures, checks);
     $finish;
   endtask
@@ -783,6 +1072,7 @@
   `include "hu_dev_state_tests.svh"
   `include "hu_dev_path_tests.svh"
   `include "hu_dev_sleep_tests.svh"
+  `include "hu_dev_lane_tests.svh"
 
   initial begin
     model = new(1);
@@ -790,6 +1080,7 @@
     if (!$value$plusargs("test=%s", test_name)) test_name = "enum";
     if (selfcheck() != 0) $fatal(1, "reference check values failed");
     checks += 2;
+    base_checks = checks + 1;
     reset_router();
     run_test(test_name);
     end_checks();

@@ -271,8 +271,8 @@
   longint stray_back_cycle[int][$];
 
   always @(posedge clk) begin
-    if (!rst && p0_rx_valid && p0_rx_sop && stray_hop[p0_rx_data[22:16]])
-      stray_in_cycle[p0_rx_data[22:16]].push_back(cycle);
+    if (!rst && p0_rx_valid && p0_rx_sop && stray_hop[header_hopid(rx_header(0))])
+      stray_in_cycle[header_hopid(rx_header(0))].push_back(cycle);
     if (!rst && p0_crec_out_valid && p0_crec_out[25:23] == RecAdd && stray_hop[p0_crec_out[22:16]])
       repeat (p0_crec_out[15:8]) stray_back_cycle[p0_crec_out[22:16]].push_back(cycle);
   end

@@ -19,8 +19,8 @@
       if (sleep_ready === 1'b1 && !asleep_seen) sleep_from.push_back(cycle);
       if (sleep_ready !== 1'b1 && asleep_seen) sleep_to.push_back(cycle);
       asleep_seen = (sleep_ready === 1'b1);
-      if (p0_tx_valid && p0_tx_ready && p0_tx_sop && p0_tx_data[22:16] == 7'd0 &&
-          p0_tx_data[31:28] == PdfHotPlug)
+      if (p0_tx_valid && p0_tx_ready && p0_tx_sop && header_hopid(tx_header(0)) == 0 &&
+          header_pdf(tx_header(0)) == PdfHotPlug)
         hotplug_sent.push_back(cycle);
     end
     downstream_seen = {p2_link_up, p1_link_up};

@@ -37,7 +37,7 @@
   longint loss_cycle = -1;
   bit held_eop[3];
   logic [255:0] held_data[3];
-  logic [3:0] held_dws[3];
+  logic [8:0] held_framing[3];
   int held_delivered[3];
   int intact_after[3];
   int changed_after[3];
@@ -53,34 +53,47 @@
     end
   endfunction
 
-  function automatic void held_at_loss(int port, bit valid, bit ready, bit eop, bit poison,
-                                       logic [255:0] data, logic [3:0] dws);
-    held_eop[port] = valid && !ready && eop && !poison;
-    held_data[port] = data;
-    held_dws[port] = dws;
+  // Start, end and their DWs of a transmit beat, to see it unchanged
+  function automatic logic [8:0] tx_framing(int port);
+    return {pin_tx_sop[port], pin_tx_sop_dw[port], pin_tx_eop[port], pin_tx_eop_dw[port],
+            pin_tx_poison[port]};
   endfunction
 
-  function automatic void beat_after_loss(int port, bit valid, bit ready, bit eop, bit poison,
-                                          logic [255:0] data, logic [3:0] dws);
-    if (!(valid && ready)) return;
+  // The end in a beat that is waiting, of an open packet or of a packet of
+  // one beat, leaves with it. A start behind the end of an open packet is
+  // then completed with zeros and poisoned like any other packet that started.
+  function automatic void held_at_loss(int port);
+    held_eop[port] = pin_tx_valid[port] && !pin_tx_ready[port] && !pin_tx_poison[port] &&
+        pin_tx_eop[port];
+    held_data[port] = pin_tx_data[port];
+    held_framing[port] = tx_framing(port);
+  endfunction
+
+  function automatic void beat_after_loss(int port);
+    bit one_beat;
+    if (!(pin_tx_valid[port] && pin_tx_ready[port])) return;
+    one_beat = pin_tx_sop[port] && pin_tx_eop[port] && pin_tx_eop_dw[port] >= pin_tx_sop_dw[port];
     if (held_eop[port]) begin
       held_eop[port] = 0;
-      if (!eop || poison || data !== held_data[port] || dws !== held_dws[port]) changed_after[port]++;
+      if (pin_tx_data[port] !== held_data[port] || tx_framing(port) !== held_framing[port])
+        changed_after[port]++;
       else held_delivered[port]++;
       return;
     end
-    if (eop && !poison) intact_after[port]++;
+    if ((one_beat || ends_open(pin_tx_sop[port], pin_tx_eop[port], pin_tx_sop_dw[port],
+                               pin_tx_eop_dw[port])) && !pin_tx_poison[port])
+      intact_after[port]++;
   endfunction
 
   always @(posedge clk) begin
     if (!rst && loss_watch) begin
       if (loss_cycle < 0 && !p0_link_up) begin
         loss_cycle = cycle;
-        held_at_loss(1, p1_tx_valid, p1_tx_ready, p1_tx_eop, p1_tx_poison, p1_tx_data, p1_tx_dws);
-        held_at_loss(2, p2_tx_valid, p2_tx_ready, p2_tx_eop, p2_tx_poison, p2_tx_data, p2_tx_dws);
+        held_at_loss(1);
+        held_at_loss(2);
       end else if (loss_cycle >= 0) begin
-        beat_after_loss(1, p1_tx_valid, p1_tx_ready, p1_tx_eop, p1_tx_poison, p1_tx_data, p1_tx_dws);
-        beat_after_loss(2, p2_tx_valid, p2_tx_ready, p2_tx_eop, p2_tx_poison, p2_tx_data, p2_tx_dws);
+        beat_after_loss(1);
+        beat_after_loss(2);
       end
     end
   end

@@ -9,28 +9,28 @@ module hu_dev_tb;
   // Router pins
   logic p0_rx_valid, p0_rx_sop, p0_rx_eop;
   logic [255:0] p0_rx_data;
-  logic [  3:0] p0_rx_dws;
+  logic [  2:0] p0_rx_sop_dw, p0_rx_eop_dw;
   logic p0_tx_valid, p0_tx_ready, p0_tx_sop, p0_tx_eop, p0_tx_poison;
   logic [255:0] p0_tx_data;
-  logic [  3:0] p0_tx_dws;
+  logic [  2:0] p0_tx_sop_dw, p0_tx_eop_dw;
   logic p0_crec_in_valid, p0_crec_out_valid;
   logic [25:0] p0_crec_in, p0_crec_out;
   logic p0_link_up, p0_link_recovery, p0_lr_req, p0_lane_disable;
   logic p1_rx_valid, p1_rx_sop, p1_rx_eop;
   logic [255:0] p1_rx_data;
-  logic [  3:0] p1_rx_dws;
+  logic [  2:0] p1_rx_sop_dw, p1_rx_eop_dw;
   logic p1_tx_valid, p1_tx_ready, p1_tx_sop, p1_tx_eop, p1_tx_poison;
   logic [255:0] p1_tx_data;
-  logic [  3:0] p1_tx_dws;
+  logic [  2:0] p1_tx_sop_dw, p1_tx_eop_dw;
   logic p1_crec_in_valid, p1_crec_out_valid;
   logic [25:0] p1_crec_in, p1_crec_out;
   logic p1_link_up, p1_link_recovery, p1_lr_req, p1_lane_disable;
   logic p2_rx_valid, p2_rx_sop, p2_rx_eop;
   logic [255:0] p2_rx_data;
-  logic [  3:0] p2_rx_dws;
+  logic [  2:0] p2_rx_sop_dw, p2_rx_eop_dw;
   logic p2_tx_valid, p2_tx_ready, p2_tx_sop, p2_tx_eop, p2_tx_poison;
   logic [255:0] p2_tx_data;
-  logic [  3:0] p2_tx_dws;
+  logic [  2:0] p2_tx_sop_dw, p2_tx_eop_dw;
   logic p2_crec_in_valid, p2_crec_out_valid;
   logic [25:0] p2_crec_in, p2_crec_out;
   logic p2_link_up, p2_link_recovery, p2_lr_req, p2_lane_disable;
@@ -53,13 +53,15 @@ module hu_dev_tb;
       .p0_rx_sop        (p0_rx_sop),
       .p0_rx_eop        (p0_rx_eop),
       .p0_rx_data       (p0_rx_data),
-      .p0_rx_dws        (p0_rx_dws),
+      .p0_rx_sop_dw     (p0_rx_sop_dw),
+      .p0_rx_eop_dw     (p0_rx_eop_dw),
       .p0_tx_valid      (p0_tx_valid),
       .p0_tx_ready      (p0_tx_ready),
       .p0_tx_sop        (p0_tx_sop),
       .p0_tx_eop        (p0_tx_eop),
       .p0_tx_data       (p0_tx_data),
-      .p0_tx_dws        (p0_tx_dws),
+      .p0_tx_sop_dw     (p0_tx_sop_dw),
+      .p0_tx_eop_dw     (p0_tx_eop_dw),
       .p0_tx_poison     (p0_tx_poison),
       .p0_crec_in_valid (p0_crec_in_valid),
       .p0_crec_in       (p0_crec_in),
@@ -73,13 +75,15 @@ module hu_dev_tb;
       .p1_rx_sop        (p1_rx_sop),
       .p1_rx_eop        (p1_rx_eop),
       .p1_rx_data       (p1_rx_data),
-      .p1_rx_dws        (p1_rx_dws),
+      .p1_rx_sop_dw     (p1_rx_sop_dw),
+      .p1_rx_eop_dw     (p1_rx_eop_dw),
       .p1_tx_valid      (p1_tx_valid),
       .p1_tx_ready      (p1_tx_ready),
       .p1_tx_sop        (p1_tx_sop),
       .p1_tx_eop        (p1_tx_eop),
       .p1_tx_data       (p1_tx_data),
-      .p1_tx_dws        (p1_tx_dws),
+      .p1_tx_sop_dw     (p1_tx_sop_dw),
+      .p1_tx_eop_dw     (p1_tx_eop_dw),
       .p1_tx_poison     (p1_tx_poison),
       .p1_crec_in_valid (p1_crec_in_valid),
       .p1_crec_in       (p1_crec_in),
@@ -93,13 +97,15 @@ module hu_dev_tb;
       .p2_rx_sop        (p2_rx_sop),
       .p2_rx_eop        (p2_rx_eop),
       .p2_rx_data       (p2_rx_data),
-      .p2_rx_dws        (p2_rx_dws),
+      .p2_rx_sop_dw     (p2_rx_sop_dw),
+      .p2_rx_eop_dw     (p2_rx_eop_dw),
       .p2_tx_valid      (p2_tx_valid),
       .p2_tx_ready      (p2_tx_ready),
       .p2_tx_sop        (p2_tx_sop),
       .p2_tx_eop        (p2_tx_eop),
       .p2_tx_data       (p2_tx_data),
-      .p2_tx_dws        (p2_tx_dws),
+      .p2_tx_sop_dw     (p2_tx_sop_dw),
+      .p2_tx_eop_dw     (p2_tx_eop_dw),
       .p2_tx_poison     (p2_tx_poison),
       .p2_crec_in_valid (p2_crec_in_valid),
       .p2_crec_in       (p2_crec_in),
@@ -137,13 +143,15 @@ module hu_dev_tb;
       .rx_sop        (p0_rx_sop),
       .rx_eop        (p0_rx_eop),
       .rx_data       (p0_rx_data),
-      .rx_dws        (p0_rx_dws),
+      .rx_sop_dw     (p0_rx_sop_dw),
+      .rx_eop_dw     (p0_rx_eop_dw),
       .tx_valid      (p0_tx_valid),
       .tx_ready      (p0_tx_ready),
       .tx_sop        (p0_tx_sop),
       .tx_eop        (p0_tx_eop),
       .tx_data       (p0_tx_data),
-      .tx_dws        (p0_tx_dws),
+      .tx_sop_dw     (p0_tx_sop_dw),
+      .tx_eop_dw     (p0_tx_eop_dw),
       .tx_poison     (p0_tx_poison),
       .crec_in_valid (p0_crec_in_valid),
       .crec_in       (p0_crec_in),
@@ -164,13 +172,15 @@ module hu_dev_tb;
       .rx_sop        (p1_rx_sop),
       .rx_eop        (p1_rx_eop),
       .rx_data       (p1_rx_data),
-      .rx_dws        (p1_rx_dws),
+      .rx_sop_dw     (p1_rx_sop_dw),
+      .rx_eop_dw     (p1_rx_eop_dw),
       .tx_valid      (p1_tx_valid),
       .tx_ready      (p1_tx_ready),
       .tx_sop        (p1_tx_sop),
       .tx_eop        (p1_tx_eop),
       .tx_data       (p1_tx_data),
-      .tx_dws        (p1_tx_dws),
+      .tx_sop_dw     (p1_tx_sop_dw),
+      .tx_eop_dw     (p1_tx_eop_dw),
       .tx_poison     (p1_tx_poison),
       .crec_in_valid (p1_crec_in_valid),
       .crec_in       (p1_crec_in),
@@ -191,13 +201,15 @@ module hu_dev_tb;
       .rx_sop        (p2_rx_sop),
       .rx_eop        (p2_rx_eop),
       .rx_data       (p2_rx_data),
-      .rx_dws        (p2_rx_dws),
+      .rx_sop_dw     (p2_rx_sop_dw),
+      .rx_eop_dw     (p2_rx_eop_dw),
       .tx_valid      (p2_tx_valid),
       .tx_ready      (p2_tx_ready),
       .tx_sop        (p2_tx_sop),
       .tx_eop        (p2_tx_eop),
       .tx_data       (p2_tx_data),
-      .tx_dws        (p2_tx_dws),
+      .tx_sop_dw     (p2_tx_sop_dw),
+      .tx_eop_dw     (p2_tx_eop_dw),
       .tx_poison     (p2_tx_poison),
       .crec_in_valid (p2_crec_in_valid),
       .crec_in       (p2_crec_in),

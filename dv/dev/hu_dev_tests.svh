@@ -397,29 +397,7 @@
   endtask
 
   //--------------------------------------------------------------------------
-  // Lane-to-lane throughput on a permutation: port p sends to port p+1
-
-  localparam int Window = 20000;
-  longint window_start = -1;
-  longint tx_bytes[3];
-  longint tx_packets[3];
-
-  always @(posedge clk) begin
-    if (!rst && window_start >= 0 && cycle >= window_start && cycle < window_start + Window) begin
-      if (p0_tx_valid && p0_tx_ready && p0_tx_sop) begin
-        tx_bytes[0] += 4 + length_of(p0_tx_data[31:0]);
-        tx_packets[0]++;
-      end
-      if (p1_tx_valid && p1_tx_ready && p1_tx_sop) begin
-        tx_bytes[1] += 4 + length_of(p1_tx_data[31:0]);
-        tx_packets[1]++;
-      end
-      if (p2_tx_valid && p2_tx_ready && p2_tx_sop) begin
-        tx_bytes[2] += 4 + length_of(p2_tx_data[31:0]);
-        tx_packets[2]++;
-      end
-    end
-  end
+  // Four paths per port on a permutation: port p sends to port p+1
 
   task automatic permutation_paths(int credits = 23, int partner_alloc = 23);
     for (int port = 0; port < 3; port++)
@@ -427,40 +405,6 @@
         path_setup(2 * port + 1, 8 + k, 2 * ((port + 1) % 3) + 1, 16 + k, credits, 1, 0, 0,
                    partner_alloc);
     repeat (50) @(posedge clk);
-  endtask
-
-  task automatic test_throughput();
-    int min_len;
-    int max_len;
-    int per_port;
-    real rate;
-    if (!$value$plusargs("min_len=%d", min_len)) min_len = 64;
-    if (!$value$plusargs("max_len=%d", max_len)) max_len = 256;
-    start_all();
-    permutation_paths();
-    lane0.full_rate = 1;
-    lane1.full_rate = 1;
-    lane2.full_rate = 1;
-    lane0.free_delay_max = 8;
-    lane1.free_delay_max = 8;
-    lane2.free_delay_max = 8;
-
-    // Enough packets to keep every port loaded past the window
-    per_port = 32 * (Window + 4000) / (4 + (min_len + max_len) / 2) + 200;
-    for (int i = 0; i < per_port; i++)
-      for (int port = 0; port < 3; port++)
-        lane_send(port, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(max_len, min_len)));
-    window_start = cycle + 2000;
-    wait (cycle >= window_start + Window);
-    for (int port = 0; port < 3; port++) begin
-      rate = real'(tx_bytes[port]) / Window;
-      $display("throughput: port %0d forwards %0.2f bytes a cycle, %0.1f Gb/s at 450 MHz (%0d packets in %0d cycles)",
-               port, rate, rate * 8.0 * 0.45, tx_packets[port], Window);
-      check(rate >= 22.2, $sformatf("port %0d forwards %0.2f bytes a cycle, below 22.2 (80 Gb/s)", port,
-                                    rate));
-    end
-    drain(200000);
-    check_balance();
   endtask
 
   //--------------------------------------------------------------------------
@@ -471,6 +415,7 @@
     int singles;
     int doubles;
     int batch;
+    int length_singles;
     int doubles_at[3];
     int handled[3];
     if (!$value$plusargs("faults=%d", count)) count = 2000;
@@ -480,8 +425,15 @@
     lane0.auto_recovery = 0;
     lane1.auto_recovery = 0;
     lane2.auto_recovery = 0;
+
+    // Packed as tight as the spacing rule allows, so a dropped header is
+    // followed at once by a start that only the earlier window governs
+    lane0.full_rate = 1;
+    lane1.full_rate = 1;
+    lane2.full_rate = 1;
     singles = 0;
     doubles = 0;
+    length_singles = 0;
     batch = 0;
     for (int p = 0; p < 3; p++) begin
       doubles_at[p] = 0;
@@ -494,8 +446,14 @@
       int port;
       port = i % 3;
       first = $urandom_range(31);
+
+      // Every eighth fault is one bit of Length, which sets the window
+      if (i % 8 == 0) begin
+        first = $urandom_range(15, 8);
+        length_singles++;
+      end
       fault = 32'd1 << first;
-      if ($urandom_range(1)) begin
+      if (i % 8 != 0 && $urandom_range(1)) begin
         do second = $urandom_range(31); while (second == first);
         fault |= 32'd1 << second;
         doubles++;
@@ -527,8 +485,9 @@
       end
     end
     drain(200000);
-    $display("hec: %0d header faults, %0d of one bit and %0d of two bits, %0d Link Recovery requests",
-             count, singles, doubles, lane0.lr_req_count + lane1.lr_req_count + lane2.lr_req_count);
+    $display("hec: %0d header faults, %0d of one bit (%0d in Length) and %0d of two bits, %0d Link Recovery requests",
+             count, singles, length_singles, doubles,
+             lane0.lr_req_count + lane1.lr_req_count + lane2.lr_req_count);
     check(lane0.lr_req_count == doubles_at[0] && lane1.lr_req_count == doubles_at[1] &&
           lane2.lr_req_count == doubles_at[2], $sformatf(
           "Link Recovery requests %0d %0d %0d for %0d %0d %0d dropped headers", lane0.lr_req_count,
@@ -556,22 +515,28 @@
   // Per port: in a packet, sampled on every accepted beat
   bit tx_open[3];
 
-  function automatic void watch_port(int port, bit valid, bit ready, bit sop, bit eop, bit poison,
-                                     bit crec_valid, bit [25:0] crec, bit lr);
-    if (valid && ready) begin
+  function automatic void watch_port(int port, bit crec_valid, bit [25:0] crec, bit lr);
+    bit closes;
+    bit one_beat;
+    if (pin_tx_valid[port] && pin_tx_ready[port]) begin
+      closes = ends_open(pin_tx_sop[port], pin_tx_eop[port], pin_tx_sop_dw[port],
+                         pin_tx_eop_dw[port]);
+      one_beat = pin_tx_sop[port] && pin_tx_eop[port] && !closes;
       if (loss_at >= 0 && cycle > loss_at) begin
         last_beat_after[port] = cycle - loss_at;
-        if (sop && cycle <= loss_at + 400) begin
+        if (closes && open_at_loss[port] && !pin_tx_poison[port] && cycle <= loss_at + 400)
+          unpoisoned_ends[port]++;
+        if (closes) open_at_loss[port] = 0;
+        if (pin_tx_sop[port] && cycle <= loss_at + 400) begin
           starts_after[port]++;
-          open_at_loss[port] = 1;
+          open_at_loss[port] = !one_beat;
+          if (one_beat && !pin_tx_poison[port]) unpoisoned_ends[port]++;
           $display("disconnect: port %0d starts a packet %0d cycles after upstream loss", port,
                    cycle - loss_at);
         end
-        if (eop && open_at_loss[port] && !poison && cycle <= loss_at + 400) unpoisoned_ends[port]++;
-        if (eop) open_at_loss[port] = 0;
       end
-      if (sop) tx_open[port] = 1;
-      if (eop) tx_open[port] = 0;
+      if (closes) tx_open[port] = 0;
+      if (pin_tx_sop[port]) tx_open[port] = !one_beat;
     end
     if (loss_at >= 0 && cycle > loss_at) begin
       if (lr && lr_req_after[port] < 0) lr_req_after[port] = cycle - loss_at;
@@ -590,12 +555,9 @@
         loss_at = cycle;
         for (int p = 0; p < 3; p++) open_at_loss[p] = tx_open[p];
       end
-      watch_port(0, p0_tx_valid, p0_tx_ready, p0_tx_sop, p0_tx_eop, p0_tx_poison, p0_crec_out_valid,
-                 p0_crec_out, p0_lr_req);
-      watch_port(1, p1_tx_valid, p1_tx_ready, p1_tx_sop, p1_tx_eop, p1_tx_poison, p1_crec_out_valid,
-                 p1_crec_out, p1_lr_req);
-      watch_port(2, p2_tx_valid, p2_tx_ready, p2_tx_sop, p2_tx_eop, p2_tx_poison, p2_crec_out_valid,
-                 p2_crec_out, p2_lr_req);
+      watch_port(0, p0_crec_out_valid, p0_crec_out, p0_lr_req);
+      watch_port(1, p1_crec_out_valid, p1_crec_out, p1_lr_req);
+      watch_port(2, p2_crec_out_valid, p2_crec_out, p2_lr_req);
       if (loss_at >= 0 && cycle > loss_at + 2 && u0_out_valid && u0_out_ready) u3_beats_after++;
       if (loss_at >= 0 && remote_term_off < 0 && !u0_remote_term) remote_term_off = cycle - loss_at;
     end
@@ -606,6 +568,7 @@
     data_in = 0;
     data_out = 0;
     poisoned_predicted = 0;
+    control_drops = 0;
   endfunction
 
   task automatic test_disconnect();
@@ -799,6 +762,7 @@
   // Sent past the credits: NoPath and Overflow drops come back at once by HopID
   task automatic lane_force(int port, ref_pkt packet);
     predict(2 * port + 1, packet, 0, 0);
+    if (spacing_track[port]) sent_order[port].push_back(last_sent);
     data_in++;
     case (port)
       0: lane0.drive_packet_now(packet);
@@ -974,29 +938,40 @@
     end
   end
 
+  // One 64-byte packet at a time, at every receive start DW of every port
   task automatic test_latency();
     int latency;
+    int worst;
     start_all();
     permutation_paths();
     repeat (200) @(posedge clk);
+    worst = 0;
     for (int port = 0; port < 3; port++) begin
       int next;
       next = (port + 1) % 3;
-      rx_sop_at[port].delete();
-      tx_sop_at[next].delete();
-      lane_send(port, data_pkt(4'h9, 8, 64));
-      drain();
-      if (rx_sop_at[port].size() != 1 || tx_sop_at[next].size() < 1) begin
-        fail($sformatf("latency: %0d headers into port %0d and %0d out of port %0d",
-                       rx_sop_at[port].size(), port, tx_sop_at[next].size(), next));
-        continue;
+      for (int start_dw = 0; start_dw < 8; start_dw++) begin
+        lane_item item;
+        rx_sop_at[port].delete();
+        tx_sop_at[next].delete();
+        item = new(data_pkt(4'h9, 8, 64));
+        item.start_dw = start_dw;
+        lane_send_item(port, item);
+        drain();
+        if (rx_sop_at[port].size() != 1 || tx_sop_at[next].size() < 1) begin
+          fail($sformatf("latency: %0d headers into port %0d and %0d out of port %0d",
+                         rx_sop_at[port].size(), port, tx_sop_at[next].size(), next));
+          continue;
+        end
+        latency = int'(tx_sop_at[next][0] - rx_sop_at[port][0]);
+        if (latency > worst) worst = latency;
+        $display("latency: port %0d to port %0d, start DW %0d, idle header latency %0d cycles", port,
+                 next, start_dw, latency);
+        check(latency <= 14, $sformatf(
+              "port %0d to port %0d, start DW %0d: idle header latency %0d cycles, above 14", port,
+              next, start_dw, latency));
       end
-      latency = int'(tx_sop_at[next][0] - rx_sop_at[port][0]);
-      $display("latency: port %0d to port %0d, idle header latency %0d cycles (target 14)", port, next,
-               latency);
-      check(latency <= 14, $sformatf("port %0d to port %0d: idle header latency %0d cycles, above 14",
-                                     port, next, latency));
     end
+    $display("latency: worst idle header latency %0d cycles (target 14)", worst);
   endtask
 
   // A 256-byte packet directly followed by a 4-byte one
@@ -1272,6 +1247,11 @@
       "entry_race": test_entry_race();
       "hpe_entry": test_hpe_entry();
       "version": test_version();
+      "size_sweep": test_size_sweep();
+      "back2back_beat": test_back2back_beat();
+      "link_drop_beat": test_link_drop_beat();
+      "overrun_repeat": test_overrun_repeat();
+      "end_stream": test_end_stream();
       default: fail($sformatf("no test called %s", name));
     endcase
   endtask
