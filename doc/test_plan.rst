@@ -234,6 +234,46 @@ allocation).
      - device
      - every counter set field against the reference model
      - listed
+   * - ``dev.size_64_111``, ``dev.size_112_159``, ``dev.size_160_207``, ``dev.size_208_256``
+     - device
+     - four paths per port, every port loaded on a permutation at full rate with random start DWs, and a few packets parked on a path without credit so that cells of both parities are in use. One run of 400 cycles to settle and 1,200 measured at each payload size of the range. Payload bytes leaving each port must reach 22.2 a cycle at every size, and the test prints the worst size and port
+     - listed
+   * - ``dev.perm_68``, ``dev.perm_69``
+     - device
+     - the same load at 68-byte and at 69-byte payloads, measured over 6,000 cycles
+     - listed
+   * - ``dev.throughput``, ``dev.throughput_64``
+     - device
+     - the same load with 64 to 256-byte payloads (or 64 bytes only) over 20,000 cycles. Payload bytes leaving each port must reach 22.2 a cycle, and the test prints each port's figure and the worst
+     - listed
+   * - ``dev.latency``
+     - device
+     - one 64-byte packet at a time at each receive start DW 0 to 7 on each port, idle latency from the receive start beat to the transmit start beat at most 14 cycles
+     - listed
+   * - ``dev.hec_s*``
+     - device
+     - the header fault campaign on a packed stream at full rate, so a dropped header is followed at once by a start that only the earlier window governs, with every eighth fault a corrected bit of Length
+     - listed
+   * - ``dev.back2back_beat``
+     - device
+     - 48 pairs of a 256-byte packet ending in DW 0 to 6 and a 4-byte packet starting in DW 7 of the same beat; each pair is seen at the receive pins and delivered
+     - listed
+   * - ``dev.rx_drop_beat``
+     - device
+     - port 1 drops in place of the end beat of a 256-byte packet, which also holds the start of the next packet. The cut packet is counted once as Framing and ends once as Poisoned or NoPath, the next packet never arrives, and after the plug the same paths carry traffic with every credit home
+     - listed
+   * - ``dev.tx_drop_beat``
+     - device
+     - port 2 drops while a transmit beat that ends one packet and starts the next waits on ready. LinkDiscard at adapter 5 counts every packet that did not arrive, the partner sees one packet cut, and traffic resumes after the plug
+     - listed
+   * - ``dev.overrun_repeat``
+     - device
+     - 44 receive starts inside the spacing window on one path of four cells, four of them control packets on HopID 0. Overruns seen at the pins by the reference spacing rule and by the partner agree, RxOverrun (counters DW 07h of adapter 3) counts each, the partner's credits are all home, and the path then carries 60 packets
+     - listed
+   * - ``dev.end_stream``
+     - device
+     - 120 packets on one path, half of them ending up to three DWs early or late. Each of those is counted as Framing and Poisoned once. With the partner of the next hop then holding every cell, exactly its allocation of packets arrives, and the rest follows when the cells are freed
+     - listed
    * - ``top.axi_err``
      - host
      - AXI error response stops a ring
