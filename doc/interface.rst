@@ -290,8 +290,10 @@ neither ``sop`` nor ``eop``         all eight continue the open packet
 ==================================  ====================================================
 
 A packet that is still open when a beat with ``sop`` arrives and that beat
-holds no end for it (the last two rows, or ``sop`` only) ends early at the
-end of the previous beat (see Ingress). A stream that starts every packet in
+holds no end for it (the last row, or ``sop`` only) ends early at the end of
+the previous beat (see Ingress). An end that belongs to no open packet
+(``eop_dw`` below ``sop_dw`` with no packet open) is ignored and not
+counted. A stream that starts every packet in
 DW 0 of a new beat, with ``eop_dw`` giving its last DW, is a legal special
 case of this format in both directions.
 
