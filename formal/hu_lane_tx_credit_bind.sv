@@ -18,12 +18,13 @@ bind hu_lane_tx_credit hu_lane_tx_credit_chk #(
     .self_refund_valid(self_q),
     .handover_valid   (handover_q),
     .handover_hit     (handover_hit_q),
+    .cut_hit          (cut_hit_q),
     .synced           (synced),
     .credit           (credit),
     .pending          (pending),
     .alloc            (alloc),
     .shared_free      (shared_free),
-    .ev_delta_q       (ev_delta_q),
+    .ev_delta         (ev_delta),
     .picked_first     (picked_first_q),
     .picked_delta     (delta)
 );

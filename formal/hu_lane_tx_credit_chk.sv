@@ -21,12 +21,13 @@ module hu_lane_tx_credit_chk
     input logic                         self_refund_valid,
     input logic                         handover_valid,
     input logic        [ NumHopIds-1:0] handover_hit,
+    input logic        [ NumHopIds-1:0] cut_hit,
     input logic                         synced,
     input logic signed [CreditBits-1:0] credit           [NumHopIds],
     input logic        [  PendBits-1:0] pending          [NumHopIds],
     input logic        [           7:0] alloc            [NumHopIds],
     input logic signed [SharedBits-1:0] shared_free,
-    input logic signed [ DeltaBits-1:0] ev_delta_q       [        3],
+    input logic signed [ DeltaBits-1:0] ev_delta         [        3],
     input logic                         picked_first     [        3],
     input logic signed [ DeltaBits-1:0] picked_delta     [        3]
 );
@@ -98,7 +99,7 @@ module hu_lane_tx_credit_chk
         // a refund that finds nothing pending was written off by a link drop
         pend[h] <= clear ? '0 : pend[h] + sum_t'(hit_debit)
             - sum_t'(refund_hit[h] && (pend[h] != 0 || hit_debit))
-            - sum_t'(handover_hit[h]);
+            - sum_t'(handover_hit[h]) - sum_t'(cut_hit[h]);
 
         // An ADD of more than the partner holds is the partner's fault, so
         // the balance of that HopID is not checked until its next SYNC.
@@ -120,7 +121,7 @@ module hu_lane_tx_credit_chk
   always_comb begin
     shared_pipe = sum_t'(shared_free);
     for (int k = 0; k < 3; k++) begin
-      shared_pipe = shared_pipe + sum_t'(ev_delta_q[k]);
+      shared_pipe = shared_pipe + sum_t'(ev_delta[k]);
       if (picked_first[k]) shared_pipe = shared_pipe + sum_t'(picked_delta[k]);
     end
     overdraft_sum = '0;

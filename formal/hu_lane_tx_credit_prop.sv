@@ -24,7 +24,9 @@ module hu_lane_tx_credit_prop
     input hopid_t refund_hopid,
     input logic   self_refund_valid,
     input logic   handover_valid,
-    input hopid_t handover_hopid
+    input hopid_t handover_hopid,
+    input logic   cut_valid,
+    input hopid_t cut_hopid
 );
 
   localparam int unsigned Flows = NumHopIds;
@@ -54,8 +56,8 @@ module hu_lane_tx_credit_prop
       .self_refund_hopid(handover_hopid),
       .handover_valid   (handover_valid),
       .handover_hopid   (handover_hopid),
-      .cut_valid        (1'b0),
-      .cut_hopid        ('0),
+      .cut_valid        (cut_valid),
+      .cut_hopid        (cut_hopid),
       .ded_ok           (ded_ok),
       .shared_ok        (shared_ok),
       .synced           (synced)
@@ -94,6 +96,9 @@ module hu_lane_tx_credit_prop
   logic ev_handover;
   hopid_t ev_handover_hopid;
   logic ev_delivered;
+  logic ev_cut;
+  hopid_t ev_cut_hopid;
+  logic recovery_q;
   ghost_t pool;
   ghost_t [Flows-1:0] owed;
   ghost_t [Flows-1:0] pend;
@@ -117,6 +122,9 @@ module hu_lane_tx_credit_prop
       ev_handover <= 1'b0;
       ev_handover_hopid <= '0;
       ev_delivered <= 1'b0;
+      ev_cut <= 1'b0;
+      ev_cut_hopid <= '0;
+      recovery_q <= 1'b0;
     end else begin
       link_up_q <= link_up;
       rec_early_valid <= crec_valid && accept;
@@ -130,6 +138,9 @@ module hu_lane_tx_credit_prop
       ev_handover <= handover_valid && accept && (handover_hopid != '0);
       ev_handover_hopid <= handover_hopid;
       ev_delivered <= delivered && accept;
+      ev_cut <= cut_valid && accept && (cut_hopid != '0);
+      ev_cut_hopid <= cut_hopid;
+      recovery_q <= link_recovery;
     end
   end
 
@@ -183,7 +194,8 @@ module hu_lane_tx_credit_prop
             + ghost_t'(ev_debit && ev_debit_hopid == hopid_t'(h))
             - ghost_t'(ev_refund && ev_refund_hopid == hopid_t'(h) && (pend[h] != '0 ||
             (ev_debit && ev_debit_hopid == hopid_t'(h))))
-            - ghost_t'(ev_handover && ev_handover_hopid == hopid_t'(h));
+            - ghost_t'(ev_handover && ev_handover_hopid == hopid_t'(h))
+            - ghost_t'(ev_cut && ev_cut_hopid == hopid_t'(h));
 
         if (hit_rec && rec.op == CrecSync) owed[h] <= rec.held;
         else
@@ -202,6 +214,7 @@ module hu_lane_tx_credit_prop
     assume (debit_hopid < hopid_t'(Flows));
     assume (refund_hopid < hopid_t'(Flows));
     assume (handover_hopid < hopid_t'(Flows));
+    assume (cut_hopid < hopid_t'(Flows));
   end
 
   // Partner: SHARED_SET, SYNC for HopIDs 1 upwards, SYNC_DONE, then ADD and
@@ -249,19 +262,26 @@ module hu_lane_tx_credit_prop
       logic   hit_debit;
       logic   hit_refund;
       logic   hit_handover;
+      logic   hit_cut;
       ghost_t pend_now;
       hit_debit = debit_valid && debit_hopid == hopid_t'(h);
       hit_refund = refund_valid && refund_hopid == hopid_t'(h);
       hit_handover = handover_valid && handover_hopid == hopid_t'(h);
+      hit_cut = cut_valid && cut_hopid == hopid_t'(h);
       // pending once the events already registered are applied
       pend_now = pend[h] + ghost_t'(ev_debit && ev_debit_hopid == hopid_t'(h))
           - ghost_t'(ev_refund && ev_refund_hopid == hopid_t'(h) && (pend[h] != '0 ||
           (ev_debit && ev_debit_hopid == hopid_t'(h))))
-          - ghost_t'(ev_handover && ev_handover_hopid == hopid_t'(h));
-      assume ((pend_now >= ghost_t'(hit_refund) + ghost_t'(hit_handover))
-          || (pend_now == '0 && hit_refund && !hit_handover && !hit_debit));
+          - ghost_t'(ev_handover && ev_handover_hopid == hopid_t'(h))
+          - ghost_t'(ev_cut && ev_cut_hopid == hopid_t'(h));
+      assume ((pend_now >= ghost_t'(hit_refund) + ghost_t'(hit_handover) + ghost_t'(hit_cut))
+          || (pend_now == '0 && hit_refund && !hit_handover && !hit_debit && !hit_cut));
     end
-    if (!link_up) assume (!refund_valid && !handover_valid && !debit_valid);
+    if (!link_up) assume (!refund_valid && !handover_valid && !debit_valid && !cut_valid);
+
+    // A cut packet started on the lane while the credits were in step, and
+    // it leaves pending in the first Recovery cycle
+    if (cut_valid) assume (link_recovery && !recovery_q && synced);
     if (self_refund_valid) assume (handover_valid && synced && !link_recovery);
     if (handover_valid && synced) assume (!link_recovery);
 
@@ -292,7 +312,7 @@ module hu_lane_tx_credit_prop
     end
     shared_pipe = sum_t'(u_dut.shared_free);
     for (int k = 0; k < 3; k++) begin
-      shared_pipe = shared_pipe + sum_t'(u_dut.ev_delta_q[k]);
+      shared_pipe = shared_pipe + sum_t'(u_dut.ev_delta[k]);
       if (u_dut.picked_first_q[k]) shared_pipe = shared_pipe + sum_t'(u_dut.delta[k]);
     end
     overdraft_sum = '0;

@@ -38,7 +38,7 @@ bind hu_lane_tx hu_lane_tx_chk #(
     .credit(u_credit.credit),
     .pending(u_credit.pending),
     .shared_free(u_credit.shared_free),
-    .shared_change(u_credit.ev_delta_q),
+    .shared_change(u_credit.ev_delta),
     .debit_valid(u_credit.debit_q),
     .debit_hopid(u_credit.debit_hopid_q),
     .ded_ok(egr.ded_ok),

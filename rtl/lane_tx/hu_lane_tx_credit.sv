@@ -4,7 +4,9 @@
 // its HopID decoded to a one-hot, and applied to the entries in the next
 // cycle, so the late crossbar and link inputs meet only a decoder. Until a
 // registered debit has been applied, ded_ok, ded_last and shared_ok count it
-// against the entry, so the crossbar sees it from the cycle after it.
+// against the entry, so the crossbar sees it from the cycle after it. The
+// shared count follows the entries two cycles behind, picking the changed
+// entries first and forming the change of the overdraft next.
 module hu_lane_tx_credit
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -83,6 +85,13 @@ module hu_lane_tx_credit
   logic   early_shared_set;
   logic   rec_set;
   logic   rec_shared_set;
+  logic   rec_add;
+  logic   rec_sync;
+  hops_t  set_hold;
+  sync_e  sync_state;
+  logic   rec_sync_done;
+  logic   busy_next;
+  logic   done_next;
   logic   crec_q_valid;
   crec_t  crec_q;
   hops_t  crec_hit_q;
@@ -106,7 +115,9 @@ module hu_lane_tx_credit
   // Events of a clear cycle or of a down link are dropped here. Events
   // already registered are dropped by the counter reset, which reads the
   // link a cycle late for the same reason. SET and SHARED_SET are decoded
-  // ahead of both record registers, as they hold ded_ok and shared_ok.
+  // ahead of both record registers, as they hold ded_ok and shared_ok, and
+  // ADD and SYNC ahead of the second, so every entry update selects on a
+  // flop. A SYNC counts only if the sync state will be busy as it applies.
   assign accept = link_up && !clear;
 
   always_ff @(posedge clk) begin
@@ -118,6 +129,9 @@ module hu_lane_tx_credit
       early_shared_set <= 1'b0;
       rec_set <= 1'b0;
       rec_shared_set <= 1'b0;
+      rec_add <= 1'b0;
+      rec_sync <= 1'b0;
+      set_hold <= '0;
       crec_q_valid <= 1'b0;
       crec_q <= '0;
       crec_hit_q <= '0;
@@ -143,6 +157,11 @@ module hu_lane_tx_credit
       early_shared_set <= crec_valid && accept && (crec.op == CrecSharedSet);
       rec_set <= early_set && accept;
       rec_shared_set <= early_shared_set && accept;
+      rec_add <= rec_early_valid && accept && (rec_early.op == CrecAdd);
+      rec_sync <= rec_early_valid && accept && (rec_early.op == CrecSync) && busy_next;
+      set_hold <= decode(
+          crec_valid && accept && (crec.op == CrecSet), crec.hopid
+      ) | ((early_set && accept) ? rec_early_hit : '0);
       crec_q_valid <= rec_early_valid && accept;
       crec_q <= rec_early;
       crec_hit_q <= rec_early_hit;
@@ -184,36 +203,37 @@ module hu_lane_tx_credit
   pend_t pending_next[NumHopIds];
   logic [7:0] alloc[NumHopIds];
   logic [7:0] alloc_next[NumHopIds];
-  delta_t delta[NumEvents];
 
   logic ev_valid[NumEvents];
   hopid_t ev_hopid[NumEvents];
   logic ev_first[NumEvents];
-  delta_t ev_delta_q[NumEvents];
+  delta_t ev_delta[NumEvents];
   shared_t shared_free;
 
-  logic rec_add;
-  logic rec_sync;
-  logic rec_sync_done;
-  sync_e sync_state;
   hops_t hop_synced;
   logic all_synced;
   hops_t credit_pos;
+  hops_t credit_many;
   hops_t credit_two;
   hops_t credit_one;
-  hops_t set_hold;
+  hops_t add_hit_q;
+  hops_t set_hit_q;
+  hops_t sync_hit_q;
+  hops_t synced_next;
+  logic shared_gate;
+  logic shared_pos;
+  logic shared_many;
+  logic shrink_next;
+  shared_t shared_next;
   hops_t entry_zero;
   logic at_zero;
   logic any_event;
-  logic set_shrink;
 
   // Records that do not fit the sync state are ignored. A sequence cut by
   // Recovery can still deliver its tail, and a late SYNC or SYNC_DONE must
   // not release flows whose credits were never set. Each entry checks its
   // own synced bit below, so these decodes need no HopID select.
   assign all_synced = &hop_synced[NumHopIds-1:1];
-  assign rec_add = crec_q_valid && (crec_q.op == CrecAdd);
-  assign rec_sync = crec_q_valid && (crec_q.op == CrecSync) && (sync_state == SyncBusy);
   assign rec_sync_done = crec_q_valid && (crec_q.op == CrecSyncDone) && (sync_state == SyncBusy)
       && all_synced;
 
@@ -247,18 +267,26 @@ module hu_lane_tx_credit
     logic [7:0] alloc;
   } update_t;
 
-  function automatic update_t entry_update(input hits_t hit, input entry_t entry,
-                                           input events_t events);
+  // Hits of one entry, the records already qualified by the entry's sync
+  typedef struct packed {
+    logic add;
+    logic set;
+    logic sync;
+    logic debit;
+    logic refund;
+    logic self_refund;
+    logic handover;
+    logic cut;
+  } entry_hits_t;
+
+  function automatic update_t entry_update(input entry_hits_t hit, input entry_t entry,
+                                           input logic [7:0] count, input logic [7:0] held);
     update_t update;
-    logic hit_crec_synced;
     logic hit_refund;
     logic hit_self;
-    logic hit_sync;
     credit_t base;
     credit_t late;
 
-    hit_crec_synced = hit.crec && entry.synced;
-    hit_sync = events.rec_sync && hit.crec && !entry.synced;
     // A refund with nothing pending belongs to a debit that a link drop
     // has already written off, so it is ignored. The crossbar settles
     // every request within a few dozen cycles, long before the resync
@@ -272,21 +300,20 @@ module hu_lane_tx_credit
 
     // A SYNC recomputes the credit from pending, so a refund of a HopID that
     // is not synced only lowers pending.
-    if (hit_sync) begin
-      base = credit_t'(events.rec_count) - credit_t'(events.rec_held) - credit_t'(entry.pending);
+    if (hit.sync) begin
+      base = credit_t'(count) - credit_t'(held) - credit_t'(entry.pending);
       late = credit_t'(hit_refund) + credit_t'(hit.handover) + credit_t'(hit.cut)
           - credit_t'(hit.debit);
     end else begin
       base = entry.credit;
-      if (events.rec_add && hit_crec_synced) base = entry.credit + credit_t'(events.rec_count);
-      if (events.rec_set && hit_crec_synced)
-        base = entry.credit + credit_t'(events.rec_count) - credit_t'(entry.alloc);
+      if (hit.add) base = entry.credit + credit_t'(count);
+      if (hit.set) base = entry.credit + credit_t'(count) - credit_t'(entry.alloc);
       late = credit_t'(hit_refund && entry.synced) + credit_t'(hit_self) - credit_t'(hit.debit);
     end
     update.credit = base + late;
 
     update.alloc  = entry.alloc;
-    if ((events.rec_set && hit_crec_synced) || hit_sync) update.alloc = events.rec_count;
+    if (hit.set || hit.sync) update.alloc = count;
     return update;
   endfunction
 
@@ -298,7 +325,6 @@ module hu_lane_tx_credit
   entry_t picked_q[NumEvents];
   hits_t picked_hits_q[NumEvents];
   logic picked_first_q[NumEvents];
-  logic picked_set_q;
 
   assign events = '{
           rec_add: rec_add,
@@ -311,7 +337,7 @@ module hu_lane_tx_credit
   always_comb begin
     for (int h = 0; h < NumHopIds; h++) begin
       update_t update;
-      hits_t   hit;
+      entry_hits_t hit;
       entry_of[h] = '{
           credit: credit[h],
           pending: pending[h],
@@ -319,14 +345,16 @@ module hu_lane_tx_credit
           synced: hop_synced[h]
       };
       hit = '{
-          crec: crec_hit_q[h],
+          add: add_hit_q[h],
+          set: set_hit_q[h],
+          sync: sync_hit_q[h],
           debit: debit_hit_q[h],
           refund: refund_hit_q[h],
           self_refund: self_hit_q[h],
           handover: handover_hit_q[h],
           cut: cut_hit_q[h]
       };
-      update = entry_update(hit, entry_of[h], events);
+      update = entry_update(hit, entry_of[h], crec_q.count, crec_q.held);
       credit_next[h] = update.credit;
       pending_next[h] = update.pending;
       alloc_next[h] = update.alloc;
@@ -370,30 +398,46 @@ module hu_lane_tx_credit
 
   // The change of one event is od(x) - od(y), with x the entry's credit
   // less its debit, y the credit after the update and od(v) = max(0, -v).
-  // We form y, -x and y - x as three sums side by side and select one by
-  // the signs of x and y, so no add waits for another. This path closes
-  // the cycle only written this way.
+  // We form y, -x and y - x as three sums side by side and register them
+  // with the signs of x and y, and the next cycle selects one of them on
+  // its way into the shared count.
+  typedef struct packed {
+    logic   valid;
+    logic   x_neg;
+    logic   y_neg;
+    delta_t y;
+    delta_t neg_x;
+    delta_t inc;
+  } part_t;
+
+  function automatic delta_t part_delta(input part_t part);
+    if (!part.valid) return '0;
+    if (part.x_neg && part.y_neg) return part.inc;
+    if (part.x_neg) return part.neg_x;
+    if (part.y_neg) return part.y;
+    return '0;
+  endfunction
+
+  part_t part  [NumEvents];
+  part_t part_q[NumEvents];
+
   always_comb begin
     for (int k = 0; k < NumEvents; k++) begin
-      hits_t hit;
+      hits_t  hit;
       entry_t entry;
-      logic crec_synced;
-      logic sync;
-      logic refund;
-      logic add_count;
-      logic sub_alloc;
-      logic x_neg;
-      logic y_neg;
-      wide_t value;
-      wide_t count;
-      wide_t plus;
-      wide_t minus_a;
-      wide_t minus_b;
-      wide_t bits;
-      wide_t debit;
-      wide_t y;
-      delta_t neg_x;
-      delta_t inc;
+      logic   crec_synced;
+      logic   sync;
+      logic   refund;
+      logic   add_count;
+      logic   sub_alloc;
+      wide_t  value;
+      wide_t  count;
+      wide_t  plus;
+      wide_t  minus_a;
+      wide_t  minus_b;
+      wide_t  bits;
+      wide_t  debit;
+      wide_t  y;
 
       hit = picked_hits_q[k];
       entry = picked_q[k];
@@ -413,15 +457,25 @@ module hu_lane_tx_credit
           wide_t'(refund && entry.synced) + wide_t'(hit.self_refund && entry.synced);
 
       y = (sync ? count : value) + plus - minus_a - minus_b + bits - debit;
-      neg_x = delta_t'(debit - value);
-      inc = delta_t'((sync ? count : '0) + plus - minus_a - minus_b + bits - (sync ? value : '0));
+      part[k].valid = picked_first_q[k];
+      part[k].x_neg = (entry.credit < 0) || ((entry.credit == '0) && hit.debit);
+      part[k].y_neg = y[WideBits-1];
+      part[k].y = delta_t'(y);
+      part[k].neg_x = delta_t'(debit - value);
+      part[k].inc = delta_t'((sync ? count : '0) + plus - minus_a - minus_b + bits
+          - (sync ? value : '0));
+    end
+  end
 
-      x_neg = (entry.credit < 0) || ((entry.credit == '0) && hit.debit);
-      y_neg = y[WideBits-1];
-      if (x_neg && y_neg) delta[k] = inc;
-      else if (x_neg) delta[k] = neg_x;
-      else if (y_neg) delta[k] = delta_t'(y);
-      else delta[k] = '0;
+  // The change in its pipeline register is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  delta_t delta[NumEvents];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int k = 0; k < NumEvents; k++) begin
+      delta[k] = part_delta(part[k]);
+      ev_delta[k] = part_delta(part_q[k]);
     end
   end
 
@@ -431,15 +485,6 @@ module hu_lane_tx_credit
       for (int j = 0; j < k; j++) begin
         if (ev_valid[j] && (ev_hopid[j] == ev_hopid[k])) ev_first[k] = 1'b0;
       end
-    end
-  end
-
-  // credit thresholds of each entry, from its register
-  always_comb begin
-    for (int h = 0; h < NumHopIds; h++) begin
-      credit_pos[h] = (credit[h] > 0);
-      credit_one[h] = (credit[h] == credit_t'(1));
-      credit_two[h] = (credit[h] == credit_t'(2));
     end
   end
 
@@ -481,34 +526,54 @@ module hu_lane_tx_credit
     end
   end
 
+  // Credit thresholds of each entry follow its credit register, so ded_ok
+  // and ded_last leave through a few gates
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < NumHopIds; h++) begin
+      if (rst || clear || !pos_next[h]) begin
+        credit_pos[h]  <= 1'b0;
+        credit_many[h] <= 1'b0;
+        credit_one[h]  <= 1'b0;
+        credit_two[h]  <= 1'b0;
+      end else begin
+        credit_pos[h]  <= 1'b1;
+        credit_many[h] <= (credit_next[h] > credit_t'(1));
+        credit_one[h]  <= (credit_next[h] == credit_t'(1));
+        credit_two[h]  <= (credit_next[h] == credit_t'(2));
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst || !link_up_q[0] || clear) begin
       events_q <= '0;
-      picked_set_q <= 1'b0;
       for (int k = 0; k < NumEvents; k++) begin
         picked_q[k] <= '0;
         picked_hits_q[k] <= '0;
         picked_first_q[k] <= 1'b0;
-        ev_delta_q[k] <= '0;
+        part_q[k] <= '0;
       end
       shared_free <= '0;
+      shared_pos  <= 1'b0;
+      shared_many <= 1'b0;
     end else begin
       events_q <= events;
-      picked_set_q <= rec_set;
       for (int k = 0; k < NumEvents; k++) begin
         picked_q[k] <= picked[k];
         picked_hits_q[k] <= picked_hits[k];
         picked_first_q[k] <= ev_first[k] && !rec_shared_set;
-        ev_delta_q[k] <= picked_first_q[k] ? delta[k] : '0;
+        part_q[k] <= part[k];
       end
 
-      if (rec_shared_set) shared_free <= shared_t'(crec_q.count);
-      else
-        shared_free <= shared_free + shared_t'(ev_delta_q[EvCrec])
-            + shared_t'(ev_delta_q[EvRefund]) + shared_t'(ev_delta_q[EvSelf])
-            - shared_t'(debit_shared);
+      shared_free <= shared_next;
+      shared_pos  <= (shared_next > 0);
+      shared_many <= (shared_next > shared_t'(1));
     end
   end
+
+  assign shared_next = rec_shared_set ? shared_t'(crec_q.count) :
+      shared_free + shared_t'(ev_delta[EvCrec]) + shared_t'(ev_delta[EvRefund])
+      + shared_t'(ev_delta[EvSelf]) - shared_t'(debit_shared);
 
   // Sync state. Recovery and link down drop it at once, so a packet cannot
   // start before the partner's SHARED_SET.
@@ -525,7 +590,39 @@ module hu_lane_tx_credit
     end
   end
 
-  assign synced   = (sync_state == SyncDone);
+  assign synced = (sync_state == SyncDone);
+
+  // sync state after this cycle, for the decodes registered ahead of it
+  assign busy_next = link_up && !link_recovery && !clear
+      && (rec_shared_set || ((sync_state == SyncBusy) && !rec_sync_done));
+  assign done_next = link_up && !link_recovery && !clear && !rec_shared_set
+      && (rec_sync_done || (sync_state == SyncDone));
+
+  // Record hits of each entry, registered with the crec_q stage and
+  // qualified by the sync bit the entry will have, so the entry update
+  // selects its sum on a flop of its own
+  always_comb begin
+    for (int h = 0; h < NumHopIds; h++) begin
+      synced_next[h] = link_up && !link_recovery && !clear && !rec_shared_set
+          && (hop_synced[h] || (rec_sync && crec_hit_q[h]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      add_hit_q  <= '0;
+      set_hit_q  <= '0;
+      sync_hit_q <= '0;
+    end else begin
+      for (int h = 0; h < NumHopIds; h++) begin
+        logic hit;
+        hit = rec_early_valid && accept && rec_early_hit[h];
+        add_hit_q[h]  <= hit && (rec_early.op == CrecAdd) && synced_next[h];
+        set_hit_q[h]  <= hit && (rec_early.op == CrecSet) && synced_next[h];
+        sync_hit_q[h] <= hit && (rec_early.op == CrecSync) && busy_next && !synced_next[h];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------
   // Crossbar status
@@ -534,17 +631,26 @@ module hu_lane_tx_credit
   // register, and the debit is applied a cycle later. A SET applied in
   // either of the two cycles after the decision would change the credit
   // under it, so ded_ok of that HopID is held low while the SET is in
-  // either record register, and every HopID is held for a SHARED_SET.
-  assign set_hold = (early_set ? rec_early_hit : '0) | (rec_set ? crec_hit_q : '0);
+  // either record register (set_hold), and every HopID is held for a
+  // SHARED_SET. Both holds and the sync state meet in one flop per group.
+  logic offer[Groups];
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < Groups; g++) begin
+      if (rst) offer[g] <= 1'b0;
+      else
+        offer[g] <= done_next && !(crec_valid && accept && (crec.op == CrecSharedSet))
+            && !(early_shared_set && accept);
+    end
+  end
 
   always_comb begin
     for (int h = 0; h < NumHopIds; h++) begin
       logic credit_left;
       logic last_left;
-      credit_left = debit_hit_q[h] ? (credit[h] > credit_t'(1)) : credit_pos[h];
-      last_left = debit_hit_q[h] ? credit_two[h] : credit_one[h];
-      ded_ok[h] = (h != 0) && synced && credit_left && !set_hold[h] && !early_shared_set
-          && !rec_shared_set;
+      credit_left = debit_hit_q[h] ? credit_many[h] : credit_pos[h];
+      last_left   = debit_hit_q[h] ? credit_two[h] : credit_one[h];
+      ded_ok[h]   = (h != 0) && offer[h/GroupSize] && credit_left && !set_hold[h];
       ded_last[h] = ded_ok[h] && last_left;
     end
   end
@@ -552,10 +658,19 @@ module hu_lane_tx_credit
   // A SET that deepens an overdraft reaches the shared count three cycles
   // after it is applied, so shared_ok is held low from the cycle the SET is
   // registered until its change has landed. A decision in that window could
-  // otherwise spend a shared credit that the SET has taken.
-  assign set_shrink = early_set || rec_set || picked_set_q || ev_delta_q[EvCrec][DeltaBits-1];
-  assign shared_ok = synced && !set_shrink &&
-      (debit_shared ? (shared_free > shared_t'(1)) : (shared_free > 0));
+  // otherwise spend a shared credit that the SET has taken. The hold and
+  // the sync state meet in one flop, set from their next values.
+  assign shrink_next = part[EvCrec].valid && part[EvCrec].y_neg
+      && (!part[EvCrec].x_neg || part[EvCrec].inc[DeltaBits-1]);
+
+  always_ff @(posedge clk) begin
+    if (rst) shared_gate <= 1'b0;
+    else
+      shared_gate <= done_next && !(crec_valid && accept && (crec.op == CrecSet))
+          && !(early_set && accept) && !rec_set && !shrink_next;
+  end
+
+  assign shared_ok = shared_gate && (debit_shared ? shared_many : shared_pos);
 
   // Link-down status. Counters at zero stay there unless an event is
   // applied, so the flag follows the state a cycle late on the way up and
@@ -564,8 +679,8 @@ module hu_lane_tx_credit
     for (int h = 0; h < NumHopIds; h++) entry_zero[h] = (credit[h] == '0) && (pending[h] == '0);
   end
 
-  assign at_zero = (&entry_zero) && (shared_free == '0) && (ev_delta_q[EvCrec] == '0)
-      && (ev_delta_q[EvRefund] == '0) && (ev_delta_q[EvSelf] == '0) && !picked_first_q[EvCrec]
+  assign at_zero = (&entry_zero) && (shared_free == '0) && (ev_delta[EvCrec] == '0)
+      && (ev_delta[EvRefund] == '0) && (ev_delta[EvSelf] == '0) && !picked_first_q[EvCrec]
       && !picked_first_q[EvRefund] && !picked_first_q[EvSelf];
   assign any_event = crec_q_valid || debit_q || refund_q || self_q || handover_q || cut_q;
 
