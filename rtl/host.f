@@ -39,6 +39,8 @@ rtl/buf/hu_buf_wr.sv
 rtl/xbar/hu_xbar.sv
 rtl/xbar/hu_xbar_ingress.sv
 rtl/xbar/hu_xbar_sched.sv
+rtl/lane_tx/hu_lane_tx_pkg.sv
+rtl/lane_tx/hu_lane_tx_pack.sv
 rtl/lane_tx/hu_lane_tx.sv
 rtl/lane_tx/hu_lane_tx_credit.sv
 rtl/link/hu_link.sv

@@ -1,7 +1,7 @@
 // Checker binding of the lane egress
 bind hu_lane_tx hu_lane_tx_chk #(
     .BufBeats(BufBeats),
-    .CarryDws(CarryDws)
+    .CarryDws(hu_lane_tx_pkg::CarryDws)
 ) u_hu_lane_tx_chk (
     .clk(clk),
     .rst(rst),
@@ -25,14 +25,14 @@ bind hu_lane_tx hu_lane_tx_chk #(
     .lane_eop_dw(lane.eop_dw),
     .lane_poison(lane.poison),
     .count(count),
-    .carry_dws(carry_dws),
-    .carry(carry),
+    .carry_dws(u_pack.carry_dws),
+    .carry(u_pack.carry),
     .cut_valid(cut_now && pkt_fc),
     .handover_applied(u_credit.handover_hit_q | u_credit.cut_hit_q),
     .synced(synced),
     .all_hops_synced(u_credit.all_synced),
     .empty(empty),
-    .staged(seq_in_pkt || f_valid || carry_dws != '0 || out_fifo_count != '0 || o_valid || filling),
+    .staged(seq_in_pkt || pack_busy || o_valid || filling),
     .part_sent(tx_in_pkt || cut),
     .credits_clear(credits_clear),
     .credit(u_credit.credit),

@@ -1,13 +1,14 @@
 // Lane egress. Internal beats from the crossbar land in an output buffer, a
 // sequencer cuts each packet into chunks (header and head DW first, then the
 // beat-aligned payload), and a packer places the chunks at the next free DW
-// of the lane beat under one start and one end per beat. A link drop or
-// Recovery discards what the link can no longer take, and credits live in
-// hu_lane_tx_credit.
+// of the lane beat under one start and one end per beat (hu_lane_tx_pack).
+// A link drop or Recovery discards what the link can no longer take, and
+// credits live in hu_lane_tx_credit.
 module hu_lane_tx
   import hu_pkg::*;
   import hu_own_pkg::*;
   import hu_build_pkg::*;
+  import hu_lane_tx_pkg::*;
 #(
     parameter build_e Build = BuildHost,
     parameter int unsigned Adp = 1
@@ -28,16 +29,6 @@ module hu_lane_tx
   localparam int unsigned PtrBits = $clog2(BufBeats);
   localparam int unsigned CountBits = $clog2(BufBeats + 1);
   localparam int unsigned HalfBits = BeatBits / 2;
-  localparam int unsigned OutDepth = 4;
-  localparam int unsigned EpochBits = 2;
-  localparam int unsigned ChunkDws = BeatDws + 2;
-  localparam int unsigned CarryDws = ChunkDws;
-  localparam int unsigned StageDws = BeatDws + ChunkDws;
-
-  typedef logic [EpochBits-1:0] epoch_t;
-  typedef logic [6:0] pktdws_t;  // DWs of a packet on the lane, 2 to 65
-  typedef logic [3:0] chunkdws_t;  // DWs of a chunk, 0 to 10
-  typedef logic [4:0] stagedws_t;  // DWs staged in the packer, 0 to 18
 
   typedef struct packed {
     logic [3:0] pdf;
@@ -51,43 +42,6 @@ module hu_lane_tx
     epoch_t     epoch;
   } pkt_info_t;
 
-  // Attributes of the packet a chunk or the carry belongs to
-  typedef struct packed {
-    hopid_t  hopid;
-    logic    fc;
-    logic    poison;
-    epoch_t  epoch;
-    pktdws_t total;
-  } pkt_meta_t;
-
-  typedef struct packed {
-    logic      first;
-    logic      last;
-    logic      ram;
-    chunkdws_t dws;
-    logic [1:0] tail_bytes;
-    hdr_t      hdr;
-    logic      head_valid;
-    dw_t       head;
-    pkt_meta_t meta;
-  } chunk_t;
-
-  typedef struct packed {
-    beat_t   data;
-    logic    sop;
-    dwidx_t  sop_dw;
-    logic    eop;
-    dwidx_t  eop_dw;
-    logic    poison;
-    hopid_t  end_hopid;
-    logic    end_fc;
-    hopid_t  start_hopid;
-    logic    start_fc;
-    pktdws_t start_total;
-    epoch_t  epoch;
-    logic    filler;
-  } lane_beat_t;
-
   // ---------------------------------------------------------------------
   // Output buffer write
 
@@ -99,7 +53,6 @@ module hu_lane_tx
   logic slot_poison[BufBeats];
   logic wr_en;
   logic room_back;
-  beat_t egr_data_q;
   beat_t ram_rdata;
   epoch_t epoch;
 
@@ -107,14 +60,12 @@ module hu_lane_tx
   pkt_info_t info_head;
   logic info_push;
   logic info_pop;
-  // The packet FIFO and the output queue cannot overflow, because the
-  // crossbar sends only into counted room and the packer emits only into
-  // counted space, so their ready and fill outputs are unused.
+  // The packet FIFO cannot overflow, because the crossbar sends only into
+  // counted room, so its ready and fill outputs are unused.
   /* verilator lint_off UNUSEDSIGNAL */
   logic info_ready;
   logic info_valid;
   logic [$clog2(BufBeats+1)-1:0] info_count;
-  logic out_fifo_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic take;
@@ -129,12 +80,6 @@ module hu_lane_tx
       slot_eop[wr_ptr] <= egr.eop;
       slot_poison[wr_ptr] <= egr.poison;
     end
-  end
-
-  // A bypassed beat that waits for the packer keeps its data here, so the
-  // register loads only with the chunk it belongs to.
-  always_ff @(posedge clk) begin
-    if (chunk_take && bypass) egr_data_q <= egr.data;
   end
 
   for (genvar half = 0; half < 2; half++) begin : g_store
@@ -169,7 +114,7 @@ module hu_lane_tx
   logic seq_in_pkt;
 
   assign info_push = wr_en && egr.sop && !(take && bypass);
-  assign info_pop = take && !bypass && slot_sop[rd_ptr] && !seq_in_pkt;
+  assign info_pop  = take && !bypass && slot_sop[rd_ptr] && !seq_in_pkt;
 
   hu_fifo #(
       .Width($bits(pkt_info_t)),
@@ -239,6 +184,8 @@ module hu_lane_tx
   pkt_info_t cur_info;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [6:0] pay_dws;
+  pktdws_t pkt_dws;
+  chunkdws_t first_dws;
   logic [6:0] beat_pay;
   logic [6:0] cur_rem;
   logic [3:0] cur_dws;
@@ -278,12 +225,20 @@ module hu_lane_tx
   // past a short packet's delivered end, so the last chunk is the eop beat.
   always_comb begin
     cur_info = seq_in_pkt ? seq_info : head_info;
-    pay_dws = 7'((cur_info.len + len_t'(3)) >> 2);
+    pay_dws = 7'(cur_info.len >> 2) + 7'(cur_info.len[1:0] != 2'd0);
+    pkt_dws = pay_dws + 7'd1;
     beat_pay = cur_info.head_valid ? pay_dws - 7'd1 : pay_dws;
     cur_rem = seq_in_pkt ? seq_rem : beat_pay;
     cur_dws = (cur_rem > 7'(BeatDws)) ? 4'(BeatDws) : 4'(cur_rem);
     rem_after = cur_rem - 7'(cur_dws);
     cur_poison = (seq_in_pkt ? seq_poison : head_info.poison) || head_poison;
+
+    // The first chunk is the header, the head DW and up to a beat of
+    // payload, which is the whole packet when it fits. Written this way its
+    // size waits for one add on the arriving Length, not four.
+    if (pkt_dws > 7'(BeatDws + 1) + 7'(cur_info.head_valid))
+      first_dws = chunkdws_t'(BeatDws + 1) + chunkdws_t'(cur_info.head_valid);
+    else first_dws = chunkdws_t'(pkt_dws);
   end
 
   always_comb begin
@@ -293,7 +248,7 @@ module hu_lane_tx
     s_chunk.first = first;
     s_chunk.last = head_eop;
     s_chunk.ram = !bypass;
-    s_chunk.dws = 4'(cur_dws) + (first ? 4'd1 + 4'(cur_info.head_valid) : 4'd0);
+    s_chunk.dws = first ? first_dws : cur_dws;
     s_chunk.tail_bytes = cur_info.len[1:0];
     s_chunk.hdr = '{
         pdf: cur_info.pdf,
@@ -310,7 +265,7 @@ module hu_lane_tx
         fc: (cur_info.hopid != '0),
         poison: cur_poison,
         epoch: cur_info.epoch,
-        total: pay_dws + 7'd1
+        total: pkt_dws
     };
   end
 
@@ -337,180 +292,30 @@ module hu_lane_tx
   // ---------------------------------------------------------------------
   // Packer
 
-  logic f_valid;
-  chunk_t f_chunk;
-  logic f_can;
-  logic f_consume;
-  logic direct;
-  logic s_next;
-  logic ch_valid;
-  logic ch_go;
-  chunk_t ch;
-  beat_t ch_raw;
-  dw_t cv[ChunkDws];
+  logic pack_valid;
+  lane_beat_t pack_beat;
+  logic pack_take;
+  logic pack_busy;
 
-  dw_t carry[CarryDws];
-  chunkdws_t carry_dws;
-  logic carry_sop;
-  logic carry_closed;
-  pkt_meta_t carry_meta;
-
-  logic closed;
-  logic join_ok;
-  stagedws_t offset;
-  stagedws_t staged;
-  dw_t stage[StageDws];
-  logic hold;
-  logic f_emit;
-  lane_beat_t f_out;
-  logic [$clog2(OutDepth+1)-1:0] out_fifo_count;
-
-  // The packer takes a chunk while the beat it builds has a free DW and the
-  // output queue has room, both from registers, so the sequencer sees no
-  // path from tx_ready.
-  assign f_can = (out_fifo_count != OutDepth[$clog2(OutDepth+1)-1:0]);
-  assign f_consume = f_valid && f_can && (carry_dws <= 4'd7);
-  assign slot_free = !f_valid || f_consume;
-  assign direct = chunk_take && bypass && !f_valid && f_can && (carry_dws <= 4'd7);
-  assign s_next = chunk_take && !direct;
-
-  always_ff @(posedge clk) begin
-    if (rst || clear) begin
-      f_valid <= 1'b0;
-      f_chunk <= '0;
-    end else if (s_next) begin
-      f_valid <= 1'b1;
-      f_chunk <= s_chunk;
-    end else if (f_consume) begin
-      f_valid <= 1'b0;
-    end
-  end
-
-  assign ch_valid = f_valid || direct;
-  assign ch = f_valid ? f_chunk : s_chunk;
-  assign ch_raw = f_valid ? (ch.ram ? ram_rdata : egr_data_q) : egr.data;
-  assign ch_go = ch_valid && f_can && (carry_dws <= 4'd7);
-
-  // Chunk as DWs: header, head DW, then the beat. DWs past the chunk and
-  // bytes past Length are zero.
-  always_comb begin
-    hdr_t header;
-    logic [31:0] tail_mask;
-    header = ch.hdr;
-    header.hec = hec_calc(header[31:8]);
-    unique case (ch.tail_bytes)
-      2'd1: tail_mask = 32'hFF000000;
-      2'd2: tail_mask = 32'hFFFF0000;
-      2'd3: tail_mask = 32'hFFFFFF00;
-      default: tail_mask = 32'hFFFFFFFF;
-    endcase
-    for (int k = 0; k < ChunkDws; k++) begin
-      int idx;
-      idx = ch.first ? k - 1 - int'(ch.head_valid) : k;
-      cv[k] = '0;
-      if (ch.first && k == 0) cv[k] = header;
-      else if (ch.head_valid && k == 1) cv[k] = ch.head;
-      else if (idx >= 0 && idx < int'(BeatDws)) cv[k] = ch_raw[32*idx+:32];
-      if (chunkdws_t'(k) >= ch.dws) cv[k] = '0;
-      if (ch.last && chunkdws_t'(k + 1) == ch.dws) cv[k] = cv[k] & tail_mask;
-    end
-  end
-
-  // A closed carry is the end of a packet waiting for the next one. The
-  // next packet joins its beat unless the beat already holds a start or the
-  // packet would end in it as well, and otherwise starts a beat of its own.
-  assign closed = carry_closed && (carry_dws != '0);
-  assign join_ok = !carry_sop && (7'(carry_dws) + ch.meta.total > 7'(BeatDws))
-      && (ch.meta.epoch == carry_meta.epoch);
-  assign offset = (closed && !join_ok) ? stagedws_t'(BeatDws) : stagedws_t'(carry_dws);
-  assign staged = ch_go ? offset + stagedws_t'(ch.dws) : stagedws_t'(carry_dws);
-
-  always_comb begin
-    for (int j = 0; j < StageDws; j++) begin
-      stage[j] = '0;
-      if (j < CarryDws && stagedws_t'(j) < stagedws_t'(carry_dws)) stage[j] = carry[j];
-      else if (ch_go && stagedws_t'(j) >= offset && stagedws_t'(j) < offset + stagedws_t'(ChunkDws))
-        stage[j] = cv[j-int'(offset)];
-    end
-  end
-
-  // A last chunk that leaves its beat part full waits a cycle for the next
-  // packet if the sequencer has just taken its first chunk, so that packet
-  // can join the beat.
-  assign hold = ch_go && (staged < stagedws_t'(BeatDws)) && s_next && !(carry_sop || ch.first);
-  assign f_emit = f_can && ((carry_dws >= 4'd8) || (ch_go && !hold) || (!ch_valid && closed && !s_next));
-
-  always_comb begin
-    logic carry_end;
-    logic chunk_end;
-    f_out = '0;
-    for (int j = 0; j < BeatDws; j++) f_out.data[32*j+:32] = stage[j];
-    f_out.epoch = (carry_dws != '0) ? carry_meta.epoch : ch.meta.epoch;
-
-    if (carry_sop && carry_dws != '0) begin
-      f_out.sop = 1'b1;
-      f_out.sop_dw = '0;
-      f_out.start_hopid = carry_meta.hopid;
-      f_out.start_fc = carry_meta.fc;
-      f_out.start_total = carry_meta.total;
-    end else if (ch_go && ch.first && offset < stagedws_t'(BeatDws)) begin
-      f_out.sop = 1'b1;
-      f_out.sop_dw = dwidx_t'(offset);
-      f_out.start_hopid = ch.meta.hopid;
-      f_out.start_fc = ch.meta.fc;
-      f_out.start_total = ch.meta.total;
-    end
-
-    carry_end = closed && (carry_dws <= 4'd8);
-    chunk_end = ch_go && ch.last && (staged <= stagedws_t'(BeatDws));
-    if (carry_end) begin
-      f_out.eop = 1'b1;
-      f_out.eop_dw = dwidx_t'(carry_dws - 4'd1);
-      f_out.poison = carry_meta.poison;
-      f_out.end_hopid = carry_meta.hopid;
-      f_out.end_fc = carry_meta.fc;
-    end else if (chunk_end) begin
-      f_out.eop = 1'b1;
-      f_out.eop_dw = dwidx_t'(staged - stagedws_t'(1));
-      f_out.poison = ch.meta.poison;
-      f_out.end_hopid = ch.meta.hopid;
-      f_out.end_fc = ch.meta.fc;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst || clear) begin
-      carry_dws <= '0;
-      carry_sop <= 1'b0;
-      carry_closed <= 1'b0;
-      carry_meta <= '0;
-      for (int k = 0; k < CarryDws; k++) carry[k] <= '0;
-    end else if (f_emit) begin
-      for (int k = 0; k < CarryDws; k++) carry[k] <= stage[BeatDws+k];
-      carry_dws <= (staged > stagedws_t'(BeatDws)) ? chunkdws_t'(staged - stagedws_t'(BeatDws)) : '0;
-      if (ch_go) begin
-        carry_sop <= ch.first && (offset == stagedws_t'(BeatDws));
-        carry_closed <= ch.last && (staged > stagedws_t'(BeatDws));
-        carry_meta <= ch.meta;
-      end else begin
-        carry_sop <= 1'b0;
-        carry_closed <= carry_closed && (carry_dws > 4'd8);
-      end
-    end else if (hold) begin
-      for (int k = 0; k < CarryDws; k++) carry[k] <= stage[k];
-      carry_dws <= chunkdws_t'(staged);
-      carry_closed <= 1'b1;
-      carry_meta <= ch.meta;
-    end
-  end
+  hu_lane_tx_pack u_pack (
+      .clk       (clk),
+      .rst       (rst),
+      .clear     (clear),
+      .chunk_take(chunk_take),
+      .bypass    (bypass),
+      .chunk     (s_chunk),
+      .in_data   (egr.data),
+      .ram_data  (ram_rdata),
+      .slot_free (slot_free),
+      .out_valid (pack_valid),
+      .out_beat  (pack_beat),
+      .out_take  (pack_take),
+      .busy      (pack_busy)
+  );
 
   // ---------------------------------------------------------------------
-  // Output register with a small queue behind it
+  // Output register
 
-  logic out_fifo_in_valid;
-  logic out_fifo_valid;
-  logic out_fifo_pop;
-  lane_beat_t out_fifo_data;
   logic o_valid;
   lane_beat_t o_beat;
   logic o_load;
@@ -531,24 +336,6 @@ module hu_lane_tx
   logic pkt_fc;
 
   assign filling = (fill_left != '0);
-  assign out_fifo_in_valid = f_emit && !(o_load && !out_fifo_valid && !filling);
-
-  hu_fifo #(
-      .Width($bits(lane_beat_t)),
-      .Depth(OutDepth)
-  ) u_out (
-      .clk      (clk),
-      .rst      (rst),
-      .flush    (clear),
-      .in_valid (out_fifo_in_valid),
-      .in_ready (out_fifo_in_ready),
-      .in_data  (f_out),
-      .out_valid(out_fifo_valid),
-      .out_ready(out_fifo_pop),
-      .out_data (out_fifo_data),
-      .count    (out_fifo_count)
-  );
-
   // DWs of the packet still open after a beat, were the beat taken now
   function automatic pktdws_t rest_after(input logic sop, input dwidx_t sop_dw, input logic eop,
                                          input dwidx_t eop_dw, input pktdws_t total,
@@ -560,8 +347,9 @@ module hu_lane_tx
 
   pktdws_t o_rest;
 
-  assign o_rest = rest_after(o_beat.sop, o_beat.sop_dw, o_beat.eop, o_beat.eop_dw,
-                             o_beat.start_total, tx_in_pkt, lane_rest);
+  assign o_rest = rest_after(
+      o_beat.sop, o_beat.sop_dw, o_beat.eop, o_beat.eop_dw, o_beat.start_total, tx_in_pkt, lane_rest
+  );
 
   // A beat of a packet cut by Recovery is dropped, except the one that holds
   // its end and the next start: that beat loses the old DWs and stays, so
@@ -577,7 +365,7 @@ module hu_lane_tx
       && !(o_beat.sop && o_beat.start_fc && !synced);
   assign accept = present && lane.ready;
   assign o_load = !o_valid || accept || o_drop;
-  assign out_fifo_pop = o_load && out_fifo_valid && !clear && !filling;
+  assign pack_take = o_load && !filling && !clear;
 
   always_comb begin
     fill_beat = '0;
@@ -617,8 +405,8 @@ module hu_lane_tx
         else fill_left <= (tx_in_pkt && !cut) ? lane_rest : '0;
       end
     end else if (o_load) begin
-      o_valid <= filling || out_fifo_valid || f_emit;
-      o_beat  <= filling ? fill_beat : (out_fifo_valid ? out_fifo_data : f_out);
+      o_valid <= filling || pack_valid;
+      o_beat  <= filling ? fill_beat : pack_beat;
       if (!link.up) fill_left <= '0;
       else if (filling)
         fill_left <= (fill_left > pktdws_t'(BeatDws)) ? fill_left - pktdws_t'(BeatDws) : '0;
@@ -801,8 +589,8 @@ module hu_lane_tx
   // Nothing moves in a quiet unit without a new beat, so a quiet cycle
   // without egr.valid leaves the next one quiet as well. The flag rises a
   // cycle after the last beat leaves.
-  assign quiet = (count == '0) && !seq_in_pkt && !f_valid && (carry_dws == '0)
-      && (out_fifo_count == '0) && !o_valid && !filling && !tx_in_pkt && !cut;
+  assign quiet = (count == '0) && !seq_in_pkt && !pack_busy && !o_valid && !filling && !tx_in_pkt
+      && !cut;
 
   always_ff @(posedge clk) begin
     if (rst) empty <= 1'b1;

@@ -10,6 +10,8 @@ rtl/common/hu_fifo.sv
 rtl/common/hu_ram_1r1w.sv
 rtl/common/macro_models/fakeregfile_128x64.sv
 rtl/lane_tx/hu_lane_tx_credit.sv
+rtl/lane_tx/hu_lane_tx_pkg.sv
+rtl/lane_tx/hu_lane_tx_pack.sv
 rtl/lane_tx/hu_lane_tx.sv
 rtl/chk/hu_lane_tx_chk.sv
 rtl/chk/hu_lane_tx_bind.sv
