@@ -799,6 +799,8 @@ module tb_hu_lane_tx;
 
   // Recovery while the beat on the lane ends the open packet and starts the
   // next: the open one is cut and counted, the next goes out whole later.
+  // Odd rounds leave the beat on the lane for a cycle first, so Recovery
+  // withdraws a beat the logical layer has already seen.
   task automatic phase_recovery_shared();
     int count_before;
     int rounds;
@@ -809,6 +811,10 @@ module tb_hu_lane_tx;
     for (int round = 0; round < 6; round++) begin
       reach_shared_beat(14);
       count_before = discard_count;
+      if (round % 2 == 1) begin
+        @(negedge clk);
+        check(shared_beat(), "the held beat that ends one packet and starts the next left the lane");
+      end
       enter_recovery();
       stall_shared = 1'b0;
       repeat ($urandom_range(12, 3)) @(negedge clk);
