@@ -160,9 +160,9 @@ module hu_xbar_ingress
 
   assign stray_due = drain_valid && (stray_age == AgeBits'(StrayWait));
 
-  // The asks arrive late in the cycle, after the schedulers' credit
-  // recheck, while the blocked lookups and the drain candidate come from
-  // registers. Room in the request queue gates only the grant itself.
+  // An ask's valid arrives late, after the scheduler's credit recheck, but
+  // its queue is settled early, so the blocked lookups run beside the
+  // recheck. Room in the request queue gates only the grant itself.
   always_comb begin
     // lowest asking egress at or after the pointer, else the lowest
     any_pick = 1'b0;
