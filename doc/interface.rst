@@ -794,8 +794,9 @@ room again at the latest once the packet at the head of the ingress stream
 has left. When Q queues of one ingress hold strays (Q is at most 127), each
 of them has at least one in every Q takes that do not answer an egress ask.
 For example, a burst of k strays on one of Q stray paths of an ingress that
-other paths keep busy is asked for within 33Qk cycles of its first enqueue
-event, counting only cycles in which the request queue has room. Strays
+other paths keep busy is taken within 33Qk cycles of its first enqueue
+event, counting only cycles in which the request queue has room, and the
+request of a take reaches the buffer in the cycle after the take. Strays
 taken ahead of the egresses use at most one request in 33, so 256-byte
 strays take at most a quarter of the stream of an ingress that other paths
 keep busy.
