@@ -234,11 +234,14 @@ module hu_lane_tx
     cur_poison = (seq_in_pkt ? seq_poison : head_info.poison) || head_poison;
 
     // The first chunk is the header, the head DW and up to a beat of
-    // payload, which is the whole packet when it fits. Written this way its
-    // size waits for one add on the arriving Length, not four.
-    if (pkt_dws > 7'(BeatDws + 1) + 7'(cur_info.head_valid))
+    // payload, which is the whole packet when it fits. Its size is taken
+    // from Length by a compare and a 4-bit add, because the arriving
+    // descriptor is late and every packer decision waits for it.
+    if (cur_info.len > len_t'(4 * BeatDws) + (cur_info.head_valid ? len_t'(4) : len_t'(0)))
       first_dws = chunkdws_t'(BeatDws + 1) + chunkdws_t'(cur_info.head_valid);
-    else first_dws = chunkdws_t'(pkt_dws);
+    else
+      first_dws = chunkdws_t'(cur_info.len[5:2]) + chunkdws_t'(1)
+          + chunkdws_t'(cur_info.len[1:0] != 2'd0);
   end
 
   always_comb begin
@@ -250,6 +253,7 @@ module hu_lane_tx
     s_chunk.ram = !bypass;
     s_chunk.dws = first ? first_dws : cur_dws;
     s_chunk.tail_bytes = cur_info.len[1:0];
+    s_chunk.len = cur_info.len;
     s_chunk.hdr = '{
         pdf: cur_info.pdf,
         suppid: cur_info.suppid,

@@ -49,6 +49,7 @@ module hu_lane_tx_pack
   pkt_meta_t carry_meta;
 
   logic closed;
+  len_t join_len;
   logic join_ok;
   logic own_beat;
   stagedws_t offset;
@@ -122,12 +123,14 @@ module hu_lane_tx_pack
   // A closed carry is the end of a packet waiting for the next one. The
   // next packet joins its beat unless the beat already holds a start or the
   // packet would end in it as well, and otherwise starts a beat of its own.
-  assign closed = carry_closed && (carry_dws != '0);
-  assign join_ok = !carry_sop && (ch.meta.total > pktdws_t'(BeatDws) - pktdws_t'(carry_dws))
-      && (ch.meta.epoch == carry_meta.epoch);
+  // The packet ends past the beat when it has more than 7 - carry_dws
+  // payload DWs, which we test on Length against a bound from the carry.
+  assign join_len = (carry_dws >= 4'd7) ? '0 : len_t'({3'd7 - carry_dws[2:0], 2'b00});
+  assign closed   = carry_closed && (carry_dws != '0);
+  assign join_ok  = !carry_sop && (ch.len > join_len) && (ch.meta.epoch == carry_meta.epoch);
   assign own_beat = closed && !join_ok;
-  assign offset = own_beat ? stagedws_t'(BeatDws) : stagedws_t'(carry_dws);
-  assign staged = ch_go ? offset + stagedws_t'(ch.dws) : stagedws_t'(carry_dws);
+  assign offset   = own_beat ? stagedws_t'(BeatDws) : stagedws_t'(carry_dws);
+  assign staged   = ch_go ? offset + stagedws_t'(ch.dws) : stagedws_t'(carry_dws);
 
   // The chunk is placed both behind the carry and at the next beat, and the
   // late join decision only picks one, so the Length of a chunk that
@@ -159,8 +162,7 @@ module hu_lane_tx_pack
   always_comb begin
     logic f_join;
     stagedws_t f_offset;
-    f_join = !carry_sop && (7'(carry_dws) + f_chunk.meta.total > 7'(BeatDws))
-        && (f_chunk.meta.epoch == carry_meta.epoch);
+    f_join = !carry_sop && (f_chunk.len > join_len) && (f_chunk.meta.epoch == carry_meta.epoch);
     f_offset = (closed && !f_join) ? stagedws_t'(BeatDws) : stagedws_t'(carry_dws);
     hold = f_consume && (f_offset + stagedws_t'(f_chunk.dws) < stagedws_t'(BeatDws)) && s_next
         && !(carry_sop || f_chunk.first);

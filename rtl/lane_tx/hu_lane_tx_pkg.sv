@@ -25,6 +25,7 @@ package hu_lane_tx_pkg;
     logic       ram;
     chunkdws_t  dws;
     logic [1:0] tail_bytes;
+    len_t       len;
     hdr_t       hdr;
     logic       head_valid;
     dw_t        head;
