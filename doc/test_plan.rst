@@ -258,7 +258,7 @@ allocation).
      - device
      - 48 pairs of a 256-byte packet ending in DW 0 to 6 and a 4-byte packet starting in DW 7 of the same beat; each pair is seen at the receive pins and delivered
      - listed
-   * - ``dev.rx_drop_beat``
+   * - ``dev.rx_drop_beat``, ``dev.rx_drop_beat_s2``
      - device
      - port 1 drops in place of the end beat of a 256-byte packet, which also holds the start of the next packet. The cut packet is counted once as Framing and ends once as Poisoned or NoPath, the next packet never arrives, and after the plug the same paths carry traffic with every credit home
      - listed
@@ -270,7 +270,7 @@ allocation).
      - device
      - 44 receive starts inside the spacing window on one path of four cells, four of them control packets on HopID 0. Overruns seen at the pins by the reference spacing rule and by the partner agree, RxOverrun (counters DW 07h of adapter 3) counts each, the partner's credits are all home, and the path then carries 60 packets
      - listed
-   * - ``dev.end_stream``
+   * - ``dev.end_stream``, ``dev.end_stream_s2``
      - device
      - 120 packets on one path, half of them ending up to three DWs early or late. Each of those is counted as Framing and Poisoned once. With the partner of the next hop then holding every cell, exactly its allocation of packets arrives, and the rest follows when the cells are freed
      - listed
