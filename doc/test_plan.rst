@@ -19,7 +19,10 @@ The invariants below are checked in every top-level test:
   poisoned, or dropped and counted once);
 * cells in use never exceed Path Credits Allocated plus the shared pool,
   and the sender never sends a flow-controlled packet without a credit;
-* each notification and Hot Plug Event is retired exactly once.
+* each notification and Hot Plug Event is retired exactly once;
+* every packet that the reference model predicts arrives, unless the test
+  allowed it to be lost (a flush, a reset, a link drop), and each packet
+  is counted once as delivered or lost.
 
 Test names are ``<folder>.<test>`` as ``make test`` prints them, where
 ``top`` is the host build testbench and ``dev`` the device build testbench.
@@ -98,9 +101,9 @@ allocation).
      - host
      - lane-to-lane traffic on several paths; measured service ratio against Priority and Weight (for example Weights 4 and 1)
      - listed
-   * - ``top.latency``, ``dev.latency``
-     - both
-     - idle header latency lane to lane, at most 14 cycles
+   * - ``top.latency``
+     - host
+     - one 64-byte packet at a time from port 0 to port 1 at each receive start DW 0 to 7, idle latency from the receive start beat to the transmit start beat at most 14 cycles; the test prints each figure and the worst
      - listed
    * - ``top.reset``, ``dev.reset``
      - both
@@ -112,7 +115,7 @@ allocation).
      - listed
    * - ``top.back2back``, ``dev.back2back``
      - both
-     - a 256-byte packet followed directly by a 4-byte one
+     - a 256-byte packet followed directly by a 4-byte one. In ``top.back2back`` 16 of the 256-byte packets start in DW 6, so each ends in DW 6 and its 4-byte packet starts in DW 7 of the same beat, which the test confirms for every pair, and 16 more pairs follow packed freely
      - listed
    * - ``top.read60``
      - host
@@ -120,11 +123,19 @@ allocation).
      - listed
    * - ``top.hec``, ``top.hec_100k``, ``dev.hec_s*``
      - both
-     - header fault campaign, 100,000 one- and two-bit faults over all 32 header bits: every one-bit fault delivered on its path, every other dropped and counted, nothing on a wrong path
+     - header fault campaign, 100,000 one- and two-bit faults over all 32 header bits on a packed stream: every one-bit fault delivered on its path, every other dropped and counted, nothing on a wrong path. One fault in 8 moves a HopID into another valid path and about one in 10 more is a single bit of Length, whose corrected value sets the spacing window
      - listed
-   * - ``top.throughput``, ``top.throughput_64``, ``dev.*``
-     - both
-     - four paths per port, all ports on a permutation, 20,000 cycles; at least 22.2 bytes per cycle per port, also at 64 bytes only
+   * - ``top.throughput``, ``top.throughput_64``
+     - host
+     - both ports loaded at line rate on a permutation, four paths each, tightly packed. Each run first parks 0 to 3 packets per port on a path whose next hop grants nothing and sends a few of random size, so the stores' cells start at random parity, and it releases the parked ones after the window. Payload bytes leaving each port (headers and padding not counted) must reach 22.2 a cycle: over 20,000 cycles of the 64 to 256-byte mix, and over 4,000 cycles at 64 bytes
+     - listed
+   * - ``top.throughput_sizes_a`` to ``top.throughput_sizes_f``
+     - host
+     - the same load at every payload size from 64 to 256 bytes, split in six ranges, with 300 cycles to settle and 1,000 measured at each size, and random parity before each size. Every size must reach 22.2 on both ports, and each test prints its worst size, port and figure
+     - listed
+   * - ``top.throughput_68``, ``top.throughput_69``
+     - host
+     - the same load at 68 and at 69 bytes, six runs of 2,000 measured cycles, each after its own random parity
      - listed
    * - ``dev.disconnect``
      - device
@@ -277,6 +288,18 @@ allocation).
    * - ``top.axi_err``
      - host
      - AXI error response stops a ring
+     - listed
+   * - ``top.linkdrop_beat``
+     - host
+     - port 0 drops in place of the end beat of a 256-byte packet that starts in DW 0 to 6, a beat that also holds the start of the next packet, four times. The next packet never reaches the wire, the cut one ends once as counted, and after the plug the paths carry traffic with the balance kept
+     - listed
+   * - ``top.overrun``
+     - host
+     - 24 pairs on one path: 37 to 56 bytes from DW 0, then a packet started right behind it, one cycle inside the window. Each is dropped and counted as RxOverrun at adapter 1, the partner's credits of the path are all home, and the path then carries 40 packets, five times its allocation
+     - listed
+   * - ``top.eop_credit``
+     - host
+     - 40 packets on one path that end up to three DWs early or late, among good ones, with two cells granted at the next hop. Each faulty packet is counted as Poisoned once, and 24 packets after them still arrive, so the egress gave back every debit of a poisoned packet and none twice
      - listed
 
 Review cases
@@ -443,6 +466,17 @@ instances and tests.
        by a 4-byte one, Link Recovery and link loss in mid-packet
      - ``hu_lane_rx``
      - cover properties
+   * - Every receive start DW and end DW, a beat with an end and a start,
+       a receive overrun
+     - ``hu_lane_rx``
+     - covergroup and cover properties
+   * - Every transmit start DW and end DW, a beat with an end and a start
+     - ``hu_lane_tx``
+     - covergroup
+   * - A head DW moved back into the payload at each kind of egress that is
+       not a lane (USB3, host interface, control)
+     - ``hu_head_merge``
+     - cover property per instance (planned, not written yet)
    * - Each credit record type sent, and ADD of one and of several cells
      - ``hu_lane_rx``
      - covergroup

@@ -709,8 +709,10 @@
 
   // Throughput: both ports loaded at line rate on a permutation (0 to 1,
   // 1 to 0), four paths each. Payload bytes leaving each port are counted,
-  // headers and padding not. Each run starts with a few packets of random
-  // size, so the cells of the packet stores begin at random parity.
+  // headers and padding not. Each run parks 0 to 3 packets per port on
+  // HopID 12, whose next hop grants nothing, and starts with a few packets
+  // of random size, so the cells of the packet stores begin at random
+  // parity. The parked packets are released after the window.
   // +sweep=1 measures every size from min_len to max_len in a short window
   // of its own, otherwise one window carries the mix of min_len to max_len.
   task automatic throughput_run(int min_len, int max_len, int window, output real rate[2]);
@@ -719,7 +721,11 @@
     int count;
     int warmup;
     warmup = 300;
+    lane0.grant(20, 0, 0);
+    lane1.grant(20, 0, 0);
+    repeat (10) @(posedge clk);
     for (int p = 0; p < 2; p++) begin
+      repeat ($urandom_range(3)) lane_send(p, data_pkt(4'h9, 12, $urandom_range(256, 1)));
       repeat ($urandom_range(3)) lane_send(p, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(256, 1)));
     end
 
@@ -747,6 +753,8 @@
     end
     lane0.send_q.delete();
     lane1.send_q.delete();
+    lane0.grant(20, 8, 0);
+    lane1.grant(20, 8, 0);
     drain(100000);
   endtask
 
@@ -767,6 +775,8 @@
     if (!$value$plusargs("window=%d", window)) window = sweep ? 1000 : 20000;
     watchdog_limit = 400000 + rounds * (sweep ? max_len - min_len + 1 : 1) * (window + 3000);
     lane_paths(20, 64);
+    path_setup(Port0, 12, Port1, 20, 8, 1, 0, 0, 0);
+    path_setup(Port1, 12, Port0, 20, 8, 1, 0, 0, 0);
     lane0.full_rate = 1;
     lane1.full_rate = 1;
     lane0.gap_percent = 0;
