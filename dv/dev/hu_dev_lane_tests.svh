@@ -53,6 +53,17 @@
     endcase
   endfunction
 
+  function automatic bit every_start_dw(int port);
+    for (int d = 0; d < 8; d++) begin
+      case (port)
+        0: if (lane0.start_dw_seen[d] == 0) return 0;
+        1: if (lane1.start_dw_seen[d] == 0) return 0;
+        default: if (lane2.start_dw_seen[d] == 0) return 0;
+      endcase
+    end
+    return 1;
+  endfunction
+
   //--------------------------------------------------------------------------
   // Payload bytes leaving each USB4 port over a window
 
@@ -202,6 +213,8 @@
     end
     $display("throughput: %0d to %0d-byte payloads, worst port %0d at %0.2f payload bytes a cycle",
              feed_min, feed_max, worst_port, worst);
+    check(every_start_dw(0) && every_start_dw(1) && every_start_dw(2),
+          "a receive start DW was never used under load");
     load_finish();
   endtask
 
