@@ -297,6 +297,14 @@ allocation).
      - host
      - 24 pairs on one path: 37 to 56 bytes from DW 0, then a packet started right behind it, one cycle inside the window. Each is dropped and counted as RxOverrun at adapter 1, the partner's credits of the path are all home, and the path then carries 40 packets, five times its allocation
      - listed
+   * - ``top.overrun_mix``
+     - host
+     - random traffic both ways at line rate with the spacing rule ignored and 30% of starts behind idle DWs, so overruns fall among good packets at every size and start DW. Each overrun is predicted from the lane model's start and counted as RxOverrun, and the balance holds
+     - listed
+   * - ``top.lane_aligned``
+     - host
+     - ``top.lane`` with every packet starting in DW 0 of a new beat, the legal special case of the packed stream
+     - listed
    * - ``top.eop_credit``
      - host
      - 40 packets on one path that end up to three DWs early or late, among good ones, with two cells granted at the next hop. Each faulty packet is counted as Poisoned once, and 24 packets after them still arrive, so the egress gave back every debit of a poisoned packet and none twice

@@ -79,6 +79,10 @@
 
   // Lane-to-lane traffic, random lengths, transmit backpressure
   task automatic test_lane();
+    if ($test$plusargs("aligned")) begin
+      lane0.beat_aligned = 1;
+      lane1.beat_aligned = 1;
+    end
     lane_paths();
     lane0.ready_percent = 70;
     lane1.ready_percent = 60;
@@ -1035,6 +1039,27 @@
     drain();
   endtask
 
+  // Random traffic both ways with the spacing rule broken at will, so
+  // overruns fall on every size, path and start DW among good packets
+  task automatic test_overrun_mix();
+    lane_paths();
+    lane0.full_rate = 1;
+    lane1.full_rate = 1;
+    lane0.break_spacing = 1;
+    lane1.break_spacing = 1;
+    lane0.gap_percent = 30;
+    lane1.gap_percent = 30;
+    random_traffic(800);
+    drain();
+    $display("overrun_mix: %0d and %0d overruns of %0d and %0d packets", lane0.overrun_count,
+             lane1.overrun_count, lane0.sent_count, lane1.sent_count);
+    check(lane0.overrun_count > 0 && lane1.overrun_count > 0, "overrun_mix: a port saw no overrun");
+    lane0.break_spacing = 0;
+    lane1.break_spacing = 0;
+    random_traffic(100);
+    drain();
+  endtask
+
   // Early and late ends on one path, whose next hop grants two cells. A
   // poisoned packet that the egress sends or drops must give its debit
   // back, so the packets after them still find credits, and none beyond
@@ -1262,6 +1287,10 @@
       "overrun": begin
         balance_enabled = 1;
         test_overrun();
+      end
+      "overrun_mix": begin
+        balance_enabled = 1;
+        test_overrun_mix();
       end
       "eop_credit": begin
         balance_enabled = 1;
