@@ -40,6 +40,7 @@ module hu_link
   lane_state_e state_next;
   logic up_q;
   logic recovery_q;
+  logic loss_q;
 
   logic plug_event;
   logic unplug_event;
@@ -84,7 +85,16 @@ module hu_link
   assign st.went_down = unplug_event;
   assign st.resync = (state == LsRecovery) && (state_next == LsUp);
   assign remove_paths = unplug_event && !IsUpstream;
-  assign upstream_loss = unplug_event && IsUpstream;
+
+  // The loss is taken straight from the pin into a register of its own, in
+  // the cycle up_q would see it, because it clears most of the router in
+  // that cycle and must not reach that fan-out through the state logic.
+  always_ff @(posedge clk) begin
+    if (rst) loss_q <= 1'b0;
+    else loss_q <= IsUpstream && (state_next != LsDown) && !link_up;
+  end
+
+  assign upstream_loss = loss_q;
 
   // Hot plug event queue. Nothing is queued while the router is unplugged,
   // because the event would go to a down upstream adapter and wait there for
