@@ -91,12 +91,16 @@ module hu_core
   logic [NumXp-1:0] discard_pulse;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Upstream loss
-  assign upstream_loss = |port_upstream_loss;
+  // Upstream loss. Only port 0 of the device build can be upstream. Synthesis
+  // keeps the link units whole, so their constant outputs would otherwise
+  // leave a gate in front of the clear's fan-out.
+  localparam logic [NumP-1:0] UpstreamPorts = (Build == BuildDevice) ? NumP'(1) : '0;
+
+  assign upstream_loss = |(port_upstream_loss & UpstreamPorts);
 
   // The clear goes out in the cycle the link unit sees the loss, so nothing
-  // that arrives after it is taken. It is a short decode of registers, like a
-  // reset, and synthesis buffers its fan-out.
+  // that arrives after it is taken. It comes straight from the link unit's
+  // loss register, like a reset, and layout buffers its fan-out.
   assign clear = upstream_loss;
 
   always_ff @(posedge clk) begin
