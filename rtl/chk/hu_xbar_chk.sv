@@ -19,8 +19,11 @@ module hu_xbar_chk
     input pkt_desc_t             egr_desc    [NumXp],
 
     input logic [ NumXp-1:0] take,
+    input logic [ NumXp-1:0] rd_ready,
+    input logic              head_valid [NumXp],
     input logic [XpBits-1:0] head_egress[NumXp],
     input logic [ NumXp-1:0] busy,
+    input logic [ NumXp-1:0] owned,
     input logic [XpBits-1:0] owner      [NumXp],
 
     input logic [NumQueues-1:0] stray_waiting   [NumXp],
@@ -63,6 +66,22 @@ module hu_xbar_chk
     a_stray_take_counted :
     assert property (@(posedge clk) disable iff (rst || clear)
         stray_take[i] |-> stray_waiting[i][stray_take_queue[i]]);
+  end
+
+  // The registered read ready is high exactly while the ingress owns the
+  // egress of its head packet
+  for (genvar i = 0; i < NumXp; i++) begin : g_ready
+    logic owns_head;
+
+    always_comb begin
+      owns_head = 1'b0;
+      for (int e = 0; e < NumXp; e++) begin
+        if (head_egress[i] == XpBits'(e)) owns_head = owned[e] && (owner[e] == XpBits'(i));
+      end
+    end
+
+    a_ready_owner :
+    assert property (@(posedge clk) disable iff (rst) rd_ready[i] == (head_valid[i] && owns_head));
   end
 
   for (genvar e = 0; e < NumXp; e++) begin : g_egress

@@ -1,7 +1,8 @@
 // Grant, dequeue handshake and queue bounds of one crossbar ingress
 module hu_xbar_ingress_chk #(
     parameter int unsigned NumXp = 6,
-    parameter int unsigned StrayGap = 33
+    parameter int unsigned StrayGap = 33,
+    localparam int unsigned XpBits = $clog2(NumXp)
 ) (
     input logic clk,
     input logic rst,
@@ -13,18 +14,21 @@ module hu_xbar_ingress_chk #(
     input logic             drain_valid,
     input logic             stray_take,
 
-    input logic       deq_req_valid,
-    input logic       deq_req_ready,
-    input logic [6:0] deq_req_queue,
-    input logic [2:0] deq_req_egress,
-    input logic       deq_resp_valid,
-    input logic       deq_resp_grant,
-    input logic       pend_valid,
-    input logic       stream_ready,
-    input logic       q_in_valid,
-    input logic       q_in_ready,
-    input logic       head_valid,
-    input logic       head_pop
+    input logic              deq_req_valid,
+    input logic              deq_req_ready,
+    input logic [       6:0] deq_req_queue,
+    input logic [       2:0] deq_req_egress,
+    input logic              deq_resp_valid,
+    input logic              deq_resp_grant,
+    input logic              pend_valid,
+    input logic              stream_ready,
+    input logic              q_in_valid,
+    input logic              q_in_ready,
+    input logic              head_valid,
+    input logic [XpBits-1:0] head_egress,
+    input logic              head_pop,
+    input logic              head_next_valid,
+    input logic [XpBits-1:0] head_next_egress
 );
 
   // cycles since the last stray take, saturating at the gap
@@ -69,6 +73,14 @@ module hu_xbar_ingress_chk #(
 
   a_pop_head :
   assert property (@(posedge clk) disable iff (rst || clear) head_pop |-> head_valid);
+
+  // the crossbar registers its read ready from the next head
+  a_head_next :
+  assert property (@(posedge clk) disable iff (rst || clear) !clear |=> head_valid == $past(
+      head_next_valid
+  ) && (!head_valid || head_egress == $past(
+      head_next_egress
+  )));
 
   // The request leaves a register, which the first edge of reset clears
   a_no_request_in_reset :

@@ -3,7 +3,9 @@
 // for one packet; every ingress grants one asking egress per cycle, in the
 // cycle of the ask, and streams its granted packets in order. An egress
 // takes beats from one owning ingress at a time, switching only between
-// packets, and each beat passes one register on its way out.
+// packets, and each beat passes one register on its way out. The read ready
+// toward each buffer is a register, loaded with the ownership and stream
+// head that the next cycle will hold.
 module hu_xbar
   import hu_pkg::*;
   import hu_build_pkg::*;
@@ -94,12 +96,16 @@ module hu_xbar
   xp_t head_egress[NumXp];
   logic head_discard[NumXp];
   logic head_pop[NumXp];
+  logic head_next_valid[NumXp];
+  xp_t head_next_egress[NumXp];
   logic [NumXp-1:0] take;
+  logic [NumXp-1:0] ready_next;
 
   logic [NumXp-1:0] owned;
   xp_t owner[NumXp];
   xp_t owner_rr[NumXp];
   logic [NumXp-1:0] busy;
+  logic [NumXp-1:0] owns_next[NumXp];
 
   // Egress outputs
   logic [NumXp-1:0] out_valid;
@@ -339,7 +345,9 @@ module hu_xbar
         .head_valid      (head_valid[i]),
         .head_egress     (head_egress[i]),
         .head_discard    (head_discard[i]),
-        .head_pop        (head_pop[i])
+        .head_pop        (head_pop[i]),
+        .head_next_valid (head_next_valid[i]),
+        .head_next_egress(head_next_egress[i])
     );
   end
 
@@ -417,18 +425,30 @@ module hu_xbar
     );
   end
 
-  // Stream movement. An ingress may send only to an egress it owns.
+  // Stream movement. An ingress may send only to an egress it owns. The
+  // owner registers also fan out to every egress's data select, so the ready
+  // toward the buffer is registered instead, from the next owners and the
+  // next stream head. It keeps its former value in every cycle except the
+  // first of a reset, in which both sides clear.
   always_comb begin
     for (int unsigned i = 0; i < NumXp; i++) begin
-      rd_ready[i] = 1'b0;
-      for (int unsigned e = 0; e < NumXp; e++) begin
-        if ((head_egress[i] == xp_t'(e)) && owned[e] && (owner[e] == xp_t'(i))) begin
-          rd_ready[i] = !rst && head_valid[i];
-        end
-      end
       take[i] = rd_valid[i] && rd_ready[i];
       head_pop[i] = take[i] && rd_eop[i];
     end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumXp; i++) begin
+      ready_next[i] = 1'b0;
+      for (int unsigned e = 0; e < NumXp; e++) begin
+        if (head_next_egress[i] == xp_t'(e)) ready_next[i] = head_next_valid[i] && owns_next[e][i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) rd_ready <= '0;
+    else rd_ready <= ready_next;
   end
 
   // Ownership changes only between packets. The owner keeps the egress
@@ -457,6 +477,11 @@ module hu_xbar
       end
       for (int i = NumXp - 1; i >= 0; i--) begin
         if (waiting[i] && (xp_t'(i) >= owner_rr[e])) pick = xp_t'(i);
+      end
+
+      for (int unsigned i = 0; i < NumXp; i++) begin
+        if (!busy_next && any_wait) owns_next[e][i] = (pick == xp_t'(i));
+        else owns_next[e][i] = owned[e] && (owner[e] == xp_t'(i));
       end
     end
 

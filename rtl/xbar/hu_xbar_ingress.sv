@@ -5,7 +5,9 @@
 // order until the buffer answers, and each granted packet in order until it
 // has streamed. Stray packets, which no egress flow owns, are asked for here
 // with the discard flag when the ingress is idle, and ahead of the egresses
-// once StrayWait cycles have passed since the last one.
+// once StrayWait cycles have passed since the last one. The stream head sits
+// in a register, and its next value goes to the crossbar, which registers
+// the buffer's read ready from it.
 module hu_xbar_ingress
   import hu_pkg::*;
   import hu_build_pkg::*;
@@ -60,7 +62,9 @@ module hu_xbar_ingress
     output logic              head_valid,
     output logic [XpBits-1:0] head_egress,
     output logic              head_discard,
-    input  logic              head_pop
+    input  logic              head_pop,
+    output logic              head_next_valid,
+    output logic [XpBits-1:0] head_next_egress
 );
 
   localparam int unsigned QueueDepth = 2;
@@ -143,8 +147,17 @@ module hu_xbar_ingress
   logic [$clog2(PendDepth+1)-1:0] pend_count;
   logic accept;
 
-  stream_t stream_head;
-  logic [$clog2(StreamDepth+1)-1:0] stream_count;
+  logic stream_push;
+  stream_t stream_in;
+  stream_t head;
+  stream_t head_next;
+  logic head_load;
+  logic rest_valid;
+  stream_t rest_head;
+  logic rest_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(StreamDepth)-1:0] rest_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [RoomBits-1:0] room_out;
   logic [RoomBits-1:0] room_next;
 
@@ -211,7 +224,7 @@ module hu_xbar_ingress
     stray_take_queue = win_ask.hop;
   end
 
-  assign idle = !out_valid && !q_out_valid && (pend_count == '0) && (stream_count == '0);
+  assign idle = !out_valid && !q_out_valid && (pend_count == '0) && !head_valid;
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
@@ -313,24 +326,44 @@ module hu_xbar_ingress
   assign res_len = deq_resp_len;
   assign res_head = deq_resp_head;
 
-  // Granted packets in stream order
+  // Granted packets in stream order, the head in a register and the rest
+  // queued behind it. The room count bounds the total to StreamDepth.
+  assign stream_push = deq_resp_valid && pend_valid && deq_resp_grant;
+  assign stream_in = {pend_head.egress, pend_head.discard};
+  assign head_load = !head_valid || head_pop;
+  assign stream_ready = head_load || rest_ready;
+
   hu_fifo #(
       .Width($bits(stream_t)),
-      .Depth(StreamDepth)
+      .Depth(StreamDepth - 1)
   ) u_stream (
       .clk      (clk),
       .rst      (rst),
       .flush    (clear),
-      .in_valid (deq_resp_valid && pend_valid && deq_resp_grant),
-      .in_ready (stream_ready),
-      .in_data  ({pend_head.egress, pend_head.discard}),
-      .out_valid(head_valid),
-      .out_ready(head_pop),
-      .out_data (stream_head),
-      .count    (stream_count)
+      .in_valid (stream_push && !(head_load && !rest_valid)),
+      .in_ready (rest_ready),
+      .in_data  (stream_in),
+      .out_valid(rest_valid),
+      .out_ready(head_load),
+      .out_data (rest_head),
+      .count    (rest_count)
   );
 
-  assign head_egress  = stream_head.egress;
-  assign head_discard = stream_head.discard;
+  assign head_next_valid = head_load ? (rest_valid || stream_push) : 1'b1;
+  assign head_next = !head_load ? head : (rest_valid ? rest_head : stream_in);
+  assign head_next_egress = head_next.egress;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      head_valid <= 1'b0;
+      head <= '0;
+    end else begin
+      head_valid <= head_next_valid;
+      head <= head_next;
+    end
+  end
+
+  assign head_egress  = head.egress;
+  assign head_discard = head.discard;
 
 endmodule
