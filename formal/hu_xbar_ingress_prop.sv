@@ -59,6 +59,9 @@ module hu_xbar_ingress_prop
   logic                head_valid;
   logic   [XpBits-1:0] head_egress;
   logic                head_discard;
+  logic                head_next_valid;
+  logic   [XpBits-1:0] head_next_egress;
+  logic                head_checked;
 
   always_comb begin
     for (int e = 0; e < NumXp; e++) begin
@@ -107,7 +110,9 @@ module hu_xbar_ingress_prop
       .head_valid      (head_valid),
       .head_egress     (head_egress),
       .head_discard    (head_discard),
-      .head_pop        (head_pop)
+      .head_pop        (head_pop),
+      .head_next_valid (head_next_valid),
+      .head_next_egress(head_next_egress)
   );
 
   // start in reset
@@ -180,6 +185,17 @@ module hu_xbar_ingress_prop
       end
     end
   end
+
+  // The next stream head is the head of the next cycle, since the crossbar
+  // registers its read ready from it
+  always_ff @(posedge clk) head_checked <= !(rst || clear);
+
+  a_head_next :
+  assert property (@(posedge clk) rst || !head_checked || (head_valid == $past(
+      head_next_valid
+  ) && (!head_valid || head_egress == $past(
+      head_next_egress
+  ))));
 
   // one grant at a time, and only to an egress that asks
   a_one_grant :
