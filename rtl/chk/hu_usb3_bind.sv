@@ -35,6 +35,10 @@ bind hu_usb3 hu_usb3_chk #(
     .seg_commit_ptr(u_seg.commit_ptr),
     .seg_rd_ptr(u_seg.rd_ptr),
     .empty(empty),
+    .seg_out_push(u_seg.f_valid),
+    .seg_out_head(u_seg.head_valid),
+    .seg_out_count(u_seg.out_count),
+    .seg_out_tail(u_seg.tail_count),
     .seg_idle       ((u_seg.wr_ptr == u_seg.rd_ptr) && !u_seg.w_in_item && !u_seg.w_drop
         && !u_seg.store_we_q && !u_seg.item_we_q && (u_seg.items == '0) && !u_seg.info_pending
         && !u_seg.next_valid && !u_seg.r_busy && !u_seg.f_valid && (u_seg.out_count == '0) && (u_seg.skid_count == '0)),

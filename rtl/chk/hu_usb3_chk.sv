@@ -39,7 +39,11 @@ module hu_usb3_chk
     input logic [7:0] seg_rd_ptr,
     input logic empty,
     input logic seg_idle,
-    input logic rsm_idle
+    input logic rsm_idle,
+    input logic seg_out_push,
+    input logic seg_out_head,
+    input logic [2:0] seg_out_count,
+    input logic [2:0] seg_out_tail
 );
 
   int   occupancy;
@@ -93,6 +97,15 @@ module hu_usb3_chk
       enq_valid && enq_sop |-> enq_desc.len >= 1 && enq_desc.len <= MaxPayloadBytes);
   a_enq_hopid :
   assert property (@(posedge clk) disable iff (rst) enq_valid |-> enq_desc.in_hopid == Usb3OutHopId);
+
+  // segmenter output queue, head register first
+  a_seg_out_room :
+  assert property (@(posedge clk) disable iff (rst || clear) seg_out_push |-> seg_out_count < 3'd4);
+  a_seg_out_count :
+  assert property (@(posedge clk) disable iff (rst)
+      seg_out_count == 3'(seg_out_head) + seg_out_tail);
+  a_seg_out_head :
+  assert property (@(posedge clk) disable iff (rst) seg_out_tail != '0 |-> seg_out_head);
 
   // counted output buffer and reassembly store
   a_egr_len :

@@ -38,6 +38,7 @@ module hu_usb3_seg
   localparam int unsigned PtrBits = $clog2(StoreBeats) + 1;
   localparam int unsigned AddrBits = $clog2(StoreBeats);
   localparam int unsigned OutDepth = 4;
+  localparam int unsigned TailPtrBits = $clog2(OutDepth - 1);
   localparam int unsigned HalfBits = BeatBits / 2;
   localparam int unsigned SegBeats = MaxIntBeats;
   localparam int unsigned ItemBits = 11;
@@ -162,14 +163,20 @@ module hu_usb3_seg
   beat_t rdata;
   logic [HalfBits-1:0] prev_hi;
   out_t f_out;
-  out_t out_head;
-  logic [$clog2(OutDepth+1)-1:0] out_count;
 
-  // The reader reserves output space before it reads, so the output queue
-  // cannot overflow and its ready is unused.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic out_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // output queue
+  out_t out_head;
+  logic head_valid;
+  logic head_free;
+  logic out_pop;
+  logic [OutDepth-2:0][$bits(out_t)-1:0] tail_mem;
+  logic [TailPtrBits-1:0] tail_wr;
+  logic [TailPtrBits-1:0] tail_rd;
+  logic [TailPtrBits:0] tail_count;
+  logic tail_empty;
+  logic tail_push;
+  logic tail_pop;
+  logic [$clog2(OutDepth+1)-1:0] out_count;
 
   // ---------------------------------------------------------------------
   // Input register
@@ -471,21 +478,36 @@ module hu_usb3_seg
     f_out.len  = f_len;
   end
 
-  hu_fifo #(
-      .Width($bits(out_t)),
-      .Depth(OutDepth)
-  ) u_out (
-      .clk      (clk),
-      .rst      (rst),
-      .flush    (clear),
-      .in_valid (f_valid),
-      .in_ready (out_in_ready),
-      .in_data  (f_out),
-      .out_valid(out_valid),
-      .out_ready(out_ready),
-      .out_data (out_head),
-      .count    (out_count)
-  );
+  // The queue's head is a register of its own, so the beat and descriptor
+  // leave the adapter straight from flops and no read mux sits in front of
+  // the buffer's input. A beat goes to the head whenever the head frees and
+  // nothing waits behind it, which keeps one beat per cycle.
+  assign out_pop = head_valid && out_ready;
+  assign head_free = !head_valid || out_ready;
+  assign tail_empty = (tail_count == '0);
+  assign tail_pop = head_free && !tail_empty;
+  assign tail_push = f_valid && !(head_free && tail_empty);
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      head_valid <= 1'b0;
+      tail_wr <= '0;
+      tail_rd <= '0;
+      tail_count <= '0;
+      out_count <= '0;
+    end else begin
+      if (head_free) head_valid <= !tail_empty || f_valid;
+      if (tail_push) tail_wr <= (tail_wr == TailPtrBits'(OutDepth - 2)) ? '0 : tail_wr + 1'b1;
+      if (tail_pop) tail_rd <= (tail_rd == TailPtrBits'(OutDepth - 2)) ? '0 : tail_rd + 1'b1;
+      tail_count <= tail_count + (TailPtrBits + 1)'(tail_push) - (TailPtrBits + 1)'(tail_pop);
+      out_count <= out_count + $bits(out_count)'(f_valid) - $bits(out_count)'(out_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_free) out_head <= tail_empty ? f_out : out_t'(tail_mem[tail_rd]);
+    if (tail_push) tail_mem[tail_wr] <= f_out;
+  end
 
   // ---------------------------------------------------------------------
   // Nothing held or in progress
@@ -494,6 +516,7 @@ module hu_usb3_seg
       && !item_we_q && (items == '0) && !info_pending && !next_valid && !r_busy && !f_valid
       && (out_count == '0);
 
+  assign out_valid = head_valid;
   assign out_sop = out_head.sop;
   assign out_eop = out_head.eop;
   assign out_data = out_head.data;
