@@ -1,6 +1,7 @@
 // Checker of the control unit
 bind hu_ctl hu_ctl_chk #(
-    .RingBeats(RingBeats)
+    .RingBeats(RingBeats),
+    .Ports    (NumPorts)
 ) u_ctl_chk (
     .clk(clk),
     .rst(rst),
@@ -31,6 +32,9 @@ bind hu_ctl hu_ctl_chk #(
     .idle(idle),
     .hotplug_hold(hotplug_hold_q),
     .hotplug_taken(u_notif.in_valid && u_notif.in_ready && u_notif.in_event.hotplug),
+    .notify_ready(ev_ready_q),
+    .intake_full(intake_full_q),
+    .intake_ready(intake_ready),
     .state_idle   ((u_notif.state_q == u_notif.NsIdle) && (u_notif.queue_count == '0)
         && (state_q == EsIdle) && (rec_count == '0) && !rx_mid_q && !out_valid_q
         && (in_count == '0) && !merged_valid

@@ -3,7 +3,8 @@ module hu_ctl_chk
   import hu_pkg::*;
   import hu_own_pkg::*;
 #(
-    parameter int unsigned RingBeats = 16
+    parameter int unsigned RingBeats = 16,
+    parameter int unsigned Ports = 3
 ) (
     input logic clk,
     input logic rst,
@@ -38,7 +39,10 @@ module hu_ctl_chk
     input logic idle,
     input logic state_idle,
     input logic hotplug_hold,
-    input logic hotplug_taken
+    input logic hotplug_taken,
+    input logic [Ports-1:0] notify_ready,
+    input logic [Ports-1:0] intake_full,
+    input logic intake_ready[Ports]
 );
 
   localparam int unsigned CountBits = $clog2(RingBeats + 1) + 1;
@@ -132,5 +136,13 @@ module hu_ctl_chk
   // No Hot Plug Event enters the queue while the router is in Sleep
   a_hotplug_held :
   assert property (@(posedge clk) disable iff (rst) hotplug_hold |-> !hotplug_taken);
+
+  // The registered notify ready is exactly the intake rule: not held, and
+  // the port's register empty or moving to the queue in this cycle
+  for (genvar p = 0; p < Ports; p++) begin : g_ready
+    a_notify_ready :
+    assert property (@(posedge clk) disable iff (rst)
+        notify_ready[p] == (!hotplug_hold && (!intake_full[p] || intake_ready[p])));
+  end
 
 endmodule

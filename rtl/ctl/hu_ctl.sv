@@ -250,6 +250,13 @@ module hu_ctl
   logic front_idle;
   logic engine_idle_next;
   logic hotplug_hold_q;
+  logic hold_next;
+  logic err_next;
+  logic queue_room_next;
+  logic [NumPorts-1:0] intake_full_next;
+  logic [NumPorts-1:0] intake_valid_next;
+  logic [NumPorts-1:0] ev_ready_next;
+  logic [NumPorts-1:0] ev_ready_q;
 
   logic unused_bits;
 
@@ -749,15 +756,43 @@ module hu_ctl
     assign ev_unplug[p] = notify[p].unplug;
     assign ev_adapter[p] = notify[p].adapter;
     assign ev_code[p] = notify[p].code;
-    assign notify[p].ready = ev_ready[p];
+    assign notify[p].ready = ev_ready_q[p];
   end
 
-  // Each link unit's event waits one cycle in a register of its own, so that
-  // notify ready comes from flops and not from another port's valid. Link
-  // units send only Hot Plug Events, so the Sleep hold closes the register
-  // as a whole, and an event taken just before the hold waits in it.
+  // Each link unit's event waits one cycle in a register of its own. A port
+  // can hand over an event while its register is empty or moving to the
+  // queue, and the move depends on the engine's error event, so that ready
+  // is worked out a cycle early from the next state of every register it
+  // reads. The link units then see it straight from a flop. Link units send
+  // only Hot Plug Events, so the Sleep hold closes the register as a whole,
+  // and an event taken just before the hold waits in it.
+  assign hold_next = !rst && rtr.asleep;
+  assign err_next = !(rst || flush) && (((state_q == EsDecide) && (act == ActErr)) || req_failed);
+
+  always_comb begin
+    logic lower_valid;
+    logic taken;
+    logic hotplug;
+    logic move;
+    lower_valid = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      taken = ev_valid[p] && ev_ready[p];
+      hotplug = taken ? ev_hotplug[p] : intake_hotplug_q[p];
+      intake_full_next[p] = !(rst || forget) && (taken || (intake_full_q[p] && !intake_ready[p]));
+      intake_valid_next[p] = intake_full_next[p] && !(hold_next && hotplug);
+      move = !err_next && queue_room_next && intake_valid_next[p] && !lower_valid;
+      lower_valid = lower_valid || intake_valid_next[p];
+      ev_ready_next[p] = !hold_next && (!intake_full_next[p] || move);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) ev_ready_q <= '1;
+    else ev_ready_q <= ev_ready_next;
+  end
+
   for (genvar p = 0; p < NumPorts; p++) begin : g_intake
-    assign ev_ready[p] = !hotplug_hold_q && (!intake_full_q[p] || intake_ready[p]);
+    assign ev_ready[p] = ev_ready_q[p];
     assign intake_valid[p] = intake_full_q[p] && !(hotplug_hold_q && intake_hotplug_q[p]);
 
     always_ff @(posedge clk) begin
@@ -813,6 +848,7 @@ module hu_ctl
       .ack_seq      (ack_seq_q),
       .topo_id      (rtr.topo_id),
       .notif_timeout(rtr.notif_timeout),
+      .room_next    (queue_room_next),
       .pkt_valid    (notif_valid),
       .pkt_ready    (notif_take),
       .pkt_pdf      (notif_pdf),

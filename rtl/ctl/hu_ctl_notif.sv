@@ -41,6 +41,9 @@ module hu_ctl_notif
     input route_t       topo_id,
     input logic   [7:0] notif_timeout,
 
+    // The queue has room in the next cycle
+    output logic room_next,
+
     // Packet out: route high, route low, DW3, CRC
     output logic         pkt_valid,
     input  logic         pkt_ready,
@@ -220,6 +223,9 @@ module hu_ctl_notif
       endcase
     end
   end
+
+  assign room_next = rst || flush || (queue_count + $bits(queue_count)'(in_valid && in_ready)
+      != $bits(queue_count)'(QueueDepth) + $bits(queue_count)'(head_pop));
 
   // Nothing queued and no event out in the next cycle
   assign idle_next = rst || flush || (((state_q == NsIdle) && !head_valid) || ack_match) &&
