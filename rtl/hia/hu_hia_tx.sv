@@ -82,6 +82,15 @@ module hu_hia_tx
     axi_resp_t resp;
   } arrival_t;
 
+  // A fetched descriptor carries its beat count, page room and skip flag,
+  // worked out before it is queued
+  typedef struct packed {
+    tx_pkt_t    pkt;
+    beatcnt_t   beats;
+    logic [7:0] page;
+    logic       skip;
+  } fetched_t;
+
   // Ring state
   logic halted;
   logic stopped;
@@ -114,6 +123,8 @@ module hu_hia_tx
   // Fetched descriptors
   logic dfifo_valid;
   logic dfifo_pop;
+  fetched_t dfifo_in;
+  fetched_t dfifo_entry;
   tx_pkt_t dfifo_head;
   logic [SlotBits-1:0] dfifo_count;
   logic [SlotBits+1:0] slots;
@@ -319,8 +330,15 @@ module hu_hia_tx
     end
   end
 
+  assign dfifo_in = '{
+          pkt: dec2_out,
+          beats: pkt_beats(dec2_out.desc.len, 1'b0),
+          page: beats_to_page_end(dec2_out.buf_addr[11:DescShift]),
+          skip: dec2_out.failed || (dec2_out.status != StOk)
+      };
+
   hu_fifo #(
-      .Width($bits(tx_pkt_t)),
+      .Width($bits(fetched_t)),
       .Depth(DescAhead)
   ) u_dfifo (
       .clk      (clk),
@@ -328,16 +346,17 @@ module hu_hia_tx
       .flush    (1'b0),
       .in_valid (dec2_valid && !halted),
       .in_ready (unused_ready1),
-      .in_data  (dec2_out),
+      .in_data  (dfifo_in),
       .out_valid(dfifo_valid),
       .out_ready(dfifo_pop),
-      .out_data (dfifo_head),
+      .out_data (dfifo_entry),
       .count    (dfifo_count)
   );
 
   // Buffer read requests, split at 4 KiB pages
-  assign head_beats = pkt_beats(dfifo_head.desc.len, 1'b0);
-  assign head_skip = dfifo_head.failed || (dfifo_head.status != StOk);
+  assign dfifo_head = dfifo_entry.pkt;
+  assign head_beats = dfifo_entry.beats;
+  assign head_skip = dfifo_entry.skip;
   assign head_start = dfifo_valid && !halted && !req_active && pfifo_ready && rpk_ready &&
       (head_skip || ((BufBits + 1)'(reserved) + (BufBits + 1)'(head_beats) <=
       (BufBits + 1)'(TxBufBeats)));
@@ -349,18 +368,21 @@ module hu_hia_tx
   assign rdb_addr = req_addr;
   assign rdb_beats = req_burst;
 
+  // While no read is active the request registers follow the queue head,
+  // so the late start decision only sets req_active and stays off the wide
+  // address load. The address and length are used only with rdb_valid.
   always_ff @(posedge clk) begin
     if (rst) begin
       req_active <= 1'b0;
       req_left   <= '0;
       req_addr   <= '0;
       req_page   <= '0;
-    end else if (head_start && !head_skip) begin
-      req_active <= 1'b1;
+    end else if (!req_active && dfifo_valid) begin
+      req_active <= head_start && !head_skip;
       req_left   <= head_beats;
       req_addr   <= dfifo_head.buf_addr;
-      req_page   <= beats_to_page_end(dfifo_head.buf_addr[11:DescShift]);
-    end else if (rdb_valid && rdb_ready) begin
+      req_page   <= dfifo_entry.page;
+    end else if (rdb_ready) begin
       req_active <= (req_burst != req_left);
       req_left   <= req_left - req_burst;
       req_addr   <= next_page(req_addr[AxiAddrBits-1:12]);
