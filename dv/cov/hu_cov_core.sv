@@ -30,7 +30,7 @@ module hu_cov_core
     logic link_up_q;
     logic unplug;
 
-    assign raw_hopid = hu_core.g_port[p].u_lane_rx.s1_data_q[22:16];
+    assign raw_hopid = hu_core.g_port[p].u_lane_rx.s1_hdr_q[22:16];
     assign fixed_hopid = hu_core.g_port[p].u_lane_rx.fixed_hdr.hopid;
     assign hopid_moved = hu_core.g_port[p].u_lane_rx.s1_valid_q &&
         hu_core.g_port[p].u_lane_rx.s1_sop_q && hu_core.g_port[p].u_lane_rx.hec_fixed &&
@@ -42,10 +42,9 @@ module hu_cov_core
       hu_core.g_port[p].u_path_tab.valid_q[fixed_hopid]);
 
     // Start-Middle-End sequences of the USB3 tunnel arriving on this port
-    assign packet_start = hu_core.g_port[p].u_lane_rx.s3_valid_q &&
-        hu_core.g_port[p].u_lane_rx.s3_sop_q && !hu_core.g_port[p].u_lane_rx.s3_bad_q &&
-        (hu_core.g_port[p].u_lane_rx.s3_hopid_q != '0);
-    assign pdf = hu_core.g_port[p].u_lane_rx.s3_pdf_q;
+    assign packet_start = hu_core.g_port[p].u_lane_rx.start_good &&
+        (hu_core.g_port[p].u_lane_rx.s2_hopid_q != '0);
+    assign pdf = hu_core.g_port[p].u_lane_rx.s2_pdf_q;
     assign unplug = link_up_q && !link_up[p];
 
     always_ff @(posedge clk) begin
