@@ -421,3 +421,68 @@ names the cases that were worked and those that were not reached.
      - None found in the case worked
      - None needed
      - Not covered (see "Known issues"), not rerun here
+
+Review of the packed lane stream
+================================
+
+The lane stream was changed to pack packets at DW granularity, because a
+64-byte payload behind its header took three beats on a beat-aligned stream
+and left each USB4 port below 80 Gb/s of payload. A reviewer who had no
+part in the change read the requirements and the revised plan and worked
+cases through it. Rows 35 to 38 are the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 35
+     - With the payload beat-aligned from byte 0 inside the router, a
+       65-byte payload takes three internal beats, so a port moves 21.7
+       bytes of payload per cycle at 65 bytes and 22.0 at 66, below 22.2.
+       Measuring only 64, 68, 100 and 256 bytes hides it.
+     - Throughput target missed
+     - The first payload DW (head DW) travels in the descriptor beside
+       the first beat and is kept with the buffer's descriptor, so a packet
+       of D payload DWs takes max(1, ceil((D-1)/8)) beats. The tightest
+       size becomes 69 bytes at 23.0 bytes per cycle.
+     - ``top.throughput_sizes_a`` to ``top.throughput_sizes_f``,
+       ``dev.size_64_111`` to ``dev.size_208_256``, ``top.throughput``,
+       ``dev.throughput``, ``xbar.head_beats``, ``buf.lane_forms``
+   * - 36
+     - At 68-byte payloads the packet store's reads and writes each use two
+       of every three cycles. A read that meets a write to its bank loses
+       and retries, which costs the egress a cycle in about one packet of
+       two, far beyond the 2% of headroom.
+     - Throughput target missed
+     - The read side fetches a word ahead into a three-word queue in front
+       of its output register, and a word that finds the queue empty goes
+       straight to the register, so a lost read is retried without an idle
+       cycle at the egress and the idle latency is unchanged.
+     - ``buf.lane_stream_68``, ``buf.lane_stream_69`` (fail on any idle
+       cycle at the read port), ``top.throughput_68``,
+       ``top.throughput_69``, ``dev.perm_68``, ``dev.perm_69``
+   * - 37
+     - A receive start that breaks the spacing rule is dropped before
+       classification. The sender debited a credit for it that nobody
+       returns, and no Link Recovery follows, so after Path Credits
+       Allocated such drops the path stops.
+     - Hang
+     - The overrun packet's credit is returned at once, as for a NoPath
+       drop, and the drop is counted as RxOverrun (none is returned for
+       HopID 0).
+     - ``lane_rx.overrun``, ``lane_rx.overrun_2``, ``top.overrun``,
+       ``top.overrun_mix``, ``dev.overrun_repeat``
+   * - 38
+     - A poisoned packet that an egress sends or drops was debited at the
+       next hop and never reaches the partner's buffer, so its credit
+       would be lost on a healthy link.
+     - Hang (claimed)
+     - Already handled: the egress refunds the debit of a packet it sends
+       poisoned, and a refused poisoned head is refunded. The plan now
+       says so.
+     - ``top.eop_credit``, ``dev.end_stream``, ``dev.end_stream_s2``
