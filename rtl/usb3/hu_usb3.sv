@@ -60,8 +60,11 @@ module hu_usb3
   // Path lookup
 
   // The entry at HopID 8 is read every cycle, so a rewrite by the connection
-  // manager reaches the next segment without a request handshake.
-  assign lookup.req = !rst;
+  // manager reaches the next segment without a request handshake. The request
+  // is tied high rather than gated by reset, because the table's own request
+  // register is reset and a path from the reset to this output would miss
+  // the timing budget between units.
+  assign lookup.req = 1'b1;
   assign lookup.hopid = Usb3OutHopId;
   assign path_now = lookup.valid ? lookup.entry : path;
 
