@@ -22,14 +22,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO ?= 2 2
 
+# Register file macros have every signal pin on M4 along one edge. In a
+# unit that holds only such macros they are placed by hand, in columns at
+# the core's sides, pins on the tracks and a channel of MACRO_PIN_CHANNEL
+# um in front of them (macro_place.tcl); other units are left to the macro
+# placer.
+export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro_place.tcl
+export MACRO_PIN_EDGE_MASTERS ?= fakeregfile_*
+export MACRO_PIN_CHANNEL ?= 6
+
 # Floorplan and placement
 export CORE_UTILIZATION ?= 45
-# The path tables and the USB3 adapters hold register file macros with
-# their pins on M4 at one edge, where the detailed router leaves spacing
-# violations and shorts under this grid (doc/known_issues.rst, "Layout").
-# Neither 30% utilization with a 4 um halo nor the platform's grid for
-# blocks with macros (which left the macros' supply pins unconnected) mended
-# it, so they keep the settings of every other unit.
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10

@@ -1,0 +1,132 @@
+# Register file macros in columns at the core's left and right edges
+#
+# Every signal pin of fakeregfile_128x64 lies on M4 along its west edge
+# (in R0), one pin on every third track. Each macro is placed R0, so that
+# edge always faces west, with a channel of MACRO_PIN_CHANNEL um in front
+# of it that cells are kept out of: in the right column the channel lies
+# between the core and the pins, in the left column between the core edge
+# and the pins. Turned so that the pins faced east (MY or R180), the
+# router left spacing violations at every pin; see pnr/README.rst. Each
+# macro is then moved by less than a track so that its pins lie on the M4
+# and M5 tracks. The macros of one RAM stay in one column, since they share
+# address and control.
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+set core_lx [expr {[$core xMin] / double($dbu)}]
+set core_ly [expr {[$core yMin] / double($dbu)}]
+set core_ux [expr {[$core xMax] / double($dbu)}]
+set core_uy [expr {[$core yMax] / double($dbu)}]
+
+# Gap behind a macro and between the macros of a column
+lassign $::env(MACRO_PLACE_HALO) back_gap stack_gap
+set channel $::env(MACRO_PIN_CHANNEL)
+
+# Offset and pitch of the M4 tracks (y) and the M5 tracks (x)
+proc track_pattern {block layer axis} {
+  set grid [$block findTrackGrid [[[$block getDataBase] getTech] findLayer $layer]]
+  set dbu [$block getDbUnitsPerMicron]
+  set coords [expr {$axis eq "x" ? [$grid getGridX] : [$grid getGridY]}]
+  return [list [expr {[lindex $coords 0] / double($dbu)}] \
+    [expr {([lindex $coords 1] - [lindex $coords 0]) / double($dbu)}]]
+}
+set m4_y [track_pattern $block M4 y]
+set m5_x [track_pattern $block M5 x]
+
+proc on_track {value pattern} {
+  lassign $pattern offset pitch
+  return [expr {$offset + round(($value - $offset) / $pitch) * $pitch}]
+}
+
+# RAM, then column: u_store.g_macro.g_col[3].u_macro -> u_store 0003
+proc macro_sort_key {name} {
+  if {[regexp {^(.*?)[./]g_macro[./]g_col\\?\[(\d+)\\?\]} $name -> ram col]} {
+    return [list $ram [format %04d $col]]
+  }
+  return [list $name 0000]
+}
+
+# Only a unit whose macros all have their pins on one edge; the others are
+# left to the macro placer
+set macros {}
+set others 0
+foreach inst [$block getInsts] {
+  set master [[$inst getMaster] getName]
+  if {![[$inst getMaster] isBlock]} {
+    continue
+  }
+  set pin_edge 0
+  foreach pattern $::env(MACRO_PIN_EDGE_MASTERS) {
+    if {[string match $pattern $master]} {
+      set pin_edge 1
+    }
+  }
+  if {$pin_edge} {
+    lappend macros [list [macro_sort_key [$inst getName]] $inst]
+  } else {
+    incr others
+  }
+}
+set macros [lsort -index 0 $macros]
+set count [expr {$others > 0 ? 0 : [llength $macros]}]
+
+if {$count > 0} {
+  set first [lindex $macros 0 1]
+  set width [expr {[[$first getMaster] getWidth] / double($dbu)}]
+  set height [expr {[[$first getMaster] getHeight] / double($dbu)}]
+
+  # As many macros per column as the core height takes, as few columns as
+  # hold them all, alternately left and right, and each column as full as
+  # the next
+  set per_column [expr {int(($core_uy - $core_ly + $stack_gap) / ($height + $stack_gap))}]
+  if {$per_column < 1} {
+    error "macro_place.tcl: a macro of $height um does not fit the core height"
+  }
+  set columns [expr {($count + $per_column - 1) / $per_column}]
+  set per_column [expr {($count + $columns - 1) / $columns}]
+
+  set index 0
+  for {set column 0} {$column < $columns} {incr column} {
+    set left [expr {$column % 2 == 0}]
+    set depth [expr {$column / 2}]
+    set here [lrange $macros $index [expr {$index + $per_column - 1}]]
+    incr index $per_column
+    set stack [expr {[llength $here] * $height + ([llength $here] - 1) * $stack_gap}]
+    set y [expr {$core_ly + ($core_uy - $core_ly - $stack) / 2.0}]
+    set step [expr {$depth * ($width + $channel + $back_gap)}]
+    if {$left} {
+      set x [expr {$core_lx + $step + $channel}]
+    } else {
+      set x [expr {$core_ux - $step - $back_gap - $width}]
+    }
+
+    foreach entry $here {
+      set inst [lindex $entry 1]
+      set name [$inst getName]
+      place_macro -macro_name $name -location [list $x $y] -orientation R0 -exact
+      foreach iterm [$inst getITerms] {
+        if {[$iterm getSigType] eq "SIGNAL"} {
+          set box [$iterm getBBox]
+          break
+        }
+      }
+      set pin_x [expr {([$box xMin] + [$box xMax]) / 2.0 / $dbu}]
+      set pin_y [expr {([$box yMin] + [$box yMax]) / 2.0 / $dbu}]
+      set place_x [expr {$x + [on_track $pin_x $m5_x] - $pin_x}]
+      set place_y [expr {$y + [on_track $pin_y $m4_y] - $pin_y}]
+      $inst setPlacementStatus PLACED
+      place_macro -macro_name $name -location [list $place_x $place_y] -orientation R0 -exact
+      $inst setPlacementStatus FIRM
+
+      # Keep cells out of the channel. The blockage is soft, so the end caps
+      # that tapcell puts at the row ends beside the macro may lie in it.
+      set channel_ly [expr {max($core_ly, $place_y - $stack_gap)}]
+      set channel_uy [expr {min($core_uy, $place_y + $height + $stack_gap)}]
+      set blockage [odb::dbBlockage_create $block [expr {round(($place_x - $channel) * $dbu)}] \
+        [expr {round($channel_ly * $dbu)}] [expr {round($place_x * $dbu)}] [expr {round($channel_uy * $dbu)}]]
+      $blockage setSoft
+      set y [expr {$y + $height + $stack_gap}]
+    }
+  }
+}
