@@ -38,9 +38,10 @@ mutants:
 model:
 	$(MAKE) -C model
 
-# Units kept whole by synthesis and laid out one by one
+# Units kept whole by synthesis and laid out one by one. The crossbar is
+# laid out by parts: each ingress, each scheduler and its own logic.
 UNITS_device := hu_link hu_path_tab hu_lane_rx hu_buf hu_lane_tx hu_cnt_merge hu_ctl hu_cfg \
-  hu_xbar hu_usb3
+  hu_xbar hu_xbar_ingress hu_xbar_sched hu_usb3
 UNITS_host := $(UNITS_device) hu_hia
 RTL_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.f') syn/constraints.sdc
 NETLIST_host := $(OUT)/synth/host/$(TOP_host).v
@@ -63,10 +64,11 @@ BUILD ?= host
 synth-unit:
 	$(SYNTH_UNIT) rtl/$(BUILD).f $(UNIT) syn/unit.sdc $(OUT)/unit/$(BUILD)/$(UNIT) $(PARAMS)
 
-# Layout of both builds, then the proof of each routed netlist
+# Layout of both builds, then the proof of each routed netlist. PNR_ONLY
+# lays out the units it names alone (MODULE or BUILD:MODULE).
 pnr: $(NETLIST_host) $(NETLIST_device)
 	python3 pnr/run.py --pnr $(PNR_RUN) --synth $(OUT)/synth --out $(OUT)/pnr --jobs $(PNR_JOBS) --spare-gb $(PNR_SPARE_GB) \
-	  --build host $(TOP_host) --build device $(TOP_device)
+	  --build host $(TOP_host) --build device $(TOP_device) $(if $(PNR_ONLY),--only $(PNR_ONLY))
 
 equiv:
 	python3 pnr/equiv.py --run $(EQUIV_RUN) --unit-stages "$(UNIT_STAGES)" --synth $(OUT)/synth --pnr $(OUT)/pnr --out $(OUT)/equiv \
@@ -88,10 +90,11 @@ gate: $(NETLIST_host) $(NETLIST_device)
 
 # Every unit of both netlists of make synth timed alone under the SDC's
 # boundary rule, with the unit outputs that miss it listed in
-# $(OUT)/port_report.txt
+# $(OUT)/port_report.txt; TIMING_ONLY='hu_xbar*' times the crossbar's parts
 timing:
 	python3 pnr/port_report.py --time "$(UNIT_TIMING)" --synth $(OUT)/synth --out $(OUT)/ports \
-	  --report $(OUT)/port_report.txt --build host $(TOP_host) --build device $(TOP_device)
+	  --report $(OUT)/port_report.txt --build host $(TOP_host) --build device $(TOP_device) \
+	  $(if $(TIMING_ONLY),--only '$(TIMING_ONLY)')
 
 tool-versions:
 	@$(TOOL_VERSIONS)

@@ -7,6 +7,8 @@ import shlex
 import subprocess
 import sys
 
+import ports
+
 MODULE = re.compile(r"^module\s+(\\\S+|\w+)", re.M)
 END = re.compile(r"^endmodule\b.*$", re.M)
 
@@ -58,9 +60,19 @@ def main():
         listing = args.out / build / "units.f"
         listing.parent.mkdir(parents=True, exist_ok=True)
         listing.write_text(f"{elaborated}\n")
+        text, modules, module_ports = ports.read_netlist(netlist)
         for unit in module_names(netlist):
-            if unit != top:
-                jobs.append((build, unit, listing.resolve()))
+            if unit == top:
+                continue
+            if ports.holds_kept(text, modules, module_ports, unit):
+                # Its layout holds its own logic alone, which its RTL module
+                # does not describe; the proof of the unit put together from
+                # its routed parts is not written
+                print(f"{build} {unit}: laid out by parts, its own logic has no proof")
+                if args.only is None or unit in args.only:
+                    failed.append(f"{build} {unit}")
+                continue
+            jobs.append((build, unit, listing.resolve()))
 
     for build, unit, listing in jobs:
         if args.only is not None and unit not in args.only:

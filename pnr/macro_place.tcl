@@ -8,8 +8,8 @@
 # and the pins. Turned so that the pins faced east (MY or R180), the
 # router left spacing violations at every pin; see pnr/README.rst. Each
 # macro is then moved by less than a track so that its pins lie on the M4
-# and M5 tracks. The macros of one RAM stay in one column, since they share
-# address and control.
+# and M5 tracks. The macros are taken in order of RAM and column, so those
+# of one RAM, which share address and control, lie next to each other.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]

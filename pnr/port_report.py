@@ -2,14 +2,16 @@
 """Time every unit of the synthesized builds alone under the boundary rule,
 and list each unit output that misses it, with its worst slack and start.
 
-Each unit module is cut from its build's netlist and timed by itself at the
-slow corner with syn/constraints.sdc, its outputs sorted by pnr/ports.py.
+Each unit module is cut from its build's netlist (a unit that holds kept
+modules, its own logic alone) and timed by itself at the slow corner with
+syn/constraints.sdc, its outputs sorted by pnr/ports.py.
 Synthesis optimized the build whole, without the rule, so these are figures
 of the unplaced netlist, with ideal clocks and wires by fan-out.
 """
 import argparse
 import collections
 import concurrent.futures
+import fnmatch
 import pathlib
 import re
 import shlex
@@ -20,12 +22,6 @@ import time
 import ports as port_sort
 
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (\S+), from (\S+)\s*$")
-
-
-def cut_module(text, module, path):
-    start = re.search(rf"^module\s+{re.escape(module)}\b", text, re.M)
-    end = re.compile(r"^endmodule\b.*$", re.M).search(text, start.end())
-    path.write_text(text[start.start():end.end()] + "\n")
 
 
 def bus(bit):
@@ -66,6 +62,8 @@ def main():
     parser.add_argument("--sdc", default="syn/constraints.sdc")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--rtl", default="", help="the RTL the netlists are from, for the heading")
+    parser.add_argument("--only", nargs="*", default=None,
+                        help="time these modules alone (name patterns, such as hu_xbar*)")
     args = parser.parse_args()
 
     jobs = []
@@ -77,14 +75,16 @@ def main():
             continue
         work = args.out / build
         work.mkdir(parents=True, exist_ok=True)
-        units = port_sort.classify(netlist, top)
-        text = netlist.read_text()
+        text, modules, module_ports = port_sort.read_netlist(netlist)
+        units = port_sort.classify_text(text, modules, module_ports, top)
         for module, unit in units.items():
+            if args.only is not None and not any(fnmatch.fnmatchcase(module, name) for name in args.only):
+                continue
             folder = work / module
             folder.mkdir(parents=True, exist_ok=True)
             port_sort.write_ports(folder / "unit_ports.tcl", unit["router"], unit["unread"])
             module_places, reads, unit_count = unit["places"], unit["unit"], len(unit["unit"])
-            cut_module(text, module, folder / f"{module}.v")
+            (folder / f"{module}.v").write_text(port_sort.unit_text(text, modules, module_ports, module))
             meta[(build, module)] = (module_places, reads, unit_count)
             jobs.append((build, module, folder))
 

@@ -100,28 +100,40 @@ def split_top(text):
     return [part for part in parts if part.strip()]
 
 
-def analyse(netlist, top):
+def read_netlist(netlist):
     text = netlist.read_text()
     modules = split_modules(text)
-    if top not in modules:
-        sys.exit(f"ports.py: {netlist} has no module {top}")
     ports = {name: port_bits(text, span) for name, span in modules.items()}
-    start, end = modules[top]
+    return text, modules, ports
+
+
+def analyse_module(text, modules, ports, parent):
+    """Drivers and readers of every net bit in PARENT's body. A driver or
+    reader is (kind, place, pin): kind "unit" for a kept module, "logic" for
+    a cell, "port" for PARENT's own input or output."""
+    start, end = modules[parent]
     body = text[start:end]
     widths = {}
     for match in re.finditer(r"^\s*(?:wire|input|output|inout)\s+\[(\d+):(\d+)\]\s+(\\\S+\s|\w+)\s*;", body, re.M):
         widths[clean(match.group(3))] = (int(match.group(1)), int(match.group(2)))
-    top_outputs = {bit for direction, bits in ports[top].values() if direction == "output" for bit in bits}
 
-    drivers = {}                           # net bit -> (place, port bit)
-    readers = collections.defaultdict(list)  # net bit -> [(kind, place, pin)]
+    drivers = {}
+    readers = collections.defaultdict(list)
     places = collections.defaultdict(list)   # module -> [place]
+    instances = []                           # (kind, place, start, end) in body
+    for direction, bits in ports[parent].values():
+        for bit in bits:
+            if direction == "input":
+                drivers[bit] = ("port", None, bit)
+            elif direction == "output":
+                readers[bit].append(("port", None, bit))
     header_end = body.find(";")
     for match in INSTANCE.finditer(body, header_end):
         kind, place, pins = clean(match.group(1)), clean(match.group(2)), match.group(3)
         if kind in ("module", "input", "output", "wire", "assign"):
             continue
-        is_unit = kind in ports and kind != top
+        is_unit = kind in ports and kind != parent
+        instances.append((kind, place, match.start(), match.end()))
         if is_unit:
             places[kind].append(place)
         for pin in PIN.finditer(pins):
@@ -135,7 +147,7 @@ def analyse(netlist, top):
                     if net is None:
                         continue
                     if direction == "output":
-                        drivers[net] = (place, port_bit)
+                        drivers[net] = ("unit", place, port_bit)
                     else:
                         readers[net].append(("unit", place, port_bit))
             else:
@@ -143,40 +155,160 @@ def analyse(netlist, top):
                     if net is None:
                         continue
                     if name in CELL_OUTPUTS:
-                        drivers[net] = (place, name)
+                        drivers[net] = ("logic", place, name)
                     else:
                         readers[net].append(("logic", place, name))
-    return ports, places, drivers, readers, top_outputs
+    return body, places, drivers, readers, instances
+
+
+def classify_text(text, modules, ports, top):
+    """Per unit module: its places, and its output bits read by units (with
+    their readers), by the router's outputs only, and by nothing. A unit
+    that holds kept modules of its own (the crossbar, with its ingresses and
+    schedulers) is laid out by parts: each kept module, and the unit's own
+    logic, whose outputs into those modules are read by units."""
+    result = {}
+    # The class of each output bit of the module whose body is read: for
+    # the top, every output is the router's
+    pending = [(top, None, {bit: "router" for direction, bits in ports[top].values()
+                            if direction == "output" for bit in bits}, {})]
+    while pending:
+        parent, parent_place, parent_class, parent_reads = pending.pop()
+        body, places, drivers, readers, _ = analyse_module(text, modules, ports, parent)
+        inside = "" if parent == top else f"{parent_place}."
+        if parent != top:
+            # The parent's own logic: its outputs into its kept modules are
+            # read by units, and its own outputs keep their class
+            own = own_ports(text, modules, ports, parent)
+            entry = result[parent]
+            entry["router"] = [bit for bit in entry["router"] if bit in own["outputs"]]
+            entry["unread"] = [bit for bit in entry["unread"] if bit in own["outputs"]]
+            entry["unread"] += own["undriven"]
+            entry["unit"] = {bit: reads for bit, reads in entry["unit"].items() if bit in own["outputs"]}
+            for net in own["new_outputs"]:
+                entry["unit"][net] = sorted(set(inside + reader for kind, reader, _ in readers.get(net, [])
+                                                if kind == "unit"))
+        nets_of = collections.defaultdict(list)   # (place, port bit) -> nets it drives
+        for net, (kind, place, pin) in drivers.items():
+            if kind == "unit":
+                nets_of[(place, pin)].append(net)
+        for module, module_places in sorted(places.items()):
+            router, unit, unread = [], {}, []
+            for direction, bits in ports[module].values():
+                if direction != "output":
+                    continue
+                for bit in bits:
+                    kinds, reads = set(), set()
+                    for place in module_places:
+                        for net in nets_of.get((place, bit), []):
+                            for kind, reader, pin in readers.get(net, []):
+                                if kind == "port":
+                                    kinds.add(parent_class.get(pin, "unread"))
+                                    reads.update(parent_reads.get(pin, []))
+                                    continue
+                                kinds.add("unit")
+                                if kind == "unit":
+                                    reads.add(inside + reader)
+                                else:
+                                    reads.add(f"{parent_place} own logic" if inside else "top-level logic")
+                    if "unit" in kinds:
+                        unit[bit] = sorted(reads)
+                    elif "router" in kinds:
+                        router.append(bit)
+                    else:
+                        unread.append(bit)
+            full_places = [inside + place for place in module_places]
+            result[module] = {"places": full_places, "router": router, "unread": unread, "unit": unit}
+            if holds_kept(text, modules, ports, module):
+                module_class = {bit: "router" for bit in router}
+                module_class.update({bit: "unread" for bit in unread})
+                module_class.update({bit: "unit" for bit in unit})
+                pending.append((module, full_places[0], module_class, dict(unit)))
+    return result
+
+
+def holds_kept(text, modules, ports, module):
+    start, end = modules[module]
+    names = "|".join(re.escape(name) for name in ports if name != module)
+    return re.search(rf"^  (?:{names})\s", text[start:end], re.M) is not None
 
 
 def classify(netlist, top):
-    """Per unit module: its places, and its output bits read by units (with
-    their readers), by the router's outputs only, and by nothing."""
-    ports, places, drivers, readers, top_outputs = analyse(netlist, top)
-    to_unit = collections.defaultdict(set)
-    top_read = collections.defaultdict(bool)
-    reads = collections.defaultdict(list)
-    for net, (place, port_bit) in drivers.items():
-        if net in top_outputs:
-            top_read[(place, port_bit)] = True
-        for kind, reader, pin in readers.get(net, []):
-            to_unit[(place, port_bit)].add(kind)
-            reads[(place, port_bit)].append(reader if kind == "unit" else "top-level logic")
-    result = {}
-    for module, module_places in sorted(places.items()):
-        router, unit, unread = [], {}, []
-        for direction, bits in ports[module].values():
-            if direction != "output":
+    text, modules, ports = read_netlist(netlist)
+    if top not in modules:
+        sys.exit(f"ports.py: {netlist} has no module {top}")
+    return classify_text(text, modules, ports, top)
+
+
+def own_ports(text, modules, ports, module):
+    """How MODULE's own logic, without its kept modules, meets them."""
+    body, places, drivers, readers, instances = analyse_module(text, modules, ports, module)
+    new_inputs, new_outputs = [], []
+    for net, (kind, _, _) in drivers.items():
+        reads = {reader[0] for reader in readers.get(net, [])}
+        if kind == "unit" and "logic" in reads:
+            new_inputs.append(net)
+        elif kind == "logic" and "unit" in reads and "port" not in reads:
+            new_outputs.append(net)
+    inputs, outputs, undriven = [], [], []
+    for name, (direction, bits) in ports[module].items():
+        if direction == "input" and any(reader[0] == "logic" for bit in bits for reader in readers.get(bit, [])):
+            inputs.append(name)
+        elif direction == "output":
+            driven = [bit for bit in bits if drivers.get(bit, ("none",))[0] == "logic"]
+            if driven:
+                outputs.append(name)
+                undriven += [bit for bit in bits if bit not in driven]
+    return {"inputs": inputs, "outputs": [bit for name in outputs for bit in ports[module][name][1]],
+            "output_names": outputs, "new_inputs": sorted(new_inputs), "new_outputs": sorted(new_outputs),
+            "undriven": undriven, "places": places, "instances": instances, "body": body}
+
+
+def escape(name):
+    return name if re.fullmatch(r"[A-Za-z_]\w*", name) else f"\\{name} "
+
+
+def unit_text(text, modules, ports, module):
+    """The netlist of one unit for its own layout or timing: its module, or,
+    where it holds kept modules, its own logic alone. Every net between the
+    own logic and a kept module becomes a port of it, and its own ports
+    that only kept modules use are left out."""
+    start, end = modules[module]
+    close = re.compile(r"^endmodule\b.*$", re.M).search(text, start)
+    if not holds_kept(text, modules, ports, module):
+        return text[start:close.end()] + "\n"
+    own = own_ports(text, modules, ports, module)
+    vectors = {name for name, (_, bits) in ports[module].items() if bits != [name]}
+    for net in own["new_inputs"] + own["new_outputs"]:
+        if re.sub(r"\[\d+\]$", "", net) in vectors:
+            sys.exit(f"ports.py: {module}: {net}, a bit of a port, would become a port of its own")
+    body = own["body"]
+    header_end = body.find(";") + 1
+    first = min(s for _, _, s, _ in own["instances"])
+    new = set(own["new_inputs"]) | set(own["new_outputs"])
+    keep_names = set(own["inputs"]) | set(own["output_names"])
+    declarations = []
+    for line in body[header_end:first].splitlines():
+        decl = re.match(r"^\s*(input|output|inout|wire)\s+(?:\[\d+:\d+\]\s+)?(\\\S+\s|\w+)\s*;", line)
+        if decl:
+            name = clean(decl.group(2))
+            if decl.group(1) != "wire" and name not in keep_names:
                 continue
-            for bit in bits:
-                if any(to_unit.get((place, bit)) for place in module_places):
-                    unit[bit] = sorted(set(r for place in module_places for r in reads.get((place, bit), [])))
-                elif any(top_read.get((place, bit)) for place in module_places):
-                    router.append(bit)
-                else:
-                    unread.append(bit)
-        result[module] = {"places": module_places, "router": router, "unread": unread, "unit": unit}
-    return result
+            if decl.group(1) == "wire" and name in new:
+                continue
+        declarations.append(line)
+    cells = []
+    position = first
+    for s, e in sorted((s, e) for kind, _, s, e in own["instances"] if kind in ports and kind != module):
+        cells.append(body[position:s])
+        position = e
+    cells.append(body[position:body.rindex("endmodule")])
+    names = [escape(name) for name in ports[module] if name in keep_names]
+    names += [escape(net) for net in own["new_inputs"] + own["new_outputs"]]
+    header = f"module {module}(" + ", ".join(names) + ");"
+    added = [f"  input {escape(net)};" for net in own["new_inputs"]]
+    added += [f"  output {escape(net)};" for net in own["new_outputs"]]
+    return "\n".join([header] + declarations + added) + "\n" + "".join(cells).rstrip() + "\nendmodule\n"
 
 
 def write_ports(path, router, unread):

@@ -39,6 +39,10 @@ def flat_cells(modules, name, memo):
 
 
 def plan(netlist, top):
+    """Cells in all, the modules to lay out, and cells of the top level
+    outside them. A unit that holds kept modules is laid out by parts: each
+    kept module, and the unit's own logic, whose size is that of its own
+    cells."""
     modules = read_modules(netlist)
     if top not in modules:
         sys.exit(f"run.py: {netlist} has no module {top}")
@@ -48,7 +52,8 @@ def plan(netlist, top):
         return total, [top], 0, memo
     units = sorted(name for name in modules if name != top)
     glue = sum(1 for child in modules[top] if child not in modules)
-    return total, units, glue, memo
+    sizes = {name: sum(1 for child in modules[name] if child not in modules) for name in units}
+    return total, units, glue, sizes
 
 
 def available_gb():
@@ -60,17 +65,25 @@ def available_gb():
 
 
 def layout(command, netlist, module, work):
-    # Each layout reads its own module alone, not the whole netlist, with
+    # Each layout reads its own module alone (pnr/ports.py's unit_text), with
     # the unit's outputs sorted for the boundary rule (unit_ports.tcl,
     # written by pnr/ports.py beside it)
-    work.mkdir(parents=True, exist_ok=True)
-    text = netlist.read_text()
-    start = re.search(rf"^module\s+{re.escape(module)}\b", text, re.M)
-    end = re.compile(r"^endmodule\b.*$", re.M).search(text, start.end())
     own = work / f"{module}.v"
-    own.write_text(text[start.start():end.end()] + "\n")
     result = subprocess.run([command, str(own), module, str(work)])
     return module, result.returncode
+
+
+def write_unit_netlists(jobs, tops):
+    """Write the netlist of every unit to lay out beside its layout, each
+    build's netlist read once. A build laid out whole takes all of it."""
+    for netlist in sorted({job[1] for job in jobs}):
+        text, modules, module_ports = ports.read_netlist(netlist)
+        for _, job_netlist, unit, work, _ in jobs:
+            if job_netlist != netlist:
+                continue
+            work.mkdir(parents=True, exist_ok=True)
+            whole = (netlist, unit) in tops
+            (work / f"{unit}.v").write_text(text if whole else ports.unit_text(text, modules, module_ports, unit))
 
 
 def main():
@@ -121,6 +134,7 @@ def main():
 
     failed = []
     if not args.summary_only:
+        write_unit_netlists(jobs, {(args.synth / build / f"{top}.v", top) for build, top in args.build})
         for work in part_outputs:
             work.mkdir(parents=True, exist_ok=True)
             ports.write_ports(work / "unit_ports.tcl", [], [])
