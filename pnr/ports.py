@@ -7,7 +7,10 @@ only the router's own outputs read, or nothing, keeps the router's budget.
 An output that nothing reads is not timed. For each unit module this writes
 UNIT/unit_ports.tcl under OUT, which sets router_outputs and unread_outputs
 for the SDC; a module with several places lists an output there only if it
-goes to no unit in any place.
+goes to no unit in any place. A unit that holds kept modules of its own is
+laid out by parts, each kept module and its own logic (unit_text), and the
+parts are sorted in the same way, an output into another part counting as
+read by a unit.
 """
 import argparse
 import collections
