@@ -3,7 +3,7 @@
 # Every signal pin of fakeregfile_128x64 lies on M4 along its west edge
 # (in R0), one pin on every third track. Each macro is placed R0, so that
 # edge always faces west, with a channel of MACRO_PIN_CHANNEL um in front
-# of it that cells are kept out of: in the right column the channel lies
+# of it that has no rows: in the right column the channel lies
 # between the core and the pins, in the left column between the core edge
 # and the pins. Turned so that the pins faced east (MY or R180), the
 # router left spacing violations at every pin; see pnr/README.rst. Each
@@ -37,6 +37,36 @@ set m5_x [track_pattern $block M5 x]
 proc on_track {value pattern} {
   lassign $pattern offset pitch
   return [expr {$offset + round(($value - $offset) / $pitch) * $pitch}]
+}
+
+# Take the part of every row that overlaps a rectangle (database units) out
+# of it. A soft placement blockage left the channels of the USB3 adapters
+# full of cells, and a hard one is refused over the end caps that tapcell
+# puts beside the macros later.
+proc cut_rows_across {block lx ly ux uy} {
+  foreach row [$block getRows] {
+    set box [$row getBBox]
+    if {[$box yMax] <= $ly || [$box yMin] >= $uy || [$box xMax] <= $lx || [$box xMin] >= $ux} {
+      continue
+    }
+    set site [$row getSite]
+    set name [$row getName]
+    set orient [$row getOrient]
+    set direction [$row getDirection]
+    set sites [$row getSiteCount]
+    set spacing [$row getSpacing]
+    lassign [$row getOrigin] origin_x origin_y
+    odb::dbRow_destroy $row
+    set before [expr {($lx - $origin_x) / $spacing}]
+    if {$before > 0} {
+      odb::dbRow_create $block ${name}_0 $site $origin_x $origin_y $orient $direction $before $spacing
+    }
+    set first [expr {($ux - $origin_x + $spacing - 1) / $spacing}]
+    if {$first < $sites} {
+      odb::dbRow_create $block ${name}_1 $site [expr {$origin_x + $first * $spacing}] $origin_y \
+        $orient $direction [expr {$sites - $first}] $spacing
+    }
+  }
 }
 
 # RAM, then column: u_store.g_macro.g_col[3].u_macro -> u_store 0003
@@ -119,13 +149,20 @@ if {$count > 0} {
       place_macro -macro_name $name -location [list $place_x $place_y] -orientation R0 -exact
       $inst setPlacementStatus FIRM
 
-      # Keep cells out of the channel. The blockage is soft, so the end caps
-      # that tapcell puts at the row ends beside the macro may lie in it.
+      # No M5 over the pins, so that the router reaches each pin on M4 from
+      # the channel. Where it stacked vias onto the pins instead, the wires
+      # of neighbouring pins met on M5 and at the macro's supply rails.
+      set m5 [[[$block getDataBase] getTech] findLayer M5]
+      lassign $m5_x offset pitch
+      odb::dbObstruction_create $block $m5 [expr {round(($place_x - $pitch / 4) * $dbu)}] \
+        [expr {round($place_y * $dbu)}] [expr {round(($place_x + $pitch * 7 / 4) * $dbu)}] \
+        [expr {round(($place_y + $height) * $dbu)}]
+
+      # No rows, so no cells, in the channel
       set channel_ly [expr {max($core_ly, $place_y - $stack_gap)}]
       set channel_uy [expr {min($core_uy, $place_y + $height + $stack_gap)}]
-      set blockage [odb::dbBlockage_create $block [expr {round(($place_x - $channel) * $dbu)}] \
-        [expr {round($channel_ly * $dbu)}] [expr {round($place_x * $dbu)}] [expr {round($channel_uy * $dbu)}]]
-      $blockage setSoft
+      cut_rows_across $block [expr {round(($place_x - $channel) * $dbu)}] \
+        [expr {round($channel_ly * $dbu)}] [expr {round($place_x * $dbu)}] [expr {round($channel_uy * $dbu)}]
       set y [expr {$y + $height + $stack_gap}]
     }
   }
