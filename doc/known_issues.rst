@@ -24,11 +24,12 @@ Missed targets
   ``picked_q``) and -109.5 ps (device, control buffer grant queue from
   ``dq_cell``) before placement, and unit outputs still miss the boundary
   rule between units. See "Timing" below.
-* Layout. Not every unit of both builds is laid out: the crossbar of
-  neither build, and the units with register file macros leave router
-  violations. The layouts that finished route all nets, meet hold and meet
-  setup from register to register, and miss setup only at outputs that miss
-  the boundary rule. Most are of the earlier RTL ``30e8b1d``. See "Layout".
+* Layout. Not every unit of both builds is laid out: the crossbar is
+  laid out by parts, but its parts miss the boundary rule between them by
+  their RTL, and only three parts have been tried. The layouts that
+  finished route all nets, meet hold and meet setup from register to
+  register, and miss setup only at outputs that miss the boundary rule.
+  Many are of the earlier RTL ``30e8b1d``. See "Layout".
 * Equivalence. Not every routed unit is proved equal to its RTL; five
   proofs gave no answer. See "Layout" below.
 * Coverage in CI. ``make coverage`` exists and checks lines, branches and
@@ -305,33 +306,27 @@ register to register setup but miss setup at ``rd.data`` (-176.7 ps host,
   ``pt[n].wr_valid``; lane egress -310.6 ps host and -407.3 ps device, from
   ``egr.desc`` to ``egr.room_ret``; buffers -190.1 to -263.4 ps, from
   ``clear`` or ``pathev.hopid`` to ``enq.ready`` or ``cret.flush_busy``).
-* Register file macros. The layouts of units that hold
-  ``fakeregfile_128x64`` macros, the path tables and the USB3 adapters,
-  left router violations on M4 where wires meet the macros' pin edges,
-  "pins or wires hemmed in by obstructions or supply wires": the host port
-  path table 81 (44 metal spacing, 27 end of line, 10 shorts), the host
-  USB3 adapter ``u_usb3_0`` 231 and the device USB3 adapter 483, and the
-  shorts stop the final extraction, so these have no sign-off figures. The
-  protocol path tables of both builds routed clean. Two changes of the
-  layout settings were tried on the path tables: 30% utilization with a 4
-  um macro halo (device protocol path table: 169 violations), and the
-  platform's supply grid for blocks with macros (device protocol path
-  table: no violation, but the macros' supply pins were left unconnected
-  and the supply check failed; host port path table: 95 violations; the
-  device USB3 adapter's grid could not be built). The settings are back
-  to those of every other unit; the fix is open. At the final RTL the same
-  settings left 228 to 423 violations in four of the five path tables
-  (only the host port path table routed clean), so this is the first
-  layout problem to solve.
-* Crossbar. The crossbar is 315,886 cells in the host build and 229,498
-  in the device build. The host layout was stopped after 36 minutes
-  of global placement (overflow still 0.25), since it could not finish in
-  the time at hand, and the device layout was stopped to keep memory
-  free. Its schedulers were synthesized alone as the fallback
-  (``hu_xbar_sched`` for egress 1 of the host build: 51,839 cells; for
-  egress 0: 966; each ingress about 510), but none was laid out in time,
-  and the crossbar's own logic between them would stay unlaid. The
-  crossbar of either build has no layout.
+* Register file macros. The path tables and the USB3 adapters, which hold
+  ``fakeregfile_128x64`` macros with every pin on one edge, left router
+  violations at those pins under the flow's macro placer (in the last
+  round 81 to 483, and 228 to 423 in four path tables at ``798da71``).
+  Their macros are now placed by ``pnr/macro_place.tcl``, R0 in columns at
+  the core's sides with a 6 um channel without rows in front of the pins
+  and M5 kept off the pins (``pnr/README.rst`` lists the attempts). At
+  ``b1f6ff9``, whose path tables are those of ``798da71``, all five path
+  tables of both builds route clean, meet setup and hold at both corners
+  and are proved equal to their RTL, and all three USB3 adapters route
+  clean and meet hold but miss setup at ``lookup.req``, which their RTL
+  drives as ``!rst`` (-151.3 to -152.4 ps WC).
+* Crossbar. The crossbar (330,270 cells host, 238,941 device at
+  ``b1f6ff9``) is laid out by parts: each ingress, each scheduler and the
+  crossbar's own logic, under the boundary rule between them. At this RTL
+  a scheduler's request passes through an ingress and the own logic back
+  to the schedulers within one cycle, so every ingress misses the rule on
+  its ten outputs (-807 to -943 ps, unplaced), every scheduler but egress
+  0's on ``ev_stray`` (-757 to -842 ps), and the own logic on 282 ports
+  host and 235 device (-641 and -623 ps); one side of each crossing must
+  be registered. The own logic has no equivalence proof.
 * Hold. The SDC's own 15 ps hold uncertainty with the 20 ps repair margin
   cleared every hold miss of the last round; the worst hold at the fast
   corner of any finished layout is +9.4 ps (the counter merges), and no
