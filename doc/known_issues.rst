@@ -47,10 +47,11 @@ ready at the lane egress, AXI read address ready at the host interface,
 counter events at the counters space), and long selects split so that a
 late one-hot only picks among precomputed results.
 
-On this tree one run of ``make synth`` gives the figures below. Its worst
-paths are the lane egress credit deltas (host -123.7 ps, device -86.7 ps,
-from ``picked_q``), the host interface fetch queue (host -95.9 ps) and the
-control buffer's grant queue (device -109.5 ps).
+At ``f480ec4``, before synthesis kept the crossbar's ingresses and
+schedulers whole, one run of ``make synth`` gave the figures below. Its
+worst paths are the lane egress credit deltas (host -123.7 ps, device
+-86.7 ps, from ``picked_q``), the host interface fetch queue (host -95.9
+ps) and the control buffer's grant queue (device -109.5 ps).
 
 ======  =======  =========  ===========  ================================
 Build   Cells    Registers  Area (um2)   Worst slack, unplaced netlist
@@ -58,6 +59,12 @@ Build   Cells    Registers  Area (um2)   Worst slack, unplaced netlist
 host    999,471  188,051    178,378      -123.7 ps (total -31.5 ns)
 device  899,971  170,825    167,004      -109.5 ps (total -19.1 ns)
 ======  =======  =========  ===========  ================================
+
+With them kept, for the crossbar's layout by parts, ``make synth`` at
+``b1f6ff9`` (the same RTL) gives -134.9 ps host (total -42.4 ns, still
+the lane egress credit deltas) and -162.8 ps device (total -32.6 ns), the
+device build's worst paths then ending in the schedulers, from other
+units through their ports (``pnr/README.rst``, "Synthesis").
 
 An earlier run, at RTL ``798da71`` (before the registered outputs of the
 configuration unit, control unit and counter merge and the crossbar stray
