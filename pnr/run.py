@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Lay out each build whole, or unit by unit past the size limit, and summarize."""
 import argparse
+import os
 import pathlib
 import re
+import shutil
 import subprocess
 import sys
 import threading
@@ -64,12 +66,29 @@ def available_gb():
     return 0.0
 
 
+PIN_ROOM = re.compile(r"PPL-0024\].*Increase the die perimeter from [\d.]+ ?um to ([\d.]+) ?um")
+
+
 def layout(command, netlist, module, work):
     # Each layout reads its own module alone (pnr/ports.py's unit_text), with
     # the unit's outputs sorted for the boundary rule (unit_ports.tcl,
     # written by pnr/ports.py beside it)
     own = work / f"{module}.v"
     result = subprocess.run([command, str(own), module, str(work)])
+    log = work / "flow.log"
+    room = PIN_ROOM.search(log.read_text(errors="replace")) if result.returncode != 0 and log.is_file() else None
+    if room:
+        # More ports than the edge of a die at the core utilization holds
+        # (the scheduler of egress 0: 1,270 ports on 1,000 cells). Lay it out
+        # again on a square die with a quarter more edge than the pin placer
+        # asked for.
+        side = round(float(room.group(1)) / 4 * 1.25, 1)
+        for folder in ("logs", "objects", "reports", "results"):
+            shutil.rmtree(work / folder, ignore_errors=True)
+        print(f"{module}: too many ports for the die, laid out again on {side} um", flush=True)
+        env = dict(os.environ, CORE_UTILIZATION="", DIE_AREA=f"0 0 {side} {side}",
+                   CORE_AREA=f"2 2 {side - 2} {side - 2}")
+        result = subprocess.run([command, str(own), module, str(work)], env=env)
     return module, result.returncode
 
 
