@@ -26,8 +26,8 @@ Missed targets
   rule between units. See "Timing" below.
 * Layout. Not every unit of both builds is laid out: the crossbar is
   laid out by parts, but its parts miss the boundary rule between them by
-  their RTL, and only three parts have been tried. The layouts that
-  finished route all nets, meet hold and meet setup from register to
+  their RTL, and only six of its 24 parts have been laid out. The layouts
+  that finished route all nets, meet hold and meet setup from register to
   register, and miss setup only at outputs that miss the boundary rule.
   Many are of the earlier RTL ``30e8b1d``. See "Layout".
 * Equivalence. Not every routed unit is proved equal to its RTL; five
@@ -333,7 +333,11 @@ register to register setup but miss setup at ``rd.data`` (-176.7 ps host,
   its ten outputs (-807 to -943 ps, unplaced), every scheduler but egress
   0's on ``ev_stray`` (-757 to -842 ps), and the own logic on 282 ports
   host and 235 device (-641 and -623 ps); one side of each crossing must
-  be registered. The own logic has no equivalence proof.
+  be registered. Six parts were laid out to try the flow (the device
+  build's ingress 0, scheduler 2 and own logic, the host build's own logic
+  and both egress 0 schedulers): each routes clean and meets hold and
+  register to register setup, and only the egress 0 schedulers, which have
+  no crossing, meet setup. The own logic has no equivalence proof.
 * Hold. The SDC's own 15 ps hold uncertainty with the 20 ps repair margin
   cleared every hold miss of the last round; the worst hold at the fast
   corner of any finished layout is +9.4 ps (the counter merges), and no
