@@ -323,8 +323,9 @@ register to register setup but miss setup at ``rd.data`` (-176.7 ps host,
   ``b1f6ff9``, whose path tables are those of ``798da71``, all five path
   tables of both builds route clean, meet setup and hold at both corners
   and are proved equal to their RTL, and all three USB3 adapters route
-  clean and meet hold but miss setup at ``lookup.req``, which their RTL
-  drives as ``!rst`` (-151.3 to -152.4 ps WC).
+  clean, are proved equal to their RTL and meet hold but miss setup at
+  ``lookup.req``, which their RTL drives as ``!rst`` (-151.3 to -152.4 ps
+  WC).
 * Crossbar. The crossbar (330,270 cells host, 238,941 device at
   ``b1f6ff9``) is laid out by parts: each ingress, each scheduler and the
   crossbar's own logic, under the boundary rule between them. At this RTL
