@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Lay out each build whole, or unit by unit past the size limit, and summarize."""
 import argparse
+import os
 import pathlib
 import re
+import shutil
 import subprocess
 import sys
 import threading
@@ -39,6 +41,10 @@ def flat_cells(modules, name, memo):
 
 
 def plan(netlist, top):
+    """Cells in all, the modules to lay out, and cells of the top level
+    outside them. A unit that holds kept modules is laid out by parts: each
+    kept module, and the unit's own logic, whose size is that of its own
+    cells."""
     modules = read_modules(netlist)
     if top not in modules:
         sys.exit(f"run.py: {netlist} has no module {top}")
@@ -48,7 +54,8 @@ def plan(netlist, top):
         return total, [top], 0, memo
     units = sorted(name for name in modules if name != top)
     glue = sum(1 for child in modules[top] if child not in modules)
-    return total, units, glue, memo
+    sizes = {name: sum(1 for child in modules[name] if child not in modules) for name in units}
+    return total, units, glue, sizes
 
 
 def available_gb():
@@ -59,18 +66,43 @@ def available_gb():
     return 0.0
 
 
+PIN_ROOM = re.compile(r"PPL-0024\].*Increase the die perimeter from [\d.]+ ?um to ([\d.]+) ?um")
+
+
 def layout(command, netlist, module, work):
-    # Each layout reads its own module alone, not the whole netlist, with
+    # Each layout reads its own module alone (pnr/ports.py's unit_text), with
     # the unit's outputs sorted for the boundary rule (unit_ports.tcl,
     # written by pnr/ports.py beside it)
-    work.mkdir(parents=True, exist_ok=True)
-    text = netlist.read_text()
-    start = re.search(rf"^module\s+{re.escape(module)}\b", text, re.M)
-    end = re.compile(r"^endmodule\b.*$", re.M).search(text, start.end())
     own = work / f"{module}.v"
-    own.write_text(text[start.start():end.end()] + "\n")
     result = subprocess.run([command, str(own), module, str(work)])
+    log = work / "flow.log"
+    room = PIN_ROOM.search(log.read_text(errors="replace")) if result.returncode != 0 and log.is_file() else None
+    if room:
+        # More ports than the edge of a die at the core utilization holds
+        # (the scheduler of egress 0: 1,270 ports on 1,000 cells). Lay it out
+        # again on a square die with a quarter more edge than the pin placer
+        # asked for.
+        side = round(float(room.group(1)) / 4 * 1.25, 1)
+        for folder in ("logs", "objects", "reports", "results"):
+            shutil.rmtree(work / folder, ignore_errors=True)
+        print(f"{module}: too many ports for the die, laid out again on {side} um", flush=True)
+        env = dict(os.environ, CORE_UTILIZATION="", DIE_AREA=f"0 0 {side} {side}",
+                   CORE_AREA=f"2 2 {side - 2} {side - 2}")
+        result = subprocess.run([command, str(own), module, str(work)], env=env)
     return module, result.returncode
+
+
+def write_unit_netlists(jobs, tops):
+    """Write the netlist of every unit to lay out beside its layout, each
+    build's netlist read once. A build laid out whole takes all of it."""
+    for netlist in sorted({job[1] for job in jobs}):
+        text, modules, module_ports = ports.read_netlist(netlist)
+        for _, job_netlist, unit, work, _ in jobs:
+            if job_netlist != netlist:
+                continue
+            work.mkdir(parents=True, exist_ok=True)
+            whole = (netlist, unit) in tops
+            (work / f"{unit}.v").write_text(text if whole else ports.unit_text(text, modules, module_ports, unit))
 
 
 def main():
@@ -121,6 +153,7 @@ def main():
 
     failed = []
     if not args.summary_only:
+        write_unit_netlists(jobs, {(args.synth / build / f"{top}.v", top) for build, top in args.build})
         for work in part_outputs:
             work.mkdir(parents=True, exist_ok=True)
             ports.write_ports(work / "unit_ports.tcl", [], [])
