@@ -8,6 +8,8 @@ bind hu_lane_tx hu_lane_tx_chk #(
     .clear(clear),
     .link_up(link.up),
     .link_recovery(link.recovery),
+    .link_up_pin(link_up_pin),
+    .link_recovery_pin(link_recovery_pin),
     .egr_valid(egr.valid),
     .egr_sop(egr.sop),
     .egr_eop(egr.eop),

@@ -14,6 +14,8 @@ module hu_lane_tx_chk
     input logic clear,
     input logic link_up,
     input logic link_recovery,
+    input logic link_up_pin,
+    input logic link_recovery_pin,
     input logic egr_valid,
     input logic egr_sop,
     input logic egr_eop,
@@ -176,7 +178,8 @@ module hu_lane_tx_chk
   end
 
   a_lane_stable :
-  assert property (@(posedge clk) disable iff (rst || !link_up || link_recovery)
+  assert property (@(posedge clk)
+      disable iff (rst || !link_up || link_recovery || !link_up_pin || link_recovery_pin)
       lane_valid && !lane_ready |=> lane_valid && $stable(
       lane_data
   ) && $stable(
@@ -216,6 +219,10 @@ module hu_lane_tx_chk
   assert property (@(posedge clk) disable iff (rst) !link_up |-> !lane_valid);
   a_lane_quiet_recovery :
   assert property (@(posedge clk) disable iff (rst) link_recovery |-> !lane_valid);
+  // the beat leaves in the cycle the pins show the link lost
+  a_lane_quiet_pins :
+  assert property (@(posedge clk) disable iff (rst)
+      !link_up_pin || link_recovery_pin |-> !lane_valid);
 
   for (genvar k = 0; k < BeatDws; k++) begin : g_idle
     a_lane_idle_dw :

@@ -20,6 +20,8 @@ module hu_lane_tx
     hu_lane_tx_if.src lane,
     hu_crec_if.dst crec,
     hu_link_if.user link,
+    input logic link_up_pin,
+    input logic link_recovery_pin,
     hu_cnt_if.src cnt,
     output logic empty,
     output logic credits_clear
@@ -328,6 +330,8 @@ module hu_lane_tx
   logic accept;
   logic shown;
   logic filling;
+  logic lane_open;
+  logic lane_valid;
   pktdws_t fill_left;
   lane_beat_t fill_beat;
   logic tx_in_pkt;
@@ -367,7 +371,13 @@ module hu_lane_tx
   // start before the credits are resynchronized.
   assign present = o_valid && !o_drop && !cut && (!clear || shown) && !link.recovery
       && !(o_beat.sop && o_beat.start_fc && !synced);
-  assign accept = present && lane.ready;
+
+  // The link state above comes a cycle after the pins, so the pins gate the
+  // beat once more. A beat withdrawn this way is not taken, whatever
+  // tx_ready says, and the drop or cut of the next cycle handles it.
+  assign lane_open = link_up_pin && !link_recovery_pin;
+  assign lane_valid = present && lane_open;
+  assign accept = lane_valid && lane.ready;
   assign o_load = !o_valid || accept || o_drop;
   assign pack_take = o_load && !filling && !clear;
 
@@ -383,7 +393,7 @@ module hu_lane_tx
   // beat on the lane and not taken
   always_ff @(posedge clk) begin
     if (rst) shown <= 1'b0;
-    else shown <= present && !lane.ready;
+    else shown <= lane_valid && !lane.ready;
   end
 
   // A clear completes a started packet with zero DWs up to its Length,
@@ -397,7 +407,7 @@ module hu_lane_tx
       o_beat    <= '0;
       fill_left <= '0;
     end else if (clear) begin
-      if (present && !lane.ready) begin
+      if (lane_valid && !lane.ready) begin
         o_beat.filler <= 1'b1;
         o_beat.end_fc <= 1'b0;
         o_beat.start_fc <= 1'b0;
@@ -460,7 +470,7 @@ module hu_lane_tx
     end
   end
 
-  assign lane.valid = present;
+  assign lane.valid = lane_valid;
   assign lane.sop = o_beat.sop;
   assign lane.sop_dw = o_beat.sop_dw;
   assign lane.eop = o_beat.eop;

@@ -33,6 +33,18 @@ module tb_hu_lane_tx;
   logic empty;
   logic credits_clear;
 
+  // The link unit registers the pins, so the link state follows them by a
+  // cycle. With +pins the stand-in below moves the pins a cycle ahead of the
+  // state, and otherwise they move together.
+  bit pin_lead = 1'b0;
+  logic pin_up_early = 1'b0;
+  logic pin_recovery_early = 1'b0;
+  logic link_up_pin;
+  logic link_recovery_pin;
+
+  assign link_up_pin = pin_lead ? pin_up_early : link.up;
+  assign link_recovery_pin = pin_lead ? pin_recovery_early : link.recovery;
+
   hu_lane_tx #(
       .Build(BuildHost),
       .Adp  (Adp)
@@ -44,6 +56,8 @@ module tb_hu_lane_tx;
       .lane(lane),
       .crec(crec),
       .link(link),
+      .link_up_pin(link_up_pin),
+      .link_recovery_pin(link_recovery_pin),
       .cnt(cnt),
       .empty(empty),
       .credits_clear(credits_clear)
@@ -459,12 +473,21 @@ module tb_hu_lane_tx;
   // A beat on the lane stays, unchanged, until it is taken, unless the link
   // goes down or enters Recovery in that cycle.
   always @(posedge clk) begin
-    if (!rst && hold_q && link.up && !link.recovery) begin
+    if (!rst && hold_q && link_up_pin && !link_recovery_pin) begin
       check(lane.valid && lane_beat() == hold_beat_q,
             "transmit beat withdrawn or changed before it was taken");
     end
     hold_q = !rst && lane.valid && !lane.ready;
     hold_beat_q = lane_beat();
+  end
+
+  // The logical layer takes nothing once the pins show the link down or in
+  // Recovery, so the beat must be gone in that cycle.
+  always @(posedge clk) begin
+    if (!rst && (!link_up_pin || link_recovery_pin)) begin
+      check(!lane.valid, $sformatf("transmit beat presented with link_up %0b, link_recovery %0b",
+                                   link_up_pin, link_recovery_pin));
+    end
   end
 
   function automatic dw_t lane_dw(input int k);
@@ -574,7 +597,9 @@ module tb_hu_lane_tx;
       loose_from = rx_dws.size();
       last_valid = 1'b0;
     end
-    if (!rst && (!link.up || link.recovery)) last_valid = 1'b0;
+    if (!rst && (!link_up_pin || link_recovery_pin || !link.up || link.recovery)) begin
+      last_valid = 1'b0;
+    end
   end
 
   task automatic finish_packet(input logic poison, input bit in_kept);
@@ -651,6 +676,10 @@ module tb_hu_lane_tx;
   // Link stand-in
 
   task automatic link_come_up();
+    if (pin_lead) begin
+      pin_up_early = 1'b1;
+      @(negedge clk);
+    end
     link.up = 1'b1;
     link.came_up = 1'b1;
     @(negedge clk);
@@ -658,6 +687,11 @@ module tb_hu_lane_tx;
   endtask
 
   task automatic link_go_down();
+    if (pin_lead) begin
+      pin_up_early = 1'b0;
+      pin_recovery_early = 1'b0;
+      @(negedge clk);
+    end
     link.up = 1'b0;
     link.recovery = 1'b0;
     link.went_down = 1'b1;
@@ -756,18 +790,30 @@ module tb_hu_lane_tx;
   endfunction
 
   task automatic enter_recovery();
+    if (pin_lead) begin
+      pin_recovery_early = 1'b1;
+      @(negedge clk);
+    end
     link.recovery = 1'b1;
     model_unsync();
     cut_open_packet();
   endtask
 
-  task automatic leave_recovery(input int allocation);
-    int count_of[NumHopIds];
-    int held_of [NumHopIds];
+  task automatic end_recovery();
+    if (pin_lead) begin
+      pin_recovery_early = 1'b0;
+      @(negedge clk);
+    end
     link.recovery = 1'b0;
     link.resync   = 1'b1;
     @(negedge clk);
     link.resync = 1'b0;
+  endtask
+
+  task automatic leave_recovery(input int allocation);
+    int count_of[NumHopIds];
+    int held_of [NumHopIds];
+    end_recovery();
     for (int h = 0; h < NumHopIds; h++) begin
       count_of[h] = allocation;
       held_of[h]  = 0;
@@ -1056,10 +1102,7 @@ module tb_hu_lane_tx;
     repeat (30) @(negedge clk);
     check(discard_count == count_before + 1, "the cut packet is not counted once");
     wait fork;
-    link.recovery = 1'b0;
-    link.resync   = 1'b1;
-    @(negedge clk);
-    link.resync = 1'b0;
+    end_recovery();
     for (int h = 0; h < NumHopIds; h++) begin
       count_of[h] = 25;
       held_of[h]  = 0;
@@ -1551,6 +1594,7 @@ module tb_hu_lane_tx;
     string test;
     if (!$value$plusargs("test=%s", test)) test = "all";
     if ($test$plusargs("backpressure")) ready_pct = 50;
+    pin_lead = $test$plusargs("pins");
     model_clear();
     for (int h = 0; h < NumHopIds; h++) ese[h] = 1'b0;
 
