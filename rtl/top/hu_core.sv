@@ -186,16 +186,18 @@ module hu_core
         .Build(Build),
         .Adp  (Adp)
     ) u_lane_tx (
-        .clk          (clk),
-        .rst          (rst),
-        .clear        (clear),
-        .egr          (egr[Xp]),
-        .lane         (lane_tx[p]),
-        .crec         (crec_in[p]),
-        .link         (link_st[p]),
-        .cnt          (cnt_tx),
-        .empty        (tx_empty[p]),
-        .credits_clear(tx_credits_clear[p])
+        .clk              (clk),
+        .rst              (rst),
+        .clear            (clear),
+        .egr              (egr[Xp]),
+        .lane             (lane_tx[p]),
+        .crec             (crec_in[p]),
+        .link             (link_st[p]),
+        .link_up_pin      (link_up[p]),
+        .link_recovery_pin(link_recovery[p]),
+        .cnt              (cnt_tx),
+        .empty            (tx_empty[p]),
+        .credits_clear    (tx_credits_clear[p])
     );
 
     // Packets the crossbar throws away for a down link count with the egress's
