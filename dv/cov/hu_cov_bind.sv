@@ -151,3 +151,11 @@ bind hu_device_router hu_cov_wake u_cover_wake (
     .downstream_up({p2_link_up, p1_link_up}),
     .usb3_activity(u0_in_valid)
 );
+
+bind hu_head_merge hu_cov_merge u_cover (
+    .clk(clk),
+    .rst(rst),
+    .start(in_valid && in_ready && in_sop),
+    .head_valid(in_desc.head_valid),
+    .spill(spill_q)
+);
