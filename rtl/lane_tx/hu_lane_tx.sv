@@ -32,6 +32,8 @@ module hu_lane_tx
   localparam int unsigned CountBits = $clog2(BufBeats + 1);
   localparam int unsigned HalfBits = BeatBits / 2;
 
+  // Packet as queued, and with the values that the sequencer and packer
+  // need worked out, as the head register and the bypass hold it
   typedef struct packed {
     logic [3:0] pdf;
     logic       suppid;
@@ -42,7 +44,56 @@ module hu_lane_tx
     logic       poison;
     logic       doomed;
     epoch_t     epoch;
+  } pkt_entry_t;
+
+  typedef struct packed {
+    hdr_t       hdr;
+    len_t       len;
+    logic       head_valid;
+    dw_t        head;
+    hopid_t     hopid;
+    logic       poison;
+    logic       doomed;
+    epoch_t     epoch;
+    chunkdws_t  first_dws;
+    logic [6:0] beat_pay;
+    pktdws_t    total;
   } pkt_info_t;
+
+  function automatic pkt_info_t info_of(input pkt_entry_t entry);
+    pkt_info_t info;
+    logic [6:0] pay_dws;
+    pay_dws = 7'(entry.len >> 2) + 7'(entry.len[1:0] != 2'd0);
+    info = '0;
+    info.hdr = '{
+        pdf: entry.pdf,
+        suppid: entry.suppid,
+        rsvd: '0,
+        hopid: entry.hopid,
+        length: entry.len[7:0],
+        hec: '0
+    };
+    info.hdr.hec = hec_calc(info.hdr[31:8]);
+    info.len = entry.len;
+    info.head_valid = entry.head_valid;
+    info.head = entry.head;
+    info.hopid = entry.hopid;
+    info.poison = entry.poison;
+    info.doomed = entry.doomed;
+    info.epoch = entry.epoch;
+    info.total = pay_dws + 7'd1;
+    info.beat_pay = entry.head_valid ? pay_dws - 7'd1 : pay_dws;
+
+    // Header, head DW and up to a beat of payload, which is the whole
+    // packet when it fits. Sized from Length by a compare and a 4-bit add,
+    // because a bypassed descriptor arrives late.
+    if (entry.len > len_t'(4 * BeatDws) + (entry.head_valid ? len_t'(4) : len_t'(0)))
+      info.first_dws = chunkdws_t'(BeatDws + 1) + chunkdws_t'(entry.head_valid);
+    else
+      info.first_dws = chunkdws_t'(entry.len[5:2]) + chunkdws_t'(1)
+          + chunkdws_t'(entry.len[1:0] != 2'd0);
+    return info;
+  endfunction
 
   // ---------------------------------------------------------------------
   // Output buffer write
@@ -50,6 +101,8 @@ module hu_lane_tx
   logic [PtrBits-1:0] wr_ptr;
   logic [PtrBits-1:0] rd_ptr;
   logic [CountBits-1:0] count;
+  logic [CountBits-1:0] count_next;
+  logic buf_empty;
   logic slot_sop[BufBeats];
   logic slot_eop[BufBeats];
   logic slot_poison[BufBeats];
@@ -58,16 +111,22 @@ module hu_lane_tx
   beat_t ram_rdata;
   epoch_t epoch;
 
+  pkt_entry_t entry_in;
   pkt_info_t info_in;
   pkt_info_t info_head;
+  logic info_head_valid;
   logic info_push;
   logic info_pop;
-  // The packet FIFO cannot overflow, because the crossbar sends only into
+  logic info_head_free;
+  logic tail_push;
+  logic tail_pop;
+  logic tail_valid;
+  pkt_entry_t tail_head;
+  // The tail queue cannot overflow, because the crossbar sends only into
   // counted room, so its ready and fill outputs are unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic info_ready;
-  logic info_valid;
-  logic [$clog2(BufBeats+1)-1:0] info_count;
+  logic tail_ready;
+  logic [$clog2(BufBeats+1)-1:0] tail_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic take;
@@ -101,7 +160,7 @@ module hu_lane_tx
 
   // A packet that starts while the link is down was decided before the
   // drop, so it is marked for discard along with everything older.
-  assign info_in = '{
+  assign entry_in = '{
           pdf: egr.desc.pdf,
           suppid: egr.desc.suppid,
           len: egr.desc.len,
@@ -113,26 +172,46 @@ module hu_lane_tx
           epoch: epoch
       };
 
+  // The bypass works its values out apart from the queue, so the late
+  // descriptor's chunk size does not also drive the queue's inputs
+  assign info_in = info_of(entry_in);
+
   logic seq_in_pkt;
 
   assign info_push = wr_en && egr.sop && !(take && bypass);
-  assign info_pop  = take && !bypass && slot_sop[rd_ptr] && !seq_in_pkt;
+  assign info_pop = take && !bypass && slot_sop[rd_ptr] && !seq_in_pkt;
+
+  // Packet info queue. Its head is a register of its own, refilled from the
+  // tail queue or straight from the crossbar, so the sequencer reads the
+  // head packet and its worked-out values from flops.
+  assign info_head_free = !info_head_valid || info_pop;
+  assign tail_pop = info_head_free && tail_valid;
+  assign tail_push = info_push && !(info_head_free && !tail_valid);
 
   hu_fifo #(
-      .Width($bits(pkt_info_t)),
+      .Width($bits(pkt_entry_t)),
       .Depth(BufBeats)
   ) u_info (
       .clk      (clk),
       .rst      (rst),
       .flush    (clear),
-      .in_valid (info_push),
-      .in_ready (info_ready),
-      .in_data  (info_in),
-      .out_valid(info_valid),
-      .out_ready(info_pop),
-      .out_data (info_head),
-      .count    (info_count)
+      .in_valid (tail_push),
+      .in_ready (tail_ready),
+      .in_data  (entry_in),
+      .out_valid(tail_valid),
+      .out_ready(tail_pop),
+      .out_data (tail_head),
+      .count    (tail_count)
   );
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) info_head_valid <= 1'b0;
+    else if (info_head_free) info_head_valid <= tail_valid || info_push;
+  end
+
+  always_ff @(posedge clk) begin
+    if (info_head_free) info_head <= info_of(tail_valid ? tail_head : entry_in);
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -142,15 +221,21 @@ module hu_lane_tx
     end
   end
 
+  // The buffer's empty flag is a register of its own, because it steers
+  // every bypass select of the sequencer
+  assign count_next = count + CountBits'(wr_en) - CountBits'(take);
+
   always_ff @(posedge clk) begin
     if (rst || clear) begin
       wr_ptr <= '0;
       rd_ptr <= '0;
-      count  <= '0;
+      count <= '0;
+      buf_empty <= 1'b1;
     end else begin
       if (wr_en) wr_ptr <= wr_ptr + 1'b1;
       if (take) rd_ptr <= rd_ptr + 1'b1;
-      count <= count + CountBits'(wr_en) - CountBits'(take);
+      count <= count_next;
+      buf_empty <= (count_next == '0);
     end
   end
 
@@ -185,10 +270,6 @@ module hu_lane_tx
   /* verilator lint_off UNUSEDSIGNAL */
   pkt_info_t cur_info;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [6:0] pay_dws;
-  pktdws_t pkt_dws;
-  chunkdws_t first_dws;
-  logic [6:0] beat_pay;
   logic [6:0] cur_rem;
   logic [3:0] cur_dws;
   logic [6:0] rem_after;
@@ -197,7 +278,7 @@ module hu_lane_tx
   chunk_t s_chunk;
 
   // An empty buffer hands the arriving beat straight to the packer
-  assign bypass = (count == '0);
+  assign bypass = buf_empty;
   assign avail = !bypass || wr_en;
   assign head_sop = bypass ? egr.sop : slot_sop[rd_ptr];
   assign head_eop = bypass ? egr.eop : slot_eop[rd_ptr];
@@ -227,23 +308,10 @@ module hu_lane_tx
   // past a short packet's delivered end, so the last chunk is the eop beat.
   always_comb begin
     cur_info = seq_in_pkt ? seq_info : head_info;
-    pay_dws = 7'(cur_info.len >> 2) + 7'(cur_info.len[1:0] != 2'd0);
-    pkt_dws = pay_dws + 7'd1;
-    beat_pay = cur_info.head_valid ? pay_dws - 7'd1 : pay_dws;
-    cur_rem = seq_in_pkt ? seq_rem : beat_pay;
+    cur_rem = seq_in_pkt ? seq_rem : cur_info.beat_pay;
     cur_dws = (cur_rem > 7'(BeatDws)) ? 4'(BeatDws) : 4'(cur_rem);
     rem_after = cur_rem - 7'(cur_dws);
     cur_poison = (seq_in_pkt ? seq_poison : head_info.poison) || head_poison;
-
-    // The first chunk is the header, the head DW and up to a beat of
-    // payload, which is the whole packet when it fits. Its size is taken
-    // from Length by a compare and a 4-bit add, because the arriving
-    // descriptor is late and every packer decision waits for it.
-    if (cur_info.len > len_t'(4 * BeatDws) + (cur_info.head_valid ? len_t'(4) : len_t'(0)))
-      first_dws = chunkdws_t'(BeatDws + 1) + chunkdws_t'(cur_info.head_valid);
-    else
-      first_dws = chunkdws_t'(cur_info.len[5:2]) + chunkdws_t'(1)
-          + chunkdws_t'(cur_info.len[1:0] != 2'd0);
   end
 
   always_comb begin
@@ -253,17 +321,9 @@ module hu_lane_tx
     s_chunk.first = first;
     s_chunk.last = head_eop;
     s_chunk.ram = !bypass;
-    s_chunk.dws = first ? first_dws : cur_dws;
-    s_chunk.tail_bytes = cur_info.len[1:0];
+    s_chunk.dws = first ? cur_info.first_dws : cur_dws;
     s_chunk.len = cur_info.len;
-    s_chunk.hdr = '{
-        pdf: cur_info.pdf,
-        suppid: cur_info.suppid,
-        rsvd: '0,
-        hopid: cur_info.hopid,
-        length: cur_info.len[7:0],
-        hec: '0
-    };
+    s_chunk.hdr = cur_info.hdr;
     s_chunk.head_valid = first && cur_info.head_valid;
     s_chunk.head = cur_info.head;
     s_chunk.meta = '{
@@ -271,7 +331,7 @@ module hu_lane_tx
         fc: (cur_info.hopid != '0),
         poison: cur_poison,
         epoch: cur_info.epoch,
-        total: pkt_dws
+        total: cur_info.total
     };
   end
 

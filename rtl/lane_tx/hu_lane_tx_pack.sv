@@ -95,28 +95,17 @@ module hu_lane_tx_pack
   assign ch_raw = f_valid ? (ch.ram ? ram_data : in_data_q) : in_data;
   assign ch_go = ch_valid && f_can && (carry_dws <= 4'd7);
 
-  // Chunk as DWs: header, head DW, then the beat. DWs past the chunk and
-  // bytes past Length are zero.
+  // Chunk as DWs: header, head DW, then the beat. The internal stream
+  // keeps bytes past Length at zero, in the head DW and in the beats, so
+  // the DWs past the chunk are zero without a mask here.
   always_comb begin
-    hdr_t header;
-    logic [31:0] tail_mask;
-    header = ch.hdr;
-    header.hec = hec_calc(header[31:8]);
-    unique case (ch.tail_bytes)
-      2'd1: tail_mask = 32'hFF000000;
-      2'd2: tail_mask = 32'hFFFF0000;
-      2'd3: tail_mask = 32'hFFFFFF00;
-      default: tail_mask = 32'hFFFFFFFF;
-    endcase
     for (int k = 0; k < ChunkDws; k++) begin
       int idx;
       idx   = ch.first ? k - 1 - int'(ch.head_valid) : k;
       cv[k] = '0;
-      if (ch.first && k == 0) cv[k] = header;
+      if (ch.first && k == 0) cv[k] = ch.hdr;
       else if (ch.head_valid && k == 1) cv[k] = ch.head;
       else if (idx >= 0 && idx < int'(BeatDws)) cv[k] = ch_raw[32*idx+:32];
-      if (chunkdws_t'(k) >= ch.dws) cv[k] = '0;
-      if (ch.last && chunkdws_t'(k + 1) == ch.dws) cv[k] = cv[k] & tail_mask;
     end
   end
 

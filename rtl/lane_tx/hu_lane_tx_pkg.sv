@@ -24,7 +24,6 @@ package hu_lane_tx_pkg;
     logic       last;
     logic       ram;
     chunkdws_t  dws;
-    logic [1:0] tail_bytes;
     len_t       len;
     hdr_t       hdr;
     logic       head_valid;
