@@ -20,15 +20,15 @@ package hu_lane_tx_pkg;
   } pkt_meta_t;
 
   typedef struct packed {
-    logic       first;
-    logic       last;
-    logic       ram;
-    chunkdws_t  dws;
-    len_t       len;
-    hdr_t       hdr;
-    logic       head_valid;
-    dw_t        head;
-    pkt_meta_t  meta;
+    logic      first;
+    logic      last;
+    logic      ram;
+    chunkdws_t dws;
+    len_t      len;
+    hdr_t      hdr;
+    logic      head_valid;
+    dw_t       head;
+    pkt_meta_t meta;
   } chunk_t;
 
   typedef struct packed {
