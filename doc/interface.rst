@@ -1242,7 +1242,7 @@ DW     Field                  Bits   Access  Reset                Origin
 0Dh    Build code             31:0   RO      48550001h host,      own
                                              48550002h device
 0Eh    Scratch                31:0   RW      0                    own
-0Fh    Version Minor          7:0    RO      00h                  own
+0Fh    Version Minor          7:0    RO      01h                  own
 0Fh    Version Major          15:8   RO      01h                  own
 =====  =====================  =====  ======  ===================  ========
 
@@ -1255,8 +1255,8 @@ time synchronization is not in this router. Configuration Ready follows
 Configuration Valid one cycle later.
 
 DW 0Fh of the VSEC holds the version of this router's design, the same in
-both builds. Version 1.0 reads 00000100h: major version 1 in bits 15:8 and
-minor version 0 in bits 7:0. Bits 31:16 read as zero. Software should
+both builds. Version 1.1 reads 00000101h: major version 1 in bits 15:8 and
+minor version 1 in bits 7:0. Bits 31:16 read as zero. Software should
 compare the major version for compatibility and treat a larger minor version
 as compatible. The reference gives the VSEC no fields beyond its header, so
 the layout is our own.

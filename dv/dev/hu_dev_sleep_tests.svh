@@ -259,6 +259,6 @@
     port_up(0);
     cfg_read(SpaceRouter, 0, 12, 4, values);
     check(values.size() == 4 && values[3] == RefVersion, $sformatf(
-          "VSEC DW 0Fh reads %08h, expected version 1.0 (%08h)", values.size() == 4 ? values[3] : 0,
+          "VSEC DW 0Fh reads %08h, expected version 1.1 (%08h)", values.size() == 4 ? values[3] : 0,
           RefVersion));
   endtask

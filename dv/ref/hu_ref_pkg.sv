@@ -14,8 +14,8 @@ package hu_ref_pkg;
   localparam bit [31:0] RefCrcXorOut = 32'hFFFFFFFF;
   localparam bit [31:0] RefCrcCheck = 32'hE3069283;
 
-  // Design version 1.0 in the VSEC, major in 15:8 and minor in 7:0
-  localparam bit [31:0] RefVersion = 32'h0000_0100;
+  // Design version 1.1 in the VSEC, major in 15:8 and minor in 7:0
+  localparam bit [31:0] RefVersion = 32'h0000_0101;
 
   // Control packet types
   localparam bit [3:0] PdfRead = 4'h1;
@@ -790,7 +790,7 @@ package hu_ref_pkg;
       router_space[12] = {8'h00, 8'h01, 8'h05, 8'h00};
       router_space[13] = device ? 32'h4855_0002 : 32'h4855_0001;
       router_wmask[14] = 32'hFFFF_FFFF;
-      router_space[15] = 32'h0000_0100;
+      router_space[15] = RefVersion;
       for (int a = 0; a < 8; a++) begin
         for (int i = 0; i < 12; i++) begin
           adapter_space[a][i] = '0;
