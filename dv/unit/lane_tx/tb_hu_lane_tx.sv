@@ -1590,6 +1590,71 @@ module tb_hu_lane_tx;
     compare_credits("end of paced debits");
   endtask
 
+  // A SYNC that leaves a HopID overdrawn takes the overdraft from the
+  // shared count. Packets of HopID 44 wait behind a low tx_ready through
+  // Recovery, the partner holds two more cells, and a small pool leaves two
+  // shared credits, which HopID 45 spends one debit at a time.
+  task automatic phase_sync_overdraft();
+    int count_of[NumHopIds];
+    int held_of[NumHopIds];
+    int small_pool;
+    bit ese_before;
+    ready_pct = 100;
+    wait_drained();
+    ready_pct = 0;
+    for (int i = 0; i < 4; i++) send_flow(random_pkt(44, 40));
+    repeat (20) @(negedge clk);
+    enter_recovery();
+    repeat (10) @(negedge clk);
+    compare_credits("in Recovery with HopID 44 pending");
+    end_recovery();
+
+    // HopID 44: allocation 1, held 2, so c = 1 - (2 + pending)
+    for (int h = 0; h < NumHopIds; h++) begin
+      count_of[h] = 8 + pending[h];
+      held_of[h]  = 0;
+    end
+    count_of[44] = 1;
+    held_of[44]  = 2;
+    count_of[45] = pending[45];
+    check(pending[44] == 4, $sformatf("model pending %0d of HopID 44", pending[44]));
+    small_pool = (held_of[44] + pending[44] - count_of[44]) + 2;
+    send_rec(CrecSharedSet, 0, small_pool, 0);
+    for (int h = 1; h < NumHopIds; h++) send_rec(CrecSync, h, count_of[h], held_of[h]);
+    send_rec(CrecSyncDone, 0, 0, 0);
+    check(synced, "model not synced after the sequence");
+    check(credit[44] == -5, $sformatf("model credit %0d of HopID 44", credit[44]));
+    check(shared_free == 2, $sformatf("model shared count %0d after the SYNC", shared_free));
+    compare_credits("after a SYNC that overdraws HopID 44");
+
+    // spend the shared count: shared_ok falls exactly when it reaches zero
+    ese_before = ese[45];
+    ese[45] = 1'b1;
+    while (shared_free > 0) begin
+      check(egr.shared_ok, $sformatf("shared_ok low with model shared count %0d", shared_free));
+      debit(45);
+      check(egr.shared_ok == (shared_free > 0), $sformatf(
+            "shared_ok %0b in the cycle after a shared debit, model shared count %0d",
+            egr.shared_ok, shared_free));
+      @(negedge clk);
+    end
+    compare_credits("shared count spent after the overdrawing SYNC");
+
+    // drain, give everything back and resynchronize to the usual state
+    ready_pct = 100;
+    wait_drained();
+    compare_credits("HopID 44 drained");
+    while (pending[45] > 0) refund(45);
+    compare_credits("HopID 45 refunded");
+    send_rec(CrecAdd, 44, held_of[44] + 4 - count_of[44], 0);
+    compare_credits("HopID 44 returned");
+    ese[45] = ese_before;
+    enter_recovery();
+    repeat (5) @(negedge clk);
+    leave_recovery(40);
+    compare_credits("after the resync that ends the overdraft phase");
+  endtask
+
   initial begin
     string test;
     if (!$value$plusargs("test=%s", test)) test = "all";
@@ -1627,6 +1692,7 @@ module tb_hu_lane_tx;
     if (test == "down_shared" || test == "all") phase_down_shared();
     if (test == "disturb" || test == "all") phase_disturb();
     if (test == "clear_shared" || test == "all") phase_clear_shared();
+    if (test == "sync_overdraft" || test == "all") phase_sync_overdraft();
 
     wait_drained();
     $display("checks %0d errors %0d, %0d packets sent, %0d received", checks, errors, sent,
