@@ -484,7 +484,8 @@ instances and tests.
    * - A head DW moved back into the payload at each kind of egress that is
        not a lane (USB3, host interface, control)
      - ``hu_head_merge``
-     - cover property per instance (planned, not written yet)
+     - cover properties per instance (``hu_cov_merge``): a head-form start,
+       a start without a head DW, and a spilled last beat
    * - Each credit record type sent, and ADD of one and of several cells
      - ``hu_lane_rx``
      - covergroup
