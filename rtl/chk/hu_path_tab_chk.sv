@@ -31,9 +31,9 @@ module hu_path_tab_chk (
 
   default disable iff (rst);
 
-  // Lookup answers in the next cycle, always
+  // Lookup answers in the next cycle, except a request made in reset
   a_lookup_latency :
-  assert property (look_valid == $past(look_req))
+  assert property (look_valid == ($past(look_req) && !$past(rst)))
   else $error("path table: lookup result not one cycle after its request");
 
   a_lookup_control :
