@@ -292,17 +292,27 @@ Layout
 ======
 
 ``make pnr`` lays out each unit of a build at full size under the boundary
-rule; ``pnr/README.rst`` has every unit's figures and the RTL they are
-from. Most layouts are of the netlists of ``30e8b1d``, an earlier RTL;
-the later changes reach every
-unit but the link units and the counter merges, so the other layouts stand
-for ``30e8b1d`` only. At the final RTL (``798da71``) only the smallest
-changed units were laid out again: all five lane ingress layouts
-and the host port path table pass (the lane ingress at +13.3 to +28.0 ps
-WC, its ``enq.*`` outputs, which miss the rule in the unplaced netlist,
-repaired in layout); both control buffers route clean and meet hold and
-register to register setup but miss setup at ``rd.data`` (-176.7 ps host,
--183.8 ps device, WC); the other four path tables left router violations.
+rule, and ``pnr/README.rst`` has every unit's figures and the RTL they are
+from. At ``9615ddd`` (packed lane stream) the units whose RTL is final were
+laid out from that commit's ``make synth`` as time allowed, largest first
+after the lane ingress. All five lane ingress layouts, the link units, the
+counter merges and the host build's first USB3 adapter route clean and
+meet setup and hold at both corners. Both control buffers miss setup on a
+path from the reset input to an output that their RTL gates with the reset
+(``enq.ready`` -183.9 ps device, ``deq.req_ready`` -178.4 ps host, WC), so
+their RTL must drop that term. The path tables were not laid out again,
+since their elaborated RTL at ``9615ddd`` is exactly that of ``b1f6ff9``,
+whose layouts pass. Still missing at ``9615ddd``:
+
+* the lane egress (``hu_lane_tx``), whose RTL is still being changed;
+* the crossbar's parts, whose crossings miss the boundary rule by design
+  at this RTL (below);
+* the units whose layouts had not finished when this was written: the
+  packet buffers of the lanes and protocol adapters, the control unit, the
+  configuration unit, the host interface and the remaining USB3 adapters.
+
+Before ``9615ddd``, most layouts were of the netlists of ``30e8b1d``, and
+at ``798da71`` only the smallest changed units were laid out again.
 
 * Boundary. Every finished layout routes all its nets and meets hold at
   both corners, and every one meets setup from register to register at
