@@ -294,27 +294,32 @@ Layout
 ``make pnr`` lays out each unit of a build at full size under the boundary
 rule, and ``pnr/README.rst`` has every unit's figures and the RTL they are
 from. At ``9615ddd`` (packed lane stream) the units whose RTL is final were
-laid out from that commit's ``make synth`` as time allowed, largest first
-after the lane ingress. All five lane ingress layouts, the link units, the
-counter merges and the host build's first USB3 adapter route clean and
-meet setup and hold at both corners. Both control buffers miss setup on a
-path from the reset input to an output that their RTL gates with the reset
-(``enq.ready`` -183.9 ps device, ``deq.req_ready`` -178.4 ps host, WC), so
-their RTL must drop that term. The path tables were not laid out again,
-since their elaborated RTL at ``9615ddd`` is exactly that of ``b1f6ff9``,
-whose layouts pass. Still missing at ``9615ddd``:
+laid out from that commit's ``make synth``. The lane ingresses, link
+units, counter merges, control units, host interface and USB3 adapters
+pass. The packet buffers and the host build's configuration unit route
+clean and meet hold and register to register setup, but miss setup on a
+path from the reset input to a ready output that their RTL gates with the
+reset (``enq.ready``, ``deq.req_ready`` or ``req.req_ready``, -175.2 to
+-214.9 ps WC), so their RTL must drop that term. The device build's lane
+buffer left 193 router violations at the pins of one register file, which
+the flow's macro placer set in the core, and has no sign-off figures. The
+path tables were not laid out again, since their elaborated RTL at
+``9615ddd`` is exactly that of ``b1f6ff9``, whose layouts pass.
+
+Still missing at ``9615ddd``:
 
 * the lane egress (``hu_lane_tx``), whose RTL is still being changed;
 * the crossbar's parts, whose crossings miss the boundary rule by design
   at this RTL (below);
-* the units whose layouts had not finished when this was written: the
-  packet buffers of the lanes and protocol adapters, the control unit, the
-  configuration unit, the host interface and the remaining USB3 adapters.
+* a clean layout of the device build's lane buffer, which needs its
+  register files placed like those of the path tables;
+* the proofs of the units listed as not proved in ``pnr/README.rst``.
 
 Before ``9615ddd``, most layouts were of the netlists of ``30e8b1d``, and
-at ``798da71`` only the smallest changed units were laid out again.
+at ``798da71`` only the smallest changed units were laid out again. The
+entries below give that earlier state.
 
-* Boundary. Every finished layout routes all its nets and meets hold at
+* Boundary (``30e8b1d``). Every finished layout routes all its nets and meets hold at
   both corners, and every one meets setup from register to register at
   both corners (the "Reg to reg" column). All but the host interface and
   the protocol path tables miss setup, and only at outputs that miss the
