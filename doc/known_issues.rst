@@ -296,7 +296,7 @@ rule, and ``pnr/README.rst`` has every unit's figures and the RTL they are
 from. At ``9615ddd`` (packed lane stream) the units whose RTL is final were
 laid out from that commit's ``make synth``. The lane ingresses, link
 units, counter merges, control units, host interface and USB3 adapters
-pass. The packet buffers and the host build's configuration unit route
+pass. The packet buffers and the configuration units route
 clean and meet hold and register to register setup, but miss setup on a
 path from the reset input to a ready output that their RTL gates with the
 reset (``enq.ready``, ``deq.req_ready`` or ``req.req_ready``, -175.2 to
