@@ -364,7 +364,18 @@ entries below give that earlier state.
   about 45 minutes, so several units of both builds were not laid out in
   the time at hand (see the table in ``pnr/README.rst``).
 
-Equivalence. ``make equiv`` proved 13 routed units equal to their RTL:
+Equivalence at ``9615ddd``. The proofs of ``make equiv`` (one at a time,
+10 or 20 minutes each) proved 14 routed units equal to their RTL: all
+five lane ingresses, the host build's two USB3 adapters, and the link
+units and counter merges of both builds. The control buffers of both
+builds and the host control unit gave no answer, and the checker asked
+for the reset to be named (``rst=1``), which the proof job does not do
+yet. The other routed units (the lane and protocol buffers, the
+configuration units, the device control unit, the host interface and the
+crossbar ingress) had no proof in the time at hand. None of these is a
+pass.
+
+Equivalence at ``30e8b1d``. ``make equiv`` proved 13 routed units equal to their RTL:
 the host configuration unit, protocol path tables, both lane ingresses,
 link units and counter merge, and the device lane ingress of port 0, link
 units and counter merge. The host lane buffer, protocol buffers, lane
