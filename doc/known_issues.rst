@@ -310,7 +310,9 @@ Still missing at ``9615ddd``:
 
 * the lane egress (``hu_lane_tx``), whose RTL is still being changed;
 * the crossbar's parts, whose crossings miss the boundary rule by design
-  at this RTL (below);
+  at this RTL (below). The host build's ingress 0 and scheduler 1, laid
+  out to try them, route clean and meet hold but miss setup at those
+  crossings (-682.9 and -732.6 ps WC);
 * a clean layout of the device build's lane buffer, which needs its
   register files placed like those of the path tables;
 * the proofs of the units listed as not proved in ``pnr/README.rst``.
@@ -371,7 +373,7 @@ units and counter merges of both builds. The control buffers of both
 builds and the host control unit gave no answer, and the checker asked
 for the reset to be named, which the proof job does not do yet. The other routed units (the lane and protocol buffers, the
 configuration units, the device control unit, the host interface and the
-crossbar ingress) had no proof in the time at hand. None of these is a
+crossbar ingress and scheduler) had no proof in the time at hand. None of these is a
 pass.
 
 Equivalence at ``30e8b1d``. ``make equiv`` proved 13 routed units equal to their RTL:
