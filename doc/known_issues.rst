@@ -367,13 +367,13 @@ entries below give that earlier state.
   the time at hand (see the table in ``pnr/README.rst``).
 
 Equivalence at ``9615ddd``. The proofs of ``make equiv`` (one at a time,
-10 or 20 minutes each) proved 15 routed units equal to their RTL: all
-five lane ingresses, all three USB3 adapters, and the link units and
-counter merges of both builds. The control buffers of both
+6 to 20 minutes each) proved 16 routed units equal to their RTL: all
+five lane ingresses, all three USB3 adapters, the host configuration unit,
+and the link units and counter merges of both builds. The control buffers of both
 builds and the host control unit gave no answer, and the checker asked
 for the reset to be named, which the proof job does not do yet. The other routed units (the lane and protocol buffers, the
-configuration units, the device control unit, the host interface and the
-crossbar ingress and scheduler) had no proof in the time at hand. None of these is a
+device configuration unit, the device control unit, the host interface
+and the crossbar ingress and scheduler) had no proof in the time at hand. None of these is a
 pass.
 
 Equivalence at ``30e8b1d``. ``make equiv`` proved 13 routed units equal to their RTL:
