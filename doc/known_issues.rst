@@ -371,7 +371,7 @@ Equivalence at ``9615ddd``. The proofs of ``make equiv`` (one at a time,
 five lane ingresses, all three USB3 adapters, the host configuration unit,
 and the link units and counter merges of both builds. The control buffers of both
 builds and the host control unit gave no answer, and the checker asked
-for the reset to be named, which the proof job does not do yet. The other routed units (the lane and protocol buffers, the
+for the reset to be named, which the proof job does not do yet. The other routed units (the host lane buffer, the protocol buffers, the
 device configuration unit, the device control unit, the host interface
 and the crossbar ingress and scheduler) had no proof in the time at hand. None of these is a
 pass.
