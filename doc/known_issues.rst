@@ -79,19 +79,36 @@ Layout
 ======
 
 ``make pnr`` lays out each unit of a build at full size under the boundary
-rule; ``pnr/README.rst`` has every unit's figures and the RTL they are
-from. Most layouts are of the netlists of ``30e8b1d``, an earlier RTL;
-the later changes reach every
-unit but the link units and the counter merges, so the other layouts stand
-for ``30e8b1d`` only. At the final RTL (``798da71``) only the smallest
-changed units were laid out again: all five lane ingress layouts
-and the host port path table pass (the lane ingress at +13.3 to +28.0 ps
-WC, its ``enq.*`` outputs, which miss the rule in the unplaced netlist,
-repaired in layout); both control buffers route clean and meet hold and
-register to register setup but miss setup at ``rd.data`` (-176.7 ps host,
--183.8 ps device, WC); the other four path tables left router violations.
+rule, and ``pnr/README.rst`` has every unit's figures and the RTL they are
+from. At ``9615ddd`` (packed lane stream) the units whose RTL is final were
+laid out from that commit's ``make synth``. The lane ingresses, link
+units, counter merges, control units, host interface and USB3 adapters
+pass. The packet buffers and the configuration units route
+clean and meet hold and register to register setup, but miss setup on a
+path from the reset input to a ready output that their RTL gates with the
+reset (``enq.ready``, ``deq.req_ready`` or ``req.req_ready``, -175.2 to
+-214.9 ps WC), so their RTL must drop that term. The device build's lane
+buffer left 193 router violations at the pins of one register file, which
+the flow's macro placer set in the core, and has no sign-off figures. The
+path tables were not laid out again, since their elaborated RTL at
+``9615ddd`` is exactly that of ``b1f6ff9``, whose layouts pass.
 
-* Boundary. Every finished layout routes all its nets and meets hold at
+Still missing at ``9615ddd``:
+
+* the lane egress (``hu_lane_tx``), whose RTL is still being changed;
+* the crossbar's parts, whose crossings miss the boundary rule by design
+  at this RTL (below). The host build's ingress 0 and scheduler 1, laid
+  out to try them, route clean and meet hold but miss setup at those
+  crossings (-682.9 and -732.6 ps WC);
+* a clean layout of the device build's lane buffer, which needs its
+  register files placed like those of the path tables;
+* the proofs of the units listed as not proved in ``pnr/README.rst``.
+
+Before ``9615ddd``, most layouts were of the netlists of ``30e8b1d``, and
+at ``798da71`` only the smallest changed units were laid out again. The
+entries below give that earlier state.
+
+* Boundary (``30e8b1d``). Every finished layout routes all its nets and meets hold at
   both corners, and every one meets setup from register to register at
   both corners (the "Reg to reg" column). All but the host interface and
   the protocol path tables miss setup, and only at outputs that miss the
@@ -136,7 +153,17 @@ register to register setup but miss setup at ``rd.data`` (-176.7 ps host,
   about 45 minutes, so several units of both builds were not laid out in
   the time at hand (see the table in ``pnr/README.rst``).
 
-Equivalence. ``make equiv`` proved 13 routed units equal to their RTL:
+Equivalence at ``9615ddd``. The proofs of ``make equiv`` (one at a time,
+6 to 20 minutes each) proved 16 routed units equal to their RTL: all
+five lane ingresses, all three USB3 adapters, the host configuration unit,
+and the link units and counter merges of both builds. The control buffers of both
+builds and the host control unit gave no answer, and the checker asked
+for the reset to be named, which the proof job does not do yet. The other routed units (the host lane buffer, the protocol buffers, the
+device configuration unit, the device control unit, the host interface
+and the crossbar ingress and scheduler) had no proof in the time at hand. None of these is a
+pass.
+
+Equivalence at ``30e8b1d``. ``make equiv`` proved 13 routed units equal to their RTL:
 the host configuration unit, protocol path tables, both lane ingresses,
 link units and counter merge, and the device lane ingress of port 0, link
 units and counter merge. The host lane buffer, protocol buffers, lane
