@@ -12,7 +12,8 @@ Missed targets
 
 * Clock. The 2222 ps clock at the slow corner is not met in the static
   timing of the unplaced netlists that ``make synth`` writes: -645.7 ps
-  (host) and -417.1 ps (device) on this tree. Synthesis leaves every net
+  (host) and -417.1 ps (device) at ``47229f1``, which differs from this
+  tree only in the version constant. Synthesis leaves every net
   between two kept modules unbuffered for layout, and since the crossbar's
   ingresses and schedulers are kept whole for its layout by parts, the
   worst paths now run across those parts (see "Timing"). Synthesis's own
@@ -21,8 +22,8 @@ Missed targets
   after the lane stream change (lane egress packer and credit counters,
   buffer read side and grant queue, crossbar stray drain and requests, host
   interface fetch, upstream loss register), and the best figures, before
-  the crossbar parts were kept, were -172.1 ps (host) and -445.9 ps
-  (device).
+  the crossbar parts were kept (at ``7fe8c66``), were -172.1 ps (host) and
+  -445.9 ps (device).
 * Layout. Not every unit of both builds is laid out at this RTL, and the
   crossbar's parts miss the boundary rule between them by their RTL. See
   "Layout".
@@ -35,8 +36,9 @@ Missed targets
 Timing
 ======
 
-One run of ``make synth`` on this tree (3 threads, machine shared with
-layouts and simulations) gives:
+One run of ``make synth`` at ``47229f1``, which is this tree but for the
+version constant of the VSEC (3 threads, machine shared with layouts and
+simulations), gives:
 
 ======  =========  =========  ===========  ====================  ===================
 Build   Cells      Registers  Area (um2)   Worst slack unplaced  Layout estimate
@@ -93,9 +95,12 @@ the flow's macro placer set in the core, and has no sign-off figures. The
 path tables were not laid out again, since their elaborated RTL at
 ``9615ddd`` is exactly that of ``b1f6ff9``, whose layouts pass.
 
-Still missing at ``9615ddd``:
+The configuration unit's layouts and proof are of ``9615ddd``, before the
+VSEC version constant became 1.1. Still missing:
 
-* the lane egress (``hu_lane_tx``), whose RTL is still being changed;
+* the lane egress (``hu_lane_tx``), whose RTL changed after ``9615ddd``
+  (transmit withdrawal with the link pins, packet info head register) and
+  was not laid out;
 * the crossbar's parts, whose crossings miss the boundary rule by design
   at this RTL (below). The host build's ingress 0 and scheduler 1, laid
   out to try them, route clean and meet hold but miss setup at those

@@ -18,6 +18,12 @@ one upstream USB3 adapter).
 
 ## Features
 
+- Lane streams packed at DW granularity in both directions, a packet
+  starting in the DW after the previous one's last, with start and end DW
+  indexes on every beat and the receive spacing rule enforced (an overrun
+  is dropped, counted and its credit returned). Inside the router the first
+  payload DW rides in the descriptor, so a 65-byte payload is two internal
+  beats.
 - Transport header with HEC check and single-bit correction ahead of the
   path lookup, Length 00h as 256 bytes, padding removal and insertion.
 - 128 HopIDs per adapter in path tables that traffic never sees torn, with
@@ -46,12 +52,17 @@ The specification is `doc/interface.rst`. The design review is
 `doc/design_review.rst`, the test plan `doc/test_plan.rst` and what is
 missing or failing `doc/known_issues.rst`.
 
-## Release 1.0
+## Release 1.1
 
-This is version 1.0 of the block, as it stands on this tree. Software reads
-the version from DW 0Fh of the VSEC (00000100h: major 1, minor 0), in both
+This is version 1.1 of the block, as it stands on this tree. Software reads
+the version from DW 0Fh of the VSEC (00000101h: major 1, minor 1), in both
 builds (`doc/interface.rst`, `sw/hu_cfg_regs.h`), and `top.version` and
-`dev.version` check it.
+`dev.version` check it. Against 1.0 the lane ports change: the receive and
+transmit streams are packed at DW granularity, and `p<n>_rx_dws` and
+`p<n>_tx_dws` give way to `p<n>_rx_sop_dw`, `p<n>_rx_eop_dw`,
+`p<n>_tx_sop_dw` and `p<n>_tx_eop_dw` (`doc/interface.rst`, "Lane stream").
+A logical layer that starts every packet in DW 0 of a new beat is still
+legal.
 
 | Build | Top module | Adapters |
 |---|---|---|
@@ -68,12 +79,11 @@ SymbiYosys 0.68, and Rumur 2025.02.02. The versions of the simulator,
 synthesis, the router and the equivalence checker that produced the
 figures are printed by `make tool-versions` and listed in
 `tools/README.rst`. Each figure of the results table below names the make
-target that measured it, which is also how to reproduce it, and a figure
-taken on an earlier tree says so. The release does not meet every target:
-the rows of the 64-byte throughput, the clock, the layout and coverage say
-what is missed, and `doc/known_issues.rst` lists every
-missed target, failing test, unproved unit and known weakness with its
-reason.
+target that measured it, which is also how to reproduce it. The release
+does not meet every target: the rows of the clock, the layout, the
+equivalence proofs, the gate-level run and coverage say what is missed,
+and `doc/known_issues.rst` lists every missed target, failing test,
+unproved unit and known weakness with its reason.
 
 ## Layout
 
@@ -103,18 +113,14 @@ slang on both builds), `make test` (every unit and top-level test on fixed
 seeds with assertions on, some from a random start state), `make elab`
 (each build read as synthesis reads it, refusing latches, combinational
 loops, undriven and multiply driven nets), `make mutants` and `make formal`.
-On the development machine (8 cores, shared with a synthesis run at the
-time) `.ci/run` took 33 minutes from a clean clone with an empty HOME.
+CI_TIME_SENTENCE
 `make model` runs the protocol models, with deadlock detection, outside
 CI. The models take 4.4 minutes of processor time.
 
 `make coverage` compiles each testbench once under Verilator, runs every
 listed test on its build and reports line, branch and cover point coverage
-(see `doc/test_plan.rst`). The device testbench now compiles in about 4
-minutes of processor time (5 minutes on 4 jobs at a load average of 70),
-where it took over 45 minutes before. No full run has finished on the
-shared machine since, so coverage is not in `make ci` yet (see
-`doc/known_issues.rst`). Outside CI, `make synth` synthesizes both builds,
+(see `doc/test_plan.rst`). No full run was made on this tree, so coverage
+is not in `make ci` yet (see `doc/known_issues.rst`). Outside CI, `make synth` synthesizes both builds,
 `make timing` writes the host build's timing reports, `make pnr` lays out
 each unit of both builds, `make equiv` proves each routed unit equal to
 its RTL and `make gate` runs the synthesized host netlist in the simulator.
@@ -123,21 +129,28 @@ target in `tools/README.rst`.
 
 ## Measured results
 
+Every figure below is of this tree unless it says otherwise. Throughput is
+payload bytes leaving each USB4 port per cycle, headers and padding not
+counted, with four paths per port and every port loaded on a permutation,
+and cells of both parities in the packet stores.
+
 | Figure | Target | Measured | Where |
 |---|---|---|---|
-| Idle header latency, lane ingress to lane egress | 14 cycles | 14 cycles | `make test` (`top.latency`, `dev.latency`) |
-| Throughput per USB4 port, 64 to 256-byte payloads, all ports loaded | 22.2 bytes/cycle (80 Gb/s) | 29.5 (host), 29.2 (device) | `make test` (`top.throughput`, `dev.throughput`) |
-| Throughput per USB4 port, 64-byte payloads | 80 Gb/s of payload (22.2 bytes/cycle) | not met: 22.67 bytes/cycle of header and payload (host), 22.66 (device), the same before and after the one-credit-left signal; a 68-byte packet takes three 32-byte beats, so this is 21.33 bytes/cycle (76.8 Gb/s) of payload | `make test` (`top.throughput_64`, `dev.throughput_64`) |
-| Header faults over all 32 bits, one- and two-bit | every one-bit fault delivered, every other dropped and counted | 100,000 injected, all as required | `make test` (`dev.hec_s1` to `dev.hec_s4`, `top.hec_100k`) |
-| Upstream disconnect, paths gone and buffers free | 300 cycles | every path invalid, every store empty and every credit counter reset 5 cycles after the loss, loaded on every adapter | `make test` (`dev.loss_target`) |
+| Idle header latency, lane ingress to lane egress, at every receive start DW | 14 cycles | 14 cycles at start DW 0, 13 at DWs 1 to 7 | `make test` (`top.latency`, `dev.latency`) |
+| Throughput per USB4 port, 64 to 256-byte mix, 20,000 cycles | 22.2 bytes/cycle (80 Gb/s) | 28.47 (host), 28.53 (device), worst port | `make test` (`top.throughput`, `dev.throughput`) |
+| Throughput per USB4 port, worst payload size from 64 to 256 bytes | 22.2 bytes/cycle | 23.00 at 69 bytes (both builds), the most the receive spacing rule allows at that size | `make test` (`top.throughput_sizes_a` to `_f`, `dev.size_64_111` to `dev.size_208_256`) |
+| Throughput per USB4 port, 64-byte payloads | 22.2 bytes/cycle | 28.45 (host), 28.44 (device) | `make test` (`top.throughput_64`, `dev.throughput_64`) |
+| Throughput per USB4 port, 68 and 69-byte permutations | 22.2 bytes/cycle | 30.22 and 22.98 (host), 28.95 and 23.00 (device) | `make test` (`top.throughput_68`, `top.throughput_69`, `dev.perm_68`, `dev.perm_69`) |
+| Header faults over all 32 bits, one- and two-bit, on packed streams | every one-bit fault delivered, every other dropped and counted | 100,000 injected (about 10,500 single Length bits), all as required; 25,000 in each device run | `make test` (`top.hec_100k`, `dev.hec_s1` to `dev.hec_s4`) |
+| Upstream disconnect, paths gone and buffers free | 300 cycles | every path invalid, every store empty and every credit counter reset 8 cycles after the loss, loaded on every adapter | `make test` (`dev.loss_target`) |
 | Weight 4 against Weight 1 | 4:1 | 4.00 | `make test` (`xbar.weights`) |
-| Line and branch coverage of the RTL | 90% in every unit | not measured on this tree: no full run finished on the shared machine, so coverage is not in `make ci` (see `doc/known_issues.rst`) | `make coverage` |
-| Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | 80 rows: 76 killed, 2 proved equivalent (M06, M29), 2 waived as equivalent (M21, M28) | `make mutants` |
-| Clock, slow corner | 2222 ps | not met: static timing of the unplaced netlist -123.7 ps (host, at the lane egress credit deltas, then -95.9 ps at the host interface fetch queue), -109.5 ps (device, at the control buffer's grant queue, then -86.7 ps at the lane egress credit deltas) | `make synth` |
-| Area and cells before placement | none given | host 999,471 cells (188,051 registers), 178,378 square micrometres; device 899,971 cells (170,825 registers), 167,004 square micrometres; with the macros | `make synth` |
-| Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, outputs within the boundary rule between units | not met, and not run on this tree as a whole. At earlier RTL (`30e8b1d`, and `798da71` for the lane ingresses, control buffers and path tables) every finished layout routed and met hold and register-to-register setup, but most units miss setup at outputs outside the boundary rule, the crossbar was not laid out, and the USB3 adapters and some path tables left router violations at their register file macros (see `pnr/README.rst`) | `make pnr` |
-| Equivalence of each routed unit to its RTL | every routed unit proved | not met, and not run on this tree: of the layouts of earlier RTL, 13 routed units were proved equal and the lane egress, buffers and host interface gave no answer (see `pnr/README.rst`) | `make equiv` |
-| Gate-level netlist | enumeration passes, every control output known after reset | not run on this tree; on the netlists of the earlier RTL `30e8b1d` host enumeration, the host reset check and device enumeration passed (see `pnr/README.rst`) | `make gate` |
+| Line and branch coverage of the RTL | 90% in every unit | not measured on this tree: no full run, so coverage is not in `make ci` (see `doc/known_issues.rst`) | `make coverage` |
+| Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | 83 rows: 78 killed, 3 proved equivalent (M06, M29, M42), 2 waived as equivalent (M28, M95) | `make mutants` |
+| Clock, slow corner | 2222 ps | not met, at `47229f1` (this tree but for the version constant): static timing of the unplaced netlist -645.7 ps (host) and -417.1 ps (device), across the crossbar's kept parts and on unbuffered nets between units; synthesis's estimate of the layout meets it by 12 ps (host) and 33 ps (device) | `make synth` |
+| Area and cells before placement | none given | at `47229f1`: host 1,078,995 cells (208,276 registers), 190,875 square micrometres; device 986,571 cells (190,072 registers), 180,351 square micrometres; with the macros | `make synth` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, outputs within the boundary rule between units | not met. At `9615ddd`, whose RTL is this tree's but for the lane egress and the version constant, 28 unit modules were laid out: 18 pass at both corners (lane ingresses, link units, counter merges, control units, host interface, USB3 adapters); 7 buffers and configuration units route clean and meet hold and register to register setup but miss setup from the reset to a ready output (-175.2 to -214.9 ps WC); 2 crossbar parts miss at their crossings; the device lane buffer left 193 router violations. The path tables' RTL is that of `b1f6ff9`, whose five layouts pass. The lane egress and 22 crossbar parts were not laid out (see `pnr/README.rst`) | `make pnr` |
+| Equivalence of each routed unit to its RTL | every routed unit proved | not met. At `9615ddd` 16 routed units were proved equal (lane ingresses, USB3 adapters, host configuration unit, link units, counter merges), 3 gave no answer and 8 had no proof in the time; the five path table proofs at `b1f6ff9` pass (see `pnr/README.rst`) | `make equiv` |
+| Gate-level netlist | enumeration passes, every control output known after reset | not run on this tree | `make gate` |
 
 Missed targets, failing tests and open weaknesses are listed in
 `doc/known_issues.rst`.
