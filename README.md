@@ -113,7 +113,13 @@ slang on both builds), `make test` (every unit and top-level test on fixed
 seeds with assertions on, some from a random start state), `make elab`
 (each build read as synthesis reads it, refusing latches, combinational
 loops, undriven and multiply driven nets), `make mutants` and `make formal`.
-CI_TIME_SENTENCE
+On the development machine (8 cores, shared with layouts and proofs at a
+load average of 15 to 40) a clean clone with an empty HOME took 24.6
+minutes for `make lint`, `make test` (347 tests), `make elab` and
+`make mutants` (83 rows), and `make formal` 8.6 minutes more, so about 33
+minutes for `.ci/run`. In that run M42 survived, since version 1.1 made its
+byte swap equivalent, and its proof was added and run alone afterwards,
+as was the 348th test, `lane_tx.lane_tx_sync_overdraft`.
 `make model` runs the protocol models, with deadlock detection, outside
 CI. The models take 4.4 minutes of processor time.
 
