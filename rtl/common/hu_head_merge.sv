@@ -62,7 +62,7 @@ module hu_head_merge
   // shifted last DW no longer fits.
   always_comb begin
     logic [6:0] dws;
-    dws   = 7'((in_desc.len + 9'd3) >> 2);
+    dws   = len_dws(in_desc.len);
     spill = in_desc.head_valid && (dws[2:0] == 3'd1) && (dws != 7'd1);
   end
 

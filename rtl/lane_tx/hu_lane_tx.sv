@@ -63,7 +63,7 @@ module hu_lane_tx
   function automatic pkt_info_t info_of(input pkt_entry_t entry);
     pkt_info_t info;
     logic [6:0] pay_dws;
-    pay_dws = 7'(entry.len >> 2) + 7'(entry.len[1:0] != 2'd0);
+    pay_dws = len_dws(entry.len);
     info = '0;
     info.hdr = '{
         pdf: entry.pdf,

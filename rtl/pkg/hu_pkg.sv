@@ -196,11 +196,16 @@ package hu_pkg;
     return beatcnt_t'((len + 9'd31) >> 5);
   endfunction
 
+  // Payload DWs of a packet, ceil(len/4)
+  function automatic logic [6:0] len_dws(input len_t len);
+    return 7'((len + 9'd3) >> 2);
+  endfunction
+
   // Internal beats of a packet in either form: max(1, ceil((D-1)/8)) with a
   // head DW, where D = ceil(len/4) payload DWs
   function automatic beatcnt_t pkt_beats(input len_t len, input logic head_valid);
     logic [6:0] dws;
-    dws = 7'((len + 9'd3) >> 2);
+    dws = len_dws(len);
     if (!head_valid) return len_beats(len);
     return (dws <= 7'd9) ? beatcnt_t'(1) : beatcnt_t'((dws + 7'd6) >> 3);
   endfunction
