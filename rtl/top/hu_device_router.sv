@@ -207,7 +207,9 @@ module hu_device_router
 
   // USB3 adapter 0 (adapter 7)
   assign u3_in[0].valid = u0_in_valid;
-  assign u0_in_ready = u3_in[0].ready;
+  // The USB3 port's ready is held low here while rst is high, so the adapter
+  // keeps the reset off its own outputs.
+  assign u0_in_ready = u3_in[0].ready && !rst;
   assign u3_in[0].sop = u0_in_sop;
   assign u3_in[0].eop = u0_in_eop;
   assign u3_in[0].kind = u0_in_kind;

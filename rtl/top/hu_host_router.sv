@@ -177,6 +177,9 @@ module hu_host_router
   logic credits_clear;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The readies of the USB3 and AXI ports are held low here while rst is
+  // high, so the units keep the reset off their own outputs.
+
   // Port 0
   assign lane_rx[0].valid = p0_rx_valid;
   assign lane_rx[0].sop = p0_rx_sop;
@@ -227,7 +230,7 @@ module hu_host_router
 
   // USB3 adapter 0 (adapter 6)
   assign u3_in[0].valid = u0_in_valid;
-  assign u0_in_ready = u3_in[0].ready;
+  assign u0_in_ready = u3_in[0].ready && !rst;
   assign u3_in[0].sop = u0_in_sop;
   assign u3_in[0].eop = u0_in_eop;
   assign u3_in[0].kind = u0_in_kind;
@@ -263,7 +266,7 @@ module hu_host_router
 
   // USB3 adapter 1 (adapter 7)
   assign u3_in[1].valid = u1_in_valid;
-  assign u1_in_ready = u3_in[1].ready;
+  assign u1_in_ready = u3_in[1].ready && !rst;
   assign u3_in[1].sop = u1_in_sop;
   assign u3_in[1].eop = u1_in_eop;
   assign u3_in[1].kind = u1_in_kind;
@@ -309,7 +312,7 @@ module hu_host_router
   assign m_axi_arsize = axi.arsize;
   assign m_axi_arburst = axi.arburst;
   assign axi.rvalid = m_axi_rvalid;
-  assign m_axi_rready = axi.rready;
+  assign m_axi_rready = axi.rready && !rst;
   assign axi.rid = m_axi_rid;
   assign axi.rdata = m_axi_rdata;
   assign axi.rresp = m_axi_rresp;
@@ -327,22 +330,22 @@ module hu_host_router
   assign m_axi_wstrb = axi.wstrb;
   assign m_axi_wlast = axi.wlast;
   assign axi.bvalid = m_axi_bvalid;
-  assign m_axi_bready = axi.bready;
+  assign m_axi_bready = axi.bready && !rst;
   assign axi.bid = m_axi_bid;
   assign axi.bresp = m_axi_bresp;
 
   assign axil.awvalid = s_axil_awvalid;
-  assign s_axil_awready = axil.awready;
+  assign s_axil_awready = axil.awready && !rst;
   assign axil.awaddr = s_axil_awaddr;
   assign axil.wvalid = s_axil_wvalid;
-  assign s_axil_wready = axil.wready;
+  assign s_axil_wready = axil.wready && !rst;
   assign axil.wdata = s_axil_wdata;
   assign axil.wstrb = s_axil_wstrb;
   assign s_axil_bvalid = axil.bvalid;
   assign axil.bready = s_axil_bready;
   assign s_axil_bresp = axil.bresp;
   assign axil.arvalid = s_axil_arvalid;
-  assign s_axil_arready = axil.arready;
+  assign s_axil_arready = axil.arready && !rst;
   assign axil.araddr = s_axil_araddr;
   assign s_axil_rvalid = axil.rvalid;
   assign axil.rready = s_axil_rready;
