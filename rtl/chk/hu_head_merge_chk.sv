@@ -50,8 +50,13 @@ module hu_head_merge_chk
     if (out_valid && out_ready && out_sop) out_expect <= len_beats(out_desc.len);
   end
 
-  a_reset_ready :
-  assert property (@(posedge clk) (rst || flush) |-> !in_ready);
+  a_flush_ready :
+  assert property (@(posedge clk) flush |-> !in_ready);
+
+  // The sender shares the reset, so nothing is offered while it lasts. The
+  // first reset cycle is left out because its registers are not yet set.
+  a_no_beat_in_reset :
+  assert property (@(posedge clk) rst && $past(rst) |-> !in_valid);
 
   // The antecedents carry the sampled reset and flush, because disable iff
   // reads the values after the edge

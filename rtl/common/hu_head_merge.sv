@@ -46,7 +46,7 @@ module hu_head_merge
   pkt_desc_t desc_plain;
 
   assign load = !out_valid || out_ready;
-  assign in_ready = !rst && !flush && load && !spill_q;
+  assign in_ready = !flush && load && !spill_q;
   assign take = in_valid && in_ready;
 
   // Form of the packet in flight

@@ -144,8 +144,10 @@ module tb_head_merge;
     out_ready <= ($urandom_range(99) >= out_stall_pct);
   end
 
+  logic driving = 1'b0;
+
   always @(posedge clk) begin
-    if (rst || flush) begin
+    if (!driving || flush) begin
       in_valid <= 1'b0;
     end else if (!in_valid || in_ready) begin
       in_valid <= 1'b0;
@@ -160,6 +162,15 @@ module tb_head_merge;
         in_poison <= beat.poison;
       end
     end
+  end
+
+  // Handshake in the first cycle after reset
+  logic rst_q = 1'b1;
+  bit   first_take = 1'b0;
+
+  always @(posedge clk) begin
+    rst_q <= rst;
+    if (rst_q && !rst) first_take = in_valid && in_ready;
   end
 
   // Sink: every beat against the model
@@ -203,8 +214,22 @@ module tb_head_merge;
     void'($value$plusargs("out_stall_pct=%d", out_stall_pct));
     void'($value$plusargs("rounds=%d", rounds));
 
-    repeat (3) @(posedge clk);
-    rst <= 1'b0;
+    // With +first_cycle a packet already waits as reset ends, so its first
+    // beat is offered in the first cycle after reset
+    if ($test$plusargs("first_cycle")) begin
+      repeat (2) @(posedge clk);
+      add_packet(100, 1'b1, 1'b0, 1'b0);
+      driving <= 1'b1;
+      @(posedge clk);
+      rst <= 1'b0;
+      @(posedge clk);
+      @(negedge clk);
+      check(first_take, "beat not taken in the first cycle after reset");
+    end else begin
+      repeat (3) @(posedge clk);
+      rst <= 1'b0;
+      driving <= 1'b1;
+    end
 
     // Every Length in both forms, in order and then shuffled
     for (int unsigned r = 0; r < rounds; r++) begin
