@@ -42,6 +42,14 @@ module hu_cfg
   localparam int unsigned UpAdp = upstream_adapter(Build);
   localparam int unsigned Sources = 3;
 
+  // Upstream loss, registered at the input
+  logic loss_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) loss_q <= 1'b0;
+    else loss_q <= upstream_loss;
+  end
+
   // Space sizes per adapter
   function automatic cfg_addr_t adapter_dws(input int unsigned adp);
     unique case (adp_role(
@@ -142,7 +150,7 @@ module hu_cfg
 
   // Skid register: it follows the control unit while empty and holds a DW
   // that was handed over but not taken.
-  assign req.req_ready = !rst && !skid_full_q;
+  assign req.req_ready = !skid_full_q;
   assign handshake = req.req_valid && req.req_ready;
 
   always_ff @(posedge clk) begin
@@ -239,7 +247,7 @@ module hu_cfg
   end
 
   always_ff @(posedge clk) begin
-    if (rst || upstream_loss) begin
+    if (rst || loss_q) begin
       hold_valid_q <= 1'b0;
     end else if (hold_go || (pt_wr_valid && partner)) begin
       hold_valid_q <= 1'b0;
@@ -263,7 +271,7 @@ module hu_cfg
   // clear in that cycle and it would otherwise land after the clear.
   always_ff @(posedge clk) begin
     for (int a = 0; a < NumAdp; a++) begin
-      if (rst || upstream_loss) pt_wr_valid_q[a] <= 1'b0;
+      if (rst || loss_q) pt_wr_valid_q[a] <= 1'b0;
       else pt_wr_valid_q[a] <= pt_wr_valid && (pt_wr_adp == 3'(a));
       if (rst) pt_rd_valid_q[a] <= 1'b0;
       else pt_rd_valid_q[a] <= pt_rd_valid && (adp_index == 3'(a));
@@ -303,7 +311,7 @@ module hu_cfg
   ) u_rtr (
       .clk          (clk),
       .rst          (rst),
-      .upstream_loss(upstream_loss),
+      .upstream_loss(loss_q),
       .wr_valid     (rtr_write),
       .wr_addr      (cur_addr[3:0]),
       .wr_data      (cur_wdata),
@@ -341,7 +349,7 @@ module hu_cfg
     ) u_adp (
         .clk          (clk),
         .rst          (rst),
-        .upstream_loss(upstream_loss),
+        .upstream_loss(loss_q),
         .wr_valid     (local_write && in_range && (cur_space == CsAdapter) && (adp_index == a)),
         .wr_addr      (cur_addr[3:0]),
         .wr_data      (cur_wdata),
@@ -358,7 +366,7 @@ module hu_cfg
     ) u_cnt (
         .clk          (clk),
         .rst          (rst),
-        .upstream_loss(upstream_loss),
+        .upstream_loss(loss_q),
         .err_inc      (err_inc),
         .set_valid    (set_valid),
         .set_id       (set_id),
@@ -381,7 +389,7 @@ module hu_cfg
 
   always_ff @(posedge clk) begin
     for (int a = 0; a < NumAdp; a++) begin
-      if (rst || upstream_loss) s1_cnt_wr_q[a] <= 1'b0;
+      if (rst || loss_q) s1_cnt_wr_q[a] <= 1'b0;
       else
         s1_cnt_wr_q[a] <= local_write && in_range && (cur_space == CsCounter) &&
             (adp_index == 3'(a));

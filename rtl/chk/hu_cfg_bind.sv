@@ -4,7 +4,7 @@ bind hu_cfg hu_cfg_chk #(
 ) u_cfg_chk (
     .clk(clk),
     .rst(rst),
-    .upstream_loss(upstream_loss),
+    .upstream_loss(loss_q),
     .req_valid(req.req_valid),
     .req_ready(req.req_ready),
     .skid_full(skid_full_q),

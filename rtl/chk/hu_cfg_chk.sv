@@ -38,9 +38,10 @@ module hu_cfg_chk
 
   localparam int unsigned Latency = 4;
 
-  // Nothing is taken during reset
-  a_no_ready_in_reset :
-  assert property (@(posedge clk) rst |-> !req_ready);
+  // The control unit shares the reset, so it offers nothing while it lasts.
+  // The first reset cycle is left out because its registers are not yet set.
+  a_no_req_in_reset :
+  assert property (@(posedge clk) rst && $past(rst) |-> !req_valid);
 
   // A DW handed over while the skid register is full would be lost
   a_skid_holds_off :

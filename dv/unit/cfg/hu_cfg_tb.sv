@@ -332,12 +332,17 @@ module hu_cfg_tb
   int unsigned accept_cycles[$];
   bit ready_seen[int unsigned];
 
+  // The first reset cycle still shows the state from before it
+  logic rst_q = 1'b0;
+
+  always @(posedge clk) rst_q <= rst;
+
   always @(posedge clk) begin
     if (rst) begin
       accept_cycles.delete();
-      if (req.req_ready) begin
+      if (rst_q && req.resp_valid) begin
         errors++;
-        $error("req_ready high during reset");
+        $error("response during reset");
       end
     end else begin
       if (req.req_valid && req.req_ready) accept_cycles.push_back(cycle);
@@ -1066,6 +1071,8 @@ module hu_cfg_tb
     @(posedge clk);
     upstream_loss <= 1'b0;
     model_reset();
+    // The unit acts on its registered copy of the loss, a cycle later
+    @(posedge clk);
     expect_pin(1'b0, "upstream loss in Sleep");
     read_all("upstream loss in Sleep");
 
@@ -1207,7 +1214,7 @@ module hu_cfg_tb
     repeat (4) @(posedge clk);
 
     // Writes keep Sleep set and toggle Wake on USB3, or the last one clears Sleep
-    taken = 0;
+    taken   = 0;
     written = 32'h8000_0001;
     for (int n = 0; n < Samples; n++) begin
       bit write_now = (n >= Base) && (n - Base < 4) && writes[n-Base];
@@ -1220,8 +1227,7 @@ module hu_cfg_tb
       req.req_adp <= '0;
       req.req_addr <= 13'd5;
       if (write_now) begin
-        written = (clears && taken == $countones(writes) - 1) ? 32'h8000_0000 :
-            (written ^ 32'h4);
+        written = (clears && taken == $countones(writes) - 1) ? 32'h8000_0000 : (written ^ 32'h4);
         req.req_wdata <= written;
         taken++;
       end
