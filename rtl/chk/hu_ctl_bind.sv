@@ -5,8 +5,8 @@ bind hu_ctl hu_ctl_chk #(
 ) u_ctl_chk (
     .clk(clk),
     .rst(rst),
-    .clear(clear),
-    .upstream_loss(upstream_loss),
+    .clear(clear_q),
+    .upstream_loss(loss_q),
     .egr_valid(egr.valid),
     .egr_sop(egr.sop),
     .egr_eop(egr.eop),

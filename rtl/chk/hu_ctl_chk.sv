@@ -63,6 +63,10 @@ module hu_ctl_chk
   a_no_spare_room :
   assert property (@(posedge clk) disable iff (rst || clear) room_ret |-> (held_q != '0));
 
+  // The crossbar shares the reset and sends nothing while it lasts
+  a_no_egr_in_reset :
+  assert property (@(posedge clk) rst && $past(rst) |-> !egr_valid);
+
   // Every finished CRC check finds a free record
   a_record_room :
   assert property (@(posedge clk) disable iff (rst) crc_valid |-> rec_ready);

@@ -260,8 +260,22 @@ module hu_ctl
 
   logic unused_bits;
 
-  assign flush = clear;
-  assign forget = clear || upstream_loss;
+  // Router clear and upstream loss, registered at the input
+  logic clear_q;
+  logic loss_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      clear_q <= 1'b0;
+      loss_q  <= 1'b0;
+    end else begin
+      clear_q <= clear;
+      loss_q  <= upstream_loss;
+    end
+  end
+
+  assign flush = clear_q;
+  assign forget = clear_q || loss_q;
 
   //--------------------------------------------------------------------------
   // Input buffer, counted by the crossbar, and head DW merge
@@ -282,7 +296,7 @@ module hu_ctl
       .clk      (clk),
       .rst      (rst),
       .flush    (flush),
-      .in_valid (egr.valid && !rst && !flush),
+      .in_valid (egr.valid && !flush),
       .in_ready (in_room_unused),
       .in_data  (in_new),
       .out_valid(in_valid),

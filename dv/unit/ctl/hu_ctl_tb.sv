@@ -148,9 +148,14 @@ module hu_ctl_tb
   int unsigned ctl_count = 0;
 
   // As at the crossbar, a room return in the clear cycle is not counted,
-  // because the room is counted afresh then
+  // because the room is counted afresh then. The crossbar acts on its own
+  // registered copy of the clear, in the same cycle as the unit.
+  logic xbar_clear = 1'b0;
+
+  always @(posedge clk) xbar_clear <= clear;
+
   always @(posedge clk) begin
-    if (!rst && !clear && egr.room_ret) begin
+    if (!rst && !xbar_clear && egr.room_ret) begin
       room++;
       if (room > RoomBeats) fail("room returned beyond the buffer size");
     end
@@ -756,7 +761,7 @@ module hu_ctl_tb
 
     // A payload that fits the head DW alone
     count0 = ctl_count;
-    p.dws = '{topo[31:0]};
+    p.dws  = '{topo[31:0]};
     send(p);
     settle(60);
     expect_out(exp, "4-byte packet");
@@ -1238,10 +1243,15 @@ module hu_ctl_tb
       beat_q.delete();
 
       // The request is driven in the cycle that samples the end of the
-      // clear or reset, so the unit sees it in its first cycle after
+      // reset, so the unit sees it in its first cycle after. The clear acts
+      // a cycle after it is sampled, through its registered copy, so the
+      // request follows it one cycle later.
       p = make_req(CtlRead, 56'h0, make_dw3(CsRouter, 0, 0, 3, round), none);
       if (round % 2 == 0) begin
         clear <= 1'b1;
+        @(posedge clk);
+        clear <= 1'b0;
+        #1;
       end else begin
         rst <= 1'b1;
         release_pending = 1;
