@@ -13,7 +13,6 @@ module hu_usb3_chk
     input logic path_valid,
     input logic remote_term,
     input logic from_link_valid,
-    input logic from_link_ready,
     input logic enq_valid,
     input logic enq_ready,
     input logic enq_sop,
@@ -72,8 +71,11 @@ module hu_usb3_chk
   assert property (@(posedge clk) disable iff (rst) remote_term |-> $past(
       path_enable && path_valid
   ));
-  a_reset_ready :
-  assert property (@(posedge clk) rst |-> !from_link_ready);
+
+  // The crossbar shares the reset and sends nothing while it lasts. The top
+  // holds the link's ready low in reset, so that one is checked there.
+  a_no_egr_in_reset :
+  assert property (@(posedge clk) rst && $past(rst) |-> !egr_valid);
 
   // tunneled packets into the buffer
   // A clear cuts the stream, so a beat waiting in the clear cycle may go.
@@ -142,7 +144,7 @@ module hu_usb3_chk
   // link items
   a_link_stable :
   assert property (@(posedge clk) disable iff (rst || clear)
-      to_link_valid && !to_link_ready |=> to_link_valid && $stable(
+      to_link_valid && !to_link_ready && !clear |=> to_link_valid && $stable(
       to_link_data
   ) && $stable(
       to_link_sop

@@ -56,6 +56,13 @@ module hu_usb3
   logic rsm_idle;
   logic rsm_clear_cuts;
   logic [NumErrCnt-1:0] err_q;
+  logic clear_q;
+
+  // Router clear, registered at the input
+  always_ff @(posedge clk) begin
+    if (rst) clear_q <= 1'b0;
+    else clear_q <= clear;
+  end
 
   // Path lookup
 
@@ -69,7 +76,7 @@ module hu_usb3
   assign path_now = lookup.valid ? lookup.entry : path;
 
   always_ff @(posedge clk) begin
-    if (rst || clear) path <= '0;
+    if (rst || clear_q) path <= '0;
     else path <= path_now;
   end
 
@@ -80,7 +87,7 @@ module hu_usb3
   assign active_now = ctl.u3_path_enable && ctl.u3_valid && path_now.dw1.valid;
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       active <= 1'b0;
       keep <= 1'b0;
       remote_term <= 1'b0;
@@ -96,7 +103,7 @@ module hu_usb3
   hu_usb3_seg u_seg (
       .clk         (clk),
       .rst         (rst),
-      .clear       (clear),
+      .clear       (clear_q),
       .active      (active),
       .in_valid    (from_link.valid),
       .in_ready    (from_link.ready),
@@ -142,7 +149,7 @@ module hu_usb3
   ) u_rsm (
       .clk          (clk),
       .rst          (rst),
-      .clear        (clear),
+      .clear        (clear_q),
       .active       (active),
       .keep         (keep),
       .in_valid     (egr.valid),
@@ -174,7 +181,7 @@ module hu_usb3
   // that ends an item cut on its way to the link.
   always_ff @(posedge clk) begin
     if (rst) empty <= 1'b1;
-    else if (clear) empty <= !rsm_clear_cuts;
+    else if (clear_q) empty <= !rsm_clear_cuts;
     else empty <= seg_idle && rsm_idle && !(from_link.valid && from_link.ready) && !egr.valid;
   end
 

@@ -203,7 +203,7 @@ module hu_usb3_seg
 
   // The ready comes from the queue's count alone. A beat taken in a clear
   // cycle goes with the flush, like the beats already queued.
-  assign in_ready = !rst && skid_ready;
+  assign in_ready = skid_ready;
   assign link_sop = link_head.sop;
   assign link_eop = link_head.eop;
   assign link_kind = link_head.kind;
@@ -232,7 +232,7 @@ module hu_usb3_seg
 
   assign used = wr_ptr - rd_ptr;
   assign drop_now = w_drop || start_nopath || start_bad || (!w_in_item && !link_sop);
-  assign link_ready = !rst && !clear && (drop_now || (used < ptr_t'(StoreBeats)));
+  assign link_ready = !clear && (drop_now || (used < ptr_t'(StoreBeats)));
   assign accept = link_valid && link_ready && !drop_now;
 
   // a data item past the largest data packet is dropped from that beat on

@@ -283,8 +283,14 @@ module tb_hu_usb3;
     egr.refund_hopid = '0;
   end
 
+  // The crossbar takes the clear through a register of its own, like the
+  // adapter, so both act on it in the same cycle
+  logic xbar_clear = 1'b0;
+
+  always @(posedge clk) xbar_clear <= clear;
+
   always @(posedge clk) begin
-    if (rst || clear) room = RoomBeats;
+    if (rst || xbar_clear) room = RoomBeats;
     else if (egr.room_ret) room++;
     if (!rst) check(room <= RoomBeats, "room returned beyond the output buffer");
   end
@@ -727,7 +733,9 @@ module tb_hu_usb3;
     clear = 1'b1;
     @(negedge clk);
     clear = 1'b0;
-    // nothing was on its way to the link, so both stores are empty at once
+    @(negedge clk);
+    // nothing was on its way to the link, so both stores are empty a cycle
+    // after the clear, once its registered copy has acted
     check(empty, "empty still low in the first cycle after a clear");
     // the rest of the old packet is out of sequence now
     xbar_send(segs[2], 1'b0);
@@ -749,11 +757,43 @@ module tb_hu_usb3;
     link_cut = 1'b1;
     @(negedge clk);
     clear = 1'b0;
+    @(negedge clk);
     link_ready_pct = 100;
     repeat (20) @(negedge clk);
     check(!link_cut, "item cut by clear never ended");
     rx_send_item(data_item(500));
     wait_idle();
+  endtask
+
+  // An item from the link in the first cycle after reset, and a tunneled
+  // packet from the crossbar beside it. The path is disabled, so both are
+  // taken and dropped as NoPath.
+  task automatic phase_first();
+    int nopath0;
+    bit took;
+    ctl.u3_path_enable = 1'b0;
+    nopath0 = cnt_nopath;
+    rst = 1'b0;
+    fork
+      begin
+        from_link.valid = 1'b1;
+        from_link.sop   = 1'b1;
+        from_link.eop   = 1'b1;
+        from_link.kind  = U3LinkCmd;
+        from_link.data  = '0;
+        from_link.bytes = 6'd8;
+        @(posedge clk);
+        took = from_link.valid && from_link.ready;
+        @(negedge clk);
+        from_link.valid = 1'b0;
+        check(took, "link item not taken in the first cycle after reset");
+      end
+      xbar_send(small_item(U3Header), 1'b0);
+    join
+    wait_idle();
+    check(cnt_nopath == nopath0 + 2, $sformatf(
+          "%0d drops counted for the two transfers after reset", cnt_nopath - nopath0));
+    ctl.u3_path_enable = 1'b1;
   endtask
 
   initial begin
@@ -772,9 +812,13 @@ module tb_hu_usb3;
     adp_up[PathOutAdp] = 1'b1;
 
     repeat (5) @(negedge clk);
-    rst = 1'b0;
-    // the path entry reaches the adapter a few cycles after reset
-    repeat (4) @(negedge clk);
+    if (test == "first") begin
+      phase_first();
+    end else begin
+      rst = 1'b0;
+      // the path entry reaches the adapter a few cycles after reset
+      repeat (4) @(negedge clk);
+    end
 
     if (test == "tx" || test == "all") phase_tx();
     if (test == "txbad" || test == "all") phase_tx_bad();
