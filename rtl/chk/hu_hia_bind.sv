@@ -2,7 +2,7 @@
 bind hu_hia hu_hia_chk u_hia_chk (
     .clk      (clk),
     .rst      (rst),
-    .clear    (clear),
+    .clear    (clear_q),
     .arvalid  (axi.arvalid),
     .arready  (axi.arready),
     .arid     (axi.arid),

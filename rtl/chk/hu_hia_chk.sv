@@ -164,12 +164,10 @@ module hu_hia_chk
   assert property (@(posedge clk) disable iff (rst) bvalid |-> wr_open[bid] != '0)
   else $error("B for ID %0d with no write outstanding", bid);
 
-  // Response channels are always taken out of reset, and readies are low in reset
-  assert property (@(posedge clk) !rst |-> rready && bready)
+  // Response channels are always taken. The top holds these readies and the
+  // AXI4-Lite ones low in reset.
+  assert property (@(posedge clk) rready && bready)
   else $error("R or B not ready");
-
-  assert property (@(posedge clk) rst |-> !rready && !bready && !s_awready && !s_wready && !s_arready)
-  else $error("ready output high in reset");
 
   // AXI4-Lite: responses held until taken, one write and one read at a time
   assert property (@(posedge clk) disable iff (rst) s_bvalid && !s_bready |=> s_bvalid && $stable(

@@ -30,6 +30,14 @@ module hu_hia
            hu_cnt_if.src     cnt
 );
 
+  // Router clear, registered at the input
+  logic clear_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) clear_q <= 1'b0;
+    else clear_q <= clear;
+  end
+
   // Ring registers
   logic                      tx_enable;
   axi_addr_t                 tx_base;
@@ -120,7 +128,7 @@ module hu_hia
   ) u_tx (
       .clk       (clk),
       .rst       (rst),
-      .clear     (clear),
+      .clear     (clear_q),
       .enable    (tx_enable),
       .base      (tx_base),
       .size      (tx_size),
@@ -166,7 +174,7 @@ module hu_hia
   hu_hia_rx u_rx (
       .clk      (clk),
       .rst      (rst),
-      .clear    (clear),
+      .clear    (clear_q),
       .enable   (rx_enable),
       .base     (rx_base),
       .size     (rx_size),

@@ -163,7 +163,7 @@ module hu_hia_axi
   assign axi.arburst = AxiBurstIncr;
 
   // Read data, registered once
-  assign axi.rready  = !rst;
+  assign axi.rready  = 1'b1;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -334,7 +334,7 @@ module hu_hia_axi
   end
 
   // Write responses, registered once
-  assign axi.bready = !rst;
+  assign axi.bready = 1'b1;
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -65,12 +65,14 @@ module hu_hia_regs
   logic      [NumInt-1:0] int_clr;
   logic                   asleep_q;
 
-  // AXI4-Lite handshakes: a write takes address and data together
-  assign wr_take = axil.awvalid && axil.wvalid && !axil.bvalid && !rst;
-  assign axil.awready = wr_take;
-  assign axil.wready = wr_take;
-  assign rd_take = axil.arvalid && !axil.rvalid && !rst;
-  assign axil.arready = rd_take;
+  // AXI4-Lite handshakes: a write takes address and data together. The
+  // readies leave without the reset, which the top adds at its ports, and a
+  // take here still waits for the end of reset.
+  assign axil.awready = axil.awvalid && axil.wvalid && !axil.bvalid;
+  assign axil.wready = axil.awready;
+  assign axil.arready = axil.arvalid && !axil.rvalid;
+  assign wr_take = axil.awready && !rst;
+  assign rd_take = axil.arready && !rst;
   assign wr_addr = {axil.awaddr[11:2], 2'b00};
   assign wr_data = axil.wdata;
 

@@ -1395,6 +1395,41 @@ module hu_hia_tb;
           "%0d transmit packets seen, %0d lost, %0d left", tx_seen, tx_lost, tx_exp.size()));
   endtask
 
+  // A register write in the first cycle after reset, then a read in the first
+  // cycle after a second reset, which must find the reset value again
+  task automatic test_first();
+    bit [31:0] value;
+    rst <= 1'b0;
+    axil.awvalid <= 1'b1;
+    axil.awaddr <= RIntMask;
+    axil.wvalid <= 1'b1;
+    axil.wdata <= 32'h15;
+    axil.wstrb <= 4'hF;
+    @(posedge clk);
+    check(axil.awready && axil.wready, "write not taken in the first cycle after reset");
+    axil.awvalid <= 1'b0;
+    axil.wvalid  <= 1'b0;
+    axil.bready  <= 1'b1;
+    do @(posedge clk); while (!axil.bvalid);
+    axil.bready <= 1'b0;
+    axil_read(RIntMask, value);
+    check(value == 32'h15, $sformatf("interrupt mask %08h after a write in the first cycle", value
+          ));
+
+    rst <= 1'b1;
+    repeat (3) @(posedge clk);
+    rst <= 1'b0;
+    axil.arvalid <= 1'b1;
+    axil.araddr <= RIntMask;
+    @(posedge clk);
+    check(axil.arready, "read not taken in the first cycle after reset");
+    axil.arvalid <= 1'b0;
+    axil.rready  <= 1'b1;
+    do @(posedge clk); while (!axil.rvalid);
+    check(axil.rdata == 32'h0, $sformatf("interrupt mask %08h after reset", axil.rdata));
+    axil.rready <= 1'b0;
+  endtask
+
   // ---------------------------------------------------------------------------
   initial begin
     string test;
@@ -1414,8 +1449,12 @@ module hu_hia_tb;
     egr.refund_hopid = '0;
     setup_paths();
     repeat (5) @(posedge clk);
-    rst <= 1'b0;
-    @(posedge clk);
+    if (test == "first") begin
+      test_first();
+    end else begin
+      rst <= 1'b0;
+      @(posedge clk);
+    end
 
     case (test)
       "basic": test_basic();
@@ -1436,6 +1475,7 @@ module hu_hia_tb;
       "regs": test_regs();
       "sleep_idle": test_sleep_idle();
       "wake": test_wake();
+      "first": ;
       default: check(1'b0, {"unknown test ", test});
     endcase
 
