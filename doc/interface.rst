@@ -229,6 +229,18 @@ that cycle. A lane whose ``link_up`` is high in that cycle counts as having
 just come up, so it starts the credit resynchronization at once. Nothing in
 the router relies on initial values.
 
+The ready outputs listed above are combinational from ``rst``. Each is the
+ready of its adapter with ``rst`` low, gated in the top
+(``hu_host_router``, ``hu_device_router``), so it falls in the cycle in
+which ``rst`` rises and is its adapter's ready again in the first cycle
+after ``rst`` falls. ``m_axi_rready`` and ``m_axi_bready`` are high in
+every cycle outside reset.
+
+Inside the router a ready is never gated by the reset. Every unit shares
+``rst``, so a sender's valid is already low while it is high, and each
+receiving unit's checker asserts this from the second reset cycle on (the
+first reset cycle still shows the state from before it).
+
 Design note: timing budget between units (*own*). The router is laid out
 unit by unit (``pnr/README.rst``), so a path from one unit into another is
 checked in two halves, and the halves add up only under one boundary rule.
@@ -665,13 +677,19 @@ Upstream loss
 -------------
 
 In the device build, the upstream port going down (``p0_link_up`` falling)
-is upstream loss. In the same cycle every register returns to its reset
-value, every path becomes invalid, every packet store, egress output buffer
-and USB3 reassembly buffer is emptied, pending notifications are dropped and
-the duplicate filter is cleared. The receivers' return counters are
-cleared. Nothing of this is counted, since the counters return to zero too.
+is upstream loss. If ``p0_link_up`` is first low in cycle t, the link
+unit's loss register is high in cycle t + 1. That register drives the
+router clear, and every unit that takes the clear registers it once more at
+its input and acts only on its own copy, so every unit sees the clear in
+cycle t + 2, the loss cycle. At the end of the loss cycle every register
+returns to its reset value, every path becomes invalid, every packet store,
+egress output buffer and USB3 reassembly buffer is emptied, pending
+notifications are dropped and the duplicate filter is cleared, so all of
+this shows from cycle t + 3. The receivers' return counters are cleared.
+Nothing of this is counted, since the counters return to zero too.
 ``u<n>_in_ready`` does not fall for the loss, so a beat that the USB3 link
-hands over in that cycle is dropped with the store.
+hands over up to the loss cycle is dropped with the store, and
+``u<n>_remote_term`` is low from cycle t + 3 at the latest.
 
 Pending notifications include the Hot Plug Events that still wait in the
 link units, so no event raised before the loss is sent after it. A plug or

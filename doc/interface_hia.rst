@@ -385,8 +385,10 @@ packet without a valid path in the NoPath error counter of adapter 5, and
 counts every packet it sends into the router in the counter set of its path
 when the path has CE set.
 
-A router clear (``clear``) empties the output buffer, and the crossbar
-counts its 16 beats of room afresh. A receive packet whose buffer write had
+A router clear (``clear``) is registered at the adapter's input and acts a
+cycle after the clear itself, in the same cycle as in the crossbar (see
+"Upstream loss"). It empties the output buffer, and the crossbar counts its
+16 beats of room afresh. A receive packet whose buffer write had
 started is finished with write strobes off for its remaining beats and
 completes with status POISONED. A transmit packet that is entering the router
 at the clear is cut off and dropped, and its descriptor still completes with
