@@ -1024,6 +1024,31 @@ module hu_ctl_tb
     end
   endtask
 
+  // A Hot Plug Event offered in the first cycle after reset is taken at once
+  // and sent
+  task automatic test_first();
+    pkt_t exp[$];
+    rtr.topo_valid = 1'b1;
+    rtr.topo_id = 56'h00_0000_0000_0003;
+    rtr.depth = 3'd1;
+    rtr.notif_timeout = 8'd2;
+    rst <= 1'b1;
+    repeat (3) @(posedge clk);
+    rst <= 1'b0;
+    room = RoomBeats;
+    nt_valid[0]   <= 1'b1;
+    nt_hotplug[0] <= 1'b1;
+    nt_unplug[0]  <= 1'b0;
+    nt_adapter[0] <= adp_field_t'(1);
+    @(posedge clk);
+    expect_true(nt_ready[0], "Hot Plug Event not taken in the first cycle after reset");
+    nt_valid[0] <= 1'b0;
+    expect_copy(hot_plug_event(1, 0, 0), 0, "event taken in the first cycle after reset");
+    acknowledge(1, 0);
+    settle(2 * 256 + 100);
+    expect_out(exp, "event taken in the first cycle after reset, acknowledged");
+  endtask
+
   task automatic test_notif();
     pkt_t exp[$];
     int timeout = 2;
@@ -1496,6 +1521,7 @@ module hu_ctl_tb
       "clear": test_clear();
       "mix": test_mix();
       "hold": test_hold();
+      "first": test_first();
       default: $fatal(1, "unknown test %s", test);
     endcase
     settle(50);
