@@ -154,6 +154,12 @@ module hu_hia_tb;
     return 1;
   endfunction
 
+  // The buffer and the crossbar take the router clear through registers of
+  // their own, like the adapter, so all of them act on it in the same cycle
+  logic router_clear = 1'b0;
+
+  always @(posedge clk) router_clear <= clear;
+
   // A router clear empties the buffer behind enq, so a beat taken in that
   // cycle and any partial packet are forgotten.
   always @(posedge clk) begin
@@ -161,7 +167,7 @@ module hu_hia_tb;
       enq.ready <= 1'b0;
       enq_beat = 0;
     end else begin
-      if (clear) begin
+      if (router_clear) begin
         if (enq_beat > 0 || (enq.valid && enq.ready)) tx_cut++;
         enq_beat = 0;
       end else if (enq.valid && enq.ready) begin
@@ -213,7 +219,7 @@ module hu_hia_tb;
 
   // A router clear makes the crossbar count the whole buffer as room again
   always @(posedge clk) begin
-    if (!rst && clear) begin
+    if (!rst && router_clear) begin
       room = OutRoom;
     end else if (!rst && egr.room_ret) begin
       room++;
@@ -1365,7 +1371,7 @@ module hu_hia_tb;
     @(posedge clk);
     clear <= 1'b0;
     // Let the room count settle from the clear before sending again
-    @(posedge clk);
+    repeat (2) @(posedge clk);
     for (int n = 0; n < 4; n++) send_rx(random_pkt($urandom_range(1, 256)), 1'b0, 1'b0);
     do begin
       wait_cycles(20);
