@@ -134,7 +134,14 @@ module hu_tb_axi_mem (
     end
   end
 
+  // The memory shares the router's reset, so a reset ends every burst in flight
   always @(posedge clk) begin
+    if (rst) begin
+      read_q.delete();
+      write_q.delete();
+      resp_q.delete();
+      resp_code.delete();
+    end
     if (!rst && arvalid && arready) begin
       burst_t burst;
       burst.id = arid;

@@ -335,6 +335,66 @@ module hu_tb_cm (
     end
   endtask
 
+  // Responses on the register bus, to see each access answered once
+  int b_count = 0;
+  int r_count = 0;
+  always @(posedge clk) begin
+    if (!rst && s_axil_bvalid && s_axil_bready) b_count++;
+    if (!rst && s_axil_rvalid && s_axil_rready) r_count++;
+  end
+
+  // A write and a read presented together by a caller that holds the bus,
+  // and held until taken. They may be presented while rst is high, so
+  // nothing counts until it is low.
+  task automatic write_read_held(bit [11:0] write_addr, bit [31:0] write_data,
+                                 bit [11:0] read_addr, output bit [31:0] read_data,
+                                 output bit [1:0] write_resp, output longint write_taken,
+                                 output longint read_taken);
+    bit b_done;
+    bit r_done;
+    int guard;
+    s_axil_awvalid <= 1;
+    s_axil_awaddr <= write_addr;
+    s_axil_wvalid <= 1;
+    s_axil_wdata <= write_data;
+    s_axil_wstrb <= 4'hF;
+    s_axil_arvalid <= 1;
+    s_axil_araddr <= read_addr;
+    b_done = 0;
+    r_done = 0;
+    write_taken = -1;
+    read_taken = -1;
+    read_data = 0;
+    write_resp = 2'b11;
+    guard = 0;
+    while (!(b_done && r_done) && guard < 2000) begin
+      @(posedge clk);
+      guard++;
+      if (rst) continue;
+      if (s_axil_awvalid && s_axil_awready) begin
+        s_axil_awvalid <= 0;
+        write_taken = cycle;
+      end
+      if (s_axil_wvalid && s_axil_wready) s_axil_wvalid <= 0;
+      if (s_axil_arvalid && s_axil_arready) begin
+        s_axil_arvalid <= 0;
+        read_taken = cycle;
+      end
+      if (s_axil_bvalid) begin
+        b_done = 1;
+        write_resp = s_axil_bresp;
+      end
+      if (s_axil_rvalid) begin
+        r_done = 1;
+        read_data = s_axil_rdata;
+      end
+    end
+    if (!(b_done && r_done)) begin
+      $error("cm: held write %03h or read %03h got no response", write_addr, read_addr);
+      errors++;
+    end
+  endtask
+
   // Rings
   task automatic post_rx(int index);
     longint desc;

@@ -49,6 +49,10 @@ module hu_tb_lane #(
   bit send_shared[128];
   bit ignore_credit[128];
 
+  // Reset tests: beats and credit records also while rst is high
+  bit drive_in_reset = 0;
+  bit record_at_release = 0;
+
   // What went out and came back. Items sent with report set land in
   // started once their start beat is built, or in lost if the link dropped
   // before it.
@@ -256,7 +260,7 @@ module hu_tb_lane #(
     for (int d = 0; d < 8; d++) beat[d] = '0;
 
     // No beat counts in reset, while the link is down or in Recovery
-    if (rst || !link_up || link_recovery) begin
+    if ((rst && !drive_in_reset) || !link_up || link_recovery) begin
       if (open) abort_open();
       drive(0, 0, 0, 0, 0, beat);
       return;
@@ -450,7 +454,8 @@ module hu_tb_lane #(
       in_reset = 1;
     end else if (in_reset) begin
       in_reset = 0;
-      if (link_up) start_resync();
+      if (link_up && !record_at_release) start_resync();
+      record_at_release = 0;
     end
   end
 
@@ -626,9 +631,12 @@ module hu_tb_lane #(
     end
   end
 
+  // With record_at_release set, records also go out while rst is high, so a
+  // resync started in the last reset cycle presents SHARED_SET in the first
+  // cycle after it
   always @(posedge clk) begin
     crec_in_valid <= 0;
-    if (!rst && link_up && !link_recovery) begin
+    if ((!rst || record_at_release) && link_up && !link_recovery) begin
       if (resync_step >= 0) begin
         crec_in_valid <= 1;
         if (resync_step == 0) crec_in <= {RecSharedSet, 7'd0, 8'(pool), 8'h00};

@@ -23,6 +23,9 @@ module hu_tb_u3 #(
   import hu_ref_pkg::*;
 
   int ready_percent = 100;
+  bit drive_in_reset = 0;
+  longint taken_at = -1;
+  longint cycle = 0;
   int errors;
   int sent_count;
   ref_pkt send_q[$];
@@ -57,7 +60,7 @@ module hu_tb_u3 #(
   initial begin
     forever begin
       @(posedge clk);
-      if (!rst && send_q.size() != 0) drive(send_q.pop_front());
+      if ((!rst || drive_in_reset) && send_q.size() != 0) drive(send_q.pop_front());
     end
   end
 
@@ -78,7 +81,8 @@ module hu_tb_u3 #(
       in_data <= data;
       in_bytes <= 6'(count);
       @(posedge clk);
-      while (!in_ready) @(posedge clk);
+      while (!in_ready || rst) @(posedge clk);
+      if (b == 0) taken_at = cycle;
     end
     in_valid <= 0;
     in_sop <= 0;
@@ -86,6 +90,8 @@ module hu_tb_u3 #(
     sent_count++;
     sending = 0;
   endtask
+
+  always @(posedge clk) cycle <= cycle + 1;
 
   always @(posedge clk) begin
     if (rst) out_ready <= 0;
