@@ -12,6 +12,7 @@
   int predicted = 0;
   int missing_allowed = 0;
   int delivered = 0;
+  int delivered_serials[$];
   int serial = 0;
 
   // Drops the model predicts, by adapter and error counter
@@ -97,6 +98,7 @@
     end
     checks++;
     if (expected[key][0].in_adp inside {1, 3}) lane_delivered++;
+    delivered_serials.push_back(expected[key][0].serial);
     void'(expected[key].pop_front());
     delivered++;
   endfunction
@@ -516,6 +518,7 @@
 
   `include "hu_tb_tests.svh"
   `include "hu_tb_sleep_tests.svh"
+  `include "hu_tb_reset_tests.svh"
 
   initial begin
     int seed_failures;

@@ -259,6 +259,7 @@
     lane1.send_q.delete();
     forgive_all();
     while (cm.bus_busy) @(posedge clk);
+    reset_watch = 1;
     rst <= 1;
     repeat (6) @(posedge clk);
     model.reset();
@@ -274,6 +275,10 @@
       cm.reg_read(12'h000, id);
     join
     check(id == 32'h4849_4101, $sformatf("ID read in the first cycle after reset is %08h", id));
+    if (waited == 0)
+      check(first_sop[0] && first_axil[0], $sformatf(
+            "first cycle after reset: lane start %0d, AXI4-Lite read address valid %0d",
+            first_sop[0], first_axil[0]));
     wait_synced();
     cm.start();
     found = 0;
@@ -1246,6 +1251,8 @@
       end
       "usb3": test_usb3();
       "reset": test_reset();
+      "first_cycle": test_first_cycle();
+      "path_race": test_path_race();
       "len256": begin
         balance_enabled = 1;
         test_len256();

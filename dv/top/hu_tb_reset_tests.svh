@@ -1,0 +1,454 @@
+// Reset, first-cycle and path-race tests of the host build
+
+  // Ports in reset
+  logic rst_seen = 1;
+  always @(posedge clk) rst_seen <= rst;
+
+  bit reset_watch = 0;
+  int reset_cycles_seen = 0;
+
+  function automatic string readies_high();
+    string names;
+    names = "";
+    if (u0_in_ready !== 1'b0) names = {names, " u0_in_ready"};
+    if (u1_in_ready !== 1'b0) names = {names, " u1_in_ready"};
+    if (m_axi_rready !== 1'b0) names = {names, " m_axi_rready"};
+    if (m_axi_bready !== 1'b0) names = {names, " m_axi_bready"};
+    if (s_axil_awready !== 1'b0) names = {names, " s_axil_awready"};
+    if (s_axil_wready !== 1'b0) names = {names, " s_axil_wready"};
+    if (s_axil_arready !== 1'b0) names = {names, " s_axil_arready"};
+    return names;
+  endfunction
+
+  function automatic string valids_high();
+    string names;
+    names = "";
+    if (p0_tx_valid !== 1'b0) names = {names, " p0_tx_valid"};
+    if (p1_tx_valid !== 1'b0) names = {names, " p1_tx_valid"};
+    if (p0_crec_out_valid !== 1'b0) names = {names, " p0_crec_out_valid"};
+    if (p1_crec_out_valid !== 1'b0) names = {names, " p1_crec_out_valid"};
+    if (p0_lr_req !== 1'b0) names = {names, " p0_lr_req"};
+    if (p1_lr_req !== 1'b0) names = {names, " p1_lr_req"};
+    if (u0_out_valid !== 1'b0) names = {names, " u0_out_valid"};
+    if (u1_out_valid !== 1'b0) names = {names, " u1_out_valid"};
+    if (m_axi_arvalid !== 1'b0) names = {names, " m_axi_arvalid"};
+    if (m_axi_awvalid !== 1'b0) names = {names, " m_axi_awvalid"};
+    if (m_axi_wvalid !== 1'b0) names = {names, " m_axi_wvalid"};
+    if (s_axil_bvalid !== 1'b0) names = {names, " s_axil_bvalid"};
+    if (s_axil_rvalid !== 1'b0) names = {names, " s_axil_rvalid"};
+    if (irq !== 1'b0) names = {names, " irq"};
+    if (sleep_ready !== 1'b0) names = {names, " sleep_ready"};
+    return names;
+  endfunction
+
+  // A ready is low in every reset cycle. Registered valids are checked from
+  // the second one, since the first still shows the state before the edge
+  // that took the reset.
+  always @(posedge clk) begin
+    if (reset_watch && rst) begin
+      string names;
+      reset_cycles_seen++;
+      names = readies_high();
+      check(names == "", $sformatf("ready high while rst is high:%s", names));
+      if (rst_seen) begin
+        names = valids_high();
+        check(names == "", $sformatf("output valid high in reset:%s", names));
+      end
+    end
+  end
+
+  // What the inputs carried in the first cycle after reset
+  longint release_cycle = -1;
+  bit first_sop[2];
+  int first_sop_dw[2];
+  bit [25:0] first_crec[2];
+  bit first_crec_valid[2];
+  bit first_u3[2];
+  bit [2:0] first_axil;
+  bit first_wake;
+
+  always @(posedge clk) begin
+    if (rst_seen && !rst) begin
+      release_cycle = cycle;
+      first_sop[0] = p0_rx_valid && p0_rx_sop;
+      first_sop[1] = p1_rx_valid && p1_rx_sop;
+      first_sop_dw[0] = p0_rx_sop_dw;
+      first_sop_dw[1] = p1_rx_sop_dw;
+      first_crec_valid[0] = p0_crec_in_valid;
+      first_crec_valid[1] = p1_crec_in_valid;
+      first_crec[0] = p0_crec_in;
+      first_crec[1] = p1_crec_in;
+      first_u3[0] = u0_in_valid && u0_in_sop;
+      first_u3[1] = u1_in_valid && u1_in_sop;
+      first_axil = {s_axil_awvalid, s_axil_wvalid, s_axil_arvalid};
+      first_wake = wake;
+    end
+  end
+
+  // Control packet that the host must receive unchanged
+  task automatic await_host_ctl(ref_pkt packet, string what, int limit = 4000);
+    int waited;
+    bit found;
+    found = 0;
+    waited = 0;
+    while (!found && waited < limit) begin
+      @(posedge clk);
+      waited++;
+      foreach (cm.ctl_rx[i]) begin
+        if (cm.ctl_rx[i].differs(packet) == "") begin
+          found = 1;
+          cm.ctl_rx.delete(i);
+          break;
+        end
+      end
+    end
+    check(found, $sformatf("%s never reached the host", what));
+  endtask
+
+  function automatic bit host_got_ctl(ref_pkt packet);
+    foreach (cm.ctl_rx[i]) if (cm.ctl_rx[i].differs(packet) == "") return 1;
+    return 0;
+  endfunction
+
+  function automatic ref_pkt read_request(int addr);
+    dws_t none;
+    return ctl_pkt(PdfRead, make_ctl(56'h01, req_dw3(SpaceRouter, 0, addr, 1, 0), none));
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Every input busy while rst is high, then an access on every port in the
+  // first cycle after it
+
+  task automatic test_first_cycle();
+    ref_pkt held[2];
+    ref_pkt first[2];
+    ref_pkt item[2];
+    lane_item lane_items[2];
+    bit [31:0] id;
+    bit [31:0] base_hi;
+    bit [1:0] bresp;
+    longint write_taken;
+    longint read_taken;
+    int b_before;
+    int r_before;
+    int counts[8];
+    dws_t values;
+    bit [31:0] base_value;
+    base_value = 32'h5A5A_1234;
+
+    // Into reset with the CM quiet
+    while (!cm.tx_idle() || cm.bus_busy) @(posedge clk);
+    repeat (20) @(posedge clk);
+    cm.hold_bus();
+    b_before = cm.b_count;
+    r_before = cm.r_count;
+    reset_watch = 1;
+    rst <= 1;
+    @(posedge clk);
+    forgive_all();
+    model.reset();
+
+    // Inputs busy in reset: a control packet on each lane, a record on each
+    // credit input, an item on each USB3 input, a register write and read,
+    // and wake
+    lane0.drive_in_reset = 1;
+    lane1.drive_in_reset = 1;
+    lane0.record_at_release = 1;
+    lane1.record_at_release = 1;
+    usb0.drive_in_reset = 1;
+    usb1.drive_in_reset = 1;
+    wake <= 1;
+    for (int port = 0; port < 2; port++) begin
+      lane_item junk;
+      held[port] = read_request(6 + port);
+      junk = new(held[port]);
+      junk.now = 1;
+      junk.start_dw = 2 + port;
+      if (port == 0) lane0.send_item(junk);
+      else lane1.send_item(junk);
+    end
+    lane0.record_q.push_back({RecSharedSet, 7'd0, 8'd32, 8'h00});
+    lane1.record_q.push_back({RecSharedSet, 7'd0, 8'd32, 8'h00});
+    lane0.record_q.push_back({RecSyncDone, 7'd0, 8'h00, 8'h00});
+    lane1.record_q.push_back({RecSyncDone, 7'd0, 8'h00, 8'h00});
+    for (int n = 0; n < 2; n++) begin
+      item[n] = new(usb3_kinds[n], 7'd0, 20);
+      repeat (20) item[n].data.push_back(8'($urandom));
+    end
+    usb0.send(item[0]);
+    usb1.send(item[1]);
+    fork
+      cm.write_read_held(12'h024, base_value, 12'h000, id, bresp, write_taken, read_taken);
+    join_none
+    repeat (8) @(posedge clk);
+    check(lane0.idle() && lane1.idle() && lane0.record_q.size() == 0 &&
+          lane1.record_q.size() == 0, "lane stimulus in reset was not all driven");
+    lane0.drive_in_reset = 0;
+    lane1.drive_in_reset = 0;
+    lane0.spacing.clear();
+    lane1.spacing.clear();
+
+    // First-cycle packets: control packets at DW 0 of port 0 and DW 5 of
+    // port 1, queued at the edge that releases rst so that the next beat
+    // carries them. The resync starts here so that SHARED_SET is presented
+    // in the same cycle.
+    @(negedge clk);
+    lane0.start_resync();
+    lane1.start_resync();
+    @(posedge clk);
+    rst <= 0;
+    for (int port = 0; port < 2; port++) begin
+      first[port] = read_request(port);
+      lane_items[port] = new(first[port]);
+      lane_items[port].now = 1;
+      lane_items[port].start_dw = port == 0 ? 0 : 5;
+      if (port == 0) lane0.send_item(lane_items[port]);
+      else lane1.send_item(lane_items[port]);
+    end
+    @(posedge clk);
+    wake <= 0;
+    @(posedge clk);
+    usb0.drive_in_reset = 0;
+    usb1.drive_in_reset = 0;
+
+    // The stimulus really was in the first cycle
+    check(first_sop[0] && first_sop_dw[0] == 0 && first_sop[1] && first_sop_dw[1] == 5, $sformatf(
+          "lane starts in the first cycle after reset: port 0 %0d at DW %0d, port 1 %0d at DW %0d",
+          first_sop[0], first_sop_dw[0], first_sop[1], first_sop_dw[1]));
+    for (int port = 0; port < 2; port++)
+      check(first_crec_valid[port] && first_crec[port][25:23] == RecSharedSet, $sformatf(
+            "port %0d: no SHARED_SET on crec_in in the first cycle after reset", port));
+    check(first_u3[0] && first_u3[1], "USB3 items not presented in the first cycle after reset");
+    check(first_axil == 3'b111, $sformatf("AXI4-Lite valids %03b in the first cycle after reset",
+                                          first_axil));
+    check(first_wake, "wake low in the first cycle after reset");
+    $display("first_cycle: %0d reset cycles watched, release at cycle %0d, USB3 items taken at %0d and %0d, register write taken at %0d and read at %0d",
+             reset_cycles_seen, release_cycle, usb0.taken_at, usb1.taken_at, write_taken,
+             read_taken);
+
+    // Register bus: one answer each, the write kept, ID right
+    while (write_taken < 0 || read_taken < 0 || cm.b_count == b_before || cm.r_count == r_before)
+      @(posedge clk);
+    repeat (20) @(posedge clk);
+    check(cm.b_count - b_before == 1 && cm.r_count - r_before == 1, $sformatf(
+          "%0d write and %0d read responses to one write and one read",
+          cm.b_count - b_before, cm.r_count - r_before));
+    check(bresp == 2'b00, $sformatf("write response %0d to the first-cycle write", bresp));
+    check(id == cm.HiaId, $sformatf("ID read in the first cycle after reset is %08h", id));
+    cm.release_bus();
+    cm.reg_read(12'h024, base_hi);
+    check(base_hi == base_value, $sformatf(
+          "TX_BASE_HI written in the first cycle after reset reads %08h, expected %08h", base_hi,
+          base_value));
+
+    // Control packets: the first-cycle ones reach the host, the reset ones never
+    wait_synced();
+    cm.start();
+    await_host_ctl(first[0], "control packet started at DW 0 of port 0 in the first cycle");
+    await_host_ctl(first[1], "control packet started at DW 5 of port 1 in the first cycle");
+    repeat (200) @(posedge clk);
+    check(!host_got_ctl(held[0]) && !host_got_ctl(held[1]),
+          "a control packet sent while rst was high reached the host");
+    check(sleep_ready === 1'b0, "sleep_ready high after wake in the first cycle after reset");
+
+    // Each USB3 item of the first cycle is dropped at its inactive adapter
+    for (int adp = 6; adp < 8; adp++) begin
+      read_counters(adp, counts);
+      check(counts[CntNoPath] == 1, $sformatf(
+            "adapter %0d NoPath is %0d after one item at the inactive adapter, expected 1", adp,
+            counts[CntNoPath]));
+    end
+    cfg_read(SpaceRouter, 0, 0, 8, values);
+
+    // Traffic both ways needs both senders synced from that SHARED_SET
+    lane_paths();
+    random_traffic(200);
+    drain();
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Packets of one HopID around a path table write. Each packet is
+  // predicted at its start: before the Write Request is posted the model's
+  // old entry holds, after the Write Response the new one, and in between
+  // either may. A removal also flushes queued packets, so that window opens
+  // RaceFlush cycles before the request.
+
+  localparam int RaceHop = 12;
+  localparam int RaceOutHop = 24;
+  localparam int RaceFlush = 64;
+
+  typedef struct {
+    lane_item item;
+    int serial;
+    longint start;
+    bit predicted;
+  } race_t;
+
+  race_t race_log[$];
+  int race_next = 0;
+  int race_phase = 0;
+  bit race_keep = 0;
+  longint race_issue = -1;
+  longint race_answer = -1;
+
+  // The old and the new entry's outcome for a packet of RaceHop
+  bit race_before_routes;
+  bit race_after_routes;
+
+  function automatic void race_predict();
+    while (race_next < race_log.size() && race_log[race_next].item.on_wire) begin
+      ref_pkt out;
+      bit routes;
+      bit either;
+      int out_adp;
+      int out_hopid;
+      race_log[race_next].start = race_log[race_next].item.start_cycle;
+      lane_in++;
+      either = race_phase == 1 && race_before_routes != race_after_routes;
+      if (either) begin
+        routes = 1;
+        out_adp = Port1;
+        out_hopid = RaceOutHop;
+      end else begin
+        routes = model.route(Port0, RaceHop, out_adp, out_hopid);
+        check(routes == (race_phase == 0 ? race_before_routes : race_after_routes), $sformatf(
+              "path race: the model's entry of HopID %0d is %0s in phase %0d", RaceHop,
+              routes ? "valid" : "invalid", race_phase));
+      end
+      if (routes) begin
+        out = race_log[race_next].item.packet.copy();
+        out.source = race_log[race_next].item.packet;
+        out.hopid = 7'(out_hopid);
+        out.in_adp = Port0;
+        out.in_hopid = 7'(RaceHop);
+        out.may_drop = either;
+        expect_at(out_adp, out);
+      end else predicted_drops[Port0][CntNoPath]++;
+      race_next++;
+    end
+  endfunction
+
+  always @(posedge clk) race_predict();
+
+  // A removal may flush what was queued in the last RaceFlush cycles
+  function automatic void race_open_window();
+    foreach (expected[key])
+      for (int i = 0; i < expected[key].size(); i++)
+        if (key == Port1 * 128 + RaceOutHop && expected[key][i].source != null &&
+            expected[key][i].source.sent_cycle >= race_issue - RaceFlush)
+          expected[key][i].may_drop = 1;
+  endfunction
+
+  // One round: a packet every other cycle, the write posted after lead
+  // cycles, and the stream kept up for tail cycles after the response
+  task automatic path_race_round(string op, int lead, int tail);
+    bit [31:0] dw1;
+    int first_index;
+    first_index = race_log.size();
+    race_phase = 0;
+    race_keep = 1;
+    fork
+      while (race_keep) begin
+        race_t entry;
+        entry.item = new(data_pkt(4'h9, RaceHop, 4 + 4 * $urandom_range(3)));
+        entry.item.start_dw = -1;
+        entry.serial = entry.item.packet.serial;
+        entry.predicted = 0;
+        race_log.push_back(entry);
+        lane0.send_item(entry.item);
+        while (!entry.item.on_wire) @(posedge clk);
+        @(posedge clk);
+      end
+      begin
+        repeat (lead) @(posedge clk);
+        race_predict();
+        race_issue = cycle;
+        race_phase = 1;
+        if (op == "remove") race_open_window();
+        case (op)
+          "setup": path_setup(Port0, RaceHop, Port1, RaceOutHop, 16, 2, 0, 0, 32);
+          "remove": path_remove(Port0, RaceHop);
+          default: begin
+            dw1 = model.path_space[Port0][2*RaceHop+1];
+            if (op == "ese") dw1[27] = ~dw1[27];
+            else dw1[3:0] = dw1[3:0] % 15 + 1;
+            cfg_write1(SpacePath, Port0, 2 * RaceHop + 1, dw1);
+          end
+        endcase
+        race_answer = cycle;
+        race_phase = 2;
+        repeat (tail) @(posedge clk);
+        race_keep = 0;
+      end
+    join
+    while (!lane0.idle()) @(posedge clk);
+    @(posedge clk);
+    race_predict();
+    drain();
+    path_race_outcome(op, first_index);
+  endtask
+
+  // Outcomes in start order: a setup drops a prefix of the round, a removal
+  // a suffix, a field rewrite nothing
+  task automatic path_race_outcome(string op, int first_index);
+    int switched;
+    int changes;
+    bit last;
+    bit got;
+    longint switch_at;
+    changes = 0;
+    switched = 0;
+    switch_at = -1;
+    last = (op == "setup") ? 0 : 1;
+    for (int i = first_index; i < race_log.size(); i++) begin
+      got = 0;
+      foreach (delivered_serials[d]) if (delivered_serials[d] == race_log[i].serial) got = 1;
+      if (got != last) begin
+        changes++;
+        if (switch_at < 0) switch_at = race_log[i].start;
+      end
+      last = got;
+      switched += got;
+    end
+    $display("path race %s: %0d packets, %0d delivered, request posted at %0d, answered at %0d, outcome changes at %0d (%0d after the request)",
+             op, race_log.size() - first_index, switched, race_issue, race_answer, switch_at,
+             switch_at - race_issue);
+    if (op == "setup" || op == "remove")
+      check(changes == 1, $sformatf("path race %s: the outcome changed %0d times in start order",
+                                    op, changes));
+    else
+      check(changes == 0 && switched == race_log.size() - first_index, $sformatf(
+            "path race %s: %0d of %0d packets delivered", op, switched,
+            race_log.size() - first_index));
+  endtask
+
+  task automatic test_path_race();
+    string op;
+    int rounds;
+    if (!$value$plusargs("op=%s", op)) op = "setup";
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 4;
+    lane_paths();
+    balance_enabled = 1;
+    lane0.ignore_credit[RaceHop] = 1;
+    for (int round = 0; round < rounds; round++) begin
+      case (op)
+        "setup": begin
+          race_before_routes = 0;
+          race_after_routes = 1;
+          path_remove(Port0, RaceHop);
+        end
+        "remove": begin
+          race_before_routes = 1;
+          race_after_routes = 0;
+          path_setup(Port0, RaceHop, Port1, RaceOutHop, 16, 2, 0, 0, 32);
+        end
+        default: begin
+          race_before_routes = 1;
+          race_after_routes = 1;
+          if (round == 0) path_setup(Port0, RaceHop, Port1, RaceOutHop, 16, 2, 0, 1, 32);
+        end
+      endcase
+      repeat (100) @(posedge clk);
+      path_race_round(op, 80 + round, 80);
+    end
+  endtask
