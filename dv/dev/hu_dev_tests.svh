@@ -1220,6 +1220,10 @@
       "class_agree": test_class_agree();
       "recovery_mid": test_recovery_mid();
       "reset": test_reset();
+      "first_cycle": test_first_cycle();
+      "loss_first": test_loss_first();
+      "reset_loss": test_reset_loss();
+      "path_race": test_path_race();
       "latency": test_latency();
       "back2back": test_back2back();
       "sleep": test_sleep();
