@@ -883,6 +883,7 @@
     lane1.send_q.delete();
     lane2.send_q.delete();
     while (!lanes_idle()) @(posedge clk);
+    reset_watch = 1;
     rst <= 1;
     repeat (6) @(posedge clk);
     model.reset();
@@ -895,6 +896,8 @@
     control = ctl_pkt(PdfRead, body);
     rst <= 0;
     lane0.drive_packet_now(control);
+    @(negedge clk);
+    check(first_sop[0], "the Read Request did not start in the first cycle after reset");
     found = 0;
     waited = 0;
     while (!found && waited < 3000) begin
