@@ -309,6 +309,26 @@ allocation).
      - host
      - 40 packets on one path that end up to three DWs early or late, among good ones, with two cells granted at the next hop. Each faulty packet is counted as Poisoned once, and 24 packets after them still arrive, so the egress gave back every debit of a poisoned packet and none twice
      - listed
+   * - ``top.first_cycle``, ``dev.first_cycle``
+     - both
+     - every input busy while ``rst`` is high: a control packet on every lane, credit records, an item on every USB3 input, an AXI4-Lite write and read (host) and ``wake``. Every ready output is low in every reset cycle and every valid output from the second, and nothing sent in reset is answered or forwarded. In the first cycle after reset each lane starts a control packet (at DW 0 and 5 in the host build, 3, 6 and 0 in the device build), each partner presents SHARED_SET, each USB3 item and both register accesses are still presented and ``wake`` is high, which the test confirms at the pins. The control packets reach the host or the upstream port unchanged (the Read Request is answered as the model predicts), each USB3 item is counted once as NoPath at its inactive adapter, the write of TX_BASE_HI reads back and the read returns the ID, each with exactly one response, ``sleep_ready`` stays low, and traffic on every port then needs the senders synced from that SHARED_SET. ``top.reset`` also confirms that its lane start and register read fall in the first cycle after reset
+     - listed
+   * - ``top.path_race_setup``, ``top.path_race_remove``, ``dev.path_race_setup``, ``dev.path_race_remove``
+     - both
+     - one HopID sends a small packet every other cycle from 80 cycles before the Write Request that makes its path valid (or removes it) until 80 cycles after the response, in four rounds whose request is one cycle later each time. Each packet is predicted at its start from the model: before the request the old entry holds, after the response the new one, and in between, or for a removal from 64 cycles before the request because of the flush, either outcome is allowed. The outcomes in start order must change exactly once, nothing arrives on another path, per-path order holds and packets in equal packets out plus counted drops. The specification does not give the commit cycle as seen from the ports, so the test does not pin it and prints where the outcome changed
+     - listed
+   * - ``top.path_race_weight``, ``top.path_race_ese``, ``dev.path_race_weight``, ``dev.path_race_ese``
+     - both
+     - the same stream while Weight or ESE of the valid entry is rewritten, four times; every packet is delivered in order and nothing is counted as a drop
+     - listed
+   * - ``dev.loss_first``
+     - device
+     - ``p0_link_up`` first low in cycle 0, 1, 2 and 3 after reset. Each time ``stores_clear`` and ``disconnect_clear`` are high within 300 cycles of the loss, and from cycle 1 on ``lr_req`` is pulsed on both downstream ports; the CM then enumerates again, sets up paths and the balance holds
+     - listed
+   * - ``dev.reset_loss``
+     - device
+     - reset 0, 1, 2, 7 and 60 cycles into an upstream loss under downstream traffic, released with the upstream link still down. ``disconnect_clear`` is high within 300 cycles of the loss, and after the link comes back the CM enumerates, sets up paths and the balance holds
+     - listed
 
 Review cases
 ------------
