@@ -62,13 +62,13 @@
     end
   end
 
-  function automatic void lane_now(int port, lane_item item);
+  task automatic lane_now(int port, lane_item item);
     case (port)
       0: lane0.send_item(item);
       1: lane1.send_item(item);
       default: lane2.send_item(item);
     endcase
-  endfunction
+  endtask
 
   // Answer to a Read Request sent by hand, matched against the model
   task automatic await_answer(dws_t want, string what, int limit = 3000);
@@ -104,7 +104,11 @@
     while (!lanes_idle()) @(posedge clk);
     reset_watch = 1;
     rst <= 1;
+
+    // A packet that ended at the edge that took the reset is only matched at
+    // the next edge, so the predictions are dropped after it
     @(posedge clk);
+    @(negedge clk);
     model.reset();
     cm_forget();
     forget_counts();
