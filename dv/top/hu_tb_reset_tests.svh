@@ -281,7 +281,6 @@
     lane_item item;
     int serial;
     longint start;
-    bit predicted;
   } race_t;
 
   race_t race_log[$];
@@ -351,9 +350,7 @@
       while (race_keep) begin
         race_t entry;
         entry.item = new(data_pkt(4'h9, RaceHop, 4 + 4 * $urandom_range(3)));
-        entry.item.start_dw = -1;
         entry.serial = entry.item.packet.serial;
-        entry.predicted = 0;
         race_log.push_back(entry);
         lane0.send_item(entry.item);
         while (!entry.item.on_wire) @(posedge clk);
