@@ -74,12 +74,12 @@ equiv:
 	python3 pnr/equiv.py --run $(EQUIV_RUN) --unit-stages "$(UNIT_STAGES)" --synth $(OUT)/synth --pnr $(OUT)/pnr --out $(OUT)/equiv \
 	  --build host $(TOP_host) --build device $(TOP_device)
 
-# The host netlist runs enumeration, and leaves reset from unknown state
-# with every control output known; the device netlist runs enumeration
+# Each netlist runs enumeration, and leaves reset from unknown state with
+# every control output known
 gate: $(NETLIST_host) $(NETLIST_device)
 	@mkdir -p $(OUT)/gate
 	@set -e; for test in "host hu_tb_host 1 +test=enum" "host hu_gate_reset_tb 1" \
-	  "device hu_dev_tb 1 +test=enum"; do \
+	  "device hu_dev_tb 1 +test=enum" "device hu_gate_dev_reset_tb 1"; do \
 	  build=$${test%% *}; run=$${test#* }; \
 	  netlist=$$( [ $$build = host ] && echo $(NETLIST_host) || echo $(NETLIST_device) ); \
 	  log=$(OUT)/gate/$$build.$${run%% *}.log; \

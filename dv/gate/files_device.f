@@ -3,5 +3,7 @@ dv/ref/hu_ref_pkg.sv
 dv/top/hu_tb_lane.sv
 dv/top/hu_tb_u3.sv
 dv/dev/hu_dev_tb.sv
-dv/gate/hu_gate_dev_stub.sv
+dv/gate/hu_gate_dev_reset_tb.sv
+dv/gate/hu_gate_state_stub.sv
+dv/gate/hu_gate_dev_bind.sv
 -f rtl/macros.f

@@ -6,4 +6,6 @@ dv/top/hu_tb_axi_mem.sv
 dv/top/hu_tb_cm.sv
 dv/top/hu_tb_host.sv
 dv/gate/hu_gate_reset_tb.sv
+dv/gate/hu_gate_state_stub.sv
+dv/gate/hu_gate_host_bind.sv
 -f rtl/macros.f
