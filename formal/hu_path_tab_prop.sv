@@ -91,9 +91,19 @@ module hu_path_tab_prop
     control.dw1.priority_ = 3'd7;
   end
 
+  // The table registers clear before it acts on it
+  logic clear_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) clear_q <= 1'b0;
+    else clear_q <= clear;
+  end
+
   // Reference table. A write commits at the end of the cycle after it is
-  // issued, and a clear in either cycle loses it.
+  // issued, and a registered clear in either cycle loses it. Lookups see
+  // the table a cycle behind configuration reads.
   path_entry_t [Entries-1:0] table_ref;
+  path_entry_t [Entries-1:0] table_lag;
   logic w_valid;
   hopid_t w_hopid;
   logic [1:0] w_mask;
@@ -102,7 +112,7 @@ module hu_path_tab_prop
   logic changed;
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       w_valid <= 1'b0;
     end else begin
       w_valid <= wr_valid && wr_hopid != '0;
@@ -122,8 +132,15 @@ module hu_path_tab_prop
 
   always_ff @(posedge clk) begin
     for (int h = 0; h < Entries; h++) begin
-      if (rst || clear) table_ref[h] <= reference_clean('0);
+      if (rst || clear_q) table_ref[h] <= reference_clean('0);
       else if (w_valid && w_hopid == hopid_t'(h)) table_ref[h] <= merged;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < Entries; h++) begin
+      if (rst || clear_q) table_lag[h] <= reference_clean('0);
+      else table_lag[h] <= table_ref[h];
     end
   end
 
@@ -141,14 +158,14 @@ module hu_path_tab_prop
 
   always_ff @(posedge clk) begin
     look_q <= !rst && look_req;
-    look_expect <= (look_hopid == '0) ? control : table_ref[look_hopid];
+    look_expect <= (look_hopid == '0) ? control : table_lag[look_hopid];
 
-    read_q1 <= !rst && !clear && rd_valid;
+    read_q1 <= !rst && !clear_q && rd_valid;
     read_hopid_q1 <= rd_hopid;
-    read_q2 <= !rst && !clear && read_q1;
+    read_q2 <= !rst && !clear_q && read_q1;
     read_expect <= (read_hopid_q1 == '0) ? control : table_ref[read_hopid_q1];
 
-    event_q <= !rst && !clear && w_valid && changed;
+    event_q <= !rst && !clear_q && w_valid && changed;
     event_hopid <= w_hopid;
     event_old <= table_ref[w_hopid];
     event_new <= merged;

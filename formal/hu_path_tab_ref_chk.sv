@@ -61,6 +61,7 @@ module hu_path_tab_ref_chk
 
   path_entry_t control;
   path_entry_t table_ref[NumHopIds];
+  path_entry_t table_lag[NumHopIds];
   logic w_valid;
   hopid_t w_hopid;
   logic [1:0] w_mask;
@@ -106,6 +107,14 @@ module hu_path_tab_ref_chk
     end
   end
 
+  // Lookups see the table a cycle behind configuration reads
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < NumHopIds; h++) begin
+      if (rst || clear) table_lag[h] <= reference_clean('0);
+      else table_lag[h] <= table_ref[h];
+    end
+  end
+
   // expected answers
   logic look_q;
   path_entry_t look_expect;
@@ -133,7 +142,7 @@ module hu_path_tab_ref_chk
 
   always_ff @(posedge clk) begin
     look_q <= !rst && look_req;
-    look_expect <= (look_hopid == '0) ? control : table_ref[look_hopid];
+    look_expect <= (look_hopid == '0) ? control : table_lag[look_hopid];
 
     read_q1 <= !rst && !clear && rd_valid;
     read_hopid_q1 <= rd_hopid;

@@ -2,7 +2,7 @@
 bind hu_path_tab hu_path_tab_chk u_path_tab_chk (
     .clk          (clk),
     .rst          (rst),
-    .clear        (clear),
+    .clear        (clear_q),
     .look_req     (lookup.req),
     .look_hopid   (lookup.hopid),
     .look_valid   (lookup.valid),

@@ -117,4 +117,51 @@ module hu_path_tab_chk (
   assert property (clear |=> !ev_valid)
   else $error("path table: event after clear");
 
+  // Every consumer registers an event before it applies it, so a lookup
+  // sees a committed entry only from the cycle after its event. The walk
+  // and clear are left out, since they change entries without a commit.
+  logic        [2:0] busy_tail;
+  logic              busy_near;
+  logic              commit_ev_q;
+  logic              event_prev_q;
+  hopid_t            event_hopid_q;
+  path_entry_t       event_new_q;
+  logic              expect_old_q;
+  logic              expect_new_q;
+  path_entry_t       old_entry_q;
+  path_entry_t       new_entry_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      busy_tail    <= '0;
+      commit_ev_q  <= 1'b0;
+      event_prev_q <= 1'b0;
+      expect_old_q <= 1'b0;
+      expect_new_q <= 1'b0;
+    end else begin
+      busy_tail    <= {busy_tail[1:0], (walk_age != 0) || clear};
+      commit_ev_q  <= commit_event;
+      event_prev_q <= ev_valid && commit_ev_q;
+      expect_old_q <= ev_valid && commit_ev_q && look_req && (look_hopid == ev_hopid);
+      expect_new_q <= event_prev_q && look_req && (look_hopid == event_hopid_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    event_hopid_q <= ev_hopid;
+    event_new_q   <= ev_new;
+    old_entry_q   <= ev_old;
+    new_entry_q   <= event_new_q;
+  end
+
+  assign busy_near = (walk_age != 0) || clear || (busy_tail != '0);
+
+  a_lookup_before_event :
+  assert property (disable iff (rst || busy_near) expect_old_q |-> look_entry == old_entry_q)
+  else $error("path table: lookup in the cycle of its event did not see the old entry");
+
+  a_lookup_after_event :
+  assert property (disable iff (rst || busy_near) expect_new_q |-> look_entry == new_entry_q)
+  else $error("path table: lookup in the cycle after its event did not see the new entry");
+
 endmodule

@@ -1,11 +1,11 @@
 // Path table of one adapter: 128 entries of two DWs in two RAM copies, one
 // read only by the ingress lookup and one for configuration reads and the
-// read half of one-DW writes. Every write commits a whole entry to both
-// copies in one cycle, so a lookup sees an entry whole before or after it.
-// Valid and written live in flop vectors, so clear empties the table in one
-// cycle, and an unplug walks the entries clearing Valid one per cycle. The
-// walk holds off configuration accesses through ready_next for its whole
-// length, so it has the configuration copy to itself and never waits.
+// read half of one-DW writes. Every write commits a whole entry in one cycle,
+// to the configuration copy at once and to the lookup copy a cycle later, so
+// a lookup sees an entry whole and only once every consumer has applied its
+// event. Valid and written live in flop vectors, so clear empties the table
+// in one cycle, and an unplug walks the entries clearing Valid one per cycle
+// while ready_next holds off configuration accesses.
 module hu_path_tab #(
     parameter hu_build_pkg::build_e Build = hu_build_pkg::BuildHost,
     parameter int unsigned Adp = 1
@@ -74,6 +74,7 @@ module hu_path_tab #(
 
   logic        [NumHopIds-1:0] valid_q;
   logic        [NumHopIds-1:0] written_q;
+  logic                        clear_q;
 
   logic                        commit;
   hopid_t                      commit_hopid;
@@ -84,9 +85,22 @@ module hu_path_tab #(
   logic                        walk_active_q;
   hopid_t                      walk_hopid_q;
   hop_vec_t                    walk_select_q;
+  logic                        walk_s2_q;
+  hopid_t                      walk_s2_hopid_q;
+  logic                        walk_s2_valid_q;
   logic                        cfg_ready_q;
 
+  // Entry as it stood before the commit
+  logic                        s2_written_q;
+  logic                        s2_valid_q;
+  path_entry_t                 current;
+
   // Lookup copy
+  logic                        late_commit_q;
+  hopid_t                      late_hopid_q;
+  logic                        late_valid_q;
+  logic                        late_written_q;
+  path_entry_t                 last_entry_q;
   logic                        look_req_q;
   logic                        look_hop0_q;
   logic                        look_valid_q;
@@ -94,14 +108,35 @@ module hu_path_tab #(
   path_entry_t                 look_rdata;
   path_entry_t                 look_entry;
 
+  always_ff @(posedge clk) begin
+    if (rst) clear_q <= 1'b0;
+    else clear_q <= clear;
+  end
+
+  // The lookup copy takes each commit a cycle after the configuration copy,
+  // because every consumer registers the path change event once more before
+  // it applies it. Until then a lookup of that entry gets the Valid and
+  // written bits from before the commit, kept in the late registers.
+  always_ff @(posedge clk) begin
+    if (rst || clear_q) late_commit_q <= 1'b0;
+    else late_commit_q <= commit;
+  end
+
+  always_ff @(posedge clk) begin
+    late_hopid_q   <= commit_hopid;
+    late_valid_q   <= current.dw1.valid;
+    late_written_q <= s2_written_q;
+    last_entry_q   <= commit_entry;
+  end
+
   hu_ram_1r1w #(
       .Depth(NumHopIds),
       .Width(EntryBits)
   ) u_lookup_ram (
       .clk  (clk),
-      .we   (commit),
-      .waddr(commit_hopid),
-      .wdata(commit_entry),
+      .we   (late_commit_q),
+      .waddr(late_hopid_q),
+      .wdata(last_entry_q),
       .re   (lookup.req),
       .raddr(lookup.hopid),
       .rdata(look_rdata)
@@ -116,11 +151,27 @@ module hu_path_tab #(
   end
 
   // The vector bits are sampled at the edge that reads the RAM, so the entry
-  // and its Valid come from one table state.
+  // and its Valid come from one table state. A walk clear of the cycle
+  // before is held back for the same reason as a commit, and a commit to the
+  // same entry in that cycle holds the older state.
+  logic late_hit;
+  logic walk_hit;
+
+  assign late_hit = late_commit_q && (late_hopid_q == lookup.hopid);
+  assign walk_hit = walk_s2_q && (walk_s2_hopid_q == lookup.hopid);
+
   always_ff @(posedge clk) begin
-    look_hop0_q    <= (lookup.hopid == '0);
-    look_valid_q   <= valid_q[lookup.hopid];
-    look_written_q <= written_q[lookup.hopid];
+    look_hop0_q <= (lookup.hopid == '0);
+    if (late_hit) begin
+      look_valid_q   <= late_valid_q;
+      look_written_q <= late_written_q;
+    end else if (walk_hit) begin
+      look_valid_q   <= walk_s2_valid_q;
+      look_written_q <= written_q[lookup.hopid];
+    end else begin
+      look_valid_q   <= valid_q[lookup.hopid];
+      look_written_q <= written_q[lookup.hopid];
+    end
   end
 
   always_comb begin
@@ -145,8 +196,6 @@ module hu_path_tab #(
   hopid_t            s2_hopid_q;
   logic        [1:0] s2_mask_q;
   path_entry_t       s2_wdata_q;
-  logic              s2_written_q;
-  logic              s2_valid_q;
   logic              s2_bypass_q;
   logic              s2_hop0_q;
   hop_vec_t          s2_select_q;
@@ -178,7 +227,7 @@ module hu_path_tab #(
   );
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       s2_op_q <= OpNone;
     end else begin
       s2_op_q <= s1_op;
@@ -197,31 +246,21 @@ module hu_path_tab #(
 
   // The RAM read misses a commit made in the same cycle, so that commit is
   // bypassed to the next stage. The HopID match is made in stage 1.
-  logic        same_hopid;
-  path_entry_t last_entry_q;
-
+  logic same_hopid;
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       s2_bypass_q <= 1'b0;
     end else begin
       s2_bypass_q <= same_hopid;
     end
   end
 
-  always_ff @(posedge clk) begin
-    last_entry_q <= commit_entry;
-  end
-
   // Configuration stage 2: merge and commit
-  path_entry_t current;
   path_entry_t merged;
   logic        changed;
 
   // Walk stage 2
-  logic        walk_s2_q;
-  hopid_t      walk_s2_hopid_q;
-  logic        walk_s2_valid_q;
   logic        walk_s2_written_q;
   logic        walk_s2_bypass_q;
   path_entry_t walk_entry;
@@ -265,7 +304,7 @@ module hu_path_tab #(
   // stage only builds the event. A commit to the entry it reads is bypassed,
   // as for configuration.
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       walk_s2_q <= 1'b0;
     end else begin
       walk_s2_q <= walk_active_q;
@@ -324,7 +363,7 @@ module hu_path_tab #(
   end
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       valid_q   <= '0;
       written_q <= '0;
     end else begin
@@ -342,7 +381,7 @@ module hu_path_tab #(
   // unit registers ready_next and may still make an access in the cycle
   // after it. Valid of HopID h is then clear at the end of cycle h + 1.
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       walk_wait_q   <= 1'b0;
       walk_active_q <= 1'b0;
       walk_hopid_q  <= 7'd1;
@@ -365,7 +404,7 @@ module hu_path_tab #(
 
   // Low from the cycle after remove_all until the walk reads its last entry
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       cfg_ready_q <= 1'b1;
     end else begin
       cfg_ready_q <= !(remove_all || walk_wait_q || (walk_active_q && (walk_hopid_q != LastHopId)));
@@ -377,7 +416,7 @@ module hu_path_tab #(
   // Only a commit can set Valid, so a table with no valid path and no
   // commit under way stays that way for the next cycle.
   always_ff @(posedge clk) begin
-    if (rst || clear) none_valid <= 1'b1;
+    if (rst || clear_q) none_valid <= 1'b1;
     else none_valid <= (valid_q[NumHopIds-1:1] == '0) && !commit;
   end
 
@@ -390,7 +429,7 @@ module hu_path_tab #(
   path_entry_t rd_entry_q;
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       ev_valid_q <= 1'b0;
       rd_resp_q  <= 1'b0;
     end else begin

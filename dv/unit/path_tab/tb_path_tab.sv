@@ -9,7 +9,12 @@ module tb_path_tab;
   localparam int unsigned NumDut = 3;
   localparam int unsigned DutAdp[NumDut] = '{1, 5, 6};
   localparam int unsigned Watchdog = 200000;
-  localparam int unsigned LookupSlack = 3;
+  // A write issued in cycle t reaches lookups made from cycle t + 3, the
+  // cycle after its event, and a walk clear of cycle t from cycle t + 2. A
+  // clear driven in cycle t empties the table for lookups from cycle t + 2.
+  localparam int unsigned WriteLookupLag = 3;
+  localparam int unsigned WalkLookupLag = 2;
+  localparam int unsigned ClearLag = 2;
   // Counting the cycle of remove_all as 0, the walk clears Valid of HopID h
   // at the end of cycle h + 1 and its event comes in cycle h + 3. ready_next
   // is low in cycles 1 to 128.
@@ -93,6 +98,7 @@ module tb_path_tab;
   int unsigned errors = 0;
   int unsigned cycle = 0;
 
+  // Versions of an entry, each with the first cycle a lookup sees it
   typedef struct {
     int unsigned time_;
     path_entry_t entry;
@@ -182,12 +188,11 @@ module tb_path_tab;
     return e;
   endfunction
 
-  task automatic model_reset();
+  task automatic model_reset(int unsigned lag);
     for (int d = 0; d < NumDut; d++) begin
       for (int h = 0; h < NumHopIds; h++) begin
         model[d][h] = (h == 0) ? model_control() : model_default(d);
-        history[d][h].delete();
-        history[d][h].push_back('{cycle, model[d][h]});
+        history[d][h].push_back('{cycle + lag, model[d][h]});
       end
     end
   endtask
@@ -206,7 +211,7 @@ module tb_path_tab;
         expect_ev[d].push_back('{h, old_e, new_e, 0});
       end
       model[d][h] = new_e;
-      history[d][h].push_back('{cycle, new_e});
+      history[d][h].push_back('{cycle + WriteLookupLag, new_e});
     end
   endtask
 
@@ -243,16 +248,12 @@ module tb_path_tab;
     expect_look.push_back('{cycle + 1, h, cycle});
   endtask
 
-  // A lookup may see any whole version current within the last few cycles.
-  function automatic bit lookup_ok(int unsigned d, hopid_t h, int unsigned asked, path_entry_t got);
-    int unsigned floor_;
-    floor_ = (asked > LookupSlack) ? asked - LookupSlack : 0;
+  // The version a lookup made in cycle asked must see
+  function automatic path_entry_t lookup_expect(int unsigned d, hopid_t h, int unsigned asked);
     for (int i = history[d][h].size() - 1; i >= 0; i--) begin
-      if (history[d][h][i].time_ > asked) continue;
-      if (history[d][h][i].entry == got) return 1'b1;
-      if (history[d][h][i].time_ <= floor_) break;
+      if (history[d][h][i].time_ <= asked) return history[d][h][i].entry;
     end
-    return 1'b0;
+    return model_default(d);
   endfunction
 
   // Output checks, at the falling edge before new inputs
@@ -306,10 +307,12 @@ module tb_path_tab;
       look_t l;
       l = expect_look.pop_front();
       for (int d = 0; d < NumDut; d++) begin
+        path_entry_t want;
         checks++;
-        if (!out_look_valid[d] || !lookup_ok(d, l.hopid, l.asked, out_look_entry[d])) begin
-          $error("table %0d: lookup of HopID %0d gave valid %0b entry %h, model %h", d, l.hopid,
-                 out_look_valid[d], out_look_entry[d], model[d][l.hopid]);
+        want = lookup_expect(d, l.hopid, l.asked);
+        if (!out_look_valid[d] || out_look_entry[d] != want) begin
+          $error("table %0d: lookup of HopID %0d in cycle %0d gave valid %0b entry %h, expected %h",
+                 d, l.hopid, l.asked, out_look_valid[d], out_look_entry[d], want);
           errors++;
         end
       end
@@ -344,7 +347,7 @@ module tb_path_tab;
           n.dw1.valid = 1'b0;
           expect_ev[d].push_back('{h, model[d][h], n, cycle + 2});
           model[d][h] = n;
-          history[d][h].push_back('{cycle, n});
+          history[d][h].push_back('{cycle + WalkLookupLag, n});
           walk_events++;
         end
       end
@@ -626,8 +629,8 @@ module tb_path_tab;
     settle(3);
     step();
     clear = 1'b1;
-    model_reset();
-    step();
+    model_reset(ClearLag);
+    settle(2);
     check_none_valid("after clear");
     for (int h = 0; h < 48; h++) begin
       step();
@@ -661,11 +664,10 @@ module tb_path_tab;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     idle_inputs();
     rst = 1'b1;
-    model_reset();
     repeat (3) @(negedge clk);
     rst   = 1'b0;
     cycle = 0;
-    model_reset();
+    model_reset(0);
     check_none_valid("after reset");
 
     if (mode == "directed") begin
