@@ -5,7 +5,7 @@ bind hu_lane_tx hu_lane_tx_chk #(
 ) u_hu_lane_tx_chk (
     .clk(clk),
     .rst(rst),
-    .clear(clear),
+    .clear(clear_q),
     .link_up(link.up),
     .link_recovery(link.recovery),
     .link_up_pin(link_up_pin),

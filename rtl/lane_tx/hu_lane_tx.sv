@@ -95,6 +95,15 @@ module hu_lane_tx
     return info;
   endfunction
 
+  // The router clear fans out to every unit, so we register it here and use
+  // only the copy, which every other unit takes in the same cycle.
+  logic clear_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) clear_q <= 1'b0;
+    else clear_q <= clear;
+  end
+
   // ---------------------------------------------------------------------
   // Output buffer write
 
@@ -133,7 +142,7 @@ module hu_lane_tx
   logic chunk_take;
   logic bypass;
 
-  assign wr_en = egr.valid && !clear;
+  assign wr_en = egr.valid && !clear_q;
 
   always_ff @(posedge clk) begin
     if (wr_en) begin
@@ -194,7 +203,7 @@ module hu_lane_tx
   ) u_info (
       .clk      (clk),
       .rst      (rst),
-      .flush    (clear),
+      .flush    (clear_q),
       .in_valid (tail_push),
       .in_ready (tail_ready),
       .in_data  (entry_in),
@@ -205,7 +214,7 @@ module hu_lane_tx
   );
 
   always_ff @(posedge clk) begin
-    if (rst || clear) info_head_valid <= 1'b0;
+    if (rst || clear_q) info_head_valid <= 1'b0;
     else if (info_head_free) info_head_valid <= tail_valid || info_push;
   end
 
@@ -226,7 +235,7 @@ module hu_lane_tx
   assign count_next = count + CountBits'(wr_en) - CountBits'(take);
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       wr_ptr <= '0;
       rd_ptr <= '0;
       count <= '0;
@@ -243,7 +252,7 @@ module hu_lane_tx
   // crossbar reads it from a flop.
   always_ff @(posedge clk) begin
     if (rst) room_back <= 1'b0;
-    else room_back <= take && !clear;
+    else room_back <= take && !clear_q;
   end
 
   assign egr.room_ret = room_back;
@@ -291,7 +300,7 @@ module hu_lane_tx
   always_comb begin
     take = 1'b0;
     chunk_take = 1'b0;
-    if (!clear) begin
+    if (!clear_q) begin
       if (seq_in_pkt) begin
         if (seq_drop) take = avail;
         else chunk_take = avail && slot_free;
@@ -338,7 +347,7 @@ module hu_lane_tx
   assign drop_eop = take && !chunk_take && head_eop && (seq_in_pkt ? seq_drop : head_drop);
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       seq_in_pkt <= 1'b0;
       seq_drop   <= 1'b0;
       seq_rem    <= '0;
@@ -366,7 +375,7 @@ module hu_lane_tx
   hu_lane_tx_pack u_pack (
       .clk       (clk),
       .rst       (rst),
-      .clear     (clear),
+      .clear     (clear_q),
       .chunk_take(chunk_take),
       .bypass    (bypass),
       .chunk     (s_chunk),
@@ -429,7 +438,7 @@ module hu_lane_tx
   // In a clear cycle only a beat already on the lane stays up, so nothing
   // new starts while the buffers empty. A flow-controlled packet does not
   // start before the credits are resynchronized.
-  assign present = o_valid && !o_drop && !cut && (!clear || shown) && !link.recovery
+  assign present = o_valid && !o_drop && !cut && (!clear_q || shown) && !link.recovery
       && !(o_beat.sop && o_beat.start_fc && !synced);
 
   // The link state above comes a cycle after the pins, so the pins gate the
@@ -439,7 +448,7 @@ module hu_lane_tx
   assign lane_valid = present && lane_open;
   assign accept = lane_valid && lane.ready;
   assign o_load = !o_valid || accept || o_drop;
-  assign pack_take = o_load && !filling && !clear;
+  assign pack_take = o_load && !filling && !clear_q;
 
   always_comb begin
     fill_beat = '0;
@@ -466,7 +475,7 @@ module hu_lane_tx
       o_valid   <= 1'b0;
       o_beat    <= '0;
       fill_left <= '0;
-    end else if (clear) begin
+    end else if (clear_q) begin
       if (lane_valid && !lane.ready) begin
         o_beat.filler <= 1'b1;
         o_beat.end_fc <= 1'b0;
@@ -504,14 +513,14 @@ module hu_lane_tx
   end
 
   always_ff @(posedge clk) begin
-    if (rst || clear) pkt_fc <= 1'b0;
+    if (rst || clear_q) pkt_fc <= 1'b0;
     else if (accept && o_beat.sop) pkt_fc <= o_beat.start_fc;
   end
 
   assign cut_now = link.up && link.recovery && tx_in_pkt && !cut;
 
   always_ff @(posedge clk) begin
-    if (rst || !link.up || (clear && cut)) begin
+    if (rst || !link.up || (clear_q && cut)) begin
       tx_in_pkt <= 1'b0;
       lane_rest <= '0;
       cut <= 1'b0;
@@ -559,7 +568,7 @@ module hu_lane_tx
       delivered_q <= 1'b0;
       delivered_poison_q <= 1'b0;
     end else begin
-      delivered_q <= accept && o_beat.eop && o_beat.end_fc && !clear;
+      delivered_q <= accept && o_beat.eop && o_beat.end_fc && !clear_q;
       delivered_poison_q <= accept && o_beat.eop && o_beat.poison && o_beat.end_fc;
     end
   end
@@ -575,7 +584,7 @@ module hu_lane_tx
   hu_lane_tx_credit u_credit (
       .clk              (clk),
       .rst              (rst),
-      .clear            (clear),
+      .clear            (clear_q),
       .link_up          (link.up),
       .link_recovery    (link.recovery),
       .crec_valid       (crec.valid),

@@ -24,6 +24,10 @@ module tb_hu_lane_tx;
   logic clk = 1'b0;
   logic rst = 1'b1;
   logic clear = 1'b0;
+  // The egress registers the clear and acts on it in the next cycle
+  logic clear_act = 1'b0;
+
+  always @(posedge clk) clear_act <= !rst && clear;
 
   hu_egr_if egr ();
   hu_lane_tx_if lane ();
@@ -306,7 +310,7 @@ module tb_hu_lane_tx;
   bit wait_sync = 1'b0;  // decide only while synced, as a crossbar in Recovery holds
 
   always @(posedge clk) begin
-    if (rst || clear) room = RoomBeats;
+    if (rst || clear_act) room = RoomBeats;
     else if (egr.room_ret) room++;
     if (!rst) check(room <= RoomBeats, "room returned beyond the output buffer");
   end
@@ -409,7 +413,7 @@ module tb_hu_lane_tx;
   bit ready_after[int unsigned];
 
   always @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_act) begin
       beat_tags.delete();
     end else begin
       if (egr.room_ret && beat_tags.size() > 0) begin
@@ -591,7 +595,7 @@ module tb_hu_lane_tx;
     // A packet under way at a clear, or started in the beat that waits on
     // the lane, is completed with zeros and poisoned, unless that beat
     // holds its end.
-    if (!rst && clear) begin
+    if (!rst && clear_act) begin
       kept_pending = lane.valid && !lane.ready;
       rx_loose = rx_mid;
       loose_from = rx_dws.size();
@@ -1129,6 +1133,7 @@ module tb_hu_lane_tx;
     clear = 1'b1;
     @(negedge clk);
     clear = 1'b0;
+    @(negedge clk);
     expect_q.delete();
     model_clear();
     poisons   = poison_count;
@@ -1178,6 +1183,7 @@ module tb_hu_lane_tx;
     clear = 1'b1;
     @(negedge clk);
     clear = 1'b0;
+    @(negedge clk);
     expect_q.delete();
     model_clear();
     poisons = poison_count;
@@ -1221,6 +1227,7 @@ module tb_hu_lane_tx;
     clear = 1'b1;
     @(negedge clk);
     clear = 1'b0;
+    @(negedge clk);
     stall_shared = 1'b0;
     expect_q.delete();
     model_clear();
@@ -1448,6 +1455,7 @@ module tb_hu_lane_tx;
     clear = 1'b1;
     @(negedge clk);
     clear = 1'b0;
+    @(negedge clk);
     expect_q.delete();
     model_clear();
     check(credits_clear, "credits_clear low in the cycle after the clear");
