@@ -2,7 +2,7 @@
 bind hu_link hu_link_chk u_hu_link_chk (
     .clk          (clk),
     .rst          (rst),
-    .clear        (clear),
+    .clear        (clear_q),
     .up           (st.up),
     .recovery     (st.recovery),
     .went_down    (st.went_down),

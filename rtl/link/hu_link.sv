@@ -52,6 +52,14 @@ module hu_link
   logic [PtrBits-1:0] tail;
   logic [CountBits-1:0] count;
 
+  // Registered copy of the router clear, used alone
+  logic clear_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) clear_q <= 1'b0;
+    else clear_q <= clear;
+  end
+
   // The pins are sampled in reset too, so a link that is up when reset ends
   // counts as up, and as just come up, in the first cycle after it.
   always_ff @(posedge clk) begin
@@ -87,8 +95,9 @@ module hu_link
   assign remove_paths = unplug_event && !IsUpstream;
 
   // The loss is taken straight from the pin into a register of its own, in
-  // the cycle up_q would see it, because it clears most of the router in
-  // that cycle and must not reach that fan-out through the state logic.
+  // the cycle up_q would see it, so the router clear leaves this unit from a
+  // flop and not through the state logic. Every unit, this one included,
+  // registers it once more and clears in the cycle after.
   always_ff @(posedge clk) begin
     if (rst) loss_q <= 1'b0;
     else loss_q <= IsUpstream && (state_next != LsDown) && !link_up;
@@ -101,7 +110,7 @@ module hu_link
   // an acknowledgement that never comes. The CM enumerates the ports once the
   // upstream link is up anyway.
   assign queue_push = (plug_event || unplug_event) && !IsUpstream && !lane0_ctl.dhp && !unplugged &&
-      !rst && !clear;
+      !rst && !clear_q;
   assign queue_pop = notify.valid && notify.ready;
 
   // Plugs and unplugs alternate, so the newest queued event is always the
@@ -114,7 +123,7 @@ module hu_link
   end
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       head  <= '0;
       tail  <= '0;
       count <= '0;
