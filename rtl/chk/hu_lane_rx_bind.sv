@@ -4,7 +4,7 @@ bind hu_lane_rx hu_lane_rx_chk #(
 ) u_lane_rx_chk (
     .clk          (clk),
     .rst          (rst),
-    .clear        (clear),
+    .clear        (clear_q),
     .link_up      (link.up),
     .link_recovery(link.recovery),
     .look_req     (lookup.req),

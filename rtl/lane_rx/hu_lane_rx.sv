@@ -121,6 +121,37 @@ module hu_lane_rx #(
     return sum[7] ? TotalMax : sum[6:0];
   endfunction
 
+  // The router clear and the path change event reach many units, so each
+  // takes them through a register of its own and acts on that copy alone.
+  // An event still presented in the clear cycle is dropped with the rest.
+  logic        clear_q;
+  logic        pathev_valid_q;
+  hopid_t      pathev_hopid_q;
+  path_entry_t pathev_old_q;
+  path_entry_t pathev_new_q;
+  hu_pathev_if pathev_q ();
+
+  always_ff @(posedge clk) begin
+    if (rst) clear_q <= 1'b0;
+    else clear_q <= clear;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || clear_q) pathev_valid_q <= 1'b0;
+    else pathev_valid_q <= pathev.valid;
+  end
+
+  always_ff @(posedge clk) begin
+    pathev_hopid_q <= pathev.hopid;
+    pathev_old_q   <= pathev.old_entry;
+    pathev_new_q   <= pathev.new_entry;
+  end
+
+  assign pathev_q.valid = pathev_valid_q;
+  assign pathev_q.hopid = pathev_hopid_q;
+  assign pathev_q.old_entry = pathev_old_q;
+  assign pathev_q.new_entry = pathev_new_q;
+
   logic link_ok;
   assign link_ok = link.up && !link.recovery;
 
@@ -168,7 +199,7 @@ module hu_lane_rx #(
   assign open_next = in_sop ? !one_beat : (open_q && in_valid && !lane.eop);
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       open_q <= 1'b0;
     end else begin
       open_q <= open_next;
@@ -187,7 +218,7 @@ module hu_lane_rx #(
   dw_t    s0_hdr_q;
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       s0_valid_q <= 1'b0;
       s0_sop_q   <= 1'b0;
       s0_frame_q <= '0;
@@ -212,7 +243,7 @@ module hu_lane_rx #(
   logic   [HecBits-1:0] s1_syndrome_q;
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       s1_valid_q <= 1'b0;
       s1_sop_q   <= 1'b0;
       s1_frame_q <= '0;
@@ -260,7 +291,7 @@ module hu_lane_rx #(
   logic         s2_fixed_q;
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       s2_valid_q <= 1'b0;
       s2_sop_q   <= 1'b0;
       s2_frame_q <= '0;
@@ -302,7 +333,7 @@ module hu_lane_rx #(
   // Spacing window: cycles left before the next start may come. Every start
   // with a good or corrected header reloads it, an overrun included.
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       window_q <= '0;
     end else if (start_good) begin
       window_q <= last_beat(s2_length_q);
@@ -394,7 +425,7 @@ module hu_lane_rx #(
   assign out_data = last_by_length ? (cut & expand_mask(tail)) : cut;
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       emit_q  <= 1'b0;
       index_q <= '0;
     end else if (sending) begin
@@ -435,7 +466,7 @@ module hu_lane_rx #(
   end
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       enq_valid_q  <= 1'b0;
       enq_sop_q    <= 1'b0;
       enq_eop_q    <= 1'b0;
@@ -472,7 +503,7 @@ module hu_lane_rx #(
   assign framing = (sending && eop && poison) || (s2_valid_q && s2_frame_q.stray);
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       err_q <= '0;
       lr_req_q <= 1'b0;
       own_drop_q <= 1'b0;
@@ -530,7 +561,7 @@ module hu_lane_rx #(
   // it drops for overflow counts only as a drop, which the buffer sends
   // itself.
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       count_enq_q  <= 1'b0;
       count_wait_q <= 1'b0;
     end else begin
@@ -556,7 +587,7 @@ module hu_lane_rx #(
   end
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       for (int n = 0; n < CntSets; n++) owed_q[n] <= '0;
       set_valid_q <= 1'b0;
     end else begin
@@ -566,7 +597,10 @@ module hu_lane_rx #(
         logic add;
         take = !count_take && (owed_any != '0) && (owed_pick == 3'(n));
         add  = poison_now && (count_set == 3'(n)) && (owed_q[n] != 8'hFF);
-        owed_q[n] <= owed_q[n] + 8'(add) - 8'(take);
+        // A step up or down is picked last, because add comes late from the
+        // start check, so the increment and decrement are worked out early.
+        if (add && !take) owed_q[n] <= owed_q[n] + 8'd1;
+        else if (take && !add) owed_q[n] <= owed_q[n] - 8'd1;
       end
     end
   end
@@ -587,9 +621,9 @@ module hu_lane_rx #(
   ) u_credit (
       .clk           (clk),
       .rst           (rst),
-      .clear         (clear),
+      .clear         (clear_q),
       .link          (link),
-      .pathev        (pathev),
+      .pathev        (pathev_q),
       .cret          (cret),
       .crec          (crec),
       .own_drop_valid(own_drop_q),

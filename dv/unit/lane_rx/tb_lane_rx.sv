@@ -1363,7 +1363,10 @@ module tb_lane_rx;
       queue_frame(f, f_start, f_end);
       pk_close();
       while (queued_total - lane_queue.size() < f_start + longint'($urandom_range(1, 7))) step();
+      // The ingress registers the clear and acts on it in the next cycle,
+      // so its outputs in that cycle still follow the traffic before it
       clear = 1'b1;
+      step();
       expect_pkt.delete();
       got_pkt.delete();
       cur_open = 1'b0;
