@@ -659,7 +659,10 @@ sent when a path is removed, because every cell of it is returned by ADD as
 the flush frees it, and every packet that arrives while it is invalid is
 returned at once. A write that changes the Output Adapter, Output HopID or
 Path Credits Allocated of a valid entry is a removal followed by a setup.
-Weight, ESE and ISE changes take effect at once.
+Weight, ESE and ISE changes take effect at once. The receiver acts on a path
+change event in the cycle after the path table presents it, in the same
+cycle as the buffer and the crossbar (see Path tables for the order against
+lookups).
 
 Upstream loss
 -------------
@@ -930,13 +933,40 @@ clears Valid, the table emits a path change event with the HopID and the old
 and new entry. A commit that changes nothing emits nothing, and neither does
 a change to an entry that stays invalid.
 
+The lane ingress, the buffer and the crossbar each keep a copy of some
+fields of an entry, and each registers the path change event at its input
+before it applies it. The lookup copy of the table therefore takes a commit
+one cycle after the configuration copy, so no packet of a changed path is
+classified, enqueued or counted before every consumer holds the new fields.
+For a write that the table takes in cycle t:
+
+=====  ========================================================  ========================================
+Cycle  Path table                                                Lane ingress, buffer and crossbar
+=====  ========================================================  ========================================
+t      write taken (``wr_valid``), configuration copy read
+t + 1  entry committed to the configuration copy
+t + 2  event presented and lookup copy written at the end,
+       but a lookup made in this cycle still sees the old entry
+t + 3  a lookup made from this cycle on sees the new entry       event in each input register, applied at
+                                                                 the end of the cycle
+t + 4  lookup result of cycle t + 3 at the ingress checks        every copy holds the new fields
+=====  ========================================================  ========================================
+
+A read made from cycle t + 1 on already returns the new entry. For
+example, a write that sets Valid on HopID 9 in cycle 100 emits its event in
+cycle 102. A start whose header is looked up in cycle 102 is dropped as
+NoPath, and one looked up in cycle 103 is accepted and enqueued in cycle
+105. The buffer and the crossbar have applied the event at the end of cycle
+103.
+
 When a downstream port is unplugged, the router clears Valid of every entry
 of that port's Lane 0 adapter, one entry per cycle in HopID order, with one
 path change event per entry that was valid. Other fields keep their values.
 If ``p<n>_link_up`` is first low in cycle t, the link unit starts the walk in
 cycle t + 1, and we count that as walk cycle 0. Valid of HopID h is then
 clear at the end of walk cycle h + 1 (entry 127 in cycle 128), and its event
-comes two cycles later, in walk cycle h + 3.
+comes two cycles later, in walk cycle h + 3. A lookup of h made from walk
+cycle h + 3 on sees the entry invalid, one cycle later than a read.
 
 The walk has priority over the configuration unit. Path space reads and
 writes of that adapter are held at the configuration unit from walk cycle 1
