@@ -204,6 +204,7 @@ module hu_core
     hu_cnt_merge u_cnt_merge (
         .clk      (clk),
         .rst      (rst),
+        .clear    (clear),
         .first    (cnt_tx),
         .extra_inc(NumErrCnt'(discard_pulse[Xp]) << ErrLinkDiscard),
         .merged   (cnt[3*Adp+2])

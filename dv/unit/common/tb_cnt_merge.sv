@@ -2,11 +2,12 @@
 module tb_cnt_merge;
   import hu_own_pkg::*;
 
-  localparam int unsigned BacklogDepth = 7;
+  localparam int unsigned BacklogDepth = 63;
   localparam int unsigned Watchdog = 1_000_000;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
+  logic clear = 1'b0;
   logic [NumErrCnt-1:0] extra_inc;
 
   hu_cnt_if first ();
@@ -15,6 +16,7 @@ module tb_cnt_merge;
   hu_cnt_merge u_dut (
       .clk(clk),
       .rst(rst),
+      .clear(clear),
       .first(first.dst),
       .extra_inc(extra_inc),
       .merged(merged.src)
@@ -23,12 +25,18 @@ module tb_cnt_merge;
   always #5 clk = ~clk;
 
   // Model: every input pulse is a token, one token leaves a counter per
-  // cycle, and at most seven tokens may wait. Tokens past that are lost.
+  // cycle, and at most 63 tokens may wait. Tokens past that are lost.
   // The merged outputs are registered, so each cycle's model outputs are
-  // compared one cycle later.
+  // compared one cycle later. The clear is taken through a register, and in
+  // the cycle after it the outputs are low and every token, the inputs of
+  // that cycle included, is dropped.
   int unsigned tokens[NumErrCnt];
   bit expect_pulse_q[NumErrCnt];
   bit expect_set_valid_q = 1'b0;
+  bit clear_q_model = 1'b0;
+  longint unsigned cleared[NumErrCnt];
+  longint unsigned clear_cycles = 0;
+  longint unsigned cleared_total = 0;
   logic [10:0] expect_set_id_q;
   cnt_set_e expect_set_kind_q;
   longint unsigned pulses_in[NumErrCnt];
@@ -57,10 +65,28 @@ module tb_cnt_merge;
       expect_pulse_q[e] = 1'b0;
     end
     expect_set_valid_q = 1'b0;
+    clear_q_model = 1'b0;
   endtask
 
   // Compare outputs and step the model, between the falling and rising edges
   task automatic check_cycle();
+    if (clear_q_model) begin
+      clear_cycles++;
+      for (int e = 0; e < NumErrCnt; e++) begin
+        check(merged.err_inc[e] == 1'b0, $sformatf("counter %0d pulses in the clear cycle", e));
+        pulses_in[e] += first.err_inc[e] + extra_inc[e];
+        cleared[e] += tokens[e] + expect_pulse_q[e] + first.err_inc[e] + extra_inc[e];
+        if (expect_pulse_q[e]) pulses_out[e]--;
+        tokens[e] = 0;
+        expect_pulse_q[e] = 1'b0;
+      end
+      check(merged.set_valid == 1'b0, "set_valid in the clear cycle");
+      expect_set_valid_q = 1'b0;
+      clear_q_model = clear;
+      return;
+    end
+    clear_q_model = clear;
+
     for (int e = 0; e < NumErrCnt; e++) begin
       int unsigned waiting;
       bit expect_pulse;
@@ -118,12 +144,14 @@ module tb_cnt_merge;
   int unsigned first_pct = 40;
   int unsigned extra_pct = 40;
   bit need_loss = 1'b0;
+  int unsigned clear_permille = 0;
 
   initial begin
     void'($value$plusargs("cycles=%d", cycles));
     void'($value$plusargs("first_pct=%d", first_pct));
     void'($value$plusargs("extra_pct=%d", extra_pct));
     void'($value$plusargs("need_loss=%d", need_loss));
+    void'($value$plusargs("clear_permille=%d", clear_permille));
 
     idle_inputs();
     foreach (tokens[e]) begin
@@ -132,6 +160,7 @@ module tb_cnt_merge;
       pulses_in[e] = 0;
       pulses_out[e] = 0;
       lost[e] = 0;
+      cleared[e] = 0;
     end
     repeat (4) @(posedge clk);
     @(negedge clk) rst = 1'b0;
@@ -141,6 +170,24 @@ module tb_cnt_merge;
       @(negedge clk);
       if ((cycle / 500) % 4 == 3) idle_inputs();
       else drive(first_pct, extra_pct);
+      if (clear_permille > 0) clear = $urandom_range(999) < clear_permille;
+      #1 check_cycle();
+    end
+    @(negedge clk) clear = 1'b0;
+    idle_inputs();
+    #1 check_cycle();
+
+    // Clear with a backlog built up, pulsing through the clear
+    if (clear_permille > 0) begin
+      for (int unsigned cycle = 0; cycle < 40; cycle++) begin
+        @(negedge clk);
+        first.err_inc = '1;
+        extra_inc = '1;
+        clear = (cycle == 30);
+        #1 check_cycle();
+      end
+      @(negedge clk) clear = 1'b0;
+      idle_inputs();
       #1 check_cycle();
     end
 
@@ -167,8 +214,9 @@ module tb_cnt_merge;
     end
     for (int e = 0; e < NumErrCnt; e++) begin
       check(tokens[e] == 0, $sformatf("counter %0d still holds %0d pulses", e, tokens[e]));
-      check(pulses_in[e] == pulses_out[e] + lost[e], $sformatf(
-            "counter %0d: %0d in, %0d out, %0d lost", e, pulses_in[e], pulses_out[e], lost[e]));
+      check(pulses_in[e] == pulses_out[e] + lost[e] + cleared[e], $sformatf(
+            "counter %0d: %0d in, %0d out, %0d lost", e, pulses_in[e], pulses_out[e], lost[e]
+            ) + $sformatf(", %0d cleared", cleared[e]));
     end
 
     check(both_cycles > 0, "no cycle had both pulses on one counter");
@@ -176,6 +224,10 @@ module tb_cnt_merge;
     if (need_loss) begin
       foreach (lost[e]) total_lost += lost[e];
       check(total_lost > 0, "the backlog never overflowed");
+    end
+    if (clear_permille > 0) begin
+      foreach (cleared[e]) cleared_total += cleared[e];
+      check(clear_cycles > 0 && cleared_total > 0, "no clear met a waiting pulse");
     end
 
     $display("checks %0d errors %0d", checks, errors);
