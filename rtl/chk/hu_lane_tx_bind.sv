@@ -50,5 +50,6 @@ bind hu_lane_tx hu_lane_tx_chk #(
     .self_refund_valid(u_credit.self_q),
     .self_refund_hopid(u_credit.self_hopid_q),
     .rec_valid(u_credit.crec_q_valid),
-    .rec(u_credit.crec_q)
+    .rec(u_credit.crec_q),
+    .discard_owed(discard_owed)
 );

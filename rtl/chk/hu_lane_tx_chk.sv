@@ -56,7 +56,8 @@ module hu_lane_tx_chk
     input logic self_refund_valid,
     input hopid_t self_refund_hopid,
     input logic rec_valid,
-    input crec_t rec
+    input crec_t rec,
+    input logic [5:0] discard_owed
 );
 
   int occupancy;
@@ -113,6 +114,9 @@ module hu_lane_tx_chk
   assert property (@(posedge clk) disable iff (rst || clear) room_ret |-> occupancy > 0 || egr_valid);
   a_count_bound :
   assert property (@(posedge clk) disable iff (rst) count <= BufBeats);
+  // owed LinkDiscard counts never near the counter's wrap
+  a_owed_bound :
+  assert property (@(posedge clk) disable iff (rst) discard_owed <= BufBeats);
   a_egr_framing :
   assert property (@(posedge clk) disable iff (rst || clear) egr_valid |-> (egr_sop == !egr_in_pkt));
   a_egr_len :

@@ -637,7 +637,11 @@ module hu_lane_tx
   // ---------------------------------------------------------------------
   // Counters
 
-  logic [2:0] discard_owed;
+  // The owed count grows only in a cycle that drops a packet at the buffer
+  // read and another at the output stage, so it stays below the number of
+  // packets held, at most one per buffer beat plus the packer and output
+  // stage. Six bits leave margin, and the checker holds it to the buffer size.
+  logic [5:0] discard_owed;
   logic poisoned_q;
   logic discard_event_out;
 
@@ -646,22 +650,23 @@ module hu_lane_tx
   assign discard_event_out = (o_drop && o_beat.eop && !o_beat.filler) || cut_trim;
 
   always_ff @(posedge clk) begin
-    if (rst) poisoned_q <= 1'b0;
+    if (rst || clear_q) poisoned_q <= 1'b0;
     else poisoned_q <= accept && o_beat.eop && o_beat.poison && !o_beat.filler;
   end
 
+  // Counts owed from before a clear are dropped with it
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || clear_q) begin
       discard_owed <= '0;
     end else begin
-      discard_owed <= discard_owed + 3'(drop_eop) + 3'(discard_event_out) - 3'(discard_owed != '0);
+      discard_owed <= discard_owed + 6'(drop_eop) + 6'(discard_event_out) - 6'(discard_owed != '0);
     end
   end
 
   always_comb begin
     cnt.err_inc = '0;
-    cnt.err_inc[ErrLinkDiscard] = (discard_owed != '0);
-    cnt.err_inc[ErrPoisoned] = poisoned_q;
+    cnt.err_inc[ErrLinkDiscard] = (discard_owed != '0) && !clear_q;
+    cnt.err_inc[ErrPoisoned] = poisoned_q && !clear_q;
   end
 
   // ---------------------------------------------------------------------
