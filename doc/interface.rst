@@ -1578,6 +1578,18 @@ event, leave 1. The lane egress events of a port (Poisoned and LinkDiscard
 of its Lane 0 adapter) are merged with the crossbar's discards of that port
 in a register on the way, so they count one cycle later still.
 
+Two LinkDiscard sources of a port can pulse in the same cycle, and a count
+that cannot go out at once waits in a backlog and is counted in a later
+cycle. At the lane egress a drop at the buffer read and one at the output
+stage may fall together, and in the merge the lane egress and the crossbar
+may. Each backlog holds 63 counts. The lane egress pulses at most once for
+every packet it held when its link went down, which is at most one per beat
+of its 32-beat buffer plus the packer and output stage, so neither backlog
+can fill. For example, when port 1 is unplugged with 120 one-beat packets
+queued for it, some in its lane egress and the rest in the crossbar, both
+discard in the same cycles and adapter 3 still counts all 120. Counts still
+owed at upstream loss are dropped with it, like the counters.
+
 ====  ==============  ============================================================
 DW    Counter         Counts
 ====  ==============  ============================================================

@@ -205,6 +205,15 @@ top-level host tests were last run as a whole before the lane egress's
 withdrawal fix, and the lane egress unit tests, ``top.recovery``,
 ``dev.tx_drop_beat`` and ``dev.loss_target`` passed after it.
 
+``dev.discard_loss_4``, ``dev.discard_loss_10`` and ``dev.discard_loss_20``
+fail on the crossbar's ``a_room_bounded`` and ``a_space_bounded`` checks
+after upstream loss, although their own counter checks pass. The lane
+egress acts on a registered copy of the router clear, but the crossbar
+still resets its egress room on the clear itself. A beat the lane egress
+takes in the clear cycle therefore returns room one cycle after the reset,
+and the room ends above its initial value. The tests pass with a crossbar
+that registers the clear as well.
+
 Weaknesses found by review and probes
 =====================================
 
@@ -230,6 +239,15 @@ Weaknesses found by review and probes
 * The packet buffer pauses its walker while 255 NoPath counts wait, and
   holds a counted poisoned discard while 255 events of its counter set
   wait, so no count is lost. No test fills either backlog.
+* The LinkDiscard backlogs of the lane egress and of the counter merge
+  (63 counts each) still drop a count when full, and their bound of one
+  count per packet the lane egress held at link down is argued, not proved.
+  The lane egress's checker holds its own owed count to 32. No checker is
+  bound to the counter merge, and ``dev.discard_merge`` is the worst load
+  that was run.
+* The counter merge masks its outputs in the cycle of its registered clear,
+  so a gate follows its output registers. Its layout and proof predate
+  this change.
 * The enqueue and dequeue request readies of the packet buffer and the
   configuration unit's request ready are gated by ``rst`` without a
   register, because they must be low in reset and high in the first cycle

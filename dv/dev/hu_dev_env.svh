@@ -1073,6 +1073,7 @@
   `include "hu_dev_path_tests.svh"
   `include "hu_dev_sleep_tests.svh"
   `include "hu_dev_lane_tests.svh"
+  `include "hu_dev_count_tests.svh"
 
   initial begin
     model = new(1);

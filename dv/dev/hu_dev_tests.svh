@@ -1252,6 +1252,7 @@
       "link_drop_beat": test_link_drop_beat();
       "overrun_repeat": test_overrun_repeat();
       "end_stream": test_end_stream();
+      "discard_merge", "discard_loss": run_count_test(name);
       default: fail($sformatf("no test called %s", name));
     endcase
   endtask
