@@ -215,8 +215,13 @@ module tb_cnt_merge;
     for (int e = 0; e < NumErrCnt; e++) begin
       check(tokens[e] == 0, $sformatf("counter %0d still holds %0d pulses", e, tokens[e]));
       check(pulses_in[e] == pulses_out[e] + lost[e] + cleared[e], $sformatf(
-            "counter %0d: %0d in, %0d out, %0d lost", e, pulses_in[e], pulses_out[e], lost[e]
-            ) + $sformatf(", %0d cleared", cleared[e]));
+            "counter %0d: %0d in, %0d out, %0d lost, %0d cleared",
+            e,
+            pulses_in[e],
+            pulses_out[e],
+            lost[e],
+            cleared[e]
+            ));
     end
 
     check(both_cycles > 0, "no cycle had both pulses on one counter");
