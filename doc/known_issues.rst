@@ -240,14 +240,16 @@ Weaknesses found by review and probes
   holds a counted poisoned discard while 255 events of its counter set
   wait, so no count is lost. No test fills either backlog.
 * The LinkDiscard backlogs of the lane egress and of the counter merge
-  (63 counts each) still drop a count when full, and their bound of one
+  (63 counts each) would still lose counts past that, and their bound of one
   count per packet the lane egress held at link down is argued, not proved.
   The lane egress's checker holds its own owed count to 32. No checker is
   bound to the counter merge, and ``dev.discard_merge`` is the worst load
   that was run.
 * The counter merge masks its outputs in the cycle of its registered clear,
-  so a gate follows its output registers. Its layout and proof predate
-  this change.
+  so a gate follows its output registers. Synthesis of the merge alone
+  (``make synth-unit BUILD=device UNIT=hu_cnt_merge``) estimates 357 ps to
+  spare at the 2222 ps clock, with the worst path through that gate. Its
+  layout and proof predate this change.
 * The enqueue and dequeue request readies of the packet buffer and the
   configuration unit's request ready are gated by ``rst`` without a
   register, because they must be low in reset and high in the first cycle
