@@ -1074,6 +1074,7 @@
   `include "hu_dev_sleep_tests.svh"
   `include "hu_dev_lane_tests.svh"
   `include "hu_dev_reset_tests.svh"
+  `include "hu_dev_count_tests.svh"
 
   initial begin
     model = new(1);
