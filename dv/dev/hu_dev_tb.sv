@@ -244,5 +244,6 @@ module hu_dev_tb;
   );
 
   `include "hu_dev_env.svh"
+  `include "hu_dev_fix_tests.svh"
 
 endmodule

@@ -1252,6 +1252,6 @@
       "link_drop_beat": test_link_drop_beat();
       "overrun_repeat": test_overrun_repeat();
       "end_stream": test_end_stream();
-      default: fail($sformatf("no test called %s", name));
+      default: run_fix_test(name);
     endcase
   endtask

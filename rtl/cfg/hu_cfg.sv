@@ -153,8 +153,10 @@ module hu_cfg
   assign req.req_ready = !skid_full_q;
   assign handshake = req.req_valid && req.req_ready;
 
+  // The control unit that handed over a held DW is flushed by upstream loss,
+  // so the DW is dropped with it rather than written after the tables clear.
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || loss_q) begin
       skid_full_q <= 1'b0;
     end else if (skid_full_q) begin
       if (accept) skid_full_q <= 1'b0;

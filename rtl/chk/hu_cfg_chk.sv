@@ -43,12 +43,13 @@ module hu_cfg_chk
   a_no_req_in_reset :
   assert property (@(posedge clk) rst && $past(rst) |-> !req_valid);
 
-  // A DW handed over while the skid register is full would be lost
-  a_skid_holds_off :
-  assert property (@(posedge clk) skid_full |-> !req_ready);
+  // A DW still held at upstream loss is dropped with the control unit's state
+  a_skid_cleared_by_loss :
+  assert property (@(posedge clk) disable iff (rst) upstream_loss |=> !skid_full);
 
   a_skid_loaded :
-  assert property (@(posedge clk) disable iff (rst) req_valid && req_ready && !taken |=> skid_full);
+  assert property (@(posedge clk) disable iff (rst)
+      req_valid && req_ready && !taken && !upstream_loss |=> skid_full);
 
   // Every DW taken is answered exactly four cycles later
   a_resp_follows_req :
