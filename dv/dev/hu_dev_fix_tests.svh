@@ -35,9 +35,80 @@
     loss_watch = 0;
   endtask
 
+  // Framing from both directions of the USB3 adapter at once. The link sends
+  // items of an undefined kind while port 0 sends a 41-segment partial packet
+  // cut off by a new Start, then stray Ends.
+  int u3_framing_both = 0;
+  int u3_nopath_both = 0;
+  always @(posedge clk) begin
+    if (!rst && dut.u_usb3_0.tx_drop_framing && dut.u_usb3_0.rx_drop_framing) u3_framing_both++;
+    if (!rst && dut.u_usb3_0.tx_drop_nopath && dut.u_usb3_0.rx_drop_inactive) u3_nopath_both++;
+  end
+
+  task automatic test_u3_framing_both();
+    dws_t counts_before;
+    dws_t counts_after;
+    int bad;
+    int middles;
+    int ends;
+    int expected;
+    if (!$value$plusargs("bad=%d", bad)) bad = 100;
+    if (!$value$plusargs("mids=%d", middles)) middles = 40;
+    if (!$value$plusargs("ends=%d", ends)) ends = 20;
+    start_all();
+    usb3_path();
+    repeat (50) @(posedge clk);
+    cfg_read(SpaceCounter, Usb, 0, 8, counts_before);
+
+    for (int i = 0; i < bad; i++) usb.send(usb3_item(4'h9, 8));
+    for (int j = 0; j <= middles; j++) lane_send(0, data_pkt((j == 0) ? 4'h4 : 4'h5, 12, 16));
+    lane_send(0, data_pkt(4'h4, 12, 256));
+    for (int i = 0; i < ends; i++) lane_send(0, data_pkt(4'h6, 12, 4));
+    repeat (3000) @(posedge clk);
+    cfg_read(SpaceCounter, Usb, 0, 8, counts_after);
+
+    // One per bad item, one per discarded segment, and one per End except
+    // the first, which completes the packet of the second Start
+    expected = bad + (middles + 1) + ((ends > 0) ? ends - 1 : 0);
+    $display("u3_framing_both: Framing rose by %0d, expected %0d, %0d cycles with both directions",
+             counts_after[3] - counts_before[3], expected, u3_framing_both);
+    check(u3_framing_both > 0, "the two directions never counted Framing in one cycle");
+    check(counts_after[3] - counts_before[3] == expected, "Framing at the USB3 adapter lost counts");
+    forget_expected();
+  endtask
+
+  // NoPath from both directions while both paths exist with Path Enable and
+  // Valid clear
+  task automatic test_u3_nopath_both();
+    dws_t counts_before;
+    dws_t counts_after;
+    int count;
+    if (!$value$plusargs("count=%d", count)) count = 100;
+    start_all();
+    path_setup(1, 12, Usb, 8, 16);
+    path_setup(Usb, 8, 1, 12, 8, 1, 0, 0, 32);
+    repeat (50) @(posedge clk);
+    cfg_read(SpaceCounter, Usb, 0, 8, counts_before);
+
+    for (int i = 0; i < count; i++) begin
+      usb.send(usb3_item(4'h3, 8));
+      lane_send(0, data_pkt(4'h3, 12, 8));
+    end
+    repeat (3000) @(posedge clk);
+    cfg_read(SpaceCounter, Usb, 0, 8, counts_after);
+
+    $display("u3_nopath_both: NoPath rose by %0d, expected %0d, %0d cycles with both directions",
+             counts_after[2] - counts_before[2], 2 * count, u3_nopath_both);
+    check(u3_nopath_both > 0, "the two directions never counted NoPath in one cycle");
+    check(counts_after[2] - counts_before[2] == 2 * count, "NoPath at the USB3 adapter lost counts");
+    forget_expected();
+  endtask
+
   task automatic run_fix_test(string name);
     case (name)
       "loss_skid": test_loss_skid();
+      "u3_framing_both": test_u3_framing_both();
+      "u3_nopath_both": test_u3_nopath_both();
       default: fail($sformatf("no test called %s", name));
     endcase
   endtask

@@ -51,7 +51,8 @@ module hu_usb3
   logic rx_drop_inactive;
   logic rx_drop_framing;
   logic rx_drop_poison;
-  logic [1:0] framing_owed;
+  logic [7:0] framing_owed;
+  logic [7:0] nopath_owed;
   logic seg_idle;
   logic rsm_idle;
   logic rsm_clear_cuts;
@@ -193,12 +194,20 @@ module hu_usb3
 
   // Counters
 
-  // Both directions can count Framing in one cycle, so one of them waits.
+  // Both directions can count Framing or NoPath in one cycle, so one of them
+  // waits. The reassembly can emit a long run of Framing counts while the
+  // link side adds one every other cycle, so the owed counts are 8 bits wide
+  // like the reassembly's own.
   always_ff @(posedge clk) begin
-    if (rst) framing_owed <= '0;
-    else
-      framing_owed <= framing_owed + 2'(tx_drop_framing) + 2'(rx_drop_framing)
-          - 2'(framing_owed != '0);
+    if (rst) begin
+      framing_owed <= '0;
+      nopath_owed  <= '0;
+    end else begin
+      framing_owed <= framing_owed + 8'(tx_drop_framing) + 8'(rx_drop_framing)
+          - 8'(framing_owed != '0);
+      nopath_owed <= nopath_owed + 8'(tx_drop_nopath) + 8'(rx_drop_inactive)
+          - 8'(nopath_owed != '0);
+    end
   end
 
   // The counts leave from a register, a cycle after their events
@@ -207,7 +216,7 @@ module hu_usb3
       err_q <= '0;
     end else begin
       err_q <= '0;
-      err_q[ErrNoPath] <= tx_drop_nopath || rx_drop_inactive;
+      err_q[ErrNoPath] <= (nopath_owed != '0);
       err_q[ErrFraming] <= (framing_owed != '0);
       err_q[ErrPoisoned] <= rx_drop_poison;
     end
