@@ -104,11 +104,42 @@
     forget_expected();
   endtask
 
+  // Framing counts still owed by the USB3 reassembly at upstream loss must
+  // not reach the counters, which the loss clears
+  task automatic test_u3_owed_loss();
+    dws_t values;
+    int owed_at_loss;
+    start_all();
+    usb3_path();
+    repeat (50) @(posedge clk);
+    for (int j = 0; j <= 40; j++) lane_send(0, data_pkt((j == 0) ? 4'h4 : 4'h5, 12, 16));
+    lane_send(0, data_pkt(4'h4, 12, 256));
+    while (dut.u_usb3_0.u_rsm.framing_owed < 8'd25) @(posedge clk);
+    owed_at_loss = dut.u_usb3_0.u_rsm.framing_owed;
+
+    allow_loss_all();
+    port_down(0);
+    model.reset();
+    cm_forget();
+    u3_open = 0;
+    forget_counts();
+    repeat (300) @(posedge clk);
+    port_up(0);
+    enumerate();
+
+    cfg_read(SpaceCounter, Usb, 0, 8, values);
+    $display("u3_owed_loss: %0d Framing counts owed at the loss, adapter 7 Framing reads %0d after it",
+             owed_at_loss, values.size() == 8 ? values[3] : -1);
+    check(values.size() == 8 && values[3] == 0, "Framing counted after upstream loss for events before it");
+    forget_expected();
+  endtask
+
   task automatic run_fix_test(string name);
     case (name)
       "loss_skid": test_loss_skid();
       "u3_framing_both": test_u3_framing_both();
       "u3_nopath_both": test_u3_nopath_both();
+      "u3_owed_loss": test_u3_owed_loss();
       default: fail($sformatf("no test called %s", name));
     endcase
   endtask

@@ -199,7 +199,7 @@ module hu_usb3
   // link side adds one every other cycle, so the owed counts are 8 bits wide
   // like the reassembly's own.
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || clear_q) begin
       framing_owed <= '0;
       nopath_owed  <= '0;
     end else begin
@@ -212,7 +212,7 @@ module hu_usb3
 
   // The counts leave from a register, a cycle after their events
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || clear_q) begin
       err_q <= '0;
     end else begin
       err_q <= '0;

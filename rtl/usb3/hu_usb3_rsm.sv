@@ -546,7 +546,7 @@ module hu_usb3_rsm
 
   // Framing counts can come several at once, and leave one per cycle.
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || clear) begin
       framing_add_q <= '0;
       framing_owed  <= '0;
     end else begin
