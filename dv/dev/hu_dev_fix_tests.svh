@@ -134,12 +134,39 @@
     forget_expected();
   endtask
 
+  // The USB3 adapter's own path (entry 8 of adapter 7) with CE set and
+  // Counter ID 0 counts every segment it sends in set 0 of adapter 7
+  task automatic test_u3_set();
+    dws_t values;
+    dws_t data;
+    int count;
+    if (!$value$plusargs("count=%d", count)) count = 20;
+    start_all();
+    path_setup(1, 12, Usb, 8, 16);
+    lane0.grant(12, 32, 0);
+    data.push_back(path_dw0(1, 12, 8));
+    data.push_back(path_dw1(1, 1, 0, 0) | 32'h0080_0000);
+    cfg_write(SpacePath, Usb, 2 * 8, data);
+    cfg_write1(SpaceAdapter, Usb, 9, 32'hC000_0000);
+    repeat (20) @(posedge clk);
+
+    for (int i = 0; i < count; i++) usb3_send(usb3_item(4'h3, 20));
+    drain();
+
+    cfg_read(SpaceCounter, Usb, 8, 4, values);
+    $display("u3_set: set 0 of adapter 7 reads packets %0d, drops %0d, poisoned %0d after %0d items",
+             values[0], values[1], values[2], count);
+    check(values[0] == count && values[1] == 0 && values[2] == 0,
+          "set 0 of adapter 7 does not count the segments of its path");
+  endtask
+
   task automatic run_fix_test(string name);
     case (name)
       "loss_skid": test_loss_skid();
       "u3_framing_both": test_u3_framing_both();
       "u3_nopath_both": test_u3_nopath_both();
       "u3_owed_loss": test_u3_owed_loss();
+      "u3_set": test_u3_set();
       default: fail($sformatf("no test called %s", name));
     endcase
   endtask

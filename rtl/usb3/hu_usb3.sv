@@ -57,6 +57,8 @@ module hu_usb3
   logic rsm_idle;
   logic rsm_clear_cuts;
   logic [NumErrCnt-1:0] err_q;
+  logic set_valid_q;
+  logic [10:0] set_id_q;
   logic clear_q;
 
   // Router clear, registered at the input
@@ -224,8 +226,17 @@ module hu_usb3
 
   assign cnt.err_inc = err_q;
 
-  assign cnt.set_valid = 1'b0;
-  assign cnt.set_id = '0;
+  // A segment counts in its path's set once the buffer takes its first beat
+  always_ff @(posedge clk) begin
+    if (rst || clear_q) set_valid_q <= 1'b0;
+    else
+      set_valid_q <= enq.valid && enq.ready && enq.sop && path.dw1.ce
+          && (path.dw1.counter_id < 11'(CntSets));
+    set_id_q <= path.dw1.counter_id;
+  end
+
+  assign cnt.set_valid = set_valid_q;
+  assign cnt.set_id = set_id_q;
   assign cnt.set_kind = SetPackets;
 
 endmodule
