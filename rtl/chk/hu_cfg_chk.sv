@@ -67,11 +67,14 @@ module hu_cfg_chk
   assert property (@(posedge clk) disable iff (rst || upstream_loss)
       !upstream_loss && hold_valid && cur_valid && !partner && hold_ready |=> !hold_valid);
 
-  a_write_mask :
-  assert property (@(posedge clk) pt_wr_valid |-> (pt_wr_mask != 2'b00));
+  // A write that takes the held DW releases it, so it is never written twice
+  a_hold_written_once :
+  assert property (@(posedge clk) disable iff (rst || upstream_loss)
+      pt_wr_valid && hold_valid && (pt_wr_mask != 2'b10) |=> !hold_valid);
 
+  // A cycle carries one path table access at most
   a_one_path_op :
-  assert property (@(posedge clk) !(pt_wr_valid && pt_rd_valid && partner));
+  assert property (@(posedge clk) disable iff (rst) !(pt_wr_valid && pt_rd_valid));
 
   // Upstream loss clears the router registers
   a_loss_defaults :

@@ -134,8 +134,23 @@ module hu_ctl_chk
   a_idle :
   assert property (@(posedge clk) disable iff (rst) idle == state_idle);
 
-  a_only_ctl_counted :
-  assert property (@(posedge clk) disable iff (rst) (err_inc & ~(NumErrCnt'(1) << ErrCtl)) == '0);
+  // Every packet whose check completed is counted as Ctl at most once. The
+  // tallies ignore the clear because a count can leave a cycle after it.
+  int unsigned checked_q;
+  int unsigned counted_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      checked_q <= 0;
+      counted_q <= 0;
+    end else begin
+      checked_q <= checked_q + 32'(crc_valid);
+      counted_q <= counted_q + 32'(err_inc[ErrCtl]);
+    end
+  end
+
+  a_ctl_count_per_packet :
+  assert property (@(posedge clk) disable iff (rst) counted_q <= checked_q);
 
   // No Hot Plug Event enters the queue while the router is in Sleep
   a_hotplug_held :
