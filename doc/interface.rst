@@ -1042,7 +1042,9 @@ number 1) the CRC is ``936BCDE3h``.
 
 A control packet whose CRC is wrong is dropped and counted as Ctl, and
 nothing is sent back. So is one whose Length is below 0Ch or not a multiple
-of 4.
+of 4. A control packet that reaches the control unit poisoned (for example
+cut at its Length by the lane ingress) is dropped in the same way, whatever
+its CRC, but it is counted as Poisoned at adapter 0 instead of Ctl.
 
 Routing
 -------

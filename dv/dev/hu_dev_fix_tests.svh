@@ -160,6 +160,61 @@
           "set 0 of adapter 7 does not count the segments of its path");
   endtask
 
+  // A Write Request on the upstream lane that runs one DW past its Length is
+  // cut and poisoned by the ingress with its CRC intact. It must not be
+  // executed or answered, and counts once as Poisoned (+long makes it 60 DWs
+  // of path space, long enough to start at the control unit before its end).
+  task automatic test_ctl_poison();
+    dws_t body;
+    dws_t data;
+    dws_t values;
+    dws_t up_before;
+    dws_t up_after;
+    dws_t ctl_before;
+    dws_t ctl_after;
+    lane_item item;
+    bit [31:0] dw3;
+    bit long_request;
+    int answers;
+    long_request = $test$plusargs("long");
+    start_all();
+    cfg_read(SpaceCounter, Up, 0, 8, up_before);
+    cfg_read(SpaceCounter, 0, 0, 8, ctl_before);
+
+    if (long_request) begin
+      for (int h = 10; h < 40; h++) begin
+        data.push_back(path_dw0(Down2, h, 0));
+        data.push_back(path_dw1(0, 7, 0, 0));
+      end
+      dw3 = req_dw3(SpacePath, Down1, 20, 60, 3);
+    end else begin
+      data.push_back(32'h5A5A_1234);
+      dw3 = req_dw3(SpaceRouter, 0, 14, 1, 3);
+    end
+    body = make_ctl(own_route(), dw3, data);
+    item = new(ctl_pkt(PdfWrite, body), 0, 1);
+    lane0.send_item(item);
+    repeat (400) @(posedge clk);
+
+    answers = 0;
+    foreach (ctl_rx[i]) if (ctl_rx[i].pdf == PdfWrite) answers++;
+    ctl_rx.delete();
+    if (long_request) raw_read(SpacePath, Down1, 21, 1, values);
+    else raw_read(SpaceRouter, 0, 14, 1, values);
+    cfg_read(SpaceCounter, Up, 0, 8, up_after);
+    cfg_read(SpaceCounter, 0, 0, 8, ctl_after);
+
+    $display("ctl_poison: answered %0d times, target DW %08h, Poisoned +%0d at adapter 1 and +%0d at adapter 0, Ctl +%0d",
+             answers, values.size() ? values[0] : 32'hx, up_after[5] - up_before[5],
+             ctl_after[5] - ctl_before[5], ctl_after[7] - ctl_before[7]);
+    check(answers == 0, "a poisoned Write Request was answered");
+    if (long_request) check(values.size() == 1 && values[0][3:0] != 4'd7, "a poisoned Write Request was executed");
+    else check(values.size() == 1 && values[0] != 32'h5A5A_1234, "a poisoned Write Request was executed");
+    check((up_after[5] - up_before[5]) + (ctl_after[5] - ctl_before[5]) == 1,
+          "a poisoned control packet is not counted exactly once as Poisoned");
+    check(ctl_after[7] == ctl_before[7], "a poisoned control packet was counted as Ctl");
+  endtask
+
   task automatic run_fix_test(string name);
     case (name)
       "loss_skid": test_loss_skid();
@@ -167,6 +222,7 @@
       "u3_nopath_both": test_u3_nopath_both();
       "u3_owed_loss": test_u3_owed_loss();
       "u3_set": test_u3_set();
+      "ctl_poison": test_ctl_poison();
       default: fail($sformatf("no test called %s", name));
     endcase
   endtask

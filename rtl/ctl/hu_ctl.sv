@@ -41,6 +41,7 @@ module hu_ctl
   typedef struct packed {
     tag_t        tag;
     logic        ok;
+    logic        poison;
     logic [31:0] crc;
   } rec_t;
 
@@ -49,6 +50,7 @@ module hu_ctl
     beat_t data;
     logic  sop;
     logic  eop;
+    logic  poison;
     tag_t  tag;
     logic  head_valid;
     dw_t   head;
@@ -137,7 +139,7 @@ module hu_ctl
   logic merged_eop;
   beat_t merged_data;
   pkt_desc_t merged_desc;
-  logic merged_poison_unused;
+  logic merged_poison;
   logic merge_busy_next;
   logic ring_ready_q;
   logic [PtrBits:0] ring_used_q;
@@ -152,6 +154,9 @@ module hu_ctl
   logic crc_ok;
   logic [31:0] crc_value;
   tag_t crc_tag;
+  logic crc_poison;
+  logic rx_poison_q;
+  logic rx_poison;
   rec_t rec_in;
   rec_t rec_head;
   logic rec_valid;
@@ -185,6 +190,7 @@ module hu_ctl
   adp_field_t err_adp_q;
   logic count_drop;
   logic count_q;
+  logic poison_q;
   logic ack_valid_q;
   logic ack_hotplug_q;
   seq_t ack_seq_q;
@@ -284,6 +290,7 @@ module hu_ctl
           data: egr.data,
           sop: egr.sop,
           eop: egr.eop,
+          poison: egr.poison,
           tag: tag_t'{egr.desc.pdf, egr.desc.len, egr.desc.in_adp},
           head_valid: egr.desc.head_valid,
           head: egr.desc.head
@@ -326,14 +333,14 @@ module hu_ctl
       .in_eop    (in_head.eop),
       .in_data   (in_head.data),
       .in_desc   (merge_in_desc),
-      .in_poison (1'b0),
+      .in_poison (in_head.poison),
       .out_valid (merged_valid),
       .out_ready (ring_ready_q),
       .out_sop   (merged_sop),
       .out_eop   (merged_eop),
       .out_data  (merged_data),
       .out_desc  (merged_desc),
-      .out_poison(merged_poison_unused),
+      .out_poison(merged_poison),
       .busy_next (merge_busy_next)
   );
 
@@ -382,6 +389,14 @@ module hu_ctl
     else if (rx_valid) rx_mid_q <= !merged_eop;
   end
 
+  // A packet poisoned on any beat is marked in its record at the last one
+  assign rx_poison = rx_poison_q || merged_poison;
+
+  always_ff @(posedge clk) begin
+    if (rst || flush) rx_poison_q <= 1'b0;
+    else if (rx_valid) rx_poison_q <= rx_poison && !merged_eop;
+  end
+
   hu_ram_1r1w #(
       .Depth(RingBeats),
       .Width(BeatBits)
@@ -396,7 +411,7 @@ module hu_ctl
   );
 
   hu_ctl_rxcrc #(
-      .TagBits($bits(tag_t))
+      .TagBits($bits(tag_t) + 1)
   ) u_rxcrc (
       .clk      (clk),
       .rst      (rst),
@@ -406,15 +421,15 @@ module hu_ctl
       .in_eop   (merged_eop),
       .in_data  (merged_data),
       .in_len   (rx_tag.len),
-      .in_tag   (rx_tag),
+      .in_tag   ({rx_poison, rx_tag}),
       .out_valid(crc_valid),
       .out_ok   (crc_ok),
       .out_crc  (crc_value),
-      .out_tag  (crc_tag),
+      .out_tag  ({crc_poison, crc_tag}),
       .busy_next(crc_busy_next)
   );
 
-  assign rec_in = '{tag: crc_tag, ok: crc_ok, crc: crc_value};
+  assign rec_in = '{tag: crc_tag, ok: crc_ok, poison: crc_poison, crc: crc_value};
 
   // The ring holds at most RingBeats packets, so the record queue never fills
   hu_fifo #(
@@ -437,7 +452,6 @@ module hu_ctl
   assign unused_bits = ^{
       rec_ready,
       in_room_unused,
-      merged_poison_unused,
       merged_desc.suppid,
       merged_desc.in_hopid,
       merged_desc.out_adp,
@@ -475,7 +489,7 @@ module hu_ctl
       .decide(state_q == EsDecide),
       .req_failed(req_failed),
       .tag(cur_q.tag),
-      .ok(cur_q.ok),
+      .ok(cur_q.ok && !cur_q.poison),
       .crc(cur_q.crc),
       .route({route_high_q[23:0], route_low_q}),
       .dw3(dw3_q),
@@ -562,13 +576,17 @@ module hu_ctl
     end
   end
 
-  // Drop count and acknowledgements
+  // Drop counts and acknowledgements. A packet that arrived poisoned is
+  // dropped like one with a bad CRC but counted as Poisoned.
   always_ff @(posedge clk) begin
     if (rst || flush) begin
       count_q <= 1'b0;
+      poison_q <= 1'b0;
       ack_valid_q <= 1'b0;
     end else begin
-      count_q <= ((state_q == EsDecide) && count_drop) || ((state_q == EsErr) && !err_ready);
+      count_q <= ((state_q == EsDecide) && count_drop && !cur_q.poison) ||
+          ((state_q == EsErr) && !err_ready);
+      poison_q <= (state_q == EsDecide) && cur_q.poison;
       ack_valid_q <= (state_q == EsDecide) && (act == ActAck);
     end
   end
@@ -580,7 +598,7 @@ module hu_ctl
     end
   end
 
-  assign cnt.err_inc = NumErrCnt'(count_q) << ErrCtl;
+  assign cnt.err_inc = (NumErrCnt'(count_q) << ErrCtl) | (NumErrCnt'(poison_q) << ErrPoisoned);
   assign cnt.set_valid = 1'b0;
   assign cnt.set_id = '0;
   assign cnt.set_kind = SetPackets;
