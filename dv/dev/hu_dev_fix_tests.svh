@@ -215,6 +215,101 @@
     check(ctl_after[7] == ctl_before[7], "a poisoned control packet was counted as Ctl");
   endtask
 
+  // Control packets going up fill the control unit while the upstream
+  // partner holds tx_ready low. A packet from the CM to the router below
+  // port 1 must still leave on port 1. The packets held in the flood may be
+  // dropped, as a router is free to drop control packets it cannot pass on.
+  longint ctl_down_seen = -1;
+  bit [31:0] ctl_down_dw3 = 32'h1234_5677;
+  always @(posedge clk) begin
+    if (!rst && p1_tx_valid && p1_tx_ready && p1_tx_sop && ctl_down_seen < 0) begin
+      for (int k = 0; k < 5; k++) begin
+        if (k == p1_tx_sop_dw && p1_tx_data[32*k+22-:7] == 7'd0 &&
+            p1_tx_data[32*(k+3)+:32] == ctl_down_dw3)
+          ctl_down_seen = cycle;
+      end
+    end
+  end
+
+  // One control packet from the CM, predicted by the model
+  function automatic ref_pkt ctl_predicted(bit [55:0] route, bit [31:0] dw3, output int out_adp);
+    dws_t none;
+    dws_t body;
+    ref_pkt packet;
+    int action;
+    body = make_ctl(route, dw3, none);
+    void'(model.control_down(4'h6, body, action, out_adp));
+    packet = ctl_pkt(4'h6, body);
+    packet.serial = serial++;
+    if (action == 2) expect_at(out_adp, packet);
+    else out_adp = -1;
+    return packet;
+  endfunction
+
+  task automatic test_ctl_hol_up();
+    dws_t none;
+    ref_pkt packet;
+    int ups;
+    int out_adp;
+    longint sent_at;
+    if (!$value$plusargs("ups=%d", ups)) ups = 80;
+    start_all();
+    lane0.ready_percent = 0;
+    for (int i = 0; i < ups; i++) begin
+      packet = ctl_pkt(4'h6, make_ctl(56'h0, 32'(i), none));
+      packet.serial = serial++;
+      lane_send(1, packet);
+      repeat (20) @(posedge clk);
+    end
+    allow_loss_all();
+    repeat (200) @(posedge clk);
+
+    packet = ctl_predicted(56'h0303, ctl_down_dw3, out_adp);
+    check(out_adp == Down1, "the model does not forward route 0303h to port 1");
+    sent_at = cycle;
+    cm_send(packet);
+    repeat (1000) @(posedge clk);
+    $display("ctl_hol_up: %0d control packets held going up, the one going down sent at cycle %0d %s",
+             ups, sent_at, (ctl_down_seen >= 0) ? $sformatf("left port 1 at cycle %0d", ctl_down_seen) :
+             "has not left port 1 after 1,000 cycles");
+    check(ctl_down_seen >= 0, "a control packet going down waits behind ones going up");
+
+    lane0.ready_percent = 100;
+    drain();
+  endtask
+
+  // The partner of port 1 holds tx_ready low with its link up while the CM
+  // sends control packets toward it. A local Read Request must still be
+  // answered, so that the CM can manage this router.
+  task automatic test_ctl_hol_down();
+    dws_t none;
+    dws_t answer;
+    ref_pkt packet;
+    bit [3:0] answer_pdf;
+    bit ok;
+    int downs;
+    int out_adp;
+    if (!$value$plusargs("downs=%d", downs)) downs = 80;
+    start_all();
+    lane1.ready_percent = 0;
+    for (int i = 0; i < downs; i++) begin
+      packet = ctl_predicted(56'h0303, 32'(i), out_adp);
+      cm_send(packet);
+      repeat (20) @(posedge clk);
+    end
+    check(out_adp == Down1, "the model does not forward route 0303h to port 1");
+    allow_loss_all();
+    repeat (200) @(posedge clk);
+
+    request(PdfRead, own_route(), SpaceRouter, 0, 0, 1, none, answer, answer_pdf, ok);
+    $display("ctl_hol_down: after %0d control packets toward a stalled port 1, a Read Request of ROUTER_CS_0 is %s",
+             downs, ok ? "answered" : "not answered after every retry");
+    check(ok, "the control unit stops answering while one downstream partner holds tx_ready low");
+
+    lane1.ready_percent = 100;
+    drain();
+  endtask
+
   task automatic run_fix_test(string name);
     case (name)
       "loss_skid": test_loss_skid();
@@ -223,6 +318,8 @@
       "u3_owed_loss": test_u3_owed_loss();
       "u3_set": test_u3_set();
       "ctl_poison": test_ctl_poison();
+      "ctl_hol_up": test_ctl_hol_up();
+      "ctl_hol_down": test_ctl_hol_down();
       default: fail($sformatf("no test called %s", name));
     endcase
   endtask
