@@ -96,6 +96,7 @@ module hu_usb3_rsm
   entry_t fifo_head;
   logic fifo_valid;
   logic fifo_pop;
+  logic room_ret_q;
   logic merge_ready;
   pkt_desc_t merge_in_desc;
   // the merge output carries only PDF and Length on from the descriptor
@@ -223,12 +224,15 @@ module hu_usb3_rsm
   assign fifo_pop = fifo_valid && merge_ready;
 
   // Room goes back a cycle after the pop, from a register, one per beat the
-  // crossbar sent. A pop in the clear cycle returns nothing, because the
-  // crossbar restarts its count of this room in that cycle.
+  // crossbar sent. The crossbar restarts its count of this room a cycle
+  // before our registered clear, so a pop in that cycle or the clear cycle
+  // returns nothing.
   always_ff @(posedge clk) begin
-    if (rst) room_ret <= 1'b0;
-    else room_ret <= fifo_pop;
+    if (rst || clear) room_ret_q <= 1'b0;
+    else room_ret_q <= fifo_pop;
   end
+
+  assign room_ret = room_ret_q && !clear;
 
   always_comb begin
     merge_in_desc = '0;
