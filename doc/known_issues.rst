@@ -200,8 +200,8 @@ the USB3 adapter and ``resent_more_x_notification`` of the control unit.
 Failing tests
 =============
 
-Two device tests fail in the simulator because one stalled destination
-stops the whole control unit. They were not run under Verilator.
+Two device tests fail, in the simulator and under Verilator, because one
+stalled destination stops the whole control unit.
 
 * ``dev.ctl_hol_up``. The upstream partner holds ``tx_ready`` low while
   port 1 sends 80 control packets up (PDF 6h, one every 20 cycles). The CM
