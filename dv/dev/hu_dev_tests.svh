@@ -1260,6 +1260,6 @@
       "overrun_repeat": test_overrun_repeat();
       "end_stream": test_end_stream();
       "discard_merge", "discard_loss": run_count_test(name);
-      default: fail($sformatf("no test called %s", name));
+      default: run_adapter_test(name);
     endcase
   endtask

@@ -51,11 +51,14 @@ module hu_usb3
   logic rx_drop_inactive;
   logic rx_drop_framing;
   logic rx_drop_poison;
-  logic [1:0] framing_owed;
+  logic [7:0] framing_owed;
+  logic [7:0] nopath_owed;
   logic seg_idle;
   logic rsm_idle;
   logic rsm_clear_cuts;
   logic [NumErrCnt-1:0] err_q;
+  logic set_valid_q;
+  logic [10:0] set_id_q;
   logic clear_q;
 
   // Router clear, registered at the input
@@ -193,21 +196,29 @@ module hu_usb3
 
   // Counters
 
-  // Both directions can count Framing in one cycle, so one of them waits.
+  // Both directions can count Framing or NoPath in one cycle, so one of them
+  // waits. The reassembly can emit a long run of Framing counts while the
+  // link side adds one every other cycle, so the owed counts are 8 bits wide
+  // like the reassembly's own.
   always_ff @(posedge clk) begin
-    if (rst) framing_owed <= '0;
-    else
-      framing_owed <= framing_owed + 2'(tx_drop_framing) + 2'(rx_drop_framing)
-          - 2'(framing_owed != '0);
+    if (rst || clear_q) begin
+      framing_owed <= '0;
+      nopath_owed  <= '0;
+    end else begin
+      framing_owed <= framing_owed + 8'(tx_drop_framing) + 8'(rx_drop_framing)
+          - 8'(framing_owed != '0);
+      nopath_owed <= nopath_owed + 8'(tx_drop_nopath) + 8'(rx_drop_inactive)
+          - 8'(nopath_owed != '0);
+    end
   end
 
   // The counts leave from a register, a cycle after their events
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || clear_q) begin
       err_q <= '0;
     end else begin
       err_q <= '0;
-      err_q[ErrNoPath] <= tx_drop_nopath || rx_drop_inactive;
+      err_q[ErrNoPath] <= (nopath_owed != '0);
       err_q[ErrFraming] <= (framing_owed != '0);
       err_q[ErrPoisoned] <= rx_drop_poison;
     end
@@ -215,8 +226,17 @@ module hu_usb3
 
   assign cnt.err_inc = err_q;
 
-  assign cnt.set_valid = 1'b0;
-  assign cnt.set_id = '0;
+  // A segment counts in its path's set once the buffer takes its first beat
+  always_ff @(posedge clk) begin
+    if (rst || clear_q) set_valid_q <= 1'b0;
+    else
+      set_valid_q <= enq.valid && enq.ready && enq.sop && path.dw1.ce
+          && (path.dw1.counter_id < 11'(CntSets));
+    set_id_q <= path.dw1.counter_id;
+  end
+
+  assign cnt.set_valid = set_valid_q;
+  assign cnt.set_id = set_id_q;
   assign cnt.set_kind = SetPackets;
 
 endmodule
