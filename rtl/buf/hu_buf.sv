@@ -61,6 +61,8 @@ module hu_buf #(
     $fatal(1, "hu_buf: adapter %0d has no packet buffer", Adp);
   end
 
+  logic                          clear_q;
+
   // Write side
   logic                          head_valid;
   logic                          head_poison;
@@ -177,6 +179,12 @@ module hu_buf #(
   cell_t                         dfree_cell;
   queue_t                        dfree_queue;
 
+  // The router clear fans out to every unit, so each takes its own copy
+  always_ff @(posedge clk) begin
+    if (rst) clear_q <= 1'b0;
+    else clear_q <= clear;
+  end
+
   //--------------------------------------------------------------------------
   // Write side
 
@@ -191,7 +199,7 @@ module hu_buf #(
   ) u_wr (
       .clk          (clk),
       .rst          (rst),
-      .clear        (clear),
+      .clear        (clear_q),
       .enq          (enq),
       .enqev        (enqev),
       .free_head    (free_head),
@@ -294,7 +302,7 @@ module hu_buf #(
   logic [Cells-1:0] poison_in_next;
 
   always_ff @(posedge clk) begin
-    if (rst || clear) admit_pending <= 1'b0;
+    if (rst || clear_q) admit_pending <= 1'b0;
     else admit_pending <= admit;
   end
 
@@ -325,7 +333,7 @@ module hu_buf #(
   end
 
   always_ff @(posedge clk) begin
-    if (rst || clear) done_q <= '0;
+    if (rst || clear_q) done_q <= '0;
     else done_q <= done_next;
   end
 
@@ -338,7 +346,7 @@ module hu_buf #(
   ) u_queue (
       .clk         (clk),
       .rst         (rst),
-      .clear       (clear),
+      .clear       (clear_q),
       .push        (admit),
       .push_select (admit_select),
       .push_queue  (sop_queue),
@@ -364,7 +372,7 @@ module hu_buf #(
 
   // Cells held per queue
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       for (int q = 0; q < NumQueues; q++) begin
         occ[q] <= '0;
       end
@@ -388,7 +396,7 @@ module hu_buf #(
   // The removal test is made on the event as it arrives, so the detach that
   // the admission and the walker follow starts at a register.
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       pev_valid <= 1'b0;
     end else begin
       pev_valid <= !IsCtl && pathev.valid && (pathev.hopid != '0);
@@ -404,7 +412,7 @@ module hu_buf #(
   assign detach = pev_valid && pev_removal;
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       path_valid <= '0;
       path_valid[0] <= 1'b1;
       if (IsCtl) path_valid <= '1;
@@ -435,15 +443,15 @@ module hu_buf #(
   // is complete and poisoned. Ready is low while a decision is pending, so no
   // pop can change the head under a request being read.
 
-  // Ready leaves out clear, which reaches the unit late. A request taken in
-  // the clear cycle is dropped, as the crossbar's is.
-  assign deq.req_ready = !rst && !dq_valid;
+  // A request taken while the registered clear is high is dropped, as the
+  // crossbar drops its own in that cycle.
+  assign deq.req_ready = !dq_valid;
   assign req_take = deq.req_valid && deq.req_ready;
   assign req_queue = queue_t'(deq.req_queue);
   assign req_head = queue_head[req_queue];
 
   always_ff @(posedge clk) begin
-    if (rst || clear) dq_valid <= 1'b0;
+    if (rst || clear_q) dq_valid <= 1'b0;
     else dq_valid <= req_take || (dq_valid && !dq_done);
   end
 
@@ -495,7 +503,7 @@ module hu_buf #(
   assign pop = dq_done && dq_ok;
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       deq.resp_valid <= 1'b0;
       deq.resp_grant <= 1'b0;
     end else begin
@@ -517,7 +525,7 @@ module hu_buf #(
   ) u_grant_fifo (
       .clk      (clk),
       .rst      (rst),
-      .flush    (clear),
+      .flush    (clear_q),
       .in_valid (dq_done && dq_grant && !direct_ready),
       .in_ready (gq_in_ready),
       .in_data  ({dq_cell, dq_queue, dq_entry}),
@@ -536,7 +544,7 @@ module hu_buf #(
   ) u_rd (
       .clk            (clk),
       .rst            (rst),
-      .clear          (clear),
+      .clear          (clear_q),
       .direct_valid   (dq_direct),
       .direct_ready   (direct_ready),
       .direct_cell    (dq_cell),
@@ -579,7 +587,7 @@ module hu_buf #(
   assign rd_can_free = rd_reading || gq_valid;
 
   always_ff @(posedge clk) begin
-    if (rst || clear) dfree_valid <= 1'b0;
+    if (rst || clear_q) dfree_valid <= 1'b0;
     else dfree_valid <= rd_free_valid || (dq_done && dq_discard);
   end
 
@@ -596,7 +604,7 @@ module hu_buf #(
   ) u_free (
       .clk   (clk),
       .rst   (rst),
-      .clear (clear),
+      .clear (clear_q),
       .pop   (admit),
       .head  (free_head),
       .count (free_count),
@@ -639,7 +647,7 @@ module hu_buf #(
       ((admit && (sop_queue == wfree_queue)) ? walk_over_admit : walk_over_kept);
 
   always_ff @(posedge clk) begin
-    if (rst || clear || !IsLane) begin
+    if (rst || clear_q || !IsLane) begin
       shared_base <= '0;
       shared_add_q <= 1'b0;
       shared_dec_deq_q <= 1'b0;
@@ -670,7 +678,7 @@ module hu_buf #(
   // The lane ingress waits a few cycles after every event before it trusts a
   // low flush_busy.
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       flush_busy <= 1'b0;
     end else begin
       flush_busy <= (walk_count != '0) || detach ||
@@ -679,7 +687,7 @@ module hu_buf #(
   end
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       cret.drop_valid <= 1'b0;
     end else begin
       cret.drop_valid <= drop_overflow || drop_nopath;
@@ -705,7 +713,7 @@ module hu_buf #(
   hu_buf_cnt u_cnt (
       .clk             (clk),
       .rst             (rst),
-      .clear           (clear),
+      .clear           (clear_q),
       .overflow        (drop_overflow),
       .overflow_counted(drop_overflow && path_set_on[sop_queue]),
       .overflow_set    (path_set[sop_queue]),
@@ -732,7 +740,7 @@ module hu_buf #(
       !deq.req_valid && !dq_valid && !gq_valid && !rd_busy && !dfree_valid && !wfree_valid;
 
   always_ff @(posedge clk) begin
-    if (rst || clear) empty <= 1'b1;
+    if (rst || clear_q) empty <= 1'b1;
     else empty <= empty_next;
   end
 

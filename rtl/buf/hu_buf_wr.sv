@@ -146,9 +146,8 @@ module hu_buf_wr #(
     );
   end
 
-  // Ready leaves out clear, which reaches the unit late. A beat taken in the
-  // clear cycle is dropped with everything else.
-  assign enq.ready = !rst && in_ready;
+  // A beat taken while clear is high is dropped with everything else
+  assign enq.ready = in_ready;
   assign {head_sop, head_eop, head_poison, head_desc, head_data} = head_word;
 
   //--------------------------------------------------------------------------

@@ -10,7 +10,7 @@ bind hu_buf hu_buf_chk #(
 ) u_chk (
     .clk(clk),
     .rst(rst),
-    .clear(clear),
+    .clear(clear_q),
     .enq_valid(enq.valid),
     .enq_ready(enq.ready),
     .head_valid(head_valid),

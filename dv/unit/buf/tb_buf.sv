@@ -20,6 +20,7 @@ module tb_buf #(
   logic clk = 1'b0;
   logic rst = 1'b1;
   logic clear = 1'b0;
+  logic clear_in = 1'b0;
 
   always #5 clk = ~clk;
 
@@ -38,7 +39,7 @@ module tb_buf #(
   ) dut (
       .clk   (clk),
       .rst   (rst),
-      .clear (clear),
+      .clear (clear_in),
       .enq   (enq),
       .enqev (enqev),
       .deq   (deq),
@@ -948,6 +949,13 @@ module tb_buf #(
   endtask
 
   task automatic do_clear();
+    clear_in = 1'b1;
+  endtask
+
+  // The unit acts on its registered copy of the clear, so the model clears
+  // a cycle after the input rises
+  task automatic clear_now();
+    clear_in = 1'b0;
     clear = 1'b1;
     clear_log[cyc] = 1'b1;
     tx_pkt = null;
@@ -1017,12 +1025,14 @@ module tb_buf #(
     first_after = clear;
     if (clear) setup_paths();
     clear = 1'b0;
+    if (clear_in) clear_now();
     if (cyc == reset_at) begin
       in_reset   = 1'b1;
       reset_left = 3;
     end
     if (in_reset) begin
       rst = 1'b1;
+      clear_in = 1'b0;
       clear_log[cyc] = 1'b1;
       deq.req_valid = 1'b0;
       enq.valid = 1'b0;

@@ -160,6 +160,7 @@ module tb_buf_pca;
 
     // HopID 8 has no cell, so the input stays held while cells are free
     offer_q.delete();
+    enq.valid = 1'b0;
     rst = 1'b1;
     @(negedge clk);
     rst = 1'b0;

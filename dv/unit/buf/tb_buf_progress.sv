@@ -45,7 +45,7 @@ bind hu_buf tb_buf_progress #(
 ) u_progress (
     .clk        (clk),
     .rst        (rst),
-    .clear      (clear),
+    .clear      (clear_q),
     .admit      (admit),
     .store_write(store_wr_en),
     .wr_words   (wr_words)
