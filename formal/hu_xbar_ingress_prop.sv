@@ -31,7 +31,7 @@ module hu_xbar_ingress_prop
     input logic                                       deq_resp_grant,
     input len_t                                       deq_resp_len,
     input logic                                       deq_resp_head,
-    input logic                                       head_pop
+    input logic                                       head_pop_in
 );
 
   localparam int unsigned CountBits = 8;
@@ -59,9 +59,12 @@ module hu_xbar_ingress_prop
   logic                head_valid;
   logic   [XpBits-1:0] head_egress;
   logic                head_discard;
-  logic                head_next_valid;
-  logic   [XpBits-1:0] head_next_egress;
+  logic                next_valid;
+  logic   [XpBits-1:0] next_egress;
+  logic                head_pop;
   logic                head_checked;
+  logic   [XpBits-1:0] next_egress_q;
+  logic                head_pop_q;
 
   always_comb begin
     for (int e = 0; e < NumXp; e++) begin
@@ -110,10 +113,14 @@ module hu_xbar_ingress_prop
       .head_valid      (head_valid),
       .head_egress     (head_egress),
       .head_discard    (head_discard),
-      .head_pop        (head_pop),
-      .head_next_valid (head_next_valid),
-      .head_next_egress(head_next_egress)
+      .next_valid      (next_valid),
+      .next_egress     (next_egress),
+      .rd_valid        (head_pop_in),
+      .rd_ready        (1'b1),
+      .rd_eop          (1'b1)
   );
+
+  assign head_pop = head_pop_in;
 
   // start in reset
   logic initial_cycle = 1'b1;
@@ -148,7 +155,8 @@ module hu_xbar_ingress_prop
 
   always_comb begin
     if (deq_resp_valid) assume (owed != '0);
-    if (head_pop) assume (head_valid);
+    // the buffer streams a packet only after its answer
+    if (head_pop) assume (head_valid && u_dut.answered[u_dut.head_ptr]);
     if (CheckProgress) begin
       assume (ready_wait < count_t'(ReadyMax));
       assume (answer_wait < count_t'(AnswerMax));
@@ -161,10 +169,16 @@ module hu_xbar_ingress_prop
   logic   [NumXp-1:0] others_won;
   count_t [NumXp-1:0] lost;
 
+  // The grant is judged in the cycle it is made, against the asks the
+  // ingress takes, which leave out a queue it took a stray from just before
+  logic   [NumXp-1:0] win_now;
+
+  assign win_now = u_dut.win_next;
+
   always_comb begin
     for (int e = 0; e < NumXp; e++) begin
-      asking[e] = req_valid[e] && (req_src[e] == '0);
-      others_won[e] = (win & ~(NumXp'(1) << e)) != '0;
+      asking[e] = u_dut.asking[e];
+      others_won[e] = (win_now & ~(NumXp'(1) << e)) != '0;
     end
   end
 
@@ -178,7 +192,7 @@ module hu_xbar_ingress_prop
 
   always_ff @(posedge clk) begin
     for (int e = 0; e < NumXp; e++) begin
-      if (rst || clear || !asking[e] || win[e]) begin
+      if (rst || clear || !asking[e] || win_now[e]) begin
         lost[e] <= '0;
       end else begin
         lost[e] <= lost[e] + count_t'(others_won[e]);
@@ -186,23 +200,27 @@ module hu_xbar_ingress_prop
     end
   end
 
-  // The next stream head is the head of the next cycle, since the crossbar
+  // After a pop the next entry heads the stream, since the crossbar
   // registers its read ready from it
-  always_ff @(posedge clk) head_checked <= !(rst || clear);
+  always_ff @(posedge clk) begin
+    head_checked <= !(rst || clear || u_dut.clear_q);
+    head_pop_q <= head_pop && next_valid;
+    next_egress_q <= next_egress;
+  end
 
   a_head_next :
-  assert property (@(posedge clk) rst || !head_checked || (head_valid == $past(
-      head_next_valid
-  ) && (!head_valid || head_egress == $past(
-      head_next_egress
-  ))));
+  assert property (@(posedge clk) rst || u_dut.clear_q || !head_checked || !head_pop_q ||
+      ((u_dut.ring_count != '0) && (head_egress == next_egress_q)));
 
-  // one grant at a time, and only to an egress that asks
+  // one grant at a time, only to an egress that asks, shown a cycle later
   a_one_grant :
-  assert property (@(posedge clk) rst || clear || (win & (win - 1'b1)) == '0);
+  assert property (@(posedge clk) rst || clear || (win_now & (win_now - 1'b1)) == '0);
 
   a_grant_asked :
-  assert property (@(posedge clk) rst || clear || (win & ~asking) == '0);
+  assert property (@(posedge clk) rst || clear || (win_now & ~asking) == '0);
+
+  a_grant_shown :
+  assert property (@(posedge clk) rst || u_dut.clear_q || !head_checked || (win == $past(win_now)));
 
   for (genvar e = 0; e < NumXp; e++) begin : g_egress
     // round robin: every other egress wins at most once ahead of this one

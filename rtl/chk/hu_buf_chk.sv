@@ -143,9 +143,12 @@ module hu_buf_chk #(
   default disable iff (rst || clear || clear_q);
 
   // Handshakes
-  // The readies are not gated by the reset, so the senders must hold off
+  // The readies are not gated by the reset, so the senders must hold off.
+  // Their valids leave registers, which the first edge of reset clears.
   a_valid_in_reset :
-  assert property (@(posedge clk) disable iff (1'b0) rst |-> !enq_valid && !req_valid);
+  assert property (@(posedge clk) disable iff (1'b0) rst && $past(
+      rst
+  ) |-> !enq_valid && !req_valid);
   a_rd_hold :
   assert property (rd_valid && !rd_ready |=> rd_valid && $stable(rd_bundle));
   a_one_response :

@@ -4,13 +4,14 @@ bind hu_xbar hu_xbar_chk #(
 ) u_xbar_chk (
     .clk             (clk),
     .rst             (rst),
-    .clear           (clear),
+    .clear           (clear_q),
     .egr_valid       (out_valid),
     .egr_sop         (out_sop),
     .egr_eop         (out_eop),
     .egr_room_ret    (room_ret),
     .egr_desc        (out_desc),
     .take            (take),
+    .head_pop        (head_pop),
     .rd_ready        (rd_ready),
     .head_valid      (head_valid),
     .head_egress     (head_egress),
@@ -28,29 +29,30 @@ bind hu_xbar hu_xbar_chk #(
 bind hu_xbar_ingress hu_xbar_ingress_chk #(
     .NumXp(NumXp)
 ) u_ingress_chk (
-    .clk             (clk),
-    .rst             (rst),
-    .clear           (clear),
-    .asking          (asking),
-    .win             (win),
-    .win_stray       (win_stray),
-    .drain_valid     (drain_valid),
-    .stray_take      (stray_take),
-    .deq_req_valid   (deq_req_valid),
-    .deq_req_ready   (deq_req_ready),
-    .deq_req_queue   (deq_req_queue),
-    .deq_req_egress  (deq_req_egress),
-    .deq_resp_valid  (deq_resp_valid),
-    .deq_resp_grant  (deq_resp_grant),
-    .pend_valid      (pend_valid),
-    .stream_ready    (stream_ready),
-    .q_in_valid      (q_in_valid),
-    .q_in_ready      (q_in_ready),
-    .head_valid      (head_valid),
-    .head_egress     (head_egress),
-    .head_pop        (head_pop),
-    .head_next_valid (head_next_valid),
-    .head_next_egress(head_next_egress)
+    .clk           (clk),
+    .rst           (rst),
+    .clear         (clear_q),
+    .asking        (asking),
+    .win           (win_next),
+    .win_stray     (win_stray_next),
+    .drain_valid   (drain_valid && !stray_take),
+    .stray_take    (take_next),
+    .deq_req_valid (deq_req_valid),
+    .deq_req_ready (deq_req_ready),
+    .deq_req_queue (deq_req_queue),
+    .deq_req_egress(deq_req_egress),
+    .deq_resp_valid(deq_resp_valid),
+    .deq_resp_grant(deq_resp_grant),
+    .ring_count    (ring_count),
+    .q_in_valid    (q_in_valid),
+    .q_in_ready    (q_in_ready),
+    .head_valid    (head_valid),
+    .head_egress   (head_egress),
+    .head_pop      (head_pop),
+    .rd_valid      (rd_valid),
+    .rd_ready      (rd_ready),
+    .next_valid    (next_valid),
+    .next_egress   (next_egress)
 );
 
 bind hu_xbar_sched hu_xbar_sched_chk #(
@@ -63,7 +65,7 @@ bind hu_xbar_sched hu_xbar_sched_chk #(
 ) u_sched_chk (
     .clk         (clk),
     .rst         (rst),
-    .clear       (clear),
+    .clear       (clear_q),
     .p_commit    (p_commit),
     .p_flow      (p_flow),
     .cnt_nz      (cnt_nz),
@@ -86,5 +88,8 @@ bind hu_xbar_sched hu_xbar_sched_chk #(
     .k_onehot    (k_onehot),
     .p_spent     (p_spent),
     .s_valid     (s_valid),
-    .s_picked    (Flows'(s_slice) << (s_group * GroupW))
+    .s_picked    (Flows'(s_slice) << (s_group * GroupW)),
+    .fast        (fast),
+    .fast_flows  (ev_hit & elig & ~k_onehot),
+    .elig        (elig)
 );

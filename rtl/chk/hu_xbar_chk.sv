@@ -19,6 +19,7 @@ module hu_xbar_chk
     input pkt_desc_t             egr_desc    [NumXp],
 
     input logic [ NumXp-1:0] take,
+    input logic [ NumXp-1:0] head_pop,
     input logic [ NumXp-1:0] rd_ready,
     input logic              head_valid [NumXp],
     input logic [XpBits-1:0] head_egress[NumXp],
@@ -34,12 +35,25 @@ module hu_xbar_chk
     input logic                 removal         [NumXp]
 );
 
+  // A disable reads current values, and the registered clear has already
+  // fallen at the edge that closes its cycle, so a copy of it masks the
+  // cycle whose values that edge samples
+  logic clear_d;
+  logic off;
+
+  always_ff @(posedge clk) clear_d <= !rst && clear;
+
+  assign off = rst || clear || clear_d;
+
   // Each queue holding strays has one taken within 127 takes of its
   // ingress that answer no egress, and a candidate follows every cycle with
   // strays and no take or removal.
   for (genvar i = 0; i < NumXp; i++) begin : g_stray
     int others[NumQueues];
     logic [NumQueues-1:0] starved;
+    logic [NumQueues-1:0] waiting_before;
+
+    always_ff @(posedge clk) waiting_before <= stray_waiting[i];
 
     always_ff @(posedge clk) begin
       for (int h = 0; h < NumQueues; h++) begin
@@ -57,19 +71,23 @@ module hu_xbar_chk
     end
 
     a_stray_rotation :
-    assert property (@(posedge clk) disable iff (rst || clear) starved == '0);
+    assert property (@(posedge clk) disable iff (off) starved == '0);
 
     a_stray_candidate :
-    assert property (@(posedge clk) disable iff (rst || clear)
+    assert property (@(posedge clk) disable iff (off)
         (stray_waiting[i] != '0) && !stray_take[i] && !removal[i] |=> drain_valid[i]);
 
+    // the ingress registers its take, so the count it read is a cycle old
     a_stray_take_counted :
-    assert property (@(posedge clk) disable iff (rst || clear)
-        stray_take[i] |-> stray_waiting[i][stray_take_queue[i]]);
+    assert property (@(posedge clk) disable iff (off)
+        stray_take[i] |-> waiting_before[stray_take_queue[i]]);
   end
 
-  // The registered read ready is high exactly while the ingress owns the
-  // egress of its head packet
+  // A beat is taken only while the ingress owns the egress of its head
+  // packet, and the registered read ready follows a head and an owner that
+  // held since the cycle before. The head may show while the buffer's
+  // answer is still owed, and the ready can then rise for a packet that is
+  // refused in that cycle, but the buffer sends no beat for it.
   for (genvar i = 0; i < NumXp; i++) begin : g_ready
     logic owns_head;
 
@@ -80,8 +98,15 @@ module hu_xbar_chk
       end
     end
 
+    a_take_owner :
+    assert property (@(posedge clk) disable iff (rst) take[i] |-> head_valid[i] && owns_head);
+
     a_ready_owner :
-    assert property (@(posedge clk) disable iff (rst) rd_ready[i] == (head_valid[i] && owns_head));
+    assert property (@(posedge clk) disable iff (off) $past(
+        head_valid[i] && owns_head && !head_pop[i]
+    ) && head_valid[i] && owns_head && (head_egress[i] == $past(
+        head_egress[i]
+    )) |-> rd_ready[i]);
   end
 
   for (genvar e = 0; e < NumXp; e++) begin : g_egress
@@ -130,26 +155,26 @@ module hu_xbar_chk
     end
 
     a_beat_has_room :
-    assert property (@(posedge clk) disable iff (rst || clear) egr_valid[e] |-> space > 0);
+    assert property (@(posedge clk) disable iff (off) egr_valid[e] |-> space > 0);
 
     a_space_bounded :
-    assert property (@(posedge clk) disable iff (rst || clear) space <= RoomInit);
+    assert property (@(posedge clk) disable iff (off) space <= RoomInit);
 
     a_sop_first :
-    assert property (@(posedge clk) disable iff (rst || clear) egr_valid[e] && !in_packet |-> egr_sop[e]);
+    assert property (@(posedge clk) disable iff (off) egr_valid[e] && !in_packet |-> egr_sop[e]);
 
     a_no_sop_inside :
-    assert property (@(posedge clk) disable iff (rst || clear) egr_valid[e] && in_packet |-> !egr_sop[e]);
+    assert property (@(posedge clk) disable iff (off) egr_valid[e] && in_packet |-> !egr_sop[e]);
 
     a_packet_beats :
-    assert property (@(posedge clk) disable iff (rst || clear)
+    assert property (@(posedge clk) disable iff (off)
         egr_valid[e] |-> (egr_eop[e] ? seen_now == want_now : seen_now < want_now));
 
     a_one_source :
-    assert property (@(posedge clk) disable iff (rst || clear) $onehot0(sources));
+    assert property (@(posedge clk) disable iff (off) $onehot0(sources));
 
     a_owner_kept_in_packet :
-    assert property (@(posedge clk) disable iff (rst || clear) busy[e] |-> owner[e] == owner_last);
+    assert property (@(posedge clk) disable iff (off) busy[e] |-> owner[e] == owner_last);
 
     a_idle_in_reset :
     assert property (@(posedge clk) rst |=> !egr_valid[e]);

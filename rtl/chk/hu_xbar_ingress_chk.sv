@@ -2,7 +2,9 @@
 module hu_xbar_ingress_chk #(
     parameter int unsigned NumXp = 6,
     parameter int unsigned StrayGap = 33,
-    localparam int unsigned XpBits = $clog2(NumXp)
+    parameter int unsigned RingDepth = 4,
+    localparam int unsigned XpBits = $clog2(NumXp),
+    localparam int unsigned RingBits = $clog2(RingDepth)
 ) (
     input logic clk,
     input logic rst,
@@ -20,19 +22,38 @@ module hu_xbar_ingress_chk #(
     input logic [       2:0] deq_req_egress,
     input logic              deq_resp_valid,
     input logic              deq_resp_grant,
-    input logic              pend_valid,
-    input logic              stream_ready,
+    input logic [RingBits:0] ring_count,
     input logic              q_in_valid,
     input logic              q_in_ready,
     input logic              head_valid,
     input logic [XpBits-1:0] head_egress,
     input logic              head_pop,
-    input logic              head_next_valid,
-    input logic [XpBits-1:0] head_next_egress
+    input logic              rd_valid,
+    input logic              rd_ready,
+    input logic              next_valid,
+    input logic [XpBits-1:0] next_egress
 );
+
+  // A disable reads current values, and the registered clear has already
+  // fallen at the edge that closes its cycle, so a copy of it masks the
+  // cycle whose values that edge samples
+  logic clear_d;
+  logic off;
+
+  always_ff @(posedge clk) clear_d <= !rst && clear;
+
+  assign off = rst || clear || clear_d;
 
   // cycles since the last stray take, saturating at the gap
   int since;
+
+  // answers owed by the buffer
+  int owed;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) owed <= 0;
+    else owed <= owed + int'(deq_req_valid && deq_req_ready) - int'(deq_resp_valid);
+  end
 
   always_ff @(posedge clk) begin
     if (rst || clear) since <= StrayGap;
@@ -42,45 +63,56 @@ module hu_xbar_ingress_chk #(
 
   // A stray goes ahead of the egresses once the gap has passed
   a_stray_gap :
-  assert property (@(posedge clk) disable iff (rst || clear)
+  assert property (@(posedge clk) disable iff (off)
       drain_valid && q_in_ready && since >= StrayGap |-> stray_take && win == '0);
 
   a_stray_win :
-  assert property (@(posedge clk) disable iff (rst || clear) win_stray |-> win != '0);
+  assert property (@(posedge clk) disable iff (off) win_stray |-> win != '0);
 
   a_one_grant :
-  assert property (@(posedge clk) disable iff (rst || clear) $onehot0(win));
+  assert property (@(posedge clk) disable iff (off) $onehot0(win));
 
   a_grant_asked :
-  assert property (@(posedge clk) disable iff (rst || clear) (win & ~asking) == '0);
+  assert property (@(posedge clk) disable iff (off) (win & ~asking) == '0);
 
   // A clear withdraws the request, so the attempt starts only outside one
   a_request_held :
-  assert property (@(posedge clk) disable iff (rst || clear)
+  assert property (@(posedge clk) disable iff (off)
       deq_req_valid && !deq_req_ready && !clear |=> deq_req_valid && $stable(
       {deq_req_queue, deq_req_egress}
   ));
 
   a_answer_owed :
-  assert property (@(posedge clk) disable iff (rst || clear) deq_resp_valid |-> pend_valid);
+  assert property (@(posedge clk) disable iff (off) deq_resp_valid |-> owed > 0);
 
-  a_stream_room :
-  assert property (@(posedge clk) disable iff (rst || clear)
-      deq_resp_valid && deq_resp_grant |-> stream_ready);
+  a_ring_room :
+  assert property (@(posedge clk) disable iff (off)
+      deq_req_valid && deq_req_ready |-> 32'(ring_count) < RingDepth);
+
+  a_answers_in_ring :
+  assert property (@(posedge clk) disable iff (off) owed <= 32'(ring_count));
 
   a_queue_room :
-  assert property (@(posedge clk) disable iff (rst || clear) q_in_valid |-> q_in_ready);
+  assert property (@(posedge clk) disable iff (off) q_in_valid |-> q_in_ready);
 
   a_pop_head :
-  assert property (@(posedge clk) disable iff (rst || clear) head_pop |-> head_valid);
+  assert property (@(posedge clk) disable iff (off) head_pop |-> head_valid);
 
-  // the crossbar registers its read ready from the next head
+  a_beat_has_head :
+  assert property (@(posedge clk) disable iff (off) rd_valid && rd_ready |-> head_valid);
+
+  // the crossbar registers its read ready from the head after the pop
   a_head_next :
-  assert property (@(posedge clk) disable iff (rst || clear) !clear |=> head_valid == $past(
-      head_next_valid
-  ) && (!head_valid || head_egress == $past(
-      head_next_egress
-  )));
+  assert property (@(posedge clk) disable iff (off)
+      head_pop && next_valid |=> (ring_count != '0) && head_egress == $past(
+      next_egress
+  ));
+
+  a_head_kept :
+  assert property (@(posedge clk) disable iff (off)
+      head_valid && !head_pop |=> (ring_count != '0) && head_egress == $past(
+      head_egress
+  ));
 
   // The request leaves a register, which the first edge of reset clears
   a_no_request_in_reset :

@@ -1,11 +1,12 @@
 // Crossbar between the packet buffers and the egress units. Every egress
 // runs its own scheduler and asks the ingress that holds the chosen queue
-// for one packet; every ingress grants one asking egress per cycle, in the
-// cycle of the ask, and streams its granted packets in order. An egress
-// takes beats from one owning ingress at a time, switching only between
-// packets, and each beat passes one register on its way out. The read ready
-// toward each buffer is a register, loaded with the ownership and stream
-// head that the next cycle will hold.
+// for one packet; every ingress grants one asking egress per cycle and
+// streams its packets in the order the buffer took their requests. An
+// egress takes beats from one owning ingress at a time, switching only
+// between packets, and each beat passes one register on its way out. The
+// parts talk only through registers, so the read ready toward each buffer
+// is a register too, loaded with the ownership and stream head that the
+// next cycle will hold.
 module hu_xbar
   import hu_pkg::*;
   import hu_build_pkg::*;
@@ -39,6 +40,8 @@ module hu_xbar
   typedef logic [$clog2(GroupW)-1:0] ingroup_t;
 
   // Interface signals as arrays
+  logic clear_q;
+
   logic ev_valid[NumXp];
   adp_t ev_out_adp[NumXp];
   hopid_t ev_out_hopid[NumXp];
@@ -52,7 +55,10 @@ module hu_xbar
   xp_t drain_egress[NumXp];
   logic stray_take[NumXp];
   hopid_t stray_take_queue[NumXp];
+  // read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic removal[NumXp];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic pv_valid[NumXp];
   hopid_t pv_hopid[NumXp];
@@ -75,30 +81,24 @@ module hu_xbar
   logic req_discard[NumXp];
   logic [NumXp-1:0] win[NumXp];
   logic win_stray[NumXp];
-  logic lose_valid[NumXp];
-  logic lose_valid_q[NumXp];
-  logic [SlotBits-1:0] lose_slot_q[NumXp];
 
-  logic in_res_valid[NumXp];
-  xp_t in_res_egress[NumXp];
-  logic [SlotBits-1:0] in_res_slot[NumXp];
-  logic in_res_grant[NumXp];
-  len_t in_res_len[NumXp];
-  logic in_res_head[NumXp];
-
-  logic [NumSlots-1:0] res_valid[NumXp];
-  logic [NumSlots-1:0] res_grant[NumXp];
-  len_t res_len[NumXp][NumSlots];
-  logic [NumSlots-1:0] res_head[NumXp];
+  logic res_valid[NumXp];
+  xp_t res_egress[NumXp];
+  logic [SlotBits-1:0] res_slot[NumXp];
+  logic res_grant[NumXp];
+  len_t res_len[NumXp];
+  logic res_head[NumXp];
 
   // Stream heads and egress owners
   logic head_valid[NumXp];
   xp_t head_egress[NumXp];
   logic head_discard[NumXp];
-  logic head_pop[NumXp];
-  logic head_next_valid[NumXp];
-  xp_t head_next_egress[NumXp];
+  logic next_valid[NumXp];
+  xp_t next_egress[NumXp];
+  logic [NumXp-1:0] head_pop;
   logic [NumXp-1:0] take;
+  logic [NumXp-1:0] coming_valid;
+  xp_t coming_egress[NumXp];
   logic [NumXp-1:0] ready_next;
 
   logic [NumXp-1:0] owned;
@@ -130,15 +130,20 @@ module hu_xbar
     assign rd_poison[x] = rd[x].poison;
     assign rd[x].ready = rd_ready[x];
 
-    // Path events reach the flow tables in the cycle after they are
-    // presented, so an enqueue event may follow its path's event directly.
     assign pv_valid[x] = pathev[x].valid;
     assign pv_hopid[x] = pathev[x].hopid;
     assign pv_old[x] = pathev[x].old_entry;
     assign pv_new[x] = pathev[x].new_entry;
   end
 
-  // Stray enqueues back to their ingress, with the egress that refused them
+  always_ff @(posedge clk) begin
+    if (rst) clear_q <= 1'b0;
+    else clear_q <= clear;
+  end
+
+  // Stray enqueues back to their ingress, with the egress that refused them.
+  // The schedulers register their flow match, so a stray arrives here a
+  // cycle after its enqueue event.
   always_comb begin
     for (int unsigned i = 0; i < NumXp; i++) begin
       stray_valid[i]  = 1'b0;
@@ -154,18 +159,15 @@ module hu_xbar
   // count, because the buffer flushes the queue then, and any other rewrite
   // leaves the queued strays to be drained. The drain candidate is the next
   // queue with strays after the last one taken. It is registered, and skips
-  // the cycle after a take or a removal so that it never names a queue from
-  // a count that has since changed.
+  // the cycle after a take reaches us or a removal so that it never names a
+  // queue from a count that has since changed. The ingress registers its
+  // take, so it also holds off its own drains and asks for that queue in the
+  // cycle after the take.
   //
-  // A take comes late in its cycle, from the grant, so the count takes it a
-  // cycle later. Until then a registered flag clears the waiting bit of its
-  // queue if that was the last stray, so everything outside sees the count
-  // with every take applied.
-  //
-  // A stray is counted a cycle after its enqueue event, because the event
-  // arrives late from the buffer and the flow match behind it is deep. A
-  // removal of its queue in the event's own cycle has flushed it already,
-  // so the registered removal cancels it.
+  // Every unit applies a path event a cycle after the path table shows it,
+  // like the buffer that flushes the removed queue. A stray whose enqueue
+  // event came in the event's own cycle is counted as the removal clears,
+  // so the clear covers it.
   for (genvar i = 0; i < NumXp; i++) begin : g_stray
     logic [StrayBits-1:0] count[NumHopIds];
     xp_t egress[NumHopIds];
@@ -173,35 +175,25 @@ module hu_xbar
     slice_t rotate_mask;
     hopid_t rotate_next;
     hopid_t next_queue;
-    logic new_valid;
     hopid_t new_queue;
-    xp_t new_egress;
     logic removed_valid;
     hopid_t removed_queue;
-    logic take_valid;
-    hopid_t take_queue;
     logic [StrayBits-1:0] count_next[NumHopIds];
     logic [NumHopIds-1:0] nonzero;
-    logic [NumHopIds-1:0] last_taken;
-
-    assign removal[i] = pv_valid[i] && path_removed(pv_old[i], pv_new[i]);
 
     always_ff @(posedge clk) begin
-      if (rst || clear) begin
-        new_valid <= 1'b0;
-        removed_valid <= 1'b0;
-      end else begin
-        new_valid <= stray_valid[i];
-        removed_valid <= removal[i];
-      end
+      if (rst || clear_q) removed_valid <= 1'b0;
+      else removed_valid <= pv_valid[i] && path_removed(pv_old[i], pv_new[i]);
     end
 
-    // qualified by the valids above
+    // qualified by removed_valid and the schedulers' strays
     always_ff @(posedge clk) begin
-      new_queue <= ev_in_hopid[i];
-      new_egress <= stray_egress[i];
       removed_queue <= pv_hopid[i];
+      new_queue <= ev_in_hopid[i];
     end
+
+    assign removal[i] = removed_valid;
+    assign stray_waiting[i] = nonzero;
 
     // Every stray of a queue goes to one egress, because a new output is a
     // removal, which clears the count. The drain therefore reads the egress
@@ -225,7 +217,7 @@ module hu_xbar
       for (int g = 0; g < Groups; g++) begin
         slice_t full;
         slice_t high;
-        full = stray_waiting[i][g*GroupW+:GroupW];
+        full = nonzero[g*GroupW+:GroupW];
         high = full & rotate_mask;
         any_full[g] = (full != '0);
         any_high[g] = (high != '0);
@@ -257,56 +249,48 @@ module hu_xbar
       for (int unsigned h = 0; h < NumHopIds; h++) begin
         logic up;
         logic down;
-        up = new_valid && (new_queue == hopid_t'(h)) &&
-            !(removed_valid && (removed_queue == hopid_t'(h)));
-        // a removal in the take's own cycle has cleared the count already
-        down = take_valid && (take_queue == hopid_t'(h)) && (count[h] != '0);
-        if (removal[i] && (pv_hopid[i] == hopid_t'(h))) count_next[h] = '0;
+        up   = stray_valid[i] && (new_queue == hopid_t'(h));
+        // a removal since the take was issued has cleared the count already
+        down = stray_take[i] && (stray_take_queue[i] == hopid_t'(h)) && (count[h] != '0);
+        if (removed_valid && (removed_queue == hopid_t'(h))) count_next[h] = '0;
         else count_next[h] = count[h] + StrayBits'(up) - StrayBits'(down);
-        stray_waiting[i][h] = nonzero[h] && !last_taken[h];
       end
     end
 
     // A drain take always takes the candidate, so the rotation moves past
-    // drain_queue, which is a register, rather than past the late take queue.
-    assign rotate_next = drain_queue[i] + hopid_t'(1);
+    // the queue taken
+    assign rotate_next = stray_take_queue[i] + hopid_t'(1);
 
     always_ff @(posedge clk) begin
-      if (rst || clear) begin
+      if (rst || clear_q) begin
         for (int unsigned h = 0; h < NumHopIds; h++) begin
           count[h]  <= '0;
           egress[h] <= '0;
         end
         nonzero <= '0;
-        last_taken <= '0;
-        take_valid <= 1'b0;
-        take_queue <= '0;
         rotate_group <= '0;
         rotate_mask <= '1;
         drain_valid[i] <= 1'b0;
         drain_queue[i] <= '0;
       end else begin
         for (int unsigned h = 0; h < NumHopIds; h++) begin
-          count[h] <= count_next[h];
+          count[h]   <= count_next[h];
           nonzero[h] <= (count_next[h] != '0);
-          last_taken[h] <= stray_take[i] && (stray_take_queue[i] == hopid_t'(h)) &&
-              (count_next[h] == StrayBits'(1));
-          if (new_valid && (new_queue == hopid_t'(h))) egress[h] <= new_egress;
+          if (stray_valid[i] && (new_queue == hopid_t'(h))) egress[h] <= stray_egress[i];
         end
-        take_valid <= stray_take[i];
-        take_queue <= stray_take_queue[i];
         if (stray_take[i] && !win_stray[i]) begin
           rotate_group <= group_t'(rotate_next >> $clog2(GroupW));
           rotate_mask  <= ~((slice_t'(1) << ingroup_t'(rotate_next)) - slice_t'(1));
         end
 
-        drain_valid[i] <= (stray_waiting[i] != '0) && !stray_take[i] && !removal[i];
+        drain_valid[i] <= (nonzero != '0) && !stray_take[i] && !removed_valid;
         drain_queue[i] <= next_queue;
       end
     end
   end
 
-  // Ingress side
+  // Ingress side. The ingress sees the buffer's read handshake itself, so
+  // its stream moves on the beat without a path through our logic.
   for (genvar i = 0; i < NumXp; i++) begin : g_in
     hu_xbar_ingress #(
         .Build(Build),
@@ -336,104 +320,80 @@ module hu_xbar
         .deq_resp_grant  (deq[i].resp_grant),
         .deq_resp_len    (deq[i].resp_len),
         .deq_resp_head   (deq[i].resp_head),
-        .res_valid       (in_res_valid[i]),
-        .res_egress      (in_res_egress[i]),
-        .res_slot        (in_res_slot[i]),
-        .res_grant       (in_res_grant[i]),
-        .res_len         (in_res_len[i]),
-        .res_head        (in_res_head[i]),
+        .res_valid       (res_valid[i]),
+        .res_egress      (res_egress[i]),
+        .res_slot        (res_slot[i]),
+        .res_grant       (res_grant[i]),
+        .res_len         (res_len[i]),
+        .res_head        (res_head[i]),
         .head_valid      (head_valid[i]),
         .head_egress     (head_egress[i]),
         .head_discard    (head_discard[i]),
-        .head_pop        (head_pop[i]),
-        .head_next_valid (head_next_valid[i]),
-        .head_next_egress(head_next_egress[i])
+        .rd_valid        (rd_valid[i]),
+        .rd_ready        (rd_ready[i]),
+        .rd_eop          (rd_eop[i]),
+        .next_valid      (next_valid[i]),
+        .next_egress     (next_egress[i])
     );
   end
 
-  // Outcomes routed back to the egresses. An ask turned into a stray
-  // discard counts as lost. The loss is registered, since the grant comes
-  // late in the cycle of the ask, and the scheduler takes it a cycle later.
-  always_comb begin
-    for (int unsigned e = 0; e < NumXp; e++) begin
-      lose_valid[e] = req_valid[e];
-      for (int unsigned i = 0; i < NumXp; i++) begin
-        if ((req_src[e] == xp_t'(i)) && win[i][e] && !win_stray[i]) lose_valid[e] = 1'b0;
-      end
-      res_valid[e] = '0;
-      res_grant[e] = '0;
-      res_head[e]  = '0;
-      for (int unsigned s = 0; s < NumSlots; s++) res_len[e][s] = '0;
-      for (int unsigned i = 0; i < NumXp; i++) begin
-        if (in_res_valid[i] && (in_res_egress[i] == xp_t'(e))) begin
-          res_valid[e][in_res_slot[i]] = 1'b1;
-          res_grant[e][in_res_slot[i]] = in_res_grant[i];
-          res_len[e][in_res_slot[i]]   = in_res_len[i];
-          res_head[e][in_res_slot[i]]  = in_res_head[i];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned e = 0; e < NumXp; e++) begin
-      if (rst || clear) lose_valid_q[e] <= 1'b0;
-      else lose_valid_q[e] <= lose_valid[e];
-      lose_slot_q[e] <= req_slot[e];
-    end
-  end
-
-  // Egress schedulers
+  // Egress schedulers. Grants and answers go from every ingress to every
+  // scheduler, and each picks out its own.
   for (genvar e = 0; e < NumXp; e++) begin : g_out
     hu_xbar_sched #(
         .Build(Build),
         .Xp   (e)
     ) u_sched (
-        .clk         (clk),
-        .rst         (rst),
-        .clear       (clear),
-        .ev_valid    (ev_valid),
-        .ev_out_adp  (ev_out_adp),
-        .ev_out_hopid(ev_out_hopid),
-        .ev_in_hopid (ev_in_hopid),
-        .ev_stray    (ev_stray[e]),
-        .pv_valid    (pv_valid),
-        .pv_hopid    (pv_hopid),
-        .pv_old      (pv_old),
-        .pv_new      (pv_new),
-        .ded_ok      (egr[e].ded_ok),
-        .ded_last    (egr[e].ded_last),
-        .shared_ok   (egr[e].shared_ok),
-        .hold        (egr[e].hold),
-        .discard     (egr[e].discard),
-        .room_ret    (room_ret[e]),
-        .debit_valid (egr[e].debit_valid),
-        .debit_hopid (egr[e].debit_hopid),
-        .refund_valid(egr[e].refund_valid),
-        .refund_hopid(egr[e].refund_hopid),
-        .req_valid   (req_valid[e]),
-        .req_src     (req_src[e]),
-        .req_queue   (req_queue[e]),
-        .req_slot    (req_slot[e]),
-        .req_discard (req_discard[e]),
-        .lose_valid  (lose_valid_q[e]),
-        .lose_slot   (lose_slot_q[e]),
-        .res_valid   (res_valid[e]),
-        .res_grant   (res_grant[e]),
-        .res_len     (res_len[e]),
-        .res_head    (res_head[e])
+        .clk          (clk),
+        .rst          (rst),
+        .clear        (clear),
+        .ev_valid     (ev_valid),
+        .ev_out_adp   (ev_out_adp),
+        .ev_out_hopid (ev_out_hopid),
+        .ev_in_hopid  (ev_in_hopid),
+        .ev_stray     (ev_stray[e]),
+        .pv_valid     (pv_valid),
+        .pv_hopid     (pv_hopid),
+        .pv_old       (pv_old),
+        .pv_new       (pv_new),
+        .ded_ok       (egr[e].ded_ok),
+        .ded_last     (egr[e].ded_last),
+        .shared_ok    (egr[e].shared_ok),
+        .hold         (egr[e].hold),
+        .discard      (egr[e].discard),
+        .room_ret     (room_ret[e]),
+        .debit_valid  (egr[e].debit_valid),
+        .debit_hopid  (egr[e].debit_hopid),
+        .refund_valid (egr[e].refund_valid),
+        .refund_hopid (egr[e].refund_hopid),
+        .req_valid    (req_valid[e]),
+        .req_src      (req_src[e]),
+        .req_queue    (req_queue[e]),
+        .req_slot     (req_slot[e]),
+        .req_discard  (req_discard[e]),
+        .win          (win),
+        .win_stray    (win_stray),
+        .res_in_valid (res_valid),
+        .res_in_egress(res_egress),
+        .res_in_slot  (res_slot),
+        .res_in_grant (res_grant),
+        .res_in_len   (res_len),
+        .res_in_head  (res_head)
     );
   end
 
   // Stream movement. An ingress may send only to an egress it owns. The
   // owner registers also fan out to every egress's data select, so the ready
   // toward the buffer is registered instead, from the next owners and the
-  // next stream head. It keeps its former value in every cycle except the
-  // first of a reset, in which both sides clear.
+  // packet that will head each stream after this cycle's last beat. It keeps
+  // its former value in every cycle except the first of a reset, in which
+  // both sides clear.
   always_comb begin
     for (int unsigned i = 0; i < NumXp; i++) begin
       take[i] = rd_valid[i] && rd_ready[i];
       head_pop[i] = take[i] && rd_eop[i];
+      coming_valid[i] = head_pop[i] ? next_valid[i] : head_valid[i];
+      coming_egress[i] = head_pop[i] ? next_egress[i] : head_egress[i];
     end
   end
 
@@ -441,13 +401,13 @@ module hu_xbar
     for (int unsigned i = 0; i < NumXp; i++) begin
       ready_next[i] = 1'b0;
       for (int unsigned e = 0; e < NumXp; e++) begin
-        if (head_next_egress[i] == xp_t'(e)) ready_next[i] = head_next_valid[i] && owns_next[e][i];
+        if (coming_egress[i] == xp_t'(e)) ready_next[i] = coming_valid[i] && owns_next[e][i];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rst || clear) rd_ready <= '0;
+    if (rst || clear_q) rd_ready <= '0;
     else rd_ready <= ready_next;
   end
 
@@ -486,7 +446,7 @@ module hu_xbar
     end
 
     always_ff @(posedge clk) begin
-      if (rst || clear) begin
+      if (rst || clear_q) begin
         owned[e] <= 1'b0;
         owner[e] <= '0;
         owner_rr[e] <= '0;
@@ -538,7 +498,7 @@ module hu_xbar
     end
 
     always_ff @(posedge clk) begin
-      if (rst || clear) begin
+      if (rst || clear_q) begin
         out_valid[e] <= 1'b0;
         out_sop[e] <= 1'b0;
         out_eop[e] <= 1'b0;

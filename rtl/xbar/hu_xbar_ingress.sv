@@ -1,13 +1,11 @@
-// Request side of one crossbar ingress. Egresses that request this ingress
-// in the same cycle are granted round robin, and the winner is registered
-// for the buffer's dequeue port, with a two-entry queue behind the register
-// while the buffer is not ready. Each accepted request is remembered in
-// order until the buffer answers, and each granted packet in order until it
-// has streamed. Stray packets, which no egress flow owns, are asked for here
-// with the discard flag when the ingress is idle, and ahead of the egresses
-// once StrayWait cycles have passed since the last one. The stream head sits
-// in a register, and its next value goes to the crossbar, which registers
-// the buffer's read ready from it.
+// One crossbar ingress. The egresses' registered requests are granted round
+// robin, and the winner goes to the buffer's dequeue port through a
+// register, with a two-entry queue behind it while the buffer is not ready.
+// Every request the buffer takes gets an entry in a small ring that follows
+// it through the answer and the stream, so the crossbar knows the egress of
+// a packet as soon as it is asked for. Strays, which no egress flow owns,
+// are asked for here with the discard flag when the ingress is idle, and
+// ahead of the egresses once StrayWait cycles have passed since the last one.
 module hu_xbar_ingress
   import hu_pkg::*;
   import hu_build_pkg::*;
@@ -23,7 +21,7 @@ module hu_xbar_ingress
     input logic rst,
     input logic clear,
 
-    // requests from every egress
+    // registered requests of every egress, and the grant a cycle later
     input  logic                  req_valid  [NumXp],
     input  logic   [  XpBits-1:0] req_src    [NumXp],
     input  hopid_t                req_queue  [NumXp],
@@ -58,23 +56,28 @@ module hu_xbar_ingress
     output len_t                res_len,
     output logic                res_head,
 
-    // granted packets in stream order
+    // packets asked for, in stream order
     output logic              head_valid,
     output logic [XpBits-1:0] head_egress,
     output logic              head_discard,
-    input  logic              head_pop,
-    output logic              head_next_valid,
-    output logic [XpBits-1:0] head_next_egress
+    output logic              next_valid,
+    output logic [XpBits-1:0] next_egress,
+
+    // read handshake of the buffer's stream
+    input logic rd_valid,
+    input logic rd_ready,
+    input logic rd_eop
 );
 
   localparam int unsigned QueueDepth = 2;
-  localparam int unsigned PendDepth = 4;
-  localparam int unsigned StreamDepth = PendDepth;
+  localparam int unsigned RingDepth = 4;
+  localparam int unsigned RingBits = $clog2(RingDepth);
   localparam int unsigned StrayWait = 32;
   localparam int unsigned AgeBits = $clog2(StrayWait + 1);
-  localparam int unsigned RoomBits = $clog2(StreamDepth + 1);
 
   typedef logic [XpBits-1:0] xp_t;
+  typedef logic [RingBits-1:0] ring_ptr_t;
+  typedef logic [RingBits:0] ring_count_t;
 
   typedef struct packed {
     hopid_t              hop;
@@ -89,12 +92,7 @@ module hu_xbar_ingress
     logic [SlotBits-1:0] slot;
     logic                discard;
     logic                stray;
-  } pend_t;
-
-  typedef struct packed {
-    xp_t  egress;
-    logic discard;
-  } stream_t;
+  } entry_t;
 
   function automatic adp_t egress_adp(input xp_t egress);
     adp_t adp;
@@ -104,6 +102,13 @@ module hu_xbar_ingress
     end
     return adp;
   endfunction
+
+  logic clear_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) clear_q <= 1'b0;
+    else clear_q <= clear;
+  end
 
   logic [NumXp-1:0] asking;
   logic [NumXp-1:0] blocked;
@@ -116,6 +121,9 @@ module hu_xbar_ingress
   logic any_win;
   logic any_ask;
   ask_t win_ask;
+  logic [NumXp-1:0] win_next;
+  logic win_stray_next;
+  logic take_next;
 
   logic idle;
   logic drain_issue;
@@ -127,6 +135,10 @@ module hu_xbar_ingress
   logic q_out_valid;
   logic q_out_ready;
   ask_t q_out;
+  // the request gating already bounds the fill level
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(QueueDepth+1)-1:0] q_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Registered dequeue request
   logic out_valid;
@@ -135,47 +147,39 @@ module hu_xbar_ingress
   logic out_free;
   logic out_load;
   ask_t out_next;
-
-  // Fill levels that the request gating already bounds
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(QueueDepth+1)-1:0] q_count;
-  logic stream_ready;
-  logic pend_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic pend_valid;
-  pend_t pend_head;
-  logic [$clog2(PendDepth+1)-1:0] pend_count;
   logic accept;
 
-  logic stream_push;
-  stream_t stream_in;
-  stream_t head;
-  stream_t head_next;
-  logic head_load;
-  logic rest_valid;
-  stream_t rest_head;
-  logic rest_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(StreamDepth)-1:0] rest_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [RoomBits-1:0] room_out;
-  logic [RoomBits-1:0] room_next;
+  // Ring of requests taken by the buffer
+  entry_t ring[RingDepth];
+  logic [RingDepth-1:0] answered;
+  logic [RingDepth-1:0] granted;
+  ring_ptr_t write_ptr;
+  ring_ptr_t answer_ptr;
+  ring_ptr_t head_ptr;
+  ring_ptr_t next_ptr;
+  ring_count_t ring_count;
+  ring_count_t ring_count_next;
+  logic head_refused;
+  logic head_pop;
+  logic pop;
 
-  // Round-robin grant among asking egresses. An ask for a queue that still
-  // holds strays is granted as a discard of the oldest stray and reported
-  // as lost, so the strays of a path that took over a flow leave first.
+  // Asks for this ingress. A queue we took a stray from in the previous
+  // cycle may have just lost its last one, which stray_waiting shows only
+  // from the next cycle, so an ask for it loses rather than risk a wrong
+  // discard or a packet sent ahead of a stray.
   always_comb begin
     for (int unsigned e = 0; e < NumXp; e++) begin
-      asking[e]  = req_valid[e] && (req_src[e] == xp_t'(Xp));
+      asking[e] = req_valid[e] && (req_src[e] == xp_t'(Xp)) &&
+          !(stray_take && (stray_take_queue == req_queue[e]));
       blocked[e] = stray_waiting[req_queue[e]];
     end
   end
 
   assign stray_due = drain_valid && (stray_age == AgeBits'(StrayWait));
 
-  // An ask's valid arrives late, after the scheduler's credit recheck, but
-  // its queue is settled early, so the blocked lookups run beside the
-  // recheck. Room in the request queue gates only the grant itself.
+  // Round-robin grant. An ask for a queue that still holds strays is granted
+  // as a discard of the oldest stray and reported as lost, so the strays of
+  // a path that took over a flow leave first.
   always_comb begin
     // lowest asking egress at or after the pointer, else the lowest
     any_pick = 1'b0;
@@ -204,14 +208,16 @@ module hu_xbar_ingress
     pick_ask.discard |= pick_blocked;
     pick_ask.stray = pick_blocked;
 
-    // an idle ingress drains a stray at once, since no flow could use the slot
+    // An idle ingress drains a stray at once, since no flow could use the
+    // slot. The drain candidate of the cycle after a take was chosen before
+    // the take was counted, so it waits.
     use_drain = stray_due || !any_pick;
     any_win = q_in_ready && !stray_due && any_pick;
-    drain_issue = q_in_ready && drain_valid && (stray_due || (!any_pick && idle));
-    for (int e = 0; e < NumXp; e++) win[e] = any_win && (pick == xp_t'(e));
-    win_stray = any_win && pick_blocked;
+    drain_issue = q_in_ready && drain_valid && !stray_take && (stray_due || (!any_pick && idle));
+    for (int e = 0; e < NumXp; e++) win_next[e] = any_win && (pick == xp_t'(e));
+    win_stray_next = any_win && pick_blocked;
 
-    win_ask   = pick_ask;
+    win_ask = pick_ask;
     if (use_drain) begin
       win_ask = '0;
       win_ask.hop = drain_queue;
@@ -219,15 +225,14 @@ module hu_xbar_ingress
       win_ask.discard = 1'b1;
       win_ask.stray = 1'b1;
     end
-    any_ask = any_win || drain_issue;
-    stray_take = drain_issue || win_stray;
-    stray_take_queue = win_ask.hop;
+    any_ask   = any_win || drain_issue;
+    take_next = drain_issue || win_stray_next;
   end
 
-  assign idle = !out_valid && !q_out_valid && (pend_count == '0) && !head_valid;
+  assign idle = !out_valid && !q_out_valid && (ring_count == '0);
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       rr_next <= '0;
     end else if (any_win) begin
       rr_next <= (pick == xp_t'(NumXp - 1)) ? '0 : pick + xp_t'(1);
@@ -236,13 +241,31 @@ module hu_xbar_ingress
 
   // Cycles since the last stray taken, saturating
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       stray_age <= AgeBits'(StrayWait);
-    end else if (stray_take) begin
+    end else if (take_next) begin
       stray_age <= '0;
     end else if (stray_age != AgeBits'(StrayWait)) begin
       stray_age <= stray_age + AgeBits'(1);
     end
+  end
+
+  // Grant and take, registered for the schedulers and the stray counts
+  always_ff @(posedge clk) begin
+    if (rst || clear_q) begin
+      win <= '0;
+      win_stray <= 1'b0;
+      stray_take <= 1'b0;
+    end else begin
+      win <= win_next;
+      win_stray <= win_stray_next;
+      stray_take <= take_next;
+    end
+  end
+
+  // qualified by stray_take
+  always_ff @(posedge clk) begin
+    stray_take_queue <= win_ask.hop;
   end
 
   // Dequeue request register, loaded from the queue, or straight from the
@@ -260,7 +283,7 @@ module hu_xbar_ingress
   ) u_queue (
       .clk      (clk),
       .rst      (rst),
-      .flush    (clear),
+      .flush    (clear_q),
       .in_valid (q_in_valid),
       .in_ready (q_in_ready),
       .in_data  (win_ask),
@@ -270,23 +293,17 @@ module hu_xbar_ingress
       .count    (q_count)
   );
 
-  // Slots for answers still owed and packets not yet streamed, as they will
-  // stand after this cycle. The request is presented only while one is free,
-  // so the answer queue and the stream queue never overflow.
-  always_comb begin
-    room_next = room_out - RoomBits'(accept) + RoomBits'(head_pop) +
-        RoomBits'(deq_resp_valid && pend_valid && !deq_resp_grant);
-  end
+  // The request is presented only while the ring will have an entry free
+  // for it, so the ring never overflows.
+  assign ring_count_next = ring_count + ring_count_t'(accept) - ring_count_t'(pop);
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       out_valid <= 1'b0;
       deq_req_valid <= 1'b0;
-      room_out <= RoomBits'(StreamDepth);
     end else begin
       out_valid <= out_load || !out_free;
-      deq_req_valid <= (out_load || !out_free) && (room_next != '0);
-      room_out <= room_next;
+      deq_req_valid <= (out_load || !out_free) && (ring_count_next != ring_count_t'(RingDepth));
     end
   end
 
@@ -298,72 +315,74 @@ module hu_xbar_ingress
     end
   end
 
-  assign deq_req_queue  = out_ask.hop;
+  assign deq_req_queue = out_ask.hop;
   assign deq_req_egress = out_adp;
 
-  // Requests waiting for the buffer's answer
-  hu_fifo #(
-      .Width($bits(pend_t)),
-      .Depth(PendDepth)
-  ) u_pend (
-      .clk      (clk),
-      .rst      (rst),
-      .flush    (clear),
-      .in_valid (accept),
-      .in_ready (pend_ready),
-      .in_data  ({out_ask.egress, out_ask.slot, out_ask.discard, out_ask.stray}),
-      .out_valid(pend_valid),
-      .out_ready(deq_resp_valid),
-      .out_data (pend_head),
-      .count    (pend_count)
-  );
-
-  // a stray's answer goes to no scheduler
-  assign res_valid = deq_resp_valid && pend_valid && !pend_head.stray;
-  assign res_egress = pend_head.egress;
-  assign res_slot = pend_head.slot;
-  assign res_grant = deq_resp_grant;
-  assign res_len = deq_resp_len;
-  assign res_head = deq_resp_head;
-
-  // Granted packets in stream order, the head in a register and the rest
-  // queued behind it. The room count bounds the total to StreamDepth.
-  assign stream_push = deq_resp_valid && pend_valid && deq_resp_grant;
-  assign stream_in = {pend_head.egress, pend_head.discard};
-  assign head_load = !head_valid || head_pop;
-  assign stream_ready = head_load || rest_ready;
-
-  hu_fifo #(
-      .Width($bits(stream_t)),
-      .Depth(StreamDepth - 1)
-  ) u_stream (
-      .clk      (clk),
-      .rst      (rst),
-      .flush    (clear),
-      .in_valid (stream_push && !(head_load && !rest_valid)),
-      .in_ready (rest_ready),
-      .in_data  (stream_in),
-      .out_valid(rest_valid),
-      .out_ready(head_load),
-      .out_data (rest_head),
-      .count    (rest_count)
-  );
-
-  assign head_next_valid = head_load ? (rest_valid || stream_push) : 1'b1;
-  assign head_next = !head_load ? head : (rest_valid ? rest_head : stream_in);
-  assign head_next_egress = head_next.egress;
+  // Ring. An entry is written when the buffer takes its request, marked
+  // when the answer comes, and leaves when its last beat is taken or, if
+  // the buffer refused it, once it reaches the head.
+  assign head_refused = (ring_count != '0) && answered[head_ptr] && !granted[head_ptr];
+  assign head_pop = rd_valid && rd_ready && rd_eop;
+  assign pop = head_pop || head_refused;
+  assign next_ptr = head_ptr + ring_ptr_t'(1);
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
-      head_valid <= 1'b0;
-      head <= '0;
+    if (rst || clear_q) begin
+      write_ptr <= '0;
+      answer_ptr <= '0;
+      head_ptr <= '0;
+      ring_count <= '0;
+      answered <= '0;
+      granted <= '0;
     end else begin
-      head_valid <= head_next_valid;
-      head <= head_next;
+      if (accept) begin
+        answered[write_ptr] <= 1'b0;
+        write_ptr <= write_ptr + ring_ptr_t'(1);
+      end
+      if (deq_resp_valid) begin
+        answered[answer_ptr] <= 1'b1;
+        granted[answer_ptr] <= deq_resp_grant;
+        answer_ptr <= answer_ptr + ring_ptr_t'(1);
+      end
+      if (pop) head_ptr <= next_ptr;
+      ring_count <= ring_count_next;
     end
   end
 
-  assign head_egress  = head.egress;
-  assign head_discard = head.discard;
+  // qualified by the ring count
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      ring[write_ptr] <= '{
+          egress: out_ask.egress,
+          slot: out_ask.slot,
+          discard: out_ask.discard,
+          stray: out_ask.stray
+      };
+    end
+  end
+
+  // Answers, registered on their way to the schedulers. A stray's answer
+  // goes to no scheduler.
+  always_ff @(posedge clk) begin
+    if (rst || clear_q) res_valid <= 1'b0;
+    else res_valid <= deq_resp_valid && !ring[answer_ptr].stray;
+  end
+
+  always_ff @(posedge clk) begin
+    res_egress <= ring[answer_ptr].egress;
+    res_slot <= ring[answer_ptr].slot;
+    res_grant <= deq_resp_grant;
+    res_len <= deq_resp_len;
+    res_head <= deq_resp_head;
+  end
+
+  // Stream order from registers only. The head shows while its answer is
+  // still owed, since the buffer never streams ahead of its answer and
+  // never streams a refused packet.
+  assign head_valid = (ring_count != '0) && !head_refused;
+  assign head_egress = ring[head_ptr].egress;
+  assign head_discard = ring[head_ptr].discard;
+  assign next_valid = (ring_count > ring_count_t'(1)) && !(answered[next_ptr] && !granted[next_ptr]);
+  assign next_egress = ring[next_ptr].egress;
 
 endmodule

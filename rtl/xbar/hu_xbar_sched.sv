@@ -3,10 +3,10 @@
 // eligible vector per Priority level. A select stage picks the level and the
 // 16-flow group from the weighted round robin start point, and the next
 // cycle finds the flow, rechecks its credit and commits the count, debit,
-// room and request slot before the following select reads them. The commit
-// is also the request, which the ingress grants in the same cycle. Requests
-// that lose the ingress grant or are refused are refunded by one drain per
-// cycle.
+// room and request slot before the following select reads them. An idle
+// egress skips the select for a lone enqueue event. The commit is registered
+// as the request, which the ingress grants in the next cycle, and requests
+// that lose the grant or are refused are refunded by one drain per cycle.
 module hu_xbar_sched
   import hu_pkg::*;
   import hu_build_pkg::*;
@@ -47,20 +47,24 @@ module hu_xbar_sched
     output logic                   refund_valid,
     output hopid_t                 refund_hopid,
 
-    // request to an ingress, in the cycle of the commit
+    // request to an ingress, the cycle after the commit
     output logic                  req_valid,
     output logic   [  XpBits-1:0] req_src,
     output hopid_t                req_queue,
     output logic   [SlotBits-1:0] req_slot,
     output logic                  req_discard,
 
-    // request outcome, the loss a cycle after the request
-    input logic                lose_valid,
-    input logic [SlotBits-1:0] lose_slot,
-    input logic [NumSlots-1:0] res_valid,
-    input logic [NumSlots-1:0] res_grant,
-    input len_t                res_len   [NumSlots],
-    input logic [NumSlots-1:0] res_head
+    // grants of every ingress, the cycle after the request
+    input logic [NumXp-1:0] win      [NumXp],
+    input logic             win_stray[NumXp],
+
+    // answers of every ingress
+    input logic                res_in_valid [NumXp],
+    input logic [  XpBits-1:0] res_in_egress[NumXp],
+    input logic [SlotBits-1:0] res_in_slot  [NumXp],
+    input logic                res_in_grant [NumXp],
+    input len_t                res_in_len   [NumXp],
+    input logic                res_in_head  [NumXp]
 );
 
   localparam int unsigned MyAdp = xbar_adapter(Build, Xp);
@@ -115,6 +119,50 @@ module hu_xbar_sched
     return (weight == 4'd0) ? served_t'(1) : served_t'(weight);
   endfunction
 
+  logic clear_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) clear_q <= 1'b0;
+    else clear_q <= clear;
+  end
+
+  // Path change events, registered with only what this egress needs of
+  // them. Every unit applies an event a cycle after the path table shows
+  // it, so the flow tables, the buffers and the lane ingresses change
+  // together.
+  logic pv_q_valid[NumXp];
+  hopid_t pv_q_hopid[NumXp];
+  logic pv_q_old_mine[NumXp];
+  hopid_t pv_q_old_hop[NumXp];
+  logic pv_q_new_mine[NumXp];
+  hopid_t pv_q_new_hop[NumXp];
+  logic pv_q_same_credits[NumXp];
+  level_t pv_q_prio[NumXp];
+  logic [3:0] pv_q_weight[NumXp];
+  logic pv_q_ese[NumXp];
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < NumXp; i++) begin
+      if (rst || clear_q) pv_q_valid[i] <= 1'b0;
+      else pv_q_valid[i] <= pv_valid[i];
+    end
+  end
+
+  // qualified by pv_q_valid
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < NumXp; i++) begin
+      pv_q_hopid[i] <= pv_hopid[i];
+      pv_q_old_mine[i] <= pv_old[i].dw1.valid && (pv_old[i].dw0.out_adapter == adp_field_t'(MyAdp));
+      pv_q_old_hop[i] <= pv_old[i].dw0.out_hopid;
+      pv_q_new_mine[i] <= pv_new[i].dw1.valid && (pv_new[i].dw0.out_adapter == adp_field_t'(MyAdp));
+      pv_q_new_hop[i] <= pv_new[i].dw0.out_hopid;
+      pv_q_same_credits[i] <= (pv_old[i].dw0.credits == pv_new[i].dw0.credits);
+      pv_q_prio[i] <= pv_new[i].dw1.priority_;
+      pv_q_weight[i] <= pv_new[i].dw1.weight;
+      pv_q_ese[i] <= pv_new[i].dw1.ese;
+    end
+  end
+
   // Flow table and packet counts
   logic fvalid[Flows];
   xp_t fsrc[Flows];
@@ -125,6 +173,7 @@ module hu_xbar_sched
   count_t count[Flows];
 
   logic [Flows-1:0] ev_hit;
+  logic [NumXp-1:0] ev_stray_now;
   logic [Flows-1:0] cnt_nz;
   logic [Flows-1:0] cnt_one;
   logic [Flows-1:0] credit_now;
@@ -168,8 +217,8 @@ module hu_xbar_sched
   // drains. The control unit's queues are the static flows, so its packets
   // are matched on the source alone.
   always_comb begin
-    ev_hit   = '0;
-    ev_stray = '0;
+    ev_hit = '0;
+    ev_stray_now = '0;
     for (int unsigned i = 0; i < NumXp; i++) begin
       if (ev_valid[i] && (ev_out_adp[i] == adp_t'(MyAdp))) begin
         if (IsControl) begin
@@ -179,17 +228,23 @@ module hu_xbar_sched
         end else if (i == CtlXp) begin
           if (ev_out_hopid[i] == '0) ev_hit[0] = 1'b1;
         end else begin
-          ev_stray[i] = 1'b1;
+          ev_stray_now[i] = 1'b1;
           for (int unsigned f = 0; f < Flows; f++) begin
             if ((ev_out_hopid[i] == hopid_t'(f)) && fvalid[f] && (fsrc[f] == xp_t'(i)) &&
                 (fqueue[f] == ev_in_hopid[i])) begin
-              ev_hit[f]   = 1'b1;
-              ev_stray[i] = 1'b0;
+              ev_hit[f] = 1'b1;
+              ev_stray_now[i] = 1'b0;
             end
           end
         end
       end
     end
+  end
+
+  // The flow match is deep, so the strays leave through a register
+  always_ff @(posedge clk) begin
+    if (rst || clear_q) ev_stray <= '0;
+    else ev_stray <= ev_stray_now;
   end
 
   // Eligibility, one vector per level
@@ -209,7 +264,7 @@ module hu_xbar_sched
   end
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       for (int p = 0; p < Levels; p++) lv[p] <= '0;
     end else begin
       for (int p = 0; p < Levels; p++) begin
@@ -369,8 +424,37 @@ module hu_xbar_sched
     p_commit = s_valid && p_found && p_ok;
   end
 
+  // Idle egress. With nothing in the level vectors, no pick under way, no
+  // flow eligible without an event and at most one enqueue event for this
+  // egress, the select could only pick the flow that the event hit, a cycle
+  // later. That flow goes to the pick stage at once instead, which keeps the
+  // idle latency at what it was before the request was registered.
+  logic [Levels-1:0] lv_any;
+  logic [NumXp-1:0] ev_mine;
+  logic fast;
+  level_t fast_level;
+  group_t fast_group;
+  slice_t fast_slice;
+
+  always_comb begin
+    for (int p = 0; p < Levels; p++) lv_any[p] = |lv[p];
+    for (int unsigned i = 0; i < NumXp; i++) begin
+      ev_mine[i] = ev_valid[i] && (ev_out_adp[i] == adp_t'(MyAdp));
+    end
+    fast_level = '0;
+    for (int unsigned f = 0; f < Flows; f++) fast_level |= fprio[f] & {LevelBits{ev_hit[f]}};
+    fast_group = '0;
+    fast_slice = '0;
+    for (int g = 0; g < Groups; g++) begin
+      fast_group |= group_t'(g) & {GroupBits{|ev_hit[g*GroupW+:GroupW]}};
+      fast_slice |= ev_hit[g*GroupW+:GroupW];
+    end
+    fast = !s_valid && (lv_any == '0) && ((ev_mine & (ev_mine - NumXp'(1))) == '0) &&
+        (fresh == '0) && ((ev_hit & elig & ~k_onehot) != '0);
+  end
+
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       s_valid  <= 1'b0;
       s_level  <= '0;
       s_group  <= '0;
@@ -378,13 +462,74 @@ module hu_xbar_sched
       k_valid  <= 1'b0;
       k_onehot <= '0;
     end else begin
-      s_valid  <= !s_valid && sel_found;
-      s_level  <= sel_level;
-      s_group  <= cand_group[sel_level];
-      s_slice  <= cand_slice[sel_level];
+      s_valid <= !s_valid && (sel_found || fast);
+      if (fast) begin
+        s_level <= fast_level;
+        s_group <= fast_group;
+        s_slice <= fast_slice;
+      end else begin
+        s_level <= sel_level;
+        s_group <= cand_group[sel_level];
+        s_slice <= cand_slice[sel_level];
+      end
       k_valid  <= p_commit && (p_last || (p_spent && !discard));
       k_onehot <= '0;
       if (p_commit && (p_last || (p_spent && !discard))) k_onehot[p_flow] <= 1'b1;
+    end
+  end
+
+  // Requests, and the outcome that comes back for them. The ingress grants
+  // a request in the cycle it is presented and shows the grant a cycle
+  // later, so we keep each request one more cycle to judge it.
+  logic ask_valid;
+  xp_t ask_src;
+  logic [SlotBits-1:0] ask_slot;
+  logic lose_valid;
+  logic [NumSlots-1:0] res_valid;
+  logic [NumSlots-1:0] res_grant;
+  len_t res_len[NumSlots];
+  logic [NumSlots-1:0] res_head;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear_q) begin
+      req_valid <= 1'b0;
+      ask_valid <= 1'b0;
+    end else begin
+      req_valid <= p_commit;
+      ask_valid <= req_valid;
+    end
+  end
+
+  // qualified by req_valid and ask_valid
+  always_ff @(posedge clk) begin
+    req_src <= p_src;
+    req_queue <= p_queue;
+    req_slot <= slot_new;
+    req_discard <= discard;
+    ask_src <= req_src;
+    ask_slot <= req_slot;
+  end
+
+  // An ask turned into a stray discard counts as lost
+  always_comb begin
+    lose_valid = ask_valid;
+    for (int unsigned i = 0; i < NumXp; i++) begin
+      if ((ask_src == xp_t'(i)) && win[i][Xp] && !win_stray[i]) lose_valid = 1'b0;
+    end
+  end
+
+  always_comb begin
+    res_valid = '0;
+    res_grant = '0;
+    res_head  = '0;
+    for (int s = 0; s < NumSlots; s++) res_len[s] = '0;
+    for (int unsigned i = 0; i < NumXp; i++) begin
+      if (res_in_valid[i] && (res_in_egress[i] == xp_t'(Xp))) begin
+        res_valid[res_in_slot[i]] = 1'b1;
+        res_grant[res_in_slot[i]] = res_in_grant[i];
+        res_len[res_in_slot[i]]   = res_in_len[i];
+        res_head[res_in_slot[i]]  = res_in_head[i];
+      end
     end
   end
 
@@ -414,7 +559,7 @@ module hu_xbar_sched
   end
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       sl_busy  <= '0;
       sl_done  <= '0;
       sl_grant <= '0;
@@ -437,9 +582,9 @@ module hu_xbar_sched
         end
       end
 
-      if (lose_valid && sl_busy[lose_slot] && !sl_done[lose_slot]) begin
-        sl_done[lose_slot] <= 1'b1;
-        sl_lost[lose_slot] <= 1'b1;
+      if (lose_valid && sl_busy[ask_slot] && !sl_done[ask_slot]) begin
+        sl_done[ask_slot] <= 1'b1;
+        sl_lost[ask_slot] <= 1'b1;
       end
 
       if (p_commit) begin
@@ -457,7 +602,7 @@ module hu_xbar_sched
 
   // Room in the egress output buffer
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       room <= room_t'(RoomInit);
     end else begin
       room_t back;
@@ -472,7 +617,7 @@ module hu_xbar_sched
 
   // Flow table writes and packet counts
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       for (int unsigned f = 0; f < Flows; f++) begin
         fvalid[f] <= static_valid(f);
         fsrc[f] <= static_flow(f) ? static_src(f) : '0;
@@ -493,14 +638,10 @@ module hu_xbar_sched
             logic new_hit;
             logic same;
             logic own;
-            old_hit = pv_valid[i] && pv_old[i].dw1.valid &&
-                (pv_old[i].dw0.out_adapter == adp_field_t'(MyAdp)) &&
-                (pv_old[i].dw0.out_hopid == hopid_t'(f));
-            new_hit = pv_valid[i] && pv_new[i].dw1.valid &&
-                (pv_new[i].dw0.out_adapter == adp_field_t'(MyAdp)) &&
-                (pv_new[i].dw0.out_hopid == hopid_t'(f));
-            same = old_hit && new_hit && (pv_old[i].dw0.credits == pv_new[i].dw0.credits);
-            own = fvalid[f] && (fsrc[f] == xp_t'(i)) && (fqueue[f] == pv_hopid[i]);
+            old_hit = pv_q_valid[i] && pv_q_old_mine[i] && (pv_q_old_hop[i] == hopid_t'(f));
+            new_hit = pv_q_valid[i] && pv_q_new_mine[i] && (pv_q_new_hop[i] == hopid_t'(f));
+            same = old_hit && new_hit && pv_q_same_credits[i];
+            own = fvalid[f] && (fsrc[f] == xp_t'(i)) && (fqueue[f] == pv_q_hopid[i]);
             // a second path on a valid flow neither takes it over nor removes it
             if (old_hit && !new_hit && own) begin
               fvalid[f] <= 1'b0;
@@ -509,10 +650,10 @@ module hu_xbar_sched
             if (new_hit && (own || !fvalid[f])) begin
               fvalid[f] <= 1'b1;
               fsrc[f] <= xp_t'(i);
-              fqueue[f] <= pv_hopid[i];
-              fprio[f] <= pv_new[i].dw1.priority_;
-              fweight[f] <= pv_new[i].dw1.weight;
-              fese[f] <= pv_new[i].dw1.ese;
+              fqueue[f] <= pv_q_hopid[i];
+              fprio[f] <= pv_q_prio[i];
+              fweight[f] <= pv_q_weight[i];
+              fese[f] <= pv_q_ese[i];
               if (!(same && own)) reset_count = 1'b1;
             end
           end
@@ -534,7 +675,7 @@ module hu_xbar_sched
   // Weighted round robin per level. Only granted packets count toward the
   // Weight, so a drained loss or refusal gives its turn back.
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       for (int p = 0; p < Levels; p++) begin
         cur[p] <= '0;
         served[p] <= '0;
@@ -557,7 +698,7 @@ module hu_xbar_sched
 
   // Credit events to the egress unit
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || clear_q) begin
       debit_valid  <= 1'b0;
       debit_hopid  <= '0;
       refund_valid <= 1'b0;
@@ -569,15 +710,5 @@ module hu_xbar_sched
       refund_hopid <= hopid_t'(drain_flow);
     end
   end
-
-  // The ingress registers its grant, so the request leaves unregistered.
-  // The source and queue come from the registered slice through the one-hot
-  // pick and are settled early, and only the valid waits for the credit
-  // recheck.
-  assign req_valid   = p_commit;
-  assign req_src     = p_src;
-  assign req_queue   = p_queue;
-  assign req_slot    = slot_new;
-  assign req_discard = discard;
 
 endmodule

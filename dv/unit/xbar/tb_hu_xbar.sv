@@ -26,6 +26,7 @@ module tb_hu_xbar
   logic clk;
   logic rst;
   logic clear;
+  logic clear_q;
   int unsigned cycle;
   int unsigned checks;
   int unsigned errors;
@@ -153,6 +154,7 @@ module tb_hu_xbar
     bit stray;  // its path does not own the egress flow
     bit sent;  // left the egress whole
     int born;  // cycle of its enqueue event
+    int answered;  // cycle its grant was presented
     int done;  // cycle its last beat left the buffer stream
   } pkt_t;
 
@@ -300,7 +302,10 @@ module tb_hu_xbar
     end
     @(posedge clk);
     pe_valid[ing] <= 1'b0;
-    // packets for the path follow its event, as they do behind the lookup
+    // Packets for the path follow its event, as they do behind the lookup,
+    // which shows a new entry a cycle after the event like every unit
+    // applies it
+    @(posedge clk);
     attached[ing][hop] = 1'b1;
   endtask
 
@@ -317,12 +322,15 @@ module tb_hu_xbar
     pe_old[ing]   <= ptab[ing][hop];
     pe_new[ing]   <= e;
     ptab[ing][hop] = e;
+    @(posedge clk);
+    pe_valid[ing] <= 1'b0;
+    // the flow tables take the event a cycle after it is shown, so the
+    // takeover counts a cycle later
+    @(posedge clk);
     if (e.dw1.valid && !is_ctl(egress) && owner_ing[egress][out_hop] < 0) begin
       owner_ing[egress][out_hop] = ing;
       owner_hop[egress][out_hop] = hop;
     end
-    @(posedge clk);
-    pe_valid[ing] <= 1'b0;
   endtask
 
   // Live change of Weight or ESE
@@ -382,6 +390,10 @@ module tb_hu_xbar
 
   int bad_pct;
 
+  // The crossbar and the units around it act on their own registered copy
+  // of the clear
+  always @(posedge clk) clear_q <= !rst && clear;
+
   // Model clock edge
   // Reset or clear empties every buffer, output buffer and path, as the
   // units around the crossbar do in the same cycle. What the crossbar
@@ -428,7 +440,7 @@ module tb_hu_xbar
   endtask
 
   always @(posedge clk) begin
-    if (rst || clear) model_flush();
+    if (rst || clear_q) model_flush();
     begin
       cycle++;
 
@@ -460,6 +472,7 @@ module tb_hu_xbar
                 stray: 1'b0,
                 sent: 1'b0,
                 born: cycle,
+                answered: -1,
                 done: -1
             };
             pkts[uid].stray = !is_ctl(i) && !is_ctl(pkts[uid].egress) &&
@@ -474,7 +487,7 @@ module tb_hu_xbar
       end
 
       // Dequeue requests and answers, in order per ingress
-      if (!(rst || clear))
+      if (!(rst || clear_q))
         for (int i = 0; i < N; i++) begin
           if (dq_req_valid[i] && dq_ready[i]) begin
             int qid;
@@ -513,6 +526,7 @@ module tb_hu_xbar
             dq_resp_len[i]   <= r.grant ? len_t'(pkts[r.uid].len) : len_t'($urandom_range(256, 1));
             dq_resp_head[i]  <= r.grant ? pkts[r.uid].head : 1'($urandom_range(1));
             if (r.grant) begin
+              pkts[r.uid].answered = cycle;
               stream_q[i].push_back(r.uid);
               granted_eg[pkts[r.uid].egress]++;
             end
@@ -520,7 +534,7 @@ module tb_hu_xbar
         end
 
       // Buffer read streams
-      if (!(rst || clear))
+      if (!(rst || clear_q))
         for (int i = 0; i < N; i++) begin
           bit taken;
           taken = rd_valid_m[i] && rd_ready_s[i];
@@ -533,7 +547,10 @@ module tb_hu_xbar
               beat_idx[i] = 0;
             end
           end
-          if ((taken || !rd_valid_m[i]) && stream_q[i].size() != 0 && $urandom_range(
+          // the first beat comes no earlier than the cycle after the answer
+          if ((taken || !rd_valid_m[i]) && stream_q[i].size() != 0 &&
+              (beat_idx[i] != 0 || pkts[stream_q[i][0]].answered < cycle) &&
+              $urandom_range(
                   99
               ) >= bubble_pct) begin
             int uid;
@@ -562,7 +579,7 @@ module tb_hu_xbar
         end
 
       // Egress sinks
-      if (!(rst || clear))
+      if (!(rst || clear_q))
         for (int e = 0; e < N; e++) begin
           room_ret_m[e] <= 1'b0;
           if (occ[e] > 0 && $urandom_range(99) < drain_pct[e]) begin
@@ -592,8 +609,8 @@ module tb_hu_xbar
                     eg_desc[e].len == len_t'(p.len) && eg_desc[e].out_hopid == hopid_t'
                     (p.out_hopid) && eg_desc[e].in_hopid == hopid_t'(p.in_hopid),
                     $sformatf("egress %0d descriptor of packet %0d", e, uid));
-                check(eg_desc[e].head_valid == p.head && eg_desc[e].head == (p.head ? head_of(
-                      uid) : '0), $sformatf("egress %0d head DW of packet %0d", e, uid));
+                check(eg_desc[e].head_valid == p.head && eg_desc[e].head == (p.head ? head_of(uid
+                      ) : '0), $sformatf("egress %0d head DW of packet %0d", e, uid));
                 check(p.seq > last_seq[e][p.ing][p.qid], $sformatf(
                       "egress %0d packet %0d out of order on ingress %0d queue %0d",
                       e,
@@ -636,7 +653,7 @@ module tb_hu_xbar
         end
 
       // Sender credit counters: debit, refund and returns from the partner
-      if (!(rst || clear))
+      if (!(rst || clear_q))
         for (int e = 0; e < N; e++) begin
           if (eg_debit_valid[e]) begin
             int h;
@@ -658,7 +675,7 @@ module tb_hu_xbar
             refunds[e][h]++;
           end
         end
-      if (!(rst || clear))
+      if (!(rst || clear_q))
         for (int i = 0; i < N; i++) begin
           if (pe_valid[i] && pe_new[i].dw1.valid && owns(
                   i,
@@ -672,9 +689,10 @@ module tb_hu_xbar
             int h;
             e = port_of(int'(pe_new[i].dw0.out_adapter));
             h = int'(pe_new[i].dw0.out_hopid);
-            ese_before[e][h] = ese_at(e, h, cycle - 1);
+            // the flow table takes the event a cycle after it is shown
+            ese_before[e][h] = ese_at(e, h, cycle);
             ese_now[e][h] = pe_new[i].dw1.ese;
-            ese_edge[e][h] = cycle;
+            ese_edge[e][h] = cycle + 1;
           end
         end
 

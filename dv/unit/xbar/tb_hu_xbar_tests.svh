@@ -459,7 +459,10 @@ task automatic test_flush(input bit use_reset);
     rst <= 1'b1;
     wait_cycles(3);
   end else begin
+    // the units clear in the cycle after the input, on their own copy
     clear <= 1'b1;
+    @(posedge clk);
+    clear <= 1'b0;
   end
   // the two packets must not be drawn as poisoned heads, which are refused
   bad_pct = 0;
@@ -583,22 +586,31 @@ endtask
 
 // Every egress keeps asking ingress 3. The reference grants the first asking
 // egress at or after the port one past the last winner, wrapping around, and
-// every grant of the ingress is checked against it in the cycle it is made.
+// every grant of the ingress is checked against it. The ingress shows a
+// grant a cycle after it makes it, so the asks and the room of the cycle
+// before are compared.
 localparam int RrIngress = 3;
 bit rr_on;
 int rr_next_model;
+logic [N-1:0] rr_asking_before;
+bit rr_room_before;
 int rr_grants;
 int rr_contended;
 int rr_wins[N];
 
 always @(posedge clk) begin
-  if (rst || clear) begin
+  if (rst || clear_q) begin
     rr_next_model = 0;
+    rr_asking_before = '0;
+    rr_room_before = 1'b0;
   end else begin
     logic [N-1:0] asking;
     logic [N-1:0] want_win;
     int pick;
-    for (int e = 0; e < N; e++) asking[e] = dut.req_valid[e] && (dut.req_src[e] == RrIngress);
+    asking = rr_asking_before;
+    for (int e = 0; e < N; e++) begin
+      rr_asking_before[e] = dut.req_valid[e] && (dut.req_src[e] == RrIngress);
+    end
     pick = -1;
     for (int k = 0; k < N; k++) begin
       int e;
@@ -623,9 +635,10 @@ always @(posedge clk) begin
       if (pick >= 0) rr_next_model = (pick + 1) % N;
     end else if (asking != '0) begin
       // a stray due for its turn goes ahead of every egress
-      check(!dut.g_in[RrIngress].u_ingress.q_in_ready || dut.stray_take[RrIngress], $sformatf(
+      check(!rr_room_before || dut.stray_take[RrIngress], $sformatf(
             "ingress %0d granted none of %b while it had room", RrIngress, asking));
     end
+    rr_room_before = dut.g_in[RrIngress].u_ingress.q_in_ready;
   end
 end
 
@@ -784,7 +797,7 @@ task automatic test_stray_refuse();
 
   finish_traffic(5000);
   count_strays();
-  refused = 0;
+  refused   = 0;
   stray_bad = 0;
   foreach (pkts[uid]) begin
     if (pkts[uid].stray && !pkts[uid].streamed) refused++;
@@ -797,8 +810,12 @@ task automatic test_stray_refuse();
   check(discarded[1] == stray_streamed && stray_streamed + refused == stray_sent, $sformatf(
         "%0d strays, %0d discarded, %0d refused", stray_sent, discarded[1], refused));
   check(refunds[1][20] <= debits[1][20] && debits[1][20] - refunds[1][20] == delivered_flow[1][20],
-        $sformatf("HopID 20 debited %0d refunded %0d delivered %0d", debits[1][20],
-                  refunds[1][20], delivered_flow[1][20]));
+        $sformatf(
+        "HopID 20 debited %0d refunded %0d delivered %0d",
+        debits[1][20],
+        refunds[1][20],
+        delivered_flow[1][20]
+        ));
 endtask
 
 // Live changes of a stray path's Weight, ISE, ESE, CE and Counter ID leave
@@ -839,9 +856,8 @@ task automatic test_stray_event();
   finish_traffic(5000);
   count_strays();
   $display("stray_event: %0d strays, %0d discarded", stray_sent, discarded[1]);
-  check(stray_sent == 120 && discarded[1] == stray_sent && stray_streamed == stray_sent,
-        $sformatf("%0d strays, %0d streamed, %0d discarded", stray_sent, stray_streamed,
-                  discarded[1]));
+  check(stray_sent == 120 && discarded[1] == stray_sent && stray_streamed == stray_sent, $sformatf(
+        "%0d strays, %0d streamed, %0d discarded", stray_sent, stray_streamed, discarded[1]));
 endtask
 
 // Two stray paths on an ingress that three other paths keep at line rate,
@@ -856,12 +872,12 @@ int turn_wait[2];
 int turn_worst[2];
 
 always @(posedge clk) begin
-  if (!rst && !clear && dut.g_in[3].u_ingress.q_in_ready) open_cycles++;
+  if (!rst && !clear_q && dut.g_in[3].u_ingress.q_in_ready) open_cycles++;
 end
 
 // Takes of the other stray queue while one holds strays
 always @(posedge clk) begin
-  if (rst || clear) begin
+  if (rst || clear_q) begin
     turn_wait = '{0, 0};
   end else begin
     for (int k = 0; k < 2; k++) begin
@@ -881,7 +897,7 @@ int drain_first_open;
 int drain_left;
 
 always @(posedge clk) begin
-  if (rst || clear) begin
+  if (rst || clear_q) begin
     drain_left = 0;
   end else begin
     if (ev_valid[3] && ev_in_hopid[3] == hopid_t'(12)) begin
@@ -947,8 +963,8 @@ task automatic test_stray_load();
     foreach (pkts[uid]) begin
       if (uid >= first && pkts[uid].ing == 3 && pkts[uid].qid == 12) uids.push_back(uid);
     end
-    check(uids.size() == k, $sformatf("burst %0d: %0d strays enqueued of %0d", burst,
-                                      uids.size(), k));
+    check(uids.size() == k, $sformatf("burst %0d: %0d strays enqueued of %0d", burst, uids.size(), k
+          ));
     foreach (uids[j]) begin
       check(pkts[uids[j]].stray && pkts[uids[j]].done >= 0, $sformatf(
             "burst %0d: stray %0d still queued", burst, uids[j]));
@@ -956,12 +972,17 @@ task automatic test_stray_load();
     check(bq[3][12].size() == 0, $sformatf("burst %0d: %0d strays left", burst, bq[3][12].size()));
     worst = (drain_open > worst) ? drain_open : worst;
     check(drain_open >= 0 && drain_open <= StrayGap * StrayQueues * k, $sformatf(
-          "burst %0d: %0d strays asked for in %0d open cycles, bound %0d", burst, k, drain_open,
-          StrayGap * StrayQueues * k));
+          "burst %0d: %0d strays asked for in %0d open cycles, bound %0d",
+          burst,
+          k,
+          drain_open,
+          StrayGap * StrayQueues * k
+          ));
     drain_open = -1;
   end
-  $display("stray_load: stream busy %0d of %0d cycles, %0d flow and %0d stray beats, worst burst %0d open cycles, worst turn waits %0p",
-           busy_cycles, busy_cycles + idle_cycles, flow_beats, stray_beats, worst, turn_worst);
+  $display(
+      "stray_load: stream busy %0d of %0d cycles, %0d flow and %0d stray beats, worst burst %0d open cycles, worst turn waits %0p",
+      busy_cycles, busy_cycles + idle_cycles, flow_beats, stray_beats, worst, turn_worst);
   for (int q = 0; q < 2; q++) begin
     check(turn_worst[q] <= StrayQueues - 1, $sformatf(
           "stray queue %0d waited %0d takes of the other", q, turn_worst[q]));
@@ -974,8 +995,11 @@ task automatic test_stray_load();
   finish_traffic(5000);
   count_strays();
   check(discarded[2] + discarded[4] == stray_streamed && stray_streamed == stray_sent, $sformatf(
-        "%0d strays, %0d streamed, %0d discarded", stray_sent, stray_streamed,
-        discarded[2] + discarded[4]));
+        "%0d strays, %0d streamed, %0d discarded",
+        stray_sent,
+        stray_streamed,
+        discarded[2] + discarded[4]
+        ));
 endtask
 
 // The owner of a flow goes, and a live rewrite of one field of a stray path
@@ -1075,7 +1099,7 @@ int turn_drains;
 int turn_worst_drains;
 
 always @(posedge clk) begin
-  if (!rst && !clear && turn_gate) begin
+  if (!rst && !clear_q && turn_gate) begin
     if (dut.stray_take[3] && !dut.win_stray[3]) begin
       if (dut.stray_take_queue[3] == hopid_t'(TurnQueueLow)) begin
         fork
@@ -1149,15 +1173,24 @@ task automatic test_stray_turns();
   check(turn_open_taken >= 0, "the middle stray was never taken");
   check(turn_worst_drains <= TurnQueues - 1, $sformatf(
         "the middle stray waited %0d drains of the other queues, %0d queues hold strays",
-        turn_worst_drains, TurnQueues));
+        turn_worst_drains,
+        TurnQueues
+        ));
   check(turn_open_taken <= StrayGap * TurnQueues, $sformatf(
-        "the middle stray was taken after %0d open cycles, bound %0d", turn_open_taken,
-        StrayGap * TurnQueues));
+        "the middle stray was taken after %0d open cycles, bound %0d",
+        turn_open_taken,
+        StrayGap * TurnQueues
+        ));
   finish_traffic(5000);
   count_strays();
-  check(discarded[1] + discarded[2] + discarded[4] == stray_streamed && stray_streamed == stray_sent,
-        $sformatf("%0d strays, %0d streamed, %0d discarded", stray_sent, stray_streamed,
-                  discarded[1] + discarded[2] + discarded[4]));
+  check(
+      discarded[1] + discarded[2] + discarded[4] == stray_streamed && stray_streamed == stray_sent,
+      $sformatf(
+      "%0d strays, %0d streamed, %0d discarded",
+      stray_sent,
+      stray_streamed,
+      discarded[1] + discarded[2] + discarded[4]
+      ));
 endtask
 
 // Shortest and longest payload of each internal beat count with a head DW:
@@ -1208,9 +1241,10 @@ task automatic test_head_beats();
   end
   for (int k = 0; k < 3; k++) begin
     for (int b = 1; b <= 8; b++) begin
-      check(seen[k][b] == 6, $sformatf(
-            "egress %0d sent %0d head-form packets of %0d beats, wanted 6", egresses[k], seen[k][b],
-            b));
+      check(
+          seen[k][b] == 6, $sformatf(
+          "egress %0d sent %0d head-form packets of %0d beats, wanted 6", egresses[k], seen[k][b], b
+          ));
     end
   end
 endtask
