@@ -720,15 +720,21 @@ counted and it has a credit, as given above. The egress makes a decision at
 most every two cycles, and a decision updates the packet count and the
 credits before the next decision reads them.
 
-A path change event reaches the flow tables at the end of the cycle in which
-it is presented. A decision made up to that cycle uses the old Weight and
-ESE, and its debit appears one cycle later. For example, a flow that runs on
-shared credits may still be debited in the cycle after the event that clears
-its ESE, and that debit is a valid shared debit.
+The crossbar registers a path change event at its input and applies it to
+the flow tables and stray counts at the end of the next cycle, the cycle in
+which the buffers and the lane ingresses apply it too. A decision made up to
+that cycle uses the old Weight and ESE, and its debit appears one cycle
+later. For example, a flow that runs on shared credits may still be debited
+in the second cycle after the event that clears its ESE, and that debit is a
+valid shared debit. Enqueue events from the second cycle after a path's event
+on are matched against the new entry, and the path table holds a new entry
+back from lookups until then (Path setup and removal).
 
-An ingress streams one packet at a time. When several egresses request the
-same ingress, it grants them round robin and the losers refund and decide
-again. The ingress keeps a pointer one past the crossbar port it granted
+An ingress streams one packet at a time. A decision leaves the scheduler as
+a registered request, the ingress grants it in the next cycle, and the grant
+reaches the scheduler from a register a cycle after that. When several
+egresses request the same ingress, it grants them round robin and the losers
+refund and decide again. The ingress keeps a pointer one past the crossbar port it granted
 last, and grants the first asking egress at or after the pointer, counting
 ports upward and wrapping around. With egresses 0, 2 and 4 asking and the
 pointer at 3, egress 4 wins and the pointer moves to 5. Only a granted packet counts toward Weight. A buffer refuses a
@@ -782,8 +788,11 @@ in three cases:
 The queue is chosen round robin: the first queue holding strays at or after
 the queue that follows the last one taken in one of the first two cases
 (a takeover discard leaves the rotation alone), in HopID order and wrapping
-around. The first two cases take no stray in the cycle after a take or
-after a removal on that ingress.
+around. The first two cases take no stray in the two cycles after a take,
+nor in the second cycle after a path event that removes a path of that
+ingress. An egress that asks for a queue in the cycle after the ingress took
+a stray from it loses the ask, because the stray count shows that take only
+from the next cycle.
 
 This gives a bound that holds under any load of the ingress. An ingress
 that holds a stray takes one no later than the first cycle that is at least
@@ -864,6 +873,25 @@ back on a shared credit (ESE clear or ``shared_ok`` low), the egress leaves
 that flow out of its next decision. A refund or ADD that arrives meanwhile
 makes the flow eligible again from the decision after.
 
+Crossbar parts
+--------------
+
+Every signal between the crossbar's parts (each ingress, each egress
+scheduler and the crossbar's own logic) leaves a register, so each part can
+be laid out alone under the boundary rule above. The schedulers register
+their requests and their stray matches, the ingresses register their
+grants, stray takes, answers and stream heads, and the own logic registers
+the stray counts, the drain candidates and the read readies. Each scheduler
+picks its own grants and answers out of those of every ingress, and each
+ingress watches the buffer's read handshake itself, so nothing is routed
+through the own logic in the cycle it arrives.
+
+An ingress adds a packet to its stream when the buffer takes its request,
+not when the answer comes, so the own logic can give the ingress the egress
+and raise the read ready before the first beat. This relies on the buffer
+sending the first beat of a packet no earlier than the cycle after its
+answer. A refused packet leaves the stream once its answer is in.
+
 Latency
 -------
 
@@ -873,6 +901,31 @@ at most 14 cycles after the beat that held it arrived at a lane ingress
 (``rx_valid`` and ``rx_sop``), counting the cycle of arrival as 0, whatever
 the start DW at either end. ``make test`` measures this in the latency
 tests at every receive start DW.
+
+The stages of the idle path are these, with a bank wait of the store read
+adding one cycle:
+
+======================================================  =======
+Stage                                                   Cycle
+======================================================  =======
+Input register, HEC correction and realignment          1 to 2
+Path lookup                                             3
+Classification, cell allocation, enqueue event          4
+Scheduler pick, credit recheck and commit               5
+Ingress grant                                           6
+Dequeue request taken, descriptor read                  7
+Packet store read and reader output register            8 to 9
+Crossbar register                                       10
+Header rewrite, HEC, shift and output register          11 to 12
+======================================================  =======
+
+Registering the request between the scheduler and the ingress costs a
+cycle, which the scheduler gives back. An egress with nothing in its level
+vectors and no pick under way skips its select stage when one enqueue event
+arrives for it and no other flow is eligible, and loads the flow that the
+event hit straight into the pick stage. The select would have picked that
+flow alone, a cycle later. A busy egress keeps its select stage, so there
+the pick comes a cycle later than in this table.
 
 Throughput
 ----------

@@ -249,6 +249,15 @@ Weaknesses found by review and probes
   depth 3 and 17, the USB3 segmenter's tail, the lane egress packer's
   chunk table) can pass their end. Every such read is bounded by the
   queue's count, and the warnings stay in every elaboration log.
+* A crossbar ingress shows a packet at the head of its stream as soon as
+  the buffer takes its request, before the answer. The crossbar can hand
+  an egress to a packet that the buffer then refuses, and another ingress
+  waiting for that egress loses up to two cycles. No test measures how
+  often this happens under contention.
+* An egress skips its select stage only when the enqueue event's flow is
+  the only one it could pick. A packet whose event arrives while other
+  flows of that egress wait takes one cycle more from event to request
+  than the latency table in the specification shows for an idle router.
 
 Review findings
 ===============

@@ -122,6 +122,16 @@ module hu_buf_chk #(
   // Outstanding dequeue requests
   int outstanding;
 
+  // Granted packets whose answer is out and whose first beat is not taken
+  int answered_unsent;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) answered_unsent <= 0;
+    else
+      answered_unsent <= answered_unsent + int'(resp_valid && resp_grant) -
+          int'(rd_valid && rd_ready && rd_sop);
+  end
+
   always_ff @(posedge clk) begin
     if (rst || clear) outstanding <= 0;
     else outstanding <= outstanding + ((req_valid && req_ready) ? 1 : 0) - (resp_valid ? 1 : 0);
@@ -155,6 +165,9 @@ module hu_buf_chk #(
   assert property (resp_valid |-> outstanding > 0);
   a_one_request :
   assert property (outstanding <= 1);
+  // the crossbar readies its stream from the answer, so no beat leads it
+  a_answer_before_beat :
+  assert property (rd_valid && rd_sop |-> answered_unsent > 0);
   a_sop_after_eop :
   assert property (head_valid && head_sop |-> !pkt_open);
 
