@@ -122,6 +122,11 @@ module hu_xbar_ingress_prop
 
   assign head_pop = head_pop_in;
 
+  // The ingress and the buffer act on their registered copy of the clear
+  logic cleared;
+
+  assign cleared = clear || u_dut.clear_q;
+
   // start in reset
   logic initial_cycle = 1'b1;
 
@@ -140,7 +145,7 @@ module hu_xbar_ingress_prop
   count_t pop_wait;
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst || cleared) begin
       owed <= '0;
       ready_wait <= '0;
       answer_wait <= '0;
@@ -186,13 +191,13 @@ module hu_xbar_ingress_prop
   count_t full;
 
   always_ff @(posedge clk) begin
-    if (rst || clear || u_dut.q_in_ready) full <= '0;
+    if (rst || cleared || u_dut.q_in_ready) full <= '0;
     else full <= full + 1'b1;
   end
 
   always_ff @(posedge clk) begin
     for (int e = 0; e < NumXp; e++) begin
-      if (rst || clear || !asking[e] || win_now[e]) begin
+      if (rst || cleared || !asking[e] || win_now[e]) begin
         lost[e] <= '0;
       end else begin
         lost[e] <= lost[e] + count_t'(others_won[e]);
@@ -214,10 +219,10 @@ module hu_xbar_ingress_prop
 
   // one grant at a time, only to an egress that asks, shown a cycle later
   a_one_grant :
-  assert property (@(posedge clk) rst || clear || (win_now & (win_now - 1'b1)) == '0);
+  assert property (@(posedge clk) rst || cleared || (win_now & (win_now - 1'b1)) == '0);
 
   a_grant_asked :
-  assert property (@(posedge clk) rst || clear || (win_now & ~asking) == '0);
+  assert property (@(posedge clk) rst || cleared || (win_now & ~asking) == '0);
 
   a_grant_shown :
   assert property (@(posedge clk) rst || u_dut.clear_q || !head_checked || (win == $past(win_now)));

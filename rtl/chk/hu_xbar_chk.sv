@@ -101,12 +101,18 @@ module hu_xbar_chk
     a_take_owner :
     assert property (@(posedge clk) disable iff (rst) take[i] |-> head_valid[i] && owns_head);
 
+    logic held_before;
+    logic [XpBits-1:0] egress_before;
+
+    always_ff @(posedge clk) begin
+      held_before   <= head_valid[i] && owns_head && !head_pop[i];
+      egress_before <= head_egress[i];
+    end
+
     a_ready_owner :
-    assert property (@(posedge clk) disable iff (off) $past(
-        head_valid[i] && owns_head && !head_pop[i]
-    ) && head_valid[i] && owns_head && (head_egress[i] == $past(
-        head_egress[i]
-    )) |-> rd_ready[i]);
+    assert property (@(posedge clk) disable iff (off)
+        held_before && head_valid[i] && owns_head && (head_egress[i] == egress_before) |->
+        rd_ready[i]);
   end
 
   for (genvar e = 0; e < NumXp; e++) begin : g_egress
