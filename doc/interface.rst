@@ -1385,7 +1385,8 @@ any    any                       upstream loss (device)                         
 
 Upstream loss takes the device build to state 0 from any state, Sleep
 included, with every register at its reset value. If ``p0_link_up`` is
-first low in cycle f, the router is in state 0 from cycle f + 2.
+first low in cycle f, the router is in state 0 from cycle f + 3, the cycle
+after the loss cycle (see "Upstream loss").
 
 Sleep
 ~~~~~

@@ -457,8 +457,8 @@
     forget_counts();
     repeat (20) @(posedge clk);
     loss_watch = 0;
-    check(sleep_fall_cycle - loss_cycle == 2, $sformatf(
-          "sleep_ready fell %0d cycles after the first cycle of upstream loss, expected 2",
+    check(sleep_fall_cycle - loss_cycle == 3, $sformatf(
+          "sleep_ready fell %0d cycles after the first cycle of upstream loss, expected 3",
           sleep_fall_cycle - loss_cycle));
 
     pulse_wake();
