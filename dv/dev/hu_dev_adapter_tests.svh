@@ -52,7 +52,7 @@
     int middles;
     int ends;
     int expected;
-    if (!$value$plusargs("bad=%d", bad)) bad = 100;
+    if (!$value$plusargs("bad=%d", bad)) bad = 300;
     if (!$value$plusargs("mids=%d", middles)) middles = 40;
     if (!$value$plusargs("ends=%d", ends)) ends = 20;
     start_all();
