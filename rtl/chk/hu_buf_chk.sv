@@ -122,6 +122,16 @@ module hu_buf_chk #(
   // Outstanding dequeue requests
   int outstanding;
 
+  // Granted packets whose answer is out and whose first beat is not taken
+  int answered_unsent;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) answered_unsent <= 0;
+    else
+      answered_unsent <= answered_unsent + int'(resp_valid && resp_grant) -
+          int'(rd_valid && rd_ready && rd_sop);
+  end
+
   always_ff @(posedge clk) begin
     if (rst || clear) outstanding <= 0;
     else outstanding <= outstanding + ((req_valid && req_ready) ? 1 : 0) - (resp_valid ? 1 : 0);
@@ -143,14 +153,21 @@ module hu_buf_chk #(
   default disable iff (rst || clear || clear_q);
 
   // Handshakes
-  a_ready_in_reset :
-  assert property (@(posedge clk) disable iff (1'b0) rst |-> !enq_ready && !req_ready);
+  // The readies are not gated by the reset, so the senders must hold off.
+  // Their valids leave registers, which the first edge of reset clears.
+  a_valid_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) rst && $past(
+      rst
+  ) |-> !enq_valid && !req_valid);
   a_rd_hold :
   assert property (rd_valid && !rd_ready |=> rd_valid && $stable(rd_bundle));
   a_one_response :
   assert property (resp_valid |-> outstanding > 0);
   a_one_request :
   assert property (outstanding <= 1);
+  // the crossbar readies its stream from the answer, so no beat leads it
+  a_answer_before_beat :
+  assert property (rd_valid && rd_sop |-> answered_unsent > 0);
   a_sop_after_eop :
   assert property (head_valid && head_sop |-> !pkt_open);
 
