@@ -1,7 +1,11 @@
 // Checker of the control unit
 bind hu_ctl hu_ctl_chk #(
     .RingBeats(RingBeats),
-    .Ports    (NumPorts)
+    .Ports    (NumPorts),
+    .UpAdp    (UpAdp),
+    .DownPorts(DownPorts),
+    .UpShare  (UpShare),
+    .DownShare(DownShare)
 ) u_ctl_chk (
     .clk(clk),
     .rst(rst),
@@ -17,6 +21,8 @@ bind hu_ctl hu_ctl_chk #(
     .enq_eop(enq.eop),
     .enq_data(enq.data),
     .enq_desc(enq.desc),
+    .cret_valid(cret.deq_valid),
+    .cret_adp(adp_t'(cret.deq_hopid)),
     .crc_valid(crc_valid),
     .rec_ready(rec_ready),
     .cfg_req_valid(cfg.req_valid),

@@ -4,7 +4,11 @@ module hu_ctl_chk
   import hu_own_pkg::*;
 #(
     parameter int unsigned RingBeats = 16,
-    parameter int unsigned Ports = 3
+    parameter int unsigned Ports = 3,
+    parameter int unsigned UpAdp = 1,
+    parameter logic [7:0] DownPorts = 8'h00,
+    parameter int unsigned UpShare = 6,
+    parameter int unsigned DownShare = 5
 ) (
     input logic clk,
     input logic rst,
@@ -22,6 +26,8 @@ module hu_ctl_chk
     input logic      enq_eop,
     input beat_t     enq_data,
     input pkt_desc_t enq_desc,
+    input logic      cret_valid,
+    input adp_t      cret_adp,
 
     // Internals
     input logic crc_valid,
@@ -151,6 +157,33 @@ module hu_ctl_chk
 
   a_ctl_count_per_packet :
   assert property (@(posedge clk) disable iff (rst) counted_q <= checked_q);
+
+  // Store cells held per destination, from the packets written and the
+  // cells freed, never above the destination's share
+  int unsigned cells_q[NumAdp];
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < NumAdp; a++) begin
+      if (rst || clear) begin
+        cells_q[a] <= 0;
+      end else begin
+        cells_q[a] <= cells_q[a] +
+            32'(enq_valid && enq_ready && enq_sop && (enq_desc.out_adp == adp_t'(a))) -
+            32'(cret_valid && (cret_adp == adp_t'(a)));
+      end
+    end
+  end
+
+  for (genvar a = 0; a < NumAdp; a++) begin : g_share
+    localparam int unsigned Limit = (a == UpAdp) ? UpShare : (DownPorts[a] ? DownShare : 0);
+
+    a_share_bounded :
+    assert property (@(posedge clk) disable iff (rst || clear) cells_q[a] <= Limit);
+
+    a_no_spare_cell :
+    assert property (@(posedge clk) disable iff (rst || clear)
+        cret_valid && (cret_adp == adp_t'(a)) |-> (cells_q[a] != 0));
+  end
 
   // No Hot Plug Event enters the queue while the router is in Sleep
   a_hotplug_held :

@@ -20,6 +20,7 @@ module hu_ctl
 
     hu_egr_if.egress egr,
     hu_enq_if.src    enq,
+    hu_cret_if.rx    cret,
     hu_cfg_if.ctl    cfg,
     hu_notify_if.dst notify[NumPorts],
 
@@ -122,6 +123,21 @@ module hu_ctl
 
   localparam logic [7:0] DownPorts = lane0_targets();
 
+  // Store cells: each down port gets an equal share and the upstream adapter
+  // the rest, so a stalled destination can only fill its own
+  localparam int unsigned StoreCells = buf_cells(Build, 0);
+  localparam int unsigned DownShare = StoreCells / ($countones(DownPorts) + 1);
+  localparam int unsigned UpShare = StoreCells - $countones(DownPorts) * DownShare;
+  localparam int unsigned ShareBits = $clog2(UpShare + 1);
+
+  typedef logic [ShareBits-1:0] share_t;
+
+  function automatic share_t share(input int unsigned adp);
+    if (adp == UpAdp) return share_t'(UpShare);
+    if (DownPorts[adp]) return share_t'(DownShare);
+    return '0;
+  endfunction
+
   logic flush;
   logic forget;
 
@@ -190,6 +206,14 @@ module hu_ctl
   adp_field_t err_adp_q;
   logic count_drop;
   logic count_q;
+
+  // Store shares
+  share_t credit_q[NumAdp];
+  logic [NumAdp-1:0] room;
+  logic reserve;
+  logic reserved_q;
+  logic refund;
+  logic notif_room;
   logic poison_q;
   logic ack_valid_q;
   logic ack_hotplug_q;
@@ -460,6 +484,12 @@ module hu_ctl
       merged_desc.head,
       rtr.config_valid,
       rtr.sleep_req,
+      cret.flush_valid,
+      cret.flush_hopid,
+      cret.flush_busy,
+      cret.drop_valid,
+      cret.drop_hopid,
+      cret.occ_count,
       route_high_q[31:24],
       dw3_notif.rsvd29,
       dw3_notif.adapter,
@@ -497,6 +527,7 @@ module hu_ctl
       .topo_valid(rtr.topo_valid),
       .depth(rtr.depth),
       .adp_up(adp_up),
+      .room(room),
       .act(act),
       .dest(dest),
       .err_code(err_code),
@@ -602,6 +633,45 @@ module hu_ctl
   assign cnt.set_valid = 1'b0;
   assign cnt.set_id = '0;
   assign cnt.set_kind = SetPackets;
+
+  //--------------------------------------------------------------------------
+  // Store shares. A cell is taken from the destination's share when the
+  // packet is decided (or a notification is taken) and comes back when the
+  // store frees it, so the decoder drops a packet whose share is used up
+  // instead of letting it wait in front of the others.
+
+  assign reserve = (state_q == EsDecide) &&
+      ((act == ActFwd) || (act == ActRead) || (act == ActWrite) || (act == ActReplay));
+  assign refund = (state_q == EsFree) && reserved_q;
+
+  always_ff @(posedge clk) begin
+    if (rst || flush) reserved_q <= 1'b0;
+    else if (reserve) reserved_q <= 1'b1;
+    else if ((eng_take && eng_sop) || (state_q == EsFree)) reserved_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < NumAdp; a++) begin
+      if (rst || flush) begin
+        credit_q[a] <= share(a);
+      end else begin
+        credit_q[a] <= credit_q[a] - share_t'(reserve && (dest == adp_t'(a))) -
+            share_t'(notif_take && (a == UpAdp)) +
+            share_t'(cret.deq_valid && (cret.deq_hopid == hopid_t'(a))) +
+            share_t'(refund && (dest_q == adp_t'(a)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int a = 0; a < NumAdp; a++) room[a] = (credit_q[a] != '0);
+  end
+
+  // A notification leaves the decide cycle's cell to the engine
+  assign notif_room = (state_q == EsDecide) ? (credit_q[UpAdp] > share_t'(1)) : room[UpAdp];
+
+  assign cret.occ_req = 1'b0;
+  assign cret.occ_hopid = '0;
 
   //--------------------------------------------------------------------------
   // Configuration requests
@@ -730,7 +800,7 @@ module hu_ctl
   end
 
   assign out_free   = !out_valid_q || enq.ready;
-  assign notif_take = notif_valid && out_free && !eng_mid_q;
+  assign notif_take = notif_valid && notif_room && out_free && !eng_mid_q;
   assign eng_take   = eng_valid && out_free && !notif_take;
 
   always_ff @(posedge clk) begin
@@ -799,7 +869,7 @@ module hu_ctl
   // only Hot Plug Events, so the Sleep hold closes the register as a whole,
   // and an event taken just before the hold waits in it.
   assign hold_next = !rst && rtr.asleep;
-  assign err_next = !(rst || flush) && (((state_q == EsDecide) && (act == ActErr)) || req_failed);
+  assign err_next  = !(rst || flush) && (((state_q == EsDecide) && (act == ActErr)) || req_failed);
 
   always_comb begin
     logic lower_valid;

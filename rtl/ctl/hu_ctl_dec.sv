@@ -3,7 +3,8 @@
 // error Notification or executed here, and which error and port go with it.
 // It also keeps the duplicate filter, the last local Read or Write Request
 // answered with a response, which a repeated Write Request is matched
-// against.
+// against. A packet that would need a cell of a destination whose share of
+// the store is used up is dropped and counted.
 module hu_ctl_dec
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -29,6 +30,7 @@ module hu_ctl_dec
     input logic            topo_valid,
     input logic     [ 2:0] depth,
     input logic     [ 7:0] adp_up,
+    input logic     [ 7:0] room,
 
     output act_e        act,
     output adp_t        dest,
@@ -80,6 +82,7 @@ module hu_ctl_dec
   logic dup;
   logic [13:0] req_end;
   logic local_request;
+  logic full;
   logic last_valid_q;
   seq_t last_seq_q;
   logic [31:0] last_crc_q;
@@ -173,6 +176,14 @@ module hu_ctl_dec
       endcase
     end
     if (act == ActErr) count_drop = 1'b1;
+
+    // No cell left in the destination's share
+    full = ((act == ActFwd) || (act == ActRead) || (act == ActWrite) || (act == ActReplay)) &&
+        !room[dest];
+    if (full) begin
+      act = ActDrop;
+      count_drop = 1'b1;
+    end
   end
 
   // Duplicate filter
@@ -185,7 +196,7 @@ module hu_ctl_dec
   always_ff @(posedge clk) begin
     if (rst || forget) begin
       last_valid_q <= 1'b0;
-    end else if (decide && local_request) begin
+    end else if (decide && local_request && !full) begin
       last_valid_q <= (act != ActErr);
       last_seq_q   <= dw3.seq;
       last_crc_q   <= crc;

@@ -355,6 +355,7 @@ module hu_core
       .clear        (clear),
       .egr          (egr[CtlXp]),
       .enq          (enq[CtlXp]),
+      .cret         (cret[CtlXp]),
       .cfg          (cfg_req),
       .notify       (notify),
       .rtr          (rtr),
@@ -391,8 +392,6 @@ module hu_core
   assign pathev[CtlXp].hopid = '0;
   assign pathev[CtlXp].old_entry = '0;
   assign pathev[CtlXp].new_entry = '0;
-  assign cret[CtlXp].occ_req = 1'b0;
-  assign cret[CtlXp].occ_hopid = '0;
   assign cnt[2].err_inc = '0;
   assign cnt[2].set_valid = 1'b0;
   assign cnt[2].set_id = '0;

@@ -4,6 +4,7 @@ rtl/pkg/hu_build_pkg.sv
 rtl/ctl/hu_ctl_pkg.sv
 rtl/if/hu_egr_if.sv
 rtl/if/hu_enq_if.sv
+rtl/if/hu_cret_if.sv
 rtl/if/hu_cfg_if.sv
 rtl/if/hu_notify_if.sv
 rtl/if/hu_cnt_if.sv

@@ -25,6 +25,7 @@ module hu_ctl_tb
 
   hu_egr_if egr ();
   hu_enq_if enq ();
+  hu_cret_if cret ();
   hu_cfg_if cfg ();
   hu_notify_if notify[NumPorts] ();
   hu_cnt_if cnt ();
@@ -48,6 +49,7 @@ module hu_ctl_tb
       .clear        (clear),
       .egr          (egr),
       .enq          (enq),
+      .cret         (cret),
       .cfg          (cfg),
       .notify       (notify),
       .rtr          (rtr),
@@ -229,6 +231,53 @@ module hu_ctl_tb
     end
     while (beat_q.size() > 8) @(posedge clk);
   endtask
+
+  // Store stand-in: a packet's cell is freed a few cycles after its last
+  // beat, unless its destination is held. Cells are counted per destination
+  // against the shares of the interface specification (six for the upstream
+  // adapter, five for each down port).
+  localparam int FreeDelay = 4;
+
+  bit [7:0] free_hold = '0;
+  int cells_used[8];
+  int free_adp[$];
+  int unsigned free_cycle[$];
+
+  function automatic int store_share(input int adp);
+    if (adp == UpAdp) return 6;
+    if (IsDevice ? (adp inside {3, 5}) : (adp inside {1, 3})) return 5;
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    cret.deq_valid <= 1'b0;
+    cret.deq_hopid <= '0;
+    if (rst || xbar_clear) begin
+      foreach (cells_used[a]) cells_used[a] = 0;
+      free_adp.delete();
+      free_cycle.delete();
+    end else begin
+      for (int i = 0; i < free_adp.size(); i++) begin
+        if (!free_hold[free_adp[i]] && free_cycle[i] <= cycle) begin
+          cret.deq_valid <= 1'b1;
+          cret.deq_hopid <= hopid_t'(free_adp[i]);
+          cells_used[free_adp[i]]--;
+          free_adp.delete(i);
+          free_cycle.delete(i);
+          break;
+        end
+      end
+      if (enq.valid && enq.ready && enq.sop) begin
+        cells_used[enq.desc.out_adp]++;
+        if (cells_used[enq.desc.out_adp] > store_share(int'(enq.desc.out_adp)))
+          fail($sformatf("adapter %0d holds more cells than its share", enq.desc.out_adp));
+      end
+      if (enq.valid && enq.ready && enq.eop) begin
+        free_adp.push_back(int'(enq.desc.out_adp));
+        free_cycle.push_back(cycle + FreeDelay);
+      end
+    end
+  end
 
   // Output sink with random backpressure
   pkt_t cur_out;
@@ -1494,6 +1543,111 @@ module hu_ctl_tb
     $display("mix: %0d copies, %0d acknowledgements lost, %0d repeated", copies, lost, repeated);
   endtask
 
+  // A destination whose cells are not freed takes exactly its share of the
+  // store. Its further packets are dropped and counted as Ctl while every
+  // other destination and the local requests carry on.
+  task automatic test_share();
+    pkt_t p;
+    pkt_t f;
+    pkt_t exp[$];
+    bit [31:0] none[$];
+    int unsigned count0;
+    int unsigned writes;
+    int extra = 3;
+    int down = IsDevice ? 3 : 1;
+    int below = IsDevice ? 5 : 3;
+    bit [55:0] topo = 56'h00_0000_0000_0301;
+    bit [55:0] down_route = topo | (56'(down) << 16);
+    enumerate(topo, 2);
+
+    // Stalled down port
+    free_hold[down] = 1'b1;
+    count0 = ctl_count;
+    for (int i = 0; i < store_share(down) + extra; i++) begin
+      p = make_req(CtlWrite, down_route, make_dw3(CsRouter, 0, 2, 1, i), '{32'(i)});
+      send(p);
+      if (i < store_share(down)) begin
+        f = p;
+        f.out_adp = down;
+        exp.push_back(f);
+      end
+    end
+    settle();
+    expect_out(exp, "toward a stalled port");
+    expect_count(count0, extra, "toward a stalled port");
+
+    exp.delete();
+    p = make_req(6, topo, make_dw3(CsRouter, 0, 0, 1, 0), '{32'hDEAD_BEEF});
+    p.in_adp = below;
+    send(p);
+    f = p;
+    f.out_adp = UpAdp;
+    exp.push_back(f);
+    p = make_req(CtlRead, topo, make_dw3(CsRouter, 0, 1, 1, 2), none);
+    send(p);
+    exp.push_back(response(p, 1));
+    settle();
+    expect_out(exp, "up and local past a stalled port");
+    expect_count(count0, extra, "up and local past a stalled port");
+
+    // Freed cells open the port again
+    free_hold[down] = 1'b0;
+    settle(50);
+    exp.delete();
+    p = make_req(CtlWrite, down_route, make_dw3(CsRouter, 0, 2, 1, 0), '{32'h55});
+    send(p);
+    f = p;
+    f.out_adp = down;
+    exp.push_back(f);
+    settle();
+    expect_out(exp, "toward a freed port");
+    expect_count(count0, extra, "toward a freed port");
+
+    // Stalled upstream adapter: responses beyond the share are dropped
+    free_hold[UpAdp] = 1'b1;
+    count0 = ctl_count;
+    exp.delete();
+    for (int i = 0; i < store_share(UpAdp) + extra; i++) begin
+      p = make_req(CtlRead, topo, make_dw3(CsRouter, 0, 1, 1, i), none);
+      send(p);
+      if (i < store_share(UpAdp)) exp.push_back(response(p, 1));
+    end
+    settle();
+    expect_out(exp, "responses to a stalled upstream adapter");
+    expect_count(count0, extra, "responses to a stalled upstream adapter");
+
+    // A write without room for its response is not executed
+    exp.delete();
+    writes = cfg_writes;
+    p = make_req(CtlWrite, topo, make_dw3(CsRouter, 0, 2, 1, 1), '{32'h0000_00A5});
+    send(p);
+    settle();
+    expect_out(exp, "write toward a stalled upstream adapter");
+    expect_count(count0, extra + 1, "write toward a stalled upstream adapter");
+    expect_true(cfg_writes == writes, "a write without room for its response was executed");
+
+    p = make_req(CtlWrite, down_route, make_dw3(CsRouter, 0, 2, 1, 0), '{32'h66});
+    send(p);
+    f = p;
+    f.out_adp = down;
+    exp.push_back(f);
+    settle();
+    expect_out(exp, "down past a stalled upstream adapter");
+
+    // The retried write is executed and answered, not taken as a repeat
+    free_hold[UpAdp] = 1'b0;
+    settle(50);
+    exp.delete();
+    p = make_req(CtlWrite, topo, make_dw3(CsRouter, 0, 2, 1, 1), '{32'h0000_00A5});
+    send(p);
+    exp.push_back(response(p, 0));
+    settle();
+    expect_out(exp, "retried write");
+    expect_true(cfg_writes == writes + 1, "the retried write was not executed once");
+    expect_count(count0, extra + 1, "retried write");
+    expect_true(idle, "not idle after the share test");
+  endtask
+
   initial begin
     string test;
     rtr = '0;
@@ -1522,6 +1676,7 @@ module hu_ctl_tb
       "mix": test_mix();
       "hold": test_hold();
       "first": test_first();
+      "share": test_share();
       default: $fatal(1, "unknown test %s", test);
     endcase
     settle(50);
