@@ -1159,6 +1159,43 @@ route string and goes to the Upstream Adapter.
 The control unit's store keeps one queue per destination adapter, so a
 packet going down never waits behind one going up.
 
+Store shares
+------------
+
+Each destination of the control unit has its own share of the 16 cells of
+its store, and one cell holds one packet:
+
+==========================  ===============  ===============  =====
+Destination                 Host build       Device build     Cells
+==========================  ===============  ===============  =====
+Upstream Adapter            adapter 5        adapter 1        6
+Downstream Lane 0 adapters  adapters 1, 3    adapters 3, 5    5 each
+==========================  ===============  ===============  =====
+
+The control unit takes a cell from the share when it decides where a packet
+goes, and the cell comes back when the store frees it, that is when the
+crossbar has read the packet out or discarded it. A forwarded packet takes
+a cell of its output adapter. A local Read or Write Request takes a cell of
+the Upstream Adapter for its response, and so does every Notification and
+Hot Plug Event.
+
+When the share of a packet's destination is used up, the packet is dropped
+and counted as Ctl at adapter 0, and the control unit goes on with the next
+one instead of waiting. A destination whose partner has stopped taking
+packets can therefore fill only its own cells. For example, in the device
+build the partner of port 1 holds ``tx_ready`` low while the CM sends
+packets to the router below port 1. The first five wait in the store for
+adapter 3 and every later one is dropped and counted, while packets going
+up and local requests are handled as usual.
+
+A local request whose response would find the Upstream Adapter's share used
+up is dropped in the same way before it is executed, so nothing is written
+and the duplicate filter does not change. The CM retries it when no
+response comes. A Notification or Hot Plug Event is never dropped for this
+reason. It waits until a cell of the Upstream Adapter is freed, and its
+resend timer starts once it has been sent. One event is outstanding at a
+time, so a waiting event holds back the later events but no other packet.
+
 Request layout
 --------------
 
@@ -1673,7 +1710,7 @@ DW    Counter         Counts
 04h   Overflow        packets dropped at this ingress because no credit class had room
 05h   Poisoned        poisoned packets discarded by this buffer or sent poisoned by this egress
 06h   LinkDiscard     packets discarded at this egress because its link was down or entered Recovery
-07h   Ctl, RxOverrun  adapter 0: control packets dropped or refused by the control unit.
+07h   Ctl, RxOverrun  adapter 0: control packets dropped or refused by the control unit, including those whose destination's store share was used up.
                       Lane 0 adapter: receive starts dropped for breaking the spacing rule
 ====  ==============  ============================================================
 

@@ -200,32 +200,6 @@ the USB3 adapter and ``resent_more_x_notification`` of the control unit.
 Failing tests
 =============
 
-Two device tests fail, in the simulator and under Verilator, because one
-stalled destination stops the whole control unit.
-
-* ``dev.ctl_hol_up``. The upstream partner holds ``tx_ready`` low while
-  port 1 sends 80 control packets up (PDF 6h, one every 20 cycles). The CM
-  then sends one control packet to the router below port 1 (route 0303h).
-  It should leave on port 1 within the idle latency, but it has not left
-  after 1,000 cycles and leaves only once the upstream partner takes again.
-* ``dev.ctl_hol_down``. The partner of port 1 holds ``tx_ready`` low with
-  its link up while the CM sends 80 control packets toward it, then a Read
-  Request of ROUTER_CS_0. The request should be answered, so that the CM
-  can still manage this router (for example to set Lane Disable on port 1),
-  but no answer comes through the CM model's four tries.
-
-The control unit's engine takes packets in arrival order and waits until
-its store (the adapter 0 packet buffer) takes each beat. The store has one
-ready for every destination, so once it refuses a packet for one
-destination, every packet behind that one waits, whatever its destination. This
-breaks the rule under "Routing" in the interface specification that a
-packet going down never waits behind one going up. A fix needs the store to
-give each destination its own share of cells and tell the control unit
-which destinations have room, so that the engine can drop a packet whose
-destination is full and count it as Ctl (the CM retries control packets)
-instead of waiting. That change is in the packet buffer and the core as
-well as the control unit, and it has not been made.
-
 Under Verilator the top-level host tests were last run as a whole before
 the lane egress's withdrawal fix, and the lane egress unit tests,
 ``top.recovery``, ``dev.tx_drop_beat`` and ``dev.loss_target`` passed after
