@@ -5,7 +5,9 @@
 // unchanged up or down, or executed here as a Read or Write Request whose
 // words go through the configuration unit one DW per cycle and whose
 // response is assembled with its CRC before it leaves. Notifications and
-// Hot Plug Events share the output and go out between packets.
+// Hot Plug Events share the output and go out between packets. Every
+// destination has its own share of the store's cells, and a packet whose
+// destination has none left is dropped and counted rather than waited on.
 module hu_ctl
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -206,6 +208,10 @@ module hu_ctl
   adp_field_t err_adp_q;
   logic count_drop;
   logic count_q;
+  logic poison_q;
+  logic ack_valid_q;
+  logic ack_hotplug_q;
+  seq_t ack_seq_q;
 
   // Store shares
   share_t credit_q[NumAdp];
@@ -214,10 +220,6 @@ module hu_ctl
   logic reserved_q;
   logic refund;
   logic notif_room;
-  logic poison_q;
-  logic ack_valid_q;
-  logic ack_hotplug_q;
-  seq_t ack_seq_q;
 
   // Configuration requests
   logic [1:0] prep_q;
