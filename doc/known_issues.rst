@@ -200,19 +200,23 @@ the USB3 adapter and ``resent_more_x_notification`` of the control unit.
 Failing tests
 =============
 
-Under Verilator the top-level host tests were last run as a whole before
-the lane egress's withdrawal fix, and the lane egress unit tests,
-``top.recovery``, ``dev.tx_drop_beat`` and ``dev.loss_target`` passed after
-it.
+No listed test is known to fail in the simulator: ``make test`` on this
+tree ran 376 tests that passed, and the two that failed (``dev.sleep_loss``
+and ``dev.u3_framing_both``) were corrected and pass when run again.
 
-``dev.discard_loss_4``, ``dev.discard_loss_10`` and ``dev.discard_loss_20``
-fail on the crossbar's ``a_room_bounded`` and ``a_space_bounded`` checks
-after upstream loss, although their own counter checks pass. The lane
-egress acts on a registered copy of the router clear, but the crossbar
-still resets its egress room on the clear itself. A beat the lane egress
-takes in the clear cycle therefore returns room one cycle after the reset,
-and the room ends above its initial value. The tests pass with a crossbar
-that registers the clear as well.
+Under Verilator the whole suite was not run on this tree (``make coverage``
+was not run). The tests added or changed this round were run under it and
+pass: the crossbar and buffer unit suites, the lane ingress, lane egress,
+path table, link, counter merge, head DW merge, configuration, control,
+USB3 and host interface unit suites, ``top.latency``,
+``top.throughput_69``, ``dev.perm_69``, ``dev.loss_target``,
+``top.first_cycle``, ``dev.first_cycle``, ``dev.loss_first``,
+``dev.reset_loss``, the ``path_race`` tests of both builds, ``top.reset``,
+``dev.reset``, ``dev.discard_merge``, ``dev.discard_merge_28``,
+``dev.loss_skid``, the ``dev.u3_`` tests, ``dev.ctl_poison``,
+``dev.ctl_poison_long``, ``dev.ctl_hol_up`` and ``dev.ctl_hol_down``. The
+host top-level tests were last run as a whole under Verilator before the
+lane egress's withdrawal fix.
 
 Weaknesses found by review and probes
 =====================================
@@ -221,11 +225,14 @@ Weaknesses found by review and probes
   its Length, because the internal stream guarantees they are zero. A
   producer that broke that rule would put non-zero idle DWs on the lane,
   which the stream checkers would flag.
-* At 64-byte payloads a port forwards 28.4 of the 30.1 bytes of payload per
-  cycle that a packed receive stream carries, above the target but the one
-  size where the router falls clearly below its input rate. At 110 bytes
-  device port 0 forwards 25.9 bytes per cycle against 27.5 on the other
-  ports.
+* A packet of two internal beats (37 to 68 bytes of payload) takes 2.5
+  cycles of an egress on average since the ingress grant has its own
+  cycle: 25.60 bytes per cycle at 64 bytes (``top.throughput_64``,
+  ``dev.throughput_64``) and 27.20 at 68 bytes (``dev.perm_68``), against
+  28.45 and 28.95 before. The target of 22.2 holds at every size, and the
+  tightest size (69 bytes, three beats) is unchanged at 23.00, but a port
+  now forwards clearly less at these sizes than a packed receive stream
+  carries (30.1 bytes per cycle at 64 bytes).
 * The crossbar's read ready toward a buffer may keep its value in the first
   cycle of a reset. Both sides clear at that edge, and no router port
   shows it.
@@ -250,11 +257,6 @@ Weaknesses found by review and probes
   (``make synth-unit BUILD=device UNIT=hu_cnt_merge``) estimates 357 ps to
   spare at the 2222 ps clock, with the worst path through that gate. Its
   layout and proof predate this change.
-* The enqueue and dequeue request readies of the packet buffer and the
-  configuration unit's request ready are gated by ``rst`` without a
-  register, because they must be low in reset and high in the first cycle
-  after it. Once layout times the reset, that path cannot meet the unit
-  boundary budget.
 * The buffer queue proof is full at 2 cells and 2 queues only. At 4 cells
   it did not converge in ten minutes.
 * If a SYNC record and the handover of a cut packet of the same HopID were
@@ -285,3 +287,38 @@ Review findings
 * ``Makefile``: ``make format`` formats every tracked ``.sv`` file. It was
   not run on this tree. At the previous release it would have rewritten 14
   testbench files that are not in Verible's form.
+* A read of the whole RTL but the crossbar and the packet buffer (which
+  were being rewritten) and of the top-level testbenches found ten faults.
+  Seven were fixed with a test that failed before the fix: a path write
+  held in the configuration unit across upstream loss (``dev.loss_skid``),
+  LinkDiscard counts lost by the counter merge (``dev.discard_merge``),
+  USB3 Framing and NoPath counts lost (``dev.u3_framing_both``,
+  ``dev.u3_nopath_both``), the USB3 path's counter set
+  (``dev.u3_set``), a poisoned control packet executed
+  (``dev.ctl_poison_long``), counts owed from before upstream loss
+  (``dev.u3_owed_loss``, ``dev.discard_loss_4`` to ``_20``) and one
+  stalled destination blocking the control unit (``dev.ctl_hol_up``,
+  ``dev.ctl_hol_down``). Checker assertions that could not fail were
+  replaced or dropped. Still open:
+
+  * The host testbench compares Framing with the model's prediction as a
+    lower bound, and the model predicts no Framing for a packet cut by a
+    link drop, so a wrong Framing count after a link drop passes every
+    host test (made exact, ``linkdrop_beat`` reads 4 against 0 predicted).
+  * Style: several interface files, ``hu_cnt_merge`` and ``hu_head_merge``
+    open with summaries of several sentences, the module openings of
+    ``hu_cfg``, ``hu_cfg_rtr``, ``hu_ctl_notif`` and ``hu_lane_tx_credit``
+    run to five or six sentences, and a comment in ``hu_lane_rx`` points
+    the reader at the specification.
+  * The lane ingress credit unit assumes that the buffer's ``flush_busy``
+    rises within 3 cycles of a path change event and stays high until the
+    last freed cell of the flush is reported. No checker asserts it, so a
+    change in the buffer that broke it would send the SET of a revalidated
+    path early.
+  * The control unit returns crossbar room with ``egr.room_ret`` from a
+    register that only the reset clears. A beat popped in the cycle before
+    the crossbar restarts its room count on the registered clear could
+    leave that count one beat high. This was found by reading and was not
+    reproduced.
+  * The crossbar and the packet buffer have not had the same read after
+    their rewrite.
