@@ -59,8 +59,8 @@ reset in mid-traffic, and a transfer in the first cycle after each.
      - ``lane_tx_frame``, ``lane_tx_frame_backpressure``, ``lane_tx_credit``, ``lane_tx_shared``, ``lane_tx_sync``, ``lane_tx_poison``, ``lane_tx_down``, ``lane_tx_recovery``, ``lane_tx_all``, ``lane_tx_clear``, ``lane_tx_pace``
      - padding for 1 to 8 DWs; HEC regenerated; each record kind; SYNC with pending; poisoned refund; Recovery with a half-sent packet; hold until SYNC_DONE; link down with a full buffer; ``ded_ok``, ``ded_last`` and ``shared_ok`` read at the crossbar's pace, a decision every second cycle with its debit in the next
    * - ctl
-     - ``crc_*``, ``route_*``, ``request_*``, ``dup_*``, ``notif_*``, ``clear_*``, ``mix_*``, ``hold_*``
-     - each PDF local and forwarded; each error code; bad CRC and bad Length; duplicate hit and miss after wrap; retransmit; stale, repeated and wrong-kind acknowledgements; event queue full; Hot Plug Event held in Sleep while an error Notification goes out, then sent after the wake; an event taken in the cycle Sleep begins, which waits in the control unit and keeps it busy until the wake
+     - ``crc_*``, ``route_*``, ``request_*``, ``dup_*``, ``notif_*``, ``clear_*``, ``mix_*``, ``hold_*``, ``share_*``
+     - each PDF local and forwarded; a destination whose share of the control store is used up, with its packets dropped and counted as Ctl while other destinations go on; each error code; bad CRC and bad Length; duplicate hit and miss after wrap; retransmit; stale, repeated and wrong-kind acknowledgements; event queue full; Hot Plug Event held in Sleep while an error Notification goes out, then sent after the wake; an event taken in the cycle Sleep begins, which waits in the control unit and keeps it busy until the wake
    * - cfg
      - ``regs_*``, ``state_*``, ``counters_*``, ``path_*``, ``reset_*``, ``sleep_*``
      - every register read after reset, the version included; every RW field written; every write restriction; each router state transition in both builds; counter saturation and clear with increment in one cycle; each wake source swept from one cycle before to three cycles after c, with its enable set and clear; a port change in each cycle around entry; wakes kept through ROUTER_CS_5 writes that hold entry off, and dropped by a write that clears Sleep; each answer four cycles after its DW is taken, a DW held in the skid register behind a waiting path DW
@@ -328,6 +328,38 @@ allocation).
    * - ``dev.reset_loss``
      - device
      - reset 0, 1, 2, 7 and 60 cycles into an upstream loss under downstream traffic, released with the upstream link still down. ``disconnect_clear`` is high within 300 cycles of the loss, and after the link comes back the CM enumerates, sets up paths and the balance holds
+     - listed
+   * - ``dev.loss_skid``
+     - device
+     - a one-DW write that makes HopID 40 of adapter 3 valid, held in the configuration unit while port 1's unplug walk runs, then upstream loss. No entry is valid after the loss until the CM writes one again
+     - listed
+   * - ``dev.discard_merge``, ``dev.discard_merge_28``
+     - device
+     - port 1's output buffer full behind a low ``tx_ready`` and 120 packets in all sent toward it, then port 1 unplugged, so the lane egress and the crossbar discard for the same port together. LinkDiscard plus Poisoned at adapter 3 reads exactly 120
+     - listed
+   * - ``dev.discard_loss_4``, ``_10``, ``_20``
+     - device
+     - the same load with upstream loss 4, 10 or 20 cycles after the unplug. After re-enumeration LinkDiscard at adapter 3 reads 0, so no count owed from before the loss arrives after it
+     - listed
+   * - ``dev.u3_framing_both``, ``dev.u3_nopath_both``
+     - device
+     - undefined USB3 items from the link while port 0 sends a 41-segment partial data packet cut by a new Start and stray Ends (Framing), or both directions with Path Enable and Valid clear (NoPath). The counters read exactly the sum of both directions, and the test confirms that both counted in one cycle
+     - listed
+   * - ``dev.u3_owed_loss``
+     - device
+     - upstream loss while the reassembly still owes Framing counts. After re-enumeration Framing at the USB3 adapter reads 0
+     - listed
+   * - ``dev.u3_set``
+     - device
+     - a USB3 path with CE set and Counter ID 0 carries 20 items. Set 0 of the USB3 adapter counts 20 packets
+     - listed
+   * - ``dev.ctl_poison``, ``dev.ctl_poison_long``
+     - device
+     - Write Requests of 1 and 60 DWs that run one DW past their Length. Neither is executed or answered, and each is counted once as Poisoned at adapter 0
+     - listed
+   * - ``dev.ctl_hol_up``, ``dev.ctl_hol_down``
+     - device
+     - the upstream partner (or port 1's partner) holds ``tx_ready`` low while 80 control packets wait for it. A control packet to another destination still leaves within the idle latency, and a local Read Request is still answered, since each destination has its own share of the control store
      - listed
 
 Review cases
