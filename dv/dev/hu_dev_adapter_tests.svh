@@ -1,5 +1,32 @@
 // Device tests of the configuration, control and USB3 units under loss and load
 
+  // Probes inside the RTL. A netlist has none of these signals, so the
+  // gate-level run, which runs none of these tests, sees constants.
+  logic probe_skid_full;
+  logic [127:0] probe_p1_valid;
+  logic probe_tx_framing;
+  logic probe_rx_framing;
+  logic probe_tx_nopath;
+  logic probe_rx_inactive;
+  logic [7:0] probe_framing_owed;
+`ifndef HU_GATE_NETLIST
+  assign probe_skid_full = dut.u_core.u_cfg.skid_full_q;
+  assign probe_p1_valid = dut.u_core.g_port[1].u_path_tab.valid_q;
+  assign probe_tx_framing = dut.u_usb3_0.tx_drop_framing;
+  assign probe_rx_framing = dut.u_usb3_0.rx_drop_framing;
+  assign probe_tx_nopath = dut.u_usb3_0.tx_drop_nopath;
+  assign probe_rx_inactive = dut.u_usb3_0.rx_drop_inactive;
+  assign probe_framing_owed = dut.u_usb3_0.u_rsm.framing_owed;
+`else
+  assign probe_skid_full = 1'b0;
+  assign probe_p1_valid = '0;
+  assign probe_tx_framing = 1'b0;
+  assign probe_rx_framing = 1'b0;
+  assign probe_tx_nopath = 1'b0;
+  assign probe_rx_inactive = 1'b0;
+  assign probe_framing_owed = '0;
+`endif
+
   // A path DW held back by an unplug walk must not be written after upstream loss
   task automatic test_loss_skid();
     dws_t data;
@@ -17,7 +44,7 @@
     held = 0;
     for (int i = 0; i < 400 && !held; i++) begin
       @(posedge clk);
-      held = (dut.u_core.u_cfg.skid_full_q === 1'b1);
+      held = (probe_skid_full === 1'b1);
     end
     check(held, "the path write never waited for the unplug walk");
 
@@ -28,7 +55,7 @@
     became_valid = 0;
     repeat (200) begin
       @(posedge clk);
-      if (dut.u_core.g_port[1].u_path_tab.valid_q[hop] !== 1'b0) became_valid = 1;
+      if (probe_p1_valid[hop] !== 1'b0) became_valid = 1;
     end
     check(!became_valid, $sformatf("HopID %0d of adapter 3 became valid after upstream loss", hop));
     posted.delete();
@@ -41,8 +68,8 @@
   int u3_framing_both = 0;
   int u3_nopath_both = 0;
   always @(posedge clk) begin
-    if (!rst && dut.u_usb3_0.tx_drop_framing && dut.u_usb3_0.rx_drop_framing) u3_framing_both++;
-    if (!rst && dut.u_usb3_0.tx_drop_nopath && dut.u_usb3_0.rx_drop_inactive) u3_nopath_both++;
+    if (!rst && probe_tx_framing && probe_rx_framing) u3_framing_both++;
+    if (!rst && probe_tx_nopath && probe_rx_inactive) u3_nopath_both++;
   end
 
   task automatic test_u3_framing_both();
@@ -114,8 +141,8 @@
     repeat (50) @(posedge clk);
     for (int j = 0; j <= 40; j++) lane_send(0, data_pkt((j == 0) ? 4'h4 : 4'h5, 12, 16));
     lane_send(0, data_pkt(4'h4, 12, 256));
-    while (dut.u_usb3_0.u_rsm.framing_owed < 8'd25) @(posedge clk);
-    owed_at_loss = dut.u_usb3_0.u_rsm.framing_owed;
+    while (probe_framing_owed < 8'd25) @(posedge clk);
+    owed_at_loss = probe_framing_owed;
 
     allow_loss_all();
     port_down(0);

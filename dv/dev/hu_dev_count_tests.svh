@@ -1,5 +1,13 @@
 // Device tests of LinkDiscard counting at an unplugged or lost port
 
+  // Probe inside the RTL, a constant in the gate-level run
+  int probe_p1_tx_count;
+`ifndef HU_GATE_NETLIST
+  assign probe_p1_tx_count = int'(dut.u_core.g_port[1].u_lane_tx.count);
+`else
+  assign probe_p1_tx_count = 0;
+`endif
+
   // Four paths from port 0 to port 1, whose partner stops taking beats so
   // that port 1's egress buffer fills with one-beat packets and the rest
   // queue at port 0
@@ -27,7 +35,7 @@
     start_all();
     cfg_read(SpaceCounter, Down1, 0, 8, start_counts);
     fill_port1(count, len);
-    held = dut.u_core.g_port[1].u_lane_tx.count;
+    held = probe_p1_tx_count;
     check(held >= 20, $sformatf("port 1 egress holds only %0d beats before the unplug", held));
 
     allow_loss_all();

@@ -1,3 +1,4 @@
++define+HU_GATE_NETLIST
 dv/ref/hu_ref_pkg.sv
 +incdir+dv/dev
 dv/top/hu_tb_lane.sv

@@ -1350,6 +1350,37 @@ module tb_lane_rx;
   // Upstream loss in the middle of a packet: everything in flight is gone,
   // the rest of the cut packet arrives as stray beats, and the paths and
   // return counters start from nothing.
+  // Everything the model expected before a clear is gone with it
+  task automatic forget_before_clear();
+    expect_pkt.delete();
+    got_pkt.delete();
+    cur_open = 1'b0;
+    m_open = 0;
+    m_last_good = -1000;
+    own_due_cycle.delete();
+    own_due_hopid.delete();
+    for (int i = 0; i < NumErrCnt; i++) begin
+      want_err[i] = 0;
+      got_err[i]  = 0;
+    end
+    want_lr = 0;
+    got_lr  = 0;
+    for (int n = 0; n < CntSets; n++) begin
+      want_set_packets[n]  = 0;
+      want_set_poisoned[n] = 0;
+      got_set_packets[n]   = 0;
+      got_set_poisoned[n]  = 0;
+    end
+    for (int h = 0; h < NumHopIds; h++) begin
+      owed[h] = 0;
+      occ[h] = 0;
+      set_due[h] = 0;
+      paths[h] = '0;
+    end
+    drop_queue.delete();
+    drop_cycle.delete();
+  endtask
+
   task automatic test_clear();
     setup_paths(6, 2);
     returns_on = 1'b1;
@@ -1367,36 +1398,37 @@ module tb_lane_rx;
       // so its outputs in that cycle still follow the traffic before it
       clear = 1'b1;
       step();
-      expect_pkt.delete();
-      got_pkt.delete();
-      cur_open = 1'b0;
-      m_open = 0;
-      m_last_good = -1000;
-      own_due_cycle.delete();
-      own_due_hopid.delete();
-      for (int i = 0; i < NumErrCnt; i++) begin
-        want_err[i] = 0;
-        got_err[i]  = 0;
-      end
-      want_lr = 0;
-      got_lr  = 0;
-      for (int n = 0; n < CntSets; n++) begin
-        want_set_packets[n]  = 0;
-        want_set_poisoned[n] = 0;
-        got_set_packets[n]   = 0;
-        got_set_poisoned[n]  = 0;
-      end
-      for (int h = 0; h < NumHopIds; h++) begin
-        owed[h] = 0;
-        occ[h] = 0;
-        set_due[h] = 0;
-        paths[h] = '0;
-      end
-      drop_queue.delete();
-      drop_cycle.delete();
+      forget_before_clear();
       drain();
       // Stray beats only, nothing enqueued
       for (int i = 0; i < 10; i++) send(new_frame(pick_hop(), random_len()));
+      drain();
+      setup_paths(6, 2);
+    end
+    for (int i = 0; i < 40; i++) send(new_frame(pick_hop(), random_len()));
+    drain();
+    returns_on = 1'b0;
+  endtask
+
+  // A one-beat packet whose start arrives in the cycle the ingress acts on
+  // its registered clear is lost with the clear, so nothing of it is
+  // enqueued or counted
+  task automatic test_clear_start();
+    setup_paths(6, 2);
+    returns_on = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      frame_t g;
+      longint unsigned g_start;
+      longint unsigned g_end;
+      for (int i = 0; i < 8; i++) send(new_frame(pick_hop(), random_len()));
+      g = new_frame(pick_hop(), $urandom_range(1, 28));
+      g.start_dw = 0;
+      queue_frame(g, g_start, g_end);
+      pk_close();
+      while (queued_total - lane_queue.size() < g_start) step();
+      clear = 1'b1;
+      step();
+      forget_before_clear();
       drain();
       setup_paths(6, 2);
     end
@@ -1569,6 +1601,7 @@ module tb_lane_rx;
         if (adds_seen == 0 || sets_seen == 0) fail("credit test saw no ADD or no SET");
       end
       "clear": test_clear();
+      "clear_start": test_clear_start();
       default: test_random();
     endcase
 
