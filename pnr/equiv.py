@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Prove each routed netlist equal to its RTL, unit by unit where the build was split."""
 import argparse
+import fnmatch
 import pathlib
 import re
 import shlex
@@ -17,6 +18,10 @@ def module_names(path):
     return [match.group(1) for match in MODULE.finditer(path.read_text())]
 
 
+def named(patterns, unit):
+    return patterns is None or any(fnmatch.fnmatchcase(unit, pattern) for pattern in patterns)
+
+
 def routed_netlist(pnr, build, unit):
     found = sorted((pnr / build / unit).glob(f"results/*/{unit}/*/6_final.v"))
     if len(found) != 1:
@@ -31,7 +36,7 @@ def main():
     parser.add_argument("--pnr", required=True, type=pathlib.Path)
     parser.add_argument("--out", required=True, type=pathlib.Path)
     parser.add_argument("--build", nargs=2, action="append", metavar=("BUILD", "TOP"), required=True)
-    parser.add_argument("--only", nargs="*", default=None, help="prove these modules alone")
+    parser.add_argument("--only", nargs="*", default=None, help="prove these modules alone (wildcards allowed)")
     parser.add_argument("--unit-stages", default=None,
                         help="command that synthesizes one unit of the elaborated RTL alone "
                              "(FILELIST TOP SDC OUTDIR NAME), whose stages then guide its proof")
@@ -69,13 +74,13 @@ def main():
                 # does not describe; the proof of the unit put together from
                 # its routed parts is not written
                 print(f"{build} {unit}: laid out by parts, its own logic has no proof")
-                if args.only is None or unit in args.only:
+                if named(args.only, unit):
                     failed.append(f"{build} {unit}")
                 continue
             jobs.append((build, unit, listing.resolve()))
 
     for build, unit, listing in jobs:
-        if args.only is not None and unit not in args.only:
+        if not named(args.only, unit):
             continue
         try:
             routed = routed_netlist(args.pnr, build, unit)
@@ -99,6 +104,10 @@ def main():
                 hints = alone / "stages"
         command = [args.run, str(listing), unit, str(routed), str(args.out / build / unit), str(hints)]
         code = subprocess.run(command).returncode
+        # The job folder is made again by each proof, so its exit code is
+        # written after it for pnr/table.py
+        (args.out / build / unit).mkdir(parents=True, exist_ok=True)
+        (args.out / build / unit / "exit").write_text(f"{code}\n")
         if code != 0:
             failed.append(f"{build} {unit}")
 

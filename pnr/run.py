@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Lay out each build whole, or unit by unit past the size limit, and summarize."""
 import argparse
+import fnmatch
 import os
 import pathlib
 import re
@@ -56,6 +57,15 @@ def plan(netlist, top):
     glue = sum(1 for child in modules[top] if child not in modules)
     sizes = {name: sum(1 for child in modules[name] if child not in modules) for name in units}
     return total, units, glue, sizes
+
+
+def rank(patterns, build, unit):
+    """Index of the first --only pattern (MODULE or BUILD:MODULE, with
+    wildcards) that names the unit, or None."""
+    for index, pattern in enumerate(patterns):
+        if fnmatch.fnmatchcase(unit, pattern) or fnmatch.fnmatchcase(f"{build}:{unit}", pattern):
+            return index
+    return None
 
 
 def available_gb():
@@ -115,7 +125,7 @@ def main():
                         help="modules synthesized alone, FOLDER/NAME/NAME.v each, laid out as units of BUILD")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--only", nargs="*", default=None,
-                        help="lay out these modules alone (MODULE, or BUILD:MODULE for one build)")
+                        help="lay out these modules alone (MODULE, or BUILD:MODULE for one build; wildcards allowed)")
     parser.add_argument("--summary-only", action="store_true")
     parser.add_argument("--spare-gb", type=float, default=6.0,
                         help="memory to leave free for others when starting a layout")
@@ -136,7 +146,7 @@ def main():
         if glue:
             print(f"{build}: {glue} cells of the top level are in no unit and are not laid out")
         for unit in units:
-            if args.only is None or unit in args.only or f"{build}:{unit}" in args.only:
+            if args.only is None or rank(args.only, build, unit) is not None:
                 jobs.append((build, netlist, unit, args.out / build / unit, sizes[unit]))
 
     # A part synthesized alone: every output goes to other logic of the
@@ -145,7 +155,7 @@ def main():
     for build, folder in args.parts:
         for part in sorted(pathlib.Path(folder).iterdir()):
             netlist = part / f"{part.name}.v"
-            if not netlist.is_file() or (args.only is not None and part.name not in args.only):
+            if not netlist.is_file() or (args.only is not None and rank(args.only, build, part.name) is None):
                 continue
             cells = re.search(r"^cells (\d+)", (part / "results.txt").read_text(), re.M)
             jobs.append((build, netlist, part.name, args.out / build / part.name, int(cells.group(1))))
@@ -163,10 +173,13 @@ def main():
             subprocess.run([sys.executable, str(pathlib.Path(__file__).with_name("ports.py")),
                             str(netlist), top, str(args.out / build)], check=True,
                            stdout=subprocess.DEVNULL)
-        # Largest first, so the longest layout does not start last. A job
-        # starts only while the machine keeps --spare-gb free after the
-        # memory that it and the running jobs are expected to take.
+        # Largest first, so the longest layout does not start last, or in
+        # the order that --only names them. A job starts only while the
+        # machine keeps --spare-gb free after the memory that it and the
+        # running jobs are expected to take.
         order = sorted(jobs, key=lambda job: job[4] if args.smallest_first else -job[4])
+        if args.only and not args.smallest_first:
+            order = sorted(order, key=lambda job: rank(args.only, job[0], job[2]))
         running = {}
         lock = threading.Lock()
 

@@ -50,6 +50,14 @@ foreach corner $::env(CORNERS) {
     > $::env(REPORTS_DIR)/6_worst_hold_$corner.rpt
 }
 
+# The 20 worst endpoints of each check, one path each, start and end
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay max -corner $corner -group_path_count 20 -endpoint_path_count 1 \
+    -format summary > $::env(REPORTS_DIR)/6_ends_setup_$corner.rpt
+  report_checks -path_delay min -corner $corner -group_path_count 20 -endpoint_path_count 1 \
+    -format summary > $::env(REPORTS_DIR)/6_ends_hold_$corner.rpt
+}
+
 # The worst path inside the unit, register to register, apart from the
 # paths through its ports, which the boundary rule judges
 set reg_starts [all_registers -clock_pins]
