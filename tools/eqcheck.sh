@@ -18,6 +18,10 @@ if [ -n "$hints" ]; then
   cp -r "$hints" "$work/in/hints"
 fi
 
+# The checker pairs registers only from a known state, so both sides start
+# from the synchronous reset (active high). EQ_RESET= leaves it unnamed.
+reset=${EQ_RESET-rst}
+
 # Cells and macros
 lib_dir=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/lib/NLDM
 libs=()
@@ -52,6 +56,7 @@ fi
   echo "golden_x: $golden_x"
   echo "coarse_cells: true"
   echo "clock: ['clk']"
+  [ -z "$reset" ] || echo "reset: {$reset: 1}"
   [ -z "$hints" ] || echo "hints: ['in/hints']"
   echo "report_json: 'report.json'"
   echo "budget_wall_s: ${EQ_BUDGET_S:-2700}"
