@@ -19,8 +19,10 @@ if [ -n "$hints" ]; then
 fi
 
 # The checker pairs registers only from a known state, so both sides start
-# from the synchronous reset (active high). EQ_RESET= leaves it unnamed.
+# from the synchronous reset (active high), held for EQ_RESET_CYCLES.
+# EQ_RESET= leaves it unnamed.
 reset=${EQ_RESET-rst}
+reset_cycles=${EQ_RESET_CYCLES:-2}
 
 # Cells and macros
 lib_dir=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/lib/NLDM
@@ -56,7 +58,7 @@ fi
   echo "golden_x: $golden_x"
   echo "coarse_cells: true"
   echo "clock: ['clk']"
-  [ -z "$reset" ] || echo "reset: {$reset: 1}"
+  [ -z "$reset" ] || printf 'reset: {%s: 1}\nreset_cycles: %s\n' "$reset" "$reset_cycles"
   [ -z "$hints" ] || echo "hints: ['in/hints']"
   echo "report_json: 'report.json'"
   echo "budget_wall_s: ${EQ_BUDGET_S:-2700}"
