@@ -22,11 +22,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO ?= 2 2
 
-# Register file macros have every signal pin on M4 along one edge. In a
-# unit that holds only such macros they are placed by hand, in columns at
-# the core's sides, pins on the tracks and a channel of MACRO_PIN_CHANNEL
-# um in front of them (macro_place.tcl); other units are left to the macro
-# placer.
+# Register file macros have every signal pin on M4 along one edge. They are
+# placed by hand, in columns at the core's sides, pins on the tracks and a
+# channel of MACRO_PIN_CHANNEL um in front of them (macro_place.tcl). The
+# macro placer sets any other macros of the unit between the columns.
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro_place.tcl
 export MACRO_PIN_EDGE_MASTERS ?= fakeregfile_*
 export MACRO_PIN_CHANNEL ?= 6

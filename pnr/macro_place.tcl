@@ -77,8 +77,8 @@ proc macro_sort_key {name} {
   return [list $name 0000]
 }
 
-# Only a unit whose macros all have their pins on one edge; the others are
-# left to the macro placer
+# The macros with their pins on one edge go in the columns, and the macro
+# placer then sets any others (the lane buffers' RAMs) between the columns
 set macros {}
 set others 0
 foreach inst [$block getInsts] {
@@ -99,7 +99,7 @@ foreach inst [$block getInsts] {
   }
 }
 set macros [lsort -index 0 $macros]
-set count [expr {$others > 0 ? 0 : [llength $macros]}]
+set count [llength $macros]
 
 if {$count > 0} {
   set first [lindex $macros 0 1]
@@ -166,4 +166,21 @@ if {$count > 0} {
       set y [expr {$y + $height + $stack_gap}]
     }
   }
+}
+
+# Keep the other macros clear of the columns and their channels, with a
+# channel more on the left, where their own pins (on their west edge, as
+# the register files') would face the back of a column. The macro placer
+# reads its fence after this script, and leaves the columns alone since
+# they are fixed.
+if {$count > 0 && $others > 0} {
+  set left_columns [expr {($columns + 1) / 2}]
+  set right_columns [expr {$columns / 2}]
+  set column_pitch [expr {$width + $channel + $back_gap}]
+  set ::env(RTLMP_FENCE_LX) [expr {$core_lx + $left_columns * $column_pitch + $channel}]
+  set ::env(RTLMP_FENCE_UX) [expr {$core_ux - $right_columns * $column_pitch}]
+  set ::env(RTLMP_FENCE_LY) $core_ly
+  set ::env(RTLMP_FENCE_UY) $core_uy
+  puts "macro_place.tcl: $count macros in $columns columns, $others left to the macro placer\
+    between x $::env(RTLMP_FENCE_LX) and $::env(RTLMP_FENCE_UX) um"
 }

@@ -27,12 +27,12 @@ def row(pnr, equiv, build, unit):
     try:
         figures = summary.read_signoff(reports[0] / "6_signoff.rpt")
         drc = summary.count_drc(reports[0] / "5_route_drc.rpt")
-    except summary.ReportError as error:
+    except summary.ReportError:
         try:
             drc = summary.count_drc(reports[0] / "5_route_drc.rpt")
         except summary.ReportError:
             drc = ""
-        return cells + [""] * 6 + [str(drc), "", "failed", str(error).split(": ")[-1], proof(equiv, build, unit)]
+        return cells + [""] * 6 + [str(drc), "", "no sign-off", "", proof(equiv, build, unit)]
 
     slacks = {f"{check}_{corner}": figures[f"{check}_{corner}"]
               for corner in summary.CORNERS for check in ("setup", "hold")}
