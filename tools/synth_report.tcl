@@ -22,7 +22,7 @@ close $handle
 read_rtl -top $top {*}$files
 link_design $top
 read_sdc syn/constraints.sdc
-set_thread_count 8
+set_thread_count [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 4}]
 synthesize
 report_checks -path_count 40 -group_path_count 2 -format end > $out/paths_end.txt
 report_checks -path_count 8 > $out/paths_full.txt
