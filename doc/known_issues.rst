@@ -98,17 +98,17 @@ path tables were not laid out again, since their elaborated RTL at
 The configuration unit's layouts and proof are of ``9615ddd``, before the
 VSEC version constant became 1.1. Still missing:
 
-* the lane egress (``hu_lane_tx``) of the device build. The host build's,
-  laid out at ``a7d90d7``, routes clean and meets setup and hold with
-  +12.9 ps WC to spare, from the crossbar's descriptor input to the
-  output beat;
+* the lane egresses (``hu_lane_tx``) at this round's RTL. Laid out at
+  ``a7d90d7``, both builds' route clean and meet setup and hold, with
+  +12.9 ps (host) and +14.3 ps (device) WC to spare on the paths from the
+  crossbar's descriptor input to the output beat;
 * the crossbar's parts, whose crossings miss the boundary rule by design
   at this RTL (below). The host build's ingress 0 and scheduler 1, laid
   out to try them, route clean and meet hold but miss setup at those
   crossings (-682.9 and -732.6 ps WC);
-* a passing layout of the device build's lane buffer. With its register
-  files now placed like those of the path tables it routes clean at
-  ``a7d90d7``, and misses setup only on the reset-gated readies above;
+* passing layouts of the lane buffers. With their register files now
+  placed like those of the path tables, both builds' route clean at
+  ``a7d90d7`` and miss setup only on the reset-gated readies above;
 * the proofs of the units listed as not proved in ``pnr/README.rst``.
 
 Before ``9615ddd``, most layouts were of the netlists of ``30e8b1d``, and
