@@ -229,6 +229,18 @@ that cycle. A lane whose ``link_up`` is high in that cycle counts as having
 just come up, so it starts the credit resynchronization at once. Nothing in
 the router relies on initial values.
 
+The ready outputs listed above are combinational from ``rst``. Each is the
+ready of its adapter with ``rst`` low, gated in the top
+(``hu_host_router``, ``hu_device_router``), so it falls in the cycle in
+which ``rst`` rises and is its adapter's ready again in the first cycle
+after ``rst`` falls. ``m_axi_rready`` and ``m_axi_bready`` are high in
+every cycle outside reset.
+
+Inside the router a ready is never gated by the reset. Every unit shares
+``rst``, so a sender's valid is already low while it is high, and each
+receiving unit's checker asserts this from the second reset cycle on (the
+first reset cycle still shows the state from before it).
+
 Design note: timing budget between units (*own*). The router is laid out
 unit by unit (``pnr/README.rst``), so a path from one unit into another is
 checked in two halves, and the halves add up only under one boundary rule.
@@ -659,19 +671,28 @@ sent when a path is removed, because every cell of it is returned by ADD as
 the flush frees it, and every packet that arrives while it is invalid is
 returned at once. A write that changes the Output Adapter, Output HopID or
 Path Credits Allocated of a valid entry is a removal followed by a setup.
-Weight, ESE and ISE changes take effect at once.
+Weight, ESE and ISE changes take effect at once. The receiver acts on a path
+change event in the cycle after the path table presents it, in the same
+cycle as the buffer and the crossbar (see Path tables for the order against
+lookups).
 
 Upstream loss
 -------------
 
 In the device build, the upstream port going down (``p0_link_up`` falling)
-is upstream loss. In the same cycle every register returns to its reset
-value, every path becomes invalid, every packet store, egress output buffer
-and USB3 reassembly buffer is emptied, pending notifications are dropped and
-the duplicate filter is cleared. The receivers' return counters are
-cleared. Nothing of this is counted, since the counters return to zero too.
+is upstream loss. If ``p0_link_up`` is first low in cycle t, the link
+unit's loss register is high in cycle t + 1. That register drives the
+router clear, and every unit that takes the clear registers it once more at
+its input and acts only on its own copy, so every unit sees the clear in
+cycle t + 2, the loss cycle. At the end of the loss cycle every register
+returns to its reset value, every path becomes invalid, every packet store,
+egress output buffer and USB3 reassembly buffer is emptied, pending
+notifications are dropped and the duplicate filter is cleared, so all of
+this shows from cycle t + 3. The receivers' return counters are cleared.
+Nothing of this is counted, since the counters return to zero too.
 ``u<n>_in_ready`` does not fall for the loss, so a beat that the USB3 link
-hands over in that cycle is dropped with the store.
+hands over up to the loss cycle is dropped with the store, and
+``u<n>_remote_term`` is low from cycle t + 3 at the latest.
 
 Pending notifications include the Hot Plug Events that still wait in the
 link units, so no event raised before the loss is sent after it. A plug or
@@ -930,13 +951,40 @@ clears Valid, the table emits a path change event with the HopID and the old
 and new entry. A commit that changes nothing emits nothing, and neither does
 a change to an entry that stays invalid.
 
+The lane ingress, the buffer and the crossbar each keep a copy of some
+fields of an entry, and each registers the path change event at its input
+before it applies it. The lookup copy of the table therefore takes a commit
+one cycle after the configuration copy, so no packet of a changed path is
+classified, enqueued or counted before every consumer holds the new fields.
+For a write that the table takes in cycle t:
+
+=====  ========================================================  ========================================
+Cycle  Path table                                                Lane ingress, buffer and crossbar
+=====  ========================================================  ========================================
+t      write taken (``wr_valid``), configuration copy read
+t + 1  entry committed to the configuration copy
+t + 2  event presented and lookup copy written at the end,
+       but a lookup made in this cycle still sees the old entry
+t + 3  a lookup made from this cycle on sees the new entry       event in each input register, applied at
+                                                                 the end of the cycle
+t + 4  lookup result of cycle t + 3 at the ingress checks        every copy holds the new fields
+=====  ========================================================  ========================================
+
+A read made from cycle t + 1 on already returns the new entry. For
+example, a write that sets Valid on HopID 9 in cycle 100 emits its event in
+cycle 102. A start whose header is looked up in cycle 102 is dropped as
+NoPath, and one looked up in cycle 103 is accepted and enqueued in cycle
+105. The buffer and the crossbar have applied the event at the end of cycle
+103.
+
 When a downstream port is unplugged, the router clears Valid of every entry
 of that port's Lane 0 adapter, one entry per cycle in HopID order, with one
 path change event per entry that was valid. Other fields keep their values.
 If ``p<n>_link_up`` is first low in cycle t, the link unit starts the walk in
 cycle t + 1, and we count that as walk cycle 0. Valid of HopID h is then
 clear at the end of walk cycle h + 1 (entry 127 in cycle 128), and its event
-comes two cycles later, in walk cycle h + 3.
+comes two cycles later, in walk cycle h + 3. A lookup of h made from walk
+cycle h + 3 on sees the entry invalid, one cycle later than a read.
 
 The walk has priority over the configuration unit. Path space reads and
 writes of that adapter are held at the configuration unit from walk cycle 1
@@ -1024,7 +1072,9 @@ number 1) the CRC is ``936BCDE3h``.
 
 A control packet whose CRC is wrong is dropped and counted as Ctl, and
 nothing is sent back. So is one whose Length is below 0Ch or not a multiple
-of 4.
+of 4. A control packet that reaches the control unit poisoned (for example
+cut at its Length by the lane ingress) is dropped in the same way, whatever
+its CRC, but it is counted as Poisoned at adapter 0 instead of Ctl.
 
 Routing
 -------
@@ -1547,6 +1597,18 @@ An event and a clear in the same cycle, or a clear in the cycle after the
 event, leave 1. The lane egress events of a port (Poisoned and LinkDiscard
 of its Lane 0 adapter) are merged with the crossbar's discards of that port
 in a register on the way, so they count one cycle later still.
+
+Two LinkDiscard sources of a port can pulse in the same cycle, and a count
+that cannot go out at once waits in a backlog and is counted in a later
+cycle. At the lane egress a drop at the buffer read and one at the output
+stage may fall together, and in the merge the lane egress and the crossbar
+may. Each backlog holds 63 counts. The lane egress pulses at most once for
+every packet it held when its link went down, which is at most one per beat
+of its 32-beat buffer plus the packer and output stage, so neither backlog
+can fill. For example, when port 1 is unplugged with 120 one-beat packets
+queued for it, some in its lane egress and the rest in the crossbar, both
+discard in the same cycles and adapter 3 still counts all 120. Counts still
+owed at upstream loss are dropped with it, like the counters.
 
 ====  ==============  ============================================================
 DW    Counter         Counts

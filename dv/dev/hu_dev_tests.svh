@@ -883,6 +883,7 @@
     lane1.send_q.delete();
     lane2.send_q.delete();
     while (!lanes_idle()) @(posedge clk);
+    reset_watch = 1;
     rst <= 1;
     repeat (6) @(posedge clk);
     model.reset();
@@ -895,6 +896,8 @@
     control = ctl_pkt(PdfRead, body);
     rst <= 0;
     lane0.drive_packet_now(control);
+    @(negedge clk);
+    check(first_sop[0], "the Read Request did not start in the first cycle after reset");
     found = 0;
     waited = 0;
     while (!found && waited < 3000) begin
@@ -1220,6 +1223,10 @@
       "class_agree": test_class_agree();
       "recovery_mid": test_recovery_mid();
       "reset": test_reset();
+      "first_cycle": test_first_cycle();
+      "loss_first": test_loss_first();
+      "reset_loss": test_reset_loss();
+      "path_race": test_path_race();
       "latency": test_latency();
       "back2back": test_back2back();
       "sleep": test_sleep();
@@ -1252,6 +1259,7 @@
       "link_drop_beat": test_link_drop_beat();
       "overrun_repeat": test_overrun_repeat();
       "end_stream": test_end_stream();
-      default: fail($sformatf("no test called %s", name));
+      "discard_merge", "discard_loss": run_count_test(name);
+      default: run_adapter_test(name);
     endcase
   endtask

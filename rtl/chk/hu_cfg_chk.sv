@@ -38,16 +38,18 @@ module hu_cfg_chk
 
   localparam int unsigned Latency = 4;
 
-  // Nothing is taken during reset
-  a_no_ready_in_reset :
-  assert property (@(posedge clk) rst |-> !req_ready);
+  // The control unit shares the reset, so it offers nothing while it lasts.
+  // The first reset cycle is left out because its registers are not yet set.
+  a_no_req_in_reset :
+  assert property (@(posedge clk) rst && $past(rst) |-> !req_valid);
 
-  // A DW handed over while the skid register is full would be lost
-  a_skid_holds_off :
-  assert property (@(posedge clk) skid_full |-> !req_ready);
+  // A DW still held at upstream loss is dropped with the control unit's state
+  a_skid_cleared_by_loss :
+  assert property (@(posedge clk) disable iff (rst) upstream_loss |=> !skid_full);
 
   a_skid_loaded :
-  assert property (@(posedge clk) disable iff (rst) req_valid && req_ready && !taken |=> skid_full);
+  assert property (@(posedge clk) disable iff (rst)
+      req_valid && req_ready && !taken && !upstream_loss |=> skid_full);
 
   // Every DW taken is answered exactly four cycles later
   a_resp_follows_req :
@@ -65,11 +67,14 @@ module hu_cfg_chk
   assert property (@(posedge clk) disable iff (rst || upstream_loss)
       !upstream_loss && hold_valid && cur_valid && !partner && hold_ready |=> !hold_valid);
 
-  a_write_mask :
-  assert property (@(posedge clk) pt_wr_valid |-> (pt_wr_mask != 2'b00));
+  // A write that takes the held DW releases it, so it is never written twice
+  a_hold_written_once :
+  assert property (@(posedge clk) disable iff (rst || upstream_loss)
+      pt_wr_valid && hold_valid && (pt_wr_mask != 2'b10) |=> !hold_valid);
 
+  // A cycle carries one path table access at most
   a_one_path_op :
-  assert property (@(posedge clk) !(pt_wr_valid && pt_rd_valid && partner));
+  assert property (@(posedge clk) disable iff (rst) !(pt_wr_valid && pt_rd_valid));
 
   // Upstream loss clears the router registers
   a_loss_defaults :

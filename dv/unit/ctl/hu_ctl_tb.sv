@@ -148,9 +148,14 @@ module hu_ctl_tb
   int unsigned ctl_count = 0;
 
   // As at the crossbar, a room return in the clear cycle is not counted,
-  // because the room is counted afresh then
+  // because the room is counted afresh then. The crossbar acts on its own
+  // registered copy of the clear, in the same cycle as the unit.
+  logic xbar_clear = 1'b0;
+
+  always @(posedge clk) xbar_clear <= clear;
+
   always @(posedge clk) begin
-    if (!rst && !clear && egr.room_ret) begin
+    if (!rst && !xbar_clear && egr.room_ret) begin
       room++;
       if (room > RoomBeats) fail("room returned beyond the buffer size");
     end
@@ -756,7 +761,7 @@ module hu_ctl_tb
 
     // A payload that fits the head DW alone
     count0 = ctl_count;
-    p.dws = '{topo[31:0]};
+    p.dws  = '{topo[31:0]};
     send(p);
     settle(60);
     expect_out(exp, "4-byte packet");
@@ -1019,6 +1024,31 @@ module hu_ctl_tb
     end
   endtask
 
+  // A Hot Plug Event offered in the first cycle after reset is taken at once
+  // and sent
+  task automatic test_first();
+    pkt_t exp[$];
+    rtr.topo_valid = 1'b1;
+    rtr.topo_id = 56'h00_0000_0000_0003;
+    rtr.depth = 3'd1;
+    rtr.notif_timeout = 8'd2;
+    rst <= 1'b1;
+    repeat (3) @(posedge clk);
+    rst <= 1'b0;
+    room = RoomBeats;
+    nt_valid[0]   <= 1'b1;
+    nt_hotplug[0] <= 1'b1;
+    nt_unplug[0]  <= 1'b0;
+    nt_adapter[0] <= adp_field_t'(1);
+    @(posedge clk);
+    expect_true(nt_ready[0], "Hot Plug Event not taken in the first cycle after reset");
+    nt_valid[0] <= 1'b0;
+    expect_copy(hot_plug_event(1, 0, 0), 0, "event taken in the first cycle after reset");
+    acknowledge(1, 0);
+    settle(2 * 256 + 100);
+    expect_out(exp, "event taken in the first cycle after reset, acknowledged");
+  endtask
+
   task automatic test_notif();
     pkt_t exp[$];
     int timeout = 2;
@@ -1238,10 +1268,15 @@ module hu_ctl_tb
       beat_q.delete();
 
       // The request is driven in the cycle that samples the end of the
-      // clear or reset, so the unit sees it in its first cycle after
+      // reset, so the unit sees it in its first cycle after. The clear acts
+      // a cycle after it is sampled, through its registered copy, so the
+      // request follows it one cycle later.
       p = make_req(CtlRead, 56'h0, make_dw3(CsRouter, 0, 0, 3, round), none);
       if (round % 2 == 0) begin
         clear <= 1'b1;
+        @(posedge clk);
+        clear <= 1'b0;
+        #1;
       end else begin
         rst <= 1'b1;
         release_pending = 1;
@@ -1486,6 +1521,7 @@ module hu_ctl_tb
       "clear": test_clear();
       "mix": test_mix();
       "hold": test_hold();
+      "first": test_first();
       default: $fatal(1, "unknown test %s", test);
     endcase
     settle(50);

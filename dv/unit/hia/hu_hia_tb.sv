@@ -154,6 +154,12 @@ module hu_hia_tb;
     return 1;
   endfunction
 
+  // The buffer and the crossbar take the router clear through registers of
+  // their own, like the adapter, so all of them act on it in the same cycle
+  logic router_clear = 1'b0;
+
+  always @(posedge clk) router_clear <= clear;
+
   // A router clear empties the buffer behind enq, so a beat taken in that
   // cycle and any partial packet are forgotten.
   always @(posedge clk) begin
@@ -161,7 +167,7 @@ module hu_hia_tb;
       enq.ready <= 1'b0;
       enq_beat = 0;
     end else begin
-      if (clear) begin
+      if (router_clear) begin
         if (enq_beat > 0 || (enq.valid && enq.ready)) tx_cut++;
         enq_beat = 0;
       end else if (enq.valid && enq.ready) begin
@@ -213,7 +219,7 @@ module hu_hia_tb;
 
   // A router clear makes the crossbar count the whole buffer as room again
   always @(posedge clk) begin
-    if (!rst && clear) begin
+    if (!rst && router_clear) begin
       room = OutRoom;
     end else if (!rst && egr.room_ret) begin
       room++;
@@ -1365,7 +1371,7 @@ module hu_hia_tb;
     @(posedge clk);
     clear <= 1'b0;
     // Let the room count settle from the clear before sending again
-    @(posedge clk);
+    repeat (2) @(posedge clk);
     for (int n = 0; n < 4; n++) send_rx(random_pkt($urandom_range(1, 256)), 1'b0, 1'b0);
     do begin
       wait_cycles(20);
@@ -1395,6 +1401,41 @@ module hu_hia_tb;
           "%0d transmit packets seen, %0d lost, %0d left", tx_seen, tx_lost, tx_exp.size()));
   endtask
 
+  // A register write in the first cycle after reset, then a read in the first
+  // cycle after a second reset, which must find the reset value again
+  task automatic test_first();
+    bit [31:0] value;
+    rst <= 1'b0;
+    axil.awvalid <= 1'b1;
+    axil.awaddr <= RIntMask;
+    axil.wvalid <= 1'b1;
+    axil.wdata <= 32'h15;
+    axil.wstrb <= 4'hF;
+    @(posedge clk);
+    check(axil.awready && axil.wready, "write not taken in the first cycle after reset");
+    axil.awvalid <= 1'b0;
+    axil.wvalid  <= 1'b0;
+    axil.bready  <= 1'b1;
+    do @(posedge clk); while (!axil.bvalid);
+    axil.bready <= 1'b0;
+    axil_read(RIntMask, value);
+    check(value == 32'h15, $sformatf("interrupt mask %08h after a write in the first cycle", value
+          ));
+
+    rst <= 1'b1;
+    repeat (3) @(posedge clk);
+    rst <= 1'b0;
+    axil.arvalid <= 1'b1;
+    axil.araddr <= RIntMask;
+    @(posedge clk);
+    check(axil.arready, "read not taken in the first cycle after reset");
+    axil.arvalid <= 1'b0;
+    axil.rready  <= 1'b1;
+    do @(posedge clk); while (!axil.rvalid);
+    check(axil.rdata == 32'h0, $sformatf("interrupt mask %08h after reset", axil.rdata));
+    axil.rready <= 1'b0;
+  endtask
+
   // ---------------------------------------------------------------------------
   initial begin
     string test;
@@ -1414,8 +1455,12 @@ module hu_hia_tb;
     egr.refund_hopid = '0;
     setup_paths();
     repeat (5) @(posedge clk);
-    rst <= 1'b0;
-    @(posedge clk);
+    if (test == "first") begin
+      test_first();
+    end else begin
+      rst <= 1'b0;
+      @(posedge clk);
+    end
 
     case (test)
       "basic": test_basic();
@@ -1436,6 +1481,7 @@ module hu_hia_tb;
       "regs": test_regs();
       "sleep_idle": test_sleep_idle();
       "wake": test_wake();
+      "first": ;
       default: check(1'b0, {"unknown test ", test});
     endcase
 
