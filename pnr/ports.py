@@ -26,6 +26,7 @@ INSTANCE = re.compile(r"^  (\\\S+|\w+)\s+(\\\S+\s|\w+)\s*\((.*?)^  \);", re.M | 
 PIN = re.compile(r"\.(\\\S+\s|\w+)\s*\((.*?)\)\s*(?:,|$)", re.S)
 # Outputs of the platform's cells that the top level's own logic uses
 CELL_OUTPUTS = {"Y", "QN", "Q", "CON", "SN", "H", "L"}
+REGISTER_INPUTS = {"D", "CLK"}
 
 
 def clean(name):
@@ -195,6 +196,29 @@ def classify_text(text, modules, ports, top):
         for net, (kind, place, pin) in drivers.items():
             if kind == "unit":
                 nets_of[(place, pin)].append(net)
+        cell_nets = collections.defaultdict(list)  # cell of the parent -> nets it drives
+        for net, (kind, place, pin) in drivers.items():
+            if kind == "logic":
+                cell_nets[place].append(net)
+
+        def through_gates(net, seen):
+            """Router output ports that a net reaches only through gates of
+            the parent (a reset gate on a top-level ready), or None where it
+            also reaches a unit or a register."""
+            reached = set()
+            for kind, reader, pin in readers.get(net, []):
+                if kind == "port":
+                    reached.add(pin)
+                elif kind == "unit" or reader in seen or pin in REGISTER_INPUTS:
+                    return None
+                else:
+                    seen.add(reader)
+                    for out in cell_nets.get(reader, []):
+                        further = through_gates(out, seen)
+                        if further is None:
+                            return None
+                        reached |= further
+            return reached
         for module, module_places in sorted(places.items()):
             router, unit, unread = [], {}, []
             for direction, bits in ports[module].values():
@@ -208,6 +232,12 @@ def classify_text(text, modules, ports, top):
                                 if kind == "port":
                                     kinds.add(parent_class.get(pin, "unread"))
                                     reads.update(parent_reads.get(pin, []))
+                                    continue
+                                # A gate of the top level that leads to the
+                                # router's outputs alone keeps their budget
+                                ends = through_gates(net, set()) if kind == "logic" and parent == top else None
+                                if ends and all(parent_class.get(end) == "router" for end in ends):
+                                    kinds.add("router")
                                     continue
                                 kinds.add("unit")
                                 if kind == "unit":
