@@ -2,7 +2,6 @@
 """Prove each routed netlist equal to its RTL, unit by unit where the build was split."""
 import argparse
 import fnmatch
-import os
 import pathlib
 import re
 import shlex
@@ -97,15 +96,9 @@ def main():
             alone = args.out / build / "alone" / unit
             if not (alone / "stages" / "ladder.txt").is_file():
                 alone.mkdir(parents=True, exist_ok=True)
-                # Stages of a unit synthesized alone fit the build's netlist
-                # only where it is built the same way; the build's choices
-                # and port times are passed on where synthesis wrote them.
-                env = dict(os.environ,
-                           SYNTH_CHOICES=str((args.synth / build / "choices.txt").resolve()),
-                           SYNTH_BORDERS=str((args.synth / build / "borders.txt").resolve()))
                 code = subprocess.run(shlex.split(args.unit_stages) + [
                     str(listing), unit, "syn/constraints.sdc", str(alone), unit],
-                    stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, env=env).returncode
+                    stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL).returncode
                 print(f"{build} {unit}: synthesized alone for its stages, exit {code}")
             if (alone / "stages" / "ladder.txt").is_file():
                 hints = alone / "stages"
