@@ -30,9 +30,3 @@ report_checks -path_count 40 -group_path_count 2 -format end > $out/paths_end.tx
 report_checks -path_count 4 > $out/paths_full.txt
 report_estimate -path_count 4 > $out/estimate.txt
 write_verilog $out/$top.v
-
-# How each operator was built and the times at the kept ports, so that a
-# unit synthesized alone for its proof comes out like its netlist here.
-# Written last and only as a help, so a failure leaves the netlist.
-catch {report_choices > $out/choices.txt}
-catch {report_borders > $out/borders.txt}

@@ -11,16 +11,7 @@ synth_read $filelist $top $params
 read_sdc $sdc
 set_thread_count [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 2}]
 write_elaborated_rtl $out/units.sv
-
-# Built like the unit's module in the build's netlist where the build's
-# choices and port times are given, so that the stages fit that netlist
-set like {}
-foreach {variable option} {SYNTH_CHOICES -like SYNTH_BORDERS -borders} {
-  if {[info exists ::env($variable)] && [file isfile $::env($variable)]} {
-    lappend like $option $::env($variable)
-  }
-}
-synthesize -stages $out/stages {*}$like
+synthesize -stages $out/stages
 report_results > $out/results.txt
 write_verilog $out/$name.v.tmp
 # The module takes NAME, in the netlist and in its reference
