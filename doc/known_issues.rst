@@ -36,46 +36,32 @@ Missed targets
 Timing
 ======
 
-One run of ``make synth`` at ``47229f1``, which is this tree but for the
-version constant of the VSEC (3 threads, machine shared with layouts and
-simulations), gives:
+One run of ``make synth`` at ``bdb0c8a`` (4 threads, machine shared with
+layouts and simulations), whose crossbar, packet buffers and units other
+than the control unit and its store are final for this round, gives:
 
-======  =========  =========  ===========  ====================  ===================
-Build   Cells      Registers  Area (um2)   Worst slack unplaced  Layout estimate
-======  =========  =========  ===========  ====================  ===================
-host    1,078,995  208,276    190,875      -645.7 ps             met, 12 ps to spare
-device  986,571    190,072    180,351      -417.1 ps             met, 33 ps to spare
-======  =========  =========  ===========  ====================  ===================
+======  =========  =========  ==========  ====================  ==================
+Build   Cells      Registers  Area (um2)  Worst slack unplaced  Layout estimate
+======  =========  =========  ==========  ====================  ==================
+host    1,090,424  208,993    191,523     -119.3 ps             met, 3 ps to spare
+device  989,973    190,591    180,692     -137.6 ps             met, 3 ps to spare
+======  =========  =========  ==========  ====================  ==================
 
-The worst paths of the unplaced netlists are of two kinds.
+Neither build meets the clock in the unplaced netlist, which this round
+asked for. The worst paths are in the USB3 adapters' reassembly
+(``u_rsm.u_merge.out_sop`` to ``u_rsm.hold``, -119.3 ps in both host
+adapters) and the device build's protocol buffer (``u_grant_fifo.rd_ptr``
+to ``dfree_queue``, -137.6 ps). Their RTL must shorten these paths. The
+layout estimate's latest paths are in the host build's lane ingress
+(``emit_q`` to ``owed_q``) and the device build's lane egress
+(``u_credit.crec_q`` to ``debit_shared``), each with 3 ps to spare.
 
-* Across the crossbar's kept parts. A scheduler's pick (``s_group``,
-  ``s_slice``) reaches the ingress grant and the stray drain
-  (``g_stray[n].rotate_mask``, ``rotate_group``, ``last_taken``,
-  ``stray_age``) in the same cycle. The pick leaves its scheduler through
-  a kept port whose net drives about 70 loads unbuffered, which costs
-  about 900 ps before the logic (host -645.7 ps, device -367.4 ps). Timed
-  part by part under the boundary rule (``make timing``), every ingress
-  misses on its ten outputs (-741 to -831 ps), every scheduler but egress
-  0's on its request and stray outputs (-813 to -861 ps), and the
-  crossbar's own logic on 294 (host) and 245 (device) ports. One side of
-  each crossing must be registered before the crossbar can be laid out by
-  parts.
-* Unbuffered nets between units. The path table's change events
-  (``ev_hopid_q``, ``ev_new_q``) drive over a hundred loads in the
-  crossbar schedulers and stray logic (device -417.1 ps at
-  ``u_sched/fweight``), and the upstream link unit's loss register drives
-  the router clear (device -445.9 ps before the crossbar parts were kept,
-  into the lane egress). Timed alone under the boundary rule these paths
-  meet, since each unit then sees the clear or the event at 733 ps.
-
-Every other unit output that another unit reads now meets the boundary
-rule in ``make timing``: the lane ingress ``enq.*``, the buffers'
-``rd.data``, the crossbar's ``deq[n].req_*`` and ``rd[n].ready``, the USB3
-adapters' ``enq.*`` and ``lookup.req`` and the control unit's
-``notify[n].ready`` are driven from registers. The lane egress alone
-(``make synth-unit``) has +4.3 ps on an input path from the crossbar's
-descriptor to its output beat, the smallest margin of any unit.
+Every unit output that another unit reads meets the boundary rule in
+``make timing`` at ``bdb0c8a``, and with ``TIMING_ONLY='hu_xbar*'`` every
+crossbar ingress and scheduler does too. The crossbar's own logic misses
+it on 18 (host) and 15 (device) output bits, all from the stray drains'
+``drain_queue`` registers to an ingress (worst -191.5 ps host, -171.2 ps
+device), so those paths must be shortened or registered nearer the port.
 
 Layout
 ======
