@@ -67,35 +67,49 @@ Layout
 ======
 
 ``make pnr`` lays out each unit of a build at full size under the boundary
-rule, and ``pnr/README.rst`` has every unit's figures and the RTL they are
-from. At ``9615ddd`` (packed lane stream) the units whose RTL is final were
-laid out from that commit's ``make synth``. The lane ingresses, link
-units, counter merges, control units, host interface and USB3 adapters
-pass. The packet buffers and the configuration units route
-clean and meet hold and register to register setup, but miss setup on a
-path from the reset input to a ready output that their RTL gates with the
-reset (``enq.ready``, ``deq.req_ready`` or ``req.req_ready``, -175.2 to
--214.9 ps WC), so their RTL must drop that term. The device build's lane
-buffer left 193 router violations at the pins of one register file, which
-the flow's macro placer set in the core, and has no sign-off figures. The
-path tables were not laid out again, since their elaborated RTL at
-``9615ddd`` is exactly that of ``b1f6ff9``, whose layouts pass.
+rule, and ``pnr/README.rst`` ("Layouts of this round") has every unit's
+figures and the commit they are from. This round's layouts use the RTL of
+``5e17cf6`` for the units that became final there and of ``bdb0c8a`` for
+the crossbar and the packet buffers. At the time of writing:
 
-The configuration unit's layouts and proof are of ``9615ddd``, before the
-VSEC version constant became 1.1. Still missing:
-
-* the lane egresses (``hu_lane_tx``) at this round's RTL. Laid out at
-  ``a7d90d7``, both builds' route clean and meet setup and hold, with
-  +12.9 ps (host) and +14.3 ps (device) WC to spare on the paths from the
-  crossbar's descriptor input to the output beat;
-* the crossbar's parts, whose crossings miss the boundary rule by design
-  at this RTL (below). The host build's ingress 0 and scheduler 1, laid
-  out to try them, route clean and meet hold but miss setup at those
-  crossings (-682.9 and -732.6 ps WC);
-* passing layouts of the lane buffers. With their register files now
-  placed like those of the path tables, both builds' route clean at
-  ``a7d90d7`` and miss setup only on the reset-gated readies above;
-* the proofs of the units listed as not proved in ``pnr/README.rst``.
+* The configuration units, the USB3 adapters, the host interface, the
+  host lane egress and every host crossbar ingress and scheduler that
+  finished route clean and meet setup and hold at both corners.
+* The device lane egress misses setup by 13.7 ps WC, from the crossbar's
+  descriptor input ``egr.desc[31]`` to ``u_pack.carry[1][7]``. Half of
+  that path's delay is hold buffers (below).
+* The host crossbar's own logic misses setup by 150.5 ps WC on the stray
+  drains' outputs to the ingresses (``drain_queue``), which ``make
+  timing`` also finds, and hold by 228.8 ps WC and 147.1 ps BC on inputs
+  that feed a register directly (``pathev[1].hopid`` to
+  ``g_stray[1].removed_queue``), where hold repair reached its buffer
+  limit.
+* Hold on unit inputs. The boundary rule lets a unit input change 10 ps
+  after the clock edge at the unit's clock port, while the unit's own
+  clock tree brings the clock to its registers about 210 to 220 ps later.
+  Hold repair therefore pads every input to register path by some 200 ps
+  or more. Where a unit has many such inputs (11,387 in the crossbar's
+  own logic, which now registers every crossing where it arrives) the
+  repair runs out of buffers, and on a long input path the padding costs
+  setup (the device lane egress). An earliest input delay that counts the
+  sending unit's own clock tree would remove most of this padding. It is
+  a change to the SDC and to every layout, so it was not made this round.
+* Not laid out this round for lack of time: the remaining host crossbar
+  parts, both builds' lane and protocol buffers, every device crossbar
+  part, the lane ingresses, path tables, link units and counter merges,
+  and the control units and their stores, whose RTL was not final. The
+  layouts of ``a7d90d7`` and earlier in ``pnr/README.rst`` are of older
+  RTL and do not stand for this round.
+* Proofs. A unit's proof is guided by the stages of the unit synthesized
+  alone, which differ from its part of the build's netlist wherever
+  synthesis built it otherwise in the build. The small crossbar ingresses
+  and the USB3 adapters were proved. The configuration units and the
+  host lane egress gave no answer within 10 and 20 minutes, and for the
+  host configuration unit the checker found no relation between the
+  registers of the two sides. The host control buffer at ``a7d90d7``, whose
+  unit netlist synthesized alone proves in 14 seconds against the same
+  RTL, shows that the mismatch of the guiding stages, not the reset, is
+  what leaves these proofs open. None of these is a pass.
 
 Before ``9615ddd``, most layouts were of the netlists of ``30e8b1d``, and
 at ``798da71`` only the smallest changed units were laid out again. The
