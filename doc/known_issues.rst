@@ -108,8 +108,9 @@ the crossbar and the packet buffers. At the time of writing:
   host configuration unit the checker found no relation between the
   registers of the two sides. The host control buffer at ``a7d90d7``, whose
   unit netlist synthesized alone proves in 14 seconds against the same
-  RTL, shows that the mismatch of the guiding stages, not the reset, is
-  what leaves these proofs open. None of these is a pass.
+  RTL while its routed netlist gave no answer in 20 minutes, points to the
+  mismatch of the guiding stages rather than the reset. None of these is
+  a pass.
 
 Before ``9615ddd``, most layouts were of the netlists of ``30e8b1d``, and
 at ``798da71`` only the smallest changed units were laid out again. The
