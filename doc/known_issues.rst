@@ -73,8 +73,11 @@ figures and the commit they are from. This round's layouts use the RTL of
 the crossbar and the packet buffers. At the time of writing:
 
 * The configuration units, the USB3 adapters, the host interface, the
-  host lane egress and every host crossbar ingress and scheduler that
-  finished route clean and meet setup and hold at both corners.
+  host lane egress, every host crossbar ingress and scheduler, the lane
+  and protocol buffers of both builds and the device crossbar ingresses
+  that finished route clean and meet setup and hold at both corners. The
+  lane buffers' register files are placed in columns like those of the
+  path tables, with the macro placer fenced between the columns.
 * The device lane egress misses setup by 13.7 ps WC, from the crossbar's
   descriptor input ``egr.desc[31]`` to ``u_pack.carry[1][7]``. Half of
   that path's delay is hold buffers (below).
@@ -94,16 +97,16 @@ the crossbar and the packet buffers. At the time of writing:
   setup (the device lane egress). An earliest input delay that counts the
   sending unit's own clock tree would remove most of this padding. It is
   a change to the SDC and to every layout, so it was not made this round.
-* Not laid out this round for lack of time: the remaining host crossbar
-  parts, both builds' lane and protocol buffers, every device crossbar
-  part, the lane ingresses, path tables, link units and counter merges,
-  and the control units and their stores, whose RTL was not final. The
-  layouts of ``a7d90d7`` and earlier in ``pnr/README.rst`` are of older
-  RTL and do not stand for this round.
+* Not laid out this round for lack of time: the device crossbar's own
+  logic, its schedulers and two of its ingresses, the lane ingresses, path
+  tables, link units and counter merges of both builds, and the control
+  units and their stores, whose RTL was not final. The layouts of
+  ``a7d90d7`` and earlier in ``pnr/README.rst`` are of older RTL and do not
+  stand for this round.
 * Proofs. A unit's proof is guided by the stages of the unit synthesized
   alone, which differ from its part of the build's netlist wherever
-  synthesis built it otherwise in the build. The small crossbar ingresses
-  and the USB3 adapters were proved. The configuration units and the
+  synthesis built it otherwise in the build. Every host crossbar ingress,
+  host schedulers 1 and 2 and the three USB3 adapters were proved. The configuration units and the
   host lane egress gave no answer within 10 and 20 minutes, and for the
   host configuration unit the checker found no relation between the
   registers of the two sides. The host control buffer at ``a7d90d7``, whose
