@@ -36,78 +36,84 @@ Missed targets
 Timing
 ======
 
-One run of ``make synth`` at ``47229f1``, which is this tree but for the
-version constant of the VSEC (3 threads, machine shared with layouts and
-simulations), gives:
+One run of ``make synth`` at ``bdb0c8a`` (4 threads, machine shared with
+layouts and simulations), whose crossbar, packet buffers and units other
+than the control unit and its store are final for this round, gives:
 
-======  =========  =========  ===========  ====================  ===================
-Build   Cells      Registers  Area (um2)   Worst slack unplaced  Layout estimate
-======  =========  =========  ===========  ====================  ===================
-host    1,078,995  208,276    190,875      -645.7 ps             met, 12 ps to spare
-device  986,571    190,072    180,351      -417.1 ps             met, 33 ps to spare
-======  =========  =========  ===========  ====================  ===================
+======  =========  =========  ==========  ====================  ==================
+Build   Cells      Registers  Area (um2)  Worst slack unplaced  Layout estimate
+======  =========  =========  ==========  ====================  ==================
+host    1,090,424  208,993    191,523     -119.3 ps             met, 3 ps to spare
+device  989,973    190,591    180,692     -137.6 ps             met, 3 ps to spare
+======  =========  =========  ==========  ====================  ==================
 
-The worst paths of the unplaced netlists are of two kinds.
+Neither build meets the clock in the unplaced netlist, which this round
+asked for. The worst paths are in the USB3 adapters' reassembly
+(``u_rsm.u_merge.out_sop`` to ``u_rsm.hold``, -119.3 ps in both host
+adapters) and the device build's protocol buffer (``u_grant_fifo.rd_ptr``
+to ``dfree_queue``, -137.6 ps). Their RTL must shorten these paths. The
+layout estimate's latest paths are in the host build's lane ingress
+(``emit_q`` to ``owed_q``) and the device build's lane egress
+(``u_credit.crec_q`` to ``debit_shared``), each with 3 ps to spare.
 
-* Across the crossbar's kept parts. A scheduler's pick (``s_group``,
-  ``s_slice``) reaches the ingress grant and the stray drain
-  (``g_stray[n].rotate_mask``, ``rotate_group``, ``last_taken``,
-  ``stray_age``) in the same cycle. The pick leaves its scheduler through
-  a kept port whose net drives about 70 loads unbuffered, which costs
-  about 900 ps before the logic (host -645.7 ps, device -367.4 ps). Timed
-  part by part under the boundary rule (``make timing``), every ingress
-  misses on its ten outputs (-741 to -831 ps), every scheduler but egress
-  0's on its request and stray outputs (-813 to -861 ps), and the
-  crossbar's own logic on 294 (host) and 245 (device) ports. One side of
-  each crossing must be registered before the crossbar can be laid out by
-  parts.
-* Unbuffered nets between units. The path table's change events
-  (``ev_hopid_q``, ``ev_new_q``) drive over a hundred loads in the
-  crossbar schedulers and stray logic (device -417.1 ps at
-  ``u_sched/fweight``), and the upstream link unit's loss register drives
-  the router clear (device -445.9 ps before the crossbar parts were kept,
-  into the lane egress). Timed alone under the boundary rule these paths
-  meet, since each unit then sees the clear or the event at 733 ps.
-
-Every other unit output that another unit reads now meets the boundary
-rule in ``make timing``: the lane ingress ``enq.*``, the buffers'
-``rd.data``, the crossbar's ``deq[n].req_*`` and ``rd[n].ready``, the USB3
-adapters' ``enq.*`` and ``lookup.req`` and the control unit's
-``notify[n].ready`` are driven from registers. The lane egress alone
-(``make synth-unit``) has +4.3 ps on an input path from the crossbar's
-descriptor to its output beat, the smallest margin of any unit.
+Every unit output that another unit reads meets the boundary rule in
+``make timing`` at ``bdb0c8a``, and with ``TIMING_ONLY='hu_xbar*'`` every
+crossbar ingress and scheduler does too. The crossbar's own logic misses
+it on 18 (host) and 15 (device) output bits, all from the stray drains'
+``drain_queue`` registers to an ingress (worst -191.5 ps host, -171.2 ps
+device), so those paths must be shortened or registered nearer the port.
 
 Layout
 ======
 
 ``make pnr`` lays out each unit of a build at full size under the boundary
-rule, and ``pnr/README.rst`` has every unit's figures and the RTL they are
-from. At ``9615ddd`` (packed lane stream) the units whose RTL is final were
-laid out from that commit's ``make synth``. The lane ingresses, link
-units, counter merges, control units, host interface and USB3 adapters
-pass. The packet buffers and the configuration units route
-clean and meet hold and register to register setup, but miss setup on a
-path from the reset input to a ready output that their RTL gates with the
-reset (``enq.ready``, ``deq.req_ready`` or ``req.req_ready``, -175.2 to
--214.9 ps WC), so their RTL must drop that term. The device build's lane
-buffer left 193 router violations at the pins of one register file, which
-the flow's macro placer set in the core, and has no sign-off figures. The
-path tables were not laid out again, since their elaborated RTL at
-``9615ddd`` is exactly that of ``b1f6ff9``, whose layouts pass.
+rule, and ``pnr/README.rst`` ("Layouts of this round") has every unit's
+figures and the commit they are from. This round's layouts use the RTL of
+``5e17cf6`` for the units that became final there and of ``bdb0c8a`` for
+the crossbar and the packet buffers. At the time of writing:
 
-The configuration unit's layouts and proof are of ``9615ddd``, before the
-VSEC version constant became 1.1. Still missing:
-
-* the lane egress (``hu_lane_tx``), whose RTL changed after ``9615ddd``
-  (transmit withdrawal with the link pins, packet info head register) and
-  was not laid out;
-* the crossbar's parts, whose crossings miss the boundary rule by design
-  at this RTL (below). The host build's ingress 0 and scheduler 1, laid
-  out to try them, route clean and meet hold but miss setup at those
-  crossings (-682.9 and -732.6 ps WC);
-* a clean layout of the device build's lane buffer, which needs its
-  register files placed like those of the path tables;
-* the proofs of the units listed as not proved in ``pnr/README.rst``.
+* The configuration units, the USB3 adapters, the host interface, the
+  host lane egress, every host crossbar ingress and scheduler, the lane
+  and protocol buffers of both builds and the device crossbar ingresses
+  that finished route clean and meet setup and hold at both corners. The
+  lane buffers' register files are placed in columns like those of the
+  path tables, with the macro placer fenced between the columns.
+* The device lane egress misses setup by 13.7 ps WC, from the crossbar's
+  descriptor input ``egr.desc[31]`` to ``u_pack.carry[1][7]``. Half of
+  that path's delay is hold buffers (below).
+* The host crossbar's own logic misses setup by 150.5 ps WC on the stray
+  drains' outputs to the ingresses (``drain_queue``), which ``make
+  timing`` also finds, and hold by 228.8 ps WC and 147.1 ps BC on inputs
+  that feed a register directly (``pathev[1].hopid`` to
+  ``g_stray[1].removed_queue``), where hold repair reached its buffer
+  limit.
+* Hold on unit inputs. The boundary rule lets a unit input change 10 ps
+  after the clock edge at the unit's clock port, while the unit's own
+  clock tree brings the clock to its registers about 210 to 220 ps later.
+  Hold repair therefore pads every input to register path by some 200 ps
+  or more. Where a unit has many such inputs (11,387 in the crossbar's
+  own logic, which now registers every crossing where it arrives) the
+  repair runs out of buffers, and on a long input path the padding costs
+  setup (the device lane egress). An earliest input delay that counts the
+  sending unit's own clock tree would remove most of this padding. It is
+  a change to the SDC and to every layout, so it was not made this round.
+* Not laid out this round for lack of time: the device crossbar's own
+  logic, its schedulers and two of its ingresses, the lane ingresses, path
+  tables, link units and counter merges of both builds, and the control
+  units and their stores, whose RTL was not final. The layouts of
+  ``a7d90d7`` and earlier in ``pnr/README.rst`` are of older RTL and do not
+  stand for this round.
+* Proofs. A unit's proof is guided by the stages of the unit synthesized
+  alone, which differ from its part of the build's netlist wherever
+  synthesis built it otherwise in the build. Every host crossbar ingress,
+  host schedulers 1 and 2 and the three USB3 adapters were proved. The configuration units and the
+  host lane egress gave no answer within 10 and 20 minutes, and for the
+  host configuration unit the checker found no relation between the
+  registers of the two sides. The host control buffer at ``a7d90d7``, whose
+  unit netlist synthesized alone proves in 14 seconds against the same
+  RTL while its routed netlist gave no answer in 20 minutes, points to the
+  mismatch of the guiding stages rather than the reset. None of these is
+  a pass.
 
 Before ``9615ddd``, most layouts were of the netlists of ``30e8b1d``, and
 at ``798da71`` only the smallest changed units were laid out again. The
