@@ -11,25 +11,27 @@ Missed targets
 ==============
 
 * Clock. The 2222 ps clock at the slow corner is not met in the static
-  timing of the unplaced netlists that ``make synth`` writes: -645.7 ps
-  (host) and -417.1 ps (device) at ``47229f1``, which differs from this
-  tree only in the version constant. Synthesis leaves every net
-  between two kept modules unbuffered for layout, and since the crossbar's
-  ingresses and schedulers are kept whole for its layout by parts, the
-  worst paths now run across those parts (see "Timing"). Synthesis's own
-  estimate of the layout, which buffers those nets, meets the clock in both
-  builds (by 12 ps host and 33 ps device). Two rounds of fixes were made
-  after the lane stream change (lane egress packer and credit counters,
-  buffer read side and grant queue, crossbar stray drain and requests, host
-  interface fetch, upstream loss register), and the best figures, before
-  the crossbar parts were kept (at ``7fe8c66``), were -172.1 ps (host) and
-  -445.9 ps (device).
-* Layout. Not every unit of both builds is laid out at this RTL, and the
-  crossbar's parts miss the boundary rule between them by their RTL. See
-  "Layout".
+  timing of the unplaced netlists that ``make synth`` writes: -119.3 ps
+  (host) and -137.6 ps (device) at ``bdb0c8a``, whose RTL is this tree's
+  but for the control unit, from the USB3 reassembly's ``u_merge.out_sop``
+  to its ``hold`` register (host) and from the device protocol buffer's
+  ``u_grant_fifo.rd_ptr`` to ``dfree_queue`` (device). Synthesis's own
+  estimate of the layout meets the clock in both builds by 3 ps. Two
+  attempts were made after this tree's registered crossings: the first
+  took the worst paths from -645.7 ps (host) and -417.1 ps (device) at
+  ``47229f1`` to the figures above, and a second tried the three paths
+  left (see "Timing") and was not kept. These are the best figures.
+* Layout. Not every unit of both builds is laid out at this RTL, and
+  several units that were laid out miss setup or hold. See "Layout".
 * Equivalence. Not every routed unit is proved equal to its RTL. See
   "Layout".
-* Gate level. ``make gate`` was not run on this tree.
+* Gate level. At ``bdb0c8a`` ``make gate`` passed the host enumeration,
+  the host reset check and the device reset check, and the device
+  enumeration did not compile against the netlist because new device tests
+  read signals inside the RTL. Those reads now go through probes that the
+  gate-level run replaces with constants, and the device enumeration was
+  then run on the same netlist and passes (276 checks). The control unit
+  changed after ``bdb0c8a``, so no gate-level run is of this tree.
 * Coverage in CI. ``make coverage`` is not part of ``make ci``, because no
   full run has been timed on this tree (see "Coverage").
 
@@ -38,7 +40,7 @@ Timing
 
 One run of ``make synth`` at ``bdb0c8a`` (4 threads, machine shared with
 layouts and simulations), whose crossbar, packet buffers and units other
-than the control unit and its store are final for this round, gives:
+than the control unit and its store are as on this tree, gives:
 
 ======  =========  =========  ==========  ====================  ==================
 Build   Cells      Registers  Area (um2)  Worst slack unplaced  Layout estimate
@@ -47,8 +49,7 @@ host    1,090,424  208,993    191,523     -119.3 ps             met, 3 ps to spa
 device  989,973    190,591    180,692     -137.6 ps             met, 3 ps to spare
 ======  =========  =========  ==========  ====================  ==================
 
-Neither build meets the clock in the unplaced netlist, which this round
-asked for. The worst paths are in the USB3 adapters' reassembly
+Neither build meets the clock in the unplaced netlist. The worst paths are in the USB3 adapters' reassembly
 (``u_rsm.u_merge.out_sop`` to ``u_rsm.hold``, -119.3 ps in both host
 adapters) and the device build's protocol buffer (``u_grant_fifo.rd_ptr``
 to ``dfree_queue``, -137.6 ps). Their RTL must shorten these paths. The
@@ -63,12 +64,28 @@ it on 18 (host) and 15 (device) output bits, all from the stray drains'
 ``drain_queue`` registers to an ingress (worst -191.5 ps host, -171.2 ps
 device), so those paths must be shortened or registered nearer the port.
 
+A second attempt at these paths was made and not kept. Registering each
+stray drain's egress beside its queue met the boundary rule (the crossbar's
+outputs then had +508.7 ps or more in the host build) but left a path of
+-109.1 ps inside the crossbar's own logic, from ``g_stray[2].rotate_mask``
+through the search and the 128-way lookup. Steering the buffer's freed
+cell by the discard removed the device buffer path from the worst host
+endpoints, but the host build synthesized with both changes had a worst
+path of -363.2 ps in a protocol buffer's descriptor flops
+(``g_proto[2].u_buf/u_desc`` from the input queue's ``rd_ptr``), which
+the netlist of ``bdb0c8a`` does not show, and the device build was not
+synthesized. Loading the reassembly's ``hold`` on every stored step made
+its path worse (-199.4 ps). None of these changes is in this tree. The
+likely fixes are a lookup of each group's first stray queue beside the
+group choice in the crossbar, and a shorter enable of ``hold`` in the
+reassembly.
+
 Layout
 ======
 
 ``make pnr`` lays out each unit of a build at full size under the boundary
-rule, and ``pnr/README.rst`` ("Layouts of this round") has every unit's
-figures and the commit they are from. This round's layouts use the RTL of
+rule, and ``pnr/README.rst`` ("Layouts of this tree") has every unit's
+figures and the commit they are from. The layouts of this tree use the RTL of
 ``5e17cf6`` for the units that became final there and of ``bdb0c8a`` for
 the crossbar and the packet buffers. At the time of writing:
 
@@ -96,13 +113,13 @@ the crossbar and the packet buffers. At the time of writing:
   repair runs out of buffers, and on a long input path the padding costs
   setup (the device lane egress). An earliest input delay that counts the
   sending unit's own clock tree would remove most of this padding. It is
-  a change to the SDC and to every layout, so it was not made this round.
-* Not laid out this round for lack of time: the device crossbar's own
+  a change to the SDC and to every layout, so it was not made.
+* Not laid out at this RTL for lack of time: the device crossbar's own
   logic, its schedulers and two of its ingresses, the lane ingresses, path
   tables, link units and counter merges of both builds, and the control
   units and their stores, whose RTL was not final. The layouts of
   ``a7d90d7`` and earlier in ``pnr/README.rst`` are of older RTL and do not
-  stand for this round.
+  stand for this tree.
 * Proofs. A unit's proof is guided by the stages of the unit synthesized
   alone, which differ from its part of the build's netlist wherever
   synthesis built it otherwise in the build. Every host crossbar ingress,
@@ -130,8 +147,8 @@ entries below give that earlier state.
   ``clear`` or ``pathev.hopid`` to ``enq.ready`` or ``cret.flush_busy``).
 * Register file macros. The path tables and the USB3 adapters, which hold
   ``fakeregfile_128x64`` macros with every pin on one edge, left router
-  violations at those pins under the flow's macro placer (in the last
-  round 81 to 483, and 228 to 423 in four path tables at ``798da71``).
+  violations at those pins under the flow's macro placer (in earlier
+  layouts 81 to 483, and 228 to 423 in four path tables at ``798da71``).
   Their macros are now placed by ``pnr/macro_place.tcl``, R0 in columns at
   the core's sides with a 6 um channel without rows in front of the pins
   and M5 kept off the pins (``pnr/README.rst`` lists the attempts). At
@@ -155,7 +172,7 @@ entries below give that earlier state.
   register to register setup, and only the egress 0 schedulers, which have
   no crossing, meet setup. The own logic has no equivalence proof.
 * Hold. The SDC's own 15 ps hold uncertainty with the 20 ps repair margin
-  cleared every hold miss of the last round; the worst hold at the fast
+  cleared every hold miss of the layouts at ``9615ddd``; the worst hold at the fast
   corner of any finished layout is +9.4 ps (the counter merges), and no
   layout needed more than the flow's hold buffer limit.
 * Machine. The machine was shared with many simulations and
@@ -211,7 +228,7 @@ tree ran 376 tests that passed, and the two that failed (``dev.sleep_loss``
 and ``dev.u3_framing_both``) were corrected and pass when run again.
 
 Under Verilator the whole suite was not run on this tree (``make coverage``
-was not run). The tests added or changed this round were run under it and
+was not run). The tests added or changed with this tree's RTL were run under it and
 pass: the crossbar and buffer unit suites, the lane ingress, lane egress,
 path table, link, counter merge, head DW merge, configuration, control,
 USB3 and host interface unit suites, ``top.latency``,

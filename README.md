@@ -113,13 +113,11 @@ slang on both builds), `make test` (every unit and top-level test on fixed
 seeds with assertions on, some from a random start state), `make elab`
 (each build read as synthesis reads it, refusing latches, combinational
 loops, undriven and multiply driven nets), `make mutants` and `make formal`.
-On the development machine (8 cores, shared with layouts and proofs at a
-load average of 15 to 40) a clean clone with an empty HOME took 24.6
-minutes for `make lint`, `make test` (347 tests), `make elab` and
-`make mutants` (83 rows), and `make formal` 8.6 minutes more, so about 33
-minutes for `.ci/run`. In that run M42 survived, since version 1.1 made its
-byte swap equivalent, and its proof was added and run alone afterwards,
-as was the 348th test, `lane_tx.lane_tx_sync_overdraft`.
+On this tree `make test` lists 384 tests. On the development machine (8
+cores, shared with layouts and other simulations at a load average of 15
+to 45) `make test` with four jobs took about 45 minutes, and `make formal`
+and `make mutants` ran beside it; the last full run of `.ci/run` on a clean
+clone with an empty HOME was made on an earlier tree (about 33 minutes).
 `make model` runs the protocol models, with deadlock detection, outside
 CI. The models take 4.4 minutes of processor time.
 
@@ -129,7 +127,7 @@ listed test on its build and reports line, branch and cover point coverage
 is not in `make ci` yet (see `doc/known_issues.rst`). Outside CI, `make synth` synthesizes both builds,
 `make timing` writes the host build's timing reports, `make pnr` lays out
 each unit of both builds, `make equiv` proves each routed unit equal to
-its RTL and `make gate` runs the synthesized host netlist in the simulator.
+its RTL and `make gate` runs both synthesized netlists in the simulator.
 The layout flow is described in `pnr/README.rst`, and the tools behind each
 target in `tools/README.rst`.
 
@@ -142,21 +140,21 @@ and cells of both parities in the packet stores.
 
 | Figure | Target | Measured | Where |
 |---|---|---|---|
-| Idle header latency, lane ingress to lane egress, at every receive start DW | 14 cycles | 14 cycles at start DW 0, 13 at DWs 1 to 7 | `make test` (`top.latency`, `dev.latency`) |
-| Throughput per USB4 port, 64 to 256-byte mix, 20,000 cycles | 22.2 bytes/cycle (80 Gb/s) | 28.47 (host), 28.53 (device), worst port | `make test` (`top.throughput`, `dev.throughput`) |
-| Throughput per USB4 port, worst payload size from 64 to 256 bytes | 22.2 bytes/cycle | 23.00 at 69 bytes (both builds), the most the receive spacing rule allows at that size | `make test` (`top.throughput_sizes_a` to `_f`, `dev.size_64_111` to `dev.size_208_256`) |
-| Throughput per USB4 port, 64-byte payloads | 22.2 bytes/cycle | 28.45 (host), 28.44 (device) | `make test` (`top.throughput_64`, `dev.throughput_64`) |
-| Throughput per USB4 port, 68 and 69-byte permutations | 22.2 bytes/cycle | 30.22 and 22.98 (host), 28.95 and 23.00 (device) | `make test` (`top.throughput_68`, `top.throughput_69`, `dev.perm_68`, `dev.perm_69`) |
+| Idle header latency, lane ingress to lane egress, at every receive start DW | 14 cycles | 13 cycles at every start DW (both builds) | `make test` (`top.latency`, `dev.latency`) |
+| Throughput per USB4 port, 64 to 256-byte mix, 20,000 cycles | 22.2 bytes/cycle (80 Gb/s) | 28.59 (host), 28.50 (device), worst port | `make test` (`top.throughput`, `dev.throughput`) |
+| Throughput per USB4 port, worst payload size from 64 to 256 bytes | 22.2 bytes/cycle | 22.99 (host) and 23.00 (device) at 69 bytes, the most the receive spacing rule allows at that size | `make test` (`top.throughput_sizes_a` to `_f`, `dev.size_64_111` to `dev.size_208_256`) |
+| Throughput per USB4 port, 64-byte payloads | 22.2 bytes/cycle | 25.60 (both builds), since a two-beat packet takes 2.5 egress cycles on average with the ingress grant in its own cycle (see `doc/known_issues.rst`) | `make test` (`top.throughput_64`, `dev.throughput_64`) |
+| Throughput per USB4 port, 68 and 69-byte permutations | 22.2 bytes/cycle | 27.20 and 22.98 (host), 27.20 and 23.00 (device) | `make test` (`top.throughput_68`, `top.throughput_69`, `dev.perm_68`, `dev.perm_69`) |
 | Header faults over all 32 bits, one- and two-bit, on packed streams | every one-bit fault delivered, every other dropped and counted | 100,000 injected (about 10,500 single Length bits), all as required; 25,000 in each device run | `make test` (`top.hec_100k`, `dev.hec_s1` to `dev.hec_s4`) |
-| Upstream disconnect, paths gone and buffers free | 300 cycles | every path invalid, every store empty and every credit counter reset 8 cycles after the loss, loaded on every adapter | `make test` (`dev.loss_target`) |
-| Weight 4 against Weight 1 | 4:1 | 4.00 | `make test` (`xbar.weights`) |
+| Upstream disconnect, paths gone and buffers free | 300 cycles | every path invalid, every store empty and every credit counter reset 13 cycles after the loss, loaded on every adapter | `make test` (`dev.loss_target`) |
+| Weight 4 against Weight 1 | 4:1 | 3.99 (1,609 to 403) | `make test` (`xbar.weights`) |
 | Line and branch coverage of the RTL | 90% in every unit | not measured on this tree: no full run, so coverage is not in `make ci` (see `doc/known_issues.rst`) | `make coverage` |
-| Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | 83 rows: 78 killed, 3 proved equivalent (M06, M29, M42), 2 waived as equivalent (M28, M95) | `make mutants` |
-| Clock, slow corner | 2222 ps | not met, at `47229f1` (this tree but for the version constant): static timing of the unplaced netlist -645.7 ps (host) and -417.1 ps (device), across the crossbar's kept parts and on unbuffered nets between units; synthesis's estimate of the layout meets it by 12 ps (host) and 33 ps (device) | `make synth` |
-| Area and cells before placement | none given | at `47229f1`: host 1,078,995 cells (208,276 registers), 190,875 square micrometres; device 986,571 cells (190,072 registers), 180,351 square micrometres; with the macros | `make synth` |
-| Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, outputs within the boundary rule between units | not met. At `9615ddd`, whose RTL is this tree's but for the lane egress and the version constant, 28 unit modules were laid out: 18 pass at both corners (lane ingresses, link units, counter merges, control units, host interface, USB3 adapters); 7 buffers and configuration units route clean and meet hold and register to register setup but miss setup from the reset to a ready output (-175.2 to -214.9 ps WC); 2 crossbar parts miss at their crossings; the device lane buffer left 193 router violations. The path tables' RTL is that of `b1f6ff9`, whose five layouts pass. The lane egress and 22 crossbar parts were not laid out (see `pnr/README.rst`) | `make pnr` |
-| Equivalence of each routed unit to its RTL | every routed unit proved | not met. At `9615ddd` 16 routed units were proved equal (lane ingresses, USB3 adapters, host configuration unit, link units, counter merges), 3 gave no answer and 8 had no proof in the time; the five path table proofs at `b1f6ff9` pass (see `pnr/README.rst`) | `make equiv` |
-| Gate-level netlist | enumeration passes, every control output known after reset | not run on this tree | `make gate` |
+| Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | 82 rows: 77 killed, 3 proved equivalent (M06, M29, M42), 2 waived as equivalent (M28, M95) | `make mutants` |
+| Clock, slow corner | 2222 ps | not met, at `bdb0c8a` (this tree but for the control unit): static timing of the unplaced netlist -119.3 ps (host, USB3 reassembly `u_merge.out_sop` to `hold`) and -137.6 ps (device, protocol buffer `u_grant_fifo.rd_ptr` to `dfree_queue`); synthesis's estimate of the layout meets it by 3 ps in both builds. Best of two attempts (see `doc/known_issues.rst`) | `make synth` |
+| Area and cells before placement | none given | at `bdb0c8a`: host 1,090,424 cells (208,993 registers), 191,523 square micrometres; device 989,973 cells (190,591 registers), 180,692 square micrometres; with the macros | `make synth` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, outputs within the boundary rule between units | not met. From the netlists of `5e17cf6` and `bdb0c8a`, whose units other than the control unit and its store are this tree's, 28 unit modules and crossbar parts were laid out: 26 pass at both corners (configuration units, USB3 adapters, host interface, host lane egress, every host crossbar ingress and scheduler, three device ingresses, the lane and protocol buffers of both builds); the device lane egress misses setup by 13.7 ps WC and the host crossbar's own logic misses setup by 150.5 ps and hold by 228.8 ps WC. The device crossbar's own logic, its schedulers and two ingresses, the lane ingresses, path tables, link units, counter merges and the control units and their stores were not laid out at this RTL (see `pnr/README.rst`) | `make pnr` |
+| Equivalence of each routed unit to its RTL | every routed unit proved | not met. Of the layouts above, 13 were proved equal (the three USB3 adapters, every host crossbar ingress, host schedulers 1, 2, 4 and 5); the configuration units and the host lane egress gave no answer, and the rest had no proof in the time (see `pnr/README.rst`) | `make equiv` |
+| Gate-level netlist | enumeration passes, every control output known after reset | at `bdb0c8a` (this tree but for the control unit): host enumeration, host reset check and device reset check pass; device enumeration passes after its RTL probes were made replaceable (run on the same netlist). Not run on this tree | `make gate` |
 
 Missed targets, failing tests and open weaknesses are listed in
 `doc/known_issues.rst`.
