@@ -105,8 +105,10 @@ the crossbar and the packet buffers. At the time of writing:
   stand for this round.
 * Proofs. A unit's proof is guided by the stages of the unit synthesized
   alone, which differ from its part of the build's netlist wherever
-  synthesis built it otherwise in the build. Every host crossbar ingress,
-  host schedulers 1 and 2 and the three USB3 adapters were proved. The configuration units and the
+  synthesis built it otherwise in the build. Every host crossbar ingress and
+  scheduler and the three USB3 adapters were proved. The buffers, the
+  host interface, the device lane egress and the device crossbar
+  ingresses had no proof in the time at hand. The configuration units and the
   host lane egress gave no answer within 10 and 20 minutes, and for the
   host configuration unit the checker found no relation between the
   registers of the two sides. The host control buffer at ``a7d90d7``, whose
