@@ -153,7 +153,7 @@ and cells of both parities in the packet stores.
 | Clock, slow corner | 2222 ps | not met, at `bdb0c8a` (this tree but for the control unit): static timing of the unplaced netlist -119.3 ps (host, USB3 reassembly `u_merge.out_sop` to `hold`) and -137.6 ps (device, protocol buffer `u_grant_fifo.rd_ptr` to `dfree_queue`); synthesis's estimate of the layout meets it by 3 ps in both builds. Best of two attempts (see `doc/known_issues.rst`) | `make synth` |
 | Area and cells before placement | none given | at `bdb0c8a`: host 1,090,424 cells (208,993 registers), 191,523 square micrometres; device 989,973 cells (190,591 registers), 180,692 square micrometres; with the macros | `make synth` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, outputs within the boundary rule between units | not met. From the netlists of `5e17cf6` and `bdb0c8a`, whose units other than the control unit and its store are this tree's, 28 unit modules and crossbar parts were laid out: 26 pass at both corners (configuration units, USB3 adapters, host interface, host lane egress, every host crossbar ingress and scheduler, three device ingresses, the lane and protocol buffers of both builds); the device lane egress misses setup by 13.7 ps WC and the host crossbar's own logic misses setup by 150.5 ps and hold by 228.8 ps WC. The device crossbar's own logic, its schedulers and two ingresses, the lane ingresses, path tables, link units, counter merges and the control units and their stores were not laid out at this RTL (see `pnr/README.rst`) | `make pnr` |
-| Equivalence of each routed unit to its RTL | every routed unit proved | not met. Of the layouts above, 13 were proved equal (the three USB3 adapters, every host crossbar ingress, host schedulers 1, 2, 4 and 5); the configuration units and the host lane egress gave no answer, and the rest had no proof in the time (see `pnr/README.rst`) | `make equiv` |
+| Equivalence of each routed unit to its RTL | every routed unit proved | not met. Of the layouts above, 15 were proved equal (the three USB3 adapters and every host crossbar ingress and scheduler); the configuration units and the host lane egress gave no answer, and the buffers, the device lane egress, the device ingresses, the host interface and the host crossbar's own logic had no proof in the time (see `pnr/README.rst`) | `make equiv` |
 | Gate-level netlist | enumeration passes, every control output known after reset | at `bdb0c8a` (this tree but for the control unit): host enumeration, host reset check and device reset check pass; device enumeration passes after its RTL probes were made replaceable (run on the same netlist). Not run on this tree | `make gate` |
 
 Missed targets, failing tests and open weaknesses are listed in
