@@ -37,7 +37,9 @@ one upstream USB3 adapter).
   after Link Recovery, Link Recovery requests on uncorrectable headers.
 - Control packets with CRC-32C, routing up, down and local, Read and Write
   Requests of 1 to 60 DWs, a duplicate filter for retries, notifications
-  and Hot Plug Events with retransmission until acknowledged.
+  and Hot Plug Events with retransmission until acknowledged, and a share
+  of the control store for each destination, so a stalled port blocks
+  only its own packets.
 - Router, adapter, path and counters configuration spaces, the TMU
   capability with the HiFi values, a VSEC, the CM write restrictions and
   the router state machine with reset to defaults on upstream loss.
