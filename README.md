@@ -118,8 +118,10 @@ loops, undriven and multiply driven nets), `make mutants` and `make formal`.
 On this tree `make test` lists 384 tests. On the development machine (8
 cores, shared with layouts and other simulations at a load average of 15
 to 45) `make test` with four jobs took about 45 minutes, and `make formal`
-and `make mutants` ran beside it; the last full run of `.ci/run` on a clean
-clone with an empty HOME was made on an earlier tree (about 33 minutes).
+and `make mutants` ran beside it. `.ci/run` on a clean clone of this tree
+with an empty HOME then passed in about 30 minutes: lint, 384 tests, elab,
+82 mutant rows and `make formal` (11 proofs and 15 simulator runs with the
+proof checkers bound).
 `make model` runs the protocol models, with deadlock detection, outside
 CI. The models take 4.4 minutes of processor time.
 
