@@ -1347,9 +1347,6 @@ module tb_lane_rx;
     if (want_err[ErrRxOverrun] < 100) fail($sformatf("only %0d overruns", want_err[ErrRxOverrun]));
   endtask
 
-  // Upstream loss in the middle of a packet: everything in flight is gone,
-  // the rest of the cut packet arrives as stray beats, and the paths and
-  // return counters start from nothing.
   // Everything the model expected before a clear is gone with it
   task automatic forget_before_clear();
     expect_pkt.delete();
@@ -1381,6 +1378,9 @@ module tb_lane_rx;
     drop_cycle.delete();
   endtask
 
+  // Upstream loss in the middle of a packet: everything in flight is gone,
+  // the rest of the cut packet arrives as stray beats, and the paths and
+  // return counters start from nothing.
   task automatic test_clear();
     setup_paths(6, 2);
     returns_on = 1'b1;
