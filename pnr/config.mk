@@ -40,8 +40,14 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 # register's own feedback path 1 ps under hold at the fast corner
 export HOLD_SLACK_MARGIN = 20
 
+# Hold buffers may reach this share of the unit's cells, in percent, in a
+# second hold repair after the clock tree (hold_repair.tcl). The flow's own
+# repair allows 20
+export HOLD_BUFFER_PERCENT ?= 100
+
 # Hooks
 export POST_FLOORPLAN_TCL = $(PNR_DIR)/time_reset.tcl
+export POST_CTS_TCL = $(PNR_DIR)/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl
 
 export NUM_CORES ?= 4

@@ -18,8 +18,12 @@ def module_names(path):
     return [match.group(1) for match in MODULE.finditer(path.read_text())]
 
 
-def named(patterns, unit):
-    return patterns is None or any(fnmatch.fnmatchcase(unit, pattern) for pattern in patterns)
+def named(patterns, unit, build=None):
+    """Whether an --only pattern (MODULE or BUILD:MODULE, with wildcards)
+    names the unit; every unit when there is none."""
+    return patterns is None or any(fnmatch.fnmatchcase(unit, pattern) or
+                                   (build is not None and fnmatch.fnmatchcase(f"{build}:{unit}", pattern))
+                                   for pattern in patterns)
 
 
 def routed_netlist(pnr, build, unit):
@@ -36,7 +40,8 @@ def main():
     parser.add_argument("--pnr", required=True, type=pathlib.Path)
     parser.add_argument("--out", required=True, type=pathlib.Path)
     parser.add_argument("--build", nargs=2, action="append", metavar=("BUILD", "TOP"), required=True)
-    parser.add_argument("--only", nargs="*", default=None, help="prove these modules alone (wildcards allowed)")
+    parser.add_argument("--only", nargs="*", default=None,
+                        help="prove these modules alone (MODULE, or BUILD:MODULE for one build; wildcards allowed)")
     parser.add_argument("--unit-stages", default=None,
                         help="command that synthesizes one unit of the elaborated RTL alone "
                              "(FILELIST TOP SDC OUTDIR NAME), whose stages then guide its proof")
@@ -74,13 +79,19 @@ def main():
                 # does not describe; the proof of the unit put together from
                 # its routed parts is not written
                 print(f"{build} {unit}: laid out by parts, its own logic has no proof")
-                if named(args.only, unit):
+                if named(args.only, unit, build):
                     failed.append(f"{build} {unit}")
                 continue
             jobs.append((build, unit, listing.resolve()))
 
+    # A pattern that names no unit is a mistake, not a pass
+    for pattern in args.only or []:
+        if not any(named([pattern], unit, build) for build, unit, _ in jobs):
+            print(f"--only {pattern}: names no unit that has a proof")
+            failed.append(pattern)
+
     for build, unit, listing in jobs:
-        if not named(args.only, unit):
+        if not named(args.only, unit, build):
             continue
         try:
             routed = routed_netlist(args.pnr, build, unit)
