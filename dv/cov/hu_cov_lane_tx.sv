@@ -36,8 +36,9 @@ module hu_cov_lane_tx
   endgroup
 
   // Every start and end DW, ends shared with the next start, poisoned ends
-  covergroup cg_beat with function sample (bit sop, bit eop, bit shared, dwidx_t sop_dw,
-                                          dwidx_t eop_dw, bit poison);
+  covergroup cg_beat with function sample (
+      bit sop, bit eop, bit shared, dwidx_t sop_dw, dwidx_t eop_dw, bit poison
+  );
     cp_sop_dw: coverpoint sop_dw iff (sop) {bins dw[] = {[0 : 7]};}
     cp_eop_dw: coverpoint eop_dw iff (eop) {bins dw[] = {[0 : 7]};}
     cp_shared_eop_dw: coverpoint eop_dw iff (shared) {bins dw[] = {[0 : 6]};}
@@ -50,13 +51,14 @@ module hu_cov_lane_tx
   always @(posedge clk) begin
     cover_crec.sample(!rst && crec_valid, crec.op, crec.held != '0);
     cover_beat.sample(!rst && taken && lane_sop, !rst && taken && lane_eop,
-                      !rst && taken && lane_sop && lane_eop && in_packet_q, lane_sop_dw, lane_eop_dw,
-                      lane_poison);
+                      !rst && taken && lane_sop && lane_eop && in_packet_q, lane_sop_dw,
+                      lane_eop_dw, lane_poison);
   end
 
   always_ff @(posedge clk) begin
     if (rst || link_recovery) in_packet_q <= 1'b0;
-    else if (taken) in_packet_q <= lane_sop ? !(lane_eop && !in_packet_q) : in_packet_q && !lane_eop;
+    else if (taken)
+      in_packet_q <= lane_sop ? !(lane_eop && !in_packet_q) : in_packet_q && !lane_eop;
   end
 
   // Recovery after some beats of a packet were handed over
@@ -69,7 +71,6 @@ module hu_cov_lane_tx
     lane_valid && lane_sop && lane_eop && in_packet_q ##1 link_recovery);
 
   c_back_to_back :
-  cover property (@(posedge clk) disable iff (rst)
-    taken && lane_eop ##1 lane_valid && lane_sop);
+  cover property (@(posedge clk) disable iff (rst) taken && lane_eop ##1 lane_valid && lane_sop);
 
 endmodule

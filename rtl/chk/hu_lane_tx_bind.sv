@@ -51,5 +51,10 @@ bind hu_lane_tx hu_lane_tx_chk #(
     .self_refund_hopid(u_credit.self_hopid_q),
     .rec_valid(u_credit.crec_q_valid),
     .rec(u_credit.crec_q),
-    .discard_owed(discard_owed)
+    .discard_owed(discard_owed),
+    .bypass(bypass),
+    .info_head_valid(info_head_valid),
+    .tail_fill(CountBits'(tail_wr - tail_rd)),
+    .out_push(u_pack.out_push),
+    .out_fill(u_pack.out_count)
 );

@@ -7,7 +7,8 @@ module hu_lane_tx_chk
     parameter int unsigned CarryDws   = 10,
     parameter int unsigned CreditBits = 10,
     parameter int unsigned PendBits   = 8,
-    parameter int unsigned SharedBits = 10
+    parameter int unsigned SharedBits = 10,
+    parameter int unsigned OutDepth   = 4
 ) (
     input logic clk,
     input logic rst,
@@ -57,7 +58,12 @@ module hu_lane_tx_chk
     input hopid_t self_refund_hopid,
     input logic rec_valid,
     input crec_t rec,
-    input logic [5:0] discard_owed
+    input logic [5:0] discard_owed,
+    input logic bypass,
+    input logic info_head_valid,
+    input logic [$clog2(BufBeats+1)-1:0] tail_fill,
+    input logic out_push,
+    input logic [2:0] out_fill
 );
 
   int occupancy;
@@ -117,6 +123,15 @@ module hu_lane_tx_chk
   // owed LinkDiscard counts never near the counter's wrap
   a_owed_bound :
   assert property (@(posedge clk) disable iff (rst) discard_owed <= BufBeats);
+  // The egress writes the tail's free slot and the packer's output queue in
+  // every cycle and moves only the pointers on a push, so both must keep a
+  // free slot. The tail is left out while the buffer is empty.
+  a_tail_room :
+  assert property (@(posedge clk) disable iff (rst) tail_fill < BufBeats);
+  a_bypass_info_empty :
+  assert property (@(posedge clk) disable iff (rst) bypass |-> !info_head_valid && tail_fill == '0);
+  a_out_room :
+  assert property (@(posedge clk) disable iff (rst) out_push |-> out_fill < 3'(OutDepth));
   a_egr_framing :
   assert property (@(posedge clk) disable iff (rst || clear) egr_valid |-> (egr_sop == !egr_in_pkt));
   a_egr_len :
@@ -125,8 +140,9 @@ module hu_lane_tx_chk
   // every packet comes in its own form's number of internal beats
   a_egr_beats :
   assert property (@(posedge clk) disable iff (rst || clear)
-      egr_valid && egr_eop |-> (egr_sop ? 1 == int'(pkt_beats(egr_len, egr_head_valid)) :
-      egr_beats + 1 == int'(egr_expect)));
+      egr_valid && egr_eop |-> (egr_sop ? 1 == int'(pkt_beats(
+      egr_len, egr_head_valid
+  )) : egr_beats + 1 == int'(egr_expect)));
   // the crossbar sees the link state through a flop
   a_hold_up :
   assert property (@(posedge clk) disable iff (rst) $past(
@@ -211,14 +227,18 @@ module hu_lane_tx_chk
       lane_valid && lane_sop && !lane_in_pkt && !resumed |-> lane_sop_dw == '0);
   a_lane_header :
   assert property (@(posedge clk) disable iff (rst || !link_up || link_recovery)
-      lane_valid && lane_sop |-> header[7:0] == hec_calc(header[31:8]) && header[26:23] == '0);
+      lane_valid && lane_sop |-> header[7:0] == hec_calc(
+      header[31:8]
+  ) && header[26:23] == '0);
   a_lane_length :
   assert property (@(posedge clk) disable iff (rst || !link_up || link_recovery)
       lane_valid && lane_eop && ends_open |-> lane_dws + int'(lane_eop_dw) + 1 == lane_expect);
   a_lane_length_one :
   assert property (@(posedge clk) disable iff (rst || !link_up || link_recovery)
       lane_valid && one_beat |->
-      int'(lane_eop_dw) - int'(lane_sop_dw) + 1 == 1 + (int'(hdr_len(header[15:8])) + 3) / 4);
+      int'(lane_eop_dw) - int'(lane_sop_dw) + 1 == 1 + (int'(hdr_len(
+      header[15:8]
+  )) + 3) / 4);
   a_lane_quiet_down :
   assert property (@(posedge clk) disable iff (rst) !link_up |-> !lane_valid);
   a_lane_quiet_recovery :
@@ -302,7 +322,9 @@ module hu_lane_tx_chk
   // ahead of any SYNC of the resynchronization
   a_cut_handover :
   assert property (@(posedge clk) disable iff (rst)
-      cut_valid |-> link_up && link_recovery && !$past(link_recovery));
+      cut_valid |-> link_up && link_recovery && !$past(
+      link_recovery
+  ));
 
   // ---------------------------------------------------------------------
   // Status

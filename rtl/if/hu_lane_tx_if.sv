@@ -21,6 +21,14 @@ interface hu_lane_tx_if;
       output eop_dw,
       output poison
   );
-  modport dst(input valid, output ready, input sop, input eop, input data, input sop_dw,
-      input eop_dw, input poison);
+  modport dst(
+      input valid,
+      output ready,
+      input sop,
+      input eop,
+      input data,
+      input sop_dw,
+      input eop_dw,
+      input poison
+  );
 endinterface

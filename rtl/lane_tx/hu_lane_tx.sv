@@ -56,7 +56,9 @@ module hu_lane_tx
     logic       doomed;
     epoch_t     epoch;
     chunkdws_t  first_dws;
-    logic [6:0] beat_pay;
+    logic       first_fits;
+    dwidx_t     first_last_dw;
+    logic [6:0] rest;
     pktdws_t    total;
   } pkt_info_t;
 
@@ -73,7 +75,6 @@ module hu_lane_tx
         length: entry.len[7:0],
         hec: '0
     };
-    info.hdr.hec = hec_calc(info.hdr[31:8]);
     info.len = entry.len;
     info.head_valid = entry.head_valid;
     info.head = entry.head;
@@ -82,7 +83,10 @@ module hu_lane_tx
     info.doomed = entry.doomed;
     info.epoch = entry.epoch;
     info.total = pay_dws + 7'd1;
-    info.beat_pay = entry.head_valid ? pay_dws - 7'd1 : pay_dws;
+    // payload DWs in the beats after the first
+    if (pay_dws > 7'(BeatDws) + 7'(entry.head_valid))
+      info.rest = pay_dws - 7'(BeatDws) - 7'(entry.head_valid);
+    else info.rest = '0;
 
     // Header, head DW and up to a beat of payload, which is the whole
     // packet when it fits. Sized from Length by a compare and a 4-bit add,
@@ -92,6 +96,11 @@ module hu_lane_tx
     else
       info.first_dws = chunkdws_t'(entry.len[5:2]) + chunkdws_t'(1)
           + chunkdws_t'(entry.len[1:0] != 2'd0);
+
+    // The same from Length straight: the chunk fits a beat up to 28 bytes,
+    // whatever the form, and then ends in DW ceil(len/4)
+    info.first_fits = (entry.len <= len_t'(4 * (BeatDws - 1)));
+    info.first_last_dw = dwidx_t'(entry.len[4:2]) + dwidx_t'(entry.len[1:0] != 2'd0);
     return info;
   endfunction
 
@@ -107,10 +116,13 @@ module hu_lane_tx
   // ---------------------------------------------------------------------
   // Output buffer write
 
-  logic [PtrBits-1:0] wr_ptr;
-  logic [PtrBits-1:0] rd_ptr;
+  // Pointers carry a wrap bit, so the fill is their difference and no
+  // count waits for the late take
+  logic [PtrBits:0] wr_ptr;
+  logic [PtrBits:0] rd_ptr;
+  logic [PtrBits-1:0] wr_slot;
+  logic [PtrBits-1:0] rd_slot;
   logic [CountBits-1:0] count;
-  logic [CountBits-1:0] count_next;
   logic buf_empty;
   logic slot_sop[BufBeats];
   logic slot_eop[BufBeats];
@@ -131,27 +143,33 @@ module hu_lane_tx
   logic tail_pop;
   logic tail_valid;
   pkt_entry_t tail_head;
-  // The tail queue cannot overflow, because the crossbar sends only into
-  // counted room, so its ready and fill outputs are unused.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic tail_ready;
-  logic [$clog2(BufBeats+1)-1:0] tail_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  pkt_entry_t tail_mem[BufBeats];
+  logic [PtrBits:0] tail_wr;
+  logic [PtrBits:0] tail_rd;
 
   logic take;
   logic chunk_take;
+  logic buf_take;
+  logic buf_chunk_take;
+  logic in_take;
+  logic in_chunk_take;
   logic bypass;
+  logic slot_free;
+  logic seq_in_pkt;
 
   assign wr_en = egr.valid && !clear_q;
 
   always_ff @(posedge clk) begin
     if (wr_en) begin
-      slot_sop[wr_ptr] <= egr.sop;
-      slot_eop[wr_ptr] <= egr.eop;
-      slot_poison[wr_ptr] <= egr.poison;
+      slot_sop[wr_slot] <= egr.sop;
+      slot_eop[wr_slot] <= egr.eop;
+      slot_poison[wr_slot] <= egr.poison;
     end
   end
 
+  // The store is read whenever the packer's chunk register is free. A read
+  // that no take follows is never used, and the read port stays off the
+  // take, which waits on the link inputs.
   for (genvar half = 0; half < 2; half++) begin : g_store
     hu_ram_1r1w #(
         .Depth(BufBeats),
@@ -159,10 +177,10 @@ module hu_lane_tx
     ) u_store (
         .clk  (clk),
         .we   (wr_en),
-        .waddr(wr_ptr),
+        .waddr(wr_slot),
         .wdata(egr.data[half*HalfBits+:HalfBits]),
-        .re   (chunk_take && !bypass),
-        .raddr(rd_ptr),
+        .re   (slot_free && !bypass),
+        .raddr(rd_slot),
         .rdata(ram_rdata[half*HalfBits+:HalfBits])
     );
   end
@@ -185,33 +203,38 @@ module hu_lane_tx
   // descriptor's chunk size does not also drive the queue's inputs
   assign info_in = info_of(entry_in);
 
-  logic seq_in_pkt;
-
-  assign info_push = wr_en && egr.sop && !(take && bypass);
-  assign info_pop = take && !bypass && slot_sop[rd_ptr] && !seq_in_pkt;
+  assign info_push = wr_en && egr.sop && !(bypass && in_take);
+  assign info_pop = !bypass && buf_take && slot_sop[rd_slot] && !seq_in_pkt;
 
   // Packet info queue. Its head is a register of its own, refilled from the
   // tail queue or straight from the crossbar, so the sequencer reads the
-  // head packet and its worked-out values from flops.
+  // head packet and its worked-out values from flops. With the buffer empty
+  // the head register and the tail are empty too, so a bypassed start never
+  // goes to the tail.
   assign info_head_free = !info_head_valid || info_pop;
   assign tail_pop = info_head_free && tail_valid;
-  assign tail_push = info_push && !(info_head_free && !tail_valid);
+  assign tail_push = wr_en && egr.sop && !bypass && !(info_head_free && !tail_valid);
 
-  hu_fifo #(
-      .Width($bits(pkt_entry_t)),
-      .Depth(BufBeats)
-  ) u_info (
-      .clk      (clk),
-      .rst      (rst),
-      .flush    (clear_q),
-      .in_valid (tail_push),
-      .in_ready (tail_ready),
-      .in_data  (entry_in),
-      .out_valid(tail_valid),
-      .out_ready(tail_pop),
-      .out_data (tail_head),
-      .count    (tail_count)
-  );
+  // The entry at the tail's write pointer is written in every cycle, and
+  // only the pointer waits for the push, which follows the crossbar and
+  // link inputs. That slot is always free, because the tail holds fewer
+  // packets than the buffer holds beats.
+  always_ff @(posedge clk) begin
+    tail_mem[tail_wr[PtrBits-1:0]] <= entry_in;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || clear_q) begin
+      tail_wr <= '0;
+      tail_rd <= '0;
+    end else begin
+      if (tail_push) tail_wr <= tail_wr + 1'b1;
+      if (tail_pop) tail_rd <= tail_rd + 1'b1;
+    end
+  end
+
+  assign tail_valid = (tail_wr != tail_rd);
+  assign tail_head  = tail_mem[tail_rd[PtrBits-1:0]];
 
   always_ff @(posedge clk) begin
     if (rst || clear_q) info_head_valid <= 1'b0;
@@ -232,19 +255,19 @@ module hu_lane_tx
 
   // The buffer's empty flag is a register of its own, because it steers
   // every bypass select of the sequencer
-  assign count_next = count + CountBits'(wr_en) - CountBits'(take);
+  assign wr_slot = wr_ptr[PtrBits-1:0];
+  assign rd_slot = rd_ptr[PtrBits-1:0];
+  assign count   = CountBits'(wr_ptr - rd_ptr);
 
   always_ff @(posedge clk) begin
     if (rst || clear_q) begin
       wr_ptr <= '0;
       rd_ptr <= '0;
-      count <= '0;
       buf_empty <= 1'b1;
     end else begin
       if (wr_en) wr_ptr <= wr_ptr + 1'b1;
       if (take) rd_ptr <= rd_ptr + 1'b1;
-      count <= count_next;
-      buf_empty <= (count_next == '0);
+      buf_empty <= (wr_en == take) ? (count == '0) : (take && count == CountBits'(1));
     end
   end
 
@@ -260,14 +283,18 @@ module hu_lane_tx
   // ---------------------------------------------------------------------
   // Sequencer
 
-  logic avail;
-  logic head_sop;
   logic head_eop;
   logic head_poison;
   pkt_info_t head_info;
   logic head_drop;
-  logic start_ok;
-  logic slot_free;
+  logic buf_drop;
+  logic buf_start;
+  logic in_drop;
+  logic link_ok;
+  logic ready_cont;
+  logic ready_new;
+  logic drop_cont;
+  logic direct_take;
   logic synced;
 
   logic seq_drop;
@@ -279,47 +306,58 @@ module hu_lane_tx
   /* verilator lint_off UNUSEDSIGNAL */
   pkt_info_t cur_info;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [6:0] cur_rem;
   logic [3:0] cur_dws;
   logic [6:0] rem_after;
   logic cur_poison;
   logic drop_eop;
+  logic drop_eop_q;
   chunk_t s_chunk;
 
   // An empty buffer hands the arriving beat straight to the packer
   assign bypass = buf_empty;
-  assign avail = !bypass || wr_en;
-  assign head_sop = bypass ? egr.sop : slot_sop[rd_ptr];
-  assign head_eop = bypass ? egr.eop : slot_eop[rd_ptr];
-  assign head_poison = bypass ? egr.poison : slot_poison[rd_ptr];
+  assign head_eop = bypass ? egr.eop : slot_eop[rd_slot];
+  assign head_poison = bypass ? egr.poison : slot_poison[rd_slot];
   assign head_info = bypass ? info_in : info_head;
 
-  assign head_drop = head_info.doomed || (head_info.epoch != epoch) || !link.up || !head_sop;
-  assign start_ok = !link.recovery && ((head_info.hopid == '0) || synced);
+  // The takes are sums of terms from registers and a few late ones (the
+  // crossbar beat and the link state), so the late inputs pass only a few
+  // gates on their way to the packer. A chunk of the crossbar goes straight
+  // to an empty packer unless it starts a packet without a head DW.
+  //
+  // While the credits are not synced only HopID 0 may start, and we leave
+  // such a packet in the buffer for a cycle instead of testing the
+  // descriptor's HopID on the late path. It leaves up to two cycles later
+  // than it would have.
+  assign link_ok = link.up && !link.recovery;
+  assign ready_cont = !clear_q && seq_in_pkt && !seq_drop && slot_free;
+  assign ready_new = !clear_q && !seq_in_pkt && slot_free;
+  assign drop_cont = !clear_q && seq_in_pkt && seq_drop;
+  assign buf_start = !info_head.doomed && (info_head.epoch == epoch) && slot_sop[rd_slot]
+      && ((info_head.hopid == '0) || synced);
+  assign buf_drop = info_head.doomed || (info_head.epoch != epoch) || !link.up || !slot_sop[rd_slot];
+  assign in_drop = !link.up || !egr.sop;
+  assign head_drop = bypass ? in_drop : buf_drop;
 
-  always_comb begin
-    take = 1'b0;
-    chunk_take = 1'b0;
-    if (!clear_q) begin
-      if (seq_in_pkt) begin
-        if (seq_drop) take = avail;
-        else chunk_take = avail && slot_free;
-      end else if (avail) begin
-        if (head_drop) take = 1'b1;
-        else chunk_take = start_ok && slot_free;
-      end
-    end
-    if (chunk_take) take = 1'b1;
-  end
+  assign buf_chunk_take = !bypass && (ready_cont || (ready_new && buf_start && link_ok));
+  assign in_chunk_take = bypass && egr.valid
+      && (ready_cont || (ready_new && egr.sop && synced && link_ok));
+  assign buf_take = buf_chunk_take || (!bypass && (drop_cont || (!clear_q && !seq_in_pkt && buf_drop)));
+  assign in_take = in_chunk_take
+      || (bypass && egr.valid && (drop_cont || (!clear_q && !seq_in_pkt && in_drop)));
+  assign chunk_take = buf_chunk_take || in_chunk_take;
+  assign take = buf_take || in_take;
+  assign direct_take = bypass && egr.valid
+      && (ready_cont || (ready_new && egr.sop && egr.desc.head_valid && synced && link_ok));
 
-  // Payload DWs that the beats of a packet carry, and those of this chunk.
-  // The crossbar sends exactly the beats of the packet's form, with zeros
-  // past a short packet's delivered end, so the last chunk is the eop beat.
+  // Payload DWs that the beats of a packet still carry, and those of this
+  // chunk. The crossbar sends exactly the beats of the packet's form, with
+  // zeros past a short packet's delivered end, so the last chunk is the eop
+  // beat. A first chunk is sized by its info alone, so Length reaches the
+  // chunk size through no subtract.
   always_comb begin
     cur_info = seq_in_pkt ? seq_info : head_info;
-    cur_rem = seq_in_pkt ? seq_rem : cur_info.beat_pay;
-    cur_dws = (cur_rem > 7'(BeatDws)) ? 4'(BeatDws) : 4'(cur_rem);
-    rem_after = cur_rem - 7'(cur_dws);
+    cur_dws = (seq_rem > 7'(BeatDws)) ? 4'(BeatDws) : 4'(seq_rem);
+    rem_after = seq_in_pkt ? seq_rem - 7'(cur_dws) : head_info.rest;
     cur_poison = (seq_in_pkt ? seq_poison : head_info.poison) || head_poison;
   end
 
@@ -331,6 +369,8 @@ module hu_lane_tx
     s_chunk.last = head_eop;
     s_chunk.ram = !bypass;
     s_chunk.dws = first ? cur_info.first_dws : cur_dws;
+    s_chunk.fits = first ? cur_info.first_fits : 1'b1;
+    s_chunk.last_dw = first ? cur_info.first_last_dw : dwidx_t'(cur_dws - 4'd1);
     s_chunk.len = cur_info.len;
     s_chunk.hdr = cur_info.hdr;
     s_chunk.head_valid = first && cur_info.head_valid;
@@ -345,6 +385,13 @@ module hu_lane_tx
   end
 
   assign drop_eop = take && !chunk_take && head_eop && (seq_in_pkt ? seq_drop : head_drop);
+
+  // A drop at the buffer read is counted a cycle late, so the take reaches
+  // a flop and not the owed count's adder
+  always_ff @(posedge clk) begin
+    if (rst || clear_q) drop_eop_q <= 1'b0;
+    else drop_eop_q <= drop_eop;
+  end
 
   always_ff @(posedge clk) begin
     if (rst || clear_q) begin
@@ -373,19 +420,19 @@ module hu_lane_tx
   logic pack_busy;
 
   hu_lane_tx_pack u_pack (
-      .clk       (clk),
-      .rst       (rst),
-      .clear     (clear_q),
-      .chunk_take(chunk_take),
-      .bypass    (bypass),
-      .chunk     (s_chunk),
-      .in_data   (egr.data),
-      .ram_data  (ram_rdata),
-      .slot_free (slot_free),
-      .out_valid (pack_valid),
-      .out_beat  (pack_beat),
-      .out_take  (pack_take),
-      .busy      (pack_busy)
+      .clk        (clk),
+      .rst        (rst),
+      .clear      (clear_q),
+      .chunk_take (chunk_take),
+      .direct_take(direct_take),
+      .chunk      (s_chunk),
+      .in_data    (egr.data),
+      .ram_data   (ram_rdata),
+      .slot_free  (slot_free),
+      .out_valid  (pack_valid),
+      .out_beat   (pack_beat),
+      .out_take   (pack_take),
+      .busy       (pack_busy)
   );
 
   // ---------------------------------------------------------------------
@@ -409,6 +456,8 @@ module hu_lane_tx
   logic cut_now;
   logic cut_keep;
   logic cut_trim;
+  logic o_stale;
+  logic o_ready;
   hopid_t pkt_hopid;
   logic pkt_fc;
 
@@ -432,22 +481,26 @@ module hu_lane_tx
   // its end and the next start: that beat loses the old DWs and stays, so
   // the next packet goes out whole.
   assign cut_keep = cut && o_beat.eop && o_beat.sop;
-  assign o_drop = o_valid && (!link.up || (o_beat.epoch != epoch) || (cut && !cut_keep));
+  assign o_stale = (o_beat.epoch != epoch) || (cut && !cut_keep);
+  assign o_drop = o_valid && (!link.up || o_stale);
   assign cut_trim = o_valid && cut_keep && !o_drop;
 
   // In a clear cycle only a beat already on the lane stays up, so nothing
   // new starts while the buffers empty. A flow-controlled packet does not
   // start before the credits are resynchronized.
-  assign present = o_valid && !o_drop && !cut && (!clear_q || shown) && !link.recovery
+  assign o_ready = o_valid && !o_stale && !cut && (!clear_q || shown)
       && !(o_beat.sop && o_beat.start_fc && !synced);
+  assign present = o_ready && link.up && !link.recovery;
 
   // The link state above comes a cycle after the pins, so the pins gate the
   // beat once more. A beat withdrawn this way is not taken, whatever
-  // tx_ready says, and the drop or cut of the next cycle handles it.
+  // tx_ready says, and the drop or cut of the next cycle handles it. The
+  // load is written out in the late inputs so that they pass few gates.
   assign lane_open = link_up_pin && !link_recovery_pin;
   assign lane_valid = present && lane_open;
   assign accept = lane_valid && lane.ready;
-  assign o_load = !o_valid || accept || o_drop;
+  assign o_load = !o_valid || o_drop
+      || (o_ready && link.up && !link.recovery && lane_open && lane.ready);
   assign pack_take = o_load && !filling && !clear_q;
 
   always_comb begin
@@ -495,7 +548,9 @@ module hu_lane_tx
         fill_left <= (fill_left > pktdws_t'(BeatDws)) ? fill_left - pktdws_t'(BeatDws) : '0;
     end else begin
       if (!link.up) fill_left <= '0;
-      if (cut_trim) begin
+      // a beat that stays is not dropped, so this is cut_trim without the
+      // link input
+      if (o_valid && cut_keep) begin
         for (int j = 0; j < BeatDws; j++) begin
           if (dwidx_t'(j) <= o_beat.eop_dw) o_beat.data[32*j+:32] <= '0;
         end
@@ -544,7 +599,14 @@ module hu_lane_tx
   assign lane.sop_dw = o_beat.sop_dw;
   assign lane.eop = o_beat.eop;
   assign lane.eop_dw = o_beat.eop_dw;
-  assign lane.data = o_beat.data;
+  // The header travels with a zero HEC, which goes in from the output
+  // register, so the descriptor reaches no HEC logic on its way in
+  always_comb begin
+    logic [23:0] covered;
+    covered   = o_beat.data[32*o_beat.sop_dw+8+:24];
+    lane.data = o_beat.data;
+    if (o_beat.sop) lane.data[32*o_beat.sop_dw+:8] = hec_calc(covered);
+  end
   assign lane.poison = o_beat.poison && o_beat.eop;
 
   // ---------------------------------------------------------------------
@@ -659,7 +721,7 @@ module hu_lane_tx
     if (rst || clear_q) begin
       discard_owed <= '0;
     end else begin
-      discard_owed <= discard_owed + 6'(drop_eop) + 6'(discard_event_out) - 6'(discard_owed != '0);
+      discard_owed <= discard_owed + 6'(drop_eop_q) + 6'(discard_event_out) - 6'(discard_owed != '0);
     end
   end
 

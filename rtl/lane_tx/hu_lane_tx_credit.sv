@@ -1,12 +1,8 @@
-// Credit counters of one lane egress. Each output HopID keeps a signed
-// credit (allocation less outstanding) and a pending count, and one shared
-// free count covers the partner's pool. Every event is registered first with
-// its HopID decoded to a one-hot, and applied to the entries in the next
-// cycle, so the late crossbar and link inputs meet only a decoder. Until a
-// registered debit has been applied, ded_ok, ded_last and shared_ok count it
-// against the entry, so the crossbar sees it from the cycle after it. The
-// shared count follows the entries two cycles behind, picking the changed
-// entries first and forming the change of the overdraft next.
+// Credit counters of one lane egress: a signed credit and a pending count per
+// output HopID, and one shared free count for the partner's pool. Every
+// event is registered with its HopID decoded to one-hot and applied a cycle
+// later, so the late crossbar and link inputs meet only a decoder. The shared
+// count follows the entries two cycles behind.
 module hu_lane_tx_credit
   import hu_pkg::*;
   import hu_own_pkg::*;

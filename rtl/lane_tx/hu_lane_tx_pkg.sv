@@ -24,6 +24,8 @@ package hu_lane_tx_pkg;
     logic      last;
     logic      ram;
     chunkdws_t dws;
+    logic      fits;        // dws of at most a beat
+    dwidx_t    last_dw;     // dws - 1
     len_t      len;
     hdr_t      hdr;
     logic      head_valid;

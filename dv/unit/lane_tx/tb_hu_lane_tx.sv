@@ -40,7 +40,7 @@ module tb_hu_lane_tx;
   // The link unit registers the pins, so the link state follows them by a
   // cycle. With +pins the stand-in below moves the pins a cycle ahead of the
   // state, and otherwise they move together.
-  bit pin_lead = 1'b0;
+  bit   pin_lead = 1'b0;
   logic pin_up_early = 1'b0;
   logic pin_recovery_early = 1'b0;
   logic link_up_pin;
@@ -191,7 +191,7 @@ module tb_hu_lane_tx;
 
   task automatic send_rec(input crec_op_e op, input int h, input int count, input int held);
     while (crec_busy) @(negedge clk);
-    crec_busy = 1'b1;
+    crec_busy  = 1'b1;
     crec.valid = 1'b1;
     crec.rec   = '{op: op, hopid: hopid_t'(h), count: 8'(count), held: 8'(held)};
     @(negedge clk);
@@ -345,9 +345,9 @@ module tb_hu_lane_tx;
   // buffer does.
   task automatic xbar_send(input pkt_t p_in, input bit expect_out);
     pkt_t p;
-    int beats;
-    int first;
-    dw_t head;
+    int   beats;
+    int   first;
+    dw_t  head;
     p = p_in;
     p.id = next_id++;
     beats = model_beats(p.data.size(), p.head_form);
@@ -358,7 +358,9 @@ module tb_hu_lane_tx;
     end
     if (expect_out) expect_q.push_back(p);
     for (int b = 0; b < beats; b++) begin
-      while (room == 0 || $urandom_range(99) < gap_pct) begin
+      while (room == 0 || $urandom_range(
+          99
+      ) < gap_pct) begin
         egr.valid = 1'b0;
         @(negedge clk);
       end
@@ -489,8 +491,11 @@ module tb_hu_lane_tx;
   // Recovery, so the beat must be gone in that cycle.
   always @(posedge clk) begin
     if (!rst && (!link_up_pin || link_recovery_pin)) begin
-      check(!lane.valid, $sformatf("transmit beat presented with link_up %0b, link_recovery %0b",
-                                   link_up_pin, link_recovery_pin));
+      check(!lane.valid, $sformatf(
+            "transmit beat presented with link_up %0b, link_recovery %0b",
+            link_up_pin,
+            link_recovery_pin
+            ));
     end
   end
 
@@ -501,24 +506,30 @@ module tb_hu_lane_tx;
   // Where the next packet must start, by the rules of the transmit stream
   task automatic check_placement();
     pkt_t next;
-    int total;
-    bit dense_ok;
-    bit required;
+    int   total;
+    bit   dense_ok;
+    bit   required;
     if (!last_valid || rx_loose || expect_q.size() == 0) return;
     next = expect_q[0];
     total = model_lane_dws(next.data.size());
     dense_ok = (last_dw < 7) && !last_had_start && (total > 7 - last_dw);
-    required = strict && dense_ok && next.id == last_id + 1 && ready_after.exists(last_id)
-        && ready_after[last_id];
+    required = strict && dense_ok && next.id == last_id + 1 && ready_after.exists(last_id) &&
+        ready_after[last_id];
     if (last_beat == rx_beat) begin
       joins++;
-      check(dense_ok, $sformatf("packet of %0d DWs joined a beat ending at DW %0d (start there %0b)",
-                                total, last_dw, last_had_start));
+      check(dense_ok, $sformatf(
+            "packet of %0d DWs joined a beat ending at DW %0d (start there %0b)",
+            total,
+            last_dw,
+            last_had_start
+            ));
       if (required) dense_checks++;
     end else if (required) begin
       dense_checks++;
-      check(1'b0, $sformatf("packet %0d of %0d DWs was ready but DWs %0d to 7 went idle", next.id,
-                            total, last_dw + 1));
+      check(
+          1'b0, $sformatf(
+          "packet %0d of %0d DWs was ready but DWs %0d to 7 went idle", next.id, total, last_dw + 1
+          ));
     end
   endtask
 
@@ -546,7 +557,10 @@ module tb_hu_lane_tx;
       if (lane.sop && open_before) begin
         check(lane.eop && lane.sop_dw == lane.eop_dw + 3'd1, $sformatf(
               "start at DW %0d in a beat of an open packet that ends at DW %0d (eop %0b)",
-              lane.sop_dw, lane.eop_dw, lane.eop));
+              lane.sop_dw,
+              lane.eop_dw,
+              lane.eop
+              ));
       end
       if (lane.eop && !open_before) begin
         check(lane.sop && lane.eop_dw >= lane.sop_dw, "end with no packet open");
@@ -577,7 +591,7 @@ module tb_hu_lane_tx;
         check_placement();
         rx_dws.delete();
         rx_loose = in_kept;
-        last_k = one_beat ? int'(lane.eop_dw) : BeatDws - 1;
+        last_k   = one_beat ? int'(lane.eop_dw) : BeatDws - 1;
         for (int k = lane.sop_dw; k <= last_k; k++) rx_dws.push_back(lane_dw(k));
         if (in_kept) loose_from = rx_dws.size();
         if (one_beat) begin
@@ -753,7 +767,7 @@ module tb_hu_lane_tx;
   // packet is ready in time and must be packed right behind the one before
   // it unless the beat already holds a start or it would end there too.
   task automatic phase_pack(input int min_len, input int max_len, input int count,
-                           input int min_checks);
+                            input int min_checks);
     int unsigned dws;
     int unsigned beats;
     int unsigned taken_before;
@@ -863,7 +877,8 @@ module tb_hu_lane_tx;
       count_before = discard_count;
       if (round % 2 == 1) begin
         @(negedge clk);
-        check(shared_beat(), "the held beat that ends one packet and starts the next left the lane");
+        check(shared_beat(),
+              "the held beat that ends one packet and starts the next left the lane");
       end
       enter_recovery();
       stall_shared = 1'b0;
@@ -876,8 +891,8 @@ module tb_hu_lane_tx;
       probe(14, "HopID 14 after Recovery on a shared beat");
       rounds++;
     end
-    check(cuts - cuts_before == rounds, $sformatf("%0d cuts in %0d rounds", cuts - cuts_before,
-                                                   rounds));
+    check(cuts - cuts_before == rounds, $sformatf(
+          "%0d cuts in %0d rounds", cuts - cuts_before, rounds));
   endtask
 
   // Link down while the beat on the lane ends one packet and starts the
@@ -920,7 +935,8 @@ module tb_hu_lane_tx;
     done = 1'b0;
     fork
       begin
-        for (int i = 0; i < 300; i++) send_flow(random_pkt($urandom_range(6, 1), $urandom_range(256, 1)));
+        for (int i = 0; i < 300; i++)
+        send_flow(random_pkt($urandom_range(6, 1), $urandom_range(256, 1)));
         done = 1'b1;
       end
       while (!done) begin
@@ -1643,7 +1659,9 @@ module tb_hu_lane_tx;
       debit(45);
       check(egr.shared_ok == (shared_free > 0), $sformatf(
             "shared_ok %0b in the cycle after a shared debit, model shared count %0d",
-            egr.shared_ok, shared_free));
+            egr.shared_ok,
+            shared_free
+            ));
       @(negedge clk);
     end
     compare_credits("shared count spent after the overdrawing SYNC");
