@@ -117,6 +117,7 @@ module hu_xbar_chk
 
   for (genvar e = 0; e < NumXp; e++) begin : g_egress
     localparam int RoomInit = int'(tx_buf_beats(Build, xbar_adapter(Build, e)));
+    localparam adp_t EgressAdp = adp_t'(xbar_adapter(Build, e));
     int space;
     logic in_packet;
     logic [NumXp-1:0] sources;
@@ -168,6 +169,11 @@ module hu_xbar_chk
 
     a_sop_first :
     assert property (@(posedge clk) disable iff (off) egr_valid[e] && !in_packet |-> egr_sop[e]);
+
+    // A packet leaves at the adapter its descriptor names
+    a_right_egress :
+    assert property (@(posedge clk) disable iff (off)
+        egr_valid[e] && egr_sop[e] |-> egr_desc[e].out_adp == EgressAdp);
 
     a_no_sop_inside :
     assert property (@(posedge clk) disable iff (off) egr_valid[e] && in_packet |-> !egr_sop[e]);

@@ -167,7 +167,9 @@ module hu_xbar
   // Every unit applies a path event a cycle after the path table shows it,
   // like the buffer that flushes the removed queue. A stray whose enqueue
   // event came in the event's own cycle is counted as the removal clears,
-  // so the clear covers it.
+  // so the clear covers it. One whose event came a cycle later was admitted
+  // in the event's cycle and flushed too, but it reaches us after the clear,
+  // so we drop that count.
   for (genvar i = 0; i < NumXp; i++) begin : g_stray
     logic [StrayBits-1:0] count[NumHopIds];
     xp_t egress[NumHopIds];
@@ -178,12 +180,18 @@ module hu_xbar
     hopid_t new_queue;
     logic removed_valid;
     hopid_t removed_queue;
+    logic stray_flushed;
     logic [StrayBits-1:0] count_next[NumHopIds];
     logic [NumHopIds-1:0] nonzero;
 
     always_ff @(posedge clk) begin
       if (rst || clear_q) removed_valid <= 1'b0;
       else removed_valid <= pv_valid[i] && path_removed(pv_old[i], pv_new[i]);
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst || clear_q) stray_flushed <= 1'b0;
+      else stray_flushed <= removed_valid && (removed_queue == ev_in_hopid[i]);
     end
 
     // qualified by removed_valid and the schedulers' strays
@@ -249,7 +257,7 @@ module hu_xbar
       for (int unsigned h = 0; h < NumHopIds; h++) begin
         logic up;
         logic down;
-        up   = stray_valid[i] && (new_queue == hopid_t'(h));
+        up   = stray_valid[i] && !stray_flushed && (new_queue == hopid_t'(h));
         // a removal since the take was issued has cleared the count already
         down = stray_take[i] && (stray_take_queue[i] == hopid_t'(h)) && (count[h] != '0);
         if (removed_valid && (removed_queue == hopid_t'(h))) count_next[h] = '0;

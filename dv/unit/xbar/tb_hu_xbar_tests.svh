@@ -1290,6 +1290,152 @@ task automatic test_room_head();
   finish_traffic(5000);
 endtask
 
+// A stray admitted in the cycle in which its path's change event is shown
+// is flushed with the queue, but its enqueue event reaches the crossbar a
+// cycle after the event, one cycle after the removal clears the stray
+// count. Each round rewrites the stray path to a free flow in one event
+// (a removal and a setup) with the stray's event lag cycles after it, and
+// every packet the path queues afterwards must be sent.
+task automatic test_stray_flush();
+  set_path(3, 10, 1, 20, 2, 1, 1'b0, 8);
+  for (int round = 0; round < 8; round++) begin
+    path_entry_t old_entry;
+    path_entry_t new_entry;
+    int lag;
+    int out_hop;
+    int race_uid;
+    int first;
+    int sent;
+    lag = round % 2;
+    out_hop = 21 + round;
+    set_path(4, 11, 1, 20, 2, 1, 1'b0, 8);
+    wait_cycles(20);
+    old_entry = ptab[4][11];
+    new_entry = old_entry;
+    new_entry.dw0.out_hopid = hopid_t'(out_hop);
+
+    // The model enqueues an offer at the next edge, so an offer made just
+    // after an edge shows its event in the cycle after that edge
+    @(posedge clk);
+    #1;
+    if (lag == 0) offer_form(4, 11, 64, 1'b1);
+    @(posedge clk);
+    pe_valid[4] <= 1'b1;
+    pe_hopid[4] <= hopid_t'(11);
+    pe_old[4]   <= old_entry;
+    pe_new[4]   <= new_entry;
+    #1;
+    if (lag == 1) offer_form(4, 11, 64, 1'b1);
+    @(posedge clk);
+    pe_valid[4] <= 1'b0;
+    #1;
+
+    // The buffer flushes the stray with the queue, and the path owns its
+    // new flow from here on
+    race_uid = next_uid - 1;
+    check(bq[4][11].size() == 1 && bq[4][11][0] == race_uid && pkts[race_uid].stray, $sformatf(
+          "round %0d: the stray before the rewrite was not queued", round));
+    foreach (bq[4][11][k]) pkts[bq[4][11][k]].gone = 1'b1;
+    bq[4][11].delete();
+    ptab[4][11] = new_entry;
+    owner_ing[1][out_hop] = 4;
+    owner_hop[1][out_hop] = 11;
+    credit[1][out_hop] += 8 - alloc[1][out_hop];
+    alloc[1][out_hop] = 8;
+
+    // Lookups see the new entry from the cycle after the event, and what
+    // they pass is enqueued two cycles later
+    wait_cycles(2);
+    first = next_uid;
+    for (int k = 0; k < 6; k++) offer(4, 11, $urandom_range(256, 1));
+    wait_cycles(300);
+    sent = 0;
+    for (int uid = first; uid < first + 6; uid++) begin
+      if (pkts.exists(uid) && pkts[uid].sent) sent++;
+    end
+    check(sent == 6, $sformatf(
+          "round %0d: stray event %0d cycles after the rewrite, %0d of 6 later packets sent", round,
+          lag, sent));
+    check(!pkts[race_uid].streamed, $sformatf("round %0d: the flushed stray was streamed", round));
+    remove_path(4, 11);
+    wait_cycles(20);
+  end
+  finish_traffic(5000);
+endtask
+
+// A request that the scheduler made before its path was moved to another
+// egress waits at an ingress whose buffer is not ready. The move is one
+// event (a removal and a setup), the buffer flushes the queue, and the
+// moved path queues new packets before the buffer takes the old request.
+// Every new packet must leave at the new egress.
+task automatic test_stale_request();
+  for (int round = 0; round < 4; round++) begin
+    path_entry_t e;
+    int first;
+    int sent;
+    set_path(3, 10, 1, 20 + round, 2, 1, 1'b0, 4);
+    ready_pct[3] = 0;
+    wait_cycles(5);
+    offer(3, 10, 100);
+    wait_cycles(30);
+    check(debits[1][20+round] == 1, $sformatf("round %0d: %0d debits before the move", round,
+                                              debits[1][20+round]));
+
+    e = ptab[3][10];
+    e.dw0.out_adapter = adp_field_t'(xbar_adapter(Build, 2));
+    e.dw0.out_hopid = hopid_t'(40 + round);
+    move_path(3, 10, e);
+    wait_cycles(2);
+    first = next_uid;
+    for (int k = 0; k < 3; k++) offer(3, 10, 40);
+    wait_cycles(4 + round);
+    ready_pct[3] = 100;
+    wait_cycles(300);
+    sent = 0;
+    for (int uid = first; uid < first + 3; uid++) begin
+      if (pkts.exists(uid) && pkts[uid].sent) sent++;
+    end
+    check(sent == 3 && delivered_flow[2][40+round] == 3 && delivered_flow[1][40+round] == 0,
+          $sformatf("round %0d: %0d of 3 packets of the moved path sent, %0d at the new egress, %0d at the old",
+                    round, sent, delivered_flow[2][40+round], delivered_flow[1][40+round]));
+    remove_path(3, 10);
+    wait_cycles(20);
+  end
+  finish_traffic(2000);
+endtask
+
+// One event that removes a path and sets it up again with a new output,
+// which flushes its queue
+task automatic move_path(input int ing, input int hop, input path_entry_t e);
+  int old_egress;
+  int old_hop;
+  int egress;
+  int out_hop;
+  old_egress = port_of(int'(ptab[ing][hop].dw0.out_adapter));
+  old_hop = int'(ptab[ing][hop].dw0.out_hopid);
+  egress = port_of(int'(e.dw0.out_adapter));
+  out_hop = int'(e.dw0.out_hopid);
+  @(posedge clk);
+  if (owns(ing, hop, old_egress, old_hop)) owner_ing[old_egress][old_hop] = -1;
+  pe_valid[ing] <= 1'b1;
+  pe_hopid[ing] <= hopid_t'(hop);
+  pe_old[ing]   <= ptab[ing][hop];
+  pe_new[ing]   <= e;
+  ptab[ing][hop] = e;
+  for (int k = 0; k < bq[ing][hop].size(); k++) pkts[bq[ing][hop][k]].gone = 1'b1;
+  bq[ing][hop].delete();
+  if (owner_ing[egress][out_hop] < 0) begin
+    owner_ing[egress][out_hop] = ing;
+    owner_hop[egress][out_hop] = hop;
+  end
+  if (is_lane(egress) && out_hop != 0) begin
+    credit[egress][out_hop] += int'(e.dw0.credits) - alloc[egress][out_hop];
+    alloc[egress][out_hop] = int'(e.dw0.credits);
+  end
+  @(posedge clk);
+  pe_valid[ing] <= 1'b0;
+endtask
+
 task automatic run_test(input string name);
   stop_feed = 1'b0;
   case (name)
@@ -1313,6 +1459,8 @@ task automatic run_test(input string name);
     "stray_load": test_stray_load();
     "takeover": test_takeover();
     "stray_turns": test_stray_turns();
+    "stray_flush": test_stray_flush();
+    "stale_request": test_stale_request();
     "random": test_random(10000);
     "latency": test_latency();
     "clear": test_flush(1'b0);
