@@ -4,7 +4,8 @@ Huahine-USB4 interface specification
 
 Huahine-USB4 is the transport and configuration layers of a USB4 version 2
 router. Packets arrive on 256-bit lane streams from a logical layer, on a
-USB3 link and, in the host build, on AXI4 descriptor rings. Each adapter
+USB3 link, on internal PCIe ports and, in the host build, on AXI4
+descriptor rings. Each adapter
 that carries traffic checks its packets, looks up the path table, stores
 them in its own packet buffer and offers them to one shared crossbar, which
 sends them to the egress adapter of the path. Control packets on HopID 0 go
@@ -32,17 +33,19 @@ Adapter  Host build (``hu_host_router``)             Device build (``hu_device_r
 5        Host interface adapter (HIA)                USB4 port 2 (downstream), Lane 0
 6        Downstream USB3 adapter (``u0``)            USB4 port 2 (downstream), Lane 1
 7        Downstream USB3 adapter (``u1``)            Upstream USB3 adapter (``u0``)
+8        Downstream PCIe adapter (``pe0``)           Upstream PCIe adapter (``pe0``)
+9        none                                        Downstream PCIe adapter (``pe1``)
 =======  ==========================================  ==========================================
 
-Max Adapter is 7 in both builds. The Upstream Adapter is 5 in the host
-build and 1 in the device build, so both USB4 ports of the host build are
-downstream ports. Lanes are always bonded. A USB4 port carries one stream on
-its Lane 0 adapter, and the Lane 1 adapter exists in configuration space
-only, with no path table and no buffer.
+Max Adapter is 8 in the host build and 9 in the device build. The Upstream
+Adapter is 5 in the host build and 1 in the device build, so both USB4 ports
+of the host build are downstream ports. Lanes are always bonded. A USB4 port
+carries one stream on its Lane 0 adapter, and the Lane 1 adapter exists in
+configuration space only, with no path table and no buffer.
 
 The adapters with a crossbar port are the control unit, the Lane 0 adapters
-and the protocol adapters (0, 1, 3, 5, 6 and 7 in the host build, 0, 1, 3,
-5 and 7 in the device build).
+and the protocol adapters, seven in each build (0, 1, 3, 5, 6, 7 and 8 in
+the host build, 0, 1, 3, 5, 7, 8 and 9 in the device build).
 Adapters with a path table are the Lane 0 adapters and the protocol
 adapters.
 
@@ -52,11 +55,12 @@ Buffer figure                          Value        Where
 Cells per Lane 0 adapter               128          one cell holds one packet of up to 256 payload bytes (32 KiB in all)
 Non-flow-controlled reserve (HopID 0)  4 cells      Lane 0 adapters
 Shared pool                            32 cells     Lane 0 adapters
-Cells per protocol adapter store       16           HIA, USB3 adapters
+Cells per protocol adapter store       16           HIA, USB3 and PCIe adapters
 Cells of the control unit store        16           adapter 0
 Lane egress output buffer              32 beats     internal beats
 Protocol egress output buffer          16 beats     internal beats
 USB3 data packet, largest carried      1044 bytes   16-byte DPH, 1024 data bytes, 4-byte CRC
+PCIe TLP, largest carried              4128 bytes   see PCIe tunneling
 =====================================  ===========  =====================
 
 The CM must keep the sum of Path Credits Allocated over the paths of a Lane
@@ -133,6 +137,49 @@ Port                       Dir    Bits   Meaning
 ``u<n>_out_*``             out    as in  The same seven signals, router to USB3 link (``ready`` is an input)
 ``u<n>_remote_term``       out    1      Remote termination presented to the USB3 link
 =========================  =====  =====  ==============================================
+
+PCIe ports
+----------
+
+Port ``pe<n>`` is the internal PCIe port of a PCIe adapter: host ``pe0`` is
+adapter 8 (Downstream), device ``pe0`` is adapter 8 (Upstream) and device
+``pe1`` is adapter 9 (Downstream). Bytes are ordered as on the USB3 ports,
+byte 4k+j at bits 32k+31-8j to 32k+24-8j. A packet starts at byte 0 of a
+beat, and every beat but its last is full. Only the direction from the port
+has a ready. A data link layer receiver takes packets at line rate, so the
+port must take every ``out`` beat and ordered set in the cycle it is
+presented, and a port in reset or retraining can never hold the adapter up.
+
+==========================  =====  =====  ==================================================
+Port                        Dir    Bits   Meaning
+==========================  =====  =====  ==================================================
+``pe<n>_in_valid``          in     1      Beat of a TLP or DLLP from the port
+``pe<n>_in_ready``          out    1      Router takes the beat
+``pe<n>_in_sop``            in     1      First beat of a packet
+``pe<n>_in_eop``            in     1      Last beat of a packet
+``pe<n>_in_kind``           in     1      0 TLP, 1 DLLP, read with ``sop``
+``pe<n>_in_len``            in     13     Byte length of the packet, read with ``sop``
+``pe<n>_in_data``           in     256    Packet bytes
+``pe<n>_in_last``           in     5      Index of the last valid byte of the beat, read with ``eop``
+``pe<n>_in_nullify``        in     1      With ``eop`` of a TLP: the TLP is nullified
+``pe<n>_out_*``             out    as in  The same eight signals without ``ready``, router to port
+``pe<n>_os_in_valid``       in     1      Ordered set from the port
+``pe<n>_os_in_ready``       out    1      Router takes the ordered set
+``pe<n>_os_in_data``        in     128    The 16 bytes of a TS1, TS2 or EIOS
+``pe<n>_os_out_valid``      out    1      One-cycle pulse per ordered set to the port (no ready)
+``pe<n>_os_out_data``       out    128    The 16 bytes, read with ``os_out_valid``
+``pe<n>_ei_in``             in     1      Level: the port's transmitter is in electrical idle
+``pe<n>_ei_out``            out    1      Level: the far end is in electrical idle (1 from reset and while PE is clear)
+``pe<n>_ltssm``             in     5      The port's LTSSM state in the port's own encoding, read by the CM only
+``pe<n>_link_up``           in     1      The port's data link is up
+``pe<n>_tunnel_up``         out    1      PE set, entry 8 valid and the link of its Output Adapter up
+``pe<n>_perst_n_in``        in     1      PERST# from the platform, active low (Downstream adapter only)
+``pe<n>_perst_n_out``       out    1      PERST# to the port, active low (Upstream adapter only, high in a Downstream one)
+==========================  =====  =====  ==================================================
+
+``in_valid`` may be low between the start and end of a TLP, and so may
+``out_valid``. The ordered set fields hold byte 4k+j at bits 32k+31-8j of
+the 128-bit field.
 
 Host interface ports
 --------------------
@@ -212,10 +259,12 @@ Clock and reset
 There is one clock domain, so a reset of the domain is a reset of the whole
 router. ``rst`` is synchronous and active high. While ``rst`` is high:
 
-* every ready output (``u<n>_in_ready``, ``m_axi_rready``,
-  ``m_axi_bready``, ``s_axil_awready``, ``s_axil_wready``,
-  ``s_axil_arready``) is low, and every valid output, ``lr_req`` and
-  ``irq`` is low;
+* every ready output (``u<n>_in_ready``, ``pe<n>_in_ready``,
+  ``pe<n>_os_in_ready``, ``m_axi_rready``, ``m_axi_bready``,
+  ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``) is low, and
+  every valid output, ``lr_req`` and ``irq`` is low;
+* ``pe<n>_perst_n_out`` of an Upstream PCIe adapter is low, ``pe<n>_ei_out``
+  is high and ``pe<n>_tunnel_up`` is low;
 * lane receive inputs, credit records and ``wake`` are ignored;
 * every register of every configuration space takes its reset value, every
   path is invalid, every packet store, output buffer and reassembly buffer
@@ -479,8 +528,8 @@ Framing.
 Reserved header bits and SuppID are carried but not checked. Padding bytes
 are discarded without a check.
 
-A protocol adapter (USB3 or HIA) looks up its own path table in the same
-way. A packet whose entry is not valid is dropped and counted as NoPath.
+A protocol adapter (USB3, PCIe or HIA) looks up its own path table in the
+same way. A packet whose entry is not valid is dropped and counted as NoPath.
 Instead of dropping for lack of room, the adapter holds its input back while
 its store has no free cell or the packet's path already holds Path Credits
 Allocated cells, so the CM must give every path of a protocol adapter at
@@ -948,6 +997,14 @@ event hit straight into the pick stage. The select would have picked that
 flow alone, a cycle later. A busy egress keeps its select stage, so there
 the pick comes a cycle later than in this table.
 
+Two cases leave a lane egress later than the table. A packet without a head
+DW (from a USB3 adapter, the HIA or the control unit) waits one cycle in
+the egress's chunk register before it joins the output beat, because its
+DWs have no fixed place until the packer has seen the previous chunk. A
+HopID 0 packet that reaches an empty egress buffer while the credits are
+not synced stays in the buffer instead of going straight through, and
+leaves up to two cycles later. Lane-to-lane latency is unchanged.
+
 Throughput
 ----------
 
@@ -990,7 +1047,8 @@ Other bits read as zero and ignore writes.
 Entry 0 reads as Output Adapter 0, Output HopID 0, Valid 1, Priority 7 and
 zero elsewhere, and ignores writes. Priority is assigned by the router from
 the entry's adapters: 7 for HopID 0, else 5 if this adapter or the Output
-Adapter is the HIA, else 4 if either is a USB3 adapter, else 2. It follows
+Adapter is the HIA, else 4 if either is a USB3 adapter, else 2, which
+includes the paths of the PCIe adapters. It follows
 the Output Adapter field at once, whether or not the entry is valid.
 
 A Write Request that covers both DWs of an entry commits them together in
@@ -1235,8 +1293,9 @@ Fault                                          Outcome                          
 =============================================  ===================================  ======
 Size 0 or above 60, or a Length other than     error Notification EvErrLen          Ctl
 the layout gives
-Adapter Num above 7, or the space of that      error Notification EvErrAddr         Ctl
-adapter is empty
+Adapter Num above Max Adapter (8 host, 9      error Notification EvErrAddr         Ctl
+device), or the space of that adapter is
+empty
 Address + Size runs past the last DW of the    error Notification EvErrAddr         Ctl
 space
 =============================================  ===================================  ======
@@ -1353,7 +1412,7 @@ DW     Field                  Bits   Access  Reset                Origin
                                              device
 01h    Next Capability Ptr    7:0    RO      08h                  standard
 01h    Upstream Adapter       13:8   RO      5 host, 1 device     standard
-01h    Max Adapter            19:14  RO      7                    standard
+01h    Max Adapter            19:14  RO      8 host, 9 device     standard
 01h    Depth                  22:20  RW      0                    standard
 01h    Revision Number        31:24  RO      01h                  standard
 02h    TopologyID Low         31:0   RW      0                    standard
@@ -1438,6 +1497,8 @@ which means that in one cycle:
 * every lane egress output buffer is empty and no packet is part-sent;
 * the USB3 segmentation and reassembly stores are empty, with no item or
   packet in progress in either direction;
+* every PCIe adapter is idle as "Sleep and upstream loss" under PCIe
+  tunneling defines it;
 * no Hot Plug Event waits in a link unit;
 * the control unit's event registers and event queue are empty, no
   notification waits for its acknowledgement, and no request or response
@@ -1587,7 +1648,8 @@ cycle c + 1 or later        In Sleep from cycle c + 2. With Wake on Plug set    
 Adapter space
 -------------
 
-Every adapter 0 to 7 has the eight basic DWs. The adapter type triplet in
+Every adapter of a build (0 to 8 in the host build, 0 to 9 in the device
+build) has the eight basic DWs. The adapter type triplet in
 ADP_CS_2 is the standard's ("USB4 v2 configuration space and tunneling",
 section 4). The other basic DWs are the router's own layout.
 
@@ -1596,7 +1658,7 @@ DW     Field                   Bits   Access  Value                             
 =====  ======================  =====  ======  =================================  ========
 00h    Vendor ID               15:0   RO      as ROUTER_CS_0                     own
 00h    Product ID              31:16  RO      as ROUTER_CS_0                     own
-01h    Next Capability Ptr     7:0    RO      08h lane and USB3, else 00h        own
+01h    Next Capability Ptr     7:0    RO      08h lane, USB3, PCIe, else 00h     own
 02h    Adapter Type Subtype    7:0    RO      see below                          standard
 02h    Adapter Type Version    15:8   RO      see below                          standard
 02h    Adapter Type Protocol   23:16  RO      see below                          standard
@@ -1620,7 +1682,16 @@ Lane 0 and Lane 1           00h       00h      01h
 Host interface adapter      10h       01h      01h
 Downstream USB3 adapter     20h       01h      01h
 Upstream USB3 adapter       20h       01h      02h
+Downstream PCIe adapter     10h       01h      02h
+Upstream PCIe adapter       0Eh       01h      01h
 ==========================  ========  =======  ========
+
+The PCIe rows are those of the reference's table as it gives them. They
+differ within each build, and the reference notes that its value rows are
+not settled, so they sit in one table of the build package
+(``hu_build_pkg``) beside the other triplets. Note that the Downstream PCIe
+adapter shares its Protocol and Version with the HIA, so a CM must read all
+three fields.
 
 Lane adapters (Lane 0 and Lane 1) have a Lane capability at 08h and a USB4
 Port capability at 0Ah, 12 DWs in all. These are the router's own layouts.
@@ -1656,6 +1727,29 @@ DW     Field                  Bits   Access  Reset  Note
 09h    Path Enable            31     RW      0      standard position
 =====  =====================  =====  ======  =====  ===========================
 
+PCIe adapters have the PCIe Adapter Configuration Capability at 08h, 10 DWs
+in all. Its field positions are our own, and it reuses the adapter
+capability ID of the USB3 capability.
+
+=====  =====================  =====  ======  =====  ==========================================
+DW     Field                  Bits   Access  Reset  Note
+=====  =====================  =====  ======  =====  ==========================================
+08h    Next Capability Ptr    7:0    RO      00h
+08h    Capability ID          15:8   RO      04h
+09h    LTSSM                  4:0    RO      0      value of ``pe<n>_ltssm``
+09h    Link Up                16     RO      0      value of ``pe<n>_link_up``
+09h    TX EI                  17     RO      0      value of ``pe<n>_ei_in``
+09h    RX EI                  18     RO      1      value of ``pe<n>_ei_out``
+09h    RST                    30     RW, RO  0, 1   Downstream: RW, asserts PERST Active.
+                                                    Upstream: RO, 1 while ``perst_n_out`` is low
+09h    PE                     31     RW      0      enables the adapter
+=====  =====================  =====  ======  =====  ==========================================
+
+The read-only fields show the port's inputs as registered in the adapter,
+at most 2 cycles old. LTSSM, Link Up and TX EI read whatever the port drives
+after reset, and the reset column gives what a port that holds them low
+shows. The RST field of a Downstream adapter is not cleared by PE.
+
 The control unit and the HIA have the eight basic DWs only.
 
 CM write restrictions
@@ -1680,14 +1774,14 @@ path space of the control unit and of Lane 1 adapters is empty.
 Counters space
 --------------
 
-Every adapter 0 to 7 has a counters space of 40 DWs. It is the router's own
-layout. Every counter is 32 bits, saturates at FFFFFFFFh and is cleared by
-a write of any value (WC). The counters space registers every event before
-it counts it, so a count changes one cycle after the event that causes it.
-An event and a clear in the same cycle, or a clear in the cycle after the
-event, leave 1. The lane egress events of a port (Poisoned and LinkDiscard
-of its Lane 0 adapter) are merged with the crossbar's discards of that port
-in a register on the way, so they count one cycle later still.
+Every adapter of a build has a counters space of 40 DWs. It is the router's
+own layout. Every counter is 32 bits, saturates at FFFFFFFFh and is cleared
+by a write of any value (WC). The counters space registers every event
+before it counts it, so a count changes one cycle after the event that
+causes it. An event and a clear in the same cycle, or a clear in the cycle
+after the event, leave 1. The lane egress events of a port (Poisoned and
+LinkDiscard of its Lane 0 adapter) are merged with the crossbar's discards
+of that port in a register on the way, so they count one cycle later still.
 
 Two LinkDiscard sources of a port can pulse in the same cycle, and a count
 that cannot go out at once waits in a backlog and is counted in a later
@@ -1706,11 +1800,11 @@ DW    Counter         Counts
 ====  ==============  ============================================================
 00h   HecCorrected    headers corrected at this lane ingress
 01h   HecDropped      packets dropped at this lane ingress for an uncorrectable header
-02h   NoPath          packets dropped because no valid path exists: at ingress, flushed from a removed path, or at an inactive USB3 adapter
-03h   Framing         packets that ended early or ran past their Length at this ingress, beats outside a packet, USB3 segments discarded by reassembly, USB3 items too long
+02h   NoPath          packets dropped because no valid path exists: at ingress, flushed from a removed path, at an inactive USB3 or PCIe adapter
+03h   Framing         packets that ended early or ran past their Length at this ingress, beats outside a packet, USB3 segments discarded by reassembly, USB3 items too long, PCIe framing faults (see PCIe tunneling)
 04h   Overflow        packets dropped at this ingress because no credit class had room
 05h   Poisoned        poisoned packets discarded by this buffer or sent poisoned by this egress
-06h   LinkDiscard     packets discarded at this egress because its link was down or entered Recovery
+06h   LinkDiscard     packets discarded at this egress because its link was down or entered Recovery, or at a PCIe adapter because its port's link was down or its PERST# asserted
 07h   Ctl, RxOverrun  adapter 0: control packets dropped or refused by the control unit, including those whose destination's store share was used up.
                       Lane 0 adapter: receive starts dropped for breaking the spacing rule
 ====  ==============  ============================================================
@@ -1728,6 +1822,9 @@ packets    packets of the path that got a cell (a dropped packet is not one)
 drops      packets of the path dropped at ingress because no class had room
 poisoned   packets of the path that the ingress poisoned (early end, run past Length, link cut)
 =========  ===============================================================
+
+At a USB3 or PCIe adapter the path is entry 8, and each tunneled packet that
+gets a cell in the adapter's store counts once as a packet of its set.
 
 A poisoned packet that the buffer later discards is not counted again in the
 set, and packets dropped for no valid path count in no set. Counter IDs of 8
@@ -1810,6 +1907,351 @@ Output Adapter is up. It follows a change of any of these within 2 cycles,
 so it is withdrawn on disable and on disconnect. The USB3 path uses
 dedicated buffers only, so the CM leaves ISE and ESE clear on it.
 
+PCIe tunneling
+==============
+
+A PCIe adapter stands in for the physical layer of an internal PCIe port:
+the host's root port behind adapter 8 of the host build, and in the device
+build the upstream port of the dock's own switch behind adapter 8 and a
+downstream port of that switch behind adapter 9. It carries the port's data
+link layer packets (a TLP with its sequence number and LCRC, or a DLLP with
+its CRC), its ordered sets, its electrical idle state and PERST# over one
+path through the router. The adapter never looks inside a TLP or DLLP and
+never retries. The data link layers at the two ends check the LCRC and the
+sequence number and replay whatever the tunnel lost or nullified, so the
+adapter's one duty toward the data is that no TLP reaches a port cut short,
+joined to part of another TLP or changed unless it ends with ``out_nullify``.
+
+The PDF codes are those of "USB4 v2 configuration space and tunneling",
+section 9. Every payload layout in this section is *own*, defined in
+``hu_own_pkg``, and is not the standard's. The standard trims the framing
+tokens of a TLP and adds its own TLP Pre-Header, which this router does not
+implement.
+
+Packets
+-------
+
+=====  ===============  ==========  ==================================================
+PDF    Packet           Length      Payload (*own* layout)
+=====  ===============  ==========  ==================================================
+1h     Ordered Set      16          the 16 bytes of one TS1, TS2 or EIOS
+2h     Electrical idle  4           one DW, bit 0 set for entry and clear for exit
+3h     TLP/DLLP         5 to 256    Pre-Header DW, then bytes 0 to 251 of the packet
+4h     TLP Next         5 to 256    segment DW, then up to 252 more bytes of the TLP
+5h     PERST Active     4           one DW of zero
+6h     PERST Inactive   4           one DW of zero
+7h     EDB              4           segment DW of the segment it replaces
+=====  ===============  ==========  ==================================================
+
+Length is the transport header Length (a Length of 256 is sent as 00h). A 3h
+or 4h that carries B bytes of a packet has Length 4 + B, and the transport
+pads it to whole DWs with zero bytes like any other packet. Payload bytes
+are ordered as on the lane stream, byte 4k+j of the payload in bits 31-8j to
+24-8j of payload DW k. Byte i of a TLP or DLLP is payload byte 4 + i of its
+3h when i is below 252, and otherwise payload byte 4 + i - 252k of the 4h
+with index k = floor(i/252). Every tunneled packet of a PCIe adapter uses
+HopID 8 into the adapter and leaves on entry 8 of its own path table, so
+SuppID is 0 and the HopID on the first hop is entry 8's Output HopID.
+
+The Pre-Header DW is the first payload DW of a 3h, and the segment DW is the
+first payload DW of a 4h and of a 7h. The transmitter sends zero in the bits
+that are not listed, and the receiver ignores them.
+
+=====  ======  ==========================================================
+Bits   Field   Pre-Header DW
+=====  ======  ==========================================================
+31     Kind    0 for a TLP, 1 for a DLLP
+27:24  Tag     tag of the TLP, 0 for a DLLP
+12:0   Length  byte length of the whole TLP (1 to 4,128) or DLLP (1 to 252)
+=====  ======  ==========================================================
+
+=====  ======  ==========================================================
+Bits   Field   Segment DW
+=====  ======  ==========================================================
+27:24  Tag     tag of the TLP
+4:0    Index   segment index, 1 to 16
+=====  ======  ==========================================================
+
+The largest TLP is 4,128 bytes. That is our own figure: 4,096 data bytes
+plus the sequence number, a four-DW header, a digest and the LCRC (4,122
+bytes), rounded up to whole 32-byte beats. A DLLP is at most 252 bytes, so it
+always fits in one 3h.
+
+The tag is 4 bits. It is 0 after reset and after upstream loss, and the
+transmitter adds one (modulo 16) after it sends the 3h of a TLP. A DLLP, a
+TLP that is dropped before its 3h leaves, PE and path changes leave the tag
+unchanged. The receiver does not check the tag of a 3h. It only checks that
+the 4h and 7h packets that follow carry the same tag.
+
+Segmentation
+------------
+
+A TLP of L bytes is sent as ceil(L/252) segments. Segment 0 is the 3h and
+carries bytes 0 to 251, and the 4h with index k carries bytes 252k to
+252k + 251, the last one whatever is left. For example, a 278-byte TLP (a
+256-byte payload behind a four-DW header, with its sequence number and
+LCRC) is a 3h of 252 bytes (Length 00h) and a 4h of index 1 with the last 26
+bytes (Length 30). A 4,128-byte TLP is a 3h and 4h
+packets of index 1 to 16, the last of them with 96 bytes. A TLP of 252 bytes
+or less, and every DLLP, is a single 3h.
+
+Segments are cut-through. A segment is queued to the adapter's protocol
+store once the port beat that holds its last byte has been taken, and it
+never waits for a later beat of the TLP. The protocol store forwards each
+segment as a whole packet. For a 4,128-byte TLP presented with ``in_valid``
+high in every cycle on an otherwise idle router, the 3h starts on the lane
+before the TLP's last beat is taken.
+
+The port must give the packet's byte length in ``in_len`` on the start beat,
+as the STP token does on a link. The beat that holds byte L - 1 must carry
+``in_eop`` with ``in_last`` equal to (L - 1) mod 32, and every beat before
+it is full. The adapter checks this on every beat, so it knows on the beat
+that completes a segment whether the TLP ended early or ran past its length,
+before the segment leaves.
+
+Transmit
+--------
+
+The adapter is active while PE is set and entry 8 of its own path table is
+valid. While it is active, port events give the following packets, each
+sent through entry 8 (Output Adapter and Output HopID):
+
+=============================================  ====================================================
+Port event                                     Packets
+=============================================  ====================================================
+A TLP is taken                                 its 3h and 4h segments
+A DLLP is taken                                one 3h at its end
+An ordered set is taken on ``os_in``           one 1h
+``ei_in`` differs from the level last queued   one 2h with the level of ``ei_in``
+The PERST state differs from the state last    5h while ``perst_n_in`` is low or RST is set,
+queued, or 1,024 cycles have passed since the  otherwise 6h (Downstream adapter only)
+last PERST packet was queued
+The adapter becomes active                     one 2h, and in a Downstream adapter one PERST
+                                               packet, with the present state
+=============================================  ====================================================
+
+The 2h and the PERST packet on activation give the far end a known state,
+because its ``ei_out`` reads 1 and an Upstream adapter holds PERST# asserted
+until they arrive. A 2h or PERST packet that waits for room in the store
+carries the state of the cycle in which it is queued, so a level that
+changes and changes back while the store is full can give no packet at all.
+
+Packets leave in the order in which they are queued. A control packet (1h,
+2h, 5h or 6h) that is ready is queued ahead of any segment that becomes
+ready later, so an ordered set taken in the middle of a TLP can leave
+between two of its segments, but never inside one. The order of packets
+that become ready in the same cycle is free.
+
+``in_ready`` is low while the protocol store has no free cell for the next
+segment or entry 8 already holds Path Credits Allocated cells, and
+``os_in_ready`` is low likewise for a 1h. Both may be high in the first
+cycle after reset. While the adapter is not active, it takes every beat and
+ordered set from the port and drops it, counts each TLP and DLLP once as
+NoPath, and sends nothing.
+
+TLPs that end badly
+~~~~~~~~~~~~~~~~~~~
+
+A TLP that ends with ``in_nullify`` is nullified. A TLP that ends early or
+runs past ``in_len`` is cut, treated as nullified and counted.
+
+=========================================================  ===================================================  ==========
+Case                                                       Outcome                                              Counter
+=========================================================  ===================================================  ==========
+Nullified TLP, its 3h has not left yet                     dropped whole, nothing of it is sent                 none
+Nullified TLP, its 3h has left                             the segment that holds its end is replaced by a 7h   none
+                                                           with the same tag and index
+TLP whose ``in_eop`` comes before byte ``in_len`` - 1, or  ends at its last byte taken, then nullified as       Framing
+a new ``in_sop`` before its end                            above
+TLP whose beat with byte ``in_len`` - 1 has no             cut at ``in_len`` bytes and nullified as above, the  Framing
+``in_eop``, or a larger ``in_last``                        rest of its beats up to ``in_eop`` dropped
+``in_len`` of 0 or over 4,128 on a TLP                     taken and dropped whole                              Framing
+DLLP with ``in_len`` over 252, or that ends early or runs  taken and dropped whole                              Framing
+past ``in_len``
+Beat with ``in_valid`` outside a packet                    dropped, one count per beat                          Framing
+=========================================================  ===================================================  ==========
+
+``in_nullify`` on a DLLP is ignored. A 3h never leaves before the beat that
+holds the TLP's byte 251 (or its end) has been taken, so an early end found
+in that beat drops the TLP whole. For example, a 600-byte TLP whose
+``in_nullify`` comes with its last beat has already sent its 3h and its 4h
+of index 1, and its last segment becomes a 7h with index 2. The same TLP
+nullified after only 200 bytes is not sent at all.
+
+Receive
+-------
+
+A 3h opens a packet with the kind, length L and tag of its Pre-Header. Its
+bytes go to the port as the segments arrive, packed into 32-byte beats from
+byte 0 of the start beat. The start beat carries ``out_sop``, ``out_kind``
+and ``out_len`` = L, and the beat that holds byte L - 1 carries ``out_eop``,
+``out_last`` = (L - 1) mod 32 and ``out_nullify`` = 0. A 4h with the open
+tag and the next index continues the TLP, and a 7h with the open tag and the
+next index ends it with nullify. The end beat of a TLP is presented only
+after the last internal beat of its last segment has arrived unpoisoned. A
+DLLP is presented only after its whole 3h has arrived unpoisoned, so it is
+delivered whole or not at all.
+
+The direction to the port has no ready, and ``out_valid`` is low between
+beats of a TLP while its next segment has not arrived. The port must take a
+beat in every cycle in which ``out_valid`` is high. There is no time-out on
+an open TLP. If its next segment is lost, the TLP stays open until the next
+3h, 7h or one of the events below ends it, and the far end's replay sends a
+new 3h.
+
+An open TLP ends with nullify by presenting the bytes it holds in an end
+beat with ``out_eop`` and ``out_nullify`` set. When the bytes presented so
+far fill their last beat exactly and that beat has already been presented
+without ``out_eop``, an extra end beat with ``out_last`` = 0 and zero data
+is presented. A TLP of which no beat has been presented yet is presented
+as a single beat with ``out_sop``, ``out_eop`` and ``out_nullify`` set,
+holding the bytes it has (``out_last`` = 0 and zero data when it has none).
+So every TLP that a 3h opens reaches the port exactly once, whole or
+nullified, whatever the adapter's timing. A nullified TLP can carry fewer
+bytes than its ``out_len``, and the port discards it whatever its length.
+
+Packets that do not follow, and other events, end an open TLP or are
+dropped. Each row counts once in the adapter's error counters.
+
+=========================================================  ====================================================  ===========
+Case                                                       Outcome                                               Counter
+=========================================================  ====================================================  ===========
+4h or 7h with no open TLP                                  dropped                                               Framing
+4h or 7h whose tag or index does not follow                the open TLP ends with nullify, the packet is         Framing
+                                                           dropped
+3h while a TLP is open                                     the open TLP ends with nullify, the new packet opens  Framing
+3h with a Pre-Header Length of 0 or over 4,128, or a       dropped, and an open TLP ends with nullify            Framing
+DLLP over 252
+TLP segment longer than the bytes it should carry          its bytes up to L are presented, then the TLP ends    Framing
+                                                           with nullify
+TLP segment shorter than the bytes it should carry         its bytes are presented, then the TLP ends with       Framing
+                                                           nullify
+DLLP 3h of the wrong Length                                dropped                                               Framing
+Poisoned 3h, 4h or 7h                                      the open TLP (or the one this 3h opened) ends with    Poisoned
+                                                           nullify, a DLLP is dropped
+1h, 2h, 5h, 6h or 7h of the wrong Length                   dropped, not acted on                                 Framing
+Poisoned 1h, 2h, 5h, 6h or other PDF                       dropped, not acted on                                 Poisoned
+PDF 0h or 8h to Fh                                         dropped                                               Framing
+5h or 6h at a Downstream adapter                           dropped                                               Framing
+``tunnel_up`` falls with PE set while a TLP is open        the open TLP ends with nullify                        Framing
+PE cleared while a TLP is open                             the open TLP ends with nullify                        Framing
+``link_up`` falls, or an Upstream adapter asserts          the open TLP ends with nullify                        LinkDiscard
+PERST#, while a TLP is open
+3h, 4h or 7h while ``link_up`` is low or an Upstream       dropped                                               LinkDiscard
+adapter's PERST# is asserted
+Any packet while PE is clear                               dropped                                               NoPath
+Upstream loss while a TLP is open                          the open TLP ends with nullify                        none
+=========================================================  ====================================================  ===========
+
+The checks are made in this order: PE, then link up and PERST#, then
+poison, then the PDF, Length and Pre-Header. So a poisoned packet takes its
+poison row whatever its Length or PDF, once PE and the link have let it
+through. A poisoned 3h of a TLP with a valid Pre-Header still opens its TLP,
+which then ends with nullify, and a 3h whose Pre-Header Length is out of
+range opens nothing. A TLP opens when the first beat of its 3h is taken, and
+a DLLP is counted as delivered when the last beat of its 3h is taken.
+
+The segment with index k of a TLP of L bytes should carry
+r = min(252, L - 252k) bytes, so its Length should be 4 + r. A segment is
+longer when its Length is larger and shorter when it is smaller. Take the 278-byte TLP above
+and suppose its 4h is lost and the next TLP, B, is also 278 bytes. Its 3h
+ends the first TLP with nullify (Framing) and opens B, so B's own 4h of
+index 1 and 26 bytes completes B and not the first TLP. With the 3h of B
+lost instead, the 4h of B carries a tag that does not follow, so it ends the
+first TLP with nullify and is dropped.
+
+While ``link_up`` is low, or while an Upstream adapter's PERST# is
+asserted, the port cannot take data, so 3h, 4h and 7h packets are dropped
+and counted and the data link layers replay them later. 1h, 2h, 5h and 6h
+are still acted on, so training and PERST go on. The receive side needs
+only PE. Entry 8 of the adapter's own path table matters to it only through
+``tunnel_up``.
+
+The control packets act on the port as follows, in the order in which they
+arrive. Their order against the beats of TLPs and DLLPs on ``out_*`` is
+free.
+
+=====  =====================  ==================================================
+PDF    Downstream adapter     Upstream adapter
+=====  =====================  ==================================================
+1h     one ``os_out`` pulse   one ``os_out`` pulse
+2h     ``ei_out`` = bit 0     ``ei_out`` = bit 0
+5h     dropped (Framing)      PERST# asserted (``perst_n_out`` low)
+6h     dropped (Framing)      PERST# released, unless the router is in Sleep
+=====  =====================  ==================================================
+
+``os_out_valid`` is high for one cycle per 1h, with its 16 bytes in
+``os_out_data``. While PE is clear, ``ei_out`` is 1, ``tunnel_up`` is 0 and
+nothing is presented on ``out_*`` or ``os_out``. ``ei_out`` is 1 from reset
+and stays 1 after PE is set until a 2h says otherwise.
+
+``tunnel_up`` is high while PE is set, entry 8 is valid and the link of
+entry 8's Output Adapter is up, as USB3 remote termination. It follows a
+change of any of these within 2 cycles.
+
+PERST
+-----
+
+A Downstream adapter sends PERST Active while its ``perst_n_in`` is low or
+the CM has set its RST field, and PERST Inactive otherwise. It sends the
+state when it becomes active, on every change and again whenever 1,024
+cycles have passed since it queued its last PERST packet, so a lost PERST
+packet cannot leave the far end stuck. ``perst_n_in`` is sampled on ``clk``
+like every other input, so a platform signal must be synchronized to
+``clk`` outside the router. A Downstream adapter drives ``perst_n_out``
+high.
+
+An Upstream adapter drives PERST# to the switch port on ``perst_n_out``. It
+ignores ``perst_n_in``.
+
+====================================================  ==========================
+Event at an Upstream adapter                          ``perst_n_out``
+====================================================  ==========================
+Reset                                                 low (asserted)
+5h received                                           low
+PE clear                                              low while PE is clear
+Upstream loss                                         low
+The router is in Sleep                                low while in Sleep
+6h received with PE set, outside Sleep                high (released)
+====================================================  ==========================
+
+PERST# is released only by a 6h, so after reset, after PE is set and after a
+wake it stays asserted until the far end's next PERST Inactive, which comes
+at most 1,024 cycles later while the far end's Downstream adapter is active.
+The RST field of an Upstream adapter reads 1 while ``perst_n_out`` is low.
+
+Sleep and upstream loss
+-----------------------
+
+Sleep entry waits for every PCIe adapter to be idle: its protocol store and
+its egress output buffer are empty, no packet is being taken from the port
+and no control packet waits to be queued. An open receive TLP that waits for
+its next segment does not hold Sleep off. In Sleep the datapath keeps
+running, a Downstream adapter goes on sending its PERST state and an
+Upstream adapter holds PERST# asserted, which ends an open receive TLP with
+nullify. A 6h that arrives in Sleep has no effect and is not counted. After
+the wake PERST# stays asserted until the next 6h arrives.
+
+Upstream loss (device build) clears both PCIe adapters like every other
+register and store, in the loss cycle. If ``p0_link_up`` is first low in
+cycle t, then by cycle t + 4 at the latest PE reads 0, the tag is 0,
+``perst_n_out`` of adapter 8 is low, ``ei_out`` is 1, ``tunnel_up`` is 0 and
+a TLP that was open toward a port has ended with a nullified end beat. The
+rest of a packet that a port was sending at the loss is taken and dropped
+without a count. Nothing of this is counted, as the counters return to zero
+too. The host build has no upstream loss. There the loss of the link of
+entry 8's Output Adapter drops ``tunnel_up`` and ends an open receive TLP,
+and the lane egress discards what the adapter still sends it.
+
+Throughput
+----------
+
+Each PCIe adapter forwards at least 17.8 bytes per cycle (64 Gb/s) of data
+link layer bytes in each direction at once. It is measured over 20,000
+cycles with 278-byte TLPs (256 payload bytes) and one Ack DLLP per four
+TLPs, on a USB4 port that also carries a loaded USB3 tunnel, and the lane
+targets must still hold in that run.
+
 .. include:: interface_hia.rst
 
 Requests that meet on one resource
@@ -1850,6 +2292,14 @@ holding one packet's end and the next one's start   counted (see Link up and Lin
                                                     was not handed over: on link down it is dropped with the buffer, in
                                                     Recovery it stays and is sent whole in a later beat.
 Receive start inside the spacing window             The later packet is dropped whole (RxOverrun) and its credit returned.
+PCIe control packet and TLP segments                A control packet that is ready goes ahead of segments that become
+                                                    ready later, and the order within one cycle is free.
+PCIe RST write and a PERST resend in one cycle      One PERST packet is queued, with the new state.
+5h or 6h and PE cleared in one cycle                PE clear wins. The packet is dropped as NoPath and PERST# is
+                                                    asserted.
+6h and Sleep entry in one cycle                     Sleep wins, so PERST# stays asserted until a 6h after the wake.
+PCIe tunnel going down and a TLP being received     The TLP ends with nullify, and later segments of it find no open TLP
+                                                    and are dropped (Framing).
 ==================================================  ===================================================================
 
 Verification observation points
@@ -1885,7 +2335,10 @@ The checker also asserts that ``sleep_ready`` rises only two cycles after
 What is not in this router
 ==========================
 
-PCIe and DisplayPort tunneling, time synchronization (the TMU registers are
-stored only), USB3 Gen T, asymmetric links and inter-domain paths are not
-implemented. Inter-Domain and Enhanced Notification Acknowledgement packets
-addressed to this router are dropped and counted.
+DisplayPort tunneling, time synchronization (the TMU registers are stored
+only), USB3 Gen T, asymmetric links and inter-domain paths are not
+implemented. The PCIe adapters carry data link layer packets only, and the
+MSI and MSI-X support that the reference asks of a PCIe host router belongs
+to its host controller, which is outside this router. Inter-Domain and
+Enhanced Notification Acknowledgement packets addressed to this router are
+dropped and counted.

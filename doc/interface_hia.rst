@@ -104,7 +104,7 @@ DW     Bits    Field      Meaning
 4      31:0    HEADER     Transport header of the packet (below)
 5      8:0     LENGTH     Payload bytes, 1 to 256
 5      22:16   IN_HOPID   HopID at which the packet entered the router
-5      26:24   IN_ADP     Adapter at which the packet entered the router
+5      27:24   IN_ADP     Adapter at which the packet entered the router
 6      31:0    (zero)     Written as 0
 7      0       DONE       Written as 1
 7      3:1     STATUS     0 OK, 4 POISONED

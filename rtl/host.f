@@ -21,6 +21,7 @@ rtl/if/hu_pathev_if.sv
 rtl/if/hu_pkt_if.sv
 rtl/if/hu_ptcfg_if.sv
 rtl/if/hu_u3_if.sv
+rtl/if/hu_pcie_if.sv
 rtl/common/hu_cnt_merge.sv
 rtl/common/hu_fifo.sv
 rtl/common/hu_head_merge.sv
@@ -56,6 +57,10 @@ rtl/cfg/hu_cfg_rtr.sv
 rtl/usb3/hu_usb3.sv
 rtl/usb3/hu_usb3_rsm.sv
 rtl/usb3/hu_usb3_seg.sv
+rtl/pcie/hu_pcie_seg.sv
+rtl/pcie/hu_pcie_send.sv
+rtl/pcie/hu_pcie_rx.sv
+rtl/pcie/hu_pcie.sv
 rtl/top/hu_core.sv
 rtl/hia/hu_hia_pkg.sv
 rtl/hia/hu_hia.sv

@@ -92,7 +92,7 @@ struct hu_hia_rx_desc {
     uint32_t flags;   /* INT 0 */
     uint32_t rsvd;
     uint32_t header;  /* transport header, written by the adapter */
-    uint32_t info;    /* LENGTH 8:0, IN_HOPID 22:16, IN_ADP 26:24 */
+    uint32_t info;    /* LENGTH 8:0, IN_HOPID 22:16, IN_ADP 27:24 */
     uint32_t zero;
     uint32_t status;  /* DONE 0, STATUS 3:1 */
 };
@@ -100,7 +100,7 @@ struct hu_hia_rx_desc {
 #define HU_HIA_RX_FLAG_INT       (1u << 0)
 #define HU_HIA_RX_LENGTH(info)   ((info) & 0x1FFu)
 #define HU_HIA_RX_IN_HOPID(info) (((info) >> 16) & 0x7Fu)
-#define HU_HIA_RX_IN_ADP(info)   (((info) >> 24) & 0x7u)
+#define HU_HIA_RX_IN_ADP(info)   (((info) >> 24) & 0xFu)
 
 /* Transport header fields */
 #define HU_HIA_HDR_PDF(h)     (((h) >> 28) & 0xFu)

@@ -110,7 +110,7 @@ module hu_buf_wr #(
   logic     [          2:0] wst_beat;
   logic     [          3:0] wst_end;
   beat_t                    wst_data;
-  logic     [          2:0] wst_ev_adp;
+  adp_t                     wst_ev_adp;
   hopid_t                   wst_ev_out_hopid;
   hopid_t                   wst_ev_in_hopid;
   queue_t                   wr_queue;

@@ -1,13 +1,9 @@
 // Configuration unit. It takes one DW access per cycle from the control unit
-// and answers every DW, read or write, four cycles after it takes it, in
-// order. Router, adapter and counter words come from local registers; path
-// words go to the adapter's path table a cycle after the request, from
-// registers, and the table answers reads two cycles after that. Two DWs of
-// one path entry written by one request are committed together, so traffic
-// never sees half an entry. Counter words are read and cleared one cycle
-// after the request, from the stage 1 registers, so the request decode stays
-// out of the counters' paths. A DW that cannot be taken at once waits in a
-// skid register, so req_ready does not depend on the request.
+// and answers every DW four cycles later, in order. Path words go to the
+// adapter's path table from registers, and both DWs of an entry written by
+// one request are committed together, so traffic never sees half an entry. A
+// DW that cannot be taken at once waits in a skid register, which keeps
+// req_ready independent of the request.
 module hu_cfg
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -27,6 +23,8 @@ module hu_cfg
     input  logic         [NumAdp-1:0] link_up,
     input  logic         [NumAdp-1:0] remote_term,
            hu_cnt_if.dst              cnt        [3*NumAdp],
+    output pcie_ctl_t                 pcie_ctl   [  NumAdp],
+    input  pcie_sts_t                 pcie_sts   [  NumAdp],
 
     input  logic upstream_loss,
     input  logic stores_idle,
@@ -41,6 +39,10 @@ module hu_cfg
   localparam logic [15:0] ProductId = (Build == BuildHost) ? 16'h0001 : 16'h0002;
   localparam int unsigned UpAdp = upstream_adapter(Build);
   localparam int unsigned Sources = 3;
+
+  // The adapter index is the low bits of Adapter Num, so it can name a
+  // missing adapter. Those slots read as empty and never hold a path access.
+  localparam int unsigned AdpSlots = 1 << $bits(adp_t);
 
   // Upstream loss, registered at the input
   logic loss_q;
@@ -57,6 +59,7 @@ module hu_cfg
     ))
       RoleLane0, RoleLane1: return LaneSpaceDws;
       RoleUsb3Down, RoleUsb3Up: return Usb3SpaceDws;
+      RolePcieDown, RolePcieUp: return PcieSpaceDws;
       default: return AdpBasicDws;
     endcase
   endfunction
@@ -89,22 +92,22 @@ module hu_cfg
   logic accept;
   logic local_write;
   logic rtr_write;
-  logic [$clog2(NumAdp)-1:0] adp_index;
+  adp_t adp_index;
   logic adp_exists;
 
   // Path write assembly
   logic hold_valid_q;
   hopid_t hold_hopid_q;
-  logic [$clog2(NumAdp)-1:0] hold_adp_q;
+  adp_t hold_adp_q;
   logic [31:0] hold_data_q;
   logic path_write;
   logic partner;
   logic flush_hold;
   logic pt_wr_valid;
-  logic [$clog2(NumAdp)-1:0] pt_wr_adp;
+  adp_t pt_wr_adp;
   logic [1:0] pt_wr_mask;
   logic pt_rd_valid;
-  logic [NumAdp-1:0] pt_ready_next;
+  logic [AdpSlots-1:0] pt_ready_next;
   logic path_wait;
   logic hold_go;
 
@@ -120,7 +123,7 @@ module hu_cfg
   logic s1_valid_q;
   logic s1_err_q;
   cfg_space_e s1_space_q;
-  logic [$clog2(NumAdp)-1:0] s1_adp_q;
+  adp_t s1_adp_q;
   logic s1_dw_q;
   logic s1_write_q;
   logic [5:0] s1_cnt_addr_q;
@@ -129,23 +132,23 @@ module hu_cfg
   logic s2_valid_q;
   logic s2_err_q;
   logic s2_path_q;
-  logic [$clog2(NumAdp)-1:0] s2_adp_q;
+  adp_t s2_adp_q;
   logic s2_dw_q;
   logic [31:0] s2_local_q;
   logic s3_valid_q;
   logic s3_err_q;
   logic s3_path_q;
-  logic [$clog2(NumAdp)-1:0] s3_adp_q;
+  adp_t s3_adp_q;
   logic s3_dw_q;
   logic [31:0] s3_word_q;
   logic [31:0] local_word;
   path_entry_t path_word;
 
   logic [31:0] rtr_rd;
-  logic [31:0] adp_rd[NumAdp];
-  logic [31:0] cnt_rd[NumAdp];
-  path_entry_t pt_entry[NumAdp];
-  logic [NumAdp-1:0] pt_answer;
+  logic [31:0] adp_rd[AdpSlots];
+  logic [31:0] cnt_rd[AdpSlots];
+  path_entry_t pt_entry[AdpSlots];
+  logic [AdpSlots-1:0] pt_answer;
   logic path_missing;
 
   // Skid register: it follows the control unit while empty and holds a DW
@@ -178,15 +181,15 @@ module hu_cfg
 
   assign cur_valid = skid_full_q || handshake;
   assign cur_write = skid_full_q ? skid_write_q : req.req_write;
-  assign cur_last  = skid_full_q ? skid_last_q : req.req_last;
+  assign cur_last = skid_full_q ? skid_last_q : req.req_last;
   assign cur_space = skid_full_q ? skid_space_q : req.req_space;
-  assign cur_adp   = skid_full_q ? skid_adp_q : req.req_adp;
-  assign cur_addr  = skid_full_q ? skid_addr_q : req.req_addr;
+  assign cur_adp = skid_full_q ? skid_adp_q : req.req_adp;
+  assign cur_addr = skid_full_q ? skid_addr_q : req.req_addr;
   assign cur_wdata = skid_full_q ? skid_wdata_q : req.req_wdata;
 
   // Request decode
-  assign adp_exists = (cur_adp <= adp_field_t'(MaxAdapter));
-  assign adp_index  = cur_adp[$clog2(NumAdp)-1:0];
+  assign adp_exists = (cur_adp <= adp_field_t'(max_adapter(Build)));
+  assign adp_index = adp_t'(cur_adp);
 
   always_comb begin
     limit = '0;
@@ -195,12 +198,12 @@ module hu_cfg
       CsCounter: limit = adp_exists ? CntSpaceDws : cfg_addr_t'(0);
       CsAdapter: begin
         for (int a = 0; a < NumAdp; a++) begin
-          if (adp_exists && (adp_index == 3'(a))) limit = adapter_dws(a);
+          if (adp_exists && (adp_index == adp_t'(a))) limit = adapter_dws(a);
         end
       end
       default: begin
         for (int a = 0; a < NumAdp; a++) begin
-          if (adp_exists && (adp_index == 3'(a))) limit = path_dws(a);
+          if (adp_exists && (adp_index == adp_t'(a))) limit = path_dws(a);
         end
       end
     endcase
@@ -233,15 +236,15 @@ module hu_cfg
 
   always_comb begin
     pt_wr_valid = 1'b0;
-    pt_wr_adp = hold_adp_q;
-    pt_wr_mask = 2'b01;
+    pt_wr_adp   = hold_adp_q;
+    pt_wr_mask  = 2'b01;
     if (flush_hold) begin
       pt_wr_valid = hold_go;
     end else if (accept && path_write) begin
       pt_wr_adp = adp_index;
       if (cur_addr[0]) begin
         pt_wr_valid = 1'b1;
-        pt_wr_mask = partner ? 2'b11 : 2'b10;
+        pt_wr_mask  = partner ? 2'b11 : 2'b10;
       end else if (cur_last) begin
         pt_wr_valid = 1'b1;
       end
@@ -274,9 +277,9 @@ module hu_cfg
   always_ff @(posedge clk) begin
     for (int a = 0; a < NumAdp; a++) begin
       if (rst || loss_q) pt_wr_valid_q[a] <= 1'b0;
-      else pt_wr_valid_q[a] <= pt_wr_valid && (pt_wr_adp == 3'(a));
+      else pt_wr_valid_q[a] <= pt_wr_valid && (pt_wr_adp == adp_t'(a));
       if (rst) pt_rd_valid_q[a] <= 1'b0;
-      else pt_rd_valid_q[a] <= pt_rd_valid && (adp_index == 3'(a));
+      else pt_rd_valid_q[a] <= pt_rd_valid && (adp_index == adp_t'(a));
     end
   end
 
@@ -291,6 +294,14 @@ module hu_cfg
       pt_wr_entry_q.dw1 <= path_cs1_t'(cur_wdata);
       pt_rd_hopid_q <= cur_addr[7:1];
     end
+  end
+
+  for (genvar a = NumAdp; a < AdpSlots; a++) begin : g_no_adp
+    assign adp_rd[a] = '0;
+    assign cnt_rd[a] = '0;
+    assign pt_entry[a] = '0;
+    assign pt_answer[a] = 1'b0;
+    assign pt_ready_next[a] = 1'b1;
   end
 
   for (genvar a = 0; a < NumAdp; a++) begin : g_pt
@@ -360,7 +371,9 @@ module hu_cfg
         .lane_state   (lane_state[a]),
         .link_up      (link_up[a]),
         .remote_term  (remote_term[a]),
-        .ctl          (adp_ctl[a])
+        .ctl          (adp_ctl[a]),
+        .pcie_sts     (pcie_sts[a]),
+        .pcie_ctl     (pcie_ctl[a])
     );
 
     hu_cfg_cnt #(
@@ -394,7 +407,7 @@ module hu_cfg
       if (rst || loss_q) s1_cnt_wr_q[a] <= 1'b0;
       else
         s1_cnt_wr_q[a] <= local_write && in_range && (cur_space == CsCounter) &&
-            (adp_index == 3'(a));
+            (adp_index == adp_t'(a));
     end
   end
 

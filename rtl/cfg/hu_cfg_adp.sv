@@ -1,5 +1,5 @@
 // Adapter configuration space of one adapter: basic registers and the Lane,
-// USB4 Port or USB3 capability that its role carries
+// USB4 Port, USB3 or PCIe capability that its role carries
 module hu_cfg_adp
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -23,16 +23,20 @@ module hu_cfg_adp
     input  lane_state_e lane_state,
     input  logic        link_up,
     input  logic        remote_term,
-    output adp_ctl_t    ctl
+    output adp_ctl_t    ctl,
+    input  pcie_sts_t   pcie_sts,
+    output pcie_ctl_t   pcie_ctl
 );
 
   localparam adp_role_e Role = adp_role(Build, Adp);
   localparam bit IsLane = (Role == RoleLane0) || (Role == RoleLane1);
   localparam bit IsUsb3 = (Role == RoleUsb3Down) || (Role == RoleUsb3Up);
+  localparam bit IsPcie = (Role == RolePcieDown) || (Role == RolePcieUp);
+  localparam bit IsPcieDown = (Role == RolePcieDown);
   localparam bit Writable = (Role != RoleLane1);
   localparam bit HasTable = has_path_table(Build, Adp);
   localparam adp_type_t Type = adp_type(Build, Adp);
-  localparam logic [7:0] NextCap = (IsLane || IsUsb3) ? 8'(AdpCapFirst) : 8'h00;
+  localparam logic [7:0] NextCap = (IsLane || IsUsb3 || IsPcie) ? 8'(AdpCapFirst) : 8'h00;
   localparam hopid_t MaxHopId = HasTable ? hopid_t'(NumHopIds - 1) : hopid_t'(0);
   localparam int unsigned Cells = buf_cells(Build, Adp);
   localparam int unsigned NfcCells = nfc_cells(Build, Adp);
@@ -55,17 +59,21 @@ module hu_cfg_adp
   logic dhp_q;
   logic path_enable_q;
   logic u3_valid_q;
+  logic pcie_pe_q;
+  logic pcie_rst_q;
   // Written words keep only their writable fields
   /* verilator lint_off UNUSEDSIGNAL */
   lane_cs1_t lane_view;
   port_cs1_t port_view;
   usb3_cs1_t usb3_view;
+  pcie_cs1_t pcie_view;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign defaults = rst || upstream_loss;
   assign lane_view = lane_cs1_t'(wr_data);
   assign port_view = port_cs1_t'(wr_data);
   assign usb3_view = usb3_cs1_t'(wr_data);
+  assign pcie_view = pcie_cs1_t'(wr_data);
 
   // The Lane 1 adapter ignores every write to its space
   assign wr_ok = wr_valid && Writable;
@@ -97,6 +105,18 @@ module hu_cfg_adp
     end
   end
 
+  // PCIe capability. RST is the CM's own PERST request only in a Downstream
+  // adapter; an Upstream adapter reads back the PERST# it drives.
+  always_ff @(posedge clk) begin
+    if (defaults) begin
+      pcie_pe_q  <= 1'b0;
+      pcie_rst_q <= 1'b0;
+    end else if (IsPcie && wr_ok && (wr_addr == AddrCap1)) begin
+      pcie_pe_q <= pcie_view.pe;
+      if (IsPcieDown) pcie_rst_q <= pcie_view.rst;
+    end
+  end
+
   // Read mux
   always_ff @(posedge clk) begin
     rd_data <= '0;
@@ -123,6 +143,7 @@ module hu_cfg_adp
       AddrCap0: begin
         if (IsLane) rd_data <= cap_hdr_t'{rsvd16: '0, cap_id: CapIdLane, next: 8'(LaneCapPort)};
         else if (IsUsb3) rd_data <= cap_hdr_t'{rsvd16: '0, cap_id: CapIdUsb3, next: 8'h00};
+        else if (IsPcie) rd_data <= cap_hdr_t'{rsvd16: '0, cap_id: CapIdPcie, next: 8'h00};
       end
       AddrCap1: begin
         if (IsLane)
@@ -139,6 +160,17 @@ module hu_cfg_adp
               valid: u3_valid_q,
               rsvd1: '0,
               remote_term: remote_term
+          };
+        else if (IsPcie)
+          rd_data <= pcie_cs1_t'{
+              pe: pcie_pe_q,
+              rst: IsPcieDown ? pcie_rst_q : pcie_sts.perst,
+              rsvd19: '0,
+              rx_ei: pcie_sts.rx_ei,
+              tx_ei: pcie_sts.tx_ei,
+              link_up: pcie_sts.link_up,
+              rsvd5: '0,
+              ltssm: pcie_sts.ltssm
           };
       end
       AddrPort0: begin
@@ -159,5 +191,7 @@ module hu_cfg_adp
           u3_path_enable: path_enable_q,
           u3_valid: u3_valid_q
       };
+
+  assign pcie_ctl = '{pe: pcie_pe_q, rst: pcie_rst_q};
 
 endmodule

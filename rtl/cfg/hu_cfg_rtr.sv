@@ -1,11 +1,8 @@
 // Router configuration space, its capabilities and the router state machine.
-// Writes land at the end of the request cycle and reads register their word
-// one cycle later, so a read that follows a write always sees it. Upstream
-// loss puts every field back to its reset value in the same cycle. Sleep is
-// entered once the core reports every store idle and no port has just changed,
-// and left on the wake pin or on a plug or USB3 activity when its Wake on bit
-// is set. A wake that comes while entry is being decided is kept, and the
-// router then wakes in its first cycle in Sleep.
+// A read registers its word a cycle after any write before it has landed,
+// and upstream loss puts every field back to its reset value at once. Sleep
+// is entered once the core reports every store idle, and a wake that comes
+// while entry is being decided is kept for the first cycle in Sleep.
 module hu_cfg_rtr
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -156,7 +153,7 @@ module hu_cfg_rtr
           revision: Revision,
           rsvd23: 1'b0,
           depth: 3'd0,
-          max_adapter: 6'(MaxAdapter),
+          max_adapter: 6'(max_adapter(Build)),
           upstream_adapter: 6'(UpAdp),
           next_cap: 8'(RouterCapTmu)
       };

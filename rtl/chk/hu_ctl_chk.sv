@@ -6,7 +6,7 @@ module hu_ctl_chk
     parameter int unsigned RingBeats = 16,
     parameter int unsigned Ports = 3,
     parameter int unsigned UpAdp = 1,
-    parameter logic [7:0] DownPorts = 8'h00,
+    parameter logic [NumAdp-1:0] DownPorts = '0,
     parameter int unsigned UpShare = 6,
     parameter int unsigned DownShare = 5
 ) (

@@ -76,11 +76,15 @@ module hu_stream_chk #(
 
   a_payload_stable :
   assert property (@(posedge clk) disable iff (rst || !link_ok)
-      HasReady && valid && !ready |=> $stable({sop, eop, payload}));
+      HasReady && valid && !ready |=> $stable(
+      {sop, eop, payload}
+  ));
 
   a_dw_stable :
   assert property (@(posedge clk) disable iff (rst || !link_ok)
-      Packed && HasReady && valid && !ready |=> $stable({sop_dw, eop_dw, data}));
+      Packed && HasReady && valid && !ready |=> $stable(
+      {sop_dw, eop_dw, data}
+  ));
 
   // A transmit beat needs a working link
   a_link_only :

@@ -1,7 +1,9 @@
-// Stream checkers on every lane and USB3 port of a top
+// Stream checkers on every lane, USB3 and PCIe port of a top
 module hu_top_port_chk #(
-    parameter int unsigned NumP  = 2,
-    parameter int unsigned NumU3 = 2
+    parameter int unsigned NumP = 2,
+    parameter int unsigned NumU3 = 2,
+    parameter int unsigned NumPe = 1,
+    parameter logic [NumPe-1:0] PeUp = '0
 ) (
     input logic                 clk,
     input logic                 rst,
@@ -29,7 +31,16 @@ module hu_top_port_chk #(
     input logic [    NumU3-1:0] u3_out_ready,
     input logic [    NumU3-1:0] u3_out_sop,
     input logic [    NumU3-1:0] u3_out_eop,
-    input logic [NumU3*256-1:0] u3_out_data
+    input logic [NumU3*256-1:0] u3_out_data,
+    input logic [    NumPe-1:0] pe_in_ready,
+    input logic [    NumPe-1:0] pe_os_in_ready,
+    input logic [    NumPe-1:0] pe_out_valid,
+    input logic [    NumPe-1:0] pe_out_sop,
+    input logic [    NumPe-1:0] pe_out_eop,
+    input logic [    NumPe-1:0] pe_os_out_valid,
+    input logic [    NumPe-1:0] pe_ei_out,
+    input logic [    NumPe-1:0] pe_tunnel_up,
+    input logic [    NumPe-1:0] pe_perst_n_out
 );
 
   for (genvar p = 0; p < NumP; p++) begin : g_port
@@ -110,6 +121,30 @@ module hu_top_port_chk #(
         .data   ('0),
         .payload(u3_out_data[u*256+:256])
     );
+  end
+
+  for (genvar n = 0; n < NumPe; n++) begin : g_pe
+    logic open_q;
+
+    always_ff @(posedge clk) begin
+      if (rst) open_q <= 1'b0;
+      else if (pe_out_valid[n]) open_q <= !pe_out_eop[n] && (open_q || pe_out_sop[n]);
+    end
+
+    // The router takes nothing in reset
+    a_pe_in_reset :
+    assert property (@(posedge clk) rst |-> !pe_in_ready[n] && !pe_os_in_ready[n]);
+
+    // Outputs in reset, from the first edge of it on
+    a_pe_out_reset :
+    assert property (@(posedge clk) rst && $past(
+        rst
+    ) |-> !pe_out_valid[n] && !pe_os_out_valid[n] && pe_ei_out[n] && !pe_tunnel_up[n] &&
+        (pe_perst_n_out[n] == !PeUp[n]));
+
+    // Packets to the port are framed, with gaps allowed inside
+    a_pe_out_sop :
+    assert property (@(posedge clk) disable iff (rst) pe_out_valid[n] |-> (pe_out_sop[n] == !open_q));
   end
 
 endmodule

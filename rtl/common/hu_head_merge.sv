@@ -1,9 +1,8 @@
 // Turns an internal packet stream of either form into the form without a head
-// DW. A packet that carries its first payload DW in the descriptor has every
-// beat shifted up by one DW, with the head DW or the top DW of the previous
-// beat put in DW 0 through a carry register. When the last DW then spills
-// past the last input beat, one more beat holding only that DW follows, and
-// the input waits for that cycle.
+// DW. A packet with its first payload DW in the descriptor has every beat
+// shifted up one DW, with the head DW or the previous beat's top DW put in
+// DW 0 from a carry register. When the last DW spills past the last input
+// beat, one more beat follows and the input waits for that cycle.
 module hu_head_merge
   import hu_pkg::*;
 (

@@ -26,9 +26,9 @@ module hu_ctl
     hu_cfg_if.ctl    cfg,
     hu_notify_if.dst notify[NumPorts],
 
-    input rtr_ctl_t       rtr,
-    input logic     [7:0] adp_up,
-    input logic           upstream_loss,
+    input rtr_ctl_t              rtr,
+    input logic     [NumAdp-1:0] adp_up,
+    input logic                  upstream_loss,
 
     hu_cnt_if.src cnt,
     output logic idle
@@ -115,15 +115,16 @@ module hu_ctl
 
   localparam step_rows_t StepRows = step_rows();
 
-  function automatic logic [7:0] lane0_targets();
-    logic [7:0] mask;
-    for (int a = 0; a <= MaxAdapter; a++) begin
+  function automatic logic [NumAdp-1:0] lane0_targets();
+    logic [NumAdp-1:0] mask;
+    mask = '0;
+    for (int a = 0; a < NumAdp; a++) begin
       mask[a] = (adp_role(Build, a) == RoleLane0) && (a != UpAdp);
     end
     return mask;
   endfunction
 
-  localparam logic [7:0] DownPorts = lane0_targets();
+  localparam logic [NumAdp-1:0] DownPorts = lane0_targets();
 
   // Store cells: each down port gets an equal share and the upstream adapter
   // the rest, so a stalled destination can only fill its own

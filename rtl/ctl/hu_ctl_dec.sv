@@ -11,8 +11,8 @@ module hu_ctl_dec
   import hu_build_pkg::*;
   import hu_ctl_pkg::*;
 #(
-    parameter build_e       Build     = BuildHost,
-    parameter logic   [7:0] DownPorts = 8'h00
+    parameter build_e              Build     = BuildHost,
+    parameter logic   [NumAdp-1:0] DownPorts = '0
 ) (
     input logic clk,
     input logic rst,
@@ -21,16 +21,16 @@ module hu_ctl_dec
     input logic decide,
     input logic req_failed,
 
-    input tag_t            tag,
-    input logic            ok,
-    input logic     [31:0] crc,
-    input route_t          route,
-    input req_dw3_t        dw3,
-    input route_t          topo_id,
-    input logic            topo_valid,
-    input logic     [ 2:0] depth,
-    input logic     [ 7:0] adp_up,
-    input logic     [ 7:0] room,
+    input tag_t                  tag,
+    input logic                  ok,
+    input logic     [      31:0] crc,
+    input route_t                route,
+    input req_dw3_t              dw3,
+    input route_t                topo_id,
+    input logic                  topo_valid,
+    input logic     [       2:0] depth,
+    input logic     [NumAdp-1:0] adp_up,
+    input logic     [NumAdp-1:0] room,
 
     output act_e        act,
     output adp_t        dest,
@@ -49,7 +49,7 @@ module hu_ctl_dec
     limit = '0;
     if (space == CsRouter) begin
       limit = RouterSpaceDws;
-    end else if (adp <= adp_field_t'(MaxAdapter)) begin
+    end else if (adp <= adp_field_t'(max_adapter(Build))) begin
       for (int a = 0; a <= MaxAdapter; a++) begin
         if (adp == adp_field_t'(a)) begin
           unique case (space)
@@ -61,6 +61,7 @@ module hu_ctl_dec
               ))
                 RoleLane0, RoleLane1: limit = LaneSpaceDws;
                 RoleUsb3Down, RoleUsb3Up: limit = Usb3SpaceDws;
+                RolePcieDown, RolePcieUp: limit = PcieSpaceDws;
                 default: limit = AdpBasicDws;
               endcase
             end
@@ -131,15 +132,15 @@ module hu_ctl_dec
       act = ActFwd;
     end else if (!route_local) begin
       err_adp = adp_field_t'(target);
-      if (!has_target || (target > 8'(MaxAdapter)) || !DownPorts[target[2:0]]) begin
+      if (!has_target || (target >= 8'(NumAdp)) || !DownPorts[adp_t'(target)]) begin
         act = ActErr;
         err_code = EvErrAdp;
-      end else if (!adp_up[target[2:0]]) begin
+      end else if (!adp_up[adp_t'(target)]) begin
         act = ActErr;
         err_code = EvErrConn;
       end else begin
         act  = ActFwd;
-        dest = target[2:0];
+        dest = adp_t'(target);
       end
     end else begin
       unique case (tag.pdf)

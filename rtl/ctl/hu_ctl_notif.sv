@@ -1,10 +1,8 @@
-// Notification engine. Hot Plug Events from the link units and error events
-// from the control unit wait in one queue. The link units wait while it is
-// full, and an error event that finds it full is refused. One event at a time is built into
-// a packet with the next 2-bit sequence number, sent, and sent again every
-// Notification Timeout x 256 cycles until an acknowledgement of the same kind
-// and sequence number arrives. Acknowledgements that match nothing are
-// ignored, so each event is retired once.
+// Notification engine. Hot Plug Events and error events wait in one queue,
+// and one event at a time goes out with the next 2-bit sequence number. It
+// is sent again every Notification Timeout x 256 cycles until an
+// acknowledgement of the same kind and sequence number retires it, and an
+// acknowledgement that matches nothing is ignored.
 module hu_ctl_notif
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -224,8 +222,13 @@ module hu_ctl_notif
     end
   end
 
-  assign room_next = rst || flush || (queue_count + $bits(queue_count)'(in_valid && in_ready)
-      != $bits(queue_count)'(QueueDepth) + $bits(queue_count)'(head_pop));
+  assign room_next = rst || flush || (queue_count + $bits(
+      queue_count
+  )'(in_valid && in_ready) != $bits(
+      queue_count
+  )'(QueueDepth) + $bits(
+      queue_count
+  )'(head_pop));
 
   // Nothing queued and no event out in the next cycle
   assign idle_next = rst || flush || (((state_q == NsIdle) && !head_valid) || ack_match) &&

@@ -137,7 +137,7 @@ package hu_hia_pkg;
   } rx_dw2_t;
 
   typedef struct packed {
-    logic [4:0] rsvd27;
+    logic [3:0] rsvd28;
     adp_t       in_adp;
     logic       rsvd23;
     hopid_t     in_hopid;

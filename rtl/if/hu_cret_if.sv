@@ -1,5 +1,4 @@
-// Cells freed in the packet buffer, by HopID, and the occupancy read port
-// that the link-up resync uses
+// Cells freed in the packet buffer, and its occupancy read port
 interface hu_cret_if;
   import hu_pkg::*;
 

@@ -1,7 +1,4 @@
-// Crossbar to packet buffer dequeue. A request names a queue; the buffer
-// answers once with a grant carrying the head packet's length and form, or a
-// refusal, then streams a granted packet on its hu_pkt_if from the cycle
-// after the answer at the earliest.
+// Dequeue requests from the crossbar to a packet buffer, and their answers
 interface hu_deq_if;
   import hu_pkg::*;
 

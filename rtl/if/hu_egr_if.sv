@@ -1,6 +1,4 @@
-// Crossbar to egress unit. The crossbar sends a beat only into room it has
-// counted, so there is no ready: the egress returns one room_ret per beat it
-// frees. Lane egresses also report credit state and take debits and refunds.
+// Crossbar to egress unit, paced by returned room instead of a ready
 interface hu_egr_if;
   import hu_pkg::*;
 

@@ -1,5 +1,4 @@
-// Ingress to packet buffer. Lane ingress never sees ready low; protocol
-// ingress is store-and-forward and waits on ready.
+// Ingress to packet buffer
 interface hu_enq_if;
   import hu_pkg::*;
 

@@ -1,5 +1,4 @@
-// Internal packet stream. The descriptor is valid with sop; poison is read
-// on sop (known at start) and on eop (final).
+// Internal packet stream, descriptor beside the first beat
 interface hu_pkt_if;
   import hu_pkg::*;
 

@@ -1,7 +1,4 @@
-// Configuration port of a path table. A write carries a mask of the DWs it
-// covers, so both DWs of an entry commit at once. A read answers with the
-// entry two cycles later. ready_next high in one cycle lets an access be
-// made in the next, and it is low while an unplug walk holds the table.
+// Configuration port of a path table
 interface hu_ptcfg_if;
   import hu_pkg::*;
 

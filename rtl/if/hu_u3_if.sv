@@ -1,6 +1,4 @@
-// Internal USB3 link items. A non-data item is one beat. A data packet
-// (kind 4h) is its 16-byte DPH followed by its payload and CRC, over as many
-// beats as needed; every beat but the last is full.
+// Internal USB3 link items
 interface hu_u3_if;
   import hu_pkg::*;
 

@@ -314,7 +314,7 @@ module hu_lane_rx #(
     s2_length_q <= fixed_hdr.length;
   end
 
-  // Stage 3: checks of a start, in the order of the specification
+  // Stage 3: checks of a start
   logic     start_good;
   logic     path_missing;
   logic     in_window;

@@ -271,4 +271,88 @@ package hu_own_pkg;
     logic u3_valid;
   } adp_ctl_t;
 
+  // PCIe tunneled packets. The PDF codes are the reference's, and every
+  // payload layout below is this router's own.
+  typedef enum logic [3:0] {
+    PcieOrdSet   = 4'h1,
+    PcieEi       = 4'h2,
+    PcieTlp      = 4'h3,
+    PcieNext     = 4'h4,
+    PciePerstOn  = 4'h5,
+    PciePerstOff = 4'h6,
+    PcieEdb      = 4'h7
+  } pcie_pdf_e;
+
+  typedef logic [3:0] pcie_tag_t;
+  typedef logic [12:0] pcie_len_t;  // data link layer packet bytes
+  typedef logic [4:0] pcie_seg_idx_t;
+
+  // Pre-Header, first payload DW of a 3h. A DLLP carries tag 0.
+  typedef struct packed {
+    logic        kind;    // 0 TLP, 1 DLLP
+    logic [2:0]  rsvd28;
+    pcie_tag_t   tag;
+    logic [10:0] rsvd13;
+    pcie_len_t   len;
+  } pcie_prehdr_t;
+
+  // Segment DW, first payload DW of a 4h and the only one of a 7h
+  typedef struct packed {
+    logic [3:0]    rsvd28;
+    pcie_tag_t     tag;
+    logic [18:0]   rsvd5;
+    pcie_seg_idx_t index;
+  } pcie_seg_dw_t;
+
+  // What the sender does with a complete segment
+  typedef enum logic [1:0] {
+    PcieFateSend,
+    PcieFateEdb,   // replaced by a 7h with the segment DW
+    PcieFateDrop   // a nullified packet that has not left at all
+  } pcie_fate_e;
+
+  // Packet bytes per tunneled packet after its first DW
+  localparam int unsigned PcieSegBytes = 252;
+
+  // Largest TLP: 4,096 data bytes with sequence number, header, digest and
+  // LCRC, rounded up. It takes 17 segments (indexes 0 to 16).
+  localparam int unsigned PcieMaxPktBytes = 4128;
+  localparam int unsigned PcieMaxDllpBytes = PcieSegBytes;
+
+  // Ordered sets are 16 bytes, electrical idle and PERST packets one DW
+  localparam int unsigned PcieOsBytes = 16;
+
+  // A Downstream adapter repeats its PERST state this often while PE is set
+  localparam int unsigned PciePerstRepeat = 1024;
+
+  // Capability registers the adapter reads and drives
+  typedef struct packed {
+    logic pe;
+    logic rst;
+  } pcie_ctl_t;
+
+  typedef struct packed {
+    logic [4:0] ltssm;
+    logic       link_up;
+    logic       tx_ei;
+    logic       rx_ei;
+    logic       perst;
+  } pcie_sts_t;
+
+  // PCIe Adapter Configuration Capability, DW1
+  typedef struct packed {
+    logic        pe;
+    logic        rst;
+    logic [10:0] rsvd19;
+    logic        rx_ei;
+    logic        tx_ei;
+    logic        link_up;
+    logic [10:0] rsvd5;
+    logic [4:0]  ltssm;
+  } pcie_cs1_t;
+
+  localparam cfg_addr_t PcieCapPcie = 13'h008;
+  localparam cfg_addr_t PcieSpaceDws = 13'h00A;
+  localparam logic [7:0] CapIdPcie = CapIdUsb3;
+
 endpackage

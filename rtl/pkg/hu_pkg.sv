@@ -8,12 +8,12 @@ package hu_pkg;
   localparam int unsigned MaxPayloadBytes = 256;
   localparam int unsigned MaxIntBeats = MaxPayloadBytes / BeatBytes;  // 8
   localparam int unsigned MaxLaneBeats = MaxIntBeats + 1;  // 9
-  localparam int unsigned NumAdp = 8;
+  localparam int unsigned NumAdp = 10;
   localparam int unsigned NumHopIds = 128;
 
   typedef logic [BeatBits-1:0] beat_t;
   typedef logic [6:0] hopid_t;
-  typedef logic [2:0] adp_t;
+  typedef logic [3:0] adp_t;
   typedef logic [5:0] adp_field_t;  // adapter number as the registers hold it
   typedef logic [8:0] len_t;  // payload bytes, 1 to 256
   typedef logic [2:0] dwidx_t;  // DW of a beat, 0 to 7
@@ -93,6 +93,7 @@ package hu_pkg;
   } u3_pdf_e;
 
   localparam hopid_t Usb3OutHopId = 7'd8;
+  localparam hopid_t PcieOutHopId = Usb3OutHopId;
 
   // Router configuration space basic registers (section 3, table 8-3)
   typedef struct packed {
@@ -133,12 +134,6 @@ package hu_pkg;
     logic [7:0] version;
     logic [7:0] subtype;
   } adp_type_t;
-
-  localparam adp_type_t AdpTypeUnsupported = '{8'h00, 8'h00, 8'h00};
-  localparam adp_type_t AdpTypeLane = '{8'h00, 8'h00, 8'h01};
-  localparam adp_type_t AdpTypeHia = '{8'h10, 8'h01, 8'h01};
-  localparam adp_type_t AdpTypeUsb3Down = '{8'h20, 8'h01, 8'h01};
-  localparam adp_type_t AdpTypeUsb3Up = '{8'h20, 8'h01, 8'h02};
 
   // Path configuration space entry (section 5, table 8-22)
   typedef struct packed {

@@ -1,6 +1,6 @@
 // Router core shared by both builds. It holds the path tables, packet
 // buffers, crossbar, lane units, link units and the control unit; the
-// protocol adapters (USB3, host interface) sit in the tops and attach
+// protocol adapters (USB3, PCIe, host interface) sit in the tops and attach
 // through the proto_* ports. Crossbar-facing interfaces are indexed by
 // crossbar port, configuration-facing ones by adapter number.
 module hu_core
@@ -10,7 +10,8 @@ module hu_core
 #(
     parameter build_e Build = BuildHost,
     localparam int unsigned NumP = num_ports(Build),
-    localparam int unsigned NumX = num_proto(Build)
+    localparam int unsigned NumX = num_proto(Build),
+    localparam int unsigned NumPe = num_pcie(Build)
 ) (
     input logic clk,
     input logic rst,
@@ -24,15 +25,17 @@ module hu_core
     output logic [NumP-1:0] lr_req,
     output logic [NumP-1:0] lane_disable,
 
-           hu_enq_if.dst                  proto_enq        [NumX],
-           hu_egr_if.xbar                 proto_egr        [NumX],
-           hu_lookup_if.table_            proto_lookup     [NumX],
-           hu_cnt_if.dst                  proto_cnt        [NumX],
-    output adp_ctl_t                      proto_ctl        [NumX],
-    input  logic               [NumX-1:0] proto_remote_term,
-    input  logic               [NumX-1:0] proto_empty,
-    output logic               [     7:0] adp_up,
-    output logic                          clear,
+           hu_enq_if.dst                    proto_enq        [ NumX],
+           hu_egr_if.xbar                   proto_egr        [ NumX],
+           hu_lookup_if.table_              proto_lookup     [ NumX],
+           hu_cnt_if.dst                    proto_cnt        [ NumX],
+    output adp_ctl_t                        proto_ctl        [ NumX],
+    input  logic               [  NumX-1:0] proto_remote_term,
+    input  logic               [  NumX-1:0] proto_empty,
+    output pcie_ctl_t                       pcie_ctl         [NumPe],
+    input  pcie_sts_t                       pcie_sts         [NumPe],
+    output logic               [NumAdp-1:0] adp_up,
+    output logic                            clear,
 
     input  logic wake,
     input  logic usb3_activity,
@@ -64,6 +67,8 @@ module hu_core
 
   rtr_ctl_t rtr;
   adp_ctl_t adp_ctl[NumAdp];
+  pcie_ctl_t adp_pcie_ctl[NumAdp];
+  pcie_sts_t adp_pcie_sts[NumAdp];
   lane_state_e lane_state[NumAdp];
   logic [NumAdp-1:0] adp_link_up;
   logic [NumAdp-1:0] remote_term;
@@ -374,6 +379,8 @@ module hu_core
       .pt           (ptcfg),
       .rtr          (rtr),
       .adp_ctl      (adp_ctl),
+      .pcie_ctl     (adp_pcie_ctl),
+      .pcie_sts     (adp_pcie_sts),
       .lane_state   (lane_state),
       .link_up      (adp_link_up),
       .remote_term  (remote_term),
@@ -401,12 +408,32 @@ module hu_core
   assign adp_link_up[0] = 1'b0;
   assign remote_term[0] = 1'b0;
 
+  // PCIe capability fields, by adapter
+  for (genvar a = 0; a < NumAdp; a++) begin : g_pcie_cap
+    if (is_pcie(Build, a)) begin : g_pcie
+      assign pcie_ctl[pcie_index(Build, a)] = adp_pcie_ctl[a];
+      assign adp_pcie_sts[a] = pcie_sts[pcie_index(Build, a)];
+    end else begin : g_other
+      /* verilator lint_off UNUSEDSIGNAL */
+      pcie_ctl_t unused_ctl;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign unused_ctl = adp_pcie_ctl[a];
+      assign adp_pcie_sts[a] = '0;
+    end
+  end
+
   // Adapters with neither paths nor a buffer
   for (genvar a = 0; a < NumAdp; a++) begin : g_idle_adp
     if (!has_path_table(Build, a)) begin : g_no_table
       assign ptcfg[a].ready_next = 1'b1;
       assign ptcfg[a].rd_resp_valid = 1'b0;
       assign ptcfg[a].rd_entry = '0;
+    end
+    if (adp_role(Build, a) == RoleNone) begin : g_absent
+      assign lane_state[a] = LsDisabled;
+      assign adp_up[a] = 1'b0;
+      assign adp_link_up[a] = 1'b0;
+      assign remote_term[a] = 1'b0;
     end
     if (adp_role(Build, a) inside {RoleLane1, RoleNone}) begin : g_no_cnt
       for (genvar s = 0; s < 3; s++) begin : g_src

@@ -1,5 +1,6 @@
 // Device router: flat ports around the core and the protocol adapters
 module hu_device_router
+  import hu_pkg::*;
   import hu_own_pkg::*;
   import hu_build_pkg::*;
 (
@@ -95,6 +96,68 @@ module hu_device_router
     output logic [  5:0] u0_out_bytes,
     output logic         u0_remote_term,
 
+    // PCIe adapter 0
+    input  logic         pe0_in_valid,
+    output logic         pe0_in_ready,
+    input  logic         pe0_in_sop,
+    input  logic         pe0_in_eop,
+    input  logic         pe0_in_kind,
+    input  logic [ 12:0] pe0_in_len,
+    input  logic [255:0] pe0_in_data,
+    input  logic [  4:0] pe0_in_last,
+    input  logic         pe0_in_nullify,
+    output logic         pe0_out_valid,
+    output logic         pe0_out_sop,
+    output logic         pe0_out_eop,
+    output logic         pe0_out_kind,
+    output logic [ 12:0] pe0_out_len,
+    output logic [255:0] pe0_out_data,
+    output logic [  4:0] pe0_out_last,
+    output logic         pe0_out_nullify,
+    input  logic         pe0_os_in_valid,
+    output logic         pe0_os_in_ready,
+    input  logic [127:0] pe0_os_in_data,
+    output logic         pe0_os_out_valid,
+    output logic [127:0] pe0_os_out_data,
+    input  logic         pe0_ei_in,
+    output logic         pe0_ei_out,
+    input  logic [  4:0] pe0_ltssm,
+    input  logic         pe0_link_up,
+    output logic         pe0_tunnel_up,
+    input  logic         pe0_perst_n_in,
+    output logic         pe0_perst_n_out,
+
+    // PCIe adapter 1
+    input  logic         pe1_in_valid,
+    output logic         pe1_in_ready,
+    input  logic         pe1_in_sop,
+    input  logic         pe1_in_eop,
+    input  logic         pe1_in_kind,
+    input  logic [ 12:0] pe1_in_len,
+    input  logic [255:0] pe1_in_data,
+    input  logic [  4:0] pe1_in_last,
+    input  logic         pe1_in_nullify,
+    output logic         pe1_out_valid,
+    output logic         pe1_out_sop,
+    output logic         pe1_out_eop,
+    output logic         pe1_out_kind,
+    output logic [ 12:0] pe1_out_len,
+    output logic [255:0] pe1_out_data,
+    output logic [  4:0] pe1_out_last,
+    output logic         pe1_out_nullify,
+    input  logic         pe1_os_in_valid,
+    output logic         pe1_os_in_ready,
+    input  logic [127:0] pe1_os_in_data,
+    output logic         pe1_os_out_valid,
+    output logic [127:0] pe1_os_out_data,
+    input  logic         pe1_ei_in,
+    output logic         pe1_ei_out,
+    input  logic [  4:0] pe1_ltssm,
+    input  logic         pe1_link_up,
+    output logic         pe1_tunnel_up,
+    input  logic         pe1_perst_n_in,
+    output logic         pe1_perst_n_out,
+
     // Sleep
     input  logic wake,
     output logic sleep_ready
@@ -103,6 +166,7 @@ module hu_device_router
   localparam build_e Build = BuildDevice;
   localparam int unsigned NumP = num_ports(Build);
   localparam int unsigned NumX = num_proto(Build);
+  localparam int unsigned NumPe = num_pcie(Build);
   localparam int unsigned NumU3 = 1;
 
   hu_lane_rx_if lane_rx[NumP] ();
@@ -113,6 +177,7 @@ module hu_device_router
   hu_egr_if proto_egr[NumX] ();
   hu_lookup_if proto_lookup[NumX] ();
   hu_cnt_if proto_cnt[NumX] ();
+  hu_pcie_if pe[NumPe] ();
   hu_u3_if u3_in[NumU3] ();
   hu_u3_if u3_out[NumU3] ();
 
@@ -123,7 +188,9 @@ module hu_device_router
   adp_ctl_t proto_ctl[NumX];
   logic [NumX-1:0] proto_remote_term;
   logic [NumX-1:0] proto_empty;
-  logic [7:0] adp_up;
+  pcie_ctl_t pcie_ctl[NumPe];
+  pcie_sts_t pcie_sts[NumPe];
+  logic [NumAdp-1:0] adp_up;
   logic clear;
 
   // Store status, read only by the bound checker of the top
@@ -207,8 +274,8 @@ module hu_device_router
 
   // USB3 adapter 0 (adapter 7)
   assign u3_in[0].valid = u0_in_valid;
-  // The USB3 port's ready is held low here while rst is high, so the adapter
-  // keeps the reset off its own outputs.
+  // The USB3 and PCIe ports' readies are held low here while rst is high, so
+  // the adapters keep the reset off their own outputs.
   assign u0_in_ready = u3_in[0].ready && !rst;
   assign u3_in[0].sop = u0_in_sop;
   assign u3_in[0].eop = u0_in_eop;
@@ -243,6 +310,108 @@ module hu_device_router
       .empty      (proto_empty[0])
   );
 
+  // PCIe adapter 0 (adapter 8, Upstream)
+  assign pe[0].in_valid = pe0_in_valid;
+  assign pe0_in_ready = pe[0].in_ready && !rst;
+  assign pe[0].in_sop = pe0_in_sop;
+  assign pe[0].in_eop = pe0_in_eop;
+  assign pe[0].in_kind = pe0_in_kind;
+  assign pe[0].in_len = pe0_in_len;
+  assign pe[0].in_data = pe0_in_data;
+  assign pe[0].in_last = pe0_in_last;
+  assign pe[0].in_nullify = pe0_in_nullify;
+  assign pe0_out_valid = pe[0].out_valid;
+  assign pe0_out_sop = pe[0].out_sop;
+  assign pe0_out_eop = pe[0].out_eop;
+  assign pe0_out_kind = pe[0].out_kind;
+  assign pe0_out_len = pe[0].out_len;
+  assign pe0_out_data = pe[0].out_data;
+  assign pe0_out_last = pe[0].out_last;
+  assign pe0_out_nullify = pe[0].out_nullify;
+  assign pe[0].os_in_valid = pe0_os_in_valid;
+  assign pe0_os_in_ready = pe[0].os_in_ready && !rst;
+  assign pe[0].os_in_data = pe0_os_in_data;
+  assign pe0_os_out_valid = pe[0].os_out_valid;
+  assign pe0_os_out_data = pe[0].os_out_data;
+  assign pe[0].ei_in = pe0_ei_in;
+  assign pe0_ei_out = pe[0].ei_out;
+  assign pe[0].ltssm = pe0_ltssm;
+  assign pe[0].link_up = pe0_link_up;
+  assign pe0_tunnel_up = pe[0].tunnel_up;
+  assign pe[0].perst_n_in = pe0_perst_n_in;
+  assign pe0_perst_n_out = pe[0].perst_n_out;
+  assign proto_remote_term[proto_index(Build, 8)] = 1'b0;
+
+  hu_pcie #(
+      .Build(Build),
+      .Adp  (8)
+  ) u_pcie_0 (
+      .clk   (clk),
+      .rst   (rst),
+      .clear (clear),
+      .port  (pe[0]),
+      .lookup(proto_lookup[proto_index(Build, 8)]),
+      .enq   (proto_enq[proto_index(Build, 8)]),
+      .egr   (proto_egr[proto_index(Build, 8)]),
+      .ctl   (pcie_ctl[0]),
+      .sts   (pcie_sts[0]),
+      .adp_up(adp_up),
+      .sleep (sleep_ready),
+      .empty (proto_empty[proto_index(Build, 8)]),
+      .cnt   (proto_cnt[proto_index(Build, 8)])
+  );
+
+  // PCIe adapter 1 (adapter 9, Downstream)
+  assign pe[1].in_valid = pe1_in_valid;
+  assign pe1_in_ready = pe[1].in_ready && !rst;
+  assign pe[1].in_sop = pe1_in_sop;
+  assign pe[1].in_eop = pe1_in_eop;
+  assign pe[1].in_kind = pe1_in_kind;
+  assign pe[1].in_len = pe1_in_len;
+  assign pe[1].in_data = pe1_in_data;
+  assign pe[1].in_last = pe1_in_last;
+  assign pe[1].in_nullify = pe1_in_nullify;
+  assign pe1_out_valid = pe[1].out_valid;
+  assign pe1_out_sop = pe[1].out_sop;
+  assign pe1_out_eop = pe[1].out_eop;
+  assign pe1_out_kind = pe[1].out_kind;
+  assign pe1_out_len = pe[1].out_len;
+  assign pe1_out_data = pe[1].out_data;
+  assign pe1_out_last = pe[1].out_last;
+  assign pe1_out_nullify = pe[1].out_nullify;
+  assign pe[1].os_in_valid = pe1_os_in_valid;
+  assign pe1_os_in_ready = pe[1].os_in_ready && !rst;
+  assign pe[1].os_in_data = pe1_os_in_data;
+  assign pe1_os_out_valid = pe[1].os_out_valid;
+  assign pe1_os_out_data = pe[1].os_out_data;
+  assign pe[1].ei_in = pe1_ei_in;
+  assign pe1_ei_out = pe[1].ei_out;
+  assign pe[1].ltssm = pe1_ltssm;
+  assign pe[1].link_up = pe1_link_up;
+  assign pe1_tunnel_up = pe[1].tunnel_up;
+  assign pe[1].perst_n_in = pe1_perst_n_in;
+  assign pe1_perst_n_out = pe[1].perst_n_out;
+  assign proto_remote_term[proto_index(Build, 9)] = 1'b0;
+
+  hu_pcie #(
+      .Build(Build),
+      .Adp  (9)
+  ) u_pcie_1 (
+      .clk   (clk),
+      .rst   (rst),
+      .clear (clear),
+      .port  (pe[1]),
+      .lookup(proto_lookup[proto_index(Build, 9)]),
+      .enq   (proto_enq[proto_index(Build, 9)]),
+      .egr   (proto_egr[proto_index(Build, 9)]),
+      .ctl   (pcie_ctl[1]),
+      .sts   (pcie_sts[1]),
+      .adp_up(adp_up),
+      .sleep (sleep_ready),
+      .empty (proto_empty[proto_index(Build, 9)]),
+      .cnt   (proto_cnt[proto_index(Build, 9)])
+  );
+
   hu_core #(
       .Build(Build)
   ) u_core (
@@ -263,6 +432,8 @@ module hu_device_router
       .proto_ctl        (proto_ctl),
       .proto_remote_term(proto_remote_term),
       .proto_empty      (proto_empty),
+      .pcie_ctl         (pcie_ctl),
+      .pcie_sts         (pcie_sts),
       .adp_up           (adp_up),
       .clear            (clear),
       .wake             (wake),

@@ -1,5 +1,6 @@
 // Host router: flat ports around the core and the protocol adapters
 module hu_host_router
+  import hu_pkg::*;
   import hu_own_pkg::*;
   import hu_build_pkg::*;
 (
@@ -139,6 +140,37 @@ module hu_host_router
     output logic [ 1:0] s_axil_rresp,
     output logic        irq,
 
+    // PCIe adapter 0
+    input  logic         pe0_in_valid,
+    output logic         pe0_in_ready,
+    input  logic         pe0_in_sop,
+    input  logic         pe0_in_eop,
+    input  logic         pe0_in_kind,
+    input  logic [ 12:0] pe0_in_len,
+    input  logic [255:0] pe0_in_data,
+    input  logic [  4:0] pe0_in_last,
+    input  logic         pe0_in_nullify,
+    output logic         pe0_out_valid,
+    output logic         pe0_out_sop,
+    output logic         pe0_out_eop,
+    output logic         pe0_out_kind,
+    output logic [ 12:0] pe0_out_len,
+    output logic [255:0] pe0_out_data,
+    output logic [  4:0] pe0_out_last,
+    output logic         pe0_out_nullify,
+    input  logic         pe0_os_in_valid,
+    output logic         pe0_os_in_ready,
+    input  logic [127:0] pe0_os_in_data,
+    output logic         pe0_os_out_valid,
+    output logic [127:0] pe0_os_out_data,
+    input  logic         pe0_ei_in,
+    output logic         pe0_ei_out,
+    input  logic [  4:0] pe0_ltssm,
+    input  logic         pe0_link_up,
+    output logic         pe0_tunnel_up,
+    input  logic         pe0_perst_n_in,
+    output logic         pe0_perst_n_out,
+
     // Sleep
     input  logic wake,
     output logic sleep_ready
@@ -147,6 +179,7 @@ module hu_host_router
   localparam build_e Build = BuildHost;
   localparam int unsigned NumP = num_ports(Build);
   localparam int unsigned NumX = num_proto(Build);
+  localparam int unsigned NumPe = num_pcie(Build);
   localparam int unsigned NumU3 = 2;
 
   hu_lane_rx_if lane_rx[NumP] ();
@@ -157,6 +190,7 @@ module hu_host_router
   hu_egr_if proto_egr[NumX] ();
   hu_lookup_if proto_lookup[NumX] ();
   hu_cnt_if proto_cnt[NumX] ();
+  hu_pcie_if pe[NumPe] ();
   hu_u3_if u3_in[NumU3] ();
   hu_u3_if u3_out[NumU3] ();
 
@@ -167,7 +201,9 @@ module hu_host_router
   adp_ctl_t proto_ctl[NumX];
   logic [NumX-1:0] proto_remote_term;
   logic [NumX-1:0] proto_empty;
-  logic [7:0] adp_up;
+  pcie_ctl_t pcie_ctl[NumPe];
+  pcie_sts_t pcie_sts[NumPe];
+  logic [NumAdp-1:0] adp_up;
   logic clear;
 
   // Store status, read only by the bound checker of the top
@@ -177,8 +213,8 @@ module hu_host_router
   logic credits_clear;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The readies of the USB3 and AXI ports are held low here while rst is
-  // high, so the units keep the reset off their own outputs.
+  // The readies of the USB3, PCIe and AXI ports are held low here while rst
+  // is high, so the units keep the reset off their own outputs.
 
   // Port 0
   assign lane_rx[0].valid = p0_rx_valid;
@@ -372,6 +408,57 @@ module hu_host_router
 
   assign proto_remote_term[0] = 1'b0;
 
+  // PCIe adapter 0 (adapter 8, Downstream)
+  assign pe[0].in_valid = pe0_in_valid;
+  assign pe0_in_ready = pe[0].in_ready && !rst;
+  assign pe[0].in_sop = pe0_in_sop;
+  assign pe[0].in_eop = pe0_in_eop;
+  assign pe[0].in_kind = pe0_in_kind;
+  assign pe[0].in_len = pe0_in_len;
+  assign pe[0].in_data = pe0_in_data;
+  assign pe[0].in_last = pe0_in_last;
+  assign pe[0].in_nullify = pe0_in_nullify;
+  assign pe0_out_valid = pe[0].out_valid;
+  assign pe0_out_sop = pe[0].out_sop;
+  assign pe0_out_eop = pe[0].out_eop;
+  assign pe0_out_kind = pe[0].out_kind;
+  assign pe0_out_len = pe[0].out_len;
+  assign pe0_out_data = pe[0].out_data;
+  assign pe0_out_last = pe[0].out_last;
+  assign pe0_out_nullify = pe[0].out_nullify;
+  assign pe[0].os_in_valid = pe0_os_in_valid;
+  assign pe0_os_in_ready = pe[0].os_in_ready && !rst;
+  assign pe[0].os_in_data = pe0_os_in_data;
+  assign pe0_os_out_valid = pe[0].os_out_valid;
+  assign pe0_os_out_data = pe[0].os_out_data;
+  assign pe[0].ei_in = pe0_ei_in;
+  assign pe0_ei_out = pe[0].ei_out;
+  assign pe[0].ltssm = pe0_ltssm;
+  assign pe[0].link_up = pe0_link_up;
+  assign pe0_tunnel_up = pe[0].tunnel_up;
+  assign pe[0].perst_n_in = pe0_perst_n_in;
+  assign pe0_perst_n_out = pe[0].perst_n_out;
+  assign proto_remote_term[proto_index(Build, 8)] = 1'b0;
+
+  hu_pcie #(
+      .Build(Build),
+      .Adp  (8)
+  ) u_pcie_0 (
+      .clk   (clk),
+      .rst   (rst),
+      .clear (clear),
+      .port  (pe[0]),
+      .lookup(proto_lookup[proto_index(Build, 8)]),
+      .enq   (proto_enq[proto_index(Build, 8)]),
+      .egr   (proto_egr[proto_index(Build, 8)]),
+      .ctl   (pcie_ctl[0]),
+      .sts   (pcie_sts[0]),
+      .adp_up(adp_up),
+      .sleep (sleep_ready),
+      .empty (proto_empty[proto_index(Build, 8)]),
+      .cnt   (proto_cnt[proto_index(Build, 8)])
+  );
+
   hu_core #(
       .Build(Build)
   ) u_core (
@@ -392,6 +479,8 @@ module hu_host_router
       .proto_ctl        (proto_ctl),
       .proto_remote_term(proto_remote_term),
       .proto_empty      (proto_empty),
+      .pcie_ctl         (pcie_ctl),
+      .pcie_sts         (pcie_sts),
       .adp_up           (adp_up),
       .clear            (clear),
       .wake             (wake),

@@ -86,7 +86,7 @@ module hu_usb3
   // Path activity and remote termination
 
   assign out_adp_up = (path_now.dw0.out_adapter < adp_field_t'(NumAdp))
-      && adp_up[path_now.dw0.out_adapter[2:0]];
+      && adp_up[adp_t'(path_now.dw0.out_adapter)];
   assign active_now = ctl.u3_path_enable && ctl.u3_valid && path_now.dw1.valid;
 
   always_ff @(posedge clk) begin

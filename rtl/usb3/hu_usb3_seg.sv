@@ -500,7 +500,7 @@ module hu_usb3_seg
       if (tail_push) tail_wr <= (tail_wr == TailPtrBits'(OutDepth - 2)) ? '0 : tail_wr + 1'b1;
       if (tail_pop) tail_rd <= (tail_rd == TailPtrBits'(OutDepth - 2)) ? '0 : tail_rd + 1'b1;
       tail_count <= tail_count + (TailPtrBits + 1)'(tail_push) - (TailPtrBits + 1)'(tail_pop);
-      out_count <= out_count + $bits(out_count)'(f_valid) - $bits(out_count)'(out_pop);
+      out_count  <= out_count + $bits(out_count)'(f_valid) - $bits(out_count)'(out_pop);
     end
   end
 
