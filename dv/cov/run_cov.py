@@ -38,6 +38,9 @@ NO_INLINE_CPPFLAGS = "-fno-access-control"
 LARGE_FILE = 3 << 20
 
 NOT_COUNTED = ("rtl/chk/", "rtl/common/macro_models/")
+
+# Testbenches of whole routers, the two-router one included
+TOP_LEVEL = ("top.", "dev.", "sys.")
 NOT_UNITS = ("chk", "pkg", "if")
 
 
@@ -136,7 +139,7 @@ def build(group, out, config, slots, timeout):
     takes further slots for its parallel compiles."""
     folder = os.path.join(out, "obj", group["name"])
     model = "V" + group["top"]
-    top_level = group["name"].startswith(("top.", "dev."))
+    top_level = group["name"].startswith(TOP_LEVEL)
     times = [0.0, 0.0, 0.0]
     usage = [0.0]
     with slots, open(os.path.join(out, "log", group["name"] + ".build.log"), "w") as log:
@@ -313,7 +316,7 @@ def main():
 
     # Top-level builds take longest, so they start first
     groups = collections.OrderedDict()
-    for test in sorted(tests, key=lambda t: (not t["name"].startswith(("top.", "dev.")))):
+    for test in sorted(tests, key=lambda t: (not t["name"].startswith(TOP_LEVEL))):
         name = os.path.relpath(os.path.dirname(test["files"]), "dv").replace(os.sep, "_")
         group = groups.setdefault(f"{name}.{test['top']}",
                                   {"name": f"{name}.{test['top']}", "top": test["top"],

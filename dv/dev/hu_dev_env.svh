@@ -21,7 +21,7 @@
   int serial = 0;
 
   // Drops the model predicts, by adapter and error counter
-  int predicted[8][8];
+  int predicted[RefNumAdp][8];
 
   // Every packet the model expects at an output, and what became of it
   int expected_total = 0;
@@ -210,6 +210,7 @@
         predict_usb3_out(out);
         last_sent.outcome = OutUsb3;
       end
+      KindPcieDown, KindPcieUp: predict_pcie_out(out_adp, out);
       default: fail($sformatf("path to adapter %0d of kind %0d", out_adp, model.kind[out_adp]));
     endcase
   endfunction
@@ -773,10 +774,18 @@
       ref_pkt packet;
       packet = lane0.received.pop_front();
       if (packet.hopid == 0) cm_take(packet);
-      else seen_at(Up, packet, "port 0");
+      else if (!pcie_lane_seen(Up, packet)) seen_at(Up, packet, "port 0");
     end
-    while (lane1.received.size() != 0) seen_at(Down1, lane1.received.pop_front(), "port 1");
-    while (lane2.received.size() != 0) seen_at(Down2, lane2.received.pop_front(), "port 2");
+    while (lane1.received.size() != 0) begin
+      ref_pkt packet;
+      packet = lane1.received.pop_front();
+      if (!pcie_lane_seen(Down1, packet)) seen_at(Down1, packet, "port 1");
+    end
+    while (lane2.received.size() != 0) begin
+      ref_pkt packet;
+      packet = lane2.received.pop_front();
+      if (!pcie_lane_seen(Down2, packet)) seen_at(Down2, packet, "port 2");
+    end
     while (usb.received.size() != 0) seen_at(Usb, usb.received.pop_front(), "usb3 adapter 7");
   end
 
@@ -1069,6 +1078,58 @@
   endtask
 
   `include "hu_dev_tests.svh"
+
+  // PCIe port pins by adapter: pe0 is adapter 8, pe1 adapter 9
+  task automatic pcie_pins(int adp, bit [4:0] ltssm, bit link_up, bit ei_in);
+    if (adp == 8) begin
+      pcie0.ltssm <= ltssm;
+      pcie0.link_up <= link_up;
+      pcie0.ei_in <= ei_in;
+    end else begin
+      pcie1.ltssm <= ltssm;
+      pcie1.link_up <= link_up;
+      pcie1.ei_in <= ei_in;
+    end
+  endtask
+
+  function automatic bit pcie_perst_n_out(int adp);
+    return (adp == 8) ? pe0_perst_n_out : pe1_perst_n_out;
+  endfunction
+
+  function automatic bit pcie_ei_out(int adp);
+    return (adp == 8) ? pe0_ei_out : pe1_ei_out;
+  endfunction
+
+  function automatic bit pcie_tunnel_up(int adp);
+    return (adp == 8) ? pe0_tunnel_up : pe1_tunnel_up;
+  endfunction
+
+  task automatic pcie_send(int adp, bit kind, bytes_t data);
+    if (adp == 8) pcie0.send(kind, data);
+    else pcie1.send(kind, data);
+  endtask
+
+  function automatic bit pcie_pop(int adp, output bit kind, output int len, output bytes_t data,
+                                  output bit nullify);
+    if (adp == 8) begin
+      if (pcie0.received.size() == 0) return 0;
+      kind = pcie0.received[0].kind;
+      len = pcie0.received[0].len;
+      data = pcie0.received[0].data;
+      nullify = pcie0.received[0].nullify;
+      void'(pcie0.received.pop_front());
+    end else begin
+      if (pcie1.received.size() == 0) return 0;
+      kind = pcie1.received[0].kind;
+      len = pcie1.received[0].len;
+      data = pcie1.received[0].data;
+      nullify = pcie1.received[0].nullify;
+      void'(pcie1.received.pop_front());
+    end
+    return 1;
+  endfunction
+
+  `include "hu_tb_pcie_tests.svh"
   `include "hu_dev_state_tests.svh"
   `include "hu_dev_path_tests.svh"
   `include "hu_dev_sleep_tests.svh"
@@ -1078,7 +1139,7 @@
 
   initial begin
     model = new(1);
-    for (int a = 0; a < 8; a++) for (int c = 0; c < 8; c++) predicted[a][c] = 0;
+    for (int a = 0; a < RefNumAdp; a++) for (int c = 0; c < 8; c++) predicted[a][c] = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "enum";
     if (selfcheck() != 0) $fatal(1, "reference check values failed");
     checks += 2;

@@ -11,7 +11,7 @@
   task automatic read_all_spaces();
     dws_t values;
     cfg_read(SpaceRouter, 0, 0, 16, values);
-    for (int adp = 0; adp < 8; adp++) cfg_read(SpaceAdapter, adp, 0, model.adapter_dws(adp), values);
+    for (int adp = 0; adp <= model.max_adapter(); adp++) cfg_read(SpaceAdapter, adp, 0, model.adapter_dws(adp), values);
   endtask
 
   // Enumeration, then traffic between the downstream ports

@@ -33,7 +33,7 @@
     check(seen_tmu && seen_vsec, "router capability chain lacks the TMU capability or the VSEC");
 
     // Every adapter: basic registers and capabilities, path entry 0, counters
-    for (int adp = 0; adp < 8; adp++) begin
+    for (int adp = 0; adp <= model.max_adapter(); adp++) begin
       cfg_read(SpaceAdapter, adp, 0, model.adapter_dws(adp), values);
       if (model.has_paths(adp)) cfg_read(SpacePath, adp, 0, 4, values);
       cfg_read(SpaceCounter, adp, 0, 40, values);
@@ -564,7 +564,7 @@
   end
 
   function automatic void forget_counts();
-    for (int a = 0; a < 8; a++) for (int c = 0; c < 8; c++) predicted[a][c] = 0;
+    for (int a = 0; a < RefNumAdp; a++) for (int c = 0; c < 8; c++) predicted[a][c] = 0;
     data_in = 0;
     data_out = 0;
     poisoned_predicted = 0;
@@ -1209,6 +1209,19 @@
   task automatic run_test(string name);
     case (name)
       "enum": test_enum();
+      "adp_types": begin
+        port_up(0);
+        test_adp_types();
+      end
+      "pcie_cap": begin
+        port_up(0);
+        test_pcie_cap();
+      end
+      "pcie_traffic": begin
+        start_all();
+        pcie_traffic_one(8, 0, 30, 31);
+        pcie_traffic_one(9, 1, 32, 33);
+      end
       "ctlroute": test_ctlroute();
       "hotplug": test_hotplug();
       "usb3": test_usb3();

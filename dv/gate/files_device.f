@@ -1,8 +1,11 @@
 +define+HU_GATE_NETLIST
 dv/ref/hu_ref_pkg.sv
+dv/ref/hu_pcie_ref_pkg.sv
 +incdir+dv/dev
++incdir+dv/top
 dv/top/hu_tb_lane.sv
 dv/top/hu_tb_u3.sv
+dv/top/hu_tb_pcie.sv
 dv/dev/hu_dev_tb.sv
 dv/gate/hu_gate_dev_reset_tb.sv
 dv/gate/hu_gate_state_stub.sv

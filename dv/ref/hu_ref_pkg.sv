@@ -52,8 +52,13 @@ package hu_ref_pkg;
     KindLane1,
     KindHia,
     KindUsb3Down,
-    KindUsb3Up
+    KindUsb3Up,
+    KindPcieDown,
+    KindPcieUp
   } kind_e;
+
+  // Adapters 0 to 9 cover both builds
+  localparam int RefNumAdp = 10;
 
   // Adapter error counters, counter space DW 0 to 7
   localparam int CntHecCorrected = 0;
@@ -171,15 +176,37 @@ package hu_ref_pkg;
 
       // Worked examples of the interface specification
       failures += expect32("Read Request header", make_header(4'h1, 1'b0, 7'd0, 16), 32'h1000_1087);
-      failures += expect32("Write Request header", make_header(4'h2, 1'b0, 7'd0, 24), 32'h2000_185E);
+      failures += expect32(
+          "Write Request header", make_header(4'h2, 1'b0, 7'd0, 24), 32'h2000_185E
+      );
       failures += expect32("USB3 header packet", make_header(4'h3, 1'b0, 7'd8, 20), 32'h3008_1470);
       failures += expect32("USB3 Start header", make_header(4'h4, 1'b0, 7'd8, 256), 32'h4008_007B);
-      failures += expect32("syndrome of bit 0", 32'(syndrome(make_header(4'h1, 1'b0, 7'd0, 16) ^ 32'h1)), 32'h01);
-      failures += expect32("syndrome of bit 8", 32'(syndrome(make_header(4'h1, 1'b0, 7'd0, 16) ^ 32'h100)), 32'h07);
-      failures += expect32("syndrome of bit 16", 32'(syndrome(make_header(4'h1, 1'b0, 7'd0, 16) ^ 32'h1_0000)), 32'h15);
-      failures += expect32("syndrome of bit 31", 32'(syndrome(make_header(4'h1, 1'b0, 7'd0, 16) ^ 32'h8000_0000)), 32'h0B);
-      failures += expect32("Read Request CRC", crc_of_dws('{32'h0, 32'h0, 32'h0400_2000}), 32'h2FC9_67AC);
-      failures += expect32("second Read Request CRC", crc_of_dws('{32'h0, 32'h1, 32'h0C00_4001}), 32'h936B_CDE3);
+      failures += expect32(
+          "syndrome of bit 0", 32'(syndrome(make_header(4'h1, 1'b0, 7'd0, 16) ^ 32'h1)), 32'h01
+      );
+      failures += expect32(
+          "syndrome of bit 8", 32'(syndrome(make_header(4'h1, 1'b0, 7'd0, 16) ^ 32'h100)), 32'h07
+      );
+      failures += expect32(
+          "syndrome of bit 16",
+          32'(syndrome(
+              make_header(4'h1, 1'b0, 7'd0, 16) ^ 32'h1_0000
+          )),
+          32'h15
+      );
+      failures += expect32(
+          "syndrome of bit 31",
+          32'(syndrome(
+              make_header(4'h1, 1'b0, 7'd0, 16) ^ 32'h8000_0000
+          )),
+          32'h0B
+      );
+      failures += expect32(
+          "Read Request CRC", crc_of_dws('{32'h0, 32'h0, 32'h0400_2000}), 32'h2FC9_67AC
+      );
+      failures += expect32(
+          "second Read Request CRC", crc_of_dws('{32'h0, 32'h1, 32'h0C00_4001}), 32'h936B_CDE3
+      );
 
       // The code must have distance 4 over the 32 header bits.
       header = make_header(4'h1, 1'b0, 7'd0, 16);
@@ -366,8 +393,8 @@ package hu_ref_pkg;
 
   // Lane stream form: header DW then payload DWs padded with zeros
   function automatic dws_t lane_dws(bit [31:0] header, bytes_t data, int len);
-    dws_t result;
-    dws_t words;
+    dws_t   result;
+    dws_t   words;
     bytes_t body;
     result.push_back(header);
     for (int i = 0; i < len; i++) body.push_back(data[i]);
@@ -564,7 +591,7 @@ package hu_ref_pkg;
         pending[h] = 0;
       end
       shared = 0;
-      pool = 0;
+      pool   = 0;
       synced = 0;
     endfunction
 
@@ -615,12 +642,12 @@ package hu_ref_pkg;
           shared = pool - shared_in_use();
         end
         RecSharedSet: begin
-          pool = count;
+          pool   = count;
           shared = count;
           synced = 0;
         end
         RecSync: begin
-          alloc[hopid] = count;
+          alloc[hopid]  = count;
           credit[hopid] = count - (held + pending[hopid]);
           if (credit[hopid] < 0) shared -= -credit[hopid];
         end
@@ -710,18 +737,26 @@ package hu_ref_pkg;
   // One router: adapters, registers, path tables and counters
   class ref_router;
     bit device;
-    kind_e kind[8];
+    kind_e kind[RefNumAdp];
     int upstream;
     int num_ports;
-    bit link_up[8];
-    bit link_recovery[8];
+    bit link_up[RefNumAdp];
+    bit link_recovery[RefNumAdp];
 
     bit [31:0] router_space[16];
     bit [31:0] router_wmask[16];
-    bit [31:0] adapter_space[8][12];
-    bit [31:0] adapter_wmask[8][12];
-    bit [31:0] path_space[8][256];
-    int counters[8][8];
+    bit [31:0] adapter_space[RefNumAdp][12];
+    bit [31:0] adapter_wmask[RefNumAdp][12];
+    bit [31:0] path_space[RefNumAdp][256];
+    int counters[RefNumAdp][8];
+
+    // Pins of each PCIe port as the testbench drives them, and the state
+    // the adapter shows on its RX EI and PERST# outputs
+    bit [4:0] pcie_ltssm[RefNumAdp];
+    bit pcie_link_up[RefNumAdp];
+    bit pcie_ei_in[RefNumAdp];
+    bit pcie_rx_ei[RefNumAdp];
+    bit pcie_perst[RefNumAdp];
     bit [1:0] notif_seq;
 
     function new(bit device);
@@ -736,17 +771,33 @@ package hu_ref_pkg;
       kind[5] = device ? KindLane0 : KindHia;
       kind[6] = device ? KindLane1 : KindUsb3Down;
       kind[7] = device ? KindUsb3Up : KindUsb3Down;
+      kind[8] = device ? KindPcieUp : KindPcieDown;
+      kind[9] = device ? KindPcieDown : KindNone;
+      for (int a = 0; a < RefNumAdp; a++) begin
+        pcie_ltssm[a]   = 0;
+        pcie_link_up[a] = 0;
+        pcie_ei_in[a]   = 1;
+      end
       reset();
     endfunction
 
+    function int max_adapter();
+      return device ? 9 : 8;
+    endfunction
+
+    function bit is_pcie(int adp);
+      return kind[adp] inside {KindPcieDown, KindPcieUp};
+    endfunction
+
     function bit has_paths(int adp);
-      return kind[adp] inside {KindLane0, KindHia, KindUsb3Down, KindUsb3Up};
+      return kind[adp] inside {KindLane0, KindHia, KindUsb3Down, KindUsb3Up, KindPcieDown,
+                               KindPcieUp};
     endfunction
 
     function int adapter_dws(int adp);
       case (kind[adp])
         KindLane0, KindLane1: return 12;
-        KindUsb3Down, KindUsb3Up: return 10;
+        KindUsb3Down, KindUsb3Up, KindPcieDown, KindPcieUp: return 10;
         default: return 8;
       endcase
     endfunction
@@ -766,6 +817,8 @@ package hu_ref_pkg;
         KindHia: return 24'h10_01_01;
         KindUsb3Down: return 24'h20_01_01;
         KindUsb3Up: return 24'h20_01_02;
+        KindPcieDown: return 24'h10_01_02;
+        KindPcieUp: return 24'h0E_01_01;
         default: return 24'h00_00_00;
       endcase
     endfunction
@@ -776,35 +829,40 @@ package hu_ref_pkg;
         router_space[i] = '0;
         router_wmask[i] = '0;
       end
-      router_space[0] = {device ? 16'h0002 : 16'h0001, 16'h0000};
-      router_space[1] = {8'h01, 1'b0, 3'd0, 6'd7, 6'(upstream), 8'h08};
-      router_wmask[1] = 32'h0070_0000;
-      router_wmask[2] = 32'hFFFF_FFFF;
-      router_wmask[3] = 32'h80FF_FFFF;
-      router_space[4] = {8'h20, 8'h00, 8'h00, 8'h00};
-      router_wmask[4] = 32'h0000_FFFF;
-      router_wmask[5] = 32'h8000_0007;
-      router_space[8] = {16'h0000, 8'h03, 8'h0C};
-      router_wmask[9] = 32'hFFFF_FFFF;
+      router_space[0]  = {device ? 16'h0002 : 16'h0001, 16'h0000};
+      router_space[1]  = {8'h01, 1'b0, 3'd0, 6'(max_adapter()), 6'(upstream), 8'h08};
+      router_wmask[1]  = 32'h0070_0000;
+      router_wmask[2]  = 32'hFFFF_FFFF;
+      router_wmask[3]  = 32'h80FF_FFFF;
+      router_space[4]  = {8'h20, 8'h00, 8'h00, 8'h00};
+      router_wmask[4]  = 32'h0000_FFFF;
+      router_wmask[5]  = 32'h8000_0007;
+      router_space[8]  = {16'h0000, 8'h03, 8'h0C};
+      router_wmask[9]  = 32'hFFFF_FFFF;
       router_wmask[10] = 32'h0000_FFFF;
       router_space[12] = {8'h00, 8'h01, 8'h05, 8'h00};
       router_space[13] = device ? 32'h4855_0002 : 32'h4855_0001;
       router_wmask[14] = 32'hFFFF_FFFF;
       router_space[15] = RefVersion;
-      for (int a = 0; a < 8; a++) begin
+      for (int a = 0; a < RefNumAdp; a++) begin
         for (int i = 0; i < 12; i++) begin
           adapter_space[a][i] = '0;
           adapter_wmask[a][i] = '0;
         end
         adapter_space[a][0] = router_space[0];
         adapter_space[a][2] = {8'h01, type_of(a)};
-        adapter_space[a][3] = {6'h0, 6'(a), 3'h0, has_paths(a) ? 7'd127 : 7'd0, 3'h0,
-                               has_paths(a) ? 7'd127 : 7'd0};
-        adapter_space[a][4] = {2'b0, (kind[a] == KindLane0) ? 10'(LanePool) : 10'd0,
-                               10'(cells_of(a)), (kind[a] == KindLane0) ? 10'(LaneNfc) : 10'd0};
+        adapter_space[a][3] = {
+          6'h0, 6'(a), 3'h0, has_paths(a) ? 7'd127 : 7'd0, 3'h0, has_paths(a) ? 7'd127 : 7'd0
+        };
+        adapter_space[a][4] = {
+          2'b0,
+          (kind[a] == KindLane0) ? 10'(LanePool) : 10'd0,
+          10'(cells_of(a)),
+          (kind[a] == KindLane0) ? 10'(LaneNfc) : 10'd0
+        };
         if (kind[a] == KindLane0 || kind[a] == KindLane1) begin
-          adapter_space[a][1] = 32'h0000_0008;
-          adapter_space[a][8] = {16'h0, 8'h01, 8'h0A};
+          adapter_space[a][1]  = 32'h0000_0008;
+          adapter_space[a][8]  = {16'h0, 8'h01, 8'h0A};
           adapter_space[a][10] = {16'h0, 8'h06, 8'h00};
           if (kind[a] == KindLane0) begin
             adapter_wmask[a][9]  = 32'h0000_4000;
@@ -816,12 +874,19 @@ package hu_ref_pkg;
           adapter_space[a][8] = {16'h0, 8'h04, 8'h00};
           adapter_wmask[a][9] = 32'hC000_0000;
         end
+        if (is_pcie(a)) begin
+          adapter_space[a][1] = 32'h0000_0008;
+          adapter_space[a][8] = {16'h0, 8'h04, 8'h00};
+          adapter_wmask[a][9] = (kind[a] == KindPcieDown) ? 32'hC000_0000 : 32'h8000_0000;
+        end
+        pcie_rx_ei[a] = 1;
+        pcie_perst[a] = (kind[a] == KindPcieUp);
         for (int i = 0; i < 256; i++) path_space[a][i] = '0;
         for (int i = 0; i < 8; i++) counters[a][i] = 0;
       end
       notif_seq = 0;
       dup_valid = 0;
-      sleeping = 0;
+      sleeping  = 0;
     endfunction
 
     // Sleep and wake of the device build
@@ -843,7 +908,7 @@ package hu_ref_pkg;
     function int cells_of(int adp);
       case (kind[adp])
         KindLane0: return LaneCellsTotal;
-        KindControl, KindHia, KindUsb3Down, KindUsb3Up: return 16;
+        KindControl, KindHia, KindUsb3Down, KindUsb3Up, KindPcieDown, KindPcieUp: return 16;
         default: return 0;
       endcase
     endfunction
@@ -865,14 +930,14 @@ package hu_ref_pkg;
     endfunction
 
     function bit is_downstream_port(int adp);
-      return adp <= 7 && kind[adp] == KindLane0 && adp != upstream;
+      return adp < RefNumAdp && kind[adp] == KindLane0 && adp != upstream;
     endfunction
 
     function int priority_for(int adp, int hopid, int out_adp);
       if (hopid == 0) return 7;
-      if (kind[adp] == KindHia || (out_adp < 8 && kind[out_adp] == KindHia)) return 5;
+      if (kind[adp] == KindHia || (out_adp < RefNumAdp && kind[out_adp] == KindHia)) return 5;
       if (kind[adp] inside {KindUsb3Down, KindUsb3Up}) return 4;
-      if (out_adp < 8 && kind[out_adp] inside {KindUsb3Down, KindUsb3Up}) return 4;
+      if (out_adp < RefNumAdp && kind[out_adp] inside {KindUsb3Down, KindUsb3Up}) return 4;
       return 2;
     endfunction
 
@@ -916,12 +981,20 @@ package hu_ref_pkg;
           end
           if (addr == 9 && kind[adp] inside {KindUsb3Down, KindUsb3Up})
             value[0] = usb3_remote_term(adp);
+          if (addr == 9 && is_pcie(adp)) begin
+            value[4:0] = pcie_ltssm[adp];
+            value[16]  = pcie_link_up[adp];
+            value[17]  = pcie_ei_in[adp];
+            value[18]  = pcie_rx_ei[adp];
+            if (kind[adp] == KindPcieUp) value[30] = pcie_perst[adp];
+          end
           return value;
         end
         SpacePath: begin
           if (addr < 2) return (addr == 0) ? 32'h0 : 32'h8000_0700;
           value = path_space[adp][addr];
-          if (addr % 2 == 1) value[10:8] = 3'(priority_for(adp, addr / 2, path_space[adp][addr-1][16:11]));
+          if (addr % 2 == 1)
+            value[10:8] = 3'(priority_for(adp, addr / 2, path_space[adp][addr-1][16:11]));
           return value;
         end
         default: begin
@@ -942,6 +1015,12 @@ package hu_ref_pkg;
           mask = adapter_wmask[adp][addr];
           if (addr == 11 && kind[adp] == KindLane0 && adapter_space[adp][11][0]) mask[1] = 1'b0;
           adapter_space[adp][addr] = (adapter_space[adp][addr] & ~mask) | (data & mask);
+          // Clearing PE puts the far end back in electrical idle, and an
+          // Upstream adapter asserts PERST#
+          if (addr == 9 && is_pcie(adp) && !adapter_space[adp][9][31]) begin
+            pcie_rx_ei[adp] = 1;
+            if (kind[adp] == KindPcieUp) pcie_perst[adp] = 1;
+          end
         end
         SpacePath: begin
           if (addr < 2) return;
@@ -958,7 +1037,7 @@ package hu_ref_pkg;
       if (size == 0 || size > 60) return EvLen;
       if (write && data_dws != size) return EvLen;
       if (!write && data_dws != 0) return EvLen;
-      if (space != SpaceRouter && adp > 7) return EvAddr;
+      if (space != SpaceRouter && adp > max_adapter()) return EvAddr;
       if (addr + size > space_dws(space, (space == SpaceRouter) ? 0 : adp)) return EvAddr;
       return 8'h00;
     endfunction
@@ -966,13 +1045,13 @@ package hu_ref_pkg;
     // Route of a lane packet; returns 1 and the output when a valid path exists
     function bit route(int adp, int hopid, output int out_adp, output int out_hopid);
       path_t entry;
-      out_adp = 0;
+      out_adp   = 0;
       out_hopid = 0;
       if (!has_paths(adp)) return 0;
       if (hopid == 0) return 1;
       entry = path(adp, hopid);
       if (!entry.valid) return 0;
-      out_adp = entry.out_adp;
+      out_adp   = entry.out_adp;
       out_hopid = entry.out_hopid;
       return 1;
     endfunction
@@ -986,7 +1065,7 @@ package hu_ref_pkg;
       bit local_match;
       bit [55:0] own;
       error_code = 8'h00;
-      error_adp = 0;
+      error_adp  = 0;
       if (!topology_valid()) return -1;
       level = depth();
       own = topology();
@@ -1037,7 +1116,7 @@ package hu_ref_pkg;
       int where;
       bit is_error;
       dws_t none;
-      action = 3;
+      action  = 3;
       out_adp = 0;
       if (!ctl_crc_ok(body) || body.size() < 3) begin
         counters[0][CntCtl]++;
@@ -1045,7 +1124,7 @@ package hu_ref_pkg;
       end
       where = route_down({body[0][23:0], body[1]}, code, error_adp);
       if (where > 0) begin
-        action = 2;
+        action  = 2;
         out_adp = where;
         return body;
       end
@@ -1058,7 +1137,7 @@ package hu_ref_pkg;
         counters[0][CntCtl]++;
         return none;
       end
-      body = serve(pdf, body, is_error);
+      body   = serve(pdf, body, is_error);
       action = is_error ? 1 : 0;
       return body;
     endfunction
@@ -1098,14 +1177,14 @@ package hu_ref_pkg;
         if (!(dup_valid && dup_seq == dw3[28:27] && dup_crc == crc))
           for (int i = 0; i < size; i++) write_dw(space, adp, addr + i, body[3+i]);
         dup_valid = 1;
-        dup_seq = dw3[28:27];
-        dup_crc = crc;
+        dup_seq   = dw3[28:27];
+        dup_crc   = crc;
         return make_ctl(route_back, dw3, none);
       end
       for (int i = 0; i < size; i++) data.push_back(read_dw(space, adp, addr + i));
       dup_valid = 1;
-      dup_seq = dw3[28:27];
-      dup_crc = crc;
+      dup_seq   = dw3[28:27];
+      dup_crc   = crc;
       return make_ctl(topology(), dw3, data);
     endfunction
   endclass

@@ -14,12 +14,16 @@ rtl/chk/hu_hia_rx_chk.sv
 rtl/chk/hu_hia_tx_chk.sv
 rtl/chk/hu_lane_rx_bind.sv
 rtl/chk/hu_lane_rx_chk.sv
+rtl/chk/hu_lane_rx_flush_bind.sv
+rtl/chk/hu_lane_rx_flush_chk.sv
 rtl/chk/hu_lane_tx_bind.sv
 rtl/chk/hu_lane_tx_chk.sv
 rtl/chk/hu_link_bind.sv
 rtl/chk/hu_link_chk.sv
 rtl/chk/hu_path_tab_bind.sv
 rtl/chk/hu_path_tab_chk.sv
+rtl/chk/hu_pcie_bind.sv
+rtl/chk/hu_pcie_chk.sv
 rtl/chk/hu_stream_chk.sv
 rtl/chk/hu_top_bind.sv
 rtl/chk/hu_top_port_chk.sv
@@ -31,9 +35,11 @@ rtl/chk/hu_xbar_chk.sv
 rtl/chk/hu_xbar_ingress_chk.sv
 rtl/chk/hu_xbar_sched_chk.sv
 dv/ref/hu_ref_pkg.sv
+dv/ref/hu_pcie_ref_pkg.sv
 +incdir+dv/top
 dv/top/hu_tb_lane.sv
 dv/top/hu_tb_u3.sv
+dv/top/hu_tb_pcie.sv
 dv/top/hu_tb_axi_mem.sv
 dv/top/hu_tb_cm.sv
 dv/top/hu_tb_host.sv

@@ -173,7 +173,7 @@ module hu_tb_axi_mem (
   always @(posedge clk) begin
     if (rst) begin
       rvalid <= 0;
-      rlast <= 0;
+      rlast  <= 0;
       read_beat = 0;
     end else begin
       if (rvalid && rready) begin
@@ -183,13 +183,14 @@ module hu_tb_axi_mem (
         end else read_beat++;
         rvalid <= 0;
       end
-      if ((!rvalid || rready) && read_q.size() != 0 && read_q[0].due <= cycle &&
-          $urandom_range(99) < ready_percent) begin
+      if ((!rvalid || rready) && read_q.size() != 0 && read_q[0].due <= cycle && $urandom_range(
+              99
+          ) < ready_percent) begin
         burst_t burst;
         longint addr;
         bit [255:0] data;
         burst = read_q[0];
-        addr = beat_addr(burst, read_beat);
+        addr  = beat_addr(burst, read_beat);
         for (int i = 0; i < 32; i++) data[8*i+:8] = peek((addr & ~longint'(31)) + i);
         rvalid <= 1;
         rid <= burst.id;

@@ -549,7 +549,7 @@ module hu_tb_cm (
     packet = new(header[31:28], header[22:16], dw5[8:0]);
     packet.suppid = header[27];
     packet.in_hopid = dw5[22:16];
-    packet.in_adp = dw5[26:24];
+    packet.in_adp = dw5[27:24];
     packet.poison = (dw7[3:1] == 4);
     for (int i = 0; i < packet.len; i++) packet.data.push_back(mem.peek(RxBufs + 256 * index + i));
     if (packet.poison) rx_poisoned++;

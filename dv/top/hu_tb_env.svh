@@ -16,7 +16,7 @@
   int serial = 0;
 
   // Drops the model predicts, by adapter and error counter
-  int predicted_drops[8][8];
+  int predicted_drops[RefNumAdp][8];
 
   // USB3 reassembly the model expects at each USB3 adapter
   bytes_t u3_partial[8];
@@ -104,9 +104,10 @@
   endfunction
 
   // Route a packet through the model from adapter in_adp. A lane packet
-  // that started inside the spacing window is an overrun.
-  function automatic void predict(int in_adp, ref_pkt packet, bit [31:0] fault, int dw_delta,
-                                  bit overrun = 0);
+  // that started inside the spacing window is an overrun. Gives 1 when the
+  // ingress takes the packet into its buffer.
+  function automatic bit predict(int in_adp, ref_pkt packet, bit [31:0] fault, int dw_delta,
+                                 bit overrun = 0);
     bit [31:0] fixed;
     int kind_of_header;
     int out_adp;
@@ -115,16 +116,16 @@
     kind_of_header = classify_header(packet.header() ^ fault, fixed);
     if (kind_of_header == 2) begin
       predicted_drops[in_adp][CntHecDropped]++;
-      return;
+      return 0;
     end
     if (kind_of_header == 1) predicted_drops[in_adp][CntHecCorrected]++;
     if (!model.route(in_adp, fixed[22:16], out_adp, out_hopid)) begin
       predicted_drops[in_adp][CntNoPath]++;
-      return;
+      return 0;
     end
     if (overrun) begin
       predicted_drops[in_adp][CntRxOverrun]++;
-      return;
+      return 0;
     end
     if (dw_delta != 0) predicted_drops[in_adp][CntFraming]++;
     out = packet.copy();
@@ -140,8 +141,10 @@
       end
       KindHia: expect_at(out_adp, out);
       KindUsb3Down, KindUsb3Up: predict_usb3_out(out_adp, out);
+      KindPcieDown, KindPcieUp: predict_pcie_out(out_adp, out);
       default: fail($sformatf("path to adapter %0d of kind %0d", out_adp, model.kind[out_adp]));
     endcase
+    return 1;
   endfunction
 
   // Tunneled USB3 packets become link items at the USB3 adapter
@@ -198,22 +201,37 @@
     else lane1.send_item(item);
   endtask
 
+  // A packet of its full length that the ingress took is poisoned and
+  // counted once as Framing when a link drop cuts it. One with an early or
+  // late end was counted at its start.
   int lane_lost = 0;
+  lane_item framing_if_cut[2];
+
   function automatic void take_starts();
     lane_item item;
     while (lane0.started.size() != 0) begin
       item = lane0.started.pop_front();
       lane_in++;
-      predict(1, item.packet, item.fault, item.dw_delta, item.was_overrun);
+      framing_if_cut[0] = (predict(1, item.packet, item.fault, item.dw_delta, item.was_overrun) &&
+                           item.dw_delta == 0) ? item : null;
     end
     while (lane1.started.size() != 0) begin
       item = lane1.started.pop_front();
       lane_in++;
-      predict(3, item.packet, item.fault, item.dw_delta, item.was_overrun);
+      framing_if_cut[1] = (predict(3, item.packet, item.fault, item.dw_delta, item.was_overrun) &&
+                           item.dw_delta == 0) ? item : null;
     end
+    while (lane0.cut.size() != 0) predict_cut(0, lane0.cut.pop_front());
+    while (lane1.cut.size() != 0) predict_cut(1, lane1.cut.pop_front());
     lane_lost += lane0.lost.size() + lane1.lost.size();
     lane0.lost.delete();
     lane1.lost.delete();
+  endfunction
+
+  function automatic void predict_cut(int port, lane_item item);
+    if (item != framing_if_cut[port]) return;
+    predicted_drops[2*port+1][CntFraming]++;
+    framing_if_cut[port] = null;
   endfunction
 
   always @(posedge clk) take_starts();
@@ -225,7 +243,7 @@
   endfunction
 
   task automatic hia_send(ref_pkt packet);
-    predict(5, packet, 0, 0);
+    void'(predict(5, packet, 0, 0));
     cm.send(packet);
   endtask
 
@@ -243,7 +261,7 @@
         segment = new(pdfs[i], 7'd8, parts[i].size());
         segment.data = parts[i];
         segment.serial = serial++;
-        predict(adp, segment, 0, 0);
+        void'(predict(adp, segment, 0, 0));
       end
     end
     if (adp == 6) usb0.send(item);
@@ -252,8 +270,16 @@
 
   // Everything that leaves the router is checked against the model
   always @(posedge clk) begin
-    while (lane0.received.size() != 0) seen_at(1, lane0.received.pop_front(), "port0");
-    while (lane1.received.size() != 0) seen_at(3, lane1.received.pop_front(), "port1");
+    while (lane0.received.size() != 0) begin
+      ref_pkt packet;
+      packet = lane0.received.pop_front();
+      if (!pcie_lane_seen(1, packet)) seen_at(1, packet, "port0");
+    end
+    while (lane1.received.size() != 0) begin
+      ref_pkt packet;
+      packet = lane1.received.pop_front();
+      if (!pcie_lane_seen(3, packet)) seen_at(3, packet, "port1");
+    end
     while (cm.data_rx.size() != 0) seen_at(5, cm.data_rx.pop_front(), "host ring");
     while (usb0.received.size() != 0) seen_at(6, usb0.received.pop_front(), "usb3 adapter 6");
     while (usb1.received.size() != 0) seen_at(7, usb1.received.pop_front(), "usb3 adapter 7");
@@ -466,7 +492,7 @@
     int sum[8];
     overruns = 0;
     for (int c = 0; c < 8; c++) sum[c] = 0;
-    for (int adp = 0; adp < 8; adp++) begin
+    for (int adp = 0; adp <= model.max_adapter(); adp++) begin
       read_counters(adp, values);
       for (int c = 0; c < 8; c++) sum[c] += values[c];
       for (int c = CntHecCorrected; c <= CntHecDropped; c++) begin
@@ -474,9 +500,9 @@
               "adapter %0d counter %0d is %0d, the model predicts %0d", adp, c, values[c],
               predicted_drops[adp][c]));
       end
-      check(values[CntFraming] >= predicted_drops[adp][CntFraming], $sformatf(
-            "adapter %0d Framing is %0d, the model predicts at least %0d", adp,
-            values[CntFraming], predicted_drops[adp][CntFraming]));
+      check(values[CntFraming] == predicted_drops[adp][CntFraming], $sformatf(
+            "adapter %0d Framing is %0d, the model predicts %0d", adp, values[CntFraming],
+            predicted_drops[adp][CntFraming]));
       if (model.kind[adp] == KindLane0) begin
         overruns += values[CntRxOverrun];
         check(values[CntRxOverrun] == predicted_drops[adp][CntRxOverrun], $sformatf(
@@ -517,13 +543,49 @@
   endtask
 
   `include "hu_tb_tests.svh"
+
+  // PCIe port pins by adapter
+  task automatic pcie_pins(int adp, bit [4:0] ltssm, bit link_up, bit ei_in);
+    pcie0.ltssm <= ltssm;
+    pcie0.link_up <= link_up;
+    pcie0.ei_in <= ei_in;
+  endtask
+
+  function automatic bit pcie_perst_n_out(int adp);
+    return pe0_perst_n_out;
+  endfunction
+
+  function automatic bit pcie_ei_out(int adp);
+    return pe0_ei_out;
+  endfunction
+
+  function automatic bit pcie_tunnel_up(int adp);
+    return pe0_tunnel_up;
+  endfunction
+
+  task automatic pcie_send(int adp, bit kind, bytes_t data);
+    pcie0.send(kind, data);
+  endtask
+
+  function automatic bit pcie_pop(int adp, output bit kind, output int len, output bytes_t data,
+                                  output bit nullify);
+    if (pcie0.received.size() == 0) return 0;
+    kind = pcie0.received[0].kind;
+    len = pcie0.received[0].len;
+    data = pcie0.received[0].data;
+    nullify = pcie0.received[0].nullify;
+    void'(pcie0.received.pop_front());
+    return 1;
+  endfunction
+
+  `include "hu_tb_pcie_tests.svh"
   `include "hu_tb_sleep_tests.svh"
   `include "hu_tb_reset_tests.svh"
 
   initial begin
     int seed_failures;
     model = new(0);
-    for (int a = 0; a < 8; a++) for (int c = 0; c < 8; c++) predicted_drops[a][c] = 0;
+    for (int a = 0; a < RefNumAdp; a++) for (int c = 0; c < 8; c++) predicted_drops[a][c] = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     seed_failures = selfcheck();
     if (seed_failures != 0) $fatal(1, "reference model check values failed");

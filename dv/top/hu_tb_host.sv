@@ -26,23 +26,48 @@ module hu_tb_host;
   logic [25:0] p1_crec_in, p1_crec_out;
   logic p1_link_up, p1_link_recovery, p1_lr_req, p1_lane_disable;
   logic u0_in_valid, u0_in_ready, u0_in_sop, u0_in_eop;
-  logic [3:0] u0_in_kind;
+  logic [  3:0] u0_in_kind;
   logic [255:0] u0_in_data;
-  logic [5:0] u0_in_bytes;
+  logic [  5:0] u0_in_bytes;
   logic u0_out_valid, u0_out_ready, u0_out_sop, u0_out_eop;
   logic [3:0] u0_out_kind;
   logic [255:0] u0_out_data;
   logic [5:0] u0_out_bytes;
   logic u0_remote_term;
   logic u1_in_valid, u1_in_ready, u1_in_sop, u1_in_eop;
-  logic [3:0] u1_in_kind;
+  logic [  3:0] u1_in_kind;
   logic [255:0] u1_in_data;
-  logic [5:0] u1_in_bytes;
+  logic [  5:0] u1_in_bytes;
   logic u1_out_valid, u1_out_ready, u1_out_sop, u1_out_eop;
   logic [3:0] u1_out_kind;
   logic [255:0] u1_out_data;
   logic [5:0] u1_out_bytes;
   logic u1_remote_term;
+  logic
+      pe0_in_valid,
+      pe0_in_ready,
+      pe0_in_sop,
+      pe0_in_eop,
+      pe0_in_kind,
+      pe0_in_nullify,
+      pe0_out_valid,
+      pe0_out_sop,
+      pe0_out_eop,
+      pe0_out_kind,
+      pe0_out_nullify,
+      pe0_os_in_valid,
+      pe0_os_in_ready,
+      pe0_os_out_valid,
+      pe0_ei_in,
+      pe0_ei_out,
+      pe0_link_up,
+      pe0_tunnel_up,
+      pe0_perst_n_in,
+      pe0_perst_n_out;
+  logic [4:0] pe0_in_last, pe0_out_last, pe0_ltssm;
+  logic [12:0] pe0_in_len, pe0_out_len;
+  logic [127:0] pe0_os_in_data, pe0_os_out_data;
+  logic [255:0] pe0_in_data, pe0_out_data;
   logic m_axi_arvalid, m_axi_arready, m_axi_rvalid, m_axi_rready, m_axi_rlast;
   logic [3:0] m_axi_arid, m_axi_rid, m_axi_awid, m_axi_bid;
   logic [63:0] m_axi_araddr, m_axi_awaddr;
@@ -188,6 +213,35 @@ module hu_tb_host;
       .s_axil_rdata     (s_axil_rdata),
       .s_axil_rresp     (s_axil_rresp),
       .irq              (irq),
+      .pe0_in_valid     (pe0_in_valid),
+      .pe0_in_ready     (pe0_in_ready),
+      .pe0_in_sop       (pe0_in_sop),
+      .pe0_in_eop       (pe0_in_eop),
+      .pe0_in_kind      (pe0_in_kind),
+      .pe0_in_len       (pe0_in_len),
+      .pe0_in_data      (pe0_in_data),
+      .pe0_in_last      (pe0_in_last),
+      .pe0_in_nullify   (pe0_in_nullify),
+      .pe0_out_valid    (pe0_out_valid),
+      .pe0_out_sop      (pe0_out_sop),
+      .pe0_out_eop      (pe0_out_eop),
+      .pe0_out_kind     (pe0_out_kind),
+      .pe0_out_len      (pe0_out_len),
+      .pe0_out_data     (pe0_out_data),
+      .pe0_out_last     (pe0_out_last),
+      .pe0_out_nullify  (pe0_out_nullify),
+      .pe0_os_in_valid  (pe0_os_in_valid),
+      .pe0_os_in_ready  (pe0_os_in_ready),
+      .pe0_os_in_data   (pe0_os_in_data),
+      .pe0_os_out_valid (pe0_os_out_valid),
+      .pe0_os_out_data  (pe0_os_out_data),
+      .pe0_ei_in        (pe0_ei_in),
+      .pe0_ei_out       (pe0_ei_out),
+      .pe0_ltssm        (pe0_ltssm),
+      .pe0_link_up      (pe0_link_up),
+      .pe0_tunnel_up    (pe0_tunnel_up),
+      .pe0_perst_n_in   (pe0_perst_n_in),
+      .pe0_perst_n_out  (pe0_perst_n_out),
       .wake             (wake),
       .sleep_ready      (sleep_ready)
   );
@@ -292,6 +346,42 @@ module hu_tb_host;
       .out_data   (u1_out_data),
       .out_bytes  (u1_out_bytes),
       .remote_term(u1_remote_term)
+  );
+
+  hu_tb_pcie #(
+      .Name("pcie adapter 8")
+  ) pcie0 (
+      .clk(clk),
+      .rst(rst),
+      .in_valid(pe0_in_valid),
+      .in_ready(pe0_in_ready),
+      .in_sop(pe0_in_sop),
+      .in_eop(pe0_in_eop),
+      .in_kind(pe0_in_kind),
+      .in_len(pe0_in_len),
+      .in_data(pe0_in_data),
+      .in_last(pe0_in_last),
+      .in_nullify(pe0_in_nullify),
+      .out_valid(pe0_out_valid),
+      .out_sop(pe0_out_sop),
+      .out_eop(pe0_out_eop),
+      .out_kind(pe0_out_kind),
+      .out_len(pe0_out_len),
+      .out_data(pe0_out_data),
+      .out_last(pe0_out_last),
+      .out_nullify(pe0_out_nullify),
+      .os_in_valid(pe0_os_in_valid),
+      .os_in_ready(pe0_os_in_ready),
+      .os_in_data(pe0_os_in_data),
+      .os_out_valid(pe0_os_out_valid),
+      .os_out_data(pe0_os_out_data),
+      .ei_in(pe0_ei_in),
+      .ei_out(pe0_ei_out),
+      .ltssm(pe0_ltssm),
+      .link_up(pe0_link_up),
+      .tunnel_up(pe0_tunnel_up),
+      .perst_n_in(pe0_perst_n_in),
+      .perst_n_out(pe0_perst_n_out)
   );
 
   hu_tb_cm cm (

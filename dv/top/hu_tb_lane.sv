@@ -55,9 +55,11 @@ module hu_tb_lane #(
 
   // What went out and came back. Items sent with report set land in
   // started once their start beat is built, or in lost if the link dropped
-  // before it.
+  // before it. A started item that the link dropped before its end also
+  // lands in cut.
   lane_item started[$];
   lane_item lost[$];
+  lane_item cut[$];
   ref_pkt received[$];
   longint received_cycle[$];
   longint received_sop_cycle[$];
@@ -108,7 +110,7 @@ module hu_tb_lane #(
 
   initial begin
     tx_credit = new({Name, " sender"});
-    spacing = new();
+    spacing   = new();
     for (int h = 0; h < 128; h++) begin
       send_shared[h] = 0;
       ignore_credit[h] = 0;
@@ -119,7 +121,7 @@ module hu_tb_lane #(
     end
     for (int d = 0; d < 8; d++) begin
       start_dw_seen[d] = 0;
-      end_dw_seen[d] = 0;
+      end_dw_seen[d]   = 0;
     end
     rx_valid = 0;
     rx_sop = 0;
@@ -261,6 +263,7 @@ module hu_tb_lane #(
 
     // No beat counts in reset, while the link is down or in Recovery
     if ((rst && !drive_in_reset) || !link_up || link_recovery) begin
+      if (open && !rst && open_item.report) cut.push_back(open_item);
       if (open) abort_open();
       drive(0, 0, 0, 0, 0, beat);
       return;
@@ -292,9 +295,9 @@ module hu_tb_lane #(
         sop_dw = at;
         pos = at;
         while (pos < 8 && open_words.size() != 0) begin
-        beat[pos] = open_words.pop_front();
-        pos++;
-      end
+          beat[pos] = open_words.pop_front();
+          pos++;
+        end
         if (open_words.size() == 0) begin
           eop = 1;
           eop_dw = pos - 1;
@@ -321,6 +324,7 @@ module hu_tb_lane #(
         if (begun.on_wire) started.push_back(begun);
         else lost.push_back(begun);
       end
+      if (ended.on_wire && ended.report) cut.push_back(ended);
       return;
     end
 
@@ -349,7 +353,7 @@ module hu_tb_lane #(
     int hopid;
     at = pos;
     if (send_q.size() == 0 || stopping) return 0;
-    item = send_q[0];
+    item  = send_q[0];
     hopid = item.packet.hopid;
     if (item.words.size() == 0) item.words = wire_words(item);
     if (!item.now) begin
@@ -360,8 +364,11 @@ module hu_tb_lane #(
 
     // Idle DWs ahead of the start, drawn once per packet
     if (item.gap < 0)
-      item.gap = (!item.now && gap_percent > 0 && $urandom_range(99) < gap_percent) ?
-          $urandom_range(gap_dws_max, 1) : 0;
+      item.gap = (!item.now && gap_percent > 0 && $urandom_range(
+          99
+      ) < gap_percent) ? $urandom_range(
+          gap_dws_max, 1
+      ) : 0;
     if (item.start_dw >= 0) begin
       if (pos > item.start_dw) return 0;
       at = item.start_dw;
@@ -391,7 +398,7 @@ module hu_tb_lane #(
   // The DWs of a packet on the wire, early or late ends included
   function automatic dws_t wire_words(lane_item item);
     dws_t words;
-    int total;
+    int   total;
     words = lane_dws(item.packet.header() ^ item.fault, item.packet.data, item.packet.len);
     total = words.size() + item.dw_delta;
     if (total < 1) total = 1;
@@ -519,15 +526,16 @@ module hu_tb_lane #(
     bit used[8];
     bit one_beat;
     bit ends_open;
-    one_beat = tx_sop && tx_eop && tx_eop_dw >= tx_sop_dw;
+    one_beat  = tx_sop && tx_eop && tx_eop_dw >= tx_sop_dw;
     ends_open = tx_eop && !one_beat;
     for (int d = 0; d < 8; d++) used[d] = 0;
 
     // The open packet continues from DW 0
     if (tx_open) begin
       if (tx_sop && !ends_open) begin
-        tx_error($sformatf("start in DW %0d while a packet is open and this beat holds no end for it",
-                           tx_sop_dw));
+        tx_error(
+            $sformatf(
+            "start in DW %0d while a packet is open and this beat holds no end for it", tx_sop_dw));
         partial_count++;
         tx_open = 0;
       end else begin
@@ -541,7 +549,7 @@ module hu_tb_lane #(
     else if (!tx_sop) tx_error("beat outside a packet");
 
     if (tx_sop) begin
-      tx_open = 1;
+      tx_open   = 1;
       sop_cycle = cycle;
       tx_words.delete();
       tx_len = 0;
@@ -571,12 +579,16 @@ module hu_tb_lane #(
     bytes_t body;
     int len;
     tx_open = 0;
-    header = tx_words[0];
+    header  = tx_words[0];
     if (syndrome(header) != 0) tx_error($sformatf("header %08h has a bad HEC", header));
     len = length_of(header);
     if (tx_words.size() != 1 + (len + 3) / 4)
-      tx_error($sformatf("header %08h with %0d DWs from start to end, expected %0d", header,
-                         tx_words.size(), 1 + (len + 3) / 4));
+      tx_error($sformatf(
+               "header %08h with %0d DWs from start to end, expected %0d",
+               header,
+               tx_words.size(),
+               1 + (len + 3) / 4
+               ));
     if (tx_poison) begin
       poisoned_count++;
       return;

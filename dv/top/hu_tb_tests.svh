@@ -43,7 +43,7 @@
     check(hops < 8, "router capability chain does not end");
 
     // Adapters: basic registers and capabilities
-    for (int adp = 0; adp < 8; adp++) begin
+    for (int adp = 0; adp <= model.max_adapter(); adp++) begin
       cfg_read(SpaceAdapter, adp, 0, model.adapter_dws(adp), values);
     end
 
@@ -536,7 +536,9 @@
     $display("hec: %0d faults, %0d of two bits, %0d more in a Length bit alone, %0d Link Recovery requests",
              count, doubles, length_faults, lane0.lr_req_count);
     check(length_faults > 0 || count < 100, "no corrected fault in a Length bit");
-    check(doubles == 0 || lane0.lr_req_count > 0, "two-bit faults raised no Link Recovery request");
+    check(lane0.lr_req_count == predicted_drops[Port0][CntHecDropped] && lane1.lr_req_count == 0,
+          $sformatf("Link Recovery requests %0d and %0d, the model predicts %0d header drops on port 0",
+                    lane0.lr_req_count, lane1.lr_req_count, predicted_drops[Port0][CntHecDropped]));
     if (failures != 0) foreach (lane0.recovery_log[i]) $display("hec: Recovery at cycle %0d", lane0.recovery_log[i]);
   endtask
 
@@ -544,6 +546,7 @@
   // none while DHP is set
   task automatic test_notify();
     int copies;
+    int first_copy;
     bit [31:0] first;
     bit [31:0] second;
 
@@ -562,12 +565,23 @@
     cm.ack_notifications = 0;
 
     // Unplug of port 1, not acknowledged for a while
+    first_copy = cm.hotplug_write_cycle.size();
     lane1.take_down();
     model.link_up[Port1] = 0;
     repeat (1200) @(posedge clk);
     copies = cm.hotplug_seen;
-    check(copies >= 3, $sformatf("unacknowledged Hot Plug Event sent %0d times in 1,200 cycles with a timeout of 256",
+    check(copies >= 4, $sformatf("unacknowledged Hot Plug Event sent %0d times in 1,200 cycles with a timeout of 256",
                                  copies));
+
+    // The copies reach memory one timeout apart, give or take the ring's
+    // own delay
+    for (int i = first_copy + 1; i < cm.hotplug_write_cycle.size(); i++) begin
+      longint apart;
+      apart = cm.hotplug_write_cycle[i] - cm.hotplug_write_cycle[i-1];
+      check(apart >= 256 - 8 && apart <= 256 + 8, $sformatf(
+            "copies %0d and %0d of the Hot Plug Event written %0d cycles apart, expected 256",
+            i - first_copy - 1, i - first_copy, apart));
+    end
     check(cm.notif_log.size() > 0 && cm.notif_log[0][31] == 1'b1 && cm.notif_log[0][5:0] == 6'(Port1),
           $sformatf("first Hot Plug Event DW3 %08h, expected unplug of adapter %0d",
                     cm.notif_log.size() > 0 ? cm.notif_log[0] : 0, Port1));
@@ -650,6 +664,7 @@
     bit ok;
     bit [31:0] value;
     int guard;
+    int rx_errors;
     cfg_read(SpaceRouter, 0, 0, 1, values);
     cm.mem.error_lo = cm.RxBufs;
     cm.mem.error_hi = cm.RxBufs + 256 * cm.RxSize - 1;
@@ -660,7 +675,9 @@
     cm.reg_read(12'h008, value);
     check(value[1] == 1'b1 && value[7:6] == 2'b10 && value[14:12] == 3'd2,
           $sformatf("ERR_STATUS %08h, expected RX_ERR with SLVERR from a buffer write", value));
-    check(cm.irq_count > 0, "no interrupt for the ring error");
+    rx_errors = 0;
+    foreach (cm.int_status_log[i]) rx_errors += cm.int_status_log[i][3];
+    check(rx_errors == 1, $sformatf("RX_ERR was set in %0d interrupts, expected 1", rx_errors));
 
     // Recover: disable, wait for idle, clear the error, resume at CONS
     cm.mem.error_lo = -1;
@@ -1241,6 +1258,9 @@
     case (name)
       "smoke": test_smoke();
       "enum": test_enum();
+      "adp_types": test_adp_types();
+      "pcie_cap": test_pcie_cap();
+      "pcie_traffic": pcie_traffic_one(8, 0, 30, 31);
       "lane": begin
         balance_enabled = 1;
         test_lane();

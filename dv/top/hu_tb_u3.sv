@@ -67,26 +67,26 @@ module hu_tb_u3 #(
   task automatic drive(ref_pkt item);
     int beats;
     sending = 1;
-    beats = (item.len + 31) / 32;
+    beats   = (item.len + 31) / 32;
     for (int b = 0; b < beats; b++) begin
       bit [255:0] data;
       int count;
       count = (b == beats - 1) ? item.len - 32 * b : 32;
-      data = '0;
+      data  = '0;
       for (int i = 0; i < count; i++) data[32*(i/4)+31-8*(i%4)-:8] = item.data[32*b+i];
       in_valid <= 1;
-      in_sop <= (b == 0);
-      in_eop <= (b == beats - 1);
-      in_kind <= item.pdf;
-      in_data <= data;
+      in_sop   <= (b == 0);
+      in_eop   <= (b == beats - 1);
+      in_kind  <= item.pdf;
+      in_data  <= data;
       in_bytes <= 6'(count);
       @(posedge clk);
       while (!in_ready || rst) @(posedge clk);
       if (b == 0) taken_at = cycle;
     end
     in_valid <= 0;
-    in_sop <= 0;
-    in_eop <= 0;
+    in_sop   <= 0;
+    in_eop   <= 0;
     sent_count++;
     sending = 0;
   endtask
@@ -105,7 +105,7 @@ module hu_tb_u3 #(
           $error("%s: item restarted before its end", Name);
           errors++;
         end
-        in_item = 1;
+        in_item   = 1;
         item_kind = out_kind;
         item_bytes.delete();
       end
@@ -117,7 +117,8 @@ module hu_tb_u3 #(
           $error("%s: %0d bytes on a beat that is not the last", Name, out_bytes);
           errors++;
         end
-        for (int i = 0; i < out_bytes && i < 32; i++) item_bytes.push_back(out_data[32*(i/4)+31-8*(i%4)-:8]);
+        for (int i = 0; i < out_bytes && i < 32; i++)
+        item_bytes.push_back(out_data[32*(i/4)+31-8*(i%4)-:8]);
         if (out_eop) begin
           ref_pkt item;
           item = new(item_kind, 7'd0, item_bytes.size());

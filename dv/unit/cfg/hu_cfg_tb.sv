@@ -15,6 +15,7 @@ module hu_cfg_tb
   localparam int unsigned Latency = 3;
   localparam int unsigned WatchdogCycles = 400000;
   localparam bit IsDevice = (Build == BuildDevice);
+  localparam int MaxAdp = IsDevice ? 9 : 8;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -36,6 +37,10 @@ module hu_cfg_tb
     assign link_up[a] = (lane_state[a] inside {LsUp, LsRecovery}) || link_force[a];
   end
   logic [NumAdp-1:0] remote_term = '0;
+  pcie_ctl_t pcie_ctl[NumAdp];
+  pcie_sts_t pcie_sts[NumAdp];
+
+  initial foreach (pcie_sts[a]) pcie_sts[a] = '0;
 
   hu_cfg_if req ();
   hu_ptcfg_if pt[NumAdp] ();
@@ -66,6 +71,8 @@ module hu_cfg_tb
       .link_up      (link_up),
       .remote_term  (remote_term),
       .cnt          (cnt),
+      .pcie_ctl     (pcie_ctl),
+      .pcie_sts     (pcie_sts),
       .upstream_loss(upstream_loss),
       .stores_idle  (stores_idle),
       .wake         (wake),
@@ -83,10 +90,16 @@ module hu_cfg_tb
     KLane1,
     KHia,
     KU3Down,
-    KU3Up
+    KU3Up,
+    KPcieDown,
+    KPcieUp,
+    KNone
   } kind_e;
 
   function automatic kind_e kind_of(input int a);
+    if (a > MaxAdp) return KNone;
+    if (a == 8) return IsDevice ? KPcieUp : KPcieDown;
+    if (a == 9) return KPcieDown;
     if (a == 0) return KCtl;
     if (a inside {1, 3}) return KLane0;
     if (a inside {2, 4}) return KLane1;
@@ -97,23 +110,23 @@ module hu_cfg_tb
   endfunction
 
   function automatic bit has_table(input int a);
-    return kind_of(a) inside {KLane0, KHia, KU3Down, KU3Up};
+    return kind_of(a) inside {KLane0, KHia, KU3Down, KU3Up, KPcieDown, KPcieUp};
   endfunction
 
   function automatic bit has_counters(input int a);
-    return kind_of(a) != KLane1;
+    return !(kind_of(a) inside {KLane1, KNone});
   endfunction
 
   function automatic int space_size(input int space, input int a);
     if (space == 2) return 16;
-    if (a > 7) return 0;
+    if (a > MaxAdp) return 0;
     if (space == 3) return 40;
     if (space == 0) return has_table(a) ? 256 : 0;
     case (kind_of(
         a
     ))
       KLane0, KLane1: return 12;
-      KU3Down, KU3Up: return 10;
+      KU3Down, KU3Up, KPcieDown, KPcieUp: return 10;
       default: return 8;
     endcase
   endfunction
@@ -122,8 +135,8 @@ module hu_cfg_tb
   // Register model
 
   bit [31:0] rtr_store[16];
-  bit [31:0] adp_store[8][12];
-  bit [31:0] cnt_model[8][40];
+  bit [31:0] adp_store[NumAdp][12];
+  bit [31:0] cnt_model[NumAdp][40];
   int model_state;
   bit [15:0] product;
 
@@ -150,7 +163,7 @@ module hu_cfg_tb
   function automatic bit [31:0] rtr_fixed(input int addr);
     case (addr)
       0: return {product, 16'h0000};
-      1: return {8'h01, 1'b0, 3'b000, 6'd7, 6'(IsDevice ? 1 : 5), 8'h08};
+      1: return {8'h01, 1'b0, 3'b000, 6'(MaxAdp), 6'(IsDevice ? 1 : 5), 8'h08};
       4: return 32'h2000_0000;
       6: return {23'h0, rtr_store[5][31], 2'b00, 2'(state_now()), 3'b000, 1'(state_now() == 3)};
       8: return 32'h0000_030C;
@@ -169,7 +182,8 @@ module hu_cfg_tb
         if (addr == 9) return 32'h0000_4000;
         if (addr == 11) return 32'h0000_0003;
       end
-      KU3Down, KU3Up: if (addr == 9) return 32'hC000_0000;
+      KU3Down, KU3Up, KPcieDown: if (addr == 9) return 32'hC000_0000;
+      KPcieUp: if (addr == 9) return 32'h8000_0000;
       default: ;
     endcase
     return 32'h0;
@@ -179,16 +193,30 @@ module hu_cfg_tb
     kind_e k = kind_of(a);
     bit lane = k inside {KLane0, KLane1};
     bit usb3 = k inside {KU3Down, KU3Up};
+    bit pcie = k inside {KPcieDown, KPcieUp};
     bit [2:0] ls = 3'(lane_state[a]);
+    bit [31:0] pcie_w9;
+    pcie_w9 = {
+      1'b0,
+      (k == KPcieUp) && pcie_sts[a].perst,
+      11'h0,
+      pcie_sts[a].rx_ei,
+      pcie_sts[a].tx_ei,
+      pcie_sts[a].link_up,
+      11'h0,
+      pcie_sts[a].ltssm
+    };
     case (addr)
       0: return {product, 16'h0000};
-      1: return (lane || usb3) ? 32'h08 : 32'h0;
+      1: return (lane || usb3 || pcie) ? 32'h08 : 32'h0;
       2: begin
         case (k)
           KLane0, KLane1: return 32'h0100_0001;
           KHia: return 32'h0110_0101;
           KU3Down: return 32'h0120_0101;
           KU3Up: return 32'h0120_0102;
+          KPcieDown: return 32'h0110_0102;
+          KPcieUp: return 32'h010E_0101;
           default: return 32'h0100_0000;
         endcase
       end
@@ -200,8 +228,8 @@ module hu_cfg_tb
           default: return 32'd16 << 10;
         endcase
       end
-      8: return lane ? 32'h0000_010A : (usb3 ? 32'h0000_0400 : 32'h0);
-      9: return lane ? (32'(ls) << 27) : (usb3 ? 32'(remote_term[a]) : 32'h0);
+      8: return lane ? 32'h0000_010A : ((usb3 || pcie) ? 32'h0000_0400 : 32'h0);
+      9: return lane ? (32'(ls) << 27) : (usb3 ? 32'(remote_term[a]) : (pcie ? pcie_w9 : 32'h0));
       10: return lane ? 32'h0000_0600 : 32'h0;
       11: return lane ? (32'(link_up[a]) << 31) : 32'h0;
       default: return 32'h0;
@@ -250,7 +278,7 @@ module hu_cfg_tb
   } ptwrite_t;
 
   ptwrite_t pt_writes[$];
-  bit [63:0] pt_mem[8][128];
+  bit [63:0] pt_mem[NumAdp][128];
 
   for (genvar a = 0; a < NumAdp; a++) begin : g_pt
     logic rd_p1;
@@ -465,7 +493,7 @@ module hu_cfg_tb
 
   task automatic read_all(input string what);
     check_read(2, 0, 0, 16, what);
-    for (int a = 0; a < 8; a++) begin
+    for (int a = 0; a <= MaxAdp; a++) begin
       check_read(1, a, 0, space_size(1, a), what);
       check_read(3, a, 0, 40, what);
     end
@@ -500,7 +528,7 @@ module hu_cfg_tb
       data[5] = data[5] & ~32'h1;  // Sleep has its own test
       write_run(2, 0, 0, data);
       check_read(2, 0, 0, 16, "router after write");
-      for (int a = 0; a < 8; a++) begin
+      for (int a = 0; a <= MaxAdp; a++) begin
         data.delete();
         for (int i = 0; i < space_size(1, a); i++) data.push_back($urandom());
         write_run(1, a, 0, data);
@@ -511,7 +539,7 @@ module hu_cfg_tb
     // Single DWs in random order
     repeat (300) begin
       int space = ($urandom_range(0, 1) == 0) ? 1 : 2;
-      int a = (space == 2) ? $urandom_range(0, 63) : $urandom_range(0, 7);
+      int a = (space == 2) ? $urandom_range(0, 63) : $urandom_range(0, MaxAdp);
       int addr = $urandom_range(0, space_size(space, a) - 1);
       data.delete();
       data.push_back($urandom());
@@ -534,7 +562,7 @@ module hu_cfg_tb
     end
 
     // Lock and DHP
-    for (int a = 1; a < 8; a++) begin
+    for (int a = 1; a <= MaxAdp; a++) begin
       if (kind_of(a) inside {KLane0, KLane1}) begin
         data.delete();
         data.push_back(32'h0000_0003);  // Lock and DHP together from Lock clear
@@ -558,7 +586,7 @@ module hu_cfg_tb
     end
 
     // Outputs follow the registers
-    for (int a = 0; a < 8; a++) begin
+    for (int a = 0; a <= MaxAdp; a++) begin
       bit [31:0] w9 = model_read(1, a, 9);
       bit [31:0] w11 = model_read(1, a, 11);
       checks++;
@@ -572,6 +600,13 @@ module hu_cfg_tb
           errors++;
           $error("adapter %0d: USB3 outputs do not follow the registers", a);
         end
+      end else if (kind_of(a) inside {KPcieDown, KPcieUp}) begin
+        if (pcie_ctl[a].pe !== w9[31] || pcie_ctl[a].rst !== ((kind_of(
+                a
+            ) == KPcieDown) && w9[30])) begin
+          errors++;
+          $error("adapter %0d: PCIe outputs do not follow the registers", a);
+        end
       end
     end
     checks++;
@@ -582,13 +617,14 @@ module hu_cfg_tb
     end
 
     // Dynamic read-only fields
-    for (int a = 0; a < 8; a++) lane_state[a] = lane_state_e'($urandom_range(0, 3));
-    for (int a = 0; a < 8; a++)
+    for (int a = 0; a <= MaxAdp; a++) lane_state[a] = lane_state_e'($urandom_range(0, 3));
+    for (int a = 0; a <= MaxAdp; a++)
       link_force[a] = (lane_state[a] == LsDisabled) && ($urandom_range(0, 1) == 1);
     if (IsDevice) lane_state[1] = LsUp;
-    remote_term = 8'($urandom());
+    remote_term = NumAdp'($urandom());
+    foreach (pcie_sts[a]) pcie_sts[a] = pcie_sts_t'($urandom());
     repeat (2) @(posedge clk);
-    for (int a = 0; a < 8; a++) check_read(1, a, 8, space_size(1, a) - 8, "dynamic fields");
+    for (int a = 0; a <= MaxAdp; a++) check_read(1, a, 8, space_size(1, a) - 8, "dynamic fields");
 
     // Runs past the end and missing spaces
     check_read(2, 0, 8, 16, "router run past end");
@@ -596,7 +632,9 @@ module hu_cfg_tb
     check_read(1, 7, 6, 9, "USB3 run past end");
     check_read(1, 0, 7, 3, "control adapter run past end");
     check_read(3, 3, 30, 20, "counters run past end");
-    check_read(1, 9, 0, 4, "missing adapter");
+    check_read(1, MaxAdp + 1, 0, 4, "missing adapter");
+    check_read(0, 12, 0, 2, "path space of a missing adapter");
+    check_read(0, 17, 0, 2, "path space of adapter 17, whose low bits name adapter 1");
     check_read(2, 40, 0, 16, "router space ignores the adapter");
     check_read(0, 0, 0, 2, "control adapter has no path space");
     check_read(0, 2, 0, 2, "Lane 1 adapter has no path space");
@@ -615,7 +653,7 @@ module hu_cfg_tb
 
   task automatic test_state();
     bit [31:0] data[$];
-    for (int a = 0; a < 8; a++) lane_state[a] = LsDown;
+    for (int a = 0; a <= MaxAdp; a++) lane_state[a] = LsDown;
     repeat (2) @(posedge clk);
     check_read(2, 0, 6, 1, "state after reset");
     if (IsDevice) begin
@@ -714,13 +752,13 @@ module hu_cfg_tb
       counters_idle();
       if (round % 50 == 49) begin
         @(posedge clk);
-        for (int a = 0; a < 8; a++) check_read(3, a, 0, 40, "counters");
+        for (int a = 0; a <= MaxAdp; a++) check_read(3, a, 0, 40, "counters");
       end
     end
 
     // Saturation: preload through increments is too slow, so clear,
     // then check that a clear and an increment in one cycle leave the step
-    for (int a = 0; a < 8; a++) begin
+    for (int a = 0; a <= MaxAdp; a++) begin
       bit [31:0] data[$];
       data.push_back($urandom());
       write_run(3, a, 1, data);
@@ -795,7 +833,7 @@ module hu_cfg_tb
     dw_t dws[$];
     resp_t got[$];
     int tables[$];
-    for (int a = 0; a < 8; a++) if (has_table(a)) tables.push_back(a);
+    for (int a = 0; a <= MaxAdp; a++) if (has_table(a)) tables.push_back(a);
 
     foreach (tables[t]) begin
       int a = tables[t];
@@ -1006,7 +1044,7 @@ module hu_cfg_tb
 
   task automatic test_sleep();
     bit [31:0] data[$];
-    for (int a = 0; a < 8; a++) lane_state[a] = LsDown;
+    for (int a = 0; a <= MaxAdp; a++) lane_state[a] = LsDown;
     repeat (2) @(posedge clk);
 
     // Entry waits for the stores, then the wake pin
@@ -1166,7 +1204,7 @@ module hu_cfg_tb
 
   task automatic test_sleep_race();
     string sources[3] = '{"pin", "plug", "usb3"};
-    for (int a = 0; a < 8; a++) lane_state[a] = LsDown;
+    for (int a = 0; a <= MaxAdp; a++) lane_state[a] = LsDown;
     repeat (2) @(posedge clk);
     foreach (sources[i]) begin
       for (int enabled = 0; enabled < 2; enabled++) begin
@@ -1270,7 +1308,7 @@ module hu_cfg_tb
   endtask
 
   task automatic test_sleep_hold();
-    for (int a = 0; a < 8; a++) lane_state[a] = LsDown;
+    for (int a = 0; a <= MaxAdp; a++) lane_state[a] = LsDown;
     repeat (2) @(posedge clk);
     for (int offset = -1; offset <= 2; offset++) begin
       sleep_hold(offset, 4'b0010, 1'b0);
@@ -1287,7 +1325,7 @@ module hu_cfg_tb
   task automatic test_sleep_clear();
     int accepted;
     int outcomes [int];
-    for (int a = 0; a < 8; a++) lane_state[a] = LsDown;
+    for (int a = 0; a <= MaxAdp; a++) lane_state[a] = LsDown;
     repeat (2) @(posedge clk);
 
     for (int delay = 0; delay < 10; delay++) begin
@@ -1347,7 +1385,7 @@ module hu_cfg_tb
   initial begin
     string test;
     product = IsDevice ? 16'h0002 : 16'h0001;
-    for (int a = 0; a < 8; a++) lane_state[a] = LsDown;
+    for (int a = 0; a <= MaxAdp; a++) lane_state[a] = LsDown;
     req.req_valid = 1'b0;
     counters_idle();
     model_reset();

@@ -20,7 +20,7 @@ module hu_ctl_tb
   logic clear = 1'b0;
   logic upstream_loss = 1'b0;
   rtr_ctl_t rtr;
-  logic [7:0] adp_up;
+  logic [NumAdp-1:0] adp_up;
   logic idle;
 
   hu_egr_if egr ();
@@ -332,7 +332,7 @@ module hu_ctl_tb
 
   function automatic int space_size(input int space, input int a);
     if (space == 2) return 16;
-    if (a > 7) return 0;
+    if (a > (IsDevice ? 9 : 8)) return 0;
     if (space == 3) return 40;
     if (space == 0) begin
       if (a == 0 || a == 2 || a == 4) return 0;
@@ -341,7 +341,7 @@ module hu_ctl_tb
     end
     if (a inside {1, 2, 3, 4}) return 12;
     if (IsDevice && a inside {5, 6}) return 12;
-    if (a == 7 || (!IsDevice && a == 6)) return 10;
+    if (a >= 7 || (!IsDevice && a == 6)) return 10;
     return 8;
   endfunction
 
@@ -657,7 +657,7 @@ module hu_ctl_tb
     // Down to each downstream Lane 0 adapter whose link is up
     foreach (downs[i]) begin
       bit [55:0] r = topo | (56'(downs[i]) << 16);
-      adp_up = 8'hFF;
+      adp_up = '1;
       exp.delete();
       p = make_req(CtlWrite, r, make_dw3(CsRouter, 0, 2, 1, 3), '{32'h1234_5678});
       send(p);
@@ -669,7 +669,7 @@ module hu_ctl_tb
 
       // The same port down: EvErrConn
       count0 = ctl_count;
-      adp_up = 8'hFF & ~(8'h1 << downs[i]);
+      adp_up = ~(NumAdp'(1) << downs[i]);
       exp.delete();
       send(p);
       settle();
@@ -682,7 +682,7 @@ module hu_ctl_tb
       expect_out(exp, "acknowledged");
       seq_reset();
     end
-    adp_up = 8'hFF;
+    adp_up = '1;
 
     // Bytes that name no downstream Lane 0 adapter: EvErrAdp
     for (int t = 0; t < 256; t += ((t < 12) ? 1 : 37)) begin
@@ -1356,6 +1356,61 @@ module hu_ctl_tb
     end
   endtask
 
+  // Clears that fall while upward packets stream through the input buffer.
+  // A beat popped just before the crossbar counts its room afresh on the
+  // registered clear must not leave that count one beat high.
+  task automatic test_clear_pop();
+    pkt_t p;
+    pkt_t exp[$];
+    bit [31:0] none[$];
+    int down;
+    int popped_before;
+    int popped_in_clear;
+    down = (UpAdp == 1) ? 3 : 1;
+    popped_before = 0;
+    popped_in_clear = 0;
+    for (int round = 0; round < 60; round++) begin
+      fork
+        forever begin
+          pkt_t up;
+          up.pdf = CtlRead;
+          up.in_adp = down;
+          up.out_adp = UpAdp;
+          up.dws.delete();
+          for (int i = $urandom_range(3, 20); i > 0; i--) up.dws.push_back($urandom());
+          seal(up.dws);
+          send(up);
+        end
+        repeat ($urandom_range(20, 80)) @(posedge clk);
+      join_any
+      disable fork;
+      #1;
+      beat_q.delete();
+      clear <= 1'b1;
+      if (dut.in_pop) popped_before++;
+      @(posedge clk);
+      clear <= 1'b0;
+      #1;
+      room = RoomBeats;
+      if (dut.in_pop) popped_in_clear++;
+      settle(100);
+      out_q.delete();
+      expect_true(room == RoomBeats, $sformatf(
+                  "round %0d: room %0d after the clear, expected %0d", round, room, RoomBeats));
+    end
+    expect_true(popped_before > 0, "no clear came right after a pop from the input buffer");
+    $display("clear_pop: of 60 clears, %0d came right after a pop and %0d fell on one",
+             popped_before, popped_in_clear);
+
+    // The unit still answers with the room it has
+    p = make_req(CtlRead, 56'h0, make_dw3(CsRouter, 0, 0, 3, 1), none);
+    send(p);
+    settle(150);
+    exp.push_back(response(p, 3));
+    expect_out(exp, "request after the clears");
+    expect_true(room == RoomBeats, "room not all returned");
+  endtask
+
   // Random mix: local requests, forwards both ways, CRC faults and Hot Plug
   // Events, with a CM that loses and repeats acknowledgements
   pkt_t tx_q  [$];
@@ -1410,7 +1465,7 @@ module hu_ctl_tb
 
     enumerate(topo, 1);
     rtr.notif_timeout = 8'd1;
-    adp_up = 8'hFF;
+    adp_up = '1;
     ready_percent = 70;
     mix_mode = 1;
 
@@ -1651,7 +1706,7 @@ module hu_ctl_tb
   initial begin
     string test;
     rtr = '0;
-    adp_up = 8'hFF;
+    adp_up = '1;
     for (int p = 0; p < NumPorts; p++) begin
       nt_valid[p]   = 1'b0;
       nt_hotplug[p] = 1'b0;
@@ -1677,6 +1732,7 @@ module hu_ctl_tb
       "hold": test_hold();
       "first": test_first();
       "share": test_share();
+      "clear_pop": test_clear_pop();
       default: $fatal(1, "unknown test %s", test);
     endcase
     settle(50);

@@ -505,7 +505,7 @@ module hu_hia_tb;
     len = int'(pkt.desc.len);
     header = {pkt.desc.pdf, pkt.desc.suppid, 4'd0, pkt.desc.out_hopid, 8'(len), 8'd0};
     header[7:0] = ref_hec(header);
-    dw5 = {5'd0, pkt.desc.in_adp, 1'b0, pkt.desc.in_hopid, 7'd0, 9'(len)};
+    dw5 = {4'd0, pkt.desc.in_adp, 1'b0, pkt.desc.in_hopid, 7'd0, 9'(len)};
     if (mem_rd32(d.desc_addr + 16) != header) begin
       why = $sformatf("header %h, expected %h", mem_rd32(d.desc_addr + 16), header);
       return 0;

@@ -174,10 +174,10 @@ module hu_hia_tb_busy;
     bit [31:0] value;
     int cons;
     axil.awvalid = 1'b0;
-    axil.wvalid = 1'b0;
-    axil.bready = 1'b0;
+    axil.wvalid  = 1'b0;
+    axil.bready  = 1'b0;
     axil.arvalid = 1'b0;
-    axil.rready = 1'b0;
+    axil.rready  = 1'b0;
     repeat (5) @(posedge clk);
     rst <= 1'b0;
     @(posedge clk);
@@ -215,7 +215,10 @@ module hu_hia_tb_busy;
       axil_read(RRxCons, value);
       check(value[15:0] == 16'(cons), $sformatf(
             "round %0d: CONS %0d taken while the ring was busy (expected %0d)",
-            round, value[15:0], cons));
+            round,
+            value[15:0],
+            cons
+            ));
 
       // The read completes, the prefetched descriptor is dropped, and the
       // idle ring takes the write
@@ -224,9 +227,10 @@ module hu_hia_tb_busy;
       check(reads.size() == 0, $sformatf("round %0d: read left unanswered", round));
       axil_write(RRxCons, next);
       axil_read(RRxCons, value);
-      check(value[15:0] == 16'(next), $sformatf(
-            "round %0d: CONS reads %0d after a write of %0d on an idle ring",
-            round, value[15:0], next));
+      check(
+          value[15:0] == 16'(next), $sformatf(
+          "round %0d: CONS reads %0d after a write of %0d on an idle ring", round, value[15:0], next
+          ));
       cons = next;
     end
 
