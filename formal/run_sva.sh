@@ -12,7 +12,8 @@ formal/hu_lane_tx_credit_chk.sv formal/hu_lane_tx_credit_bind.sv
 formal/hu_xbar_ingress_rr_chk.sv formal/hu_xbar_ingress_rr_bind.sv
 formal/hu_path_tab_ref_chk.sv formal/hu_path_tab_ref_bind.sv
 formal/hu_buf_free_chk.sv formal/hu_buf_free_bind.sv
-formal/hu_ctl_notif_chk.sv formal/hu_ctl_notif_bind.sv"
+formal/hu_ctl_notif_chk.sv formal/hu_ctl_notif_bind.sv
+formal/hu_pcie_rx_chk.sv formal/hu_pcie_rx_bind.sv"
 
 status=0
 for job in "$@"; do
@@ -20,7 +21,7 @@ for job in "$@"; do
   list="$out/$(basename "$folder").f"
   cat "$folder/files.f" >"$list"
   # bind only what the test compiles
-  for unit in hu_fifo hu_lane_tx_credit hu_xbar_ingress hu_path_tab hu_buf_free hu_ctl_notif; do
+  for unit in hu_fifo hu_lane_tx_credit hu_xbar_ingress hu_path_tab hu_buf_free hu_ctl_notif hu_pcie_rx; do
     if grep -q "/$unit.sv" "$folder/files.f"; then
       grep "formal/${unit}_\(rr_\|ref_\)\?chk.sv" <<<"$checkers" | tr ' ' '\n' >>"$list"
     fi

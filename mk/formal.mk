@@ -2,6 +2,10 @@
 # simulator. SIM_RUN comes from the flow include.
 FORMAL_OUT := build/formal/make
 
+# Wall budget of each proof job, in seconds. The bounded PCIe receive proof
+# took 14 minutes on a loaded machine.
+export FORMAL_TIMEOUT ?= 1800
+
 FORMAL_PROOFS := \
   hu_fifo:depth3 \
   hu_fifo:depth4 \
@@ -43,3 +47,13 @@ formal-sva:
 # Buffer queue order, and a removal test with the queue checker bound
 FORMAL_PROOFS += hu_buf_queue:cells2
 FORMAL_SVA_TESTS += dv/unit/buf:proto_removal_in_flight
+
+# PCIe receive: whole packets are one tag's segments in order, bounded.
+# The unbounded ctl job of hu_pcie_rx.sby is left out while it is undecided.
+FORMAL_PROOFS += hu_pcie_rx:data hu_pcie_rx:reach
+FORMAL_SVA_TESTS += \
+  dv/unit/pcie:pcie_errors_rx \
+  dv/unit/pcie:pcie_nullify_rx \
+  dv/unit/pcie:pcie_random_1 \
+  dv/unit/pcie:pcie_errors_rx_up \
+  dv/unit/pcie:pcie_link_down
