@@ -486,3 +486,75 @@ cases through it. Rows 35 to 38 are the findings.
        poisoned, and a refused poisoned head is refunded. The plan now
        says so.
      - ``top.eop_credit``, ``dev.end_stream``, ``dev.end_stream_s2``
+
+Review of PCIe tunneling and the unit boundary rule
+===================================================
+
+PCIe tunneling was added to both builds, and the rule against
+combinational paths between units and crossbar parts was written down. A
+reviewer who had no part in either change read the requirements and the
+revised plan and worked cases through it. Rows 39 to 43 are the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 39
+     - A 278-byte TLP fills its 3h after eight port beats, but its end, and
+       with it the length that the Pre-Header needs, arrives in the ninth.
+       Either the Pre-Header carries a wrong length or the TLP is stored
+       whole, which breaks cut-through and the store sizing.
+     - Wrong data or target missed
+     - The port gives the byte length on the start beat (``in_len``), as
+       the STP token does on a link, and the Pre-Header carries it.
+     - ``pcie.tx_len_all``, ``pcie.rx_len_all`` (planned): every TLP
+       length up to 4,128 bytes, and the cut-through latency of the first
+       segment
+   * - 40
+     - The device's Upstream PCIe adapter asserts PERST#, the switch port
+       takes nothing, the root port's replays fill the adapter's output
+       buffer and the path's cells, and the later PERST Inactive and TS
+       ordered sets wait behind them for ever.
+     - Hang
+     - The direction to the port has no ready, because a data link layer
+       receiver takes packets at line rate. While link up is low or
+       PERST# is asserted, the receive side drops and counts TLPs and
+       DLLPs (LinkDiscard) and still acts on 1h, 2h, 5h and 6h.
+     - ``sys.perst_load`` (planned): PERST asserted under full TLP load,
+       then released, after which the port trains and traffic resumes
+   * - 41
+     - With 278-byte TLPs, losing 4h(A) and then 3h(B) leaves A open with
+       26 bytes to go, and 4h(B) of exactly 26 bytes completes A with B's
+       tail and no nullify.
+     - Wrong data
+     - Every 3h carries a 4-bit TLP tag, and every 4h and 7h a segment DW
+       with the tag and the segment index. A tag or index that does not
+       follow ends the open TLP with nullify and drops the segment.
+     - ``sys.hec_faults``, ``sys.seg_loss_pairs`` (planned): header
+       faults on the two-router testbench, and directed loss of every pair
+       of consecutive segments
+   * - 42
+     - The reference's adapter table, which notes that its value rows are
+       not settled, gives the Downstream PCIe adapter 10h/01h/02h and the
+       Upstream PCIe adapter 0Eh/01h/01h, which a CM that expects other
+       values would not recognize.
+     - Interoperability
+     - The requirements ask for the documented triplets, so the values are
+       taken as the reference gives them. They sit in one table of the
+       build package, and the known issues say where they come from.
+     - ``top.adp_types``, ``dev.adp_types`` (planned): ADP_CS_2 read on
+       every adapter of both builds
+   * - 43
+     - If the reset were registered again in each unit, the top's readies
+       would rise a cycle before the units leave reset, and an AXI4-Lite
+       write or a lane start in that cycle would be lost.
+     - Lost transfer
+     - The reset is not registered again. All of its paths end at
+       registers, and the top's readies are gated by the same reset input.
+     - ``top.first_cycle``, ``dev.first_cycle``: an access in the first
+       cycle after reset at every top port

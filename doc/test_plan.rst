@@ -215,7 +215,19 @@ allocation).
      - listed
    * - ``top.version``, ``dev.version``
      - both
-     - VSEC DW 0Fh reads version 1.0 (00000100h)
+     - VSEC DW 0Fh reads version 1.1 (00000101h)
+     - listed
+   * - ``top.adp_types``, ``dev.adp_types``
+     - both
+     - ADP_CS_2 of every adapter of the build (0 to Max Adapter) against the type triplet table of the specification, the PCIe rows included
+     - listed
+   * - ``top.pcie_cap``, ``dev.pcie_cap``
+     - both
+     - the PCIe Adapter Configuration Capability of each PCIe adapter: header and chain, PE and RST written and read back (RST read-only in the Upstream adapter, where it shows the PERST# it drives), LTSSM, Link Up and TX EI following the port pins
+     - listed
+   * - ``top.pcie_traffic``, ``dev.pcie_traffic``
+     - both
+     - one TLP and one DLLP each way through each PCIe adapter over a USB4 port, the tunneled packets on the lane predicted by the PCIe reference model and the packets at the port checked against it
      - listed
    * - ``dev.pca_lower``
      - device
@@ -645,3 +657,187 @@ says what each one checks and leaves out.
    * - credit_realloc
      - path A revalidated with one cell more or fewer
      - 281,970
+
+PCIe adapter
+============
+
+The PCIe adapter has a testbench of its own in ``dv/unit/pcie``. It drives
+``hu_pcie`` with a port model on both streams (random ``in_valid`` gaps
+inside a TLP on the way in), a packet store model on ``enq`` with a random
+ready, a crossbar model that sends into ``egr`` only the room the adapter has
+returned, with 30% of its packets in head form (80% in ``pcie_random_2``),
+and a path table model that answers the lookup of entry 8. Expected values
+come from the reference model in ``dv/ref/hu_pcie_ref_pkg.sv``, which is written from the PCIe
+tunneling section of the specification and shares no code with the RTL
+packages. It cuts each port packet into the tunneled packets the adapter
+must enqueue, puts tunneled packets back together into the port packets it
+must present (a nullified TLP as a range of allowed byte counts), and keeps
+the error counts, PERST#, ``ei_out`` and the ordered sets.
+
+Every tunneled packet is checked whole against the model (PDF, Length, first
+DW, bytes, zero padding, the descriptor's HopIDs and adapters), and so is
+every port packet (kind, ``out_len``, bytes, ``out_last`` and nullify).
+``os_out``, ``ei_out`` and ``perst_n_out`` are checked at every change,
+``tunnel_up`` and ``sts`` in every cycle once their inputs have been still
+for 8 cycles, and the error counters and the counter set of entry 8 at every
+point where the test lets the adapter drain, and ``empty`` there too.
+Ordered sets and 2h packets are matched in their own orders, because one
+taken a cycle before the other may leave second. A Downstream adapter's
+PERST packets must carry the state of the last 16 cycles, follow a change
+within 16 cycles, and repeat exactly every 1,024 cycles when nothing else is
+sent. Under traffic a due repeat may wait behind two segments, so it must
+leave within 32 cycles in which the store was ready.
+
+Each test ends by checking that it matched at least as many items as it
+sent. Each test runs on three tops: ``tb_hu_pcie`` (host adapter 8,
+Downstream), ``tb_hu_pcie_up`` (device adapter 8, Upstream, names ending in
+``_up``) and ``tb_hu_pcie_dn9`` (device adapter 9, Downstream, ``_dn9``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it does and checks
+   * - ``pcie_lengths_tx``, ``pcie_lengths_rx``
+     - every TLP length in DWs from 4 to 4,128 bytes, every byte count below
+       600 and the odd counts around each segment boundary, then every DLLP
+       length from 1 to 252, through transmit and through receive. Each test
+       first checks cut-through on a 4,128-byte TLP at full rate: its 3h is
+       taken before its last port beat, and it starts at the port before its
+       last 4h is sent
+   * - ``pcie_nullify_tx``, ``pcie_nullify_rx``
+     - a nullified TLP whose end falls in each of the 17 segments, at a random
+       byte and at the segment's first and last byte (dropped whole in segment
+       0, a 7h otherwise), and a 7h in place of each segment after the 3h of a
+       4,128-byte TLP
+   * - ``pcie_bad_tx``
+     - ``in_len`` of 0 and over 4,128, a DLLP over 252 bytes, a TLP that ends
+       early or runs past its length with its end in each segment, a new
+       ``in_sop`` before the end, beats outside a packet, and DLLPs that end
+       early or run past, each counted as Framing
+   * - ``pcie_errors_rx``
+     - each row of the receive error table with its counter: 4h and 7h with no
+       TLP open, wrong tag and wrong index, 3h while open, a segment past the
+       length, poisoned 3h (with and without a TLP open), 4h, 7h, 1h, 2h and
+       DLLP, short 3h and 4h, short DLLP, Pre-Header lengths out of range,
+       wrong Length of 1h, 2h and 7h, unknown PDFs,
+       the lost 4h and 3h of two 278-byte TLPs, and 5h and 6h at a Downstream
+       adapter
+   * - ``pcie_dllp_after_nullify``
+     - a DLLP right behind a 7h, a TLP dropped whole and a nullify for a bad
+       index, in each direction
+   * - ``pcie_cut``
+     - PE cleared and entry 8 turned invalid in the middle of a TLP in each
+       direction, and the output adapter's link lost in the middle of a
+       receive TLP, then the rest of the old TLP and new traffic
+   * - ``pcie_link_down``
+     - ``link_up`` low, and at the Upstream adapter PERST# asserted by a 5h,
+       with a TLP open and during receive traffic: TLPs and DLLPs dropped as
+       LinkDiscard while 1h, 2h, 5h and 6h are acted on
+   * - ``pcie_perst``
+     - Downstream: the state sent on activation, on every change of
+       ``perst_n_in`` and RST and every 1,024 cycles, nothing while PE is clear
+       or entry 8 is invalid, and the repeat under traffic. Upstream: 5h, 6h,
+       PE clear, Sleep and a 6h in Sleep, with ``perst_n_in`` ignored and
+       ``sts.perst`` following PERST#
+   * - ``pcie_os_ei``
+     - ordered sets and electrical idle both ways beside TLP traffic, with
+       LTSSM changes read back through ``sts``
+   * - ``pcie_random_1``, ``pcie_random_2``
+     - random TLPs, DLLPs, nullified TLPs, ordered sets and idle changes both
+       ways at once, with the store ready 50% and 30% of cycles. Each must see
+       ``in_ready`` fall and the crossbar run out of room
+   * - ``pcie_throughput``
+     - 278-byte TLPs and one 8-byte DLLP per four TLPs in both directions at
+       once with the store always ready and the crossbar at full rate. Each
+       direction must move at least 17.8 bytes per cycle of data link layer
+       bytes over 20,000 cycles, and the test prints both figures
+   * - ``pcie_clear``
+     - upstream loss with a receive TLP open, which ends it with nullify, resets
+       the tag and asserts PERST#, then traffic both ways
+   * - ``pcie_reset``, ``pcie_first``
+     - reset in the middle of traffic both ways, and a port packet and a
+       tunneled packet in the first cycle after reset, both dropped as NoPath
+       since PE is clear
+
+
+Two-router tests
+================
+
+The testbench in ``dv/sys`` (``hu_sys_tb``) holds both builds in one
+simulation. Port 0 of the host build is cabled to the upstream port of the
+device build through a model of the two logical layers (``hu_sys_link``).
+Each direction of the cable takes the sender's transmit stream and packs
+its packets again onto the receiver's stream under the spacing rule, with
+random idle DWs and a transmit ready that can be throttled. The credit
+records of each router go to the other router's ``crec_in`` a few cycles
+later, and both ends see one link state. A ``lr_req`` from either router
+puts both ends through Link Recovery. The cable first stops taking packets,
+drops a packet that was cut in the middle and delivers everything else it
+holds, and only then raises ``link_recovery``. The cable can flip one or two
+header bits of a packet, lose a packet whole (and then asks for Recovery
+itself, because the sender's credit for it is gone), and be unplugged and
+plugged at any cycle.
+
+The cable waits for both senders to reach a packet boundary before the
+Recovery that follows a lost packet, so a directed loss of two packets
+loses those two and nothing else.
+
+The CM sits on the host interface as in ``top``, with its AXI4 memory, and
+reaches the device router with route string 01h. Every register it reads
+is checked against a reference model of the router that answers, and a
+request to the device must also be forwarded to port 0 by the host model.
+USB3 items go in at host ``u0`` and device ``u0``. Each direction keeps the
+items sent in order, and an item that comes out must equal the next one
+sent or a later one. The items it skips count as discarded, which only the
+fault and unplug tests allow, and an item that equals none was cut or
+spliced. The fault tests then balance USB3 segments against the counters
+of both routers. Every segment sent must be in a delivered item, discarded
+by the reassembly (Framing), dropped for its header (HecDropped), discarded
+by the sending egress in Recovery (LinkDiscard) or lost by the cable.
+HecCorrected and HecDropped must equal the cable's own count of one-bit
+and two-bit faults, and LinkDiscard its count of packets cut by Recovery.
+
+PCIe port models (``hu_sys_pcie``) sit on host ``pe0`` (the root port),
+device ``pe0`` (the upstream port of the dock's switch) and device ``pe1``,
+which has no path and must receive nothing. They send packets back to back
+unless a test asks for idle cycles between packets or inside a TLP. TLPs and DLLPs are checked like USB3
+items, and a TLP that arrives nullified stands for one that the tunnel
+lost, which only the loss tests allow. A DLLP never arrives nullified.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it does and checks
+     - Status
+   * - ``sys.enum``
+     - Hot Plug Event of the plug at the host, both router spaces and capability chains, the basic registers of every adapter of both builds against the adapter tables, the device enumerated through the host, and an EvErrConn from the device for a route through its port 1, which is down
+     - listed
+   * - ``sys.usb3``
+     - the USB3 tunnel set up in the documented order (host entries, device entries, then Path Enable and Valid on the host adapter and on the device adapter), 40 items each way with data packets of 17 to 1044 bytes and backpressure on both links, every item delivered in order, then Path Enable cleared and remote termination withdrawn at both ends
+     - listed
+   * - ``sys.hec_faults``
+     - 120 items each way while 6% of the USB3 packets on the cable take a one-bit header fault, 3% a two-bit fault and 1% are lost, then 10 items with no faults that must all arrive, and the balance above in both directions
+     - listed
+   * - ``sys.hec_single``
+     - as ``sys.hec_faults`` with one-bit faults only, so every item must arrive and no Recovery happens
+     - listed
+   * - ``sys.unplug``
+     - cable pulled while a packet is halfway onto the device's receive stream with the tunnel loaded both ways: the device clear (``disconnect_clear``) within 300 cycles, remote termination withdrawn at both ends, the host's unplug and plug Hot Plug Events, the device read back at its defaults in Uninitialized Plugged before it is enumerated again, the host's path from port 0 gone, then the tunnel set up again and 20 items each way delivered
+     - listed
+   * - ``sys.pcie``
+     - the PCIe path each way and PE on both adapters with the ports in electrical idle, PERST# released at the device, both ports out of electrical idle and then TS1 and TS2 sets both ways in order, then 80 TLPs and DLLPs each way (TLPs of 4 to 4,128 bytes) all delivered whole and in order, with no new NoPath, Framing or LinkDiscard at either PCIe adapter
+     - listed
+   * - ``sys.pcie_gaps``
+     - as ``sys.pcie`` with one idle cycle between packets and ``in_valid`` low before 30% of the beats after the first of a TLP
+     - listed
+   * - ``sys.perst_load``
+     - 278-byte TLPs and a DLLP per four TLPs both ways at full load, then PERST# asserted at the host adapter: PERST# asserted at the device, the device's port in reset while the host keeps sending for 2,000 cycles, then released, both ports train again and 30 packets each way all arrive
+     - listed
+   * - ``sys.seg_loss_pairs``
+     - for each pair of consecutive TLP segments (3h, 4h or 7h) on the cable toward the device in a round of six TLPs of 1 to 4 segments, a round in which the cable loses exactly that pair: every TLP without a lost segment arrives whole, the others arrive nullified or not at all, nothing arrives spliced, and a TLP after the round arrives whole
+     - listed
+   * - ``sys.unplug_tlp``
+     - cable pulled while a TLP segment is halfway onto the device's receive stream under load both ways: PERST# asserted at the device and both tunnels down, unplug and plug Hot Plug Events, the device enumerated again and the PCIe path set up anew, PERST# released by the host adapter's periodic PERST state, training, then 20 packets each way all arrive
+     - listed
