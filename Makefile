@@ -41,7 +41,7 @@ model:
 # Units kept whole by synthesis and laid out one by one. The crossbar is
 # laid out by parts: each ingress, each scheduler and its own logic.
 UNITS_device := hu_link hu_path_tab hu_lane_rx hu_buf hu_lane_tx hu_cnt_merge hu_ctl hu_cfg \
-  hu_xbar hu_xbar_ingress hu_xbar_sched hu_usb3
+  hu_xbar hu_xbar_ingress hu_xbar_sched hu_usb3 hu_pcie
 UNITS_host := $(UNITS_device) hu_hia
 RTL_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.f') syn/constraints.sdc
 NETLIST_host := $(OUT)/synth/host/$(TOP_host).v
