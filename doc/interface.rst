@@ -1454,8 +1454,8 @@ time synchronization is not in this router. Configuration Ready follows
 Configuration Valid one cycle later.
 
 DW 0Fh of the VSEC holds the version of this router's design, the same in
-both builds. Version 1.1 reads 00000101h: major version 1 in bits 15:8 and
-minor version 1 in bits 7:0. Bits 31:16 read as zero. Software should
+both builds. Version 2.0 reads 00000200h: major version 2 in bits 15:8 and
+minor version 0 in bits 7:0. Bits 31:16 read as zero. Software should
 compare the major version for compatibility and treat a larger minor version
 as compatible. The reference gives the VSEC no fields beyond its header, so
 the layout is our own.

@@ -215,7 +215,7 @@ allocation).
      - listed
    * - ``top.version``, ``dev.version``
      - both
-     - VSEC DW 0Fh reads version 1.1 (00000101h)
+     - VSEC DW 0Fh reads version 2.0 (00000200h)
      - listed
    * - ``top.adp_types``, ``dev.adp_types``
      - both

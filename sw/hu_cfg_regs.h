@@ -74,7 +74,7 @@ enum hu_router_state {
 #define HU_VSEC_VERSION 0x0f /* 7:0 minor, 15:8 major */
 #define HU_VERSION_MINOR(dw) HU_FIELD(dw, 7, 0)
 #define HU_VERSION_MAJOR(dw) HU_FIELD(dw, 15, 8)
-#define HU_VERSION_VALUE 0x00000101u /* 1.1 */
+#define HU_VERSION_VALUE 0x00000200u /* 2.0 */
 #define HU_BUILD_HOST 0x48550001u
 #define HU_BUILD_DEVICE 0x48550002u
 

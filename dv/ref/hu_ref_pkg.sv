@@ -14,8 +14,8 @@ package hu_ref_pkg;
   localparam bit [31:0] RefCrcXorOut = 32'hFFFFFFFF;
   localparam bit [31:0] RefCrcCheck = 32'hE3069283;
 
-  // Design version 1.1 in the VSEC, major in 15:8 and minor in 7:0
-  localparam bit [31:0] RefVersion = 32'h0000_0101;
+  // Design version 2.0 in the VSEC, major in 15:8 and minor in 7:0
+  localparam bit [31:0] RefVersion = 32'h0000_0200;
 
   // Control packet types
   localparam bit [3:0] PdfRead = 4'h1;

@@ -53,9 +53,9 @@ module hu_cfg_rtr
   localparam logic [3:0] AddrVsecScratch = 4'hE;
   localparam logic [3:0] AddrVsecVersion = 4'hF;
 
-  // Design version 1.1
-  localparam logic [7:0] VersionMajor = 8'h01;
-  localparam logic [7:0] VersionMinor = 8'h01;
+  // Design version 2.0
+  localparam logic [7:0] VersionMajor = 8'h02;
+  localparam logic [7:0] VersionMinor = 8'h00;
 
   router_cs1_t cs1_q;
   logic [31:0] topo_low_q;

@@ -169,7 +169,7 @@ module hu_cfg_tb
       8: return 32'h0000_030C;
       12: return 32'h0001_0500;
       13: return IsDevice ? 32'h4855_0002 : 32'h4855_0001;
-      15: return 32'h0000_0101;
+      15: return 32'h0000_0200;
       default: return 32'h0;
     endcase
   endfunction
