@@ -512,6 +512,25 @@ module hu_ctl
   assign req_failed = ((state_q == EsRdWait) || (state_q == EsWrWait)) && (resp_left_q == '0) &&
       err_seen_q;
 
+  // The route decode takes the topology from a register, since the path
+  // from the router's configuration through the decode to the store shares
+  // is too long for one cycle. It changes only on a configuration write.
+  route_t topo_id_q;
+  logic topo_valid_q;
+  logic [2:0] depth_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      topo_id_q    <= '0;
+      topo_valid_q <= 1'b0;
+      depth_q      <= '0;
+    end else begin
+      topo_id_q    <= rtr.topo_id;
+      topo_valid_q <= rtr.topo_valid;
+      depth_q      <= rtr.depth;
+    end
+  end
+
   hu_ctl_dec #(
       .Build    (Build),
       .DownPorts(DownPorts)
@@ -526,9 +545,9 @@ module hu_ctl
       .crc(cur_q.crc),
       .route({route_high_q[23:0], route_low_q}),
       .dw3(dw3_q),
-      .topo_id(rtr.topo_id),
-      .topo_valid(rtr.topo_valid),
-      .depth(rtr.depth),
+      .topo_id(topo_id_q),
+      .topo_valid(topo_valid_q),
+      .depth(depth_q),
       .adp_up(adp_up),
       .room(room),
       .act(act),
