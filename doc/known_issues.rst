@@ -11,16 +11,12 @@ Missed targets
 ==============
 
 * Clock. The 2222 ps clock at the slow corner is not met in the static
-  timing of the unplaced netlists that ``make synth`` writes: -119.3 ps
-  (host) and -137.6 ps (device) on this tree, as at ``bdb0c8a``, from the
-  USB3 reassembly's ``u_merge.out_sop``
-  to its ``hold`` register (host) and from the device protocol buffer's
-  ``u_grant_fifo.rd_ptr`` to ``dfree_queue`` (device). Synthesis's own
-  estimate of the layout meets the clock in both builds by 3 ps. Two
-  attempts were made after this tree's registered crossings: the first
-  took the worst paths from -645.7 ps (host) and -417.1 ps (device) at
-  ``47229f1`` to the figures above, and a second tried the three paths
-  left (see "Timing") and was not kept. These are the best figures.
+  timing of the unplaced netlists that ``make synth`` writes for the builds
+  with the PCIe adapters (``fd7dee5``): -961.8 ps (host) and -77.5 ps
+  (device). Synthesis's own estimate of the layout misses it by 10.1 ps
+  (host) and 13.7 ps (device). See "Timing". Before the PCIe adapters
+  (``4f7938a``) the best of two attempts was -119.3 ps (host) and
+  -137.6 ps (device) with the layout estimate met by 3 ps.
 * Layout. Not every unit of both builds is laid out at this RTL, and
   several units that were laid out miss setup or hold. See "Layout".
 * Equivalence. Not every routed unit is proved equal to its RTL. See
@@ -31,7 +27,35 @@ Missed targets
 Timing
 ======
 
-One run of ``make synth`` on this tree (``4f7938a``) gives:
+One run of ``make synth`` at ``fd7dee5``, the first of the builds with the
+PCIe adapters and the seven-port crossbar, gives:
+
+======  =========  =========  ==========  ====================  =====================
+Build   Cells      Registers  Area (um2)  Worst slack unplaced  Layout estimate
+======  =========  =========  ==========  ====================  =====================
+host    1,283,831  242,026    221,481     -961.8 ps             missed by 10.1 ps
+device  1,372,916  255,879    239,333     -77.5 ps              missed by 13.7 ps
+======  =========  =========  ==========  ====================  =====================
+
+The host build's worst paths all start at the PCIe adapter's protocol
+buffer (``g_proto[3].u_buf``), at the register of the enqueue event's
+``in_hopid``, and end in a crossbar scheduler's select stage
+(``g_out[5].u_sched/s_slice[11]``, and every other scheduler's likewise).
+The unplaced netlist has no buffering, so the register's 129 loads and
+one inverter's 127 in each scheduler take 1,654 ps before the flow match
+starts: every scheduler compares the event's HopID with each of its 128
+flows' queues. The device build has the same logic, but its worst path is
+again the USB3 reassembly (``u_rsm.u_merge.out_sop`` to
+``store_wdata_q``), now -77.5 ps. The layout estimate, which sizes and
+buffers, misses on ports: the configuration unit's ``sleep_ready`` to the
+router port (host, -10.1 ps) and to the device's PCIe adapter
+(``u_pcie_0/sleep``, -13.7 ps). The fix for the host path is a flow match
+that reads the event's HopID through a few buffered copies, for example
+one register per scheduler group in the buffer, and was not tried. The
+builds were not synthesized again after the crossbar, USB3 and PCIe
+changes that followed ``fd7dee5``.
+
+Before the PCIe adapters, one run at ``4f7938a`` gave:
 
 ======  =========  =========  ==========  ====================  ==================
 Build   Cells      Registers  Area (um2)  Worst slack unplaced  Layout estimate
@@ -40,13 +64,10 @@ host    1,090,471  209,018    191,535     -119.3 ps             met, 3 ps to spa
 device  990,007    190,616    180,714     -137.6 ps             met, 3 ps to spare
 ======  =========  =========  ==========  ====================  ==================
 
-Neither build meets the clock in the unplaced netlist. The worst paths are in the USB3 adapters' reassembly
+Neither build met the clock in the unplaced netlist. The worst paths were in the USB3 adapters' reassembly
 (``u_rsm.u_merge.out_sop`` to ``u_rsm.hold``, -119.3 ps in both host
 adapters) and the device build's protocol buffer (``u_grant_fifo.rd_ptr``
-to ``dfree_queue``, -137.6 ps). Their RTL must shorten these paths. The
-layout estimate's latest paths are in the host build's lane ingress
-(``emit_q`` to ``owed_q``) and the device build's lane egress
-(``u_credit.crec_q`` to ``debit_shared``), each with 3 ps to spare.
+to ``dfree_queue``, -137.6 ps).
 
 Every unit output that another unit reads meets the boundary rule in
 ``make timing`` at ``bdb0c8a``, and with ``TIMING_ONLY='hu_xbar*'`` every
