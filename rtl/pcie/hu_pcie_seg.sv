@@ -359,7 +359,7 @@ module hu_pcie_seg
   always_comb begin
     logic [2*BeatBits-1:0] window;
     window  = {(r_done_in ? '0 : f_data), prev};
-    rotated = window[32*shift+:BeatBits];
+    rotated = BeatBits'(window >> (32 * shift));
     if (r_beat == '0) rotated[31:0] = header;
   end
 
