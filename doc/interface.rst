@@ -1978,10 +1978,14 @@ bytes), rounded up to whole 32-byte beats. A DLLP is at most 252 bytes, so it
 always fits in one 3h.
 
 The tag is 4 bits. It is 0 after reset and after upstream loss, and the
-transmitter adds one (modulo 16) after it sends the 3h of a TLP. A DLLP, a
-TLP that is dropped before its 3h leaves, PE and path changes leave the tag
-unchanged. The receiver does not check the tag of a 3h. It only checks that
-the 4h and 7h packets that follow carry the same tag.
+transmitter adds one (modulo 16) when it queues the 3h of a TLP to the
+protocol store. A DLLP, a TLP that is dropped before its 3h is queued, PE
+and path changes leave the tag unchanged. When a TLP's 3h is dropped because
+the adapter stopped being active while it waited, the TLP's later segments
+are dropped too, even if the adapter is active again when they are complete,
+because they would carry the tag of the TLP before it. The receiver does not
+check the tag of a 3h. It only checks that the 4h and 7h packets that follow
+carry the same tag.
 
 Segmentation
 ------------
@@ -2028,19 +2032,28 @@ queued, or 1,024 cycles have passed since the  otherwise 6h (Downstream adapter 
 last PERST packet was queued
 The adapter becomes active                     one 2h, and in a Downstream adapter one PERST
                                                packet, with the present state
+1,024 cycles have passed since the last 2h     one 2h with the level of ``ei_in``
+was queued
 =============================================  ====================================================
 
 The 2h and the PERST packet on activation give the far end a known state,
 because its ``ei_out`` reads 1 and an Upstream adapter holds PERST# asserted
-until they arrive. A 2h or PERST packet that waits for room in the store
+until they arrive. The far adapter drops them as NoPath while its own PE is
+clear, which is the normal case when the CM sets PE on the host's adapter
+first. That is why both repeat. Once the far adapter's PE is set, its
+``ei_out`` and ``perst_n_out`` follow our port within 1,024 cycles and a few
+cycles of latency. A 2h or PERST packet that waits for room in the store
 carries the state of the cycle in which it is queued, so a level that
 changes and changes back while the store is full can give no packet at all.
 
-Packets leave in the order in which they are queued. A control packet (1h,
-2h, 5h or 6h) that is ready is queued ahead of any segment that becomes
-ready later, so an ordered set taken in the middle of a TLP can leave
-between two of its segments, but never inside one. The order of packets
-that become ready in the same cycle is free.
+Packets leave in the order in which they are queued, and the adapter picks
+the next packet only between packets, so an ordered set taken in the middle
+of a TLP can leave between two of its segments but never inside one. When a
+control packet (1h, 2h, 5h or 6h) and a complete segment both wait, they
+take turns, and the kind that did not go last goes first. So while both
+kinds keep waiting they leave one for one, and an unbroken stream of
+ordered sets from the port slows TLPs down but cannot stop them. Among
+control packets a PERST packet goes first, then a 2h, then a 1h.
 
 ``in_ready`` is low while the protocol store has no free cell for the next
 segment or entry 8 already holds Path Credits Allocated cells, and
@@ -2229,7 +2242,7 @@ and no control packet waits to be queued. An open receive TLP that waits for
 its next segment does not hold Sleep off. In Sleep the datapath keeps
 running, a Downstream adapter goes on sending its PERST state and an
 Upstream adapter holds PERST# asserted, which ends an open receive TLP with
-nullify. A 6h that arrives in Sleep has no effect and is not counted. After
+nullify. Every adapter also goes on repeating its electrical idle state. A 6h that arrives in Sleep has no effect and is not counted. After
 the wake PERST# stays asserted until the next 6h arrives.
 
 Upstream loss (device build) clears both PCIe adapters like every other
@@ -2292,8 +2305,8 @@ holding one packet's end and the next one's start   counted (see Link up and Lin
                                                     was not handed over: on link down it is dropped with the buffer, in
                                                     Recovery it stays and is sent whole in a later beat.
 Receive start inside the spacing window             The later packet is dropped whole (RxOverrun) and its credit returned.
-PCIe control packet and TLP segments                A control packet that is ready goes ahead of segments that become
-                                                    ready later, and the order within one cycle is free.
+PCIe control packet and TLP segments                They take turns between packets, the kind that did not go last going
+                                                    first.
 PCIe RST write and a PERST resend in one cycle      One PERST packet is queued, with the new state.
 5h or 6h and PE cleared in one cycle                PE clear wins. The packet is dropped as NoPath and PERST# is
                                                     asserted.
