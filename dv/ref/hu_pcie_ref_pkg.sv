@@ -179,6 +179,19 @@ package hu_pcie_ref_pkg;
       tag++;
     endfunction
 
+    // Take back the packets from index first on, which the adapter dropped
+    // before they left. The tag moves on only when a TLP's 3h leaves, so
+    // each 3h of a TLP among them gives its tag back.
+    function void withdraw(ref tun_pkt_t out[$], input int first);
+      while (out.size() > first) begin
+        tun_pkt_t t;
+        bit [31:0] dw;
+        t  = out.pop_back();
+        dw = first_dw(t.data);
+        if (t.pdf == PdfTlp && dw[31] == KindTlp) tag--;
+      end
+    endfunction
+
     // A packet taken while the adapter is not active
     function void dropped(input port_pkt_t p);
       count[CntNoPath]++;

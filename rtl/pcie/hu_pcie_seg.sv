@@ -118,9 +118,7 @@ module hu_pcie_seg
   logic r_kind;
   pcie_len_t r_len;
   pcie_len_t r_rest;
-  pcie_tag_t r_tag;
   logic r_null;
-  pcie_tag_t tag;
   beat_t prev;
   logic room;
   logic first;
@@ -137,7 +135,6 @@ module hu_pcie_seg
   pcie_len_t pkt_len;
   pcie_len_t pkt_rest;
   logic pkt_kind;
-  pcie_tag_t pkt_tag;
   logic pkt_null;
   dw_t header;
   beat_t rotated;
@@ -338,18 +335,17 @@ module hu_pcie_seg
   assign pkt_len = first ? f_len : r_len;
   assign pkt_rest = first ? f_len : r_rest;
   assign pkt_kind = first ? f_kind : r_kind;
-  assign pkt_tag = first ? (f_kind ? '0 : tag) : r_tag;
   assign pkt_null = (take && f_end) ? f_null : (!first && r_null);
 
+  // The tag fields stay zero here. The sender fills them in, since only it
+  // knows whether a TLP's 3h leaves.
   always_comb begin
     pcie_prehdr_t pre;
     pcie_seg_dw_t seg;
     pre = '0;
     pre.kind = pkt_kind;
-    pre.tag = pkt_tag;
     pre.len = pkt_len;
     seg = '0;
-    seg.tag = pkt_tag;
     seg.index = r_seg;
     header = (r_seg == '0) ? dw_t'(pre) : dw_t'(seg);
   end
@@ -374,17 +370,11 @@ module hu_pcie_seg
       r_kind <= 1'b0;
       r_len <= '0;
       r_rest <= '0;
-      r_tag <= '0;
       r_null <= 1'b0;
-      tag <= '0;
     end else if (step) begin
-      // The tag counts TLPs whose 3h leaves, so a TLP dropped whole does
-      // not use one up
-      if (r_seg == '0 && seg_done && !pkt_kind && !(pkt_done && pkt_null)) tag <= tag + 1'b1;
       r_kind <= pkt_kind;
       r_len  <= pkt_len;
       r_rest <= (seg_done && !pkt_done) ? pkt_rest - pcie_len_t'(PcieSegBytes) : pkt_rest;
-      r_tag  <= pkt_tag;
       r_null <= pkt_null;
       r_left <= available - emit;
       if (pkt_done) begin

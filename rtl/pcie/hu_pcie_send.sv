@@ -1,8 +1,8 @@
 // Tunneled packets to the protocol store. Complete segments leave whole, as
-// a 7h in place of the segment that ends a nullified TLP, or not at all.
-// Ordered sets, electrical idle changes and the Downstream adapter's PERST
-// state go out as one-beat packets between segments, ahead of any segment
-// that waits.
+// a 7h in place of the segment that ends a nullified TLP, or not at all, and
+// we stamp the tag into each TLP's segments as they leave. Ordered sets,
+// electrical idle and the Downstream adapter's PERST state go out as one-beat
+// packets between segments, ahead of any segment that waits.
 module hu_pcie_send
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -45,6 +45,7 @@ module hu_pcie_send
 );
 
   localparam int unsigned TimerBits = $clog2(PciePerstRepeat);
+  localparam logic [TimerBits-1:0] TimerLast = TimerBits'(PciePerstRepeat - 1);
 
   typedef struct packed {
     logic       sop;
@@ -61,6 +62,7 @@ module hu_pcie_send
   logic load;
   logic pick_ctl;
   logic pick_seg;
+  logic seg_head;
   logic seg_send;
   logic seg_edb;
   logic push;
@@ -68,6 +70,11 @@ module hu_pcie_send
   item_t out_item;
   logic skid_valid;
   item_t skid_item;
+
+  // tags
+  pcie_tag_t tag;
+  pcie_tag_t tlp_tag;
+  logic orphan;
 
   // control packets
   logic active_q;
@@ -77,7 +84,7 @@ module hu_pcie_send
   logic perst_first;
   logic perst_sent;
   logic perst_req;
-  logic [TimerBits-1:0] timer;
+  logic [TimerBits-1:0] perst_timer;
   logic os_pending;
   logic [127:0] os_data;
   logic ctl_req;
@@ -95,7 +102,7 @@ module hu_pcie_send
   // idle or out of reset.
   assign ei_req = ei_first || !active_q || (ei != ei_sent);
   assign perst_req = Down && (perst_first || !active_q || (perst != perst_sent)
-      || (timer == TimerBits'(PciePerstRepeat - 1)));
+      || (perst_timer == TimerLast));
 
   always_ff @(posedge clk) begin
     if (rst || clear) active_q <= 1'b0;
@@ -108,7 +115,7 @@ module hu_pcie_send
     if (rst || clear || !active) begin
       ei_first <= 1'b0;
       perst_first <= 1'b0;
-      timer <= '0;
+      perst_timer <= '0;
       os_pending <= 1'b0;
     end else begin
       if (!active_q) ei_first <= !send_ei;
@@ -118,8 +125,8 @@ module hu_pcie_send
       else if (send_perst) perst_first <= 1'b0;
 
       // cycles since the last PERST packet was queued, held at the limit
-      if (send_perst) timer <= '0;
-      else if (timer != TimerBits'(PciePerstRepeat - 1)) timer <= timer + 1'b1;
+      if (send_perst) perst_timer <= '0;
+      else if (perst_timer != TimerLast) perst_timer <= perst_timer + 1'b1;
 
       if (os_in_valid && os_in_ready) os_pending <= 1'b1;
       else if (send_os) os_pending <= 1'b0;
@@ -149,8 +156,12 @@ module hu_pcie_send
   assign pick_ctl = !busy && load && ctl_req;
   assign pick_seg = !busy && seg_valid && !pick_ctl
       && (load || !active || seg_fate == PcieFateDrop);
-  assign seg_send = active && (seg_fate == PcieFateSend);
-  assign seg_edb = active && (seg_fate == PcieFateEdb);
+
+  // The rest of a TLP whose 3h was dropped is dropped too, because its
+  // segments would carry the tag of the TLP before it
+  assign seg_head = (seg_pdf == PcieTlp);
+  assign seg_send = active && (seg_fate == PcieFateSend) && (seg_head || !orphan);
+  assign seg_edb = active && (seg_fate == PcieFateEdb) && !orphan;
 
   assign send_perst = pick_ctl && perst_req;
   assign send_ei = pick_ctl && !perst_req && ei_req;
@@ -171,6 +182,25 @@ module hu_pcie_send
     end else if (busy && (discard || load)) begin
       busy <= (left != 4'd1);
       left <= left - 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Tags
+
+  // The tag moves on only when a TLP's 3h is queued. Bit 31 of a 3h's
+  // first DW is the Pre-Header's kind.
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      tag <= '0;
+      tlp_tag <= '0;
+      orphan <= 1'b0;
+    end else if (pick_seg && seg_head) begin
+      orphan <= !seg_send;
+      if (seg_send && !beat_data[31]) begin
+        tag <= tag + 1'b1;
+        tlp_tag <= tag;
+      end
     end
   end
 
@@ -202,6 +232,7 @@ module hu_pcie_send
           len: len_t'(4),
           data: beat_t'(beat_data[31:0])
       };
+      push_item.data[27:24] = tlp_tag;
     end else if (pick_seg) begin
       push_item = '{
           sop: 1'b1,
@@ -210,6 +241,8 @@ module hu_pcie_send
           len: seg_len,
           data: beat_data
       };
+      if (!seg_head) push_item.data[27:24] = tlp_tag;
+      else if (!beat_data[31]) push_item.data[27:24] = tag;
     end
   end
 

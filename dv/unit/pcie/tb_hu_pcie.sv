@@ -919,6 +919,7 @@ module tb_hu_pcie #(
       "throughput": test_throughput();
       "clear": test_clear();
       "reset": test_reset();
+      "tag_hold": test_tag_hold();
       default: check(1'b0, $sformatf("no test %s", test));
     endcase
 

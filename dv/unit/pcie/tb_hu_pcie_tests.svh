@@ -836,3 +836,59 @@ task automatic test_first();
   rx_send(tlp(77));
   wait_idle("first, after");
 endtask
+
+// PE cleared or entry 8 made invalid while a TLP's first segment still
+// waits in the adapter, with the store holding an ordered set and a DLLP.
+// Nothing of that TLP leaves, and the next TLP carries the tag it would
+// have used. Then the same with the 3h dropped and the adapter active again
+// before the rest of the TLP arrives.
+task automatic deactivate(input int cause, input bit enable);
+  if (cause == 0) set_pe(enable);
+  else set_entry_valid(enable);
+  if (enable && Upstream && cause == 0) xbar_send(far.perst(1'b0));
+endtask
+
+task automatic test_tag_hold();
+  for (int cause = 0; cause < 2; cause++) begin
+    port_pkt_t p;
+    int queued;
+
+    // first segment waiting behind a full output
+    port_send(tlp(300));
+    wait_idle($sformatf("tag_hold %0d, before", cause));
+    enq_ready_pct = 0;
+    os_send({$urandom, $urandom, $urandom, $urandom});
+    port_send(dllp(8));
+    p = tlp(400);
+    queued = data_q.size();
+    port_send(p);
+    repeat (20) @(negedge clk);
+    tx.withdraw(data_q, queued);
+    expected_items -= 2;
+    deactivate(cause, 1'b0);
+    enq_ready_pct = 100;
+    wait_idle($sformatf("tag_hold %0d, TLP dropped in the adapter", cause));
+    deactivate(cause, 1'b1);
+    port_send(tlp(300));
+    port_send(tlp(100));
+    wait_idle($sformatf("tag_hold %0d, after", cause));
+
+    // 3h dropped, the rest taken while active again
+    enq_ready_pct = 0;
+    os_send({$urandom, $urandom, $urandom, $urandom});
+    port_send(dllp(8));
+    p = tlp(700);
+    queued = data_q.size();
+    tx.packet(p, data_q);
+    tx.withdraw(data_q, queued);
+    port_drive(p, 0, 7);
+    repeat (20) @(negedge clk);
+    deactivate(cause, 1'b0);
+    enq_ready_pct = 100;
+    wait_idle($sformatf("tag_hold %0d, 3h dropped", cause), 0);
+    deactivate(cause, 1'b1);
+    port_drive(p, 8);
+    port_send(tlp(500));
+    wait_idle($sformatf("tag_hold %0d, rest of the TLP", cause));
+  end
+endtask
