@@ -2,7 +2,7 @@
 // a 7h in place of the segment that ends a nullified TLP, or not at all, and
 // we stamp the tag into each TLP's segments as they leave. Ordered sets,
 // electrical idle and the Downstream adapter's PERST state go out as one-beat
-// packets between segments, ahead of any segment that waits.
+// packets between segments, taking turns with waiting segments.
 module hu_pcie_send
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -65,6 +65,7 @@ module hu_pcie_send
   logic seg_head;
   logic seg_send;
   logic seg_edb;
+  logic ctl_last;
   logic push;
   item_t push_item;
   item_t out_item;
@@ -150,10 +151,11 @@ module hu_pcie_send
   // ---------------------------------------------------------------------
   // Packet choice, between packets only
 
-  // A control packet that is due goes before any waiting segment, but
-  // never into the middle of one
+  // A control packet and a waiting segment take turns, so an unbroken
+  // stream of ordered sets cannot hold TLPs back, and neither kind waits
+  // behind more than one packet of the other
   assign ctl_req = active && (perst_req || ei_req || os_pending);
-  assign pick_ctl = !busy && load && ctl_req;
+  assign pick_ctl = !busy && load && ctl_req && !(ctl_last && seg_valid);
   assign pick_seg = !busy && seg_valid && !pick_ctl
       && (load || !active || seg_fate == PcieFateDrop);
 
@@ -169,6 +171,12 @@ module hu_pcie_send
 
   assign seg_pop = pick_seg;
   assign beat_pop = pick_seg || (busy && (discard || load));
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) ctl_last <= 1'b0;
+    else if (pick_ctl) ctl_last <= 1'b1;
+    else if (pick_seg) ctl_last <= 1'b0;
+  end
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin

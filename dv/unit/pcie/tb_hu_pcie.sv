@@ -271,6 +271,7 @@ module tb_hu_pcie #(
   bit store_full_seen = 1'b0;
   int enq_sop_cycle = 0;
   int last_3h_cycle = 0;  // first beat of the last 3h taken by the store
+  bit enq_order[$];  // 1 for a control packet, 0 for a segment, as the store took them
 
   always @(posedge clk) enq.ready <= !rst && ($urandom_range(99) < enq_ready_pct);
 
@@ -330,6 +331,7 @@ module tb_hu_pcie #(
       if (enq.eop) begin
         enq_mid = 1'b0;
         check(enq_cur.data.size() == enq_len, "tunneled packet has fewer beats than its length");
+        enq_order.push_back(!(enq_cur.pdf inside {PdfTlp, PdfNext, PdfEdb}));
         unique case (enq_cur.pdf)
           PdfTlp, PdfNext, PdfEdb: begin
             if (enq_cur.pdf == PdfTlp) last_3h_cycle = enq_sop_cycle;
@@ -920,6 +922,7 @@ module tb_hu_pcie #(
       "clear": test_clear();
       "reset": test_reset();
       "tag_hold": test_tag_hold();
+      "os_stream": test_os_stream();
       default: check(1'b0, $sformatf("no test %s", test));
     endcase
 

@@ -892,3 +892,46 @@ task automatic test_tag_hold();
     wait_idle($sformatf("tag_hold %0d, rest of the TLP", cause));
   end
 endtask
+
+// An unbroken stream of ordered sets from the port while TLPs wait for the
+// store. In the middle of the run a segment is always waiting, so control
+// packets and segments must leave one for one.
+task automatic test_os_stream();
+  bit running;
+  int first;
+  int last;
+  int control;
+  int segments;
+  int repeats;
+  running = 1'b1;
+  gap_pct = 0;
+  fork
+    while (running) os_send({$urandom, $urandom, $urandom, $urandom});
+    begin
+      for (int i = 0; i < 60; i++) begin
+        if (i == 10) first = enq_order.size();
+        if (i == 50) last = enq_order.size();
+        port_send(tlp(278));
+      end
+      running = 1'b0;
+    end
+  join
+  wait_idle("os_stream");
+  control  = 0;
+  segments = 0;
+  repeats  = 0;
+  for (int i = first; i < last; i++) begin
+    if (enq_order[i]) control++;
+    else segments++;
+    if (i > first && enq_order[i] == enq_order[i-1]) repeats++;
+  end
+  $display("os_stream: %0d control packets and %0d segments in the window, %0d pairs of one kind",
+           control, segments, repeats);
+  check(segments >= 60, $sformatf("os_stream: only %0d segments in the window", segments));
+  check(repeats == 0 && control - segments <= 1 && segments - control <= 1, $sformatf(
+        "os_stream: %0d control packets, %0d segments, %0d pairs of one kind in a row",
+        control,
+        segments,
+        repeats
+        ));
+endtask
