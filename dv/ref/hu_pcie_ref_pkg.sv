@@ -17,7 +17,7 @@ package hu_pcie_ref_pkg;
   localparam int MaxTlpBytes = 4128;
   localparam int MaxDllpBytes = 252;
   localparam int OrdSetBytes = 16;
-  localparam int PerstPeriod = 1024;
+  localparam int PerstPeriod = 1024;  // also the repeat of the electrical idle state
   localparam int PortBeatBytes = 32;
 
   // Error counters by DW of the counters space

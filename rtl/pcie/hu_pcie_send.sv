@@ -86,6 +86,7 @@ module hu_pcie_send
   logic perst_sent;
   logic perst_req;
   logic [TimerBits-1:0] perst_timer;
+  logic [TimerBits-1:0] ei_timer;
   logic os_pending;
   logic [127:0] os_data;
   logic ctl_req;
@@ -100,8 +101,9 @@ module hu_pcie_send
   // queued, so a level that changes and changes back before it can be
   // queued sends nothing. Activation sends both once, because the far end
   // cannot know the state of a port that was already out of electrical
-  // idle or out of reset.
-  assign ei_req = ei_first || !active_q || (ei != ei_sent);
+  // idle or out of reset. Both repeat 1,024 cycles after the last one
+  // queued, since the far adapter drops them while its own PE is clear.
+  assign ei_req = ei_first || !active_q || (ei != ei_sent) || (ei_timer == TimerLast);
   assign perst_req = Down && (perst_first || !active_q || (perst != perst_sent)
       || (perst_timer == TimerLast));
 
@@ -117,6 +119,7 @@ module hu_pcie_send
       ei_first <= 1'b0;
       perst_first <= 1'b0;
       perst_timer <= '0;
+      ei_timer <= '0;
       os_pending <= 1'b0;
     end else begin
       if (!active_q) ei_first <= !send_ei;
@@ -125,9 +128,13 @@ module hu_pcie_send
       if (!active_q) perst_first <= !send_perst;
       else if (send_perst) perst_first <= 1'b0;
 
-      // cycles since the last PERST packet was queued, held at the limit
+      // cycles since the last packet of each kind was queued, held at the
+      // limit
       if (send_perst) perst_timer <= '0;
       else if (perst_timer != TimerLast) perst_timer <= perst_timer + 1'b1;
+
+      if (send_ei) ei_timer <= '0;
+      else if (ei_timer != TimerLast) ei_timer <= ei_timer + 1'b1;
 
       if (os_in_valid && os_in_ready) os_pending <= 1'b1;
       else if (send_os) os_pending <= 1'b0;

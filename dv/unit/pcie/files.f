@@ -19,3 +19,4 @@ dv/ref/hu_pcie_ref_pkg.sv
 dv/unit/pcie/tb_hu_pcie.sv
 dv/unit/pcie/tb_hu_pcie_up.sv
 dv/unit/pcie/tb_hu_pcie_dn9.sv
+dv/unit/pcie/tb_hu_pcie_pair.sv

@@ -339,7 +339,7 @@ module tb_hu_pcie #(
             enq_match(data_q, enq_cur, "data");
           end
           PdfOrdSet: enq_match(link_q, enq_cur, "ordered set");
-          PdfEi: enq_match(ei_tx_q, enq_cur, "electrical idle");
+          PdfEi: ei_packet(enq_cur);
           PdfPerstOn, PdfPerstOff: begin
             check(!Upstream, "PERST packet from an Upstream adapter");
             check(enq_cur.data.size() == 4 && first_dw(enq_cur.data) == 32'h0, $sformatf(
@@ -724,6 +724,50 @@ module tb_hu_pcie #(
     end
     last_perst_cycle = cycle;
     perst_late = 0;
+  endtask
+
+  // -------------------------------------------------------------------------
+  // 2h packets. Expected ones come in order, and between them the adapter
+  // repeats the level it sent last, on the same period and with the same
+  // slack as PERST.
+
+  int last_ei_cycle = -1;
+  bit ei_sent_level = 1'b1;
+  int unsigned ei_repeats = 0;
+  int unsigned ei_late = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ei_late = 0;
+      last_ei_cycle = -1;
+    end else begin
+      if (!active()) ei_late = 0;
+      else if (last_ei_cycle >= 0 && cycle - last_ei_cycle > PerstPeriod && enq.ready) ei_late++;
+      if (ei_late == PerstLateReady + 1)
+        check(1'b0, $sformatf("2h repeat overdue since cycle %0d", last_ei_cycle + PerstPeriod));
+    end
+  end
+
+  task automatic ei_packet(input tun_pkt_t got);
+    bit [31:0] dw;
+    dw = first_dw(got.data);
+    if (ei_tx_q.size() > 0 && ei_tx_q[0].data == got.data) begin
+      enq_match(ei_tx_q, got, "electrical idle");
+    end else begin
+      check(got.data.size() == 4 && dw == {31'h0, ei_sent_level}, $sformatf(
+            "unexpected electrical idle tunneled packet %s, last level sent %0b",
+            tun_text(
+                got
+            ),
+            ei_sent_level
+            ));
+      check(last_ei_cycle >= 0 && cycle - last_ei_cycle + PerstLateReady >= PerstPeriod, $sformatf(
+            "2h repeated after %0d cycles", cycle - last_ei_cycle));
+      ei_repeats++;
+    end
+    ei_sent_level = dw[0];
+    last_ei_cycle = cycle;
+    ei_late = 0;
   endtask
 
   // -------------------------------------------------------------------------
