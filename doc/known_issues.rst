@@ -489,26 +489,23 @@ tests and two-router tests, but not every part of the feature is closed.
   segments. The unbounded ``ctl`` task was undecided after 45 minutes and
   is not in ``make formal``. The same property runs as a bound checker in
   five unit tests (``make formal``), which is what checks it today.
-* The transmit tag advances when a TLP's first segment is complete. If PE
-  clears or entry 8 turns invalid while that 3h still waits in the sender,
-  the 3h is dropped but the tag has moved on, where the specification says
-  it stays. No test covers it.
-* Control packets (1h, 2h, 5h, 6h) have strict priority over waiting
-  segments, so an unbroken stream of ordered sets from the port would hold
-  TLP segments back.
 * When the CM sets PE on the host's adapter before the device's, in the
-  reference's setup order, the host's activation 2h and PERST packet reach
-  a device adapter with PE clear and are dropped as NoPath. The device's
-  ``ei_out`` then stays 1 until the host's ``ei_in`` changes, and PERST#
-  is released only by the 1,024-cycle repeat. ``dv/sys`` keeps the ports in
-  electrical idle until both adapters are enabled to step around it.
+  reference's setup order, the host's activation 2h and PERST packet are
+  still dropped at the device adapter as NoPath. The device's ``ei_out``
+  and PERST# now follow within 1,024 cycles of its own PE, because both are
+  repeated (``pcie.pcie_late_pe``). ``dv/sys`` still keeps the ports in
+  electrical idle until both adapters are enabled, and that step-around
+  has not been removed or rerun without it.
+* While ordered sets and segments both wait, they take turns one for one
+  (``pcie.pcie_os_stream``), so under an unbroken ordered-set stream at the
+  port one control packet leaves per segment. TLP throughput under such a
+  stream was not measured.
 * No top-level test checks that a PCIe port takes a packet in the first
   cycle after reset. The port checker covers only the readies being low
   while reset is asserted.
 * Elaboration warns of reads past the end of 10-entry arrays in ``hu_buf``,
   ``hu_buf_queue`` and ``hu_ctl_dec``, whose index can only name a real
-  adapter, and of a read of ``window`` past bit 511 in ``hu_pcie_seg``.
-  These were not changed.
+  adapter. These were not changed.
 * Neither build was synthesized, laid out or proved equal to its netlist
   with the PCIe adapters and the seven-port crossbar. ``hu_pcie`` alone
   under the unit budgets meets the clock with 219 ps (device adapter 8)

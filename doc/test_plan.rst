@@ -686,12 +686,16 @@ taken a cycle before the other may leave second. A Downstream adapter's
 PERST packets must carry the state of the last 16 cycles, follow a change
 within 16 cycles, and repeat exactly every 1,024 cycles when nothing else is
 sent. Under traffic a due repeat may wait behind two segments, so it must
-leave within 32 cycles in which the store was ready.
+leave within 32 cycles in which the store was ready. Every adapter's 2h
+repeats follow the same period and slack. A 2h that the model did not ask
+for must carry the level of the last 2h sent.
 
 Each test ends by checking that it matched at least as many items as it
 sent. Each test runs on three tops: ``tb_hu_pcie`` (host adapter 8,
 Downstream), ``tb_hu_pcie_up`` (device adapter 8, Upstream, names ending in
 ``_up``) and ``tb_hu_pcie_dn9`` (device adapter 9, Downstream, ``_dn9``).
+A fourth top, ``tb_hu_pcie_pair``, joins host adapter 8 to device adapter 8
+through a store model and runs ``pcie_late_pe`` only.
 
 .. list-table::
    :header-rows: 1
@@ -759,6 +763,24 @@ Downstream), ``tb_hu_pcie_up`` (device adapter 8, Upstream, names ending in
      - reset in the middle of traffic both ways, and a port packet and a
        tunneled packet in the first cycle after reset, both dropped as NoPath
        since PE is clear
+   * - ``pcie_tag_hold``
+     - PE cleared and entry 8 turned invalid while a TLP's 3h waits behind a
+       store that holds an ordered set and a DLLP, and again with the
+       adapter active before the rest of that TLP arrives. Nothing of the TLP
+       may leave, and the next TLP must carry the tag the model gives it
+       after taking the dropped 3h back
+   * - ``pcie_os_stream``
+     - an unbroken stream of ordered sets beside 278-byte TLPs with the store
+       ready half the time. Between the 10th and the 50th TLP, control
+       packets and segments must leave strictly in turn, and the test prints
+       both counts
+   * - ``pcie_late_pe``
+     - on the pair, PE set first at the host, then 300 cycles later at the
+       device, and the other way round. The early side's activation 2h and
+       PERST packet must be dropped as NoPath at the late side, which must
+       then show the early port's ``ei_in`` and ``perst_n_in`` within 1,056
+       cycles of its own PE. Later changes each way must arrive within 32
+       cycles
 
 
 Two-router tests
