@@ -2040,9 +2040,9 @@ The 2h and the PERST packet on activation give the far end a known state,
 because its ``ei_out`` reads 1 and an Upstream adapter holds PERST# asserted
 until they arrive. The far adapter drops them as NoPath while its own PE is
 clear, which is the normal case when the CM sets PE on the host's adapter
-first. That is why both repeat. Once the far adapter's PE is set, its
-``ei_out`` and ``perst_n_out`` follow our port within 1,024 cycles and a few
-cycles of latency. A 2h or PERST packet that waits for room in the store
+first, so both repeat. Once the far adapter's PE is set, its ``ei_out``
+(and an Upstream adapter's ``perst_n_out``) follows our port within 1,024
+cycles and a few cycles of latency. A 2h or PERST packet that waits for room in the store
 carries the state of the cycle in which it is queued, so a level that
 changes and changes back while the store is full can give no packet at all.
 
@@ -2242,7 +2242,8 @@ and no control packet waits to be queued. An open receive TLP that waits for
 its next segment does not hold Sleep off. In Sleep the datapath keeps
 running, a Downstream adapter goes on sending its PERST state and an
 Upstream adapter holds PERST# asserted, which ends an open receive TLP with
-nullify. Every adapter also goes on repeating its electrical idle state. A 6h that arrives in Sleep has no effect and is not counted. After
+nullify. Every adapter also goes on repeating its electrical idle state. A
+6h that arrives in Sleep has no effect and is not counted. After
 the wake PERST# stays asserted until the next 6h arrives.
 
 Upstream loss (device build) clears both PCIe adapters like every other
