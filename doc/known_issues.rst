@@ -282,6 +282,10 @@ simulator), ``top.enum``, ``dev.enum``, ``top.adp_types``,
 ``dev.pcie_traffic``, the lane egress unit suite, ``top.latency``,
 ``dev.latency``, the crossbar unit suite (``xbar.stale_request`` fails as
 in the simulator) and ``ctl.clear_pop_host`` and ``ctl.clear_pop_device``.
+After the PCIe transmit changes (tag, turn-taking and the repeated
+electrical idle state), the 58 PCIe unit tests, ``sys.pcie``,
+``sys.perst_load`` and ``sys.pcie_gaps`` were run again under Verilator
+and pass. The other tests in this list were not rerun after those changes.
 The other top-level tests were last run as a whole under Verilator before
 the packed lane stream's final fixes, and the configuration and control
 unit suites were not run under it after the adapter numbers were widened.
@@ -508,8 +512,15 @@ tests and two-router tests, but not every part of the feature is closed.
   adapter. These were not changed.
 * Neither build was synthesized, laid out or proved equal to its netlist
   with the PCIe adapters and the seven-port crossbar. ``hu_pcie`` alone
-  under the unit budgets meets the clock with 219 ps (device adapter 8)
-  and 278 ps (host adapter 8) to spare before placement.
+  under the unit budgets (``make synth-unit UNIT=hu_pcie``, with
+  ``BUILD=device PARAMS='Build=1 Adp=8'`` for device adapter 8) meets the
+  clock before placement with 308 ps to spare at host adapter 8 and 83 ps
+  at device adapter 8. Synthesis's estimate of the layout leaves 156 ps and
+  6 ps. The device figure was 94 ps by the same command before the
+  transmit tag, turn-taking and repeat changes, and its worst path (the
+  segmenter's framing, from the port queue to ``f_data``) did not change
+  with them. The earlier figures of 219 ps (device) and 278 ps (host) were
+  not reproduced by this command.
 * The two-router testbench sets the PCIe ports' LTSSM and link up pins from
   the test, with no LTSSM model, so training is checked only as TS1 and TS2
   sets arriving end to end in order. Credit records on the cable are never
