@@ -303,6 +303,10 @@ simulator), ``top.enum``, ``dev.enum``, ``top.adp_types``,
 ``dev.pcie_traffic``, the lane egress unit suite, ``top.latency``,
 ``dev.latency``, the crossbar unit suite (``xbar.stale_request`` fails as
 in the simulator) and ``ctl.clear_pop_host`` and ``ctl.clear_pop_device``.
+After the PCIe transmit changes (tag, turn-taking and the repeated
+electrical idle state), the 58 PCIe unit tests, ``sys.pcie``,
+``sys.perst_load`` and ``sys.pcie_gaps`` were run again under Verilator
+and pass. The other tests in this list were not rerun after those changes.
 The other top-level tests were last run as a whole under Verilator before
 the packed lane stream's final fixes, and the configuration and control
 unit suites were not run under it after the adapter numbers were widened.
@@ -510,30 +514,34 @@ tests and two-router tests, but not every part of the feature is closed.
   segments. The unbounded ``ctl`` task was undecided after 45 minutes and
   is not in ``make formal``. The same property runs as a bound checker in
   five unit tests (``make formal``), which is what checks it today.
-* The transmit tag advances when a TLP's first segment is complete. If PE
-  clears or entry 8 turns invalid while that 3h still waits in the sender,
-  the 3h is dropped but the tag has moved on, where the specification says
-  it stays. No test covers it.
-* Control packets (1h, 2h, 5h, 6h) have strict priority over waiting
-  segments, so an unbroken stream of ordered sets from the port would hold
-  TLP segments back.
 * When the CM sets PE on the host's adapter before the device's, in the
-  reference's setup order, the host's activation 2h and PERST packet reach
-  a device adapter with PE clear and are dropped as NoPath. The device's
-  ``ei_out`` then stays 1 until the host's ``ei_in`` changes, and PERST#
-  is released only by the 1,024-cycle repeat. ``dv/sys`` keeps the ports in
-  electrical idle until both adapters are enabled to step around it.
+  reference's setup order, the host's activation 2h and PERST packet are
+  still dropped at the device adapter as NoPath. The device's ``ei_out``
+  and PERST# now follow within 1,024 cycles of its own PE, because both are
+  repeated (``pcie.pcie_late_pe``). ``dv/sys`` still keeps the ports in
+  electrical idle until both adapters are enabled, and that step-around
+  has not been removed or rerun without it.
+* While ordered sets and segments both wait, they take turns one for one
+  (``pcie.pcie_os_stream``), so under an unbroken ordered-set stream at the
+  port one control packet leaves per segment. TLP throughput under such a
+  stream was not measured.
 * No top-level test checks that a PCIe port takes a packet in the first
   cycle after reset. The port checker covers only the readies being low
   while reset is asserted.
 * Elaboration warns of reads past the end of 10-entry arrays in ``hu_buf``,
   ``hu_buf_queue`` and ``hu_ctl_dec``, whose index can only name a real
-  adapter, and of a read of ``window`` past bit 511 in ``hu_pcie_seg``.
-  These were not changed.
+  adapter. These were not changed.
 * Neither build was synthesized, laid out or proved equal to its netlist
   with the PCIe adapters and the seven-port crossbar. ``hu_pcie`` alone
-  under the unit budgets meets the clock with 219 ps (device adapter 8)
-  and 278 ps (host adapter 8) to spare before placement.
+  under the unit budgets (``make synth-unit UNIT=hu_pcie``, with
+  ``BUILD=device PARAMS='Build=1 Adp=8'`` for device adapter 8) meets the
+  clock before placement with 308 ps to spare at host adapter 8 and 83 ps
+  at device adapter 8. Synthesis's estimate of the layout leaves 156 ps and
+  6 ps. The device figure was 94 ps by the same command before the
+  transmit tag, turn-taking and repeat changes, and its worst path (the
+  segmenter's framing, from the port queue to ``f_data``) did not change
+  with them. The earlier figures of 219 ps (device) and 278 ps (host) were
+  not reproduced by this command.
 * The two-router testbench sets the PCIe ports' LTSSM and link up pins from
   the test, with no LTSSM model, so training is checked only as TS1 and TS2
   sets arriving end to end in order. Credit records on the cable are never

@@ -17,7 +17,7 @@ package hu_pcie_ref_pkg;
   localparam int MaxTlpBytes = 4128;
   localparam int MaxDllpBytes = 252;
   localparam int OrdSetBytes = 16;
-  localparam int PerstPeriod = 1024;
+  localparam int PerstPeriod = 1024;  // also the repeat of the electrical idle state
   localparam int PortBeatBytes = 32;
 
   // Error counters by DW of the counters space
@@ -177,6 +177,19 @@ package hu_pcie_ref_pkg;
         else out.push_back(segment(PdfNext, seg_dw(tag, k), p.data, k, keep));
       end
       tag++;
+    endfunction
+
+    // Take back the packets from index first on, which the adapter dropped
+    // before they left. The tag moves on only when a TLP's 3h leaves, so
+    // each 3h of a TLP among them gives its tag back.
+    function void withdraw(ref tun_pkt_t out[$], input int first);
+      while (out.size() > first) begin
+        tun_pkt_t t;
+        bit [31:0] dw;
+        t  = out.pop_back();
+        dw = first_dw(t.data);
+        if (t.pdf == PdfTlp && dw[31] == KindTlp) tag--;
+      end
     endfunction
 
     // A packet taken while the adapter is not active

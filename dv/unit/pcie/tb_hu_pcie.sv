@@ -271,6 +271,7 @@ module tb_hu_pcie #(
   bit store_full_seen = 1'b0;
   int enq_sop_cycle = 0;
   int last_3h_cycle = 0;  // first beat of the last 3h taken by the store
+  bit enq_order[$];  // 1 for a control packet, 0 for a segment, as the store took them
 
   always @(posedge clk) enq.ready <= !rst && ($urandom_range(99) < enq_ready_pct);
 
@@ -330,6 +331,7 @@ module tb_hu_pcie #(
       if (enq.eop) begin
         enq_mid = 1'b0;
         check(enq_cur.data.size() == enq_len, "tunneled packet has fewer beats than its length");
+        enq_order.push_back(!(enq_cur.pdf inside {PdfTlp, PdfNext, PdfEdb}));
         unique case (enq_cur.pdf)
           PdfTlp, PdfNext, PdfEdb: begin
             if (enq_cur.pdf == PdfTlp) last_3h_cycle = enq_sop_cycle;
@@ -337,7 +339,7 @@ module tb_hu_pcie #(
             enq_match(data_q, enq_cur, "data");
           end
           PdfOrdSet: enq_match(link_q, enq_cur, "ordered set");
-          PdfEi: enq_match(ei_tx_q, enq_cur, "electrical idle");
+          PdfEi: ei_packet(enq_cur);
           PdfPerstOn, PdfPerstOff: begin
             check(!Upstream, "PERST packet from an Upstream adapter");
             check(enq_cur.data.size() == 4 && first_dw(enq_cur.data) == 32'h0, $sformatf(
@@ -725,6 +727,50 @@ module tb_hu_pcie #(
   endtask
 
   // -------------------------------------------------------------------------
+  // 2h packets. Expected ones come in order, and between them the adapter
+  // repeats the level it sent last, on the same period and with the same
+  // slack as PERST.
+
+  int last_ei_cycle = -1;
+  bit ei_sent_level = 1'b1;
+  int unsigned ei_repeats = 0;
+  int unsigned ei_late = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ei_late = 0;
+      last_ei_cycle = -1;
+    end else begin
+      if (!active()) ei_late = 0;
+      else if (last_ei_cycle >= 0 && cycle - last_ei_cycle > PerstPeriod && enq.ready) ei_late++;
+      if (ei_late == PerstLateReady + 1)
+        check(1'b0, $sformatf("2h repeat overdue since cycle %0d", last_ei_cycle + PerstPeriod));
+    end
+  end
+
+  task automatic ei_packet(input tun_pkt_t got);
+    bit [31:0] dw;
+    dw = first_dw(got.data);
+    if (ei_tx_q.size() > 0 && ei_tx_q[0].data == got.data) begin
+      enq_match(ei_tx_q, got, "electrical idle");
+    end else begin
+      check(got.data.size() == 4 && dw == {31'h0, ei_sent_level}, $sformatf(
+            "unexpected electrical idle tunneled packet %s, last level sent %0b",
+            tun_text(
+                got
+            ),
+            ei_sent_level
+            ));
+      check(last_ei_cycle >= 0 && cycle - last_ei_cycle + PerstLateReady >= PerstPeriod, $sformatf(
+            "2h repeated after %0d cycles", cycle - last_ei_cycle));
+      ei_repeats++;
+    end
+    ei_sent_level = dw[0];
+    last_ei_cycle = cycle;
+    ei_late = 0;
+  endtask
+
+  // -------------------------------------------------------------------------
   // Counters
 
   int unsigned cnt_seen[NumErrCnt];
@@ -919,6 +965,8 @@ module tb_hu_pcie #(
       "throughput": test_throughput();
       "clear": test_clear();
       "reset": test_reset();
+      "tag_hold": test_tag_hold();
+      "os_stream": test_os_stream();
       default: check(1'b0, $sformatf("no test %s", test));
     endcase
 
