@@ -908,6 +908,7 @@ module tb_hu_pcie #(
       "lengths_rx": test_lengths_rx();
       "nullify_tx": test_nullify_tx();
       "nullify_rx": test_nullify_rx();
+      "nullify_seg0_beat": test_nullify_seg0_beat();
       "bad_tx": test_bad_tx();
       "errors_rx": test_errors_rx();
       "dllp_after_nullify": test_dllp_after_nullify();

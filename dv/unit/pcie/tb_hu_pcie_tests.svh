@@ -836,3 +836,26 @@ task automatic test_first();
   rx_send(tlp(77));
   wait_idle("first, after");
 endtask
+
+// A TLP of 253 to 256 bytes, or one that ends early in that range, whose end
+// is flagged in the beat that also holds byte 251. Nothing of it may leave,
+// and the next TLP keeps the tag. Expected values are written here from the
+// rules for TLPs that end badly, not taken from the model.
+task automatic test_nullify_seg0_beat();
+  for (int n = 253; n <= 256; n++) begin
+    for (int how = 0; how < 2; how++) begin
+      port_pkt_t p;
+      p = tlp(n);
+      if (how == 0) begin
+        p.nullify = 1'b1;
+      end else begin
+        p.len = 600;
+        tx.count[CntFraming]++;
+      end
+      port_drive(p);
+      port_send(tlp(100));
+      wait_idle($sformatf("nullify_seg0_beat %0d bytes, %s", n, (how == 0) ? "nullified" :
+                          "early end"));
+    end
+  end
+endtask
