@@ -1404,6 +1404,45 @@ task automatic test_stale_request();
   finish_traffic(2000);
 endtask
 
+// A stray take that waits at the ingress while the buffer is not ready,
+// and whose path then moves to a free flow of another egress. The take was
+// made before the move, so it must not discard a packet of the moved path.
+task automatic test_stale_drain();
+  for (int round = 0; round < 4; round++) begin
+    path_entry_t e;
+    int first;
+    int sent;
+    set_path(3, 10, 1, 20 + round, 2, 1, 1'b0, 4);
+    set_path(4, 11, 1, 20 + round, 2, 1, 1'b0, 4);
+    ready_pct[4] = 0;
+    wait_cycles(5);
+    offer(4, 11, 100);
+    wait_cycles(30);
+
+    e = ptab[4][11];
+    e.dw0.out_adapter = adp_field_t'(xbar_adapter(Build, 2));
+    e.dw0.out_hopid = hopid_t'(40 + round);
+    move_path(4, 11, e);
+    wait_cycles(2);
+    first = next_uid;
+    for (int k = 0; k < 3; k++) offer(4, 11, 40);
+    wait_cycles(4 + round);
+    ready_pct[4] = 100;
+    wait_cycles(300);
+    sent = 0;
+    for (int uid = first; uid < first + 3; uid++) begin
+      if (pkts.exists(uid) && pkts[uid].sent) sent++;
+    end
+    check(sent == 3 && delivered_flow[2][40+round] == 3, $sformatf(
+          "round %0d: %0d of 3 packets of the moved path sent, %0d at the new egress", round, sent,
+          delivered_flow[2][40+round]));
+    remove_path(4, 11);
+    remove_path(3, 10);
+    wait_cycles(20);
+  end
+  finish_traffic(2000);
+endtask
+
 // One event that removes a path and sets it up again with a new output,
 // which flushes its queue
 task automatic move_path(input int ing, input int hop, input path_entry_t e);
@@ -1461,6 +1500,7 @@ task automatic run_test(input string name);
     "stray_turns": test_stray_turns();
     "stray_flush": test_stray_flush();
     "stale_request": test_stale_request();
+    "stale_drain": test_stale_drain();
     "random": test_random(10000);
     "latency": test_latency();
     "clear": test_flush(1'b0);
