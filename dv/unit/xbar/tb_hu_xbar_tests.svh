@@ -102,6 +102,40 @@ task automatic test_weights();
   finish_traffic(5000);
 endtask
 
+// Weight 4 against Weight 1 at egress 1 while egress 2 keeps asking the
+// ingress of the Weight 4 flow, so some of that flow's asks lose. Only
+// granted packets count toward Weight, so the ratio stays 4:1.
+task automatic test_weights_lost();
+  int  base20;
+  int  base21;
+  int  lost20;
+  int  got20;
+  int  got21;
+  real ratio;
+  set_path(3, 10, 1, 20, 2, 4, 1'b0, 60);
+  set_path(4, 11, 1, 21, 2, 1, 1'b0, 60);
+  set_path(3, 12, 2, 30, 2, 1, 1'b0, 60);
+  drain_pct[1] = 50;
+  drain_pct[2] = 100;
+  feeder(3, 10, 12, 1'b1);
+  feeder(4, 11, 12, 1'b1);
+  feeder(3, 12, 12, 1'b1);
+  wait_cycles(500);
+  base20 = delivered_flow[1][20];
+  base21 = delivered_flow[1][21];
+  lost20 = refunds[1][20];
+  wait_cycles(8000);
+  got20 = delivered_flow[1][20] - base20;
+  got21 = delivered_flow[1][21] - base21;
+  lost20 = refunds[1][20] - lost20;
+  ratio = (got21 == 0) ? 0.0 : real'(got20) / real'(got21);
+  $display("weights 4:1 with %0d lost asks of the Weight 4 flow measured %0d:%0d = %.3f", lost20,
+           got20, got21, ratio);
+  check(lost20 > 100, $sformatf("only %0d asks of the Weight 4 flow lost", lost20));
+  check(got21 > 100 && ratio > 3.6 && ratio < 4.4, $sformatf("weight ratio %.3f", ratio));
+  finish_traffic(5000);
+endtask
+
 // Weights 1, 2 and 4 on flows in three search groups give 1:2:4 within 10%
 task automatic test_weight_groups();
   int base[3];
@@ -1479,6 +1513,7 @@ task automatic run_test(input string name);
   stop_feed = 1'b0;
   case (name)
     "weights": test_weights();
+    "weights_lost": test_weights_lost();
     "weight_groups": test_weight_groups();
     "priority": test_priority();
     "ese_shared": test_ese_shared();
