@@ -909,6 +909,7 @@ module tb_hu_pcie #(
       "nullify_tx": test_nullify_tx();
       "nullify_rx": test_nullify_rx();
       "nullify_seg0_beat": test_nullify_seg0_beat();
+      "dllp_short_open": test_dllp_short_open();
       "bad_tx": test_bad_tx();
       "errors_rx": test_errors_rx();
       "dllp_after_nullify": test_dllp_after_nullify();

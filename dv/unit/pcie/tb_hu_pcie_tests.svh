@@ -859,3 +859,19 @@ task automatic test_nullify_seg0_beat();
     end
   end
 endtask
+
+// A DLLP 3h of the wrong Length while a TLP is open. The open TLP ends with
+// nullify and the DLLP is dropped, and the model counts both rows.
+task automatic test_dllp_short_open();
+  tun_pkt_t segs[$];
+  tun_pkt_t dllp_segs[$];
+  tun_pkt_t t;
+  far.packet(tlp(1000), segs);
+  xbar_send(segs[0]);
+  far.packet(dllp(20), dllp_segs);
+  t = dllp_segs[0];
+  t.data = t.data[0:15];
+  xbar_send(t);
+  rx_send(tlp(50));
+  wait_idle("short DLLP with a TLP open");
+endtask
