@@ -459,6 +459,37 @@ Review findings
   Verilator, because the top-level Verilator build did not finish in the
   time at hand.
 
+* A second read of the crossbar, the packet buffer and the PCIe adapter
+  against the specification left five failing tests, each listed as known
+  in its ``tests.txt``. None of them is fixed.
+
+  * ``pcie.pcie_nullify_seg0_beat``: a TLP of 253 to 256 bytes that is
+    nullified, or cut early to that size, in the port beat that holds its
+    byte 251 sends its 3h and a 7h of index 1 and uses up a tag. "TLPs that
+    end badly" drops it whole and keeps the tag. The reference model has
+    the same rule as the RTL, so ``pcie_nullify_tx`` cannot see it, and
+    both must change.
+  * ``pcie.pcie_dllp_short_open``: a DLLP 3h of the wrong Length while a
+    TLP is open ends the TLP and is dropped with one Framing count, where
+    the model counts two. The specification does not say which, so it must
+    be settled there first.
+  * ``xbar.stale_drain``: a stray take that waits at the ingress while the
+    buffer is not ready, across a move of its path to a free flow of another
+    egress, discards the first packet of the moved path. It is the
+    mechanism of ``xbar.stale_request`` through the ingress's own stray
+    takes, so its fix must cover those too.
+  * ``xbar.weights_lost``: an ask that loses at a contended ingress gives
+    its Weight turn back only if no later decision of the same level came
+    first, which is rarely the case, so a Weight 4 flow whose ingress other
+    egresses also ask measures 3.47:1 against Weight 1 instead of 4:1.
+  * ``buf.lane_setup_held``: when a path's allocation is raised while the
+    reader still holds a granted packet of it, ``flush_busy`` falls as soon
+    as the walker is done and the SET can go out, but classification keeps
+    the old allocation until the last old cell is freed. Packets the
+    partner sends within the new allocation in that time are dropped as
+    Overflow. The window is the reader's drain time against the SET's
+    round trip.
+
 Adapter type triplets
 =====================
 
