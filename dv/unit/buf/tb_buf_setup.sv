@@ -126,8 +126,8 @@ module tb_buf_setup;
       @(negedge clk);
     end
     enq.valid = 1'b0;
-    enq.sop = 1'b0;
-    enq.eop = 1'b0;
+    enq.sop   = 1'b0;
+    enq.eop   = 1'b0;
   endtask
 
   int flush_low_at;
@@ -160,8 +160,8 @@ module tb_buf_setup;
     // not taken, so the reader keeps its last word and its cell
     lane_packet(256);
     repeat (4) @(negedge clk);
-    deq.req_valid = 1'b1;
-    deq.req_queue = Hop;
+    deq.req_valid  = 1'b1;
+    deq.req_queue  = Hop;
     deq.req_egress = adp_t'(3);
     @(negedge clk);
     while (!deq.req_ready) @(negedge clk);
@@ -188,8 +188,8 @@ module tb_buf_setup;
              events - 1, NewCredits - 1, overflows);
     check(overflows == 0, $sformatf(
           "%0d packets within the new allocation dropped as Overflow", overflows));
-    check(events == NewCredits, $sformatf("%0d of %0d packets enqueued in all", events,
-                                          NewCredits));
+    check(events == NewCredits, $sformatf("%0d of %0d packets enqueued in all", events, NewCredits
+          ));
 
     if (checks > 0 && errors == 0) $display("TEST PASSED (%0d checks)", checks);
     else $display("TEST FAILED (%0d checks, %0d errors)", checks, errors);
