@@ -875,3 +875,36 @@ task automatic test_dllp_short_open();
   rx_send(tlp(50));
   wait_idle("short DLLP with a TLP open");
 endtask
+
+// Upstream loss while the port is in the middle of a TLP, after which the
+// port sends nothing more, as a port put into reset by PERST# does. The
+// adapter holds nothing of that TLP, so it must read empty well within the
+// 300 cycles that the disconnect target allows.
+task automatic test_clear_port_mid();
+  port_pkt_t p;
+  int waited;
+  p = tlp(1000);
+  port_drive(p, 0, 3);
+  repeat (5) @(negedge clk);
+  clear = 1'b1;
+  ctl.pe = 1'b0;
+  rx.clear();
+  tx.tag = '0;
+  foreach (tx.count[i]) tx.count[i] = 0;
+  foreach (rx.count[i]) rx.count[i] = 0;
+  foreach (cnt_seen[i]) cnt_seen[i] = 0;
+  @(negedge clk);
+  clear = 1'b0;
+  waited = 0;
+  while (!empty && waited < 300) begin
+    @(negedge clk);
+    waited++;
+  end
+  check(empty, "empty still low 300 cycles after the loss, with the port silent");
+
+  // the port out of reset starts a new TLP, which ends the old one
+  set_pe(1'b1);
+  if (Upstream) xbar_send(far.perst(1'b0));
+  port_send(tlp(300));
+  wait_idle("clear with the port in the middle of a TLP, after");
+endtask
