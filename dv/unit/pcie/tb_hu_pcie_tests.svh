@@ -935,3 +935,75 @@ task automatic test_os_stream();
         repeats
         ));
 endtask
+
+// A TLP of 253 to 256 bytes, or one that ends early in that range, whose end
+// is flagged in the beat that also holds byte 251. Nothing of it may leave,
+// and the next TLP keeps the tag. Expected values are written here from the
+// rules for TLPs that end badly, not taken from the model.
+task automatic test_nullify_seg0_beat();
+  for (int n = 253; n <= 256; n++) begin
+    for (int how = 0; how < 2; how++) begin
+      port_pkt_t p;
+      p = tlp(n);
+      if (how == 0) begin
+        p.nullify = 1'b1;
+      end else begin
+        p.len = 600;
+        tx.count[CntFraming]++;
+      end
+      port_drive(p);
+      port_send(tlp(100));
+      wait_idle($sformatf("nullify_seg0_beat %0d bytes, %s", n, (how == 0) ? "nullified" :
+                          "early end"));
+    end
+  end
+endtask
+
+// A DLLP 3h of the wrong Length while a TLP is open. The open TLP ends with
+// nullify and the DLLP is dropped, and the model counts both rows.
+task automatic test_dllp_short_open();
+  tun_pkt_t segs[$];
+  tun_pkt_t dllp_segs[$];
+  tun_pkt_t t;
+  far.packet(tlp(1000), segs);
+  xbar_send(segs[0]);
+  far.packet(dllp(20), dllp_segs);
+  t = dllp_segs[0];
+  t.data = t.data[0:15];
+  xbar_send(t);
+  rx_send(tlp(50));
+  wait_idle("short DLLP with a TLP open");
+endtask
+
+// Upstream loss while the port is in the middle of a TLP, after which the
+// port sends nothing more, as a port put into reset by PERST# does. The
+// adapter holds nothing of that TLP, so it must read empty well within the
+// 300 cycles that the disconnect target allows.
+task automatic test_clear_port_mid();
+  port_pkt_t p;
+  int waited;
+  p = tlp(1000);
+  port_drive(p, 0, 3);
+  repeat (5) @(negedge clk);
+  clear = 1'b1;
+  ctl.pe = 1'b0;
+  rx.clear();
+  tx.tag = '0;
+  foreach (tx.count[i]) tx.count[i] = 0;
+  foreach (rx.count[i]) rx.count[i] = 0;
+  foreach (cnt_seen[i]) cnt_seen[i] = 0;
+  @(negedge clk);
+  clear = 1'b0;
+  waited = 0;
+  while (!empty && waited < 300) begin
+    @(negedge clk);
+    waited++;
+  end
+  check(empty, "empty still low 300 cycles after the loss, with the port silent");
+
+  // the port out of reset starts a new TLP, which ends the old one
+  set_pe(1'b1);
+  if (Upstream) xbar_send(far.perst(1'b0));
+  port_send(tlp(300));
+  wait_idle("clear with the port in the middle of a TLP, after");
+endtask

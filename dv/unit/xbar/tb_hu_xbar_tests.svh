@@ -102,6 +102,40 @@ task automatic test_weights();
   finish_traffic(5000);
 endtask
 
+// Weight 4 against Weight 1 at egress 1 while egress 2 keeps asking the
+// ingress of the Weight 4 flow, so some of that flow's asks lose. Only
+// granted packets count toward Weight, so the ratio stays 4:1.
+task automatic test_weights_lost();
+  int  base20;
+  int  base21;
+  int  lost20;
+  int  got20;
+  int  got21;
+  real ratio;
+  set_path(3, 10, 1, 20, 2, 4, 1'b0, 60);
+  set_path(4, 11, 1, 21, 2, 1, 1'b0, 60);
+  set_path(3, 12, 2, 30, 2, 1, 1'b0, 60);
+  drain_pct[1] = 50;
+  drain_pct[2] = 100;
+  feeder(3, 10, 12, 1'b1);
+  feeder(4, 11, 12, 1'b1);
+  feeder(3, 12, 12, 1'b1);
+  wait_cycles(500);
+  base20 = delivered_flow[1][20];
+  base21 = delivered_flow[1][21];
+  lost20 = refunds[1][20];
+  wait_cycles(8000);
+  got20 = delivered_flow[1][20] - base20;
+  got21 = delivered_flow[1][21] - base21;
+  lost20 = refunds[1][20] - lost20;
+  ratio = (got21 == 0) ? 0.0 : real'(got20) / real'(got21);
+  $display("weights 4:1 with %0d lost asks of the Weight 4 flow measured %0d:%0d = %.3f", lost20,
+           got20, got21, ratio);
+  check(lost20 > 100, $sformatf("only %0d asks of the Weight 4 flow lost", lost20));
+  check(got21 > 100 && ratio > 3.6 && ratio < 4.4, $sformatf("weight ratio %.3f", ratio));
+  finish_traffic(5000);
+endtask
+
 // Weights 1, 2 and 4 on flows in three search groups give 1:2:4 within 10%
 task automatic test_weight_groups();
   int base[3];
@@ -1404,6 +1438,45 @@ task automatic test_stale_request();
   finish_traffic(2000);
 endtask
 
+// A stray take that waits at the ingress while the buffer is not ready,
+// and whose path then moves to a free flow of another egress. The take was
+// made before the move, so it must not discard a packet of the moved path.
+task automatic test_stale_drain();
+  for (int round = 0; round < 4; round++) begin
+    path_entry_t e;
+    int first;
+    int sent;
+    set_path(3, 10, 1, 20 + round, 2, 1, 1'b0, 4);
+    set_path(4, 11, 1, 20 + round, 2, 1, 1'b0, 4);
+    ready_pct[4] = 0;
+    wait_cycles(5);
+    offer(4, 11, 100);
+    wait_cycles(30);
+
+    e = ptab[4][11];
+    e.dw0.out_adapter = adp_field_t'(xbar_adapter(Build, 2));
+    e.dw0.out_hopid = hopid_t'(40 + round);
+    move_path(4, 11, e);
+    wait_cycles(2);
+    first = next_uid;
+    for (int k = 0; k < 3; k++) offer(4, 11, 40);
+    wait_cycles(4 + round);
+    ready_pct[4] = 100;
+    wait_cycles(300);
+    sent = 0;
+    for (int uid = first; uid < first + 3; uid++) begin
+      if (pkts.exists(uid) && pkts[uid].sent) sent++;
+    end
+    check(sent == 3 && delivered_flow[2][40+round] == 3, $sformatf(
+          "round %0d: %0d of 3 packets of the moved path sent, %0d at the new egress", round, sent,
+          delivered_flow[2][40+round]));
+    remove_path(4, 11);
+    remove_path(3, 10);
+    wait_cycles(20);
+  end
+  finish_traffic(2000);
+endtask
+
 // One event that removes a path and sets it up again with a new output,
 // which flushes its queue
 task automatic move_path(input int ing, input int hop, input path_entry_t e);
@@ -1440,6 +1513,7 @@ task automatic run_test(input string name);
   stop_feed = 1'b0;
   case (name)
     "weights": test_weights();
+    "weights_lost": test_weights_lost();
     "weight_groups": test_weight_groups();
     "priority": test_priority();
     "ese_shared": test_ese_shared();
@@ -1461,6 +1535,7 @@ task automatic run_test(input string name);
     "stray_turns": test_stray_turns();
     "stray_flush": test_stray_flush();
     "stale_request": test_stale_request();
+    "stale_drain": test_stale_drain();
     "random": test_random(10000);
     "latency": test_latency();
     "clear": test_flush(1'b0);
