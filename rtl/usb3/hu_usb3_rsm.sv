@@ -327,6 +327,7 @@ module hu_usb3_rsm
   always_comb begin
     logic data_beat;
     logic first_write;
+    logic seg_bad;
     ptr_t base;
     len_t left;
 
@@ -340,6 +341,7 @@ module hu_usb3_rsm
     wr_data = head.data;
     wr_side = '0;
     rollback = 1'b0;
+    seg_bad = 1'b0;
     commit = 1'b0;
 
     n_in_data_pkt = in_data_pkt;
@@ -408,16 +410,18 @@ module hu_usb3_rsm
         end
       end else if (head.eop && head.poison) begin
         rollback = 1'b1;
+        seg_bad = 1'b1;
         n_in_data_pkt = 1'b0;
         n_half = 1'b0;
-        framing_add = segs_now;
+        framing_add = framing_add + segs_now;
       end else if (((begin_data ? 11'd0 : pkt_bytes) + 11'(beat_bytes)) > 11'(MaxDataBytes)) begin
         // longer than the largest data packet
         rollback = 1'b1;
+        seg_bad = 1'b1;
         n_in_data_pkt = 1'b0;
         n_half = 1'b0;
         n_seg_drop = !head.eop;
-        framing_add = segs_now;
+        framing_add = framing_add + segs_now;
       end else if (!(begin_data ? 1'b0 : half)) begin
         if (head.eop && pdf != U3DataEnd && beat_bytes == 6'(HalfBytes)) begin
           n_hold = head.data[HalfBits-1:0];
@@ -448,7 +452,9 @@ module hu_usb3_rsm
         end
       end
 
-      if (data_beat && !drop_this && !rollback) begin
+      // A Start that rolls back the partial before it still writes its own
+      // first beat, so only a fault of this segment skips the bookkeeping.
+      if (data_beat && !drop_this && !seg_bad) begin
         n_pkt_first = first_write && !wr_en;
         n_pkt_bytes = (begin_data ? 11'd0 : pkt_bytes) + 11'(beat_bytes);
         if (wr_side.eop) begin

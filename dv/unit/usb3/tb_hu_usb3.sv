@@ -609,6 +609,134 @@ module tb_hu_usb3;
     check(cnt_poisoned == poisoned0 + 1, "poisoned non-data item not counted");
   endtask
 
+  // Reassembly by the receive rules, over the segments that reach the
+  // adapter. It gives the link items in order and the Framing count.
+  function automatic int rx_model(input item_t segs[$], ref item_t items[$]);
+    bit open;
+    bytes_t partial;
+    int count;
+    int framing;
+    open = 1'b0;
+    count = 0;
+    framing = 0;
+    foreach (segs[i]) begin
+      item_t s;
+      s = segs[i];
+      if (s.kind == U3DataStart) begin
+        if (open) framing += count;
+        open = !s.poison;
+        partial = s.data;
+        count = 1;
+        if (s.poison) framing++;
+      end else if (s.kind inside {U3DataMid, U3DataEnd}) begin
+        if (!open) begin
+          framing++;
+        end else begin
+          partial = {partial, s.data};
+          count++;
+          if (s.poison || partial.size() > MaxDataBytes) begin
+            framing += count;
+            open = 1'b0;
+          end else if (s.kind == U3DataEnd) begin
+            item_t it;
+            it.kind   = U3DataStart;
+            it.data   = partial;
+            it.poison = 1'b0;
+            items.push_back(it);
+            open = 1'b0;
+          end
+        end
+      end else begin
+        if (open) framing += count;
+        open = 1'b0;
+        if (!s.poison) items.push_back(s);
+      end
+    end
+    return framing;
+  endfunction
+
+  // A split data packet whose End was lost leaves only its DPH, which
+  // waits in the holding register with nothing written yet.
+  task automatic phase_held_start();
+    item_t segs[$];
+    item_t held[$];
+    int framing0;
+
+    // long Start after a held DPH
+    framing0 = cnt_framing;
+    segment(data_item(100), held);
+    xbar_send(held[0], 1'b0);
+    rx_send_item(data_item(900));
+    wait_idle();
+    check(cnt_framing == framing0 + 1, $sformatf(
+          "long Start after a held DPH counted %0d", cnt_framing - framing0));
+
+    // split Start after a held DPH
+    framing0 = cnt_framing;
+    xbar_send(held[0], 1'b0);
+    rx_send_item(data_item(200));
+    wait_idle();
+    check(cnt_framing == framing0 + 1, $sformatf(
+          "split Start after a held DPH counted %0d", cnt_framing - framing0));
+
+    // poisoned DPH after two open segments
+    framing0 = cnt_framing;
+    segment(data_item(700), segs);
+    xbar_send(segs[0], 1'b0);
+    xbar_send(segs[1], 1'b0);
+    xbar_send(held[0], 1'b1);
+    rx_send_item(data_item(50));
+    wait_idle();
+    check(cnt_framing == framing0 + 3, $sformatf(
+          "poisoned DPH after two open segments counted %0d", cnt_framing - framing0));
+  endtask
+
+  // Segments of random items lost or poisoned on their way, as a cable
+  // with uncorrectable headers and Recovery cuts would leave them. The
+  // stream ends with a good item, so nothing is left open.
+  task automatic phase_loss();
+    item_t sent[$];
+    item_t items[$];
+    int framing;
+    int poisoned;
+    int framing0;
+    int poisoned0;
+    int lost;
+    framing0 = cnt_framing;
+    poisoned0 = cnt_poisoned;
+    lost = 0;
+    poisoned = 0;
+    for (int i = 0; i < 1500; i++) begin
+      item_t segs[$];
+      if ($urandom_range(3) == 0) segment(small_item(ItemKinds[$urandom_range(5)]), segs);
+      else segment(data_item($urandom_range(1024)), segs);
+      foreach (segs[k]) begin
+        if ($urandom_range(99) < 12) begin
+          lost++;
+          continue;
+        end
+        segs[k].poison = ($urandom_range(99) < 2);
+        if (segs[k].poison && !(segs[k].kind inside {U3DataStart, U3DataMid, U3DataEnd}))
+          poisoned++;
+        sent.push_back(segs[k]);
+      end
+    end
+    segment(small_item(U3Header), sent);
+    framing = rx_model(sent, items);
+    foreach (items[i]) rx_expect.push_back(items[i]);
+    foreach (sent[i]) xbar_send(sent[i], sent[i].poison);
+    wait_idle();
+    check(rx_expect.size() == 0, "link items missing at the end of the loss phase");
+    check(cnt_framing == framing0 + framing, $sformatf(
+          "loss phase: Framing %0d, expected %0d (%0d segments lost)",
+          cnt_framing - framing0,
+          framing,
+          lost
+          ));
+    check(cnt_poisoned == poisoned0 + poisoned, $sformatf(
+          "loss phase: Poisoned %0d, expected %0d", cnt_poisoned - poisoned0, poisoned));
+  endtask
+
   // Every Path Enable and Valid combination, in both directions, with
   // remote termination checked after each change.
   task automatic check_term(input string where);
@@ -828,6 +956,8 @@ module tb_hu_usb3;
     if (test == "abort" || test == "all") phase_abort();
     if (test == "term" || test == "all") phase_term();
     if (test == "clear" || test == "all") phase_clear();
+    if (test == "held" || test == "all") phase_held_start();
+    if (test == "loss" || test == "all") phase_loss();
 
     check(tx_expect.size() == 0 && rx_expect.size() == 0, "expected traffic left over");
     if (test != "term") check(empty_low > 0, "empty never went low");
