@@ -1888,9 +1888,31 @@ Framing, one count per discarded segment:
   its End (the arriving Start begins a new data packet, the non-data packet
   is delivered);
 * a data packet that would grow past 1044 bytes;
+* a data packet whose length at its End is not the Data Length of its DPH
+  plus 20 bytes (see below);
 * every segment of a data packet that contains a poisoned segment;
 * the partial data packet when the path stops being active (Path Enable or
   Valid cleared, or the link of its Output Adapter going down).
+
+Start, Middle and End carry no sequence number, so a packet that loses a
+segment on the way can join with the segments of another. To catch this,
+the reassembly reads the Data Length of the DPH, as the Data Packet section
+of the Universal Serial Bus 3.2 Specification defines it. It is bits 31:16
+of the DPH's second DW, which the link sends as bytes 6 (low) and 7 (high)
+of the item. A data packet of N bytes carries a Data Length of N - 20 (its
+16-byte DPH and 4-byte CRC are not counted), and one that reaches its End
+with any other length is discarded. For example, a 401-byte data packet
+carries a Data Length of 381. If its End and the next packet's Start are
+both lost, its 256-byte Start meets the next packet's End. With an End of
+154 bytes the reassembly holds 410 bytes, which is not 381 + 20, so both
+segments are discarded and counted as Framing.
+
+The check misses a lost Middle or a joined End only when the bytes happen
+to add up to the same length, as for two packets of equal length. Such an
+item is delivered, and the link partner rejects it by its CRC. The
+segmentation does not read the Data Length, so a data item from the link
+with a wrong one is tunneled and discarded by the reassembly at the far
+end.
 
 Path activity and remote termination
 ------------------------------------
