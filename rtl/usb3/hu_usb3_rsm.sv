@@ -1,11 +1,11 @@
 // Router to USB3 link. Tunneled packets wait in the counted output buffer,
 // leave it through the head DW merge, and a writer moves them into the
-// reassembly store, where a data packet is
-// put together from its Start, Middles and End and becomes visible to the
-// link reader only once complete. Anything out of sequence rolls the store
-// back to the last complete item. A Start or Middle that ends halfway
-// through a beat leaves its upper half in a holding register, so the store
-// always takes whole beats.
+// reassembly store, where a data packet is put together from its Start,
+// Middles and End and becomes visible to the link reader only once complete.
+// Anything out of sequence, or a data packet whose length at its End is not
+// the one its DPH gives, rolls the store back to the last complete item. A
+// Start or Middle that ends halfway through a beat leaves its upper half in a
+// holding register, so the store always takes whole beats.
 module hu_usb3_rsm
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -127,6 +127,9 @@ module hu_usb3_rsm
   logic seg_data;
   logic pkt_first;
   logic [10:0] pkt_bytes;
+  logic [10:0] pkt_total;
+  logic [10:0] want_bytes;
+  logic [15:0] dph_length;
   len_t seg_left;
   logic flush_pending;
   logic [5:0] flush_bytes;
@@ -155,6 +158,7 @@ module hu_usb3_rsm
   logic [HalfBits-1:0] n_hold;
   logic n_pkt_first;
   logic [10:0] n_pkt_bytes;
+  logic [10:0] n_want_bytes;
   logic n_flush_pending;
   logic [5:0] n_flush_bytes;
   logic n_seg_drop;
@@ -289,6 +293,9 @@ module hu_usb3_rsm
   // half beats only.
   assign start_bad = (head.pdf != U3DataEnd) && (head.len[3:0] != '0);
 
+  // Data Length of the DPH, bytes 6 (low) and 7 of a Start's first beat
+  assign dph_length = {head.data[39:32], head.data[47:40]};
+
   // Decisions at the first beat of a packet. Discarding a partial data
   // packet counts each of its segments once.
   always_comb begin
@@ -336,6 +343,7 @@ module hu_usb3_rsm
     pdf = head.sop ? head.pdf : seg_pdf;
     data_beat = head.sop ? is_data_pdf : seg_data;
     first_write = begin_data || pkt_first;
+    pkt_total = (begin_data ? 11'd0 : pkt_bytes) + 11'(beat_bytes);
 
     wr_en = 1'b0;
     wr_data = head.data;
@@ -349,6 +357,7 @@ module hu_usb3_rsm
     n_hold = hold;
     n_pkt_first = pkt_first;
     n_pkt_bytes = pkt_bytes;
+    n_want_bytes = want_bytes;
     n_flush_pending = 1'b0;
     n_flush_bytes = flush_bytes;
     n_seg_drop = seg_drop;
@@ -396,6 +405,8 @@ module hu_usb3_rsm
         n_in_data_pkt = 1'b1;
         n_half = 1'b0;
         n_pkt_bytes = '0;
+        // zero stands for a Data Length past 1024, which no length matches
+        n_want_bytes = (dph_length <= 16'd1024) ? 11'(dph_length + 16'd20) : '0;
       end
 
       if (drop_this) begin
@@ -414,13 +425,20 @@ module hu_usb3_rsm
         n_in_data_pkt = 1'b0;
         n_half = 1'b0;
         framing_add = framing_add + segs_now;
-      end else if (((begin_data ? 11'd0 : pkt_bytes) + 11'(beat_bytes)) > 11'(MaxDataBytes)) begin
+      end else if (pkt_total > 11'(MaxDataBytes)) begin
         // longer than the largest data packet
         rollback = 1'b1;
         seg_bad = 1'b1;
         n_in_data_pkt = 1'b0;
         n_half = 1'b0;
         n_seg_drop = !head.eop;
+        framing_add = framing_add + segs_now;
+      end else if (head.eop && pdf == U3DataEnd && pkt_total != want_bytes) begin
+        // not the length that the DPH gives
+        rollback = 1'b1;
+        seg_bad = 1'b1;
+        n_in_data_pkt = 1'b0;
+        n_half = 1'b0;
         framing_add = framing_add + segs_now;
       end else if (!(begin_data ? 1'b0 : half)) begin
         if (head.eop && pdf != U3DataEnd && beat_bytes == 6'(HalfBytes)) begin
@@ -456,7 +474,7 @@ module hu_usb3_rsm
       // first beat, so only a fault of this segment skips the bookkeeping.
       if (data_beat && !drop_this && !seg_bad) begin
         n_pkt_first = first_write && !wr_en;
-        n_pkt_bytes = (begin_data ? 11'd0 : pkt_bytes) + 11'(beat_bytes);
+        n_pkt_bytes = pkt_total;
         if (wr_side.eop) begin
           commit = 1'b1;
           n_in_data_pkt = 1'b0;
@@ -485,6 +503,7 @@ module hu_usb3_rsm
       seg_left <= '0;
       pkt_first <= 1'b0;
       pkt_bytes <= '0;
+      want_bytes <= '0;
       flush_pending <= 1'b0;
       flush_bytes <= '0;
     end else begin
@@ -498,6 +517,7 @@ module hu_usb3_rsm
       seg_left <= n_seg_left;
       pkt_first <= n_pkt_first;
       pkt_bytes <= n_pkt_bytes;
+      want_bytes <= n_want_bytes;
       flush_pending <= n_flush_pending;
       flush_bytes <= n_flush_bytes;
     end

@@ -431,11 +431,14 @@ module tb_hu_usb3;
     repeat (3) @(negedge clk);
   endtask
 
+  // n data bytes, with n as the Data Length of the DPH
   function automatic item_t data_item(input int n);
     item_t it;
     it.poison = 1'b0;
-    it.kind   = U3DataStart;
-    it.data   = random_bytes(16 + n + 4);
+    it.kind = U3DataStart;
+    it.data = random_bytes(16 + n + 4);
+    it.data[6] = n[7:0];
+    it.data[7] = n[15:8];
     return it;
   endfunction
 
@@ -637,6 +640,9 @@ module tb_hu_usb3;
           if (s.poison || partial.size() > MaxDataBytes) begin
             framing += count;
             open = 1'b0;
+          end else if (s.kind == U3DataEnd && partial.size() != {partial[7], partial[6]} + 20) begin
+            framing += count;
+            open = 1'b0;
           end else if (s.kind == U3DataEnd) begin
             item_t it;
             it.kind   = U3DataStart;
@@ -689,6 +695,102 @@ module tb_hu_usb3;
     wait_idle();
     check(cnt_framing == framing0 + 3, $sformatf(
           "poisoned DPH after two open segments counted %0d", cnt_framing - framing0));
+  endtask
+
+  // Segments lost in a row on the cable. Each case is followed by a good
+  // item, and the model gives what must come out.
+  task automatic splice_case(input string name, input item_t segs[$]);
+    item_t items[$];
+    int framing;
+    int framing0;
+    framing0 = cnt_framing;
+    segment(data_item(44), segs);
+    framing = rx_model(segs, items);
+    foreach (items[i]) rx_expect.push_back(items[i]);
+    foreach (segs[i]) xbar_send(segs[i], 1'b0);
+    wait_idle();
+    check(cnt_framing == framing0 + framing, $sformatf(
+          "%s: Framing %0d, expected %0d", name, cnt_framing - framing0, framing));
+  endtask
+
+  task automatic phase_splice();
+    item_t first [$];
+    item_t second[$];
+    item_t segs  [$];
+    item_t odd;
+
+    // Middle lost
+    segment(data_item(900), first);
+    segs.delete();
+    segs.push_back(first[0]);
+    segs.push_back(first[1]);
+    segs.push_back(first[3]);
+    splice_case("Middle lost", segs);
+    segs.delete();
+    segs.push_back(first[0]);
+    segs.push_back(first[2]);
+    segs.push_back(first[3]);
+    splice_case("second Middle lost", segs);
+
+    // End lost, then the next Start, which begins a packet of its own
+    first.delete();
+    second.delete();
+    segment(data_item(500), first);
+    segment(data_item(300), second);
+    segs.delete();
+    segs.push_back(first[0]);
+    segs.push_back(first[1]);
+    foreach (second[i]) segs.push_back(second[i]);
+    splice_case("End lost before a Start", segs);
+
+    // End of one packet and Start of the next lost: 401 bytes become 410
+    first.delete();
+    second.delete();
+    segment(data_item(381), first);
+    segment(data_item(390), second);
+    segs.delete();
+    segs.push_back(first[0]);
+    segs.push_back(second[1]);
+    splice_case("Start of one packet with the End of the next", segs);
+
+    // the same across Middles, and with split packets
+    first.delete();
+    second.delete();
+    segment(data_item(1000), first);
+    segment(data_item(800), second);
+    segs.delete();
+    segs.push_back(first[0]);
+    segs.push_back(first[1]);
+    segs.push_back(second[2]);
+    segs.push_back(second[3]);
+    splice_case("Start and Middle of one packet with the rest of the next", segs);
+    first.delete();
+    second.delete();
+    segment(data_item(100), first);
+    segment(data_item(200), second);
+    segs.delete();
+    segs.push_back(first[0]);
+    segs.push_back(second[1]);
+    splice_case("split packet with the End of the next", segs);
+
+    // equal lengths add up, so the joined item goes out
+    first.delete();
+    second.delete();
+    segment(data_item(600), first);
+    segment(data_item(600), second);
+    segs.delete();
+    segs.push_back(first[0]);
+    segs.push_back(first[1]);
+    segs.push_back(second[2]);
+    splice_case("Start of one packet with the End of another of its length", segs);
+
+    // a Data Length past 1024 matches no packet
+    odd = data_item(300);
+    odd.data[6] = 8'h00;
+    odd.data[7] = 8'h08;
+    segs.delete();
+    segment(odd, segs);
+    splice_case("Data Length of 2048", segs);
   endtask
 
   // Segments of random items lost or poisoned on their way, as a cable
@@ -957,6 +1059,7 @@ module tb_hu_usb3;
     if (test == "term" || test == "all") phase_term();
     if (test == "clear" || test == "all") phase_clear();
     if (test == "held" || test == "all") phase_held_start();
+    if (test == "splice" || test == "all") phase_splice();
     if (test == "loss" || test == "all") phase_loss();
 
     check(tx_expect.size() == 0 && rx_expect.size() == 0, "expected traffic left over");
