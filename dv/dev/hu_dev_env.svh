@@ -70,6 +70,7 @@
   // USB3 reassembly the model expects
   bytes_t u3_partial;
   bit u3_open = 0;
+  int u3_segments = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -226,14 +227,20 @@
       4'h4: begin
         u3_partial = packet.data;
         u3_open = 1;
+        u3_segments = 1;
       end
       4'h5, 4'h6: begin
         if (u3_open) foreach (packet.data[i]) u3_partial.push_back(packet.data[i]);
+        u3_segments++;
         if (u3_partial.size() > 1044) u3_open = 0;
         if (u3_open && packet.pdf == 4'h6) begin
-          item = new(4'h4, 7'd0, u3_partial.size());
-          item.data = u3_partial;
-          expect_at(Usb, item);
+          if (usb3_length_ok(u3_partial)) begin
+            item = new(4'h4, 7'd0, u3_partial.size());
+            item.data = u3_partial;
+            expect_at(Usb, item);
+          end else begin
+            predicted[Usb][CntFraming] += u3_segments;
+          end
           u3_open = 0;
         end
       end

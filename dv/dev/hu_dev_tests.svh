@@ -318,7 +318,7 @@
 
   function automatic ref_pkt usb3_item(bit [3:0] kind, int len);
     ref_pkt item;
-    item = random_pkt(kind, 7'd0, len);
+    item = (kind == 4'h4) ? usb3_data_pkt(len) : random_pkt(kind, 7'd0, len);
     item.serial = serial++;
     return item;
   endfunction
@@ -354,14 +354,14 @@
     for (int round = 0; round < 4; round++) begin
       foreach (usb3_kinds[k]) usb3_send(usb3_item(usb3_kinds[k], $urandom_range(32, 1)));
       foreach (usb3_sizes[i]) usb3_send(usb3_item(4'h4, usb3_sizes[i]));
-      for (int i = 0; i < 8; i++) usb3_send(usb3_item(4'h4, $urandom_range(1044, 17)));
+      for (int i = 0; i < 8; i++) usb3_send(usb3_item(4'h4, $urandom_range(1044, 20)));
       foreach (usb3_kinds[k]) begin
         ref_pkt packet;
         packet = data_pkt(usb3_kinds[k], 12, $urandom_range(32, 1));
         lane_send(0, packet);
       end
       foreach (usb3_sizes[i]) usb3_from_lane(0, 12, usb3_item(4'h4, usb3_sizes[i]));
-      for (int i = 0; i < 8; i++) usb3_from_lane(0, 12, usb3_item(4'h4, $urandom_range(1044, 17)));
+      for (int i = 0; i < 8; i++) usb3_from_lane(0, 12, usb3_item(4'h4, $urandom_range(1044, 20)));
     end
     drain(100000);
     check_counters(Usb, 2, 3);
@@ -1188,7 +1188,7 @@
       lane_send(0, segment, 0, -1);
     end
     u3_open = 0;
-    for (int i = 0; i < 6; i++) usb3_from_lane(0, 12, usb3_item(4'h4, $urandom_range(1044, 17)));
+    for (int i = 0; i < 6; i++) usb3_from_lane(0, 12, usb3_item(4'h4, $urandom_range(1044, 20)));
     drain();
     check_counters(Up, 0, 4);
 

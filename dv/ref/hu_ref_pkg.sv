@@ -539,6 +539,24 @@ package hu_ref_pkg;
     return packet;
   endfunction
 
+  // A USB3 data packet of len bytes whose DPH gives its Data Length,
+  // len - 20, in bytes 6 (low) and 7. Below 20 bytes no length fits.
+  function automatic ref_pkt usb3_data_pkt(int len);
+    ref_pkt packet;
+    packet = random_pkt(4'h4, 7'd0, len);
+    if (len >= 20) begin
+      packet.data[6] = 8'(len - 20);
+      packet.data[7] = 8'((len - 20) >> 8);
+    end
+    return packet;
+  endfunction
+
+  // A reassembled data packet is delivered only at the length its DPH gives
+  function automatic bit usb3_length_ok(bytes_t item);
+    if (item.size() < 8) return 0;
+    return item.size() == int'({item[7], item[6]}) + 20;
+  endfunction
+
   // USB3 data packets are split into Start, Middle and End segments
   function automatic void usb3_segments(bytes_t item, ref bytes_t parts[$], ref bit [3:0] pdfs[$]);
     bytes_t part;

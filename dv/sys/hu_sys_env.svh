@@ -147,7 +147,7 @@
     bit [3:0] kinds[12] = '{4'h0, 4'h1, 4'h2, 4'h3, 4'h7, 4'hE, 4'h4, 4'h4, 4'h4, 4'h4, 4'h4, 4'h4};
     bit [3:0] kind;
     kind = kinds[$urandom_range(11)];
-    if (kind == 4'h4) return random_pkt(kind, 7'd0, 16 + $urandom_range(item_max - 16, 1));
+    if (kind == 4'h4) return usb3_data_pkt(20 + $urandom_range(item_max - 20));
     return random_pkt(kind, 7'd0, 4 * $urandom_range(8, 1));
   endfunction
 

@@ -21,6 +21,7 @@
   // USB3 reassembly the model expects at each USB3 adapter
   bytes_t u3_partial[8];
   bit u3_open[8];
+  int u3_segments[8];
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -156,14 +157,20 @@
       4'h4: begin
         u3_partial[adp] = packet.data;
         u3_open[adp] = 1;
+        u3_segments[adp] = 1;
       end
       4'h5, 4'h6: begin
         if (u3_open[adp]) foreach (packet.data[i]) u3_partial[adp].push_back(packet.data[i]);
+        u3_segments[adp]++;
         if (u3_partial[adp].size() > 1044) u3_open[adp] = 0;
         if (u3_open[adp] && packet.pdf == 4'h6) begin
-          item = new(4'h4, 7'd0, u3_partial[adp].size());
-          item.data = u3_partial[adp];
-          expect_at(adp, item);
+          if (usb3_length_ok(u3_partial[adp])) begin
+            item = new(4'h4, 7'd0, u3_partial[adp].size());
+            item.data = u3_partial[adp];
+            expect_at(adp, item);
+          end else begin
+            predicted_drops[adp][CntFraming] += u3_segments[adp];
+          end
           u3_open[adp] = 0;
         end
       end

@@ -209,11 +209,12 @@
     // link taking items from the router at half rate
     usb0.ready_percent = 50;
     foreach (usb3_kinds[k]) begin
-      item = random_pkt(usb3_kinds[k], 7'd0, (usb3_kinds[k] == 4'h4) ? 16 + 4 * $urandom_range(256, 1) : 4 * $urandom_range(5, 1));
+      if (usb3_kinds[k] == 4'h4) item = usb3_data_pkt(16 + 4 * $urandom_range(256, 1));
+      else item = random_pkt(usb3_kinds[k], 7'd0, 4 * $urandom_range(5, 1));
       usb3_send(Usb0, item);
     end
     for (int i = 0; i < 20; i++) begin
-      item = random_pkt(4'h4, 7'd0, 16 + $urandom_range(1024, 1));
+      item = usb3_data_pkt(20 + $urandom_range(1024, 0));
       usb3_send(Usb0, item);
     end
 
@@ -221,7 +222,7 @@
     for (int i = 0; i < 20; i++) begin
       bytes_t parts[$];
       bit [3:0] pdfs[$];
-      item = random_pkt(4'h4, 7'd0, 16 + $urandom_range(1024, 1));
+      item = usb3_data_pkt(20 + $urandom_range(1024, 0));
       usb3_segments(item.data, parts, pdfs);
       foreach (parts[j]) begin
         ref_pkt segment;
@@ -888,7 +889,7 @@
     seen_before = cm.hotplug_seen;
 
     // Start and Middle of a data packet, then the unplug
-    item = random_pkt(4'h4, 7'd0, 1000);
+    item = usb3_data_pkt(1000);
     usb3_segments(item.data, parts, pdfs);
     for (int j = 0; j < 2; j++) begin
       ref_pkt segment;
@@ -921,7 +922,7 @@
     wait_synced();
     repeat (200) @(posedge clk);
     path_setup(Port0, 12, Usb0, 8, 8);
-    item = random_pkt(4'h4, 7'd0, 1000);
+    item = usb3_data_pkt(1000);
     usb3_segments(item.data, parts, pdfs);
     foreach (parts[j]) begin
       ref_pkt segment;
@@ -929,7 +930,7 @@
       segment.data = parts[j];
       lane_send(0, segment);
     end
-    usb3_send(Usb0, random_pkt(4'h4, 7'd0, 600));
+    usb3_send(Usb0, usb3_data_pkt(600));
     drain();
     check(u0_remote_term === 1'b1, "remote termination not back after the plug");
   endtask
@@ -1234,13 +1235,13 @@
       for (int i = 0; i < 15; i++) lane_send($urandom_range(1), data_pkt(4'($urandom_range(15)), 8 + $urandom_range(3), $urandom_range(256, 1)));
       for (int i = 0; i < 3; i++) lane_send(0, data_pkt(4'h9, 30, $urandom_range(256, 1)));
       for (int i = 0; i < 2; i++) hia_send(data_pkt(4'h9, 31, $urandom_range(256, 1)));
-      usb3_send(Usb0, random_pkt(4'h4, 7'd0, 16 + $urandom_range(1024, 1)));
+      usb3_send(Usb0, usb3_data_pkt(20 + $urandom_range(1024, 0)));
       usb3_send(Usb0, random_pkt(4'h3, 7'd0, 20));
       begin
         bytes_t parts[$];
         bit [3:0] pdfs[$];
         ref_pkt item;
-        item = random_pkt(4'h4, 7'd0, 16 + $urandom_range(1024, 1));
+        item = usb3_data_pkt(20 + $urandom_range(1024, 0));
         usb3_segments(item.data, parts, pdfs);
         foreach (parts[j]) begin
           ref_pkt segment;
