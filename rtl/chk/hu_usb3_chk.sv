@@ -48,6 +48,11 @@ module hu_usb3_chk
   int   occupancy;
   logic enq_in_pkt;
   logic link_in_item;
+  logic link_data_item;
+  logic link_item_cut;
+  int   link_item_bytes;
+  int   link_dph_bytes;
+  int   link_bytes_now;
 
   always_ff @(posedge clk) begin
     if (rst || clear) occupancy <= 0;
@@ -62,6 +67,29 @@ module hu_usb3_chk
   always_ff @(posedge clk) begin
     if (rst) link_in_item <= 1'b0;
     else if (to_link_valid && to_link_ready) link_in_item <= !to_link_eop;
+  end
+
+  // Length of a data item on the link and the length its DPH gives. An
+  // item that a clear cut short is left out.
+  assign link_bytes_now = (to_link_sop ? 0 : link_item_bytes) + int'(to_link_bytes);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      link_data_item  <= 1'b0;
+      link_item_cut   <= 1'b0;
+      link_item_bytes <= 0;
+      link_dph_bytes  <= 0;
+    end else begin
+      if (to_link_valid && to_link_ready) begin
+        link_item_bytes <= link_bytes_now;
+        if (to_link_sop) begin
+          link_data_item <= (to_link_kind == U3DataStart);
+          link_dph_bytes <= int'({to_link_data[39:32], to_link_data[47:40]}) + 20;
+        end
+      end
+      if (to_link_valid && to_link_ready && to_link_sop) link_item_cut <= clear;
+      else if (clear) link_item_cut <= 1'b1;
+    end
   end
 
   // path gate
@@ -157,6 +185,12 @@ module hu_usb3_chk
   ));
   a_link_framing :
   assert property (@(posedge clk) disable iff (rst) to_link_valid |-> (to_link_sop == !link_in_item));
+  a_link_dph_length :
+  assert property (@(posedge clk) disable iff (rst)
+      to_link_valid && to_link_ready && to_link_eop && !clear && !link_item_cut
+      && (to_link_sop ? to_link_kind == U3DataStart : link_data_item)
+      |-> link_bytes_now == (to_link_sop ? int'({to_link_data[39:32], to_link_data[47:40]}) + 20 :
+      link_dph_bytes));
   a_link_bytes :
   assert property (@(posedge clk) disable iff (rst)
       to_link_valid |-> to_link_bytes >= 1 && to_link_bytes <= 6'(BeatBytes)
