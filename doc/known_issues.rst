@@ -268,8 +268,9 @@ older than PCIe and depends on a register that the reset leaves at its
 random value. It was found by the final run of this tree and was not
 traced to its register.
 
-``sys.hec_faults`` and ``xbar.stale_request`` fail and are listed as known
-(see "USB3 over two routers" and "Review findings").
+``sys.hec_faults`` and ``xbar.stale_request`` failed in that run and were
+listed as known (see "Review findings"). ``sys.hec_faults`` passes since
+the USB3 reassembly fixes (see "USB3 over two routers").
 
 Under Verilator the whole suite was not run on this tree (``make coverage``
 was not run). The tests added or changed with PCIe tunneling and the lane
@@ -521,18 +522,21 @@ tests and two-router tests, but not every part of the feature is closed.
 USB3 over two routers
 =====================
 
-``sys.hec_faults`` fails and is listed as known. A USB3 data packet that
-loses a segment on the cable (an uncorrectable header, a lost packet or a
-Recovery cut) can reach the USB3 link as one item, because Start, Middle
-and End carry no sequence and the reassembly cannot see a missing Middle or
-two losses in a row. For example, a 1,032-byte data packet came out as 776
-bytes, and a 401-byte one as 410 bytes (the Start of one packet with the End
-of the next). Checking the DPH's Data Length against the bytes reassembled
-would catch most of these. In the same run, after such losses, the device
-build's USB3 adapter started a new item on ``u0_out`` inside an open one
-(``sop`` in two cycles running), which its checker ``a_link_framing`` and
-the port checker's ``a_no_sop_inside`` report. Neither fault has been
-fixed.
+``sys.hec_faults`` passes. The reassembly now discards a data packet whose
+length at its End is not the Data Length of its DPH plus 20, which catches
+the joins that this test found (a lost Middle, or the Start of one packet
+with the End of the next). A join whose bytes add up to that length, as
+for two packets of the same length, still reaches the USB3 link, where the
+link partner rejects it by its CRC. ``usb3.usb3_splice`` sends one such
+join and expects it delivered. The segmentation does not check the Data
+Length of items from the link. ``sys.hec_faults`` was run on its listed
+seed only.
+
+The second fault of that test, a new item started on ``u0_out`` inside an
+open one, came from a Start that arrived while the DPH of a split data
+packet waited alone in the holding register. The writer then marked the
+Start's second beat as the first of an item as well. It is fixed, with
+``usb3.usb3_held_start`` and the random loss tests ``usb3.usb3_loss*``.
 
 The CM model of the top-level testbench keeps one event sequence number for
 every router, so an event from the device router with the host's last

@@ -65,8 +65,8 @@ reset in mid-traffic, and a transfer in the first cycle after each.
      - ``regs_*``, ``state_*``, ``counters_*``, ``path_*``, ``reset_*``, ``sleep_*``
      - every register read after reset, the version included; every RW field written; every write restriction; each router state transition in both builds; counter saturation and clear with increment in one cycle; each wake source swept from one cycle before to three cycles after c, with its enable set and clear; a port change in each cycle around entry; wakes kept through ROUTER_CS_5 writes that hold entry off, and dropped by a write that clears Sleep; each answer four cycles after its DW is taken, a DW held in the skid register behind a waiting path DW
    * - usb3
-     - ``usb3_tx``, ``usb3_rx``, ``usb3_seq``, ``usb3_enable``, ``usb3_tx_bad``, ``usb3_abort``, ``usb3_term``, ``usb3_clear``, ``usb3_all_backpressure``
-     - each item kind; data packets of 17, 256, 257, 512 and 1044 bytes; each reassembly discard case; remote termination on each of its inputs; ``empty`` in the first cycle after a clear, with and without an item cut on its way to the link
+     - ``usb3_tx``, ``usb3_rx``, ``usb3_seq``, ``usb3_enable``, ``usb3_tx_bad``, ``usb3_abort``, ``usb3_term``, ``usb3_clear``, ``usb3_all_backpressure``, ``usb3_loss*``, ``usb3_held_start``, ``usb3_splice*``
+     - each item kind; data packets of 17, 256, 257, 512 and 1044 bytes; each reassembly discard case; remote termination on each of its inputs; ``empty`` in the first cycle after a clear, with and without an item cut on its way to the link; 1,500 items whose segments are lost (12%) or poisoned (2%) at random, against a model of the receive rules; a Start after a DPH that waits alone in the holding register; a lost Middle, a lost End before the next Start, the Start of one packet with the End of the next and a Data Length past 1024, each discarded with one Framing count per segment, and a join of two packets of equal length, which is delivered
    * - hia
      - ``basic``, ``traffic*``, ``lengths``, ``flags``, ``irq``, ``err_*``, ``inflight``, ``restart``, ``sleep_idle``, ``wake``
      - as given in the host interface adapter section; the idle flag against the AXI4 and router ports cycle by cycle, with read-ahead receive descriptors, a packet waiting for a buffer and a transmit descriptor; WAKE and SLEEP around a wake, with an access in its first cycle
@@ -815,7 +815,7 @@ lost, which only the loss tests allow. A DLLP never arrives nullified.
      - Hot Plug Event of the plug at the host, both router spaces and capability chains, the basic registers of every adapter of both builds against the adapter tables, the device enumerated through the host, and an EvErrConn from the device for a route through its port 1, which is down
      - listed
    * - ``sys.usb3``
-     - the USB3 tunnel set up in the documented order (host entries, device entries, then Path Enable and Valid on the host adapter and on the device adapter), 40 items each way with data packets of 17 to 1044 bytes and backpressure on both links, every item delivered in order, then Path Enable cleared and remote termination withdrawn at both ends
+     - the USB3 tunnel set up in the documented order (host entries, device entries, then Path Enable and Valid on the host adapter and on the device adapter), 40 items each way with data packets of 20 to 1044 bytes, each with its Data Length in the DPH and backpressure on both links, every item delivered in order, then Path Enable cleared and remote termination withdrawn at both ends
      - listed
    * - ``sys.hec_faults``
      - 120 items each way while 6% of the USB3 packets on the cable take a one-bit header fault, 3% a two-bit fault and 1% are lost, then 10 items with no faults that must all arrive, and the balance above in both directions

@@ -46,7 +46,8 @@ downstream PCIe adapter).
   capability with the HiFi values, a VSEC, the CM write restrictions and
   the router state machine with reset to defaults on upstream loss.
 - USB3 Gen X tunneling with Start, Middle and End segmentation and
-  reassembly of data packets up to 1,024 bytes.
+  reassembly of data packets up to 1,024 bytes, each checked against the
+  Data Length of its DPH.
 - PCIe tunneling: the data link layer packets of an internal PCIe port cut
   through into 3h and 4h segments of a TLP tag, an EDB in place of a
   nullified TLP's last segment, ordered sets, electrical idle and PERST
@@ -134,9 +135,9 @@ slang on both builds), `make test` (every unit and top-level test on fixed
 seeds with assertions on, some from a random start state), `make elab`
 (each build read as synthesis reads it, refusing latches, combinational
 loops, undriven and multiply driven nets), `make mutants` and `make formal`.
-On this tree `make test` lists 455 tests, three of them listed as known
-failures (`xbar.random_rinit`, `xbar.stale_request` and `sys.hec_faults`,
-see `doc/known_issues.rst`), which the run reports without failing. On the
+On this tree `make test` lists 460 tests, two of them listed as known
+failures (`xbar.random_rinit` and `xbar.stale_request`, see
+`doc/known_issues.rst`), which the run reports without failing. On the
 development machine (8 cores, shared with layouts and other simulations at
 a load average of 20 to 60), `.ci/run` on a clean clone of this tree's
 last code merge, with an empty HOME, ran lint and `make test` in about 31
