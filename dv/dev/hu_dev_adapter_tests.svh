@@ -79,6 +79,7 @@
     int middles;
     int ends;
     int expected;
+    ref_pkt start;
     if (!$value$plusargs("bad=%d", bad)) bad = 300;
     if (!$value$plusargs("mids=%d", middles)) middles = 40;
     if (!$value$plusargs("ends=%d", ends)) ends = 20;
@@ -89,7 +90,12 @@
 
     for (int i = 0; i < bad; i++) usb.send(usb3_item(4'h9, 8));
     for (int j = 0; j <= middles; j++) lane_send(0, data_pkt((j == 0) ? 4'h4 : 4'h5, 12, 16));
-    lane_send(0, data_pkt(4'h4, 12, 256));
+    // The first End completes this Start as a 260-byte data packet, so its
+    // DPH gives a Data Length of 240
+    start = data_pkt(4'h4, 12, 256);
+    start.data[6] = 8'd240;
+    start.data[7] = 8'd0;
+    lane_send(0, start);
     for (int i = 0; i < ends; i++) lane_send(0, data_pkt(4'h6, 12, 4));
     repeat (3000) @(posedge clk);
     cfg_read(SpaceCounter, Usb, 0, 8, counts_after);
