@@ -130,6 +130,9 @@ module hu_usb3_rsm
   logic [10:0] pkt_total;
   logic [10:0] want_bytes;
   logic [15:0] dph_length;
+  logic length_bad;
+  logic length_bad_q;
+  logic n_length_bad;
   len_t seg_left;
   logic flush_pending;
   logic [5:0] flush_bytes;
@@ -327,8 +330,11 @@ module hu_usb3_rsm
   end
 
   // A data packet cut by the path going inactive is discarded at once,
-  // in a cycle of its own.
-  assign abort = in_data_pkt && !keep && !flush_pending && !clear;
+  // in a cycle of its own. So is one whose End brought another length than
+  // its DPH gives, after its last write. The length check only holds back
+  // the commit, to keep it off the write decisions, which are the adapter's
+  // longest path.
+  assign abort = in_data_pkt && (!keep || length_bad_q) && !flush_pending && !clear;
 
   // one step of the writer: next state of every register below
   always_comb begin
@@ -344,6 +350,7 @@ module hu_usb3_rsm
     data_beat = head.sop ? is_data_pdf : seg_data;
     first_write = begin_data || pkt_first;
     pkt_total = (begin_data ? 11'd0 : pkt_bytes) + 11'(beat_bytes);
+    length_bad = pkt_total != want_bytes;
 
     wr_en = 1'b0;
     wr_data = head.data;
@@ -358,6 +365,7 @@ module hu_usb3_rsm
     n_pkt_first = pkt_first;
     n_pkt_bytes = pkt_bytes;
     n_want_bytes = want_bytes;
+    n_length_bad = length_bad_q;
     n_flush_pending = 1'b0;
     n_flush_bytes = flush_bytes;
     n_seg_drop = seg_drop;
@@ -375,15 +383,16 @@ module hu_usb3_rsm
       n_half = 1'b0;
       n_seg_drop = seg_open;
       n_seg_data = 1'b0;
+      n_length_bad = 1'b0;
       framing_add = pkt_segs;
     end else if (flush_pending) begin
       // last half beat of an End
       wr_en = 1'b1;
       wr_data = {{HalfBits{1'b0}}, hold};
       wr_side = '{sop: 1'b0, eop: 1'b1, kind: U3DataStart, bytes: flush_bytes};
-      commit = 1'b1;
+      commit = !length_bad_q;
       n_half = 1'b0;
-      n_in_data_pkt = 1'b0;
+      n_in_data_pkt = length_bad_q;
     end else if (step) begin
       if (head.sop) begin
         n_seg_drop = drop_this;
@@ -433,13 +442,6 @@ module hu_usb3_rsm
         n_half = 1'b0;
         n_seg_drop = !head.eop;
         framing_add = framing_add + segs_now;
-      end else if (head.eop && pdf == U3DataEnd && pkt_total != want_bytes) begin
-        // not the length that the DPH gives
-        rollback = 1'b1;
-        seg_bad = 1'b1;
-        n_in_data_pkt = 1'b0;
-        n_half = 1'b0;
-        framing_add = framing_add + segs_now;
       end else if (!(begin_data ? 1'b0 : half)) begin
         if (head.eop && pdf != U3DataEnd && beat_bytes == 6'(HalfBytes)) begin
           n_hold = head.data[HalfBits-1:0];
@@ -475,9 +477,10 @@ module hu_usb3_rsm
       if (data_beat && !drop_this && !seg_bad) begin
         n_pkt_first = first_write && !wr_en;
         n_pkt_bytes = pkt_total;
+        if (head.eop && pdf == U3DataEnd) n_length_bad = length_bad;
         if (wr_side.eop) begin
-          commit = 1'b1;
-          n_in_data_pkt = 1'b0;
+          commit = !length_bad;
+          n_in_data_pkt = length_bad;
           n_half = 1'b0;
         end
       end
@@ -504,6 +507,7 @@ module hu_usb3_rsm
       pkt_first <= 1'b0;
       pkt_bytes <= '0;
       want_bytes <= '0;
+      length_bad_q <= 1'b0;
       flush_pending <= 1'b0;
       flush_bytes <= '0;
     end else begin
@@ -518,6 +522,7 @@ module hu_usb3_rsm
       pkt_first <= n_pkt_first;
       pkt_bytes <= n_pkt_bytes;
       want_bytes <= n_want_bytes;
+      length_bad_q <= n_length_bad;
       flush_pending <= n_flush_pending;
       flush_bytes <= n_flush_bytes;
     end
