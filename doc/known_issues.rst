@@ -48,6 +48,17 @@ layout estimate's latest paths are in the host build's lane ingress
 (``emit_q`` to ``owed_q``) and the device build's lane egress
 (``u_credit.crec_q`` to ``debit_shared``), each with 3 ps to spare.
 
+Neither build was synthesized with the USB3 reassembly fixes (the DPH held
+alone and the Data Length check, see "USB3 over two routers"). The host's
+first USB3 adapter synthesized alone under the unit budgets (``make
+synth-unit BUILD=host UNIT=hu_usb3 PARAMS="Build=hu_build_pkg::BuildHost
+Adp=6"``) has a worst slack of 133.1 ps, against 187.1 ps at ``fd430f0``,
+both from ``u_rsm.u_merge.out_sop``. With the length compare among the
+write decisions it had 66.2 ps, so the compare now only holds back the
+commit and the packet is rolled back in the next cycle. The held DPH fix
+alone gave 24.7 ps, to ``hold``, so these figures move a long way with
+small changes of this logic.
+
 Every unit output that another unit reads meets the boundary rule in
 ``make timing`` at ``bdb0c8a``, and with ``TIMING_ONLY='hu_xbar*'`` every
 crossbar ingress and scheduler does too. The crossbar's own logic misses
