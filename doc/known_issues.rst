@@ -294,6 +294,9 @@ simulator), ``top.enum``, ``dev.enum``, ``top.adp_types``,
 ``dev.pcie_traffic``, the lane egress unit suite, ``top.latency``,
 ``dev.latency``, the crossbar unit suite (``xbar.stale_request`` fails as
 in the simulator) and ``ctl.clear_pop_host`` and ``ctl.clear_pop_device``.
+After the USB3 reassembly fixes, the 18 USB3 unit tests and
+``sys.hec_faults`` pass under Verilator. The host, device and other
+two-router tests that these fixes touch were run in the simulator only.
 The other top-level tests were last run as a whole under Verilator before
 the packed lane stream's final fixes, and the configuration and control
 unit suites were not run under it after the adapter numbers were widened.
@@ -540,8 +543,10 @@ with the End of the next). A join whose bytes add up to that length, as
 for two packets of the same length, still reaches the USB3 link, where the
 link partner rejects it by its CRC. ``usb3.usb3_splice`` sends one such
 join and expects it delivered. The segmentation does not check the Data
-Length of items from the link. ``sys.hec_faults`` was run on its listed
-seed only.
+Length of items from the link. Besides its listed seed, ``sys.hec_faults``
+passed in the simulator on seeds 2 and 3, and on seed 4 with 6% two-bit
+header faults and 3% loss (``+flip2=6 +drop=3``), which are not in the
+suite.
 
 The second fault of that test, a new item started on ``u0_out`` inside an
 open one, came from a Start that arrived while the DPH of a split data
