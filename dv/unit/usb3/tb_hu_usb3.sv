@@ -431,11 +431,14 @@ module tb_hu_usb3;
     repeat (3) @(negedge clk);
   endtask
 
+  // n data bytes, with n as the Data Length of the DPH
   function automatic item_t data_item(input int n);
     item_t it;
     it.poison = 1'b0;
-    it.kind   = U3DataStart;
-    it.data   = random_bytes(16 + n + 4);
+    it.kind = U3DataStart;
+    it.data = random_bytes(16 + n + 4);
+    it.data[6] = n[7:0];
+    it.data[7] = n[15:8];
     return it;
   endfunction
 
@@ -607,6 +610,233 @@ module tb_hu_usb3;
     rx_send_item(small_item(U3Pm));
     wait_idle();
     check(cnt_poisoned == poisoned0 + 1, "poisoned non-data item not counted");
+  endtask
+
+  // Reassembly by the receive rules, over the segments that reach the
+  // adapter. It gives the link items in order and the Framing count.
+  function automatic int rx_model(input item_t segs[$], ref item_t items[$]);
+    bit open;
+    bytes_t partial;
+    int count;
+    int framing;
+    open = 1'b0;
+    count = 0;
+    framing = 0;
+    foreach (segs[i]) begin
+      item_t s;
+      s = segs[i];
+      if (s.kind == U3DataStart) begin
+        if (open) framing += count;
+        open = !s.poison;
+        partial = s.data;
+        count = 1;
+        if (s.poison) framing++;
+      end else if (s.kind inside {U3DataMid, U3DataEnd}) begin
+        if (!open) begin
+          framing++;
+        end else begin
+          partial = {partial, s.data};
+          count++;
+          if (s.poison || partial.size() > MaxDataBytes) begin
+            framing += count;
+            open = 1'b0;
+          end else if (s.kind == U3DataEnd && partial.size() != {partial[7], partial[6]} + 20) begin
+            framing += count;
+            open = 1'b0;
+          end else if (s.kind == U3DataEnd) begin
+            item_t it;
+            it.kind   = U3DataStart;
+            it.data   = partial;
+            it.poison = 1'b0;
+            items.push_back(it);
+            open = 1'b0;
+          end
+        end
+      end else begin
+        if (open) framing += count;
+        open = 1'b0;
+        if (!s.poison) items.push_back(s);
+      end
+    end
+    return framing;
+  endfunction
+
+  // A split data packet whose End was lost leaves only its DPH, which
+  // waits in the holding register with nothing written yet.
+  task automatic phase_held_start();
+    item_t segs[$];
+    item_t held[$];
+    int framing0;
+
+    // long Start after a held DPH
+    framing0 = cnt_framing;
+    segment(data_item(100), held);
+    xbar_send(held[0], 1'b0);
+    rx_send_item(data_item(900));
+    wait_idle();
+    check(cnt_framing == framing0 + 1, $sformatf(
+          "long Start after a held DPH counted %0d", cnt_framing - framing0));
+
+    // split Start after a held DPH
+    framing0 = cnt_framing;
+    xbar_send(held[0], 1'b0);
+    rx_send_item(data_item(200));
+    wait_idle();
+    check(cnt_framing == framing0 + 1, $sformatf(
+          "split Start after a held DPH counted %0d", cnt_framing - framing0));
+
+    // poisoned DPH after two open segments
+    framing0 = cnt_framing;
+    segment(data_item(700), segs);
+    xbar_send(segs[0], 1'b0);
+    xbar_send(segs[1], 1'b0);
+    xbar_send(held[0], 1'b1);
+    rx_send_item(data_item(50));
+    wait_idle();
+    check(cnt_framing == framing0 + 3, $sformatf(
+          "poisoned DPH after two open segments counted %0d", cnt_framing - framing0));
+  endtask
+
+  // Segments lost in a row on the cable. Each case is followed by a good
+  // item, and the model gives what must come out.
+  task automatic splice_case(input string name, input item_t segs[$]);
+    item_t items[$];
+    int framing;
+    int framing0;
+    framing0 = cnt_framing;
+    segment(data_item(44), segs);
+    framing = rx_model(segs, items);
+    foreach (items[i]) rx_expect.push_back(items[i]);
+    foreach (segs[i]) xbar_send(segs[i], 1'b0);
+    wait_idle();
+    check(cnt_framing == framing0 + framing, $sformatf(
+          "%s: Framing %0d, expected %0d", name, cnt_framing - framing0, framing));
+  endtask
+
+  task automatic phase_splice();
+    item_t first [$];
+    item_t second[$];
+    item_t segs  [$];
+    item_t odd;
+
+    // Middle lost
+    segment(data_item(900), first);
+    segs.delete();
+    segs.push_back(first[0]);
+    segs.push_back(first[1]);
+    segs.push_back(first[3]);
+    splice_case("Middle lost", segs);
+    segs.delete();
+    segs.push_back(first[0]);
+    segs.push_back(first[2]);
+    segs.push_back(first[3]);
+    splice_case("second Middle lost", segs);
+
+    // End lost, then the next Start, which begins a packet of its own
+    first.delete();
+    second.delete();
+    segment(data_item(500), first);
+    segment(data_item(300), second);
+    segs.delete();
+    segs.push_back(first[0]);
+    segs.push_back(first[1]);
+    foreach (second[i]) segs.push_back(second[i]);
+    splice_case("End lost before a Start", segs);
+
+    // End of one packet and Start of the next lost: 401 bytes become 410
+    first.delete();
+    second.delete();
+    segment(data_item(381), first);
+    segment(data_item(390), second);
+    segs.delete();
+    segs.push_back(first[0]);
+    segs.push_back(second[1]);
+    splice_case("Start of one packet with the End of the next", segs);
+
+    // the same across Middles, and with split packets
+    first.delete();
+    second.delete();
+    segment(data_item(1000), first);
+    segment(data_item(800), second);
+    segs.delete();
+    segs.push_back(first[0]);
+    segs.push_back(first[1]);
+    segs.push_back(second[2]);
+    segs.push_back(second[3]);
+    splice_case("Start and Middle of one packet with the rest of the next", segs);
+    first.delete();
+    second.delete();
+    segment(data_item(100), first);
+    segment(data_item(200), second);
+    segs.delete();
+    segs.push_back(first[0]);
+    segs.push_back(second[1]);
+    splice_case("split packet with the End of the next", segs);
+
+    // equal lengths add up, so the joined item goes out
+    first.delete();
+    second.delete();
+    segment(data_item(600), first);
+    segment(data_item(600), second);
+    segs.delete();
+    segs.push_back(first[0]);
+    segs.push_back(first[1]);
+    segs.push_back(second[2]);
+    splice_case("Start of one packet with the End of another of its length", segs);
+
+    // a Data Length past 1024 matches no packet
+    odd = data_item(300);
+    odd.data[6] = 8'h00;
+    odd.data[7] = 8'h08;
+    segs.delete();
+    segment(odd, segs);
+    splice_case("Data Length of 2048", segs);
+  endtask
+
+  // Segments of random items lost or poisoned on their way, as a cable
+  // with uncorrectable headers and Recovery cuts would leave them. The
+  // stream ends with a good item, so nothing is left open.
+  task automatic phase_loss();
+    item_t sent[$];
+    item_t items[$];
+    int framing;
+    int poisoned;
+    int framing0;
+    int poisoned0;
+    int lost;
+    framing0 = cnt_framing;
+    poisoned0 = cnt_poisoned;
+    lost = 0;
+    poisoned = 0;
+    for (int i = 0; i < 1500; i++) begin
+      item_t segs[$];
+      if ($urandom_range(3) == 0) segment(small_item(ItemKinds[$urandom_range(5)]), segs);
+      else segment(data_item($urandom_range(1024)), segs);
+      foreach (segs[k]) begin
+        if ($urandom_range(99) < 12) begin
+          lost++;
+          continue;
+        end
+        segs[k].poison = ($urandom_range(99) < 2);
+        if (segs[k].poison && !(segs[k].kind inside {U3DataStart, U3DataMid, U3DataEnd}))
+          poisoned++;
+        sent.push_back(segs[k]);
+      end
+    end
+    segment(small_item(U3Header), sent);
+    framing = rx_model(sent, items);
+    foreach (items[i]) rx_expect.push_back(items[i]);
+    foreach (sent[i]) xbar_send(sent[i], sent[i].poison);
+    wait_idle();
+    check(rx_expect.size() == 0, "link items missing at the end of the loss phase");
+    check(cnt_framing == framing0 + framing, $sformatf(
+          "loss phase: Framing %0d, expected %0d (%0d segments lost)",
+          cnt_framing - framing0,
+          framing,
+          lost
+          ));
+    check(cnt_poisoned == poisoned0 + poisoned, $sformatf(
+          "loss phase: Poisoned %0d, expected %0d", cnt_poisoned - poisoned0, poisoned));
   endtask
 
   // Every Path Enable and Valid combination, in both directions, with
@@ -828,6 +1058,9 @@ module tb_hu_usb3;
     if (test == "abort" || test == "all") phase_abort();
     if (test == "term" || test == "all") phase_term();
     if (test == "clear" || test == "all") phase_clear();
+    if (test == "held" || test == "all") phase_held_start();
+    if (test == "splice" || test == "all") phase_splice();
+    if (test == "loss" || test == "all") phase_loss();
 
     check(tx_expect.size() == 0 && rx_expect.size() == 0, "expected traffic left over");
     if (test != "term") check(empty_low > 0, "empty never went low");
