@@ -75,6 +75,8 @@ module tb_hu_xbar
   logic room_ret_m[N];
   logic hold_m[N];
   logic discard_m[N];
+  logic hold_s[N];
+  logic discard_s[N];
   logic [NumHopIds-1:0] ded_ok_m[N];
   logic [NumHopIds-1:0] ded_last_m[N];
   logic shared_ok_m[N];
@@ -116,8 +118,8 @@ module tb_hu_xbar
     assign rd[x].desc = rd_desc_m[x];
     assign rd[x].poison = rd_poison_m[x];
     assign egr[x].room_ret = room_ret_m[x];
-    assign egr[x].hold = hold_m[x];
-    assign egr[x].discard = discard_m[x];
+    assign egr[x].hold = hold_s[x];
+    assign egr[x].discard = discard_s[x];
     assign egr[x].ded_ok = ded_ok_m[x];
     assign egr[x].ded_last = ded_last_m[x];
     assign egr[x].shared_ok = shared_ok_m[x];
@@ -262,14 +264,20 @@ module tb_hu_xbar
     return (rest <= 8) ? 1 : (rest + 7) / 8;
   endfunction
 
-  // ded_ok, ded_last and shared_ok follow the credit registers
-  // combinationally, so a debit is seen in the cycle after it.
-  always_comb begin
+  // Egress state toward the crossbar. The model and the tests move the
+  // credit counts, hold and discard with blocking writes at the rising edge,
+  // so the crossbar takes them from copies made at the falling edge. A debit
+  // is then seen in the cycle after it, and no register of the crossbar
+  // races the model at the edge.
+  always @(negedge clk) begin
     for (int x = 0; x < N; x++) begin
-      for (int h = 0; h < NumHopIds; h++) ded_ok_m[x][h] = is_lane(x) ? (credit[x][h] > 0) : 1'b1;
-      for (int h = 0; h < NumHopIds; h++)
-      ded_last_m[x][h] = is_lane(x) && (h != 0) && (credit[x][h] == 1);
-      shared_ok_m[x] = is_lane(x) ? (shared_free[x] > 0) : 1'b1;
+      for (int h = 0; h < NumHopIds; h++) begin
+        ded_ok_m[x][h]   <= is_lane(x) ? (credit[x][h] > 0) : 1'b1;
+        ded_last_m[x][h] <= is_lane(x) && (h != 0) && (credit[x][h] == 1);
+      end
+      shared_ok_m[x] <= is_lane(x) ? (shared_free[x] > 0) : 1'b1;
+      hold_s[x] <= hold_m[x];
+      discard_s[x] <= discard_m[x];
     end
   end
 
