@@ -41,6 +41,8 @@ bind hu_xbar_ingress hu_xbar_ingress_chk #(
     .deq_req_ready (deq_req_ready),
     .deq_req_queue (deq_req_queue),
     .deq_req_egress(deq_req_egress),
+    .out_stale     (out_valid && out_stale),
+    .out_removed   (removed_valid && (out_ask.hop == removed_queue)),
     .deq_resp_valid(deq_resp_valid),
     .deq_resp_grant(deq_resp_grant),
     .ring_count    (ring_count),

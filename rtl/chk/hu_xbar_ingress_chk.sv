@@ -20,6 +20,8 @@ module hu_xbar_ingress_chk #(
     input logic              deq_req_ready,
     input logic [       6:0] deq_req_queue,
     input logic [       2:0] deq_req_egress,
+    input logic              out_stale,
+    input logic              out_removed,
     input logic              deq_resp_valid,
     input logic              deq_resp_grant,
     input logic [RingBits:0] ring_count,
@@ -75,12 +77,16 @@ module hu_xbar_ingress_chk #(
   a_grant_asked :
   assert property (@(posedge clk) disable iff (off) (win & ~asking) == '0);
 
-  // A clear withdraws the request, so the attempt starts only outside one
+  // A clear withdraws the request, so the attempt starts only outside one.
+  // The removal of its queue withdraws it too.
   a_request_held :
   assert property (@(posedge clk) disable iff (off)
-      deq_req_valid && !deq_req_ready && !clear |=> deq_req_valid && $stable(
+      deq_req_valid && !deq_req_ready && !clear && !out_removed |=> deq_req_valid && $stable(
       {deq_req_queue, deq_req_egress}
   ));
+
+  a_stale_not_shown :
+  assert property (@(posedge clk) disable iff (off) out_stale |-> !deq_req_valid);
 
   a_answer_owed :
   assert property (@(posedge clk) disable iff (off) deq_resp_valid |-> owed > 0);

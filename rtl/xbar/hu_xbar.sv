@@ -55,10 +55,8 @@ module hu_xbar
   xp_t drain_egress[NumXp];
   logic stray_take[NumXp];
   hopid_t stray_take_queue[NumXp];
-  // read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic removal[NumXp];
-  /* verilator lint_on UNUSEDSIGNAL */
+  hopid_t removal_queue[NumXp];
 
   logic pv_valid[NumXp];
   hopid_t pv_hopid[NumXp];
@@ -201,6 +199,7 @@ module hu_xbar
     end
 
     assign removal[i] = removed_valid;
+    assign removal_queue[i] = removed_queue;
     assign stray_waiting[i] = nonzero;
 
     // Every stray of a queue goes to one egress, because a new output is a
@@ -320,6 +319,8 @@ module hu_xbar
         .drain_egress    (drain_egress[i]),
         .stray_take      (stray_take[i]),
         .stray_take_queue(stray_take_queue[i]),
+        .removed_valid   (removal[i]),
+        .removed_queue   (removal_queue[i]),
         .deq_req_valid   (deq[i].req_valid),
         .deq_req_ready   (deq[i].req_ready),
         .deq_req_queue   (deq[i].req_queue),

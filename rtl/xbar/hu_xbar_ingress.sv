@@ -1,11 +1,11 @@
 // One crossbar ingress. The egresses' registered requests are granted round
-// robin, and the winner goes to the buffer's dequeue port through a
-// register, with a two-entry queue behind it while the buffer is not ready.
-// Every request the buffer takes gets an entry in a small ring that follows
-// it through the answer and the stream, so the crossbar knows the egress of
-// a packet as soon as it is asked for. Strays, which no egress flow owns,
-// are asked for here with the discard flag when the ingress is idle, and
-// ahead of the egresses once StrayWait cycles have passed since the last one.
+// robin and go to the buffer's dequeue port through a register, with a
+// two-entry queue behind it, and a small ring follows every request the
+// buffer takes through its answer and its stream. Strays are asked for here
+// with the discard flag, when the ingress is idle or once StrayWait cycles
+// have passed since the last one. An ask decided before the schedulers
+// applied the removal of its queue never reaches the buffer and is answered
+// as refused, because the queue may already hold the new path's packets.
 module hu_xbar_ingress
   import hu_pkg::*;
   import hu_build_pkg::*;
@@ -37,6 +37,10 @@ module hu_xbar_ingress
     input  logic   [   XpBits-1:0] drain_egress,
     output logic                   stray_take,
     output hopid_t                 stray_take_queue,
+
+    // removal of a path of this ingress, in the cycle the buffer detaches
+    input logic   removed_valid,
+    input hopid_t removed_queue,
 
     // buffer dequeue port
     output logic   deq_req_valid,
@@ -78,6 +82,8 @@ module hu_xbar_ingress
   typedef logic [XpBits-1:0] xp_t;
   typedef logic [RingBits-1:0] ring_ptr_t;
   typedef logic [RingBits:0] ring_count_t;
+  typedef logic [$clog2(QueueDepth)-1:0] queue_ptr_t;
+  typedef logic [$clog2(QueueDepth+1)-1:0] queue_count_t;
 
   typedef struct packed {
     hopid_t              hop;
@@ -130,24 +136,37 @@ module hu_xbar_ingress
   logic stray_due;
   logic [AgeBits-1:0] stray_age;
 
+  // Asks of a removed queue
+  logic removed_late_valid;
+  hopid_t removed_late_queue;
+  logic [NumXp-1:0] req_stale;
+  logic drain_stale;
+  logic win_stale;
+
+  // Request queue
+  ask_t queue_ask[QueueDepth];
+  logic [QueueDepth-1:0] queue_stale;
+  queue_ptr_t queue_write;
+  queue_ptr_t queue_read;
+  queue_count_t q_count;
   logic q_in_valid;
   logic q_in_ready;
   logic q_out_valid;
   logic q_out_ready;
   ask_t q_out;
-  // the request gating already bounds the fill level
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(QueueDepth+1)-1:0] q_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic q_out_stale;
 
   // Registered dequeue request
   logic out_valid;
   ask_t out_ask;
   adp_t out_adp;
+  logic out_stale;
+  logic out_stale_next;
   logic out_free;
   logic out_load;
   ask_t out_next;
   logic accept;
+  logic refuse;
 
   // Ring of requests taken by the buffer
   entry_t ring[RingDepth];
@@ -177,6 +196,29 @@ module hu_xbar_ingress
 
   assign stray_due = drain_valid && (stray_age == AgeBits'(StrayWait));
 
+  // A removal reaches the schedulers' flow tables at the end of the cycle in
+  // which we see it, so the asks granted in that cycle and the next were
+  // decided on the old path. Each ask is compared beside the pick, so only
+  // the one-hot select follows it.
+  always_ff @(posedge clk) begin
+    if (rst || clear_q) removed_late_valid <= 1'b0;
+    else removed_late_valid <= removed_valid;
+  end
+
+  // qualified by removed_late_valid
+  always_ff @(posedge clk) begin
+    removed_late_queue <= removed_queue;
+  end
+
+  always_comb begin
+    for (int unsigned e = 0; e < NumXp; e++) begin
+      req_stale[e] = (removed_valid && (req_queue[e] == removed_queue)) ||
+          (removed_late_valid && (req_queue[e] == removed_late_queue));
+    end
+    drain_stale = (removed_valid && (drain_queue == removed_queue)) ||
+        (removed_late_valid && (drain_queue == removed_late_queue));
+  end
+
   // Round-robin grant. An ask for a queue that still holds strays is granted
   // as a discard of the oldest stray and reported as lost, so the strays of
   // a path that took over a flow leave first.
@@ -196,9 +238,11 @@ module hu_xbar_ingress
 
     pick_ask = '0;
     pick_blocked = 1'b0;
+    win_stale = 1'b0;
     for (int e = 0; e < NumXp; e++) begin
       logic hit;
       hit = (pick == xp_t'(e));
+      win_stale |= req_stale[e] && hit;
       pick_ask.hop |= req_queue[e] & {$bits(hopid_t) {hit}};
       pick_ask.slot |= req_slot[e] & {SlotBits{hit}};
       pick_ask.discard |= req_discard[e] && hit;
@@ -224,6 +268,7 @@ module hu_xbar_ingress
       win_ask.egress = drain_egress;
       win_ask.discard = 1'b1;
       win_ask.stray = 1'b1;
+      win_stale = drain_stale;
     end
     any_ask   = any_win || drain_issue;
     take_next = drain_issue || win_stray_next;
@@ -269,29 +314,59 @@ module hu_xbar_ingress
   end
 
   // Dequeue request register, loaded from the queue, or straight from the
-  // grant when the queue is empty
+  // grant when the queue is empty. A stale ask is never shown to the buffer.
+  // It leaves in a cycle without a buffer answer and is answered as refused.
   assign accept = deq_req_valid && deq_req_ready;
-  assign out_free = !out_valid || accept;
+  assign refuse = out_valid && out_stale && !deq_resp_valid;
+  assign out_free = !out_valid || accept || refuse;
   assign out_load = out_free && (q_out_valid || any_ask);
   assign out_next = q_out_valid ? q_out : win_ask;
   assign q_out_ready = out_free;
   assign q_in_valid = any_ask && !(out_free && !q_out_valid);
 
-  hu_fifo #(
-      .Width($bits(ask_t)),
-      .Depth(QueueDepth)
-  ) u_queue (
-      .clk      (clk),
-      .rst      (rst),
-      .flush    (clear_q),
-      .in_valid (q_in_valid),
-      .in_ready (q_in_ready),
-      .in_data  (win_ask),
-      .out_valid(q_out_valid),
-      .out_ready(q_out_ready),
-      .out_data (q_out),
-      .count    (q_count)
-  );
+  always_comb begin
+    if (out_load && q_out_valid) begin
+      out_stale_next = q_out_stale || (removed_valid && (q_out.hop == removed_queue));
+    end else if (out_load) begin
+      out_stale_next = win_stale;
+    end else begin
+      out_stale_next = out_stale || (removed_valid && (out_ask.hop == removed_queue));
+    end
+  end
+
+  // Request queue. Its asks are marked stale in place by a removal.
+  assign q_in_ready = (q_count != queue_count_t'(QueueDepth));
+  assign q_out_valid = (q_count != '0);
+  assign q_out = queue_ask[queue_read];
+  assign q_out_stale = queue_stale[queue_read];
+
+  always_ff @(posedge clk) begin
+    if (rst || clear_q) begin
+      queue_write <= '0;
+      queue_read <= '0;
+      q_count <= '0;
+      queue_stale <= '0;
+    end else begin
+      if (q_in_valid && q_in_ready) queue_write <= queue_write + queue_ptr_t'(1);
+      if (q_out_valid && q_out_ready) queue_read <= queue_read + queue_ptr_t'(1);
+      q_count <= q_count + queue_count_t'(q_in_valid && q_in_ready) -
+          queue_count_t'(q_out_valid && q_out_ready);
+      for (int unsigned k = 0; k < QueueDepth; k++) begin
+        if (q_in_valid && q_in_ready && (queue_write == queue_ptr_t'(k))) begin
+          queue_stale[k] <= win_stale;
+        end else if (removed_valid && (queue_ask[k].hop == removed_queue)) begin
+          queue_stale[k] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // qualified by the queue count
+  always_ff @(posedge clk) begin
+    for (int unsigned k = 0; k < QueueDepth; k++) begin
+      if (q_in_valid && q_in_ready && (queue_write == queue_ptr_t'(k))) queue_ask[k] <= win_ask;
+    end
+  end
 
   // The request is presented only while the ring will have an entry free
   // for it, so the ring never overflows.
@@ -300,10 +375,13 @@ module hu_xbar_ingress
   always_ff @(posedge clk) begin
     if (rst || clear_q) begin
       out_valid <= 1'b0;
+      out_stale <= 1'b0;
       deq_req_valid <= 1'b0;
     end else begin
       out_valid <= out_load || !out_free;
-      deq_req_valid <= (out_load || !out_free) && (ring_count_next != ring_count_t'(RingDepth));
+      out_stale <= out_stale_next;
+      deq_req_valid <= (out_load || !out_free) && !out_stale_next &&
+          (ring_count_next != ring_count_t'(RingDepth));
     end
   end
 
@@ -364,14 +442,17 @@ module hu_xbar_ingress
   // Answers, registered on their way to the schedulers. A stray's answer
   // goes to no scheduler.
   always_ff @(posedge clk) begin
-    if (rst || clear_q) res_valid <= 1'b0;
-    else res_valid <= deq_resp_valid && !ring[answer_ptr].stray;
+    if (rst || clear_q) begin
+      res_valid <= 1'b0;
+    end else begin
+      res_valid <= (deq_resp_valid && !ring[answer_ptr].stray) || (refuse && !out_ask.stray);
+    end
   end
 
   always_ff @(posedge clk) begin
-    res_egress <= ring[answer_ptr].egress;
-    res_slot <= ring[answer_ptr].slot;
-    res_grant <= deq_resp_grant;
+    res_egress <= deq_resp_valid ? ring[answer_ptr].egress : out_ask.egress;
+    res_slot <= deq_resp_valid ? ring[answer_ptr].slot : out_ask.slot;
+    res_grant <= deq_resp_valid && deq_resp_grant;
     res_len <= deq_resp_len;
     res_head <= deq_resp_head;
   end

@@ -184,6 +184,11 @@ module tb_hu_xbar
   int owner_ing[N][Queues];
   int owner_hop[N][Queues];
 
+  // The buffer detaches a removed queue a cycle after its event, and refuses
+  // requests taken in the event's cycle and the next
+  bit detach_seen[N];
+  int detach_queue[N];
+
   function automatic bit owns(input int ing, input int hop, input int egress, input int out_hop);
     return owner_ing[egress][out_hop] == ing && owner_hop[egress][out_hop] == hop;
   endfunction
@@ -430,6 +435,7 @@ module tb_hu_xbar
       end
       resp_q[x].delete();
       beat_idx[x] = 0;
+      detach_seen[x] = 1'b0;
       occ[x] = 0;
       in_pkt[x] = 1'b0;
       shared_free[x] = 0;
@@ -497,17 +503,22 @@ module tb_hu_xbar
       // Dequeue requests and answers, in order per ingress
       if (!(rst || clear_q))
         for (int i = 0; i < N; i++) begin
+          bit removal;
+          removal = pe_valid[i] && path_removed(pe_old[i], pe_new[i]);
           if (dq_req_valid[i] && dq_ready[i]) begin
             int qid;
             resp_t r;
             int last_due;
+            bit detached;
             qid = int'(dq_req_queue[i]);
+            detached = (removal && qid == int'(pe_hopid[i])) ||
+                (detach_seen[i] && qid == detach_queue[i]);
             last_due = (resp_q[i].size() != 0) ? resp_q[i][$].due : 0;
             r.due = cycle + $urandom_range(resp_lat_max - 1, 0);
             if (r.due < last_due) r.due = last_due;
             r.grant = 1'b0;
             r.uid   = -1;
-            if ((is_ctl(i) || attached[i][qid]) && bq[i][qid].size() != 0) begin
+            if (!detached && (is_ctl(i) || attached[i][qid]) && bq[i][qid].size() != 0) begin
               int uid;
               uid = bq[i][qid].pop_front();
               check(port_of(int'(dq_req_egress[i])) == pkts[uid].egress, $sformatf(
@@ -518,11 +529,13 @@ module tb_hu_xbar
                 r.grant = 1'b1;
                 r.uid   = uid;
               end
-            end else if (is_ctl(i) || attached[i][qid]) begin
+            end else if (!detached && (is_ctl(i) || attached[i][qid])) begin
               fail($sformatf("ingress %0d queue %0d asked while empty", i, qid));
             end
             resp_q[i].push_back(r);
           end
+          detach_seen[i]  = removal;
+          detach_queue[i] = int'(pe_hopid[i]);
           dq_ready[i] <= ($urandom_range(99) < ready_pct[i]);
 
           dq_resp_valid[i] <= 1'b0;

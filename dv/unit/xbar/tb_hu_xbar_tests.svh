@@ -1367,19 +1367,23 @@ endtask
 // egress waits at an ingress whose buffer is not ready. The move is one
 // event (a removal and a setup), the buffer flushes the queue, and the
 // moved path queues new packets before the buffer takes the old request.
-// Every new packet must leave at the new egress.
+// Every new packet must leave at the new egress, and every old request is
+// refused and refunded. From round 4 on, three old requests wait, so the
+// ingress's request queue holds two of them.
 task automatic test_stale_request();
-  for (int round = 0; round < 4; round++) begin
+  for (int round = 0; round < 8; round++) begin
     path_entry_t e;
     int first;
     int sent;
+    int waiting;
+    waiting = (round < 4) ? 1 : 3;
     set_path(3, 10, 1, 20 + round, 2, 1, 1'b0, 4);
     ready_pct[3] = 0;
     wait_cycles(5);
-    offer(3, 10, 100);
+    for (int k = 0; k < waiting; k++) offer(3, 10, 100);
     wait_cycles(30);
-    check(debits[1][20+round] == 1, $sformatf("round %0d: %0d debits before the move", round,
-                                              debits[1][20+round]));
+    check(debits[1][20+round] == waiting, $sformatf("round %0d: %0d debits before the move", round,
+                                                    debits[1][20+round]));
 
     e = ptab[3][10];
     e.dw0.out_adapter = adp_field_t'(xbar_adapter(Build, 2));
@@ -1398,7 +1402,88 @@ task automatic test_stale_request();
     check(sent == 3 && delivered_flow[2][40+round] == 3 && delivered_flow[1][40+round] == 0,
           $sformatf("round %0d: %0d of 3 packets of the moved path sent, %0d at the new egress, %0d at the old",
                     round, sent, delivered_flow[2][40+round], delivered_flow[1][40+round]));
+    check(refunds[1][20+round] == waiting && delivered_flow[1][20+round] == 0, $sformatf(
+          "round %0d: %0d of %0d old requests refunded", round, refunds[1][20+round], waiting));
     remove_path(3, 10);
+    wait_cycles(20);
+  end
+  finish_traffic(2000);
+endtask
+
+// A packet looked up on a path's old entry just before the event that moves
+// it to a new Output HopID is admitted after the flush, so it is a stray of
+// the old flow. A request the old flow made just before the move must not
+// take it, because its stray count would then outlive it and discard a
+// packet of the moved path. Each round puts the old flow's last enqueue
+// event lag cycles before the move, so its request meets the move at every
+// stage between the scheduler and the buffer.
+task automatic test_stale_late();
+  for (int round = 0; round < 10; round++) begin
+    path_entry_t old_entry;
+    path_entry_t new_entry;
+    int lag;
+    int old_hop;
+    int new_hop;
+    int early_uid;
+    int late_uid;
+    int first;
+    int sent;
+    lag = round % 5;
+    old_hop = 20 + round;
+    new_hop = 60 + round;
+    set_path(4, 11, 1, old_hop, 2, 1, 1'b0, 8);
+    wait_cycles(20);
+    old_entry = ptab[4][11];
+    new_entry = old_entry;
+    new_entry.dw0.out_hopid = hopid_t'(new_hop);
+
+    // An offer made just after an edge shows its event in the cycle after
+    // the next edge
+    @(posedge clk);
+    #1;
+    early_uid = next_uid;
+    offer_form(4, 11, 64, 1'b1);
+    repeat (lag) @(posedge clk);
+    @(posedge clk);
+    pe_valid[4] <= 1'b1;
+    pe_hopid[4] <= hopid_t'(11);
+    pe_old[4]   <= old_entry;
+    pe_new[4]   <= new_entry;
+    @(posedge clk);
+    pe_valid[4] <= 1'b0;
+    #1;
+
+    // Everything admitted up to the event's cycle is flushed. The late
+    // packet is still classified on the old entry, as a stray.
+    foreach (bq[4][11][k]) pkts[bq[4][11][k]].gone = 1'b1;
+    bq[4][11].delete();
+    owner_ing[1][old_hop] = -1;
+    late_uid = next_uid;
+    offer_form(4, 11, 64, 1'b1);
+    @(posedge clk);
+    #1;
+    check(bq[4][11].size() == 1 && bq[4][11][0] == late_uid && pkts[late_uid].stray,
+          $sformatf("round %0d: the late packet was not queued as a stray", round));
+    ptab[4][11] = new_entry;
+    owner_ing[1][new_hop] = 4;
+    owner_hop[1][new_hop] = 11;
+    credit[1][new_hop] += 8 - alloc[1][new_hop];
+    alloc[1][new_hop] = 8;
+
+    wait_cycles(2);
+    first = next_uid;
+    for (int k = 0; k < 6; k++) offer(4, 11, $urandom_range(256, 1));
+    wait_cycles(300);
+    sent = 0;
+    for (int uid = first; uid < first + 6; uid++) begin
+      if (pkts.exists(uid) && pkts[uid].sent) sent++;
+    end
+    check(sent == 6, $sformatf(
+          "round %0d: old flow's event %0d cycles before the move, %0d of 6 later packets sent",
+          round, lag, sent));
+    check(!pkts[late_uid].sent, $sformatf("round %0d: the late stray was sent", round));
+    check(pkts[early_uid].gone, $sformatf("round %0d: the early packet is still queued", round));
+    remove_path(4, 11);
     wait_cycles(20);
   end
   finish_traffic(2000);
@@ -1461,6 +1546,7 @@ task automatic run_test(input string name);
     "stray_turns": test_stray_turns();
     "stray_flush": test_stray_flush();
     "stale_request": test_stale_request();
+    "stale_late": test_stale_late();
     "random": test_random(10000);
     "latency": test_latency();
     "clear": test_flush(1'b0);
