@@ -71,9 +71,17 @@ def run_one(row, sim, build, out):
                                       capture_output=True, text=True, errors="replace")
             if compiled.returncode != 0:
                 return row, "build error", name
-            result = subprocess.run([os.path.abspath(sim), files, words[1], words[2]] + words[3:],
+            # random_init=MODULE is no plusarg, the simulator script takes it from the environment
+            environment = dict(os.environ)
+            plusargs = []
+            for word in words[3:]:
+                if word.startswith("random_init="):
+                    environment["SIM_RANDOM_INIT"] = words[2] + ":" + word.split("=", 1)[1]
+                else:
+                    plusargs.append(word)
+            result = subprocess.run([os.path.abspath(sim), files, words[1], words[2]] + plusargs,
                                     cwd=copy, capture_output=True, text=True, errors="replace",
-                                    timeout=1800)
+                                    timeout=1800, env=environment)
             text = result.stdout + result.stderr
             if not ("TEST PASSED" in text and result.returncode == 0):
                 return row, "killed", name
