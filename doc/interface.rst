@@ -812,6 +812,16 @@ request when the queue is detached, empty, or its head packet is poisoned
 and complete. It discards such a head packet, counts it as Poisoned and
 returns its cell. On a refusal the egress refunds the credit it debited.
 
+A request that an egress decided before the crossbar applied the removal of
+its queue is refused too, because the queue may by then hold packets of the
+path that replaced the removed one. The buffer refuses such a request if it
+takes it in the cycle of the path change event or the next. The ingress
+withdraws any later one from the dequeue port, even while it is presented,
+and answers it as refused itself. For example, when a path whose request
+waits at a busy buffer is moved from Output HopID 20 to 21, that request is
+refused, the credit of HopID 20 comes back, and the path's next packet
+leaves on HopID 21.
+
 A poisoned packet that has started at the egress leaves with ``tx_poison``
 set and is counted as Poisoned at the egress adapter. A packet that ends
 short of its Length is completed with zero beats by the egress. The egress
@@ -2263,8 +2273,8 @@ Requests                                            Outcome
 Configuration write and lookup of one path entry    The lookup sees the old or the new entry whole, never a mix. A lookup
                                                     requested in a later cycle than the commit sees the new entry.
 Two egresses request one ingress                    Granted round robin. The loser refunds its credit and decides again.
-Flush and dequeue of one path                       A packet already being read finishes. Requests after the detach are
-                                                    refused and the egress refunds.
+Flush and dequeue of one path                       A packet already being read finishes. Requests decided before the
+                                                    crossbar applied the removal are refused and the egress refunds.
 Enqueue event and removal of its path               The crossbar may still count the late event. The request for its
                                                     packet is refused and the credit refunded.
 CM retry and a new request                          The duplicate filter answers a retried Write Request without writing
