@@ -134,9 +134,18 @@ clock tree. At the time of writing:
   few inputs of the crossbar's own logic). An earliest input delay that counts the
   sending unit's own clock tree would remove most of this padding. It is
   a change to the SDC and to every layout, so it was not made.
-* Every unit of both builds now has a layout that stands for this tree.
-  The layouts of ``a7d90d7`` and earlier in ``pnr/README.rst`` are of
-  older RTL and do not.
+* Every unit of both builds but the crossbar ingresses and the crossbar's
+  own logic has a layout that stands for this tree. The layouts of
+  ``a7d90d7`` and earlier in ``pnr/README.rst`` are of older RTL and do
+  not. The ingress changed after its layouts, when it began to refuse the
+  asks that a removal made stale. It has two more inputs from the own
+  logic, 11 more registers and a request queue of its own. Synthesis of
+  the host ingress of port 1 alone (``make synth-unit
+  UNIT=hu_xbar_ingress PARAMS="Xp=1"``) gives 1,757 cells and a worst slack
+  of 279.2 ps before placement, and its estimate of the layout meets the
+  clock with 146 ps to spare. Neither the ingresses nor the own logic were
+  laid out or proved equal to a netlist at this RTL, and neither build was
+  synthesized with it.
 * Proofs. A unit's proof is guided by the stages of the unit synthesized
   alone, which differ from its part of the build's netlist wherever
   synthesis built it otherwise in the build. At this tree each proof ran
@@ -255,21 +264,8 @@ the USB3 adapter and ``resent_more_x_notification`` of the control unit.
 Failing tests
 =============
 
-``xbar.random_rinit`` fails and is listed as known. The crossbar unit test
-that starts the crossbar from random register values passes its own checks
-(every packet delivered, none discarded) but the scheduler checker's
-``a_spent_not_repicked`` fires, in egress 1 and 2, a few cycles after reset
-and again much later. The test passed before the adapter numbers were
-widened for PCIe. The crossbar's RTL did not change with that widening,
-but its registers did, so the same seed gives another random start state.
-The tree before PCIe (``4f7938a``) fails the same assertion from the random
-start states of seeds 32 and 34 and passes from 33 and 35, so the fault is
-older than PCIe and depends on a register that the reset leaves at its
-random value. It was found by the final run of this tree and was not
-traced to its register.
-
-``sys.hec_faults`` and ``xbar.stale_request`` fail and are listed as known
-(see "USB3 over two routers" and "Review findings").
+``sys.hec_faults`` fails and is listed as known (see "USB3 over two
+routers").
 
 Under Verilator the whole suite was not run on this tree (``make coverage``
 was not run). The tests added or changed with PCIe tunneling and the lane
@@ -280,8 +276,9 @@ simulator), ``top.enum``, ``dev.enum``, ``top.adp_types``,
 ``dev.adp_types``, ``top.pcie_cap``, ``dev.pcie_cap``,
 ``top.first_cycle``, ``dev.first_cycle``, ``top.pcie_traffic``,
 ``dev.pcie_traffic``, the lane egress unit suite, ``top.latency``,
-``dev.latency``, the crossbar unit suite (``xbar.stale_request`` fails as
-in the simulator) and ``ctl.clear_pop_host`` and ``ctl.clear_pop_device``.
+``dev.latency``, the crossbar unit suite (run again after the crossbar
+fixes, see "Review findings") and ``ctl.clear_pop_host`` and
+``ctl.clear_pop_device``.
 The other top-level tests were last run as a whole under Verilator before
 the packed lane stream's final fixes, and the configuration and control
 unit suites were not run under it after the adapter numbers were widened.
@@ -419,28 +416,20 @@ Review findings
     event). The crossbar now drops a stray count that arrives in the cycle
     after the removal of its queue. The crossbar's layouts and proofs
     predate this change.
-  * Open: a dequeue request that a scheduler made for a path before the
-    path moved to another Output Adapter or Output HopID can wait at the
-    ingress while the buffer is not ready. If the moved path queues a
-    packet before the buffer takes the old request, the buffer grants that
-    packet to it. The packet then leaves at the old egress with the new
-    Output HopID, and its credit is debited on the old HopID
-    (``xbar.stale_request``, listed as known, where the buffer holds the
-    request for 30 cycles). By the timing of the interfaces, a request
-    that waits one cycle longer than usual is enough, so a path moved under
-    traffic can have one packet misrouted, or one credit moved from one
-    HopID to another. Without any wait, the old request can take a packet
-    that was looked up just before the event and admitted just after it.
-    That packet leaves where its old entry sends it, but its stray count
-    stays and later discards a packet of the moved path. Both of these
-    were worked out from the timing and not run. The fix is
-    for the ingress to mark the asks of a removed queue that were made
-    before the schedulers applied the removal, and to answer them as
-    refused without asking the buffer. That changes the ingress's ask
-    queue, its ports and its proof wrapper, so it is left to the
-    crossbar's owner. The new checker assertion ``a_right_egress`` (a
-    packet leaves at the adapter its descriptor names) fails on this case
-    in every testbench that binds the crossbar checker.
+  * Fixed: a dequeue request that a scheduler made for a path before the
+    path moved to another Output Adapter or Output HopID could wait at the
+    ingress until the moved path had queued a packet, and then take that
+    packet to the old egress with the new Output HopID, with its credit
+    debited on the old HopID (``xbar.stale_request``). Without any wait,
+    the old request could take a packet that was looked up on the old entry
+    just before the event and admitted just after the flush, whose stray
+    count then discarded a packet of the moved path (``xbar.stale_late``,
+    which failed at lags of 0 and 1 cycles between the old flow's last
+    enqueue event and the move). The ingress now marks the asks of a
+    removed queue that it holds, or grants in the cycle the buffer detaches
+    the queue or the next, withdraws them from the dequeue port and answers
+    them as refused, so the egress refunds them. The specification says so
+    under "Crossbar and egress".
 
   The rest of the read found nothing to fix: the room and credit
   bookkeeping of the schedulers (reservation, trimming, refunds, the
@@ -448,6 +437,39 @@ Review findings
   stray drain's rotation and gaps, the buffer's classification, shared
   count and allocation copy, the free list, the walker and the reader's
   cut-through rules.
+* ``xbar.random_rinit`` failed from some random start states because of a
+  race in the crossbar testbench, not a register left unreset. The model
+  moved the credit counts, hold and discard with blocking writes at the
+  rising clock edge, and the scheduler read them at that edge. With the
+  crossbar in two states, as the random start runs it, the simulator ran
+  the model first, so the scheduler took a credit return a cycle early and
+  its checker's ``a_spent_not_repicked`` fired. Seed 32 failed the same
+  way with every register of the crossbar started at zero. The testbench
+  now drives these signals from copies made at the falling edge, and the
+  test passes from the random start states of seeds 31 to 40.
+* The mutant run passed ``random_init=MODULE`` on to the simulator as a
+  file to read, so a test with a random start state could not run. A
+  mutant run against the whole buffer suite (the seven ``buf.*`` rows), or
+  against the whole crossbar suite once ``xbar.random_rinit`` was no longer
+  known, could therefore be counted as killed by that test alone. The
+  mutant run now starts such a test from its random state, as ``make
+  test`` does. ``make mutants`` was not run in full after this change, so
+  the ``buf.*`` and ``xbar.*`` rows were not run again.
+* What was run for the crossbar fixes: the crossbar unit suite (40 of 40
+  pass) in the simulator and under Verilator's coverage build (99.7% of
+  lines and 98.5% of branches of the crossbar, every cover point hit),
+  ``xbar.random_rinit`` from the random start states of seeds 31 to 40,
+  both ingress proofs (``hu_xbar_ingress:grant`` and ``:progress``), the
+  progress proof once more with the queue bound at 5 cycles (it fails, so
+  the bound of 6 is still tight), the two crossbar runs with the proof
+  checkers bound (``xbar.random_1``, ``xbar.contention``), the new mutant
+  rows M109 to M111 alone (all killed), ``make lint``, and in the simulator
+  ``top.latency`` and ``dev.latency`` (13 cycles), ``top.throughput_69``
+  (22.97 bytes per cycle, as before the change), ``top.path_race_remove``,
+  ``dev.path_race_remove``, ``dev.shared_output``,
+  ``dev.shared_output_owner``, ``dev.takeover_weight`` and
+  ``dev.unplug_sme`` (all pass). No other top-level or device test was run,
+  and none of them under Verilator.
 * What was run for these changes: in the simulator every host test (69 of
   69 pass), 27 device tests that remove, move or flush paths, unplug a
   port or lose the upstream port (all pass), and the crossbar and control

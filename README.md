@@ -134,20 +134,23 @@ slang on both builds), `make test` (every unit and top-level test on fixed
 seeds with assertions on, some from a random start state), `make elab`
 (each build read as synthesis reads it, refusing latches, combinational
 loops, undriven and multiply driven nets), `make mutants` and `make formal`.
-On this tree `make test` lists 455 tests, three of them listed as known
-failures (`xbar.random_rinit`, `xbar.stale_request` and `sys.hec_faults`,
-see `doc/known_issues.rst`), which the run reports without failing. On the
+On this tree `make test` lists 456 tests, one of them listed as a known
+failure (`sys.hec_faults`, see `doc/known_issues.rst`), which the run
+reports without failing. On the
 development machine (8 cores, shared with layouts and other simulations at
 a load average of 20 to 60), `.ci/run` on a clean clone of this tree's
 last code merge, with an empty HOME, ran lint and `make test` in about 31
 minutes: 452 tests passed, the two known ones failed, and
-`xbar.random_rinit` failed, which stopped the run and is now listed as
-known. On a clean clone of this tree, on a quieter machine, `make mutants`
+`xbar.random_rinit` failed, which stopped the run. That failure came from
+a race in the crossbar testbench, which has since been removed. On a
+clean clone of this tree, on a quieter machine, `make mutants`
 (92 rows) then passed in about 8 minutes and `make formal` (13 proofs and
 20 simulator runs with the proof checkers bound) in about 10 minutes, and
 `make lint` and `make elab` passed. The commits after that code merge
 change documents, comments, whitespace and the mutant table, and the tests
-whose files they touch were run again.
+whose files they touch were run again. The crossbar fixes that followed
+change its ingress, its testbench and the mutant runner, and what was run
+for them is listed under "Review findings" in `doc/known_issues.rst`.
 `make model` runs the protocol models, with deadlock detection, outside
 CI. The models take 4.4 minutes of processor time.
 
