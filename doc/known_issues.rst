@@ -463,13 +463,13 @@ Review findings
   progress proof once more with the queue bound at 5 cycles (it fails, so
   the bound of 6 is still tight), the two crossbar runs with the proof
   checkers bound (``xbar.random_1``, ``xbar.contention``), the new mutant
-  rows M109 to M111 alone (all killed), ``make lint``, and in the simulator
-  ``top.latency`` and ``dev.latency`` (13 cycles), ``top.throughput_69``
-  (22.97 bytes per cycle, as before the change), ``top.path_race_remove``,
-  ``dev.path_race_remove``, ``dev.shared_output``,
-  ``dev.shared_output_owner``, ``dev.takeover_weight`` and
-  ``dev.unplug_sme`` (all pass). No other top-level or device test was run,
-  and none of them under Verilator.
+  rows M109 to M111 alone (all killed), ``make lint``, ``make elab``, and
+  in the simulator ``top.latency`` and ``dev.latency`` (13 cycles),
+  ``top.throughput_69`` (22.97 bytes per cycle, as before the change),
+  ``top.path_race_remove``, ``dev.path_race_remove``,
+  ``dev.shared_output``, ``dev.shared_output_owner``,
+  ``dev.takeover_weight`` and ``dev.unplug_sme`` (all pass). No other
+  top-level or device test was run, and none of them under Verilator.
 * What was run for these changes: in the simulator every host test (69 of
   69 pass), 27 device tests that remove, move or flush paths, unplug a
   port or lose the upstream port (all pass), and the crossbar and control
