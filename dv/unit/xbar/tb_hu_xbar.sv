@@ -75,6 +75,8 @@ module tb_hu_xbar
   logic room_ret_m[N];
   logic hold_m[N];
   logic discard_m[N];
+  logic hold_s[N];
+  logic discard_s[N];
   logic [NumHopIds-1:0] ded_ok_m[N];
   logic [NumHopIds-1:0] ded_last_m[N];
   logic shared_ok_m[N];
@@ -116,8 +118,8 @@ module tb_hu_xbar
     assign rd[x].desc = rd_desc_m[x];
     assign rd[x].poison = rd_poison_m[x];
     assign egr[x].room_ret = room_ret_m[x];
-    assign egr[x].hold = hold_m[x];
-    assign egr[x].discard = discard_m[x];
+    assign egr[x].hold = hold_s[x];
+    assign egr[x].discard = discard_s[x];
     assign egr[x].ded_ok = ded_ok_m[x];
     assign egr[x].ded_last = ded_last_m[x];
     assign egr[x].shared_ok = shared_ok_m[x];
@@ -181,6 +183,11 @@ module tb_hu_xbar
   // Owner of each egress flow: the first path to become valid on it
   int owner_ing[N][Queues];
   int owner_hop[N][Queues];
+
+  // The buffer detaches a removed queue a cycle after its event, and refuses
+  // requests taken in the event's cycle and the next
+  bit detach_seen[N];
+  int detach_queue[N];
 
   function automatic bit owns(input int ing, input int hop, input int egress, input int out_hop);
     return owner_ing[egress][out_hop] == ing && owner_hop[egress][out_hop] == hop;
@@ -262,14 +269,20 @@ module tb_hu_xbar
     return (rest <= 8) ? 1 : (rest + 7) / 8;
   endfunction
 
-  // ded_ok, ded_last and shared_ok follow the credit registers
-  // combinationally, so a debit is seen in the cycle after it.
-  always_comb begin
+  // Egress state toward the crossbar. The model and the tests move the
+  // credit counts, hold and discard with blocking writes at the rising edge,
+  // so the crossbar takes them from copies made at the falling edge. A debit
+  // is then seen in the cycle after it, and no register of the crossbar
+  // races the model at the edge.
+  always @(negedge clk) begin
     for (int x = 0; x < N; x++) begin
-      for (int h = 0; h < NumHopIds; h++) ded_ok_m[x][h] = is_lane(x) ? (credit[x][h] > 0) : 1'b1;
-      for (int h = 0; h < NumHopIds; h++)
-      ded_last_m[x][h] = is_lane(x) && (h != 0) && (credit[x][h] == 1);
-      shared_ok_m[x] = is_lane(x) ? (shared_free[x] > 0) : 1'b1;
+      for (int h = 0; h < NumHopIds; h++) begin
+        ded_ok_m[x][h]   <= is_lane(x) ? (credit[x][h] > 0) : 1'b1;
+        ded_last_m[x][h] <= is_lane(x) && (h != 0) && (credit[x][h] == 1);
+      end
+      shared_ok_m[x] <= is_lane(x) ? (shared_free[x] > 0) : 1'b1;
+      hold_s[x] <= hold_m[x];
+      discard_s[x] <= discard_m[x];
     end
   end
 
@@ -422,6 +435,7 @@ module tb_hu_xbar
       end
       resp_q[x].delete();
       beat_idx[x] = 0;
+      detach_seen[x] = 1'b0;
       occ[x] = 0;
       in_pkt[x] = 1'b0;
       shared_free[x] = 0;
@@ -489,17 +503,22 @@ module tb_hu_xbar
       // Dequeue requests and answers, in order per ingress
       if (!(rst || clear_q))
         for (int i = 0; i < N; i++) begin
+          bit removal;
+          removal = pe_valid[i] && path_removed(pe_old[i], pe_new[i]);
           if (dq_req_valid[i] && dq_ready[i]) begin
             int qid;
             resp_t r;
             int last_due;
+            bit detached;
             qid = int'(dq_req_queue[i]);
+            detached = (removal && qid == int'(pe_hopid[i])) ||
+                (detach_seen[i] && qid == detach_queue[i]);
             last_due = (resp_q[i].size() != 0) ? resp_q[i][$].due : 0;
             r.due = cycle + $urandom_range(resp_lat_max - 1, 0);
             if (r.due < last_due) r.due = last_due;
             r.grant = 1'b0;
             r.uid   = -1;
-            if ((is_ctl(i) || attached[i][qid]) && bq[i][qid].size() != 0) begin
+            if (!detached && (is_ctl(i) || attached[i][qid]) && bq[i][qid].size() != 0) begin
               int uid;
               uid = bq[i][qid].pop_front();
               check(port_of(int'(dq_req_egress[i])) == pkts[uid].egress, $sformatf(
@@ -510,11 +529,13 @@ module tb_hu_xbar
                 r.grant = 1'b1;
                 r.uid   = uid;
               end
-            end else if (is_ctl(i) || attached[i][qid]) begin
+            end else if (!detached && (is_ctl(i) || attached[i][qid])) begin
               fail($sformatf("ingress %0d queue %0d asked while empty", i, qid));
             end
             resp_q[i].push_back(r);
           end
+          detach_seen[i]  = removal;
+          detach_queue[i] = int'(pe_hopid[i]);
           dq_ready[i] <= ($urandom_range(99) < ready_pct[i]);
 
           dq_resp_valid[i] <= 1'b0;
