@@ -619,6 +619,28 @@ instances and tests.
        notification outstanding
      - ``hu_core``
      - cover properties
+   * - Every PCIe PDF (1h to 7h) sent into the store and received from the
+       crossbar
+     - ``hu_pcie``
+     - covergroup, direction crossed with PDF
+   * - A TLP that ends nullified in its first segment, a middle one (index 1
+       to 15) and index 16, each way. Sent means ``in_nullify`` from the
+       port. Received means a poisoned or short 3h, or a 7h that follows
+       (an EDB)
+     - ``hu_pcie``
+     - covergroup, direction crossed with the segment
+   * - Electrical idle entry and exit, and PERST Active and Inactive, each
+       sent and received (PERST received only at an Upstream adapter)
+     - ``hu_pcie``
+     - covergroups, direction crossed with the level or state
+   * - Every row of the receive case table under "PCIe tunneling", with
+       the link loss and PERST# rows apart
+     - ``hu_pcie``
+     - cover properties
+   * - PERST# of an Upstream adapter asserted again after a release, and
+       released
+     - ``hu_pcie``
+     - cover properties
 
 Verilator ignores ``binsof`` and returns 0 from ``get_coverage()``, so the
 crosses hold only bins that can all be reached and the report reads the

@@ -10,4 +10,5 @@ dv/cov/hu_cov_link.sv
 dv/cov/hu_cov_usb3.sv
 dv/cov/hu_cov_wake.sv
 dv/cov/hu_cov_merge.sv
+dv/cov/hu_cov_pcie.sv
 dv/cov/hu_cov_bind.sv
