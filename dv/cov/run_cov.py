@@ -3,6 +3,7 @@
 import argparse
 import collections
 import concurrent.futures
+import fnmatch
 import os
 import re
 import subprocess
@@ -24,17 +25,22 @@ VERILATOR = ["verilator", "--main", "--exe", "--timing", "--assert",
 
 # Verilator inlines every task into its caller, so a top-level testbench
 # became one coroutine of some 600,000 lines that gcc took most of an hour to
-# compile. Top-level builds keep tasks as functions instead. Verilator then
-# flags tasks that touch module variables (IMPURE), which is harmless here
-# because no testbench calls one from combinational logic, and its fork
-# wrappers call private members, which gcc accepts only without access checks.
-# Unit testbenches stay inlined: tb_cfg's sleep_race crashed freeing a task's
-# coroutine frame when built this way.
+# compile, and a unit testbench one C++ file of about 20 MB (the PCIe
+# adapter's) that a single gcc had to work through. We keep tasks as
+# functions instead, which splits the C++ into small files that compile in
+# parallel. Verilator then flags tasks that touch module variables (IMPURE),
+# which is harmless here because no testbench calls one from combinational
+# logic, and its fork wrappers call private members, which gcc accepts only
+# without access checks.
 NO_INLINE = ["-fno-inline-funcs", "-Wno-IMPURE"]
 NO_INLINE_CPPFLAGS = "-fno-access-control"
 
-# gcc spends many minutes at -O1 on the huge functions that inlined testbench
-# tasks become, so a generated file past this size gets -O0
+# The configuration testbench stays inlined: its sleep_race test crashed
+# freeing a task's coroutine frame when built the other way
+INLINED = ("unit_cfg.",)
+
+# gcc spends many minutes at -O1 on the huge function that an inlined
+# testbench becomes, so a generated file past this size gets -O0
 LARGE_FILE = 3 << 20
 
 NOT_COUNTED = ("rtl/chk/", "rtl/common/macro_models/")
@@ -132,6 +138,52 @@ def write_exclusions(out):
     return path, errors
 
 
+# Test selection and known misses
+
+def read_rules(path, min_words):
+    """Lines of a list file split into words, the last word holding the rest
+    of the line. Comment and empty lines are skipped."""
+    rules = []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            if not text.strip() or text.lstrip().startswith("#"):
+                continue
+            rules.append((f"{os.path.relpath(path, ROOT)}:{number}",
+                          text.split(None, min_words - 1)))
+    return rules
+
+
+def select_tests(tests, path, errors):
+    """Tests named by a selection file, one pattern a line with an optional
+    note after it. A pattern matches a test name (top.enum, pcie.*) or the
+    folder of its tests.txt (dv/unit/*)."""
+    chosen = set()
+    for where, words in read_rules(path, 2):
+        pattern = words[0]
+        hits = [t["name"] for t in tests
+                if fnmatch.fnmatch(t["name"], pattern) or
+                fnmatch.fnmatch(os.path.relpath(os.path.dirname(t["listing"]), ROOT), pattern)]
+        if not hits:
+            errors.append(f"{where}: {pattern} matches no listed test")
+        chosen.update(hits)
+    return [t for t in tests if t["name"] in chosen]
+
+
+def read_misses(path, errors):
+    """Known misses: 'unit NAME lines|branches REASON' or
+    'point FILE NAME REASON'. Each needs its reason."""
+    units, points = {}, {}
+    for where, words in read_rules(path, 4):
+        if words[0] == "unit" and len(words) == 4 and words[2] in ("lines", "branches"):
+            units[(words[1], words[2])] = words[3].strip()
+        elif words[0] == "point" and len(words) == 4:
+            points[(words[1], words[2])] = words[3].strip()
+        else:
+            errors.append(f"{where}: expected 'unit NAME lines|branches REASON' "
+                          "or 'point FILE NAME REASON'")
+    return units, points
+
+
 # Build and run
 
 def build(group, out, config, slots, timeout):
@@ -139,12 +191,12 @@ def build(group, out, config, slots, timeout):
     takes further slots for its parallel compiles."""
     folder = os.path.join(out, "obj", group["name"])
     model = "V" + group["top"]
-    top_level = group["name"].startswith(TOP_LEVEL)
+    inlined = group["name"].startswith(INLINED)
     times = [0.0, 0.0, 0.0]
     usage = [0.0]
     with slots, open(os.path.join(out, "log", group["name"] + ".build.log"), "w") as log:
         started = time.time()
-        command = VERILATOR + (NO_INLINE if top_level else []) + [
+        command = VERILATOR + ([] if inlined else NO_INLINE) + [
             "--top-module", group["top"], os.path.join(HERE, "coverage.vlt"), config,
             "-f", group["files"], "-f", os.path.join(HERE, "cover.f"), "--Mdir", folder]
         if run_logged(command, log, timeout) != 0:
@@ -152,7 +204,7 @@ def build(group, out, config, slots, timeout):
         times[0] = time.time() - started
         with open(os.path.join(folder, "coverage.mk"), "w") as rules:
             rules.write(f"include {model}.mk\nOPT_FAST = -O1\nOPT_SLOW = -O0\nOPT_GLOBAL = -O1\n")
-            if top_level:
+            if not inlined:
                 rules.write(f"CPPFLAGS += {NO_INLINE_CPPFLAGS}\n")
             for name in sorted(os.listdir(folder)):
                 if name.endswith(".cpp") and os.path.getsize(os.path.join(folder, name)) > LARGE_FILE:
@@ -173,7 +225,8 @@ def run(test, binary, out, timeout, slots):
 
 
 def run_one(test, binary, out, timeout):
-    """Run one test. Gives whether it passed, its data and log, and its processor time."""
+    """Run one test. Gives whether it passed, its data and log, and its
+    processor and wall times."""
     data = os.path.join(out, "dat", test["name"] + ".dat")
     if os.path.exists(data):
         os.remove(data)
@@ -182,12 +235,14 @@ def run_one(test, binary, out, timeout):
     plusargs = [word for word in test["plusargs"] if not word.startswith("random_init=")]
     command = [binary, f"+verilator+seed+{test['seed']}", f"+verilator+coverage+file+{data}"]
     log_path = os.path.join(out, "log", test["name"] + ".log")
+    started = time.time()
     with open(log_path, "w") as log:
         usage = [0.0]
         code = run_logged(command + plusargs, log, timeout, usage=usage)
     with open(log_path, errors="replace") as log:
         marked = any(line.startswith(PASS_MARK) for line in log)
-    return code == 0 and marked and os.path.exists(data), data, log_path, usage[0]
+    passed = code == 0 and marked and os.path.exists(data)
+    return passed, data, log_path, usage[0], time.time() - started
 
 
 # Figures
@@ -287,6 +342,10 @@ def percent(hit, total):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--only", default="", help="run the tests whose name contains this")
+    parser.add_argument("--select", default="",
+                        help="run the tests that this file names, and check the targets")
+    parser.add_argument("--misses", default=os.path.join(HERE, "misses"),
+                        help="known misses, each with its reason")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=3,
                         help="compiles and tests that run at once, shared by all builds")
@@ -307,6 +366,9 @@ def main():
         if subprocess.run(["which", tool], stdout=subprocess.DEVNULL).returncode != 0:
             problems.append(f"{tool} is not installed")
     tests = [t for t in collect(ROOT) if args.only in t["name"]]
+    if args.select:
+        tests = select_tests(tests, os.path.abspath(args.select), problems)
+    known_units, known_points = read_misses(args.misses, problems)
     if not tests:
         problems.append(f"no test matches '{args.only}'")
     if problems:
@@ -341,6 +403,9 @@ def main():
     test_seconds = 0.0
     builds_done = started
     threads = len(groups) + max(1, args.jobs)
+    # Seconds of each step: a build's Verilator and C++ wall times and the C++
+    # processor time, a test's processor and wall times
+    timing = open(os.path.join(out, "times.txt"), "a")
     with concurrent.futures.ThreadPoolExecutor(max_workers=threads) as pool:
         builds = {pool.submit(build, g, out, config, slots, args.build_timeout): g
                   for g in groups.values()}
@@ -349,6 +414,9 @@ def main():
             group = builds[job]
             binary, log_path, times = job.result()
             build_seconds[group["name"]] = times
+            timing.write(f"build {group['name']:40s} {times[0]:8.1f} {times[1]:8.1f} "
+                         f"{times[2]:8.1f}\n")
+            timing.flush()
             state = (f"ok, {times[0]:.0f} s Verilator, {times[1]:.0f} s C++ "
                      f"({times[2]:.0f} s processor time)" if binary else f"FAIL {log_path}")
             print(f"  build {group['name']:40s} {state}", flush=True)
@@ -360,8 +428,10 @@ def main():
         builds_done = time.time()
         for job in concurrent.futures.as_completed(runs):
             test = runs[job]
-            passed, dat, log_path, seconds = job.result()
+            passed, dat, log_path, seconds, wall = job.result()
             test_seconds += seconds
+            timing.write(f"test  {test['name']:40s} {seconds:8.1f} {wall:8.1f}\n")
+            timing.flush()
             if passed:
                 data.append(dat)
                 state = "PASS"
@@ -372,6 +442,7 @@ def main():
                 failed.append(f"test {test['name']} (log {log_path})")
                 state = f"FAIL (log {log_path})"
             print(f"  run   {test['name']:40s} {state}", flush=True)
+    timing.close()
     if build_seconds:
         slowest = max(build_seconds, key=lambda name: sum(build_seconds[name]))
         print(f"builds: all done after {builds_done - started:.0f} s, slowest {slowest} "
@@ -403,19 +474,25 @@ def main():
                 if os.path.isdir(os.path.join("rtl", n)) and n not in NOT_UNITS]
     rows = [f"{'unit':10s} {'lines':>17s} {'branches':>17s}"]
     totals = [0, 0, 0, 0]
-    below = []
+    below, listed, stale = [], [], []
     for name in sorted(set(figures) | set(expected if full_run else [])):
         if name not in figures:
             rows.append(f"{name:10s} {'no data':>17s}")
-            below.append(name)
+            below.append(f"{name} (no data)")
             continue
         figure = figures[name]
         totals = [a + b for a, b in zip(totals, figure)]
         line_pct, branch_pct = percent(*figure[:2]), percent(*figure[2:])
         rows.append(f"{name:10s} {figure[0]:5d}/{figure[1]:<5d} {line_pct:5.1f}% "
                     f"{figure[2]:5d}/{figure[3]:<5d} {branch_pct:5.1f}%")
-        if min(line_pct, branch_pct) < args.target:
-            below.append(name)
+        for kind, value in (("lines", line_pct), ("branches", branch_pct)):
+            reason = known_units.get((name, kind))
+            if value < args.target and reason:
+                listed.append(f"{name} {kind} {value:.1f}%: {reason}")
+            elif value < args.target:
+                below.append(f"{name} {kind} {value:.1f}%")
+            elif reason and full_run:
+                stale.append(f"unit {name} {kind} is listed but reaches {value:.1f}%")
     rows.append(f"{'total':10s} {totals[0]:5d}/{totals[1]:<5d} {percent(*totals[:2]):5.1f}% "
                 f"{totals[2]:5d}/{totals[3]:<5d} {percent(*totals[2:]):5.1f}%")
 
@@ -426,20 +503,37 @@ def main():
     with open(os.path.join(out, "cover_points.txt"), "w") as handle:
         for (path, name), (line, count) in sorted(points.items()):
             handle.write(f"{count:10d}  {path}:{line}  {name}\n")
+    unlisted_points = []
+    for path, line, name in missed:
+        if (path, name) in known_points:
+            listed.append(f"{path}:{line} {name} not hit: {known_points[(path, name)]}")
+        else:
+            unlisted_points.append(f"not hit: {path}:{line} {name}")
+    for path, name in absent:
+        if (path, name) in known_points:
+            listed.append(f"{path} {name} in no build: {known_points[(path, name)]}")
+        else:
+            unlisted_points.append(f"declared but in no build: {path} {name}")
+    if full_run:
+        gone = {(path, name) for path, _, name in missed} | set(absent)
+        stale += [f"point {path} {name} is listed but was hit"
+                  for path, name in sorted(known_points) if (path, name) not in gone]
 
     print(f"\nLine and branch coverage from {len(data)} passing tests "
           f"(target {args.target:.0f}%, missed lines in {annotated})")
     print("\n".join(rows))
     print(f"cover points hit: {len(points) - len(missed)} of {len(points)} "
           f"(counts in {os.path.join(out, 'cover_points.txt')})")
-    for path, line, name in missed:
-        print(f"  not hit: {path}:{line} {name}")
-    for path, name in absent:
-        print(f"  declared but in no build: {path} {name}")
+    for entry in unlisted_points:
+        print(f"  {entry}")
+    for entry in listed:
+        print(f"  known miss, {entry}")
+    for entry in stale:
+        print(f"  note: {entry}")
     if known:
         print(f"known issues failing, not counted: {' '.join(sorted(known))}")
     if below:
-        print(f"below {args.target:.0f}%: {' '.join(below)}")
+        print(f"below {args.target:.0f}% and not listed: {', '.join(below)}")
     for entry in failed:
         print(f"run_cov: FAIL {entry}")
     print(f"run time {time.time() - started:.0f} s")
@@ -447,7 +541,7 @@ def main():
         print(f"coverage: {len(data)} passed, {len(tests) - len(data) - len(known)} failed")
 
     # A partial run checks its tests only, as its figures cannot reach the target
-    if failed or (full_run and (below or missed or absent or not points)):
+    if failed or (full_run and (below or unlisted_points or not points)):
         return 1
     return 0
 
