@@ -2,6 +2,7 @@
 """Line, branch and cover point coverage of the RTL from the listed tests under Verilator."""
 import argparse
 import collections
+import contextlib
 import concurrent.futures
 import fnmatch
 import os
@@ -70,22 +71,46 @@ def run_logged(command, log, timeout, env=None, usage=None):
 
 
 class JobSlots:
-    """A GNU make jobserver shared by every compile and test of the run."""
+    """A GNU make jobserver shared by every compile and test of the run.
+    Tests go first: a new build waits while a test waits for a slot, so a
+    finished build's tests (the long top-level ones first of all) do not
+    queue behind the unit builds."""
 
     def __init__(self, folder, slots):
         self.path = os.path.join(folder, "jobserver")
         if os.path.exists(self.path):
             os.remove(self.path)
         os.mkfifo(self.path)
-        self.fd = os.open(self.path, os.O_RDWR)
+        self.fd = os.open(self.path, os.O_RDWR | os.O_NONBLOCK)
         os.write(self.fd, b"+" * slots)
         self.env = dict(os.environ, MAKEFLAGS=f" -j{slots} --jobserver-auth=fifo:{self.path}")
+        self.lock = threading.Lock()
+        self.tests_waiting = 0
 
-    def __enter__(self):
-        os.read(self.fd, 1)
-
-    def __exit__(self, *error):
-        os.write(self.fd, b"+")
+    @contextlib.contextmanager
+    def slot(self, test):
+        if test:
+            with self.lock:
+                self.tests_waiting += 1
+        try:
+            while True:
+                with self.lock:
+                    allowed = test or self.tests_waiting == 0
+                if allowed:
+                    try:
+                        os.read(self.fd, 1)
+                        break
+                    except BlockingIOError:
+                        pass
+                time.sleep(0.2)
+        finally:
+            if test:
+                with self.lock:
+                    self.tests_waiting -= 1
+        try:
+            yield
+        finally:
+            os.write(self.fd, b"+")
 
 
 # Exclusions become coverage_off lines of a Verilator configuration file
@@ -194,7 +219,8 @@ def build(group, out, config, slots, timeout):
     inlined = group["name"].startswith(INLINED)
     times = [0.0, 0.0, 0.0]
     usage = [0.0]
-    with slots, open(os.path.join(out, "log", group["name"] + ".build.log"), "w") as log:
+    with slots.slot(test=False), \
+            open(os.path.join(out, "log", group["name"] + ".build.log"), "w") as log:
         started = time.time()
         command = VERILATOR + ([] if inlined else NO_INLINE) + [
             "--top-module", group["top"], os.path.join(HERE, "coverage.vlt"), config,
@@ -220,7 +246,7 @@ def build(group, out, config, slots, timeout):
 
 
 def run(test, binary, out, timeout, slots):
-    with slots:
+    with slots.slot(test=True):
         return run_one(test, binary, out, timeout)
 
 
