@@ -11,7 +11,7 @@ JOBS ?= $(shell nproc)
 
 .PHONY: ci lint test elab mutants model synth synth-unit timing pnr equiv gate tool-versions format clean
 
-ci: lint test elab mutants formal
+ci: lint test elab mutants formal coverage
 
 lint:
 	@set -e; for b in $(BUILDS); do \

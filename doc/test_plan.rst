@@ -469,47 +469,69 @@ Each counterexample that the protocol models found becomes a test.
 Coverage
 ========
 
-``make coverage`` builds every testbench under Verilator with line, branch
-and user coverage, runs every listed test, and merges the data with
-``verilator_coverage``. The figures are counted per unit, which is a folder
-of ``rtl/`` (``common`` and ``top`` included), from the merged data with
-each point summed over the instances of its module. Checkers in
-``rtl/chk`` and the macro models are left out. A line counts as hit only
-when every coverage point on it was hit. We do not use the lcov file that
-the merge also writes for the figures, because it counts every point once
-per instance and lists line blocks as branches.
+``make coverage`` builds each testbench under Verilator with line, branch
+and user coverage, runs the tests that ``dv/cov/selection`` names, and
+merges the data with ``verilator_coverage``. ``make ci`` runs it last, and
+``make coverage-all`` runs every listed test the same way outside CI. The
+figures are counted per unit, which is a folder of ``rtl/`` (``common`` and
+``top`` included), from the merged data with each point summed over the
+instances of its module. Checkers in ``rtl/chk`` and the macro models are
+left out. A line counts as hit only when every coverage point on it was
+hit. We do not use the lcov file that the merge also writes for the
+figures, because it counts every point once per instance and lists line
+blocks as branches.
+
+The selection holds every listed test today: the unit suites, the
+two-router suite and both top-level suites. Coverage has 40 minutes of the
+100 that ``.ci/run`` may take, and the whole run is expected to fit (see
+"Coverage" in ``doc/known_issues.rst``). Once it no longer fits, every unit
+and two-router test stays, and the selection names only the top-level tests
+that still hit a line of ``rtl/top`` or a cover point that no unit or
+two-router test hits.
 
 Each testbench is compiled once per run, and every test of that testbench
 runs the same binary with its own seed and plusargs. The compiles and the
-tests share one pool of job slots (``--jobs``, all cores under ``make``).
-Verilator normally inlines every task into its caller, which turned each
-top-level testbench into one function of some 600,000 lines and took gcc
-most of an hour. The two top-level builds keep tasks as functions
-(``-fno-inline-funcs``), so their C++ splits into many small files. The unit
-builds stay inlined, because one unit test (``cfg.sleep_race_device``)
-crashed in Verilator's runtime when its testbench was built the other way,
-and their largest files are compiled at ``-O0``. Everything else is compiled
-at ``-O1``. Compiling all of it at ``-O0`` took slightly more processor time
-for the device testbench and ran its ``mix`` test five times slower.
+tests share one pool of job slots (``--jobs``, all cores under ``make``),
+and the top-level builds start first because they take longest. Verilator
+normally inlines every task into its caller, which turned each top-level
+testbench into one function of some 600,000 lines that took gcc most of an
+hour, and the PCIe adapter's testbench into one C++ file of 20 MB. So every
+build keeps tasks as functions (``-fno-inline-funcs``), and its C++ splits
+into many small files that compile in parallel at ``-O1``. For the PCIe
+adapter's testbench this halved the compile's processor time (300 s to
+146 s, both on the loaded development machine). The configuration unit's
+testbench is the exception and stays inlined, because its
+``cfg.sleep_race_device`` test crashed in Verilator's runtime when built
+the other way. Its largest files are compiled at ``-O0``. Compiling
+everything at ``-O0`` took slightly more processor time for the device
+testbench and ran its ``mix`` test five times slower. Each run writes the
+build and test times to ``times.txt`` in its output folder.
 
 The build stops when a cover module is bound to a signal that does not
 exist (Verilator would otherwise create an implicit net and the points fed
 by it would read as never hit) or to a signal with no driver. The target
 fails when any of these holds:
 
-* a listed test fails under Verilator and is not under a ``# known:`` line;
-* a unit is below 90% of its lines or of its branches;
-* a cover point below was never hit;
+* a selected test fails under Verilator and is not under a ``# known:``
+  line of its ``tests.txt``;
+* a unit is below 90% of its lines or of its branches, and that miss is not
+  listed in ``dv/cov/misses``;
+* a cover point below was never hit, and is not listed there;
 * a cover property or coverpoint bin declared in ``dv/cov`` is missing from
-  the merged data, for example because Verilator removed it;
-* a rule in ``dv/cov/exclusions`` has no reason or matches no line.
+  the merged data (for example because Verilator removed it), and is not
+  listed there;
+* a rule in ``dv/cov/exclusions`` or ``dv/cov/misses`` has no reason, a
+  rule of the exclusions matches no line, or a line of the selection
+  matches no test.
 
-With ``--only`` the script runs a part of the suite, and then only a failing
-test fails the run. ``--report-only`` merges and reports the data of the
-tests that passed in an earlier run in the same ``--out`` folder, for
-example after a run was stopped. Code is excluded only where it can never run in
-simulation (constant functions, tie-offs, assertion-only code), and the
-reason stands beside each rule.
+Every listed miss needs its reason on its line, and the report prints
+every unit's figures, every miss that is listed and every listed one that
+is no longer missed. With ``--only`` the script runs a part of the suite,
+and then only a failing test fails the run. ``--report-only`` merges and
+reports the data of the tests that passed in an earlier run in the same
+``--out`` folder, for example after a run was stopped. Code is excluded
+only where it can never run in simulation (constant functions, tie-offs,
+assertion-only code), and the reason stands beside each rule.
 
 Cover points
 ------------

@@ -2,8 +2,14 @@
 
 COV_OUT ?= $(or $(OUT),build/flow)/coverage
 COV_JOBS ?= $(or $(JOBS),$(shell nproc))
+COV_SELECT ?= dv/cov/selection
 
-.PHONY: coverage
+.PHONY: coverage coverage-all
 
+# The tests that CI measures, which must reach every target
 coverage:
-	python3 dv/cov/run_cov.py --out $(COV_OUT) --jobs $(COV_JOBS)
+	python3 dv/cov/run_cov.py --select $(COV_SELECT) --out $(COV_OUT) --jobs $(COV_JOBS)
+
+# Every listed test, outside CI
+coverage-all:
+	python3 dv/cov/run_cov.py --out $(COV_OUT)-all --jobs $(COV_JOBS)
