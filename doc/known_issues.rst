@@ -25,8 +25,9 @@ Missed targets
   several units that were laid out miss setup or hold. See "Layout".
 * Equivalence. Not every routed unit is proved equal to its RTL. See
   "Layout".
-* Coverage in CI. ``make coverage`` is not part of ``make ci``, because no
-  full run has been timed on this tree (see "Coverage").
+* Coverage. ``make coverage`` is part of ``make ci``, but no full run has
+  been made or timed on this tree, so its figures and its time within the
+  CI budget are not known (see "Coverage").
 
 Timing
 ======
@@ -238,19 +239,85 @@ proofs are not passes.
 Coverage
 ========
 
-No full ``make coverage`` run was made on this tree, so its time and the
-per-unit figures are not known, and coverage stays out of ``make ci``. The
-listed tests were run under Verilator's coverage build in parts while the
-lane stream change was made: every device test (85 of 85 pass), every host
-test (63 of 64 passed, the one failure being ``top.recovery`` before the
-lane egress fix, which has not been rerun under Verilator since), and the
-unit tests of every changed unit. Figures from those partial runs, which
-are not the merged figure of a full run, were 94.0% of lines and 91.1% of
-branches for the host tests alone and 96.6% and 95.5% for the device
-tests alone. Cover points not hit in them: ``c_down_mid_packet`` and
-``c_down_at_shared_beat`` of the lane ingress by the device tests (the lane
-model never drives a valid beat while the link is down), ``size_17`` of
-the USB3 adapter and ``resent_more_x_notification`` of the control unit.
+``make ci`` now ends with ``make coverage`` on every listed test, but the
+whole selection has not been run on this tree. Its time and its merged
+figures are not known, and ``dv/cov/misses`` lists no miss yet, so the
+first full run will fail on any unit under 90% or cover point not hit
+until that miss is fixed or listed with its reason.
+
+We expect the full run to take 25 to 35 minutes at ``--jobs 8`` on a quiet
+8-core machine. That estimate adds up the processor times below, which were
+measured with three job slots on the development machine at a load average
+of 30 to 50, so they are likely on the high side. The longest test seen
+is ``top.hec_100k``. It reached the 1,800-second time-out of one test in
+that run after about 10 minutes of processor time and did not pass there,
+so its full time is not known and the estimate may be short by its
+remainder.
+
+========================  ==============  =====================
+Build                     Verilator (s)   C++ processor time (s)
+========================  ==============  =====================
+``top`` (host router)     138             674
+``dev`` (device router)   145             700
+``sys`` (two routers)     241             954
+each unit testbench       under 90        43 to 268
+========================  ==============  =====================
+
+Tests took 4 to 122 s of processor time each at the top level
+(``top.enum`` 3.9 s, ``top.throughput`` 34 s, ``dev.hec_s1`` 122 s), 20 to
+44 s in the two-router suite, and mostly under 2 s in the unit suites.
+
+These runs were made on this tree under Verilator's coverage build:
+
+* ``python3 dv/cov/run_cov.py --only pcie. --jobs 3``, the PCIe unit suite
+  before the unit builds kept tasks as functions. All 51 tests pass, the
+  PCIe unit reaches 99.5% of lines and 99.6% of branches, and every cover
+  point of ``hu_cov_pcie`` was hit. The run's receive head did not yet
+  leave out the spill cycle, which could count a 3h as arriving while a
+  TLP was open.
+* ``python3 dv/cov/run_cov.py --only sys. --jobs 3``, the two-router
+  suite. Nine tests pass and ``sys.hec_faults`` fails as in the simulator.
+  Both builds compile with the PCIe cover module bound.
+* The selection of every unit suite and eight top-level tests, stopped
+  before the builds of the lane ingress, lane egress, link, control unit,
+  counter merge and the host PCIe testbench were done. Every test that ran
+  passed except ``xbar.stale_request`` (known) and ``top.hec_100k`` (time-out).
+
+Merged with the two-router data, the 170 tests that passed gave the
+figures below (``--report-only`` on that folder). They are not the
+figures of the selection, because the ``ctl``, ``lane_rx``, ``lane_tx``
+and ``link`` unit suites and all but seven top-level tests are missing
+from them.
+
+==========  ======  ========
+Unit        Lines   Branches
+==========  ======  ========
+buf         99.5%   98.7%
+cfg         97.4%   96.0%
+common      93.6%   94.0%
+ctl         95.6%   94.1%
+hia         98.5%   95.8%
+lane_rx     96.0%   92.4%
+lane_tx     95.1%   90.7%
+link        90.9%   100.0%
+path_tab    95.1%   96.7%
+pcie        99.7%   100.0%
+top         100.0%  100.0%
+usb3        99.3%   100.0%
+xbar        99.7%   98.4%
+==========  ======  ========
+
+In that data 414 of 460 cover points were hit. The 46 not hit belong to
+cover modules whose unit suites did not run (control unit, notifications,
+lane ingress and egress, link) or to top-level tests that did not run
+(wake sources, unplug with a notification outstanding), so none of them is
+listed as a known miss. Earlier partial runs left ``c_down_mid_packet``,
+``c_down_at_shared_beat``, ``size_17`` and ``resent_more_x_notification``
+unhit, and these may need entries in ``dv/cov/misses``.
+
+The PCIe cover module reads the receive side's decode register, open TLP
+state and spill flag by name, so a rename inside ``hu_pcie_rx`` must be
+followed in ``dv/cov/hu_cov_bind.sv``.
 
 Failing tests
 =============
