@@ -492,7 +492,9 @@ two-router test hits.
 Each testbench is compiled once per run, and every test of that testbench
 runs the same binary with its own seed and plusargs. The compiles and the
 tests share one pool of job slots (``--jobs``, all cores under ``make``),
-and the top-level builds start first because they take longest. Verilator
+and the top-level builds start first because they take longest. A test
+that waits for a slot goes before a new build, so the long top-level tests
+start as soon as their build is done. Verilator
 normally inlines every task into its caller, which turned each top-level
 testbench into one function of some 600,000 lines that took gcc most of an
 hour, and the PCIe adapter's testbench into one C++ file of 20 MB. So every
