@@ -16,5 +16,12 @@ bind hu_pcie_rx hu_pcie_rx_chk u_hu_pcie_rx_chk (
     .out_len    (out_len),
     .out_data   (out_data),
     .out_last   (out_last),
-    .out_nullify(out_nullify)
+    .out_nullify(out_nullify),
+    .m_valid    (m_valid),
+    .m_ready    (m_ready),
+    .m_sop      (m_sop),
+    .m_eop      (m_eop),
+    .m_data     (m_data),
+    .m_desc     (m_desc),
+    .m_poison   (m_poison)
 );

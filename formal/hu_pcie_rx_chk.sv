@@ -20,7 +20,16 @@ module hu_pcie_rx_chk
     input logic  [12:0] out_len,
     input beat_t        out_data,
     input logic  [ 4:0] out_last,
-    input logic         out_nullify
+    input logic         out_nullify,
+
+    // head merge output inside the unit
+    input logic      m_valid,
+    input logic      m_ready,
+    input logic      m_sop,
+    input logic      m_eop,
+    input beat_t     m_data,
+    input pkt_desc_t m_desc,
+    input logic      m_poison
 );
 
   // A packet that is not one of these cannot touch an open TLP
@@ -200,6 +209,48 @@ module hu_pcie_rx_chk
     end
   end
 
+  // Merged stream, as the join proofs take it
+  logic merge_open;
+  beatcnt_t merge_left;
+  logic merge_sop_q;
+  logic merge_eop_q;
+  beat_t merge_data_q;
+  pkt_desc_t merge_desc_q;
+  logic merge_poison_q;
+  pkt_desc_t merge_desc_plain;
+  logic merge_same;
+  logic merge_frame_ok;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      merge_open <= 1'b0;
+    end else if (m_valid && m_ready) begin
+      merge_open <= !m_eop;
+      merge_left <= m_sop ? len_beats(m_desc.len) - 1'b1 : merge_left - 1'b1;
+    end
+    merge_sop_q <= m_sop;
+    merge_eop_q <= m_eop;
+    merge_data_q <= m_data;
+    merge_desc_q <= m_desc;
+    merge_poison_q <= m_poison;
+  end
+
+  always_comb begin
+    merge_desc_plain = '0;
+    merge_desc_plain.pdf = m_desc.pdf;
+    merge_desc_plain.len = m_desc.len;
+    merge_same = m_sop == merge_sop_q && m_eop == merge_eop_q && m_data == merge_data_q
+        && m_desc == merge_desc_q && m_poison == merge_poison_q;
+    merge_frame_ok = m_sop == !merge_open && m_desc == merge_desc_plain;
+    if (m_sop) begin
+      merge_frame_ok &= m_desc.len != '0 && m_desc.len <= len_t'(256) &&
+          m_eop == (len_beats(m_desc.len) == beatcnt_t'(1));
+    end else begin
+      merge_frame_ok &= m_eop == (merge_left == beatcnt_t'(1)) && m_desc == merge_desc_q
+          && m_poison == merge_poison_q;
+    end
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -218,6 +269,18 @@ module hu_pcie_rx_chk
   a_rx_len :
   assert property (done_valid && !done_nullify |-> done_count == done_len)
   else $error("pcie rx: %0d bytes presented for a length of %0d", done_count, done_len);
+
+  a_merge_held :
+  assert property (m_valid && !m_ready && !clear |=> clear || (m_valid && merge_same))
+  else $error("pcie rx: merged beat changed while it waited");
+
+  a_merge_whole :
+  assert property (merge_open && !clear |-> m_valid)
+  else $error("pcie rx: gap inside a merged packet");
+
+  a_merge_frame :
+  assert property (m_valid && !clear |-> merge_frame_ok)
+  else $error("pcie rx: merged packet out of frame");
 
   a_rx_whole :
   assert property (judged |-> chain_found)

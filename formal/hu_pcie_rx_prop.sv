@@ -57,11 +57,21 @@ module hu_pcie_rx_prop
   logic drop_link;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Without the watched byte in the head form the data beats are zero, so
-  // the unit gets a constant and synthesis can drop its data registers
+  // Past the first DW the unit gets only bit 0 of each byte, because it
+  // moves payload bytes without looking at them. That leaves one flop per
+  // byte in every data register. Without the watched byte in the head form
+  // the data beats are zero.
   beat_t dut_data;
 
-  assign dut_data = (!WatchData && Narrow) ? '0 : egr_data;
+  always_comb begin
+    dut_data = egr_data;
+    for (int b = 0; b < int'(BeatBytes); b++) begin
+      if (b >= 4 || !egr_sop || egr_desc.head_valid) begin
+        dut_data[(b/4)*32+31-8*(b%4)-:8] = (!WatchData && Narrow) ?
+            8'h00 : egr_data[(b/4)*32+31-8*(b%4)-:8] & 8'h01;
+      end
+    end
+  end
 
   hu_pcie_rx #(
       .InBeats    (InBeats),
@@ -72,6 +82,7 @@ module hu_pcie_rx_prop
       .rst         (rst),
       .clear       (1'b0),
       .pe          (pe),
+      .pe_now      (pe),
       .tunnel_up   (tunnel_up),
       .link_up     (link_up),
       .sleep       (1'b0),
@@ -141,16 +152,17 @@ module hu_pcie_rx_prop
     end
   end
 
-  // Past the first DW, every payload byte but the one that would hold the
-  // watched byte is zero, and so is every byte past Length. The unit
-  // decides on the first DW, the descriptor and poison only, so a byte
-  // taken from a wrong place reaches the port as a zero.
+  // Past the first DW every payload byte is zero but the watched one. The
+  // unit decides on the first DW, the descriptor and poison only, so a byte
+  // taken from a wrong place reaches the port as a zero, and a byte zeroed
+  // by mistake is caught with the watched byte at 1.
   function automatic logic beat_quiet(input beat_t data, input logic [8:0] first_byte,
-                                      input len_t len, input logic [8:0] target);
+                                      input len_t len, input logic [8:0] target,
+                                      input logic carries);
     for (int b = 0; b < int'(BeatBytes); b++) begin
       int unsigned at;
       at = int'(first_byte) + b;
-      if (at >= 4 && (at >= int'(len) || at != int'(target) || !WatchData)
+      if (at >= 4 && (at >= int'(len) || at != int'(target) || !carries || !WatchData)
           && data[(b/4)*32+31-8*(b%4)-:8] != 8'h00)
         return 1'b0;
     end
@@ -268,6 +280,8 @@ module hu_pcie_rx_prop
   logic open_tlp;
   logic owe_dllp;
   logic take_watch;
+  logic carries_now;
+  logic cur_carries;
   logic out_start;
   pcie_len_t carry;
 
@@ -275,7 +289,7 @@ module hu_pcie_rx_prop
     beat = !rst && egr_valid;
     pdf_now = egr_sop ? egr_desc.pdf : cur_pdf;
     len_now = egr_sop ? egr_desc.len : cur_len;
-    first_now = egr_sop ? first_dw(egr_desc, egr_data) : cur_first;
+    first_now = egr_sop ? first_dw(egr_desc, dut_data) : cur_first;
     poison_now = egr_poison || (!egr_sop && cur_poison);
     blocked_now = egr_sop ? (!pe || !link_up) : cur_blocked;
     pre = pcie_prehdr_t'(first_now);
@@ -293,13 +307,23 @@ module hu_pcie_rx_prop
     end
     byte_now = cur_byte;
     if (beat && target_now >= beat_first && target_now < beat_first + 9'd32)
-      byte_now = byte_at(egr_data, int'(target_now - beat_first));
+      byte_now = byte_at(dut_data, int'(target_now - beat_first));
 
     // A TLP opens at the first beat of its 3h, a DLLP is owed after the last
     open_tlp = beat && egr_sop && !blocked_now && pdf_now == 4'(PcieTlp) && pre_ok && !pre.kind;
     owe_dllp = beat && egr_eop && !blocked_now && pdf_now == 4'(PcieTlp) && pre_ok && pre.kind
         && !poison_now && len_now == len_t'(int'(pre.len) + 4);
     take_watch = pick && !watch_on && (open_tlp || owe_dllp);
+
+    // Only the watched TLP, a 4h that continues it, or a DLLP that may yet
+    // be picked at its end may carry a byte
+    carries_now = cur_carries;
+    if (egr_sop) begin
+      carries_now = (pick && !watch_on && open_tlp)
+          || (!watch_on && pdf_now == 4'(PcieTlp) && pre.kind)
+          || (ref_watched && !head_open && pdf_now == 4'(PcieNext)
+          && seg.tag == ref_tag && seg.index == ref_index);
+    end
     out_start = !rst && out_valid && out_sop;
 
     ref_open_d = ref_open;
@@ -403,6 +427,7 @@ module hu_pcie_rx_prop
         cur_first <= first_now;
         cur_blocked <= blocked_now;
         cur_target <= target_now;
+        cur_carries <= carries_now;
       end
       cur_poison <= poison_now;
       cur_byte   <= byte_now;
@@ -465,7 +490,9 @@ module hu_pcie_rx_prop
   // first beat stays poisoned
   always_comb begin
     if (!rst && egr_valid) begin
-      assume (beat_quiet(egr_data, beat_first, egr_sop ? egr_desc.len : in_len, target_now));
+      assume (beat_quiet(
+          dut_data, beat_first, egr_sop ? egr_desc.len : in_len, target_now, carries_now
+      ));
       if (egr_eop && !egr_sop && cur_poison) assume (egr_poison);
     end
   end
@@ -485,6 +512,64 @@ module hu_pcie_rx_prop
       else assume (watch_pos == watch_pos_q);
     assume (int'(watch_pos) < int'(MaxPktBytes));
   end
+
+  // Merged stream, as the join proof takes it. A packet leaves the head
+  // merge whole and without a gap, holds while it waits, keeps its
+  // descriptor and poison, and carries no head DW.
+
+  logic merge_open;
+  logic merge_held;
+  beatcnt_t merge_left;
+  logic merge_sop_q;
+  logic merge_eop_q;
+  beat_t merge_data_q;
+  pkt_desc_t merge_desc_q;
+  logic merge_poison_q;
+  pkt_desc_t merge_desc_plain;
+
+  always_comb begin
+    merge_desc_plain = '0;
+    merge_desc_plain.pdf = u_dut.m_desc.pdf;
+    merge_desc_plain.len = u_dut.m_desc.len;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      merge_open <= 1'b0;
+      merge_held <= 1'b0;
+    end else begin
+      merge_held <= u_dut.m_valid && !u_dut.m_ready;
+      if (u_dut.m_valid && u_dut.m_ready) begin
+        merge_open <= !u_dut.m_eop;
+        merge_left <= u_dut.m_sop ? len_beats(u_dut.m_desc.len) - 1'b1 : merge_left - 1'b1;
+      end
+    end
+    merge_sop_q <= u_dut.m_sop;
+    merge_eop_q <= u_dut.m_eop;
+    merge_data_q <= u_dut.m_data;
+    merge_desc_q <= u_dut.m_desc;
+    merge_poison_q <= u_dut.m_poison;
+  end
+
+  a_merge_held :
+  assert property (@(posedge clk) rst || !merge_held || (u_dut.m_valid
+      && u_dut.m_sop == merge_sop_q && u_dut.m_eop == merge_eop_q && u_dut.m_data == merge_data_q
+      && u_dut.m_desc == merge_desc_q && u_dut.m_poison == merge_poison_q));
+
+  a_merge_whole :
+  assert property (@(posedge clk) rst || !merge_open || u_dut.m_valid);
+
+  a_merge_quiet :
+  assert property (@(posedge clk) rst || quiet == '0 || !u_dut.m_valid);
+
+  a_merge_frame :
+  assert property (@(posedge clk) rst || !u_dut.m_valid || (u_dut.m_sop == !merge_open
+      && u_dut.m_desc == merge_desc_plain && (u_dut.m_sop ? (u_dut.m_desc.len != '0
+      && u_dut.m_desc.len <= len_t'(256)
+      && u_dut.m_eop == (len_beats(
+      u_dut.m_desc.len
+  ) == beatcnt_t'(1))) : (u_dut.m_eop == (merge_left == beatcnt_t'(1)) &&
+                          u_dut.m_desc == merge_desc_q && u_dut.m_poison == merge_poison_q))));
 
   a_rx_owed :
   assert property (@(posedge clk) rst || !out_start || owed != '0);
