@@ -48,12 +48,18 @@ formal-sva:
 FORMAL_PROOFS += hu_buf_queue:cells2
 FORMAL_SVA_TESTS += dv/unit/buf:proto_removal_in_flight
 
-# PCIe receive: whole packets are one tag's segments in order, bounded.
-# The unbounded ctl job of hu_pcie_rx.sby is left out while it is undecided.
-FORMAL_PROOFS += hu_pcie_rx:data hu_pcie_rx:reach
+# PCIe receive: whole packets are one tag's segments in order. Every job is
+# bounded, and the join jobs take the unit from the head merge on.
+FORMAL_PROOFS += \
+  hu_pcie_rx:data \
+  hu_pcie_rx:reach \
+  hu_pcie_rx:join_ctl \
+  hu_pcie_rx:join_data \
+  hu_pcie_rx:join_reach
 FORMAL_SVA_TESTS += \
   dv/unit/pcie:pcie_errors_rx \
   dv/unit/pcie:pcie_nullify_rx \
   dv/unit/pcie:pcie_random_1 \
   dv/unit/pcie:pcie_errors_rx_up \
-  dv/unit/pcie:pcie_link_down
+  dv/unit/pcie:pcie_link_down \
+  dv/unit/pcie:pcie_lengths_rx
