@@ -13,7 +13,7 @@ reach: depth 16
 join_ctl: mode bmc
 join_ctl: depth 24
 join_data: mode bmc
-join_data: depth 15
+join_data: depth 16
 join_reach: mode cover
 join_reach: depth 24
 
