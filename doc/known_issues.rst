@@ -483,12 +483,19 @@ tests and two-router tests, but not every part of the feature is closed.
   USB3 tunnel, and ``sys.perst_load`` loads the tunnel without measuring
   its rate. The PCIe stores are still 16 cells with a 16-beat egress
   buffer, as for the other protocol adapters.
-* The receive proof (``formal/hu_pcie_rx.sby``) is bounded. Its ``data``
-  task passes at depth 14, where a TLP of two segments has not yet reached
-  the port (about 23 cycles), so it says nothing about a splice of two
-  segments. The unbounded ``ctl`` task was undecided after 45 minutes and
-  is not in ``make formal``. The same property runs as a bound checker in
-  five unit tests (``make formal``), which is what checks it today.
+* The receive proof (``formal/hu_pcie_rx.sby``) is bounded, and no
+  unbounded proof of it was reached. From the head merge on, the ``join``
+  jobs cover every packet that reaches the port within 24 cycles, which
+  takes in TLPs of two and three segments and a lost middle segment, but
+  they check the bytes themselves only within 16 cycles, so the bytes of a
+  TLP of three segments are not covered by a proof. The whole unit,
+  including the output buffer, is proved only for 14 cycles, where no TLP
+  of two segments reaches the port. The join jobs assume the rules of the
+  stream out of the head merge, which the whole-unit job proves for those
+  14 cycles only. The bound checker carries the property without a bound
+  in the 51 PCIe unit tests when they are run with the checkers, and in
+  six of them in ``make formal``. PDR on the join cut without the data was
+  undecided after 15 minutes.
 * The transmit tag advances when a TLP's first segment is complete. If PE
   clears or entry 8 turns invalid while that 3h still waits in the sender,
   the 3h is dropped but the tag has moved on, where the specification says
