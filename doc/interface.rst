@@ -1303,7 +1303,7 @@ Fault                                          Outcome                          
 =============================================  ===================================  ======
 Size 0 or above 60, or a Length other than     error Notification EvErrLen          Ctl
 the layout gives
-Adapter Num above Max Adapter (8 host, 9      error Notification EvErrAddr         Ctl
+Adapter Num above Max Adapter (8 host, 9       error Notification EvErrAddr         Ctl
 device), or the space of that adapter is
 empty
 Address + Size runs past the last DW of the    error Notification EvErrAddr         Ctl
