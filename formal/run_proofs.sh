@@ -14,8 +14,10 @@ if ! grep -q 'NumHopIds = 3;' "$pkg/hu_pkg.sv"; then
   exit 1
 fi
 
-status=0
-for job in "$@"; do
+# One proof job; its verdict goes to its own file so that jobs can run side
+# by side
+run_job() {
+  local job=$1 file task known dir start code result secs
   IFS=: read -r file task known <<<"$job"
   dir="$out/${file}_${task}"
   start=$(date +%s)
@@ -27,16 +29,39 @@ for job in "$@"; do
   secs=$(($(date +%s) - start))
   if [ -n "$known" ]; then
     if [ "$result" = FAIL ]; then
-      echo "formal: $file $task FAIL, known issue (${secs} s)"
+      echo "formal: $file $task FAIL, known issue (${secs} s)" >"$dir.verdict"
     else
-      echo "formal: $file $task $result, expected the known FAIL (${secs} s)"
-      status=1
+      echo "formal: $file $task $result, expected the known FAIL (${secs} s)" >"$dir.verdict"
+      echo failed >>"$dir.verdict"
     fi
   elif [ "$result" = PASS ]; then
-    echo "formal: $file $task PASS (${secs} s)"
+    echo "formal: $file $task PASS (${secs} s)" >"$dir.verdict"
   else
-    echo "formal: $file $task $result (${secs} s), see $dir.log"
-    status=1
+    echo "formal: $file $task $result (${secs} s), see $dir.log" >"$dir.verdict"
+    echo failed >>"$dir.verdict"
   fi
+}
+
+jobs_max=${FORMAL_JOBS:-$(nproc)}
+for job in "$@"; do
+  IFS=: read -r file task _ <<<"$job"
+  rm -f "$out/${file}_${task}.verdict"
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do wait -n; done
+  run_job "$job" &
+done
+wait
+
+# A job that left no verdict did not run to its end, which is a failure
+status=0
+for job in "$@"; do
+  IFS=: read -r file task _ <<<"$job"
+  verdict="$out/${file}_${task}.verdict"
+  if [ ! -s "$verdict" ]; then
+    echo "formal: $file $task left no verdict"
+    status=1
+    continue
+  fi
+  head -n 1 "$verdict"
+  grep -q '^failed$' "$verdict" && status=1
 done
 exit $status

@@ -2,6 +2,7 @@
 # simulator. SIM_RUN comes from the flow include.
 FORMAL_OUT := build/formal/make
 
+# Proof jobs run side by side, FORMAL_JOBS at once (one per core unless set).
 # Wall budget of each proof job, in seconds. The bounded PCIe receive proof
 # took 14 minutes on a loaded machine.
 export FORMAL_TIMEOUT ?= 1800
