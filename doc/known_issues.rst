@@ -108,7 +108,7 @@ Layout
 ======
 
 ``make pnr`` lays out each unit of a build at full size under the boundary
-rule, and ``pnr/README.rst`` ("Layouts of this tree") has every unit's
+rule, and ``pnr/README.rst`` ("Layouts of the builds with the PCIe adapters" and the sections after it) has every unit's
 figures and the commit they are from. The layouts of ``5e17cf6`` and
 ``bdb0c8a`` stand for this tree's units other than the control unit and
 its store, since after them only the control unit's RTL and its
