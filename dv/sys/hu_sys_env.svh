@@ -474,6 +474,7 @@
   endtask
 
   `include "hu_sys_pcie_tests.svh"
+  `include "hu_sys_rate_tests.svh"
   `include "hu_sys_tests.svh"
 
   initial begin

@@ -66,6 +66,7 @@ module hu_sys_half #(
   // What happened on this direction. A delivered packet is one whose every
   // DW went onto the receive stream.
   int taken_count = 0;
+  longint taken_dws = 0;
   int poisoned_count = 0;
   int partial_count = 0;
   int dropped_count = 0;
@@ -178,6 +179,7 @@ module hu_sys_half #(
     int len;
     tx_open = 0;
     header  = tx_words[0];
+    taken_dws += tx_words.size();
     if (syndrome(header) != 0) error($sformatf("transmit header %08h has a bad HEC", header));
     len = length_of(header);
     if (tx_words.size() != 1 + (len + 3) / 4)

@@ -57,6 +57,12 @@ module hu_sys_pcie #(
   int sent_count = 0;
   int received_count = 0;
 
+  // Rate counters: bytes of packets taken whole by the router and of
+  // packets delivered whole to the port, and cycles the router held a beat
+  longint taken_bytes = 0;
+  longint delivered_bytes = 0;
+  longint held_cycles = 0;
+
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -143,6 +149,7 @@ module hu_sys_pcie #(
       in_eop <= 0;
       in_nullify <= 0;
       sent_count++;
+      taken_bytes += packet.len;
       repeat (packet_gap) @(posedge clk);
     end
     sending = 0;
@@ -160,6 +167,19 @@ module hu_sys_pcie #(
     $error("%s: %s", Name, text);
     errors++;
   endfunction
+
+  // A held cycle right after a taken beat marks a ready that drops between
+  // beats rather than for a long stall
+  longint held_after_taken = 0;
+  bit taken_last = 0;
+
+  always @(posedge clk) begin
+    if (!rst && in_valid && !in_ready) begin
+      held_cycles++;
+      if (taken_last) held_after_taken++;
+    end
+    taken_last = !rst && in_valid && in_ready;
+  end
 
   always @(posedge clk) begin
     if (rst) is_open = 0;
@@ -191,6 +211,7 @@ module hu_sys_pcie #(
     packet.nullify = out_nullify;
     received.push_back(packet);
     received_count++;
+    if (!out_nullify) delivered_bytes += open_data.size();
     is_open = 0;
     if (log_packets)
       $display(

@@ -257,14 +257,18 @@
     check(now == value, $sformatf("%s not seen within %0d cycles", what, limit));
   endtask
 
+  // Path Credits Allocated of the PCIe paths
+  int pcie_adapter_cells = 8;
+  int pcie_lane_cells = 16;
+
   // The PCIe path each way, then PE on both adapters. The host adapter is
   // Downstream, so it sends its PERST state and the device's Upstream
   // adapter releases PERST# on PERST Inactive.
   task automatic pcie_setup(bit host_side = 1);
-    if (host_side) path_setup(0, HostPcie, 8, HostPort, PcieDownHop, 8);
-    path_setup(0, HostPort, PcieUpHop, HostPcie, 8, 16);
-    path_setup(1, DevicePort, PcieDownHop, DevicePcie, 8, 16);
-    path_setup(1, DevicePcie, 8, DevicePort, PcieUpHop, 8);
+    if (host_side) path_setup(0, HostPcie, 8, HostPort, PcieDownHop, pcie_adapter_cells);
+    path_setup(0, HostPort, PcieUpHop, HostPcie, 8, pcie_lane_cells);
+    path_setup(1, DevicePort, PcieDownHop, DevicePcie, 8, pcie_lane_cells);
+    path_setup(1, DevicePcie, 8, DevicePort, PcieUpHop, pcie_adapter_cells);
     if (host_side) cfg_write1(0, SpaceAdapter, HostPcie, 9, 32'h8000_0000);
     cfg_write1(1, SpaceAdapter, DevicePcie, 9, 32'h8000_0000);
     wait_pins("tunnel_up at both adapters", 1, 1, 100);

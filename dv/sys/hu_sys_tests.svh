@@ -269,6 +269,7 @@
       "perst_load": test_perst_load();
       "seg_loss_pairs": test_seg_loss_pairs();
       "unplug_tlp": test_unplug_tlp();
+      "pcie_rate": test_pcie_rate();
       default: fail($sformatf("no test %s", name));
     endcase
   endtask
