@@ -522,3 +522,104 @@
     end
     check_balance();
   endtask
+
+  //--------------------------------------------------------------------------
+  // PCIe port access in the first cycle after reset
+
+  bit pcie_reset_watch = 0;
+  bit first_pcie_beat[2];
+  bit first_pcie_set[2];
+  longint pcie_beat_taken[2] = '{-1, -1};
+  longint pcie_set_taken[2] = '{-1, -1};
+
+  always @(posedge clk) begin
+    bit beat_now[2];
+    bit set_now[2];
+    beat_now = '{pe0_in_valid && pe0_in_sop && pe0_in_ready,
+                 pe1_in_valid && pe1_in_sop && pe1_in_ready};
+    set_now = '{pe0_os_in_valid && pe0_os_in_ready, pe1_os_in_valid && pe1_os_in_ready};
+    if (pcie_reset_watch && rst)
+      check(pe0_in_ready === 1'b0 && pe0_os_in_ready === 1'b0 && pe1_in_ready === 1'b0 &&
+            pe1_os_in_ready === 1'b0, $sformatf(
+            "PCIe readies high while rst is high: in %b %b, os_in %b %b", pe0_in_ready,
+            pe1_in_ready, pe0_os_in_ready, pe1_os_in_ready));
+    if (rst_seen && !rst) begin
+      first_pcie_beat = beat_now;
+      first_pcie_set  = set_now;
+    end
+    for (int port = 0; port < 2; port++) begin
+      if (pcie_reset_watch && !rst && pcie_beat_taken[port] < 0 && beat_now[port])
+        pcie_beat_taken[port] = cycle;
+      if (pcie_reset_watch && !rst && pcie_set_taken[port] < 0 && set_now[port])
+        pcie_set_taken[port] = cycle;
+    end
+  end
+
+  // A TLP, then a DLLP, and an ordered set are held at pe0 and pe1 through
+  // reset. After reset PE is clear, so each adapter must take the TLP's
+  // first beat and the ordered set in the first cycle, drop all of it and
+  // count the TLP and the DLLP as NoPath. Then both tunnels are set up and
+  // carry traffic both ways.
+  task automatic test_pcie_first_cycle();
+    dws_t values;
+    start_all();
+    enter_reset();
+    pcie_reset_watch = 1;
+
+    pcie0.drive_in_reset = 1;
+    pcie1.drive_in_reset = 1;
+    for (int adp = 8; adp <= 9; adp++) begin
+      pcie_send(adp, hu_pcie_ref_pkg::KindTlp, pcie_packet(hu_pcie_ref_pkg::KindTlp, 100).data);
+      pcie_send(adp, hu_pcie_ref_pkg::KindDllp, pcie_packet(hu_pcie_ref_pkg::KindDllp, 6).data);
+    end
+    pcie0.os_in_valid <= 1;
+    pcie0.os_in_data <= {4{32'h1E00_4A4A}};
+    pcie1.os_in_valid <= 1;
+    pcie1.os_in_data <= {4{32'h2D00_4545}};
+    repeat (8) @(posedge clk);
+
+    // Released with the lane resync started in the same cycle
+    @(negedge clk);
+    lane0.start_resync();
+    lane1.start_resync();
+    lane2.start_resync();
+    @(posedge clk);
+    rst <= 0;
+    @(posedge clk);
+    pcie0.drive_in_reset = 0;
+    pcie1.drive_in_reset = 0;
+    while ((pcie_set_taken[0] < 0 || pcie_set_taken[1] < 0) && cycle < release_cycle + 20)
+      @(posedge clk);
+    pcie0.os_in_valid <= 0;
+    pcie1.os_in_valid <= 0;
+    repeat (20) @(posedge clk);
+    pcie_reset_watch = 0;
+    $display("pcie_first_cycle: release at cycle %0d, TLP starts taken at %0d (pe0) and %0d (pe1), ordered sets at %0d and %0d",
+             release_cycle, pcie_beat_taken[0], pcie_beat_taken[1], pcie_set_taken[0],
+             pcie_set_taken[1]);
+    for (int port = 0; port < 2; port++) begin
+      check(first_pcie_beat[port], $sformatf(
+            "pe%0d: first TLP beat not taken in the first cycle after reset", port));
+      check(first_pcie_set[port], $sformatf(
+            "pe%0d: ordered set not taken in the first cycle after reset", port));
+    end
+
+    // Every packet taken and dropped, nothing sent on
+    repeat (50) @(posedge clk);
+    check(pcie0.idle() && pcie1.idle(), "the TLPs and DLLPs were not all taken after reset");
+    wait_port_synced(0);
+    wait_port_synced(1);
+    wait_port_synced(2);
+    enumerate();
+    for (int adp = 8; adp <= 9; adp++) begin
+      predicted[adp][CntNoPath] += 2;
+      check_counters(adp, CntNoPath, CntNoPath);
+    end
+    check(pcie0.received.size() == 0 && pcie0.os_received.size() == 0 &&
+          pcie1.received.size() == 0 && pcie1.os_received.size() == 0 && pe0_ei_out === 1'b1 &&
+          pe1_ei_out === 1'b1 && pe0_tunnel_up === 1'b0 && pe1_tunnel_up === 1'b0,
+          "output or tunnel state after packets at inactive PCIe adapters");
+
+    pcie_traffic_one(8, 0, 30, 31);
+    pcie_traffic_one(9, 1, 32, 33);
+  endtask

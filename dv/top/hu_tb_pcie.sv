@@ -98,15 +98,19 @@ module hu_tb_pcie #(
   int beat = 0;
   int beats = 0;
 
+  // With drive_in_reset the first packet is presented while rst is high,
+  // so that the router can take it in the first cycle after reset
+  bit drive_in_reset = 0;
+
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst && !drive_in_reset) begin
       in_valid <= 0;
       in_sop <= 0;
       in_eop <= 0;
       in_nullify <= 0;
       sending = 0;
     end else begin
-      if (in_valid && in_ready) beat++;
+      if (!rst && in_valid && in_ready) beat++;
       if (sending && beat == beats) sending = 0;
       if (!sending && send_q.size() != 0) begin
         current = send_q.pop_front();

@@ -449,3 +449,91 @@
       path_race_round(op, 80 + round, 80);
     end
   endtask
+
+  //--------------------------------------------------------------------------
+  // PCIe port access in the first cycle after reset
+
+  bit pcie_reset_watch = 0;
+  bit first_pcie_beat;
+  bit first_pcie_set;
+  string first_pcie_pins;
+  longint pcie_beat_taken = -1;
+  longint pcie_set_taken = -1;
+
+  always @(posedge clk) begin
+    if (pcie_reset_watch && rst)
+      check(pe0_in_ready === 1'b0 && pe0_os_in_ready === 1'b0, $sformatf(
+            "pe0_in_ready %b and pe0_os_in_ready %b while rst is high", pe0_in_ready,
+            pe0_os_in_ready));
+    if (rst_seen && !rst) begin
+      first_pcie_beat = pe0_in_valid && pe0_in_sop && pe0_in_ready;
+      first_pcie_set  = pe0_os_in_valid && pe0_os_in_ready;
+      first_pcie_pins = $sformatf("in_valid %b in_sop %b in_ready %b os_in_valid %b os_in_ready %b",
+                                  pe0_in_valid, pe0_in_sop, pe0_in_ready, pe0_os_in_valid,
+                                  pe0_os_in_ready);
+    end
+    if (pcie_reset_watch && !rst && pcie_beat_taken < 0 && pe0_in_valid && pe0_in_sop &&
+        pe0_in_ready)
+      pcie_beat_taken = cycle;
+    if (pcie_reset_watch && !rst && pcie_set_taken < 0 && pe0_os_in_valid && pe0_os_in_ready)
+      pcie_set_taken = cycle;
+  end
+
+  // A TLP, then a DLLP, and an ordered set are held at pe0 through reset.
+  // After reset PE is clear, so the adapter must take the TLP's first beat
+  // and the ordered set in the first cycle, drop all of it and count the
+  // TLP and the DLLP as NoPath. Then the tunnel is set up and carries
+  // traffic both ways.
+  task automatic test_pcie_first_cycle();
+    int counts[8];
+
+    while (!cm.tx_idle() || cm.bus_busy) @(posedge clk);
+    repeat (20) @(posedge clk);
+    cm.hold_bus();
+    pcie_reset_watch = 1;
+    rst <= 1;
+    @(posedge clk);
+    forgive_all();
+    model.reset();
+
+    pcie0.drive_in_reset = 1;
+    pcie_send(8, hu_pcie_ref_pkg::KindTlp, pcie_packet(hu_pcie_ref_pkg::KindTlp, 100).data);
+    pcie_send(8, hu_pcie_ref_pkg::KindDllp, pcie_packet(hu_pcie_ref_pkg::KindDllp, 6).data);
+    pcie0.os_in_valid <= 1;
+    pcie0.os_in_data <= {4{32'h1E00_4A4A}};
+    repeat (8) @(posedge clk);
+
+    // Released with the lane resync started in the same cycle
+    @(negedge clk);
+    lane0.start_resync();
+    lane1.start_resync();
+    @(posedge clk);
+    rst <= 0;
+    @(posedge clk);
+    pcie0.drive_in_reset = 0;
+    while (pcie_set_taken < 0 && cycle < release_cycle + 20) @(posedge clk);
+    pcie0.os_in_valid <= 0;
+    repeat (20) @(posedge clk);
+    pcie_reset_watch = 0;
+    $display("pcie_first_cycle: release at cycle %0d, pe0 TLP start taken at %0d and ordered set at %0d",
+             release_cycle, pcie_beat_taken, pcie_set_taken);
+    check(first_pcie_beat, $sformatf(
+          "pe0: first TLP beat not taken in the first cycle after reset (%s)", first_pcie_pins));
+    check(first_pcie_set, $sformatf(
+          "pe0: ordered set not taken in the first cycle after reset (%s)", first_pcie_pins));
+
+    // Both packets taken and dropped, nothing sent on
+    repeat (50) @(posedge clk);
+    check(pcie0.idle(), "pe0: the TLP and DLLP were not all taken after reset");
+    cm.release_bus();
+    wait_synced();
+    cm.start();
+    read_counters(8, counts);
+    check(counts[CntNoPath] == 2, $sformatf(
+          "adapter 8 NoPath is %0d after a TLP and a DLLP with PE clear, expected 2",
+          counts[CntNoPath]));
+    check(pcie0.received.size() == 0 && pcie0.os_received.size() == 0 && pe0_ei_out === 1'b1 &&
+          pe0_tunnel_up === 1'b0, "pe0: output or tunnel state after packets at an inactive adapter");
+
+    pcie_traffic_one(8, 0, 30, 31);
+  endtask

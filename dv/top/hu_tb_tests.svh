@@ -1272,6 +1272,7 @@
       "usb3": test_usb3();
       "reset": test_reset();
       "first_cycle": test_first_cycle();
+      "pcie_first_cycle": test_pcie_first_cycle();
       "path_race": test_path_race();
       "len256": begin
         balance_enabled = 1;
