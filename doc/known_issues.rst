@@ -27,6 +27,9 @@ Missed targets
   "Layout".
 * Coverage in CI. ``make coverage`` is not part of ``make ci``, because no
   full run has been timed on this tree (see "Coverage").
+* PCIe throughput through a USB4 port. Each direction moves 14.8 bytes per
+  cycle beside a 10 Gb/s USB3 tunnel, and 3.0 beside a USB3 tunnel loaded
+  as heavily as its port takes, against 17.8 (see "PCIe tunneling").
 
 Timing
 ======
@@ -269,7 +272,9 @@ random value. It was found by the final run of this tree and was not
 traced to its register.
 
 ``sys.hec_faults`` and ``xbar.stale_request`` fail and are listed as known
-(see "USB3 over two routers" and "Review findings").
+(see "USB3 over two routers" and "Review findings"). ``sys.pcie_rate`` and
+``sys.pcie_rate_usb3_10g`` fail and are listed as known (see "PCIe
+tunneling").
 
 Under Verilator the whole suite was not run on this tree (``make coverage``
 was not run). The tests added or changed with PCIe tunneling and the lane
@@ -476,12 +481,10 @@ PCIe tunneling
 The PCIe adapters are in both builds with their unit testbench, top-level
 tests and two-router tests, but not every part of the feature is closed.
 
-* The 17.8 bytes per cycle target is measured for the adapter alone
+* The 17.8 bytes per cycle target is met by the adapter alone
   (``pcie.pcie_throughput``: 30.2 bytes per cycle transmit and 27.3
-  receive, each direction at once, with 278-byte TLPs and a DLLP per four
-  TLPs). It is not measured through a USB4 port that also carries a loaded
-  USB3 tunnel, and ``sys.perst_load`` loads the tunnel without measuring
-  its rate. The PCIe stores are still 16 cells with a 16-beat egress
+  receive) but not through a USB4 port. See "PCIe rate through a USB4
+  port" below. The PCIe stores are still 16 cells with a 16-beat egress
   buffer, as for the other protocol adapters.
 * The receive proof (``formal/hu_pcie_rx.sby``) is bounded. Its ``data``
   task passes at depth 14, where a TLP of two segments has not yet reached
@@ -502,9 +505,6 @@ tests and two-router tests, but not every part of the feature is closed.
   ``ei_out`` then stays 1 until the host's ``ei_in`` changes, and PERST#
   is released only by the 1,024-cycle repeat. ``dv/sys`` keeps the ports in
   electrical idle until both adapters are enabled to step around it.
-* No top-level test checks that a PCIe port takes a packet in the first
-  cycle after reset. The port checker covers only the readies being low
-  while reset is asserted.
 * Elaboration warns of reads past the end of 10-entry arrays in ``hu_buf``,
   ``hu_buf_queue`` and ``hu_ctl_dec``, whose index can only name a real
   adapter, and of a read of ``window`` past bit 511 in ``hu_pcie_seg``.
@@ -517,6 +517,62 @@ tests and two-router tests, but not every part of the feature is closed.
   the test, with no LTSSM model, so training is checked only as TS1 and TS2
   sets arriving end to end in order. Credit records on the cable are never
   faulted.
+
+PCIe rate through a USB4 port
+-----------------------------
+
+``sys.pcie_rate`` runs host ``pe0`` to device ``pe0`` and back at once
+through the cable of the two-router testbench, which is paced at 80 Gb/s
+with its headers and padding. Each port sends 278-byte TLPs (sequence
+number, four-DW header, 256 payload bytes and LCRC) with a 6-byte Ack
+DLLP (four bytes and its CRC) after every four, and its queue is kept two
+packets deep. Beside it the USB3 tunnel carries 1,044-byte data packets
+both ways. We count the bytes of packets delivered whole at each receiving
+port over 20,000 cycles after 3,000 cycles of warm-up. Every packet is
+checked end to end and arrives, and no PCIe adapter counts a drop. Both
+tests fail and are listed as known.
+
+==========================  ==========================  =========  =======  =========  =======
+Test                        USB3 load each way          PCIe down  PCIe up  USB3 down  USB3 up
+==========================  ==========================  =========  =======  =========  =======
+``sys.pcie_rate``           as fast as ``u0`` takes it  2.99       3.07     17.57      17.53
+``sys.pcie_rate_usb3_10g``  one packet per 376 cycles   14.80      14.90    2.77       2.77
+``+usb3_gbps=-1``           none                        15.04      15.12    0          0
+==========================  ==========================  =========  =======  =========  =======
+
+Figures are bytes per cycle. The last row is ``sys.pcie_rate`` run by hand
+with that plusarg. Two separate faults show.
+
+* Priority. The router gives USB3 paths Priority 4 and PCIe paths
+  Priority 2, so a USB3 tunnel that is loaded as heavily as its port
+  allows takes most of the cable (17.9 of the 21.1 bytes per cycle that
+  the cable carries with headers and padding), and PCIe gets the rest.
+  With this priority no router can meet the figure under that load. The
+  specification should say what "a loaded USB3 tunnel" means here, for
+  example the 10 Gb/s of a USB3 Gen 2 link as in
+  ``sys.pcie_rate_usb3_10g``.
+* Time lost in the sending router. With no USB3 at all each direction
+  still moves only 15.0 bytes per cycle. The sending port's ``in_ready``
+  is low in 50% of the cycles, in stalls of about 8.5 cycles that start in
+  5.9% of the cycles, so about one stall per TLP. The lane egress of the
+  same router offers no beat in 43% of the cycles, while it holds credit
+  for the PCIe HopID in all but 0.5% of them (debits and ADD records at
+  the pins) and the cable never holds it. A group of four TLPs and an Ack
+  is nine tunneled packets that fill about 37 internal beats, and it takes
+  74 cycles, so about four cycles per packet are idle. More credit changes
+  nothing: 16 cells at the PCIe adapters gave 14.98 and 15.07, and 32
+  cells at the lane adapters gave 15.18 and 15.11. So the time is lost
+  between the PCIe port and the lane egress of the sending router, in the
+  adapter, its protocol store or the crossbar's path out of that store.
+  The adapter's own testbench does not see it, because it models the
+  store and the crossbar as always ready.
+
+The lane targets were not checked in these runs, because the cable is
+paced below the 22.2 bytes per cycle of payload that they need. Device
+adapter 9 was not measured. The testbench joins host adapter 8 to device
+adapter 8, and a path from host adapter 8 to device adapter 9 would join
+two Downstream adapters, each of which drops the other's PERST packets as
+Framing, so the test would need its own counter checks.
 
 USB3 over two routers
 =====================

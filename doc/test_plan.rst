@@ -325,6 +325,10 @@ allocation).
      - both
      - every input busy while ``rst`` is high: a control packet on every lane, credit records, an item on every USB3 input, an AXI4-Lite write and read (host) and ``wake``. Every ready output is low in every reset cycle and every valid output from the second, and nothing sent in reset is answered or forwarded. In the first cycle after reset each lane starts a control packet (at DW 0 and 5 in the host build, 3, 6 and 0 in the device build), each partner presents SHARED_SET, each USB3 item and both register accesses are still presented and ``wake`` is high, which the test confirms at the pins. The control packets reach the host or the upstream port unchanged (the Read Request is answered as the model predicts), each USB3 item is counted once as NoPath at its inactive adapter, the write of TX_BASE_HI reads back and the read returns the ID, each with exactly one response, ``sleep_ready`` stays low, and traffic on every port then needs the senders synced from that SHARED_SET. ``top.reset`` also confirms that its lane start and register read fall in the first cycle after reset
      - listed
+   * - ``top.pcie_first_cycle``, ``dev.pcie_first_cycle``
+     - both
+     - a 100-byte TLP, then a 6-byte DLLP, and an ordered set held at every PCIe port (host ``pe0``, device ``pe0`` and ``pe1``) while ``rst`` is high. ``in_ready`` and ``os_in_ready`` are low in every reset cycle, and the TLP's first beat and the ordered set are taken in the first cycle after reset, which the test confirms at the pins. Reset leaves PE clear and every path invalid, so no path can be set up for that cycle: nothing is sent or presented, ``ei_out`` stays 1, ``tunnel_up`` 0, and each adapter counts the TLP and the DLLP once each as NoPath. Then one TLP and one DLLP go each way through every PCIe adapter as in ``pcie_traffic``
+     - listed
    * - ``top.path_race_setup``, ``top.path_race_remove``, ``dev.path_race_setup``, ``dev.path_race_remove``
      - both
      - one HopID sends a small packet every other cycle from 80 cycles before the Write Request that makes its path valid (or removes it) until 80 cycles after the response, in four rounds whose request is one cycle later each time. Each packet is predicted at its start from the model: before the request the old entry holds, after the response the new one, and in between, or for a removal from 64 cycles before the request because of the flush, either outcome is allowed. The outcomes in start order must change exactly once, nothing arrives on another path, per-path order holds and packets in equal packets out plus counted drops. The specification does not give the commit cycle as seen from the ports, so the test does not pin it and prints where the outcome changed
@@ -841,3 +845,9 @@ lost, which only the loss tests allow. A DLLP never arrives nullified.
    * - ``sys.unplug_tlp``
      - cable pulled while a TLP segment is halfway onto the device's receive stream under load both ways: PERST# asserted at the device and both tunnels down, unplug and plug Hot Plug Events, the device enumerated again and the PCIe path set up anew, PERST# released by the host adapter's periodic PERST state, training, then 20 packets each way all arrive
      - listed
+   * - ``sys.pcie_rate``
+     - 278-byte TLPs (sequence number, four-DW header, 256 payload bytes and LCRC) with a 6-byte Ack DLLP (four bytes and CRC) after every four, from host ``pe0`` and device ``pe0`` at once with each port's queue two packets deep, beside 1,044-byte USB3 data packets both ways as fast as the USB3 ports take them. After 3,000 cycles the bytes of packets delivered whole at each receiving PCIe port are counted over 20,000 cycles and must reach 17.8 per cycle. Every packet arrives and is checked end to end, no PCIe adapter counts a drop and the USB3 segments balance. The test prints the USB3 rate, the cable's use and, from debits and ADD records at the pins, how often each lane egress lacked credit for the PCIe HopID. ``+usb3_gbps=N`` sends one USB3 data packet per N Gb/s period instead, and a negative N none. ``+adapter_cells`` and ``+lane_cells`` set the PCIe paths' allocations (8 and 16)
+     - listed as known
+   * - ``sys.pcie_rate_usb3_10g``
+     - as ``sys.pcie_rate`` with one USB3 data packet each way every 376 cycles (10 Gb/s)
+     - listed as known

@@ -177,7 +177,8 @@ and cells of both parities in the packet stores.
 | Throughput per USB4 port, 68 and 69-byte permutations | 22.2 bytes/cycle | 27.20 and 22.98 (host), 27.20 and 23.00 (device) | `make test` (`top.throughput_68`, `top.throughput_69`, `dev.perm_68`, `dev.perm_69`) |
 | Header faults over all 32 bits, one- and two-bit, on packed streams | every one-bit fault delivered, every other dropped and counted | 100,000 injected (about 10,500 single Length bits), all as required; 25,000 in each device run | `make test` (`top.hec_100k`, `dev.hec_s1` to `dev.hec_s4`) |
 | Upstream disconnect, paths gone and buffers free | 300 cycles | every path invalid, every store empty and every credit counter reset 13 cycles after the loss, loaded on every adapter | `make test` (`dev.loss_target`) |
-| PCIe adapter throughput, each direction at once, 278-byte TLPs and a DLLP per four TLPs, 20,000 cycles | 17.8 bytes/cycle of data link layer bytes | 30.2 transmit and 27.3 receive for the adapter alone (every PCIe adapter of both builds); not measured through a USB4 port carrying a loaded USB3 tunnel | `make test` (`pcie.pcie_throughput`, `_up`, `_dn9`) |
+| PCIe adapter throughput, each direction at once, 278-byte TLPs and a DLLP per four TLPs, 20,000 cycles | 17.8 bytes/cycle of data link layer bytes | 30.2 transmit and 27.3 receive for the adapter alone (every PCIe adapter of both builds) | `make test` (`pcie.pcie_throughput`, `_up`, `_dn9`) |
+| The same through a USB4 port between two routers, beside a loaded USB3 tunnel | 17.8 bytes/cycle | not met: 14.80 and 14.90 beside USB3 at 10 Gb/s, 2.99 and 3.07 beside USB3 as fast as its port takes it (see `doc/known_issues.rst`) | `make test` (`sys.pcie_rate_usb3_10g`, `sys.pcie_rate`) |
 | Weight 4 against Weight 1 | 4:1 | 3.99 (1,609 to 403) | `make test` (`xbar.weights`) |
 | Line and branch coverage of the RTL | 90% in every unit | not measured on this tree: no full run, so coverage is not in `make ci` (see `doc/known_issues.rst`) | `make coverage` |
 | Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | 92 rows: 85 killed, 5 proved equivalent (M06, M29, M42, M102, M105), 2 waived as equivalent (M28, M95) | `make mutants` |
