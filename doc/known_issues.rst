@@ -287,6 +287,10 @@ simulator), ``top.enum``, ``dev.enum``, ``top.adp_types``,
 ``dev.pcie_traffic``, the lane egress unit suite, ``top.latency``,
 ``dev.latency``, the crossbar unit suite (``xbar.stale_request`` fails as
 in the simulator) and ``ctl.clear_pop_host`` and ``ctl.clear_pop_device``.
+``top.pcie_first_cycle`` and ``dev.pcie_first_cycle`` pass under it, and
+``sys.pcie_rate`` and ``sys.pcie_rate_usb3_10g`` fail under it as in the
+simulator (3.05 and 3.10, and 14.79 and 14.87 bytes per cycle, from
+Verilator's own random stream).
 The other top-level tests were last run as a whole under Verilator before
 the packed lane stream's final fixes, and the configuration and control
 unit suites were not run under it after the adapter numbers were widened.
