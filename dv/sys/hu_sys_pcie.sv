@@ -179,9 +179,6 @@ module hu_sys_pcie #(
       if (taken_last) held_after_taken++;
     end
     taken_last = !rst && in_valid && in_ready;
-  end
-
-  always @(posedge clk) begin
     if (rst) is_open = 0;
     else begin
       if (out_valid) take_beat();

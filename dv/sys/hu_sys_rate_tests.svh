@@ -23,8 +23,12 @@
   longint rate_lane_held[2] = '{0, 0};
   longint rate_lane_idle[2] = '{0, 0};
 
-  always @(posedge clk) begin
-    if (!rst) begin
+  // Started by the test rather than as always blocks, so that the other
+  // tests keep their random streams
+  task automatic rate_watch_ports();
+    forever begin
+      @(posedge clk);
+      if (rst) continue;
       if (d_u0_out_valid && d_u0_out_ready) rate_usb3_bytes[1] += d_u0_out_bytes;
       if (h_u0_out_valid && h_u0_out_ready) rate_usb3_bytes[0] += h_u0_out_bytes;
       if (d_pe0_out_valid) rate_pcie_beats[1]++;
@@ -36,13 +40,12 @@
       if (!h_p0_tx_valid) rate_lane_idle[1]++;
       if (!d_p0_tx_valid) rate_lane_idle[0]++;
     end
-  end
+  endtask
 
   // Credits of the PCIe HopID at each lane egress, seen at the pins: cells
   // debited by packets sent on it less the cells its partner returned, from
   // a start with nothing in flight. A cycle with all of the allocation in
   // flight is one in which the egress could not send on that path.
-  bit rate_track = 0;
   longint rate_in_flight[2] = '{0, 0};
   longint rate_starved[2] = '{0, 0};
   longint rate_idle_with_credit[2] = '{0, 0};
@@ -51,8 +54,10 @@
     return int'(data[32*sop_dw+16+:7]) == hopid;
   endfunction
 
-  always @(posedge clk) begin
-    if (rate_track && !rst) begin
+  task automatic rate_watch_credit();
+    forever begin
+      @(posedge clk);
+      if (rst) continue;
       if (h_p0_tx_valid && h_p0_tx_ready && h_p0_tx_sop &&
           starts_on(h_p0_tx_data, h_p0_tx_sop_dw, PcieDownHop))
         rate_in_flight[1]++;
@@ -70,7 +75,7 @@
         else if (!(d ? h_p0_tx_valid : d_p0_tx_valid)) rate_idle_with_credit[d]++;
       end
     end
-  end
+  endtask
 
   typedef struct {
     longint pcie_taken[2];
@@ -174,7 +179,10 @@
       rate_usb3_feeder(1);
       rate_usb3_feeder(0);
     join_none
-    rate_track = 1;
+    fork
+      rate_watch_ports();
+      rate_watch_credit();
+    join_none
     rate_usb3_feed = (usb3_gbps >= 0.0);
     rate_feed = 1;
 
