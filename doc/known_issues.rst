@@ -24,6 +24,9 @@ Missed targets
 * Coverage. ``make coverage`` is part of ``make ci``, but no full run has
   been made or timed on this tree, so its figures and its time within the
   CI budget are not known (see "Coverage").
+* PCIe throughput through a USB4 port. Each direction moves 14.8 bytes per
+  cycle beside a 10 Gb/s USB3 tunnel, and 3.0 beside a USB3 tunnel loaded
+  as heavily as its port takes, against 17.8 (see "PCIe tunneling").
 
 Timing
 ======
@@ -368,6 +371,8 @@ Every failing test is listed under a ``# known:`` line of its
 ``xbar.random_rinit``, ``xbar.stale_request`` and ``sys.hec_faults``,
 listed before, pass since the crossbar testbench and ingress fixes and the
 USB3 reassembly fixes.
+``sys.pcie_rate`` and ``sys.pcie_rate_usb3_10g`` fail and are listed as
+known (see "PCIe tunneling").
 
 Under Verilator the whole suite was not run on this tree (``make coverage``
 was not run). The tests added or changed with PCIe tunneling and the lane
@@ -388,6 +393,10 @@ and pass. The other tests in this list were not rerun after those changes.
 After the USB3 reassembly fixes, the 18 USB3 unit tests and
 ``sys.hec_faults`` pass under Verilator. The host, device and other
 two-router tests that these fixes touch were run in the simulator only.
+``top.pcie_first_cycle`` and ``dev.pcie_first_cycle`` pass under it, and
+``sys.pcie_rate`` and ``sys.pcie_rate_usb3_10g`` fail under it as in the
+simulator (3.05 and 3.10, and 14.79 and 14.87 bytes per cycle, from
+Verilator's own random stream).
 The other top-level tests were last run as a whole under Verilator before
 the packed lane stream's final fixes, and the configuration and control
 unit suites were not run under it after the adapter numbers were widened.
@@ -646,12 +655,10 @@ PCIe tunneling
 The PCIe adapters are in both builds with their unit testbench, top-level
 tests and two-router tests, but not every part of the feature is closed.
 
-* The 17.8 bytes per cycle target is measured for the adapter alone
+* The 17.8 bytes per cycle target is met by the adapter alone
   (``pcie.pcie_throughput``: 30.2 bytes per cycle transmit and 27.3
-  receive, each direction at once, with 278-byte TLPs and a DLLP per four
-  TLPs). It is not measured through a USB4 port that also carries a loaded
-  USB3 tunnel, and ``sys.perst_load`` loads the tunnel without measuring
-  its rate. The PCIe stores are still 16 cells with a 16-beat egress
+  receive) but not through a USB4 port. See "PCIe rate through a USB4
+  port" below. The PCIe stores are still 16 cells with a 16-beat egress
   buffer, as for the other protocol adapters.
 * The receive proof (``formal/hu_pcie_rx.sby``) is bounded, and no
   unbounded proof of it was reached. From the head merge on, the ``join``
@@ -677,9 +684,6 @@ tests and two-router tests, but not every part of the feature is closed.
   (``pcie.pcie_os_stream``), so under an unbroken ordered-set stream at the
   port one control packet leaves per segment. TLP throughput under such a
   stream was not measured.
-* No top-level test checks that a PCIe port takes a packet in the first
-  cycle after reset. The port checker covers only the readies being low
-  while reset is asserted.
 * Elaboration warns of reads past the end of 10-entry arrays in ``hu_buf``,
   ``hu_buf_queue`` and ``hu_ctl_dec``, whose index can only name a real
   adapter. These were not changed.
@@ -698,6 +702,62 @@ tests and two-router tests, but not every part of the feature is closed.
   the test, with no LTSSM model, so training is checked only as TS1 and TS2
   sets arriving end to end in order. Credit records on the cable are never
   faulted.
+
+PCIe rate through a USB4 port
+-----------------------------
+
+``sys.pcie_rate`` runs host ``pe0`` to device ``pe0`` and back at once
+through the cable of the two-router testbench, which is paced at 80 Gb/s
+with its headers and padding. Each port sends 278-byte TLPs (sequence
+number, four-DW header, 256 payload bytes and LCRC) with a 6-byte Ack
+DLLP (four bytes and its CRC) after every four, and its queue is kept two
+packets deep. Beside it the USB3 tunnel carries 1,044-byte data packets
+both ways. We count the bytes of packets delivered whole at each receiving
+port over 20,000 cycles after 3,000 cycles of warm-up. Every packet is
+checked end to end and arrives, and no PCIe adapter counts a drop. Both
+tests fail and are listed as known.
+
+==========================  ==========================  =========  =======  =========  =======
+Test                        USB3 load each way          PCIe down  PCIe up  USB3 down  USB3 up
+==========================  ==========================  =========  =======  =========  =======
+``sys.pcie_rate``           as fast as ``u0`` takes it  2.99       3.07     17.57      17.53
+``sys.pcie_rate_usb3_10g``  one packet per 376 cycles   14.80      14.90    2.77       2.77
+``+usb3_gbps=-1``           none                        15.04      15.12    0          0
+==========================  ==========================  =========  =======  =========  =======
+
+Figures are bytes per cycle. The last row is ``sys.pcie_rate`` run by hand
+with that plusarg. Two separate faults show.
+
+* Priority. The router gives USB3 paths Priority 4 and PCIe paths
+  Priority 2, so a USB3 tunnel that is loaded as heavily as its port
+  allows takes most of the cable (17.9 of the 21.1 bytes per cycle that
+  the cable carries with headers and padding), and PCIe gets the rest.
+  With this priority no router can meet the figure under that load. The
+  specification should say what "a loaded USB3 tunnel" means here, for
+  example the 10 Gb/s of a USB3 Gen 2 link as in
+  ``sys.pcie_rate_usb3_10g``.
+* Time lost in the sending router. With no USB3 at all each direction
+  still moves only 15.0 bytes per cycle. The sending port's ``in_ready``
+  is low in 50% of the cycles, in stalls of about 8.5 cycles that start in
+  5.9% of the cycles, so about one stall per TLP. The lane egress of the
+  same router offers no beat in 43% of the cycles, while it holds credit
+  for the PCIe HopID in all but 0.5% of them (debits and ADD records at
+  the pins) and the cable never holds it. A group of four TLPs and an Ack
+  is nine tunneled packets that fill about 37 internal beats, and it takes
+  74 cycles, so about four cycles per packet are idle. More credit changes
+  nothing: 16 cells at the PCIe adapters gave 14.98 and 15.07, and 32
+  cells at the lane adapters gave 15.18 and 15.11. So the time is lost
+  between the PCIe port and the lane egress of the sending router, in the
+  adapter, its protocol store or the crossbar's path out of that store.
+  The adapter's own testbench does not see it, because it models the
+  store and the crossbar as always ready.
+
+The lane targets were not checked in these runs, because the cable is
+paced below the 22.2 bytes per cycle of payload that they need. Device
+adapter 9 was not measured. The testbench joins host adapter 8 to device
+adapter 8, and a path from host adapter 8 to device adapter 9 would join
+two Downstream adapters, each of which drops the other's PERST packets as
+Framing, so the test would need its own counter checks.
 
 USB3 over two routers
 =====================
@@ -719,6 +779,12 @@ open one, came from a Start that arrived while the DPH of a split data
 packet waited alone in the holding register. The writer then marked the
 Start's second beat as the first of an item as well. It is fixed, with
 ``usb3.usb3_held_start`` and the random loss tests ``usb3.usb3_loss*``.
+
+An unplug shows the same splice. With the random streams shifted by two
+extra testbench processes, ``sys.unplug`` (seed 1) delivered a 480-byte
+data packet at the device's USB3 adapter after the cable was pulled 25 DWs
+short of a packet's end, where a 475-byte packet with the same DPH had
+been sent. The listed test keeps its original streams and passes.
 
 The CM model of the top-level testbench keeps one event sequence number for
 every router, so an event from the device router with the host's last
