@@ -64,26 +64,21 @@ The specification is `doc/interface.rst`. The design review is
 `doc/design_review.rst`, the test plan `doc/test_plan.rst` and what is
 missing or failing `doc/known_issues.rst`.
 
-## Release 1.1
+## Release 2.0
 
-This is version 1.1 of the block, as it stands on this tree. Software reads
-the version from DW 0Fh of the VSEC (00000101h: major 1, minor 1), in both
+This is version 2.0 of the block, as it stands on this tree. Software reads
+the version from DW 0Fh of the VSEC (00000200h: major 2, minor 0), in both
 builds (`doc/interface.rst`, `sw/hu_cfg_regs.h`), and `top.version` and
-`dev.version` check it. Against 1.0 the lane ports change: the receive and
-transmit streams are packed at DW granularity, and `p<n>_rx_dws` and
-`p<n>_tx_dws` give way to `p<n>_rx_sop_dw`, `p<n>_rx_eop_dw`,
-`p<n>_tx_sop_dw` and `p<n>_tx_eop_dw` (`doc/interface.rst`, "Lane stream").
-A logical layer that starts every packet in DW 0 of a new beat is still
-legal.
-
-PCIe tunneling is new on this tree, after 1.1: the PCIe adapters and their
-`pe<n>_*` ports (`doc/interface.rst`, "PCIe ports" and "PCIe tunneling"),
-Max Adapter 8 in the host build and 9 in the device build, seven crossbar
-ports in each, and four-bit adapter numbers inside the router, which move
-IN_ADP of the host interface's receive descriptor to bits 27:24. The
-feature is not closed (no synthesis, layout or proof of the builds with it,
-and the system throughput target not measured, see `doc/known_issues.rst`,
-"PCIe tunneling"), so the VSEC still reads version 1.1.
+`dev.version` check it. Against 1.1 it adds PCIe tunneling: the PCIe
+adapters and their `pe<n>_*` ports (`doc/interface.rst`, "PCIe ports" and
+"PCIe tunneling", `sw/hu_pcie_regs.h`), Max Adapter 8 in the host build and
+9 in the device build, seven crossbar ports in each, and four-bit adapter
+numbers inside the router, which move IN_ADP of the host interface's
+receive descriptor to bits 27:24. The USB3 reassembly now discards a data
+packet whose length does not match the Data Length of its DPH. The release
+does not meet every target of PCIe tunneling: the PCIe rate through a USB4
+port, the clock in the unplaced netlists, and the layout and proofs of
+every changed unit are listed as missed in `doc/known_issues.rst`.
 
 | Build | Top module | Adapters |
 |---|---|---|
