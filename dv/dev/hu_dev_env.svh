@@ -1052,6 +1052,7 @@
     checks++;
     failures += lane0.end_check() + lane1.end_check() + lane2.end_check();
     failures += usb.errors + cm_errors + sync_errors;
+    failures += pcie0.errors + pcie1.errors;
   endtask
 
   // Every packet the model expected is accounted for: delivered, lost where
@@ -1125,6 +1126,22 @@
       data = pcie1.received[0].data;
       nullify = pcie1.received[0].nullify;
       void'(pcie1.received.pop_front());
+    end
+    return 1;
+  endfunction
+
+  task automatic pcie_os_send(int adp, bit [127:0] set);
+    if (adp == 8) pcie0.send_os(set);
+    else pcie1.send_os(set);
+  endtask
+
+  function automatic bit pcie_os_pop(int adp, output bit [127:0] set);
+    if (adp == 8) begin
+      if (pcie0.os_received.size() == 0) return 0;
+      set = pcie0.os_received.pop_front();
+    end else begin
+      if (pcie1.os_received.size() == 0) return 0;
+      set = pcie1.os_received.pop_front();
     end
     return 1;
   endfunction

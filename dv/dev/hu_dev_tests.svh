@@ -1222,6 +1222,11 @@
         pcie_traffic_one(8, 0, 30, 31);
         pcie_traffic_one(9, 1, 32, 33);
       end
+      "pcie_os": begin
+        start_all();
+        pcie_os_one(8, 0, 30, 31, 6);
+        pcie_os_one(9, 1, 32, 33, 6);
+      end
       "ctlroute": test_ctlroute();
       "hotplug": test_hotplug();
       "usb3": test_usb3();

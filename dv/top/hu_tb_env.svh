@@ -527,6 +527,7 @@
     checks++;
     failures += lane0.end_check() + lane1.end_check();
     failures += usb0.errors + usb1.errors + cm.errors + cm.mem.errors;
+    failures += pcie0.errors;
   endtask
 
   // Every prediction of the model is delivered, or was allowed to be lost
@@ -575,6 +576,16 @@
     data = pcie0.received[0].data;
     nullify = pcie0.received[0].nullify;
     void'(pcie0.received.pop_front());
+    return 1;
+  endfunction
+
+  task automatic pcie_os_send(int adp, bit [127:0] set);
+    pcie0.send_os(set);
+  endtask
+
+  function automatic bit pcie_os_pop(int adp, output bit [127:0] set);
+    if (pcie0.os_received.size() == 0) return 0;
+    set = pcie0.os_received.pop_front();
     return 1;
   endfunction
 

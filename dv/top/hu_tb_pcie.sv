@@ -48,6 +48,7 @@ module hu_tb_pcie #(
   dll_pkt_t send_q[$];
   dll_pkt_t received[$];
   bit [127:0] os_received[$];
+  bit [127:0] os_send_q[$];
   bit sending = 0;
 
   // The port idles in electrical idle with its link down and PERST# high
@@ -77,8 +78,12 @@ module hu_tb_pcie #(
     send_q.push_back(packet);
   endtask
 
+  task automatic send_os(bit [127:0] set);
+    os_send_q.push_back(set);
+  endtask
+
   function automatic bit idle();
-    return send_q.size() == 0 && !sending;
+    return send_q.size() == 0 && !sending && os_send_q.size() == 0 && !os_in_valid;
   endfunction
 
   // Byte 4k+j of a beat sits at bits 32k+31-8j
@@ -128,6 +133,20 @@ module hu_tb_pcie #(
         in_sop <= 0;
         in_eop <= 0;
         in_nullify <= 0;
+      end
+    end
+  end
+
+  // Ordered sets, each held until the router takes it
+  always @(posedge clk) begin
+    if (rst) begin
+      os_in_valid <= 0;
+    end else if (!os_in_valid || os_in_ready) begin
+      if (os_send_q.size() != 0) begin
+        os_in_valid <= 1;
+        os_in_data  <= os_send_q.pop_front();
+      end else begin
+        os_in_valid <= 0;
       end
     end
   end

@@ -1261,6 +1261,7 @@
       "adp_types": test_adp_types();
       "pcie_cap": test_pcie_cap();
       "pcie_traffic": pcie_traffic_one(8, 0, 30, 31);
+      "pcie_os": pcie_os_one(8, 0, 30, 31, 6);
       "lane": begin
         balance_enabled = 1;
         test_lane();
