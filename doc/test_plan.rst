@@ -227,7 +227,11 @@ allocation).
      - listed
    * - ``top.pcie_traffic``, ``dev.pcie_traffic``
      - both
-     - one TLP and one DLLP each way through each PCIe adapter over a USB4 port, the tunneled packets on the lane predicted by the PCIe reference model and the packets at the port checked against it
+     - one TLP and one DLLP each way through each PCIe adapter over a USB4 port, the tunneled packets on the lane predicted by the PCIe reference model and the packets at the port checked against it. The 2h (and in a Downstream adapter the 6h) must repeat every 1,024 cycles within 128 cycles, and an Upstream adapter must send no PERST packet
+     - listed
+   * - ``top.pcie_os``, ``dev.pcie_os``
+     - both
+     - six ordered sets from the port of each PCIe adapter, each expected on the lane as a 1h built by the PCIe reference model, and six 1h packets sent into the tunnel from the lane, each expected at the port's ``os_out`` in order. The repeat checks of ``pcie_traffic`` apply
      - listed
    * - ``dev.pca_lower``
      - device
