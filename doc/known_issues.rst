@@ -486,7 +486,12 @@ Review findings
 
 * A second read of the crossbar, the packet buffer and the PCIe adapter
   against the specification left six faults with seven failing tests, each
-  listed as known in its ``tests.txt``. None of them is fixed.
+  listed as known in its ``tests.txt``. The five below are still open. The
+  sixth, a PCIe adapter that read not empty after upstream loss in the
+  middle of a port TLP, is fixed and its two tests pass. A port that stops
+  in the middle of a TLP for link down or PERST# outside a loss still
+  leaves the packet open in the segmenter, which holds ``sleep_idle`` low
+  until the port's next packet. No test covers that case yet.
 
   * ``pcie.pcie_nullify_seg0_beat``: a TLP of 253 to 256 bytes that is
     nullified, or cut early to that size, in the port beat that holds its
@@ -514,14 +519,6 @@ Review findings
     partner sends within the new allocation in that time are dropped as
     Overflow. The window is the reader's drain time against the SET's
     round trip.
-  * ``pcie.pcie_clear_port_mid`` and ``pcie.pcie_clear_port_mid_up``: after
-    upstream loss in the middle of a TLP from the port, the segmenter waits
-    for the end of that TLP to drop it and reads not empty until then. A
-    port that stops, as the Upstream adapter's port does once the loss has
-    asserted its PERST#, keeps ``stores_clear`` low and misses the
-    disconnect target. A port that stops in the middle of a TLP for link
-    down or PERST# in normal operation holds ``sleep_idle`` low the same
-    way.
 
 Adapter type triplets
 =====================

@@ -460,7 +460,10 @@ module hu_pcie_seg
   assign seg_len = desc_head.len;
   assign seg_beats = desc_head.beats;
 
-  assign idle = (queue_count == '0) && !in_pkt && !skip && !f_valid && !r_open && !o_valid
+  // A skip holds no data, so it is left out. After a clear the port may
+  // never finish the packet it was sending, and the adapter must still read
+  // empty.
+  assign idle = (queue_count == '0) && !in_pkt && !f_valid && !r_open && !o_valid
       && (data_count == '0) && (desc_count == '0);
 
 endmodule
