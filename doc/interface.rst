@@ -2238,7 +2238,8 @@ Sleep and upstream loss
 
 Sleep entry waits for every PCIe adapter to be idle: its protocol store and
 its egress output buffer are empty, no packet is being taken from the port
-and no control packet waits to be queued. An open receive TLP that waits for
+and no control packet waits to be queued. The rest of a port packet that is
+only being dropped does not count as taken. An open receive TLP that waits for
 its next segment does not hold Sleep off. In Sleep the datapath keeps
 running, a Downstream adapter goes on sending its PERST state and an
 Upstream adapter holds PERST# asserted, which ends an open receive TLP with
@@ -2252,7 +2253,8 @@ cycle t, then by cycle t + 4 at the latest PE reads 0, the tag is 0,
 ``perst_n_out`` of adapter 8 is low, ``ei_out`` is 1, ``tunnel_up`` is 0 and
 a TLP that was open toward a port has ended with a nullified end beat. The
 rest of a packet that a port was sending at the loss is taken and dropped
-without a count. Nothing of this is counted, as the counters return to zero
+without a count. The adapter holds nothing of it, so it reads empty as soon
+as its stores are flushed, even when the port never finishes that packet. Nothing of this is counted, as the counters return to zero
 too. The host build has no upstream loss. There the loss of the link of
 entry 8's Output Adapter drops ``tunnel_up`` and ends an open receive TLP,
 and the lane egress discards what the adapter still sends it.
