@@ -486,19 +486,16 @@ Review findings
 
 * A second read of the crossbar, the packet buffer and the PCIe adapter
   against the specification left six faults with seven failing tests, each
-  listed as known in its ``tests.txt``. The five below are still open. The
-  sixth, a PCIe adapter that read not empty after upstream loss in the
-  middle of a port TLP, is fixed and its two tests pass. A port that stops
+  listed as known in its ``tests.txt``. The four below are still open. Two
+  PCIe faults are fixed and their tests pass: a TLP of 253 to 256 bytes
+  that ended badly in the beat holding its byte 251 sent its 3h and a 7h
+  (``pcie.pcie_nullify_seg0_beat``), and an adapter read not empty after
+  upstream loss in the middle of a port TLP (``pcie.pcie_clear_port_mid``
+  and ``pcie.pcie_clear_port_mid_up``). A port that stops
   in the middle of a TLP for link down or PERST# outside a loss still
   leaves the packet open in the segmenter, which holds ``sleep_idle`` low
   until the port's next packet. No test covers that case yet.
 
-  * ``pcie.pcie_nullify_seg0_beat``: a TLP of 253 to 256 bytes that is
-    nullified, or cut early to that size, in the port beat that holds its
-    byte 251 sends its 3h and a 7h of index 1 and uses up a tag. "TLPs that
-    end badly" drops it whole and keeps the tag. The reference model has
-    the same rule as the RTL, so ``pcie_nullify_tx`` cannot see it, and
-    both must change.
   * ``pcie.pcie_dllp_short_open``: a DLLP 3h of the wrong Length while a
     TLP is open ends the TLP and is dropped with one Framing count, where
     the model counts two. The specification does not say which, so it must

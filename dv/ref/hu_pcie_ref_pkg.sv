@@ -168,7 +168,9 @@ package hu_pcie_ref_pkg;
       keep = (p.data.size() < p.len) ? p.data.size() : p.len;
       nullify = p.nullify || broken;
       if (broken) count[CntFraming]++;
-      if (nullify && keep <= SegBytes) return;
+      // The 3h waits for the port beat that holds byte 251, so a TLP that
+      // ends badly in that beat or before it is dropped whole
+      if (nullify && (keep - 1) / PortBeatBytes <= (SegBytes - 1) / PortBeatBytes) return;
       pieces = segments(keep);
       for (int k = 0; k < pieces; k++) begin
         if (nullify && k == pieces - 1) out.push_back(tun(PdfEdb, seg_dw(tag, k)));

@@ -415,7 +415,10 @@ module hu_pcie_seg
       // bytes of the segment, 252 but for the last
       o_desc.len <= pkt_done ? len_t'(pkt_rest) + len_t'(4) : len_t'(4 + PcieSegBytes);
       o_desc.beats <= 4'(r_beat) + 4'd1;
+      // A TLP of 253 to 256 bytes ends in the port beat that completes
+      // segment 0, so a bad end there drops the 3h and, behind it, the rest
       if (pkt_done && pkt_null) o_desc.fate <= (r_seg == '0) ? PcieFateDrop : PcieFateEdb;
+      else if (seg_done && done_in && pkt_null && r_seg == '0) o_desc.fate <= PcieFateDrop;
       else o_desc.fate <= PcieFateSend;
     end
   end
