@@ -2124,7 +2124,8 @@ nullified, whatever the adapter's timing. A nullified TLP can carry fewer
 bytes than its ``out_len``, and the port discards it whatever its length.
 
 Packets that do not follow, and other events, end an open TLP or are
-dropped. Each row counts once in the adapter's error counters.
+dropped. Each row counts once in the adapter's error counters, and a packet
+that also ends an open TLP is still counted once.
 
 =========================================================  ====================================================  ===========
 Case                                                       Outcome                                               Counter
@@ -2139,7 +2140,7 @@ TLP segment longer than the bytes it should carry          its bytes up to L are
                                                            with nullify
 TLP segment shorter than the bytes it should carry         its bytes are presented, then the TLP ends with       Framing
                                                            nullify
-DLLP 3h of the wrong Length                                dropped                                               Framing
+DLLP 3h of the wrong Length                                dropped, and an open TLP ends with nullify            Framing
 Poisoned 3h, 4h or 7h                                      the open TLP (or the one this 3h opened) ends with    Poisoned
                                                            nullify, a DLLP is dropped
 1h, 2h, 5h, 6h or 7h of the wrong Length                   dropped, not acted on                                 Framing
