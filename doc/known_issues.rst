@@ -486,20 +486,18 @@ Review findings
 
 * A second read of the crossbar, the packet buffer and the PCIe adapter
   against the specification left six faults with seven failing tests, each
-  listed as known in its ``tests.txt``. The four below are still open. Two
-  PCIe faults are fixed and their tests pass: a TLP of 253 to 256 bytes
-  that ended badly in the beat holding its byte 251 sent its 3h and a 7h
-  (``pcie.pcie_nullify_seg0_beat``), and an adapter read not empty after
-  upstream loss in the middle of a port TLP (``pcie.pcie_clear_port_mid``
-  and ``pcie.pcie_clear_port_mid_up``). A port that stops
+  listed as known in its ``tests.txt``. The three below are still open.
+  The three PCIe faults are fixed and their tests pass. A TLP of 253 to 256
+  bytes that ended badly in the beat holding its byte 251 sent its 3h and a
+  7h (``pcie.pcie_nullify_seg0_beat``). A DLLP 3h of the wrong Length while
+  a TLP was open counted twice in the model, and the specification now
+  says it counts once (``pcie.pcie_dllp_short_open``). An adapter read not
+  empty after upstream loss in the middle of a port TLP
+  (``pcie.pcie_clear_port_mid`` and ``pcie.pcie_clear_port_mid_up``). A port that stops
   in the middle of a TLP for link down or PERST# outside a loss still
   leaves the packet open in the segmenter, which holds ``sleep_idle`` low
   until the port's next packet. No test covers that case yet.
 
-  * ``pcie.pcie_dllp_short_open``: a DLLP 3h of the wrong Length while a
-    TLP is open ends the TLP and is dropped with one Framing count, where
-    the model counts two. The specification does not say which, so it must
-    be settled there first.
   * ``xbar.stale_drain``: a stray take that waits at the ingress while the
     buffer is not ready, across a move of its path to a free flow of another
     egress, discards the first packet of the moved path. It is the

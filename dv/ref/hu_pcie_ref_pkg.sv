@@ -424,10 +424,11 @@ package hu_pcie_ref_pkg;
             count[CntFraming]++;
             cut(-1);
           end else if (dw[31] == KindDllp) begin
-            if (open) cut(CntFraming);
             if (q.size() != int'(dw[12:0])) begin
               count[CntFraming]++;
+              cut(-1);
             end else begin
+              cut(CntFraming);
               port_exp_t e;
               e.kind = KindDllp;
               e.len = q.size();

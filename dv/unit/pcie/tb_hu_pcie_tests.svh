@@ -960,7 +960,7 @@ task automatic test_nullify_seg0_beat();
 endtask
 
 // A DLLP 3h of the wrong Length while a TLP is open. The open TLP ends with
-// nullify and the DLLP is dropped, and the model counts both rows.
+// nullify and the DLLP is dropped, with one Framing count for the packet.
 task automatic test_dllp_short_open();
   tun_pkt_t segs[$];
   tun_pkt_t dllp_segs[$];
