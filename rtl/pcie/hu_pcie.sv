@@ -73,6 +73,7 @@ module hu_pcie
   logic rx_idle;
   logic [7:0] framing_owed;
   logic [7:0] nopath_owed;
+  logic count_full;
   logic [NumErrCnt-1:0] err_q;
   logic set_valid_q;
   logic [10:0] set_id_q;
@@ -134,6 +135,7 @@ module hu_pcie
       .rst         (rst),
       .clear       (clear_q),
       .active      (active),
+      .count_full  (count_full),
       .in_valid    (port.in_valid),
       .in_ready    (port.in_ready),
       .in_sop      (port.in_sop),
@@ -283,7 +285,11 @@ module hu_pcie
   // Counters
 
   // Both halves can count Framing or NoPath in the same cycle, so one of
-  // them waits a cycle. Each half counts at most one a cycle.
+  // them waits a cycle. Each half counts at most one a cycle. The port side
+  // stops taking beats while a backlog is full, because the receive side
+  // cannot be held, and the backlog then never passes 255.
+  assign count_full = (framing_owed == '1) || (nopath_owed == '1);
+
   always_ff @(posedge clk) begin
     if (rst || clear_q) begin
       framing_owed <= '0;

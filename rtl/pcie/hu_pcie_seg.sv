@@ -17,6 +17,7 @@ module hu_pcie_seg
     input logic rst,
     input logic clear,
     input logic active,
+    input logic count_full,
 
     input  logic            in_valid,
     output logic            in_ready,
@@ -87,6 +88,7 @@ module hu_pcie_seg
   logic stray;
   logic keep;
   logic restart;
+  logic restart_now;
   logic f_room;
   logic port_mid;
   beat_idx_t beat_idx;
@@ -236,7 +238,10 @@ module hu_pcie_seg
     end
   end
 
-  assign head_pop = head_valid && !restart && (!keep || f_room);
+  // Every beat taken can count, so none is taken while the adapter's count
+  // backlog is full
+  assign head_pop = head_valid && !count_full && !restart && (!keep || f_room);
+  assign restart_now = head_valid && !count_full && restart && f_room;
 
   // The port's own framing, so that the rest of a packet cut by a clear is
   // dropped without a count
@@ -256,7 +261,7 @@ module hu_pcie_seg
     end else if (clear) begin
       in_pkt <= 1'b0;
       skip   <= (in_valid && in_ready) ? !in_eop : port_mid;
-    end else if (head_valid && restart && f_room) begin
+    end else if (restart_now) begin
       in_pkt <= 1'b0;
     end else if (head_pop) begin
       if (keep) begin
@@ -277,15 +282,15 @@ module hu_pcie_seg
 
   assign drop_nopath = head_pop && start && !active;
   assign drop_framing = (head_pop && (stray || (start && active && start_bad)
-      || (keep && beat_framing))) || (head_valid && restart && f_room);
+      || (keep && beat_framing))) || restart_now;
 
   always_ff @(posedge clk) begin
     if (rst || clear) f_valid <= 1'b0;
-    else if (f_room) f_valid <= head_valid && (keep || restart);
+    else if (f_room) f_valid <= (head_pop && keep) || restart_now;
   end
 
   always_ff @(posedge clk) begin
-    if (f_room && head_valid && restart) begin
+    if (restart_now) begin
       f_sop  <= 1'b0;
       f_end  <= 1'b1;
       f_null <= 1'b1;

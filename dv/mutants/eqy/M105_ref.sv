@@ -4,9 +4,7 @@
 module hu_pcie_seg_m105_ref (
     input logic clk,
     input logic rst,
-    input logic f_room,
-    input logic head_valid,
-    input logic restart,
+    input logic restart_now,
     input logic head_pop,
     input logic keep,
     input logic start,
@@ -23,7 +21,7 @@ module hu_pcie_seg_m105_ref (
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
-    if (f_room && head_valid && restart) f_sop_ref <= 1'b0;
+    if (restart_now) f_sop_ref <= 1'b0;
     else if (head_pop && keep) f_sop_ref <= start;
   end
 
@@ -40,18 +38,16 @@ module hu_pcie_seg_m105_ref (
 endmodule
 
 bind hu_pcie_seg hu_pcie_seg_m105_ref u_ref (
-    .clk       (clk),
-    .rst       (rst),
-    .f_room    (f_room),
-    .head_valid(head_valid),
-    .restart   (restart),
-    .head_pop  (head_pop),
-    .keep      (keep),
-    .start     (start),
-    .in_pkt    (in_pkt),
-    .f_valid   (f_valid),
-    .f_sop     (f_sop),
-    .f_end     (f_end),
-    .r_open    (r_open),
-    .r_done_in (r_done_in)
+    .clk        (clk),
+    .rst        (rst),
+    .restart_now(restart_now),
+    .head_pop   (head_pop),
+    .keep       (keep),
+    .start      (start),
+    .in_pkt     (in_pkt),
+    .f_valid    (f_valid),
+    .f_sop      (f_sop),
+    .f_end      (f_end),
+    .r_open     (r_open),
+    .r_done_in  (r_done_in)
 );

@@ -957,6 +957,7 @@ module tb_hu_pcie #(
       "nullify_seg0_beat": test_nullify_seg0_beat();
       "dllp_short_open": test_dllp_short_open();
       "clear_port_mid": test_clear_port_mid();
+      "count_backlog": test_count_backlog();
       "bad_tx": test_bad_tx();
       "errors_rx": test_errors_rx();
       "dllp_after_nullify": test_dllp_after_nullify();

@@ -1007,3 +1007,30 @@ task automatic test_clear_port_mid();
   port_send(tlp(300));
   wait_idle("clear with the port in the middle of a TLP, after");
 endtask
+
+// Both halves count NoPath in every cycle for longer than the backlog
+// holds: PE clear, one-beat DLLPs back to back from the port and one-beat
+// packets back to back from the crossbar. No count may be lost, and the port
+// must see its ready fall while the backlog is full.
+task automatic test_count_backlog();
+  int held;
+  held = 0;
+  set_pe(1'b0);
+  fork
+    for (int i = 0; i < 400; i++) port_send(dllp(8));
+    for (int i = 0; i < 400; i++) xbar_send(far.ei(i[0]));
+    begin
+      repeat (900) begin
+        @(negedge clk);
+        if (pcie.in_valid && !pcie.in_ready) held++;
+      end
+    end
+  join_any
+  wait fork;
+  check(held > 0, "count_backlog: the port was never held");
+
+  // the backlog drains at one count a cycle
+  repeat (300) @(negedge clk);
+  wait_idle("count_backlog");
+  set_pe(1'b1);
+endtask
