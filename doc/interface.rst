@@ -1795,6 +1795,12 @@ queued for it, some in its lane egress and the rest in the crossbar, both
 discard in the same cycles and adapter 3 still counts all 120. Counts still
 owed at upstream loss are dropped with it, like the counters.
 
+The transmit and receive halves of a PCIe adapter can count Framing or
+NoPath in the same cycle, and the second count waits in a backlog of 255
+counts for each of the two counters. The receive half cannot be held, so
+while either backlog is full the adapter takes no beat from the port and
+``in_ready`` is low. No count is lost that way.
+
 ====  ==============  ============================================================
 DW    Counter         Counts
 ====  ==============  ============================================================
