@@ -696,6 +696,9 @@ Downstream), ``tb_hu_pcie_up`` (device adapter 8, Upstream, names ending in
 ``_up``) and ``tb_hu_pcie_dn9`` (device adapter 9, Downstream, ``_dn9``).
 A fourth top, ``tb_hu_pcie_pair``, joins host adapter 8 to device adapter 8
 through a store model and runs ``pcie_late_pe`` only.
+``pcie_nullify_seg0_beat``, ``pcie_dllp_short_open`` and
+``pcie_count_backlog`` run on ``tb_hu_pcie`` alone, and
+``pcie_clear_port_mid`` on ``tb_hu_pcie`` and ``tb_hu_pcie_up``.
 
 .. list-table::
    :header-rows: 1
@@ -774,6 +777,22 @@ through a store model and runs ``pcie_late_pe`` only.
        ready half the time. Between the 10th and the 50th TLP, control
        packets and segments must leave strictly in turn, and the test prints
        both counts
+   * - ``pcie_nullify_seg0_beat``
+     - TLPs of 253 to 256 bytes nullified in their last beat, and a 600-byte
+       TLP cut to the same sizes, each followed by a 100-byte TLP. Nothing of
+       the first may leave, and the 100-byte TLP must carry its tag
+   * - ``pcie_dllp_short_open``
+     - a DLLP 3h shorter than its Pre-Header while a TLP is open, which ends
+       the TLP with nullify and counts one Framing, then a 50-byte TLP
+   * - ``pcie_clear_port_mid``
+     - upstream loss after the port has sent four beats of a 1,000-byte TLP,
+       with the port silent after it. ``empty`` must be high within 300
+       cycles, and a new TLP from the port must then pass
+   * - ``pcie_count_backlog``
+     - PE clear, 400 one-beat DLLPs from the port and 400 one-beat packets
+       from the crossbar, each back to back and at the same time, so both
+       halves count NoPath in every cycle. All 800 counts must arrive, and
+       the port must see ``in_ready`` low while the backlog is full
    * - ``pcie_late_pe``
      - on the pair, PE set first at the host, then 300 cycles later at the
        device, and the other way round. The early side's activation 2h and
