@@ -1798,8 +1798,9 @@ owed at upstream loss are dropped with it, like the counters.
 The transmit and receive halves of a PCIe adapter can count Framing or
 NoPath in the same cycle, and the second count waits in a backlog of 255
 counts for each of the two counters. The receive half cannot be held, so
-while either backlog is full the adapter takes no beat from the port and
-``in_ready`` is low. No count is lost that way.
+while either backlog is full the adapter takes no beat from its two-beat
+input queue, and ``in_ready`` falls once that queue is full. No count is
+lost that way.
 
 ====  ==============  ============================================================
 DW    Counter         Counts
@@ -2061,10 +2062,15 @@ kinds keep waiting they leave one for one, and an unbroken stream of
 ordered sets from the port slows TLPs down but cannot stop them. Among
 control packets a PERST packet goes first, then a 2h, then a 1h.
 
-``in_ready`` is low while the protocol store has no free cell for the next
-segment or entry 8 already holds Path Credits Allocated cells, and
-``os_in_ready`` is low likewise for a 1h. Both may be high in the first
-cycle after reset. While the adapter is not active, it takes every beat and
+The adapter buffers about two segments of its own between the port and the
+protocol store: a two-beat input queue, the segmenter's register and
+rotator, and a staging queue of 16 internal beats and 4 segments.
+``in_ready`` falls once all of that is full, which happens when the
+store has taken nothing for a while because it has no free cell for the
+next segment or entry 8 already holds Path Credits Allocated cells.
+``os_in_ready`` is low while one ordered set waits to be queued as a 1h, so
+the adapter holds at most one. Both may be high in the first cycle after
+reset. While the adapter is not active, it takes every beat and
 ordered set from the port and drops it, counts each TLP and DLLP once as
 NoPath, and sends nothing.
 
@@ -2154,7 +2160,8 @@ Poisoned 1h, 2h, 5h, 6h or other PDF                       dropped, not acted on
 PDF 0h or 8h to Fh                                         dropped                                               Framing
 5h or 6h at a Downstream adapter                           dropped                                               Framing
 ``tunnel_up`` falls with PE set while a TLP is open        the open TLP ends with nullify                        Framing
-PE cleared while a TLP is open                             the open TLP ends with nullify                        Framing
+PE cleared while a TLP is open                             the open TLP ends with nullify, after the rest of     Framing
+                                                           the segment that is arriving
 ``link_up`` falls, or an Upstream adapter asserts          the open TLP ends with nullify                        LinkDiscard
 PERST#, while a TLP is open
 3h, 4h or 7h while ``link_up`` is low or an Upstream       dropped                                               LinkDiscard
@@ -2201,9 +2208,14 @@ PDF    Downstream adapter     Upstream adapter
 =====  =====================  ==================================================
 
 ``os_out_valid`` is high for one cycle per 1h, with its 16 bytes in
-``os_out_data``. While PE is clear, ``ei_out`` is 1, ``tunnel_up`` is 0 and
-nothing is presented on ``out_*`` or ``os_out``. ``ei_out`` is 1 from reset
-and stays 1 after PE is set until a 2h says otherwise.
+``os_out_data``. While PE is clear, ``ei_out`` is 1 and ``tunnel_up`` is 0.
+A tunneled packet that the adapter has begun to take by the cycle in which
+PE clears is still finished, so the rest of its beats can be presented on
+``out_*`` after PE reads 0, and an open TLP then ends with its nullified end
+beat. An ordered set taken in that cycle pulses ``os_out`` in the next one.
+Nothing else is presented on ``out_*`` or ``os_out`` while PE is clear.
+``ei_out`` is 1 from reset and stays 1 after PE is set until a 2h says
+otherwise.
 
 ``tunnel_up`` is high while PE is set, entry 8 is valid and the link of
 entry 8's Output Adapter is up, as USB3 remote termination. It follows a
