@@ -428,8 +428,8 @@ package hu_pcie_ref_pkg;
               count[CntFraming]++;
               cut(-1);
             end else begin
-              cut(CntFraming);
               port_exp_t e;
+              cut(CntFraming);
               e.kind = KindDllp;
               e.len = q.size();
               e.data = q;
