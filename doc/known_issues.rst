@@ -307,6 +307,16 @@ After the PCIe transmit changes (tag, turn-taking and the repeated
 electrical idle state), the 58 PCIe unit tests, ``sys.pcie``,
 ``sys.perst_load`` and ``sys.pcie_gaps`` were run again under Verilator
 and pass. The other tests in this list were not rerun after those changes.
+After the fixes of the segment 0 end, the short DLLP with a TLP open, the
+clear in the middle of a port TLP and the count backlog, the 63 PCIe unit
+tests were run under Verilator (``dv/cov/run_cov.py --only pcie.``). 62
+pass. ``pcie.pcie_random_1_up`` fails its stimulus check that the crossbar
+ran out of room at least once, and it passes in the simulator. It passed
+under Verilator on the tree before these fixes, so it is a regression whose
+cause has not been found. Our guess is a shifted random sequence rather
+than a fault in the adapter, but that was not checked. ``sys.pcie``,
+``sys.perst_load`` and ``sys.pcie_gaps`` were run in the simulator only
+after these fixes, and pass.
 The other top-level tests were last run as a whole under Verilator before
 the packed lane stream's final fixes, and the configuration and control
 unit suites were not run under it after the adapter numbers were widened.
