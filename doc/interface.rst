@@ -1805,6 +1805,13 @@ queued for it, some in its lane egress and the rest in the crossbar, both
 discard in the same cycles and adapter 3 still counts all 120. Counts still
 owed at upstream loss are dropped with it, like the counters.
 
+The transmit and receive halves of a PCIe adapter can count Framing or
+NoPath in the same cycle, and the second count waits in a backlog of 255
+counts for each of the two counters. The receive half cannot be held, so
+while either backlog is full the adapter takes no beat from its two-beat
+input queue, and ``in_ready`` falls once that queue is full. No count is
+lost that way.
+
 ====  ==============  ============================================================
 DW    Counter         Counts
 ====  ==============  ============================================================
@@ -2087,10 +2094,15 @@ kinds keep waiting they leave one for one, and an unbroken stream of
 ordered sets from the port slows TLPs down but cannot stop them. Among
 control packets a PERST packet goes first, then a 2h, then a 1h.
 
-``in_ready`` is low while the protocol store has no free cell for the next
-segment or entry 8 already holds Path Credits Allocated cells, and
-``os_in_ready`` is low likewise for a 1h. Both may be high in the first
-cycle after reset. While the adapter is not active, it takes every beat and
+The adapter buffers about two segments of its own between the port and the
+protocol store: a two-beat input queue, the segmenter's register and
+rotator, and a staging queue of 16 internal beats and 4 segments.
+``in_ready`` falls once all of that is full, which happens when the
+store has taken nothing for a while because it has no free cell for the
+next segment or entry 8 already holds Path Credits Allocated cells.
+``os_in_ready`` is low while one ordered set waits to be queued as a 1h, so
+the adapter holds at most one. Both may be high in the first cycle after
+reset. While the adapter is not active, it takes every beat and
 ordered set from the port and drops it, counts each TLP and DLLP once as
 NoPath, and sends nothing.
 
@@ -2156,7 +2168,8 @@ nullified, whatever the adapter's timing. A nullified TLP can carry fewer
 bytes than its ``out_len``, and the port discards it whatever its length.
 
 Packets that do not follow, and other events, end an open TLP or are
-dropped. Each row counts once in the adapter's error counters.
+dropped. Each row counts once in the adapter's error counters, and a packet
+that also ends an open TLP is still counted once.
 
 =========================================================  ====================================================  ===========
 Case                                                       Outcome                                               Counter
@@ -2171,7 +2184,7 @@ TLP segment longer than the bytes it should carry          its bytes up to L are
                                                            with nullify
 TLP segment shorter than the bytes it should carry         its bytes are presented, then the TLP ends with       Framing
                                                            nullify
-DLLP 3h of the wrong Length                                dropped                                               Framing
+DLLP 3h of the wrong Length                                dropped, and an open TLP ends with nullify            Framing
 Poisoned 3h, 4h or 7h                                      the open TLP (or the one this 3h opened) ends with    Poisoned
                                                            nullify, a DLLP is dropped
 1h, 2h, 5h, 6h or 7h of the wrong Length                   dropped, not acted on                                 Framing
@@ -2179,7 +2192,8 @@ Poisoned 1h, 2h, 5h, 6h or other PDF                       dropped, not acted on
 PDF 0h or 8h to Fh                                         dropped                                               Framing
 5h or 6h at a Downstream adapter                           dropped                                               Framing
 ``tunnel_up`` falls with PE set while a TLP is open        the open TLP ends with nullify                        Framing
-PE cleared while a TLP is open                             the open TLP ends with nullify                        Framing
+PE cleared while a TLP is open                             the open TLP ends with nullify, after the rest of     Framing
+                                                           the segment that is arriving
 ``link_up`` falls, or an Upstream adapter asserts          the open TLP ends with nullify                        LinkDiscard
 PERST#, while a TLP is open
 3h, 4h or 7h while ``link_up`` is low or an Upstream       dropped                                               LinkDiscard
@@ -2226,9 +2240,14 @@ PDF    Downstream adapter     Upstream adapter
 =====  =====================  ==================================================
 
 ``os_out_valid`` is high for one cycle per 1h, with its 16 bytes in
-``os_out_data``. While PE is clear, ``ei_out`` is 1, ``tunnel_up`` is 0 and
-nothing is presented on ``out_*`` or ``os_out``. ``ei_out`` is 1 from reset
-and stays 1 after PE is set until a 2h says otherwise.
+``os_out_data``. While PE is clear, ``ei_out`` is 1 and ``tunnel_up`` is 0.
+A tunneled packet that the adapter has begun to take by the cycle in which
+PE clears is still finished, so the rest of its beats can be presented on
+``out_*`` after PE reads 0, and an open TLP then ends with its nullified end
+beat. An ordered set taken in that cycle pulses ``os_out`` in the next one.
+Nothing else is presented on ``out_*`` or ``os_out`` while PE is clear.
+``ei_out`` is 1 from reset and stays 1 after PE is set until a 2h says
+otherwise.
 
 ``tunnel_up`` is high while PE is set, entry 8 is valid and the link of
 entry 8's Output Adapter is up, as USB3 remote termination. It follows a
@@ -2270,7 +2289,8 @@ Sleep and upstream loss
 
 Sleep entry waits for every PCIe adapter to be idle: its protocol store and
 its egress output buffer are empty, no packet is being taken from the port
-and no control packet waits to be queued. An open receive TLP that waits for
+and no control packet waits to be queued. The rest of a port packet that is
+only being dropped does not count as taken. An open receive TLP that waits for
 its next segment does not hold Sleep off. In Sleep the datapath keeps
 running, a Downstream adapter goes on sending its PERST state and an
 Upstream adapter holds PERST# asserted, which ends an open receive TLP with
@@ -2284,7 +2304,8 @@ cycle t, then by cycle t + 4 at the latest PE reads 0, the tag is 0,
 ``perst_n_out`` of adapter 8 is low, ``ei_out`` is 1, ``tunnel_up`` is 0 and
 a TLP that was open toward a port has ended with a nullified end beat. The
 rest of a packet that a port was sending at the loss is taken and dropped
-without a count. Nothing of this is counted, as the counters return to zero
+without a count. The adapter holds nothing of it, so it reads empty as soon
+as its stores are flushed, even when the port never finishes that packet. Nothing of this is counted, as the counters return to zero
 too. The host build has no upstream loss. There the loss of the link of
 entry 8's Output Adapter drops ``tunnel_up`` and ends an open receive TLP,
 and the lane egress discards what the adapter still sends it.

@@ -397,6 +397,17 @@ two-router tests that these fixes touch were run in the simulator only.
 ``sys.pcie_rate`` and ``sys.pcie_rate_usb3_10g`` fail under it as in the
 simulator (3.05 and 3.10, and 14.79 and 14.87 bytes per cycle, from
 Verilator's own random stream).
+After the fixes of the segment 0 end, the short DLLP with a TLP open, the
+clear in the middle of a port TLP and the count backlog, the 63 PCIe unit
+tests were run under Verilator (``dv/cov/run_cov.py --only pcie.``). 62
+pass. ``pcie.pcie_random_1_up`` fails its stimulus check that the crossbar
+ran out of room at least once, and it passes in the simulator. It passed
+under Verilator on the tree before these fixes, so it is a regression whose
+cause has not been found, so it is listed as known in
+``dv/unit/pcie/tests.txt``. Our guess is a shifted random sequence rather
+than a fault in the adapter, but that was not checked. ``sys.pcie``,
+``sys.perst_load`` and ``sys.pcie_gaps`` were run in the simulator only
+after these fixes, and pass.
 The other top-level tests were last run as a whole under Verilator before
 the packed lane stream's final fixes, and the configuration and control
 unit suites were not run under it after the adapter numbers were widened.
@@ -601,18 +612,18 @@ Review findings
 
 * A second read of the crossbar, the packet buffer and the PCIe adapter
   against the specification left six faults with seven failing tests, each
-  listed as known in its ``tests.txt``. None of them is fixed.
+  listed as known in its ``tests.txt``. The three below are still open.
+  The three PCIe faults are fixed and their tests pass. A TLP of 253 to 256
+  bytes that ended badly in the beat holding its byte 251 sent its 3h and a
+  7h (``pcie.pcie_nullify_seg0_beat``). A DLLP 3h of the wrong Length while
+  a TLP was open counted twice in the model, and the specification now
+  says it counts once (``pcie.pcie_dllp_short_open``). An adapter read not
+  empty after upstream loss in the middle of a port TLP
+  (``pcie.pcie_clear_port_mid`` and ``pcie.pcie_clear_port_mid_up``). A port that stops
+  in the middle of a TLP for link down or PERST# outside a loss still
+  leaves the packet open in the segmenter, which holds ``sleep_idle`` low
+  until the port's next packet. No test covers that case yet.
 
-  * ``pcie.pcie_nullify_seg0_beat``: a TLP of 253 to 256 bytes that is
-    nullified, or cut early to that size, in the port beat that holds its
-    byte 251 sends its 3h and a 7h of index 1 and uses up a tag. "TLPs that
-    end badly" drops it whole and keeps the tag. The reference model has
-    the same rule as the RTL, so ``pcie_nullify_tx`` cannot see it, and
-    both must change.
-  * ``pcie.pcie_dllp_short_open``: a DLLP 3h of the wrong Length while a
-    TLP is open ends the TLP and is dropped with one Framing count, where
-    the model counts two. The specification does not say which, so it must
-    be settled there first.
   * ``xbar.stale_drain``: a stray take that waits at the ingress while the
     buffer is not ready, across a move of its path to a free flow of another
     egress, discards the first packet of the moved path. It is the
@@ -629,14 +640,6 @@ Review findings
     partner sends within the new allocation in that time are dropped as
     Overflow. The window is the reader's drain time against the SET's
     round trip.
-  * ``pcie.pcie_clear_port_mid`` and ``pcie.pcie_clear_port_mid_up``: after
-    upstream loss in the middle of a TLP from the port, the segmenter waits
-    for the end of that TLP to drop it and reads not empty until then. A
-    port that stops, as the Upstream adapter's port does once the loss has
-    asserted its PERST#, keeps ``stores_clear`` low and misses the
-    disconnect target. A port that stops in the middle of a TLP for link
-    down or PERST# in normal operation holds ``sleep_idle`` low the same
-    way.
 
 Adapter type triplets
 =====================
