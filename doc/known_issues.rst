@@ -612,7 +612,10 @@ Review findings
 
 * A second read of the crossbar, the packet buffer and the PCIe adapter
   against the specification left six faults with seven failing tests, each
-  listed as known in its ``tests.txt``. The three below are still open.
+  listed as known in its ``tests.txt``. The two below are still open.
+  ``xbar.stale_drain`` (a stray take that waited at the ingress across a
+  move of its path discarded the first packet of the moved path) passes
+  since the ingress refuses asks decided before their queue's removal.
   The three PCIe faults are fixed and their tests pass. A TLP of 253 to 256
   bytes that ended badly in the beat holding its byte 251 sent its 3h and a
   7h (``pcie.pcie_nullify_seg0_beat``). A DLLP 3h of the wrong Length while
@@ -624,11 +627,6 @@ Review findings
   leaves the packet open in the segmenter, which holds ``sleep_idle`` low
   until the port's next packet. No test covers that case yet.
 
-  * ``xbar.stale_drain``: a stray take that waits at the ingress while the
-    buffer is not ready, across a move of its path to a free flow of another
-    egress, discards the first packet of the moved path. It is the
-    mechanism of ``xbar.stale_request`` through the ingress's own stray
-    takes, so its fix must cover those too.
   * ``xbar.weights_lost``: an ask that loses at a contended ingress gives
     its Weight turn back only if no later decision of the same level came
     first, which is rarely the case, so a Weight 4 flow whose ingress other
