@@ -111,13 +111,31 @@ Layout
 ======
 
 ``make pnr`` lays out each unit of a build at full size under the boundary
-rule, and ``pnr/README.rst`` ("Layouts of the builds with the PCIe adapters" and the sections after it) has every unit's
-figures and the commit they are from. The layouts of ``5e17cf6`` and
-``bdb0c8a`` stand for this tree's units other than the control unit and
-its store, since after them only the control unit's RTL and its
-connection to the store changed.
+rule, and ``pnr/README.rst`` ("Layouts of the builds with the PCIe
+adapters" and the sections after it) has every unit's figures and the
+commit they are from.
+
+At ``fd7dee5``, the first tree with the PCIe adapters, ten unit modules
+were laid out and pass: the three PCIe adapters, both control units, both
+configuration units, the host interface and the protocol buffers of both
+builds. The path tables, link units and counter merges elaborate as at
+``4f7938a`` and their layouts stand. These have no layout at the RTL of
+this tree, which is the miss of the layout target that remains: the lane
+buffers, lane ingresses, lane egresses, control stores, USB3 adapters and
+every crossbar part (seven ingresses, seven schedulers and the own logic
+in each build), and the PCIe adapters, crossbar ingresses and USB3
+reassembly as changed after ``fd7dee5``. The layouts of the lane egresses
+of ``fd7dee5`` were started last and are in ``pnr/README.rst`` if they
+finished. Of the proofs at ``fd7dee5``, the host PCIe adapter, the device
+adapter 9 and the host control unit gave no answer in 20 minutes, the
+device adapter 8's was stopped, and the rest did not run, so no routed
+unit of this tree is proved equal to its RTL.
+
+The entries below give the state at ``4f7938a``, before the PCIe
+adapters. The layouts of ``5e17cf6`` and ``bdb0c8a`` stood for that
+tree's units other than the control unit and its store.
 The units laid out at ``4f7938a`` have the second hold repair after the
-clock tree. At the time of writing:
+clock tree:
 
 * These route clean and meet setup and hold at both corners: the
   configuration units, the USB3 adapters, the host interface, every host
