@@ -21,9 +21,10 @@ Missed targets
   several units that were laid out miss setup or hold. See "Layout".
 * Equivalence. Not every routed unit is proved equal to its RTL. See
   "Layout".
-* Coverage. ``make coverage`` is part of ``make ci``, but no full run has
-  been made or timed on this tree, so its figures and its time within the
-  CI budget are not known (see "Coverage").
+* Coverage in CI. ``make coverage`` is not part of ``make ci``, because no
+  full run has passed on this tree. A full run on the final tree was
+  started beside the test run and did not finish in the time (see
+  "Coverage").
 * PCIe throughput through a USB4 port. Each direction moves 14.8 bytes per
   cycle beside a 10 Gb/s USB3 tunnel, and 3.0 beside a USB3 tunnel loaded
   as heavily as its port takes, against 17.8 (see "PCIe tunneling").
@@ -299,11 +300,16 @@ proofs are not passes.
 Coverage
 ========
 
-``make ci`` now ends with ``make coverage`` on every listed test, but the
-whole selection has not been run on this tree. Its time and its merged
-figures are not known, and ``dv/cov/misses`` lists no miss yet, so the
-first full run will fail on any unit under 90% or cover point not hit
-until that miss is fixed or listed with its reason.
+``make coverage`` runs every test of ``dv/cov/selection`` under
+Verilator's coverage build and fails on a failing test, a unit under 90%
+of lines or branches, or a cover point not hit, unless the miss is listed
+in ``dv/cov/misses`` with its reason. It is not part of ``make ci``,
+because the whole selection has not run to its end on this tree. Its time
+and its merged figures are not known, and ``dv/cov/misses`` lists no miss
+yet. One full run on a clean clone of the final tree (``--jobs 3``) was
+started beside the test run of ``make ci`` and had to share the machine
+with it, and it did not finish in the time at hand. This is the first
+attempt at coverage in CI with a timed run, and it is a miss.
 
 We expect the full run to take 25 to 35 minutes at ``--jobs 8`` on a quiet
 8-core machine. That estimate adds up the processor times below, which were
