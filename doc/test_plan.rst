@@ -479,8 +479,10 @@ Coverage
 
 ``make coverage`` builds each testbench under Verilator with line, branch
 and user coverage, runs the tests that ``dv/cov/selection`` names, and
-merges the data with ``verilator_coverage``. ``make ci`` runs it last, and
-``make coverage-all`` runs every listed test the same way outside CI. The
+merges the data with ``verilator_coverage``. It is meant to run last in
+``make ci``, which it is not part of yet (see "Coverage" in
+``doc/known_issues.rst``), and ``make coverage-all`` runs every listed test
+the same way. The
 figures are counted per unit, which is a folder of ``rtl/`` (``common`` and
 ``top`` included), from the merged data with each point summed over the
 instances of its module. Checkers in ``rtl/chk`` and the macro models are
@@ -490,9 +492,8 @@ figures, because it counts every point once per instance and lists line
 blocks as branches.
 
 The selection holds every listed test today: the unit suites, the
-two-router suite and both top-level suites. Coverage has 40 minutes of the
-100 that ``.ci/run`` may take, and the whole run is expected to fit (see
-"Coverage" in ``doc/known_issues.rst``). Once it no longer fits, every unit
+two-router suite and both top-level suites. Coverage is to have 40 minutes
+of the 100 that ``.ci/run`` may take. Once it no longer fits, every unit
 and two-router test stays, and the selection names only the top-level tests
 that still hit a line of ``rtl/top`` or a cover point that no unit or
 two-router test hits.
