@@ -21,6 +21,12 @@ Missed targets
   several units that were laid out miss setup or hold. See "Layout".
 * Equivalence. Not every routed unit is proved equal to its RTL. See
   "Layout".
+* Mutants. Four rows are waived where the target allows two. M92 (which
+  waiting ingress takes a free egress) changes an order the specification
+  does not give, and M17 (the unused upper half of a buffer word) is
+  equivalent by a reading of the reader, without a proof. Both were
+  counted as killed before only because a random-start test failed for
+  another reason, which the mutant run no longer does.
 * Coverage in CI. ``make coverage`` is not part of ``make ci``, because no
   full run has passed on this tree. A full run on the final tree was
   started beside the test run and did not finish in the time (see

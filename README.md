@@ -126,34 +126,24 @@ unproved unit and known weakness with its reason.
 ## Running
 
 The test command is `make ci`. It runs `make lint` (Verilator `-Wall` and
-slang on both builds), `make test` (every unit and top-level test on fixed
-seeds with assertions on, some from a random start state), `make elab`
-(each build read as synthesis reads it, refusing latches, combinational
-loops, undriven and multiply driven nets), `make mutants` and `make formal`.
-On this tree `make test` lists 456 tests, one of them listed as a known
-failure (`sys.hec_faults`, see `doc/known_issues.rst`), which the run
-reports without failing. On the
-development machine (8 cores, shared with layouts and other simulations at
-a load average of 20 to 60), `.ci/run` on a clean clone of this tree's
-last code merge, with an empty HOME, ran lint and `make test` in about 31
-minutes: 452 tests passed, the two known ones failed, and
-`xbar.random_rinit` failed, which stopped the run. That failure came from
-a race in the crossbar testbench, which has since been removed. On a
-clean clone of this tree, on a quieter machine, `make mutants`
-(92 rows) then passed in about 8 minutes and `make formal` (13 proofs and
-20 simulator runs with the proof checkers bound) in about 10 minutes, and
-`make lint` and `make elab` passed. The commits after that code merge
-change documents, comments, whitespace and the mutant table, and the tests
-whose files they touch were run again. The crossbar fixes that followed
-change its ingress, its testbench and the mutant runner, and what was run
-for them is listed under "Review findings" in `doc/known_issues.rst`.
+slang on both builds), `make test` (every unit, top-level and two-router
+test on fixed seeds with assertions on, some from a random start state),
+`make elab` (each build read as synthesis reads it, refusing latches,
+combinational loops, undriven and multiply driven nets), `make mutants`
+and `make formal` (16 proofs, run side by side, and 21 simulator runs with
+the proof checkers bound). On this tree `make test` lists 482 tests. Five
+are listed as known failures (`sys.pcie_rate`, `sys.pcie_rate_usb3_10g`,
+`xbar.weights_lost`, `buf.lane_setup_held`, and `pcie.pcie_random_1_up`,
+which fails under Verilator only; see `doc/known_issues.rst`), which the
+run reports without failing. RUNFIGURES
 `make model` runs the protocol models, with deadlock detection, outside
 CI. The models take 4.4 minutes of processor time.
 
-`make coverage` compiles each testbench once under Verilator, runs every
-listed test on its build and reports line, branch and cover point coverage
-(see `doc/test_plan.rst`). No full run was made on this tree, so coverage
-is not in `make ci` yet (see `doc/known_issues.rst`). Outside CI, `make synth` synthesizes both builds,
+`make coverage` compiles each testbench once under Verilator, runs the
+tests of `dv/cov/selection` (every listed test today) and reports line,
+branch and cover point coverage (see `doc/test_plan.rst`). No full run has
+passed on this tree, so coverage is not in `make ci` yet (see
+`doc/known_issues.rst`). Outside CI, `make synth` synthesizes both builds,
 `make timing` writes the host build's timing reports, `make pnr` lays out
 each unit of both builds, `make equiv` proves each routed unit equal to
 its RTL and `make gate` runs both synthesized netlists in the simulator.
@@ -180,7 +170,7 @@ and cells of both parities in the packet stores.
 | The same through a USB4 port between two routers, beside a loaded USB3 tunnel | 17.8 bytes/cycle | not met: 14.80 and 14.90 beside USB3 at 10 Gb/s, 2.99 and 3.07 beside USB3 as fast as its port takes it (see `doc/known_issues.rst`) | `make test` (`sys.pcie_rate_usb3_10g`, `sys.pcie_rate`) |
 | Weight 4 against Weight 1 | 4:1 | 3.99 (1,609 to 403) | `make test` (`xbar.weights`) |
 | Line and branch coverage of the RTL | 90% in every unit | not measured on this tree: no full run, so coverage is not in `make ci` (see `doc/known_issues.rst`) | `make coverage` |
-| Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | 92 rows: 85 killed, 5 proved equivalent (M06, M29, M42, M102, M105), 2 waived as equivalent (M28, M95) | `make mutants` |
+| Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | not met: 95 rows, 87 killed, 4 proved equivalent (M06, M29, M102, M105) and 4 waived (M17, M28, M92, M95), two over the limit; M17 and M92 survive since the mutant run stopped counting a random-start test's own failure as a kill. The rows were run in parts on this tree, not in one `make mutants` (see `dv/mutants/README.rst`) | `make mutants` |
 | Clock, slow corner | 2222 ps | not met, at `fd7dee5` (the first tree with the PCIe adapters; not synthesized again after the crossbar, USB3 and PCIe fixes that followed): static timing of the unplaced netlist -961.8 ps (host, the PCIe protocol buffer's enqueue event `in_hopid` into every scheduler's flow match, unbuffered fan-out of 129 and 127) and -77.5 ps (device, USB3 reassembly `u_merge.out_sop` to `store_wdata_q`); synthesis's estimate of the layout misses by 10.1 ps (host) and 13.7 ps (device), on the configuration unit's `sleep_ready` to a port. Before PCIe, at `4f7938a`, the best of two attempts was -119.3 and -137.6 ps (see `doc/known_issues.rst`) | `make synth` |
 | Area and cells before placement | none given | at `fd7dee5`: host 1,283,831 cells (242,026 registers), 221,481 square micrometres; device 1,372,916 cells (255,879 registers), 239,333 square micrometres; with the macros | `make synth` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, outputs within the boundary rule between units | not met. At `fd7dee5`, 12 unit modules were laid out and all pass: the three PCIe adapters, both control units (the host's now with +30.9 ps WC, after its route decode took the topology from a register), both configuration units, the host interface, and the protocol buffers and lane egresses of both builds (+61.2 ps WC or more). The path tables, link units and counter merges are unchanged since `4f7938a` and their layouts stand. The lane buffers and ingresses, control stores, USB3 adapters and every crossbar part have no layout at this RTL, and the PCIe adapter, crossbar ingress and USB3 reassembly changed after `fd7dee5` (see `pnr/README.rst`) | `make pnr` |
