@@ -122,15 +122,16 @@ rule, and ``pnr/README.rst`` ("Layouts of the builds with the PCIe
 adapters" and the sections after it) has every unit's figures and the
 commit they are from.
 
-At ``fd7dee5``, the first tree with the PCIe adapters, twelve unit modules
-were laid out and pass: the three PCIe adapters, both control units, both
-configuration units, the host interface, and the protocol buffers and
-lane egresses of both builds. The path tables, link units and counter merges elaborate as at
+At ``fd7dee5``, the first tree with the PCIe adapters, fourteen unit
+modules were laid out and pass: the three PCIe adapters, both control
+units, both configuration units, the host interface, the protocol buffers
+and lane egresses of both builds, and the scheduler of crossbar port 2 in
+each build. The path tables, link units and counter merges elaborate as at
 ``4f7938a`` and their layouts stand. These have no layout at the RTL of
 this tree, which is the miss of the layout target that remains: the lane
 buffers, lane ingresses, control stores, USB3 adapters and
-every crossbar part (seven ingresses, seven schedulers and the own logic
-in each build), and the PCIe adapters, crossbar ingresses and USB3
+the other crossbar parts (seven ingresses, six schedulers and the own
+logic in each build), and the PCIe adapters, crossbar ingresses and USB3
 reassembly as changed after ``fd7dee5``. Of the proofs at ``fd7dee5``, the host PCIe adapter, the device
 adapter 9 and the host control unit gave no answer in 20 minutes, the
 device adapter 8's was stopped, and the rest did not run, so no routed
