@@ -572,10 +572,8 @@
       pcie_send(adp, hu_pcie_ref_pkg::KindTlp, pcie_packet(hu_pcie_ref_pkg::KindTlp, 100).data);
       pcie_send(adp, hu_pcie_ref_pkg::KindDllp, pcie_packet(hu_pcie_ref_pkg::KindDllp, 6).data);
     end
-    pcie0.os_in_valid <= 1;
-    pcie0.os_in_data <= {4{32'h1E00_4A4A}};
-    pcie1.os_in_valid <= 1;
-    pcie1.os_in_data <= {4{32'h2D00_4545}};
+    pcie0.send_os({4{32'h1E00_4A4A}});
+    pcie1.send_os({4{32'h2D00_4545}});
     repeat (8) @(posedge clk);
 
     // Released with the lane resync started in the same cycle
@@ -590,8 +588,6 @@
     pcie1.drive_in_reset = 0;
     while ((pcie_set_taken[0] < 0 || pcie_set_taken[1] < 0) && cycle < release_cycle + 20)
       @(posedge clk);
-    pcie0.os_in_valid <= 0;
-    pcie1.os_in_valid <= 0;
     repeat (20) @(posedge clk);
     pcie_reset_watch = 0;
     $display("pcie_first_cycle: release at cycle %0d, TLP starts taken at %0d (pe0) and %0d (pe1), ordered sets at %0d and %0d",

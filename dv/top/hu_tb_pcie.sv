@@ -141,11 +141,12 @@ module hu_tb_pcie #(
     end
   end
 
-  // Ordered sets, each held until the router takes it
+  // Ordered sets, each held until the router takes it. With drive_in_reset
+  // the first one is presented while rst is high.
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst && !drive_in_reset) begin
       os_in_valid <= 0;
-    end else if (!os_in_valid || os_in_ready) begin
+    end else if (!os_in_valid || (!rst && os_in_ready)) begin
       if (os_send_q.size() != 0) begin
         os_in_valid <= 1;
         os_in_data  <= os_send_q.pop_front();

@@ -499,8 +499,7 @@
     pcie0.drive_in_reset = 1;
     pcie_send(8, hu_pcie_ref_pkg::KindTlp, pcie_packet(hu_pcie_ref_pkg::KindTlp, 100).data);
     pcie_send(8, hu_pcie_ref_pkg::KindDllp, pcie_packet(hu_pcie_ref_pkg::KindDllp, 6).data);
-    pcie0.os_in_valid <= 1;
-    pcie0.os_in_data <= {4{32'h1E00_4A4A}};
+    pcie0.send_os({4{32'h1E00_4A4A}});
     repeat (8) @(posedge clk);
 
     // Released with the lane resync started in the same cycle
@@ -512,7 +511,6 @@
     @(posedge clk);
     pcie0.drive_in_reset = 0;
     while (pcie_set_taken < 0 && cycle < release_cycle + 20) @(posedge clk);
-    pcie0.os_in_valid <= 0;
     repeat (20) @(posedge clk);
     pcie_reset_watch = 0;
     $display("pcie_first_cycle: release at cycle %0d, pe0 TLP start taken at %0d and ordered set at %0d",
