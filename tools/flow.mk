@@ -2,6 +2,8 @@
 # variables below.
 
 SIM_RUN := tools/sim.sh
+# One simulator thread per test: the runners start one test per job
+export SIM_THREADS ?= 1
 ELAB_RUN := tools/elab.sh
 TOOL_VERSIONS := tools/versions.sh
 SYNTH_RUN := tools/synth.sh
