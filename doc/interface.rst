@@ -2126,6 +2126,9 @@ TLP whose beat with byte ``in_len`` - 1 has no             cut at ``in_len`` byt
 DLLP with ``in_len`` over 252, or that ends early or runs  taken and dropped whole                              Framing
 past ``in_len``
 Beat with ``in_valid`` outside a packet                    dropped, one count per beat                          Framing
+TLP or DLLP open when ``link_up`` falls or an Upstream     ends at its last byte taken before that cycle, then  none
+adapter asserts PERST#                                     nullified as above, the rest of its beats up to
+                                                           ``in_eop`` dropped
 =========================================================  ===================================================  ==========
 
 ``in_nullify`` on a DLLP is ignored. A 3h never leaves before the beat that
@@ -2134,6 +2137,23 @@ in that beat drops the TLP whole. For example, a 600-byte TLP whose
 ``in_nullify`` comes with its last beat has already sent its 3h and its 4h
 of index 1, and its last segment becomes a 7h with index 2. The same TLP
 nullified after only 200 bytes is not sent at all.
+
+A port stops in the middle of a packet when its link goes down, and the
+switch port behind an Upstream adapter also stops when the adapter asserts
+PERST# (on a 5h, PE clear or Sleep). The port may never finish that packet,
+so the adapter does not wait for it. The packet ends after the beats taken
+before the first cycle in which ``link_up`` or ``perst_n_out`` reads low.
+A beat of it that the port presents in that cycle or later, up to its
+``in_eop`` or the next ``in_sop``, is taken and dropped without a count.
+The end comes after the last beat taken, so a segment completed by that
+beat still leaves as a 3h or 4h, and the 7h carries the next index. For
+example, a 1,000-byte TLP stopped after 16 beats (512 bytes) sends its 3h
+and its 4h of index 1 and ends with a 7h of index 2, and stopped after 8
+beats it sends its 3h and a 7h of index 1. Stopped after 7 beats or fewer it
+sends nothing, and neither does a DLLP. The adapter then holds nothing of
+the packet, so it reads idle for Sleep while the port stays silent. A
+Downstream adapter's ``perst_n_in`` resets the far end, not its own port,
+so a packet that the port is sending while it falls goes out whole.
 
 Receive
 -------

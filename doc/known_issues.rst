@@ -654,7 +654,9 @@ Review findings
   (``pcie.pcie_clear_port_mid`` and ``pcie.pcie_clear_port_mid_up``). A port that stops
   in the middle of a TLP for link down or PERST# outside a loss still
   leaves the packet open in the segmenter, which holds ``sleep_idle`` low
-  until the port's next packet. No test covers that case yet.
+  until the port's next packet, where the specification now ends it at
+  once (``pcie.pcie_port_stop``, ``pcie.pcie_port_stop_up`` and
+  ``pcie.pcie_port_stop_dn9``, listed as known).
 
   * ``xbar.weights_lost``: an ask that loses at a contended ingress gives
     its Weight turn back only if no later decision of the same level came

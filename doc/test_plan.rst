@@ -848,6 +848,17 @@ through a store model and runs ``pcie_late_pe`` only.
        from the crossbar, each back to back and at the same time, so both
        halves count NoPath in every cycle. All 800 counts must arrive, and
        the port must see ``in_ready`` low while the backlog is full
+   * - ``pcie_port_stop``
+     - the port stops inside a packet for ``link_up`` low or, at the
+       Upstream adapter, PERST# asserted by a 5h: a 1,000-byte TLP after 1,
+       8, 16 and 31 beats, a 4,128-byte TLP after 63 beats (every segment so
+       far complete) and a 200-byte DLLP after 3 beats. After 8 beats and
+       after 31 the port sends the rest from the stop cycle on, which must
+       be dropped. What leaves must match the model, ``empty`` must be high
+       with the port silent and no count may change, and a new TLP and DLLP
+       must pass once the link is back or PERST# released. At a Downstream
+       adapter ``perst_n_in`` falls in the middle of the packet instead and
+       must not stop it
    * - ``pcie_late_pe``
      - on the pair, PE set first at the host, then 300 cycles later at the
        device, and the other way round. The early side's activation 2h and

@@ -136,8 +136,15 @@ package hu_pcie_ref_pkg;
     bit [3:0] tag;
     int unsigned count[NumCnt];
 
+    // A packet the port has begun and not finished, and the bytes of it
+    // taken so far. While it is open the adapter is not idle.
+    bit open;
+    port_pkt_t part;
+    int part_bytes;
+
     function new();
       tag = '0;
+      open = 1'b0;
       foreach (count[i]) count[i] = 0;
     endfunction
 
@@ -171,6 +178,14 @@ package hu_pcie_ref_pkg;
       // The 3h waits for the port beat that holds byte 251, so a TLP that
       // ends badly in that beat or before it is dropped whole
       if (nullify && (keep - 1) / PortBeatBytes <= (SegBytes - 1) / PortBeatBytes) return;
+      tlp_segments(p, keep, nullify, out);
+    endfunction
+
+    // Segments of the first keep bytes of a TLP, the last one a 7h when it
+    // is nullified
+    function void tlp_segments(input port_pkt_t p, input int keep, input bit nullify,
+                               ref tun_pkt_t out[$]);
+      int pieces;
       pieces = segments(keep);
       for (int k = 0; k < pieces; k++) begin
         if (nullify && k == pieces - 1) out.push_back(tun(PdfEdb, seg_dw(tag, k)));
@@ -179,6 +194,45 @@ package hu_pcie_ref_pkg;
         else out.push_back(segment(PdfNext, seg_dw(tag, k), p.data, k, keep));
       end
       tag++;
+    endfunction
+
+    // The port has handed over the first bytes of p, whole beats, and the
+    // adapter was active at its first beat. Any segment complete within
+    // them leaves as usual, so the caller queues what this returns before
+    // the port drives the beats.
+    function void taken(input port_pkt_t p, input int bytes, ref tun_pkt_t out[$]);
+      open = 1'b1;
+      part = p;
+      part_bytes = bytes;
+      if (p.kind == KindTlp && bytes > SegBytes) begin
+        tun_pkt_t whole[$];
+        bit [3:0] saved;
+        saved = tag;
+        tlp_segments(p, bytes, 1'b0, whole);
+        tag = saved;
+        for (int k = 0; k < bytes / SegBytes; k++) out.push_back(whole[k]);
+      end
+    endfunction
+
+    // The port stops inside the open packet, because its link went down or
+    // an Upstream adapter asserted its PERST#. The adapter ends the packet
+    // after the bytes taken, as nullified and without a count. A DLLP, and a
+    // TLP with no complete segment, are dropped whole. Any other TLP ends
+    // with a 7h of the index after its last complete segment, since the end
+    // comes after the beats taken. Whatever the port sends of the packet
+    // later is dropped too, and the 7h is sent only while the adapter is
+    // active.
+    function void stop(input bit active, ref tun_pkt_t out[$]);
+      if (!open) return;
+      open = 1'b0;
+      if (part.kind == KindDllp || part_bytes < SegBytes) return;
+      if (active) out.push_back(tun(PdfEdb, seg_dw(tag, part_bytes / SegBytes)));
+      tag++;
+    endfunction
+
+    // Nothing of a port packet is held open
+    function bit idle();
+      return !open;
     endfunction
 
     // Take back the packets from index first on, which the adapter dropped

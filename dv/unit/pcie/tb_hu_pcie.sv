@@ -434,10 +434,28 @@ module tb_hu_pcie #(
     egr.poison = 1'b0;
   endtask
 
+  // The port stops while its link is down and, at an Upstream adapter, while
+  // PERST# is asserted. When either begins the model ends the port packet
+  // that is open.
+  bit port_stopped = 1'b1;
+
+  function automatic void follow_port_stop();
+    bit now;
+    int queued;
+    now = !rx.link_up || (Upstream && rx.perst);
+    if (now && !port_stopped) begin
+      queued = data_q.size();
+      tx.stop(active(), data_q);
+      expected_items += data_q.size() - queued;
+    end
+    port_stopped = now;
+  endfunction
+
   task automatic xbar_send(input tun_pkt_t t);
     int queued;
     queued = rx_pending();
     rx.receive(t);
+    follow_port_stop();
     expected_items += rx_pending() - queued;
     xbar_drive(t);
   endtask
@@ -865,6 +883,7 @@ module tb_hu_pcie #(
     was = active();
     ctl.pe = enable;
     rx.set_pe(enable);
+    follow_port_stop();
     activation(was);
     repeat (SettleCycles) @(negedge clk);
   endtask
@@ -888,12 +907,14 @@ module tb_hu_pcie #(
   task automatic set_link_up(input bit up);
     pcie.link_up = up;
     rx.set_link_up(up);
+    follow_port_stop();
     @(negedge clk);
   endtask
 
   task automatic set_sleep(input bit asleep);
     sleep = asleep;
     rx.set_sleep(asleep);
+    follow_port_stop();
     @(negedge clk);
   endtask
 
@@ -958,6 +979,7 @@ module tb_hu_pcie #(
       "dllp_short_open": test_dllp_short_open();
       "clear_port_mid": test_clear_port_mid();
       "count_backlog": test_count_backlog();
+      "port_stop": test_port_stop();
       "bad_tx": test_bad_tx();
       "errors_rx": test_errors_rx();
       "dllp_after_nullify": test_dllp_after_nullify();

@@ -1034,3 +1034,59 @@ task automatic test_count_backlog();
   wait_idle("count_backlog");
   set_pe(1'b1);
 endtask
+
+// The port stops inside a packet because its link goes down or, at an
+// Upstream adapter, a 5h asserts PERST#. The stop comes after the first
+// beat, after 8, 16 or 63 beats, or in the cycle of the last beat, and in
+// two cases the port goes on with the rest of the packet from that cycle.
+// The model gives what leaves, and the adapter must read empty with the
+// port silent. PERST# from the platform at a Downstream adapter does not
+// stop the port, so there the packet goes out whole. A new TLP and a DLLP
+// follow once the link is back or PERST# released.
+task automatic test_port_stop();
+  int lengths[6] = '{1000, 1000, 1000, 1000, MaxTlpBytes, 200};
+  int beats[6] = '{1, 8, 16, 31, 63, 3};
+  bit rest[6] = '{1'b0, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0};
+  for (int cause = 0; cause < 2; cause++) begin
+    for (int i = 0; i < 6; i++) begin
+      port_pkt_t p;
+      string name;
+      bit stops;
+      int queued;
+      name = $sformatf("port_stop %s after %0d beats of %0d", (cause == 0) ? "link down" : "PERST#",
+                       beats[i], lengths[i]);
+      p = (i == 5) ? dllp(lengths[i]) : tlp(lengths[i]);
+      stops = (cause == 0) || Upstream;
+      queued = data_q.size();
+      if (stops) tx.taken(p, beats[i] * BeatBytes, data_q);
+      else tx.packet(p, data_q);
+      expected_items += data_q.size() - queued;
+      port_drive(p, 0, beats[i] - 1);
+
+      if (cause == 0) begin
+        pcie.link_up = 1'b0;
+        rx.set_link_up(1'b0);
+        follow_port_stop();
+      end else if (Upstream) begin
+        xbar_send(far.perst(1'b1));
+        while (pcie.perst_n_out !== 1'b0) @(negedge clk);
+      end else begin
+        pcie.perst_n_in = 1'b0;
+      end
+      if (rest[i] || !stops) port_drive(p, beats[i]);
+      wait_idle(name, tx.idle() ? 1 : 0);
+
+      if (cause == 0) begin
+        set_link_up(1'b1);
+      end else if (Upstream) begin
+        xbar_send(far.perst(1'b0));
+        while (pcie.perst_n_out !== 1'b1) @(negedge clk);
+      end else begin
+        pcie.perst_n_in = 1'b1;
+      end
+      port_send(tlp($urandom_range(600, 1)));
+      port_send(dllp(8));
+      wait_idle($sformatf("%s, next TLP", name));
+    end
+  end
+endtask
