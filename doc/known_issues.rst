@@ -651,12 +651,13 @@ Review findings
   a TLP was open counted twice in the model, and the specification now
   says it counts once (``pcie.pcie_dllp_short_open``). An adapter read not
   empty after upstream loss in the middle of a port TLP
-  (``pcie.pcie_clear_port_mid`` and ``pcie.pcie_clear_port_mid_up``). A port that stops
-  in the middle of a TLP for link down or PERST# outside a loss still
-  leaves the packet open in the segmenter, which holds ``sleep_idle`` low
-  until the port's next packet, where the specification now ends it at
-  once (``pcie.pcie_port_stop``, ``pcie.pcie_port_stop_up`` and
-  ``pcie.pcie_port_stop_dn9``, listed as known).
+  (``pcie.pcie_clear_port_mid`` and ``pcie.pcie_clear_port_mid_up``). A port that stopped
+  in the middle of a TLP for link down or PERST# outside a loss left the
+  packet open in the segmenter, which held ``sleep_idle`` low until the
+  port's next packet. The specification now ends such a packet at once as
+  nullified, and the segmenter does
+  (``pcie.pcie_port_stop``, ``pcie.pcie_port_stop_up`` and
+  ``pcie.pcie_port_stop_dn9``).
 
   * ``xbar.weights_lost``: an ask that loses at a contended ingress gives
     its Weight turn back only if no later decision of the same level came

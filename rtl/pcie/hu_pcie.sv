@@ -136,6 +136,7 @@ module hu_pcie
       .clear       (clear_q),
       .active      (active),
       .count_full  (count_full),
+      .stop        (!port.link_up || (Up && perst_out)),
       .in_valid    (port.in_valid),
       .in_ready    (port.in_ready),
       .in_sop      (port.in_sop),

@@ -18,6 +18,8 @@ module hu_pcie_seg
     input logic clear,
     input logic active,
     input logic count_full,
+    // the port's link is down or its PERST# asserted
+    input logic stop,
 
     input  logic            in_valid,
     output logic            in_ready,
@@ -52,6 +54,7 @@ module hu_pcie_seg
   typedef logic [BeatIdxBits-1:0] beat_idx_t;
 
   typedef struct packed {
+    logic       cut;
     logic       sop;
     logic       eop;
     logic       kind;
@@ -89,6 +92,12 @@ module hu_pcie_seg
   logic keep;
   logic restart;
   logic restart_now;
+  logic stop_q;
+  logic cut_now;
+  logic cut_pending;
+  logic cut_here;
+  logic cut_close;
+  logic close_now;
   logic f_room;
   logic port_mid;
   beat_idx_t beat_idx;
@@ -162,6 +171,7 @@ module hu_pcie_seg
   // Port beats land in a two-entry queue, so the ready comes from its count
   // and the framing checks start from flops.
   assign port_in = '{
+          cut: cut_now || cut_pending,
           sop: in_sop,
           eop: in_eop,
           kind: in_kind,
@@ -240,8 +250,32 @@ module hu_pcie_seg
 
   // Every beat taken can count, so none is taken while the adapter's count
   // backlog is full
-  assign head_pop = head_valid && !count_full && !restart && (!keep || f_room);
-  assign restart_now = head_valid && !count_full && restart && f_room;
+  assign head_pop = head_valid && !count_full && !restart && !(cut_here && in_pkt)
+      && (!keep || f_room);
+  assign restart_now = head_valid && !count_full && restart && !cut_here && f_room;
+
+  // Link down, or PERST# at an Upstream adapter, stops the port, which may
+  // never finish its packet. The beats taken before the stop are the whole
+  // packet, so the cut rides on the first beat after it, or waits here
+  // while no beat follows, and closes an open packet once it reaches the
+  // head. It counts nothing. A pending cut that closes in the cycle a beat
+  // carries it off finds no packet open when that beat reaches the head.
+  assign cut_now = stop && !stop_q;
+  assign cut_here = head_valid ? head.cut : cut_pending;
+  assign cut_close = cut_here && in_pkt && f_room;
+  assign close_now = restart_now || cut_close;
+
+  always_ff @(posedge clk) begin
+    if (rst) stop_q <= 1'b1;
+    else stop_q <= stop;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) cut_pending <= 1'b0;
+    else if (in_valid && in_ready) cut_pending <= 1'b0;
+    else if (cut_now) cut_pending <= 1'b1;
+    else if (!head_valid && (!in_pkt || f_room)) cut_pending <= 1'b0;
+  end
 
   // The port's own framing, so that the rest of a packet cut by a clear is
   // dropped without a count
@@ -261,8 +295,9 @@ module hu_pcie_seg
     end else if (clear) begin
       in_pkt <= 1'b0;
       skip   <= (in_valid && in_ready) ? !in_eop : port_mid;
-    end else if (restart_now) begin
+    end else if (close_now) begin
       in_pkt <= 1'b0;
+      skip   <= cut_close;
     end else if (head_pop) begin
       if (keep) begin
         in_pkt <= !beat_end;
@@ -286,11 +321,11 @@ module hu_pcie_seg
 
   always_ff @(posedge clk) begin
     if (rst || clear) f_valid <= 1'b0;
-    else if (f_room) f_valid <= (head_pop && keep) || restart_now;
+    else if (f_room) f_valid <= (head_pop && keep) || close_now;
   end
 
   always_ff @(posedge clk) begin
-    if (restart_now) begin
+    if (close_now) begin
       f_sop  <= 1'b0;
       f_end  <= 1'b1;
       f_null <= 1'b1;

@@ -4,7 +4,7 @@
 module hu_pcie_seg_m105_ref (
     input logic clk,
     input logic rst,
-    input logic restart_now,
+    input logic close_now,
     input logic head_pop,
     input logic keep,
     input logic start,
@@ -21,7 +21,7 @@ module hu_pcie_seg_m105_ref (
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
-    if (restart_now) f_sop_ref <= 1'b0;
+    if (close_now) f_sop_ref <= 1'b0;
     else if (head_pop && keep) f_sop_ref <= start;
   end
 
@@ -40,7 +40,7 @@ endmodule
 bind hu_pcie_seg hu_pcie_seg_m105_ref u_ref (
     .clk        (clk),
     .rst        (rst),
-    .restart_now(restart_now),
+    .close_now  (close_now),
     .head_pop   (head_pop),
     .keep       (keep),
     .start      (start),

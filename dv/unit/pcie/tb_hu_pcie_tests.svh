@@ -885,7 +885,8 @@ task automatic test_tag_hold();
     repeat (20) @(negedge clk);
     deactivate(cause, 1'b0);
     enq_ready_pct = 100;
-    wait_idle($sformatf("tag_hold %0d, 3h dropped", cause), 0);
+    // PE clear at an Upstream adapter asserts PERST#, which ends the TLP
+    wait_idle($sformatf("tag_hold %0d, 3h dropped", cause), (Upstream && cause == 0) ? 1 : 0);
     deactivate(cause, 1'b1);
     port_drive(p, 8);
     port_send(tlp(500));
