@@ -427,16 +427,20 @@ two-router tests that these fixes touch were run in the simulator only.
 simulator (3.05 and 3.10, and 14.79 and 14.87 bytes per cycle, from
 Verilator's own random stream).
 After the fixes of the segment 0 end, the short DLLP with a TLP open, the
-clear in the middle of a port TLP and the count backlog, the 63 PCIe unit
-tests were run under Verilator (``dv/cov/run_cov.py --only pcie.``). 62
-pass. ``pcie.pcie_random_1_up`` fails its stimulus check that the crossbar
-ran out of room at least once, and it passes in the simulator. It passed
-under Verilator on the tree before these fixes, so it is a regression whose
-cause has not been found, so it is listed as known in
-``dv/unit/pcie/tests.txt``. Our guess is a shifted random sequence rather
-than a fault in the adapter, but that was not checked. ``sys.pcie``,
-``sys.perst_load`` and ``sys.pcie_gaps`` were run in the simulator only
-after these fixes, and pass.
+clear in the middle of a port TLP and the count backlog,
+``pcie.pcie_random_1_up`` failed under Verilator only, at its stimulus
+check that the crossbar ran out of room at least once. The adapter was not
+at fault. Under Verilator's random stream the output buffer did fill (the
+least room left was 0 of 16 beats, and every data and count check passed),
+but never while the crossbar model had a beat waiting, so the model never
+had to hold one back. The random tests now start the crossbar with 40
+TLPs of 278 bytes at full rate, which the receive side drains in ten
+cycles for every nine beats, so the buffer fills by design in both
+simulators (36 to 57 cycles of waiting in the three ``pcie_random_1``
+tests, under either one). We did not trace which change shifted Verilator's stream.
+After that change and the end of a port packet at link down or PERST#,
+the 66 PCIe unit tests pass under the simulator and under Verilator
+(``dv/cov/run_cov.py --only pcie.``).
 The other top-level tests were last run as a whole under Verilator before
 the packed lane stream's final fixes, and the configuration and control
 unit suites were not run under it after the adapter numbers were widened.

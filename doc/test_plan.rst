@@ -807,8 +807,12 @@ through a store model and runs ``pcie_late_pe`` only.
        LTSSM changes read back through ``sts``
    * - ``pcie_random_1``, ``pcie_random_2``
      - random TLPs, DLLPs, nullified TLPs, ordered sets and idle changes both
-       ways at once, with the store ready 50% and 30% of cycles. Each must see
-       ``in_ready`` fall and the crossbar run out of room
+       ways at once, with the store ready 50% and 30% of cycles. The crossbar
+       starts with 40 TLPs of 278 bytes at full rate, which the receive side
+       drains in ten cycles for every nine beats, so its output buffer fills
+       whatever the random streams do. Each test must see ``in_ready`` fall
+       and the crossbar run out of room, and prints how many cycles the
+       crossbar waited
    * - ``pcie_throughput``
      - 278-byte TLPs and one 8-byte DLLP per four TLPs in both directions at
        once with the store always ready and the crossbar at full rate. Each

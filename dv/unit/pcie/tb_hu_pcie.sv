@@ -367,6 +367,8 @@ module tb_hu_pcie #(
 
   int room = RoomBeats;
   bit room_empty_seen = 1'b0;
+  int room_low = RoomBeats;  // least room left after a beat was sent
+  int unsigned room_waits = 0;  // cycles a beat waited for room
   int unsigned head_pct = 30;
   int unsigned xbar_gap_pct = 0;
   logic xbar_clear = 1'b0;
@@ -407,11 +409,15 @@ module tb_hu_pcie #(
       while (room == 0 || $urandom_range(
           99
       ) < xbar_gap_pct) begin
-        if (room == 0) room_empty_seen = 1'b1;
+        if (room == 0) begin
+          room_empty_seen = 1'b1;
+          room_waits++;
+        end
         egr.valid = 1'b0;
         @(negedge clk);
       end
       room--;
+      if (room < room_low) room_low = room;
       egr.valid = 1'b1;
       egr.sop = (b == 0);
       egr.eop = (b == beats - 1);

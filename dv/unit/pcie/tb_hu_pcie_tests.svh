@@ -680,20 +680,33 @@ task automatic test_random();
       if ($urandom_range(15) == 0) os_send({$urandom, $urandom, $urandom, $urandom});
       if ($urandom_range(31) == 0) ei_in_set(!pcie.ei_in);
     end
-    for (int i = 0; i < count; i++) begin
-      port_pkt_t p;
-      int pick;
-      pick = $urandom_range(99);
-      if (pick < 10) p = dllp($urandom_range(MaxDllpBytes, 1));
-      else if (pick < 20) p = tlp($urandom_range(MaxTlpBytes, 1));
-      else p = tlp($urandom_range(400, 1));
-      if (p.kind == KindTlp && $urandom_range(19) == 0) p.nullify = 1'b1;
-      rx_send(p);
-      if ($urandom_range(15) == 0) xbar_send(ord_set({$urandom, $urandom, $urandom, $urandom}));
-      if ($urandom_range(31) == 0) xbar_send(far.ei($urandom_range(1)));
+    begin
+      int gap;
+      // A 278-byte TLP takes ten cycles for its nine beats on the way to the
+      // port, so a run of them at full rate fills the output buffer and
+      // holds the crossbar whatever the random streams do
+      gap = xbar_gap_pct;
+      xbar_gap_pct = 0;
+      for (int i = 0; i < 40; i++) rx_send(tlp(278));
+      xbar_gap_pct = gap;
+
+      for (int i = 0; i < count; i++) begin
+        port_pkt_t p;
+        int pick;
+        pick = $urandom_range(99);
+        if (pick < 10) p = dllp($urandom_range(MaxDllpBytes, 1));
+        else if (pick < 20) p = tlp($urandom_range(MaxTlpBytes, 1));
+        else p = tlp($urandom_range(400, 1));
+        if (p.kind == KindTlp && $urandom_range(19) == 0) p.nullify = 1'b1;
+        rx_send(p);
+        if ($urandom_range(15) == 0) xbar_send(ord_set({$urandom, $urandom, $urandom, $urandom}));
+        if ($urandom_range(31) == 0) xbar_send(far.ei($urandom_range(1)));
+      end
     end
   join
   wait_idle("random");
+  $display("random: the crossbar waited %0d cycles for room, least room left %0d of %0d beats",
+           room_waits, room_low, RoomBeats);
   check(store_full_seen, "random: the store never held the port back");
   check(room_empty_seen, "random: the crossbar never ran out of room");
 endtask
