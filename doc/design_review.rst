@@ -232,8 +232,9 @@ written, as counterexamples to the rules first drafted.
        occupancy, so it drifts and pool cells are lost for good or the
        counter wraps.
      - Credit leak
-     - Classification keeps the old allocation until the HopID holds no
-       cell. SYNC and SET report the written value.
+     - The shared count is kept against an allocation that follows the
+       written one only where the count stays the same, and classification
+       takes the larger of the two. SYNC and SET report the written value.
      - Credit model (``credit_realloc``); ``dev.revalid_shrink``
 
 Review of the later changes

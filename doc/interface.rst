@@ -596,25 +596,49 @@ every cell.
 
 The receiver classifies each arriving packet from occupancy. occ(h) is the
 number of cells held by HopID h, including cells of a detached queue that
-the flush has not freed yet. PCA(h) is Path Credits Allocated of the entry.
+the flush has not freed yet and cells of packets that the reader still
+holds. PCA(h) is Path Credits Allocated as last written, and A(h) is the
+allocation that the shared count is kept against, described below. The
+rules use occ(h) and A(h) as they stand at the start of the cycle.
 
 * HopID 0 takes a reserve cell if one of the 4 is free, or is dropped.
-* Otherwise, if occ(h) < PCA(h), the cell is dedicated.
+* Otherwise, if occ(h) < max(PCA(h), A(h)), the cell is dedicated.
 * Otherwise, if ISE of the entry is set and shared_used < 32, the cell is
   shared.
 * Otherwise the packet is dropped as overflow.
 
-shared_used is the sum over h of max(0, occ(h) - PCA(h)). It grows by one
+shared_used is the sum over h of max(0, occ(h) - A(h)). It grows by one
 on a shared enqueue, and it shrinks by one when a cell of h is freed while
-occ(h) > PCA(h) before the free. No class is stored per cell, so a cell
+occ(h) > A(h) before the free. No class is stored per cell, so a cell
 taken as shared can come back as dedicated and the other way round, and
 both ends still agree once the traffic settles.
 
-The PCA(h) that classification uses follows a written Path Credits Allocated
-only in a cycle where h holds no cell. Until then the old value stays in
-use. Changing it while h holds cells would change shared_used without an
-enqueue or a free, and the counter above would drift and lose pool cells
-for good. SYNC and SET report the written value.
+A(h) follows PCA(h) only where shared_used stays the same, because a change
+of A(h) alone would make the counter above drift and lose pool cells for
+good. At the end of a cycle that starts with occ(h) below both values, or
+equal to the lower one with no packet of h admitted, A(h) takes PCA(h).
+Otherwise a packet of h that is dedicated only because PCA(h) is higher
+(A(h) <= occ(h) < PCA(h)) raises A(h) by one as it is admitted, so its cell
+counts within A(h) and shared_used does not move. SYNC and SET report
+PCA(h).
+
+A raised allocation therefore applies from the cycle after the buffer
+registers the path change event, well before the SET that grants it can
+go out, so every packet that the partner sends within it is accepted. A
+lowered one applies once h holds no more cells than the new value, and
+until then the receiver accepts more than the partner will send. Raising
+cannot overrun the store, because the CM keeps the sum of the allocations
+within the cells set aside for them (see Builds and adapters).
+
+For example, a path with PCA 1 and ISE set is set up again with PCA 8
+while the reader holds three of its packets, one in a dedicated cell and
+two in shared ones. A(h) stays 1 and shared_used keeps the two cells. The
+partner's SET leaves it c(h) = 5, and each of the five packets it sends is
+dedicated and raises A(h), to 6 with occ(h) = 8. As the reader frees its
+three cells, two leave the pool and one is dedicated, and at occ(h) = 5
+A(h) takes 8. Until the reader frees those two shared cells, the partner
+counts them as dedicated while the receiver still counts them in
+shared_used, so the pool has two cells fewer than the partner expects.
 
 Sender
 ------
@@ -713,7 +737,9 @@ Path setup and removal
 ----------------------
 
 SET(h, PCA) is sent when a path becomes valid, once the flush of its old
-queue has finished. The sender's S can go below zero after a SET that
+queue has finished. Packets of the old path that the reader still holds
+may be freed later, and the SET does not wait for them, because
+classification already takes a raised allocation (see Receiver). The sender's S can go below zero after a SET that
 shrinks an allocation while packets of that HopID are outstanding, and it
 then sends nothing on shared credits until S is positive again. Nothing is
 sent when a path is removed, because every cell of it is returned by ADD as

@@ -109,6 +109,8 @@ module hu_buf #(
   logic        [            2:0] path_set        [NumQueues];
   logic        [            6:0] pca_cfg         [NumQueues];
   logic        [            6:0] pca             [NumQueues];
+  logic        [            6:0] pca_class       [NumQueues];
+  logic        [  NumQueues-1:0] pca_step;
   occ_t                          shared_used;
 
   // Path events
@@ -205,7 +207,7 @@ module hu_buf #(
       .free_head    (free_head),
       .free_count   (free_count),
       .occ          (occ),
-      .pca          (pca),
+      .pca          (pca_class),
       .path_valid   (path_valid),
       .path_ise     (path_ise),
       .shared_used  (shared_used),
@@ -389,9 +391,9 @@ module hu_buf #(
 
   //--------------------------------------------------------------------------
   // Path copies. A removal (path_removed of the old and new entry) detaches
-  // the queue. The allocation that classification and the shared count use
-  // follows the configured one only while the queue holds no cells, so the
-  // shared count always equals the sum of cells held above allocation.
+  // the queue. The shared count is kept against pca, which can lag the
+  // written allocation pca_cfg. Classification takes the larger of the two,
+  // so a raise applies at once and a cut once the queue is down to it.
 
   // The removal test is made on the event as it arrives, so the detach that
   // the admission and the walker follow starts at a register.
@@ -432,8 +434,25 @@ module hu_buf #(
         pca_cfg[pev_queue] <= pev_new.dw0.credits;
       end
       for (int q = 0; q < NumQueues; q++) begin
-        if ((occ[q] == '0) && !admit_select[q]) pca[q] <= pca_cfg[q];
+        logic [6:0] low;
+        low = (pca_cfg[q] < pca[q]) ? pca_cfg[q] : pca[q];
+        if ((occ[q] < occ_t'(low)) || ((occ[q] == occ_t'(low)) && !admit_select[q])) begin
+          pca[q] <= pca_cfg[q];
+        end else if (admit_select[q] && pca_step[q]) begin
+          pca[q] <= pca[q] + 7'd1;
+        end
       end
+    end
+  end
+
+  // pca takes pca_cfg only where the queue holds no cell above either value
+  // after this cycle, since shared_used would change otherwise. Until a
+  // raise is taken whole, a cell admitted between the two is dedicated and
+  // lifts pca by one, which leaves the cells above pca as they were.
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      pca_class[q] = (pca_cfg[q] > pca[q]) ? pca_cfg[q] : pca[q];
+      pca_step[q]  = (occ[q] >= occ_t'(pca[q])) && (occ[q] < occ_t'(pca_cfg[q]));
     end
   end
 
@@ -641,10 +660,14 @@ module hu_buf #(
   assign deq_over_admit = occ_t'(occ_deq + occ_t'(1)) > occ_t'(pca[dfree_queue]);
   assign walk_over_kept = occ_walk > occ_t'(pca[wfree_queue]);
   assign walk_over_admit = occ_t'(occ_walk + occ_t'(1)) > occ_t'(pca[wfree_queue]);
+  // An admission that lifts pca moves the limit with the cell, so the frees
+  // compare as if nothing was admitted.
   assign shared_dec_deq = dfree_valid && (dfree_queue != '0) &&
-      ((admit && (sop_queue == dfree_queue)) ? deq_over_admit : deq_over_kept);
+      ((admit && (sop_queue == dfree_queue) && !pca_step[dfree_queue]) ?
+       deq_over_admit : deq_over_kept);
   assign shared_dec_walk = wfree_valid && (wfree_queue != '0) &&
-      ((admit && (sop_queue == wfree_queue)) ? walk_over_admit : walk_over_kept);
+      ((admit && (sop_queue == wfree_queue) && !pca_step[wfree_queue]) ?
+       walk_over_admit : walk_over_kept);
 
   always_ff @(posedge clk) begin
     if (rst || clear_q || !IsLane) begin

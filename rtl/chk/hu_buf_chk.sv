@@ -65,8 +65,14 @@ module hu_buf_chk #(
     input logic [          7:0] shared_used,
 
     input logic                 admit,
+    input logic                 drop_overflow,
     input logic [ CellBits-1:0] free_head,
     input logic [QueueBits-1:0] sop_queue,
+
+    input logic                 path_event,
+    input hu_pkg::hopid_t       path_event_hopid,
+    input logic [          6:0] path_event_credits,
+
     input logic                 dfree_valid,
     input logic [ CellBits-1:0] dfree_cell,
     input logic                 wfree_valid,
@@ -171,7 +177,33 @@ module hu_buf_chk #(
   a_sop_after_eop :
   assert property (head_valid && head_sop |-> !pkt_open);
 
+  // Path Credits Allocated as last written, taking effect in the cycle after
+  // the buffer registers the event
+  logic                 written_event;
+  logic [QueueBits-1:0] written_queue;
+  logic [          6:0] written_credits;
+  logic [          6:0] written          [NumQueues];
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      written_event <= 1'b0;
+      for (int q = 0; q < NumQueues; q++) written[q] <= '0;
+    end else begin
+      written_event <= IsLane && path_event && (path_event_hopid != '0);
+      if (written_event) written[written_queue] <= written_credits;
+    end
+    written_queue   <= QueueBits'(path_event_hopid);
+    written_credits <= path_event_credits;
+  end
+
   if (IsLane) begin : g_lane
+    // A packet within the written allocation is never dropped for room while
+    // cells beyond the HopID 0 reserve are free, also before an old queue's
+    // last cell is freed
+    a_written_alloc_kept :
+    assert property (!(drop_overflow && (sop_queue != '0) &&
+        (occ[sop_queue] < 8'(written[sop_queue])) &&
+        ((32'(free_count) + 32'(occ[0])) > NfcCells)));
     a_lane_never_waits :
     assert property (enq_valid |-> enq_ready);
     a_shared_sum :

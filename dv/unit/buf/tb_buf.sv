@@ -296,6 +296,7 @@ module tb_buf #(
     int exp_drop_q;
     bit [NumErrCnt-1:0] exp_err;
     int admit_q;
+    bit admit_dedicated;
     Pkt p;
 
     foreach (m_held[q]) held_start[q] = m_held[q];
@@ -304,6 +305,7 @@ module tb_buf #(
     exp_drop_q = 0;
     exp_err = '0;
     admit_q = -1;
+    admit_dedicated = 1'b0;
     ev_pkt = null;
 
     // Path event of cycle c-1 is in the buffer's register in cycle c
@@ -421,8 +423,10 @@ module tb_buf #(
         else exp_err[ErrOverflow] = 1'b1;
       end else begin
         bit reserve = (free + held_start[0]) > Nfc;
-        if (held_start[q] < m_pca[q] && reserve) begin
+        int top = m_pca_cfg[q] > m_pca[q] ? m_pca_cfg[q] : m_pca[q];
+        if (held_start[q] < top && reserve) begin
           admit_q = q;
+          admit_dedicated = 1'b1;
         end else if (m_ise[q] && shared < Pool && reserve) begin
           admit_q = q;
           n_shared++;
@@ -524,10 +528,16 @@ module tb_buf #(
       end
     end
 
-    // Allocation used for classification follows the configured one while
-    // the queue holds no cells
+    // The allocation the shared count is kept against takes the written one
+    // once the queue holds no cell above either, and a cell that is dedicated
+    // only by the written one lifts it by one
     for (int q = 0; q < NumQ; q++) begin
-      if (held_start[q] == 0 && admit_q != q) m_pca[q] = m_pca_cfg[q];
+      int low = m_pca_cfg[q] < m_pca[q] ? m_pca_cfg[q] : m_pca[q];
+      if (held_start[q] < low || (held_start[q] == low && admit_q != q)) begin
+        m_pca[q] = m_pca_cfg[q];
+      end else if (admit_q == q && admit_dedicated && held_start[q] >= m_pca[q]) begin
+        m_pca[q]++;
+      end
     end
     if (pev_hop_log.exists(c - 1)) begin
       int h = pev_hop_log[c-1];
