@@ -480,6 +480,13 @@ Weaknesses found by review and probes
   (``make synth-unit BUILD=device UNIT=hu_cnt_merge``) estimates 357 ps to
   spare at the 2222 ps clock, with the worst path through that gate. Its
   layout and proof predate this change.
+* When a path is set up again with a higher allocation while the reader
+  still holds packets of the old path in shared cells, the partner counts
+  those cells as dedicated from the SET on, but the receiver keeps them in
+  its shared count until the reader frees them. In that time the pool has
+  as many cells fewer than the partner expects, and a shared packet of
+  another path can be dropped as Overflow if the pool is full. The window
+  is the reader's drain time, and no test fills the pool in it.
 * The buffer queue proof is full at 2 cells and 2 queues only. At 4 cells
   it did not converge in ten minutes.
 * If a SYNC record and the handover of a cut packet of the same HopID were
@@ -641,7 +648,7 @@ Review findings
 
 * A second read of the crossbar, the packet buffer and the PCIe adapter
   against the specification left six faults with seven failing tests, each
-  listed as known in its ``tests.txt``. The two below are still open.
+  listed as known in its ``tests.txt``. The one below is still open.
   ``xbar.stale_drain`` (a stray take that waited at the ingress across a
   move of its path discarded the first packet of the moved path) passes
   since the ingress refuses asks decided before their queue's removal.
@@ -660,13 +667,20 @@ Review findings
     its Weight turn back only if no later decision of the same level came
     first, which is rarely the case, so a Weight 4 flow whose ingress other
     egresses also ask measures 3.47:1 against Weight 1 instead of 4:1.
-  * ``buf.lane_setup_held``: when a path's allocation is raised while the
-    reader still holds a granted packet of it, ``flush_busy`` falls as soon
-    as the walker is done and the SET can go out, but classification keeps
-    the old allocation until the last old cell is freed. Packets the
-    partner sends within the new allocation in that time are dropped as
-    Overflow. The window is the reader's drain time against the SET's
-    round trip.
+
+  ``buf.lane_setup_held`` passes since classification takes a raised
+  allocation at once. When a path's allocation was raised while the reader
+  still held a granted packet of it, the SET could go out as soon as the
+  walker was done, but classification kept the old allocation until the
+  last old cell was freed, so packets that the partner sent within the new
+  allocation were dropped as Overflow. The buffer now classifies against
+  the larger of the written allocation and the one its shared count is
+  kept against, and the specification says when the second one follows
+  (Receiver, in the Credits section). ``buf.lane_setup_shared`` covers the
+  same change with the reader's packets above the old allocation in the
+  pool. The buffer checker asserts that no packet within the written
+  allocation is dropped for room while cells beyond the HopID 0 reserve
+  are free, and that assertion fails on the design before the change.
 
 Adapter type triplets
 =====================

@@ -1,8 +1,9 @@
-// Allocation change at a lane store while the reader still holds a packet of
+// Allocation change at a lane store while the reader still holds packets of
 // the path. The lane ingress sends SET(h, new allocation) once flush_busy has
 // stayed low for its settle cycles, so the partner may then send up to the
 // new allocation less what it still has outstanding, and every such packet
-// must be classified as dedicated.
+// must be classified as dedicated. The held packets may sit above the old
+// allocation in the shared pool (+old_ise=1).
 module tb_buf_setup;
 
   import hu_pkg::*;
@@ -13,8 +14,10 @@ module tb_buf_setup;
   localparam int unsigned Adp = 1;
   localparam int unsigned Watchdog = 20000;
   localparam hopid_t Hop = hopid_t'(20);
-  localparam int unsigned OldCredits = 2;
-  localparam int unsigned NewCredits = 8;
+  int unsigned old_credits = 2;
+  int unsigned new_credits = 8;
+  int unsigned held = 1;
+  bit old_ise = 1'b0;
 
   // cycles from a path event to the SET on crec_out at the lane ingress:
   // three settle cycles, the registered settled flag, the pick and the record
@@ -85,13 +88,14 @@ module tb_buf_setup;
 
   path_entry_t entry;
 
-  function automatic path_entry_t make_entry(input int credits);
+  function automatic path_entry_t make_entry(input int credits, input bit ise);
     path_entry_t e;
     e = '0;
     e.dw0.out_adapter = adp_field_t'(3);
     e.dw0.out_hopid = Hop;
     e.dw0.credits = 7'(credits);
     e.dw1.valid = 1'b1;
+    e.dw1.ise = ise;
     e.dw1.priority_ = 3'd2;
     return e;
   endfunction
@@ -130,9 +134,29 @@ module tb_buf_setup;
     enq.eop   = 1'b0;
   endtask
 
+  task automatic request();
+    deq.req_valid  = 1'b1;
+    deq.req_queue  = Hop;
+    deq.req_egress = adp_t'(3);
+    @(negedge clk);
+    while (!deq.req_ready) @(negedge clk);
+    deq.req_valid = 1'b0;
+    while (!deq.resp_valid) @(negedge clk);
+    @(negedge clk);
+  endtask
+
   int flush_low_at;
+  int unsigned sent;
+  int unsigned asked;
 
   initial begin
+    void'($value$plusargs("old_credits=%d", old_credits));
+    void'($value$plusargs("new_credits=%d", new_credits));
+    void'($value$plusargs("held=%d", held));
+    void'($value$plusargs("old_ise=%d", old_ise));
+    if (held < 1 || held > 3 || new_credits < held)
+      $fatal(1, "held must be 1 to 3 and within the new allocation");
+
     entry = '0;
     enq.valid = 1'b0;
     enq.sop = 1'b0;
@@ -153,25 +177,22 @@ module tb_buf_setup;
 
     repeat (4) @(negedge clk);
     rst = 1'b0;
-    path_event(make_entry(OldCredits));
+    path_event(make_entry(old_credits, old_ise));
     repeat (6) @(negedge clk);
 
-    // One 256-byte packet, granted to the crossbar, whose reader output is
-    // not taken, so the reader keeps its last word and its cell
-    lane_packet(256);
+    // 256-byte packets granted to the crossbar, whose reader output is not
+    // taken, so the reader keeps the first and the grant queue the others
+    for (int k = 0; k < held; k++) lane_packet(256);
     repeat (4) @(negedge clk);
-    deq.req_valid  = 1'b1;
-    deq.req_queue  = Hop;
-    deq.req_egress = adp_t'(3);
-    @(negedge clk);
-    while (!deq.req_ready) @(negedge clk);
-    deq.req_valid = 1'b0;
+    for (int k = 0; k < held; k++) request();
     repeat (10) @(negedge clk);
-    check(granted == 1, $sformatf("%0d grants for the one packet asked for", granted));
+    check(events == held, $sformatf("%0d of %0d packets enqueued before the change", events,
+                                    held));
+    check(granted == held, $sformatf("%0d grants for the %0d packets asked for", granted, held));
     check(rd.valid, "the reader shows no beat of the granted packet");
 
     // Allocation raised: a removal and setup in one event
-    path_event(make_entry(NewCredits));
+    path_event(make_entry(new_credits, 1'b0));
     flush_low_at = -1;
     for (int i = 0; i < 40 && flush_low_at < 0; i++) begin
       @(negedge clk);
@@ -180,16 +201,28 @@ module tb_buf_setup;
     check(flush_low_at >= 0, "flush_busy never fell after the event");
     repeat (SetLag) @(negedge clk);
 
-    // The partner holds the new allocation less the one packet it has not
-    // had back, so it may send seven
-    for (int k = 0; k < NewCredits - 1; k++) lane_packet(16);
+    // The partner holds the new allocation less the packets it has not had
+    // back
+    sent = new_credits - held;
+    for (int k = 0; k < sent; k++) lane_packet(16);
     repeat (20) @(negedge clk);
     $display("after the allocation change: %0d of %0d packets enqueued, %0d overflow drops",
-             events - 1, NewCredits - 1, overflows);
+             events - held, sent, overflows);
     check(overflows == 0, $sformatf(
           "%0d packets within the new allocation dropped as Overflow", overflows));
-    check(events == NewCredits, $sformatf("%0d of %0d packets enqueued in all", events, NewCredits
-          ));
+    check(events == held + sent, $sformatf("%0d of %0d packets enqueued in all", events,
+                                           held + sent));
+
+    // Drain everything, after which no cell may be left held or shared
+    rd.ready = 1'b1;
+    asked = 0;
+    while (granted < events && asked < 4 * new_credits) begin
+      request();
+      asked++;
+    end
+    repeat (100) @(negedge clk);
+    check(granted == events, $sformatf("%0d of %0d packets granted in the drain", granted, events));
+    check(buf_empty, "the store is not empty after the drain");
 
     if (checks > 0 && errors == 0) $display("TEST PASSED (%0d checks)", checks);
     else $display("TEST FAILED (%0d checks, %0d errors)", checks, errors);
