@@ -18,7 +18,7 @@ const
   MaxLoss     : 1;    -- upstream losses, at either end
   MaxPoison   : 1;    -- poisoned packets
   MaxRemove   : 1;    -- CM removals per path and end
-  Realloc     : 0;    -- 1 lets the CM revalidate path A with one more or one less cell
+  Realloc     : 0;    -- 1 lets the CM revalidate path A with one cell less or up to two more
 
 type
   hop_t    : 1 .. NumHops;
@@ -64,7 +64,7 @@ var
   -- receiver
   valid    : array [hop_t] of boolean;
   rx_cfg   : array [hop_t] of cnt_t;     -- Path Credits Allocated as written
-  rx_pca   : array [hop_t] of cnt_t;     -- the value classification uses
+  rx_pca   : array [hop_t] of cnt_t;     -- the value the shared count is kept against
   shared_cnt : cnt_t;                    -- shared cells, kept by increments as the RTL does
   overflows : 0 .. 3;                    -- counted overflow drops
   live     : array [hop_t] of cnt_t;     -- cells on the path's queue
@@ -89,6 +89,20 @@ end;
 function occ(h : hop_t) : cnt_t;
 begin
   return live[h] + detached[h];
+end;
+
+-- Classification takes the larger of the written allocation and the one the
+-- shared count is kept against
+function ded_limit(h : hop_t) : cnt_t;
+begin
+  if rx_cfg[h] > rx_pca[h] then return rx_cfg[h]; else return rx_pca[h]; end;
+end;
+
+-- The kept allocation takes the written one only where no cell of h is above
+-- either, so the shared count does not move
+procedure pca_follow(h : hop_t);
+begin
+  if occ(h) <= rx_pca[h] & occ(h) <= rx_cfg[h] then rx_pca[h] := rx_cfg[h]; end;
 end;
 
 function shared_used() : cnt_t;
@@ -194,11 +208,13 @@ begin
   for h : hop_t do hop_sync[h] := false; end;
 end;
 
-procedure receiver_remove(h : hop_t);
+-- The reader may still hold keep cells of the queue, which it frees as
+-- dequeues and not as flushes
+procedure receiver_remove(h : hop_t; keep : cnt_t);
 begin
   valid[h] := false;
-  detached[h] := detached[h] + live[h];
-  live[h] := 0;
+  detached[h] := detached[h] + live[h] - keep;
+  live[h] := keep;
   set_due[h] := false;
 end;
 
@@ -306,7 +322,7 @@ begin
   resync := 0;
   -- a downstream unplug removes the receiving port's paths
   for h : hop_t do
-    if valid[h] then receiver_remove(h); end;
+    if valid[h] then receiver_remove(h, 0); end;
   end;
 end;
 
@@ -447,8 +463,11 @@ begin
   pkt_pop();
   if !valid[h] then
     ret[h] := ret[h] + 1;
-  elsif occ(h) < pca(h) then
+  elsif occ(h) < ded_limit(h) then
+    -- a cell dedicated only by a raised allocation lifts the kept one with it
+    if occ(h) >= rx_pca[h] then rx_pca[h] := rx_pca[h] + 1; end;
     live[h] := live[h] + 1;
+    pca_follow(h);
   elsif shared_cnt < Pool then
     -- ISE is set on both paths, equal to ESE at the sender
     live[h] := live[h] + 1;
@@ -456,6 +475,7 @@ begin
   else
     -- only a changed allocation with packets still in flight can get here
     assert Realloc = 1 "overflow drop: the sender sent without a credit";
+    assert occ(h) >= rx_cfg[h] "overflow drop within the written allocation";
     if overflows < 3 then overflows := overflows + 1; end;
     ret[h] := ret[h] + 1;
   end;
@@ -469,7 +489,7 @@ ruleset h : hop_t do
     if occ(h) > pca(h) then shared_cnt := shared_cnt - 1; end;
     live[h] := live[h] - 1;
     ret[h] := ret[h] + 1;
-    if occ(h) = 0 then rx_pca[h] := rx_cfg[h]; end;
+    pca_follow(h);
   end;
 
   rule "flush frees a cell"
@@ -479,7 +499,7 @@ ruleset h : hop_t do
     if occ(h) > pca(h) then shared_cnt := shared_cnt - 1; end;
     detached[h] := detached[h] - 1;
     ret[h] := ret[h] + 1;
-    if occ(h) = 0 then rx_pca[h] := rx_cfg[h]; end;
+    pca_follow(h);
   end;
 
   rule "receiver sends ADD"
@@ -533,24 +553,24 @@ end;
 -- validates the downstream hop again, and sets up the downstream hop first.
 
 ruleset h : hop_t do
-  rule "CM removes the receiving hop"
-    valid[h] & removals[h] < MaxRemove
-  ==>
-  begin
-    removals[h] := removals[h] + 1;
-    receiver_remove(h);
-  end;
-
-  ruleset delta : -1 .. 1 do
-    rule "CM validates the receiving hop"
-      !valid[h] & !flow[h] & !lr_pending &
-      (delta = 0 | (Realloc = 1 & h = 1 & rx_cfg[h] + delta >= 0 & rx_cfg[h] + delta <= PcaA + 1))
+  ruleset keep : 0 .. 1 do
+    rule "CM removes the receiving hop"
+      valid[h] & removals[h] < MaxRemove & keep <= live[h]
     ==>
     begin
-      -- classification keeps the old allocation until the HopID holds no
-      -- cell, so the shared count never has to be recomputed
+      removals[h] := removals[h] + 1;
+      receiver_remove(h, keep);
+    end;
+  end;
+
+  ruleset delta : -1 .. 2 do
+    rule "CM validates the receiving hop"
+      !valid[h] & !flow[h] & !lr_pending &
+      (delta = 0 | (Realloc = 1 & h = 1 & rx_cfg[h] + delta >= 0 & rx_cfg[h] + delta <= PcaA + 2))
+    ==>
+    begin
       rx_cfg[h] := rx_cfg[h] + delta;
-      if occ(h) = 0 then rx_pca[h] := rx_cfg[h]; end;
+      pca_follow(h);
       valid[h] := true;
       set_due[h] := true;
     end;
