@@ -622,9 +622,9 @@ Otherwise a packet of h that is dedicated only because PCA(h) is higher
 counts within A(h) and shared_used does not move. SYNC and SET report
 PCA(h).
 
-A raised allocation therefore applies from the cycle after the buffer
-registers the path change event, well before the SET that grants it can
-go out, so every packet that the partner sends within it is accepted. A
+A raised allocation therefore applies from the second cycle after the path
+table presents the change event, well before the SET that grants it can go
+out, so every packet that the partner sends within it is accepted. A
 lowered one applies once h holds no more cells than the new value, and
 until then the receiver accepts more than the partner will send. Raising
 cannot overrun the store, because the CM keeps the sum of the allocations

@@ -448,7 +448,7 @@ module hu_buf #(
   // pca takes pca_cfg only where the queue holds no cell above either value
   // after this cycle, since shared_used would change otherwise. Until a
   // raise is taken whole, a cell admitted between the two is dedicated and
-  // lifts pca by one, which leaves the cells above pca as they were.
+  // lifts pca by one, so the number of cells above pca stays the same.
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
       pca_class[q] = (pca_cfg[q] > pca[q]) ? pca_cfg[q] : pca[q];
