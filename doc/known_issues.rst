@@ -681,6 +681,21 @@ Review findings
   pool. The buffer checker asserts that no packet within the written
   allocation is dropped for room while cells beyond the HopID 0 reserve
   are free, and that assertion fails on the design before the change.
+  What was run for this change: the 23 buffer unit tests in the simulator
+  and under Verilator (all pass), and in both ``top.path_writes``, the four
+  ``top.path_race`` and four ``dev.path_race`` tests, ``top.latency`` and
+  ``dev.latency`` (13 cycles), ``top.throughput``, ``top.throughput_64``,
+  ``top.throughput_69`` (22.98 bytes per cycle), ``dev.throughput``,
+  ``dev.throughput_64``, ``top.shared_revalid``, ``dev.revalid``,
+  ``dev.revalid_shrink``, ``dev.valid_clear_live`` and ``dev.pca_lower``
+  (all pass). The other ``top.throughput`` tests passed in the simulator
+  only. The proofs ``hu_buf_free:cells4`` and ``hu_buf_queue:cells2``
+  pass, as do ``buf.lane_path_removal``, ``buf.proto_clear_reset`` and
+  ``buf.lane_setup_shared`` with the proof checkers bound, all four credit
+  model configurations, ``make lint`` and ``make elab``. Synthesis was not
+  run, so the compare that now comes before the allocation test on the
+  early side of classification has no timing figure yet. No other test was
+  run.
 
 Adapter type triplets
 =====================
