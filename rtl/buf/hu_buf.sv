@@ -195,7 +195,9 @@ module hu_buf #(
       .NfcCells (NfcCells),
       .PoolCells(PoolCells),
       .NumQueues(NumQueues),
-      .WordBeats(WordBeats)
+      .WordBeats(WordBeats),
+      .NumXp    (num_xbar_ports(Build)),
+      .CtlXp    (xbar_port(Build, 0))
   ) u_wr (
       .clk          (clk),
       .rst          (rst),

@@ -11,6 +11,8 @@ module hu_buf_wr #(
     parameter int unsigned PoolCells = 32,
     parameter int unsigned NumQueues = 128,
     parameter int unsigned WordBeats = 2,
+    parameter int unsigned NumXp = 7,
+    parameter int unsigned CtlXp = 0,
     parameter int unsigned CellBits = $clog2(Cells),
     parameter int unsigned CountBits = $clog2(Cells + 1),
     parameter int unsigned QueueBits = $clog2(NumQueues),
@@ -356,15 +358,38 @@ module hu_buf_wr #(
     end
   end
 
+  hopid_t ev_in_hopid_next;
+
+  assign ev_in_hopid_next = IsLane ? head_desc.in_hopid : wst_ev_in_hopid;
+
   always_ff @(posedge clk) begin
     if (IsLane) begin
       enqev.out_adp   <= head_desc.out_adp;
       enqev.out_hopid <= head_desc.out_hopid;
-      enqev.in_hopid  <= head_desc.in_hopid;
     end else begin
       enqev.out_adp   <= wst_ev_adp;
       enqev.out_hopid <= wst_ev_out_hopid;
-      enqev.in_hopid  <= wst_ev_in_hopid;
+    end
+    enqev.in_hopid <= ev_in_hopid_next;
+  end
+
+  // Every crossbar scheduler compares the input HopID with each of its 128
+  // flows, which is far too many loads for one register in the unplaced
+  // netlist. Each scheduler therefore reads its own copies, one per 16
+  // flows, and the keep attribute stops synthesis from merging the equal
+  // registers. The control egress matches on the source alone, and the
+  // control unit's events need no copies.
+  for (genvar e = 0; e < hu_build_pkg::MaxXbarPorts; e++) begin : g_ev_copy
+    for (genvar c = 0; c < HopIdCopies; c++) begin : g_part
+      if (IsCtl || (e == CtlXp) || (e >= NumXp)) begin : g_none
+        assign enqev.in_hopid_copy[e][c] = '0;
+      end else begin : g_reg
+        (* keep *) hopid_t copy;
+
+        always_ff @(posedge clk) copy <= ev_in_hopid_next;
+
+        assign enqev.in_hopid_copy[e][c] = copy;
+      end
     end
   end
 

@@ -10,6 +10,9 @@ package hu_pkg;
   localparam int unsigned MaxLaneBeats = MaxIntBeats + 1;  // 9
   localparam int unsigned NumAdp = 10;
   localparam int unsigned NumHopIds = 128;
+  // Copies of an enqueue event's input HopID for each crossbar scheduler,
+  // one per group of 16 flows
+  localparam int unsigned HopIdCopies = 8;
 
   typedef logic [BeatBits-1:0] beat_t;
   typedef logic [6:0] hopid_t;

@@ -46,6 +46,8 @@ module hu_xbar
   adp_t ev_out_adp[NumXp];
   hopid_t ev_out_hopid[NumXp];
   hopid_t ev_in_hopid[NumXp];
+  // by egress, then source
+  hopid_t ev_in_hopid_copy[NumXp][NumXp][HopIdCopies];
   logic [NumXp-1:0] ev_stray[NumXp];
   logic stray_valid[NumXp];
   xp_t stray_egress[NumXp];
@@ -119,6 +121,9 @@ module hu_xbar
     assign ev_out_adp[x] = enqev[x].out_adp;
     assign ev_out_hopid[x] = enqev[x].out_hopid;
     assign ev_in_hopid[x] = enqev[x].in_hopid;
+    for (genvar e = 0; e < NumXp; e++) begin : g_copy
+      assign ev_in_hopid_copy[e][x] = enqev[x].in_hopid_copy[e];
+    end
 
     assign rd_valid[x] = rd[x].valid;
     assign rd_sop[x] = rd[x].sop;
@@ -359,7 +364,7 @@ module hu_xbar
         .ev_valid     (ev_valid),
         .ev_out_adp   (ev_out_adp),
         .ev_out_hopid (ev_out_hopid),
-        .ev_in_hopid  (ev_in_hopid),
+        .ev_in_hopid  (ev_in_hopid_copy[e]),
         .ev_stray     (ev_stray[e]),
         .pv_valid     (pv_valid),
         .pv_hopid     (pv_hopid),

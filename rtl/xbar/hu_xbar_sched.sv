@@ -26,7 +26,7 @@ module hu_xbar_sched
     input  logic               ev_valid    [NumXp],
     input  adp_t               ev_out_adp  [NumXp],
     input  hopid_t             ev_out_hopid[NumXp],
-    input  hopid_t             ev_in_hopid [NumXp],
+    input  hopid_t             ev_in_hopid [NumXp][HopIdCopies],
     output logic   [NumXp-1:0] ev_stray,
 
     // path change events of every ingress
@@ -77,6 +77,7 @@ module hu_xbar_sched
   localparam int unsigned Groups = Flows / GroupW;
   localparam int unsigned GroupBits = (Groups > 1) ? $clog2(Groups) : 1;
   localparam int unsigned InGroupBits = $clog2(GroupW);
+  localparam int unsigned CopyFlows = (Flows + HopIdCopies - 1) / HopIdCopies;
   localparam int unsigned Levels = 8;
   localparam int unsigned LevelBits = 3;
   localparam int unsigned CountBits = 8;
@@ -231,7 +232,7 @@ module hu_xbar_sched
           ev_stray_now[i] = 1'b1;
           for (int unsigned f = 0; f < Flows; f++) begin
             if ((ev_out_hopid[i] == hopid_t'(f)) && fvalid[f] && (fsrc[f] == xp_t'(i)) &&
-                (fqueue[f] == ev_in_hopid[i])) begin
+                (fqueue[f] == ev_in_hopid[i][f/CopyFlows])) begin
               ev_hit[f] = 1'b1;
               ev_stray_now[i] = 1'b0;
             end

@@ -102,6 +102,11 @@ module tb_hu_xbar
     assign enqev[x].out_adp = ev_out_adp[x];
     assign enqev[x].out_hopid = ev_out_hopid[x];
     assign enqev[x].in_hopid = ev_in_hopid[x];
+    for (genvar e = 0; e < MaxXbarPorts; e++) begin : g_copy
+      for (genvar c = 0; c < HopIdCopies; c++) begin : g_part
+        assign enqev[x].in_hopid_copy[e][c] = ev_in_hopid[x];
+      end
+    end
     assign pathev[x].valid = pe_valid[x];
     assign pathev[x].hopid = pe_hopid[x];
     assign pathev[x].old_entry = pe_old[x];
