@@ -329,6 +329,16 @@ module hu_usb3_rsm
     end
   end
 
+  // The stored beat is chosen from registers alone, so the writer's
+  // decisions drive only the write enable and not the 256 data bits. In a
+  // cycle that writes nothing the choice does not matter, and a Start always
+  // takes its beat whole.
+  logic wr_shift;
+
+  assign wr_shift = half && (head.sop ? (head.pdf inside {U3DataMid, U3DataEnd}) : seg_data);
+  assign wr_data = flush_pending ? {{HalfBits{1'b0}}, hold} :
+      wr_shift ? {head.data[HalfBits-1:0], hold} : head.data;
+
   // A data packet cut by the path going inactive is discarded at once,
   // in a cycle of its own. So is one whose End brought another length than
   // its DPH gives, after its last write. The length check only holds back
@@ -353,7 +363,6 @@ module hu_usb3_rsm
     length_bad = pkt_total != want_bytes;
 
     wr_en = 1'b0;
-    wr_data = head.data;
     wr_side = '0;
     rollback = 1'b0;
     seg_bad = 1'b0;
@@ -388,7 +397,6 @@ module hu_usb3_rsm
     end else if (flush_pending) begin
       // last half beat of an End
       wr_en = 1'b1;
-      wr_data = {{HalfBits{1'b0}}, hold};
       wr_side = '{sop: 1'b0, eop: 1'b1, kind: U3DataStart, bytes: flush_bytes};
       commit = !length_bad_q;
       n_half = 1'b0;
@@ -457,7 +465,6 @@ module hu_usb3_rsm
         end
       end else begin
         wr_en = 1'b1;
-        wr_data = {head.data[HalfBits-1:0], hold};
         n_hold = head.data[BeatBits-1-:HalfBits];
         wr_side = '{
             sop: first_write,
