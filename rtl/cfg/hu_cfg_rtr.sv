@@ -225,6 +225,17 @@ module hu_cfg_rtr
     end
   end
 
+  // Sleep Ready leaves on a register of its own, loaded with the state, since
+  // the router port and the PCIe adapters' sleep input have no time left for
+  // the state decode and its other loads
+  logic sleep_ready_q;
+
+  always_ff @(posedge clk) begin
+    if (defaults) sleep_ready_q <= 1'b0;
+    else if ((state_q == RsEnumerated) && enter_sleep) sleep_ready_q <= 1'b1;
+    else if ((state_q == RsSleep) && leave_sleep) sleep_ready_q <= 1'b0;
+  end
+
   // Read mux
   always_ff @(posedge clk) begin
     unique case (rd_addr)
@@ -264,7 +275,7 @@ module hu_cfg_rtr
           asleep: (state_q == RsSleep)
       };
 
-  assign sleep_ready = (state_q == RsSleep);
+  assign sleep_ready = sleep_ready_q;
   assign unplugged = (state_q == RsUnplugged);
 
 endmodule

@@ -22,6 +22,7 @@ bind hu_cfg hu_cfg_chk #(
     .depth(rtr.depth),
     .topo_id(rtr.topo_id),
     .sleep_ready(sleep_ready),
+    .asleep(rtr.asleep),
     .stores_idle(stores_idle),
     .wake(wake),
     .hotplug(hotplug),

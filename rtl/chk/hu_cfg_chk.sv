@@ -28,6 +28,7 @@ module hu_cfg_chk
     input logic   [2:0] depth,
     input route_t       topo_id,
     input logic         sleep_ready,
+    input logic         asleep,
     input logic         stores_idle,
     input logic         wake,
     input logic         hotplug,
@@ -102,6 +103,10 @@ module hu_cfg_chk
   ) |-> $past(
       wake || hotplug || usb3_activity || upstream_loss || sleep_clear_write || wake_kept
   ));
+
+  // The Sleep Ready output has a register of its own beside the state
+  a_sleep_ready_is_state :
+  assert property (@(posedge clk) disable iff (rst) sleep_ready == asleep);
 
   // A kept wake lasts at most one cycle in Sleep
   a_kept_wake_leaves :
