@@ -158,7 +158,6 @@ module hu_usb3_rsm
   ptr_t n_commit_ptr;
   logic n_in_data_pkt;
   logic n_half;
-  logic [HalfBits-1:0] n_hold;
   logic n_pkt_first;
   logic [10:0] n_pkt_bytes;
   logic [10:0] n_want_bytes;
@@ -176,6 +175,10 @@ module hu_usb3_rsm
   logic [6:0] segs_now;
   logic [6:0] framing_add;
   logic [6:0] framing_add_q;
+  logic framing_segs;
+  logic framing_segs_q;
+  logic [6:0] segs_q;
+  logic [6:0] framing_sum;
   logic [7:0] framing_owed;
 
   // reader
@@ -370,7 +373,6 @@ module hu_usb3_rsm
 
     n_in_data_pkt = in_data_pkt;
     n_half = half;
-    n_hold = hold;
     n_pkt_first = pkt_first;
     n_pkt_bytes = pkt_bytes;
     n_want_bytes = want_bytes;
@@ -383,6 +385,7 @@ module hu_usb3_rsm
     n_seg_left = seg_left;
 
     framing_add = '0;
+    framing_segs = 1'b0;
     n_pkt_segs = pkt_segs;
     segs_now = pkt_segs;
 
@@ -441,7 +444,7 @@ module hu_usb3_rsm
         seg_bad = 1'b1;
         n_in_data_pkt = 1'b0;
         n_half = 1'b0;
-        framing_add = framing_add + segs_now;
+        framing_segs = 1'b1;
       end else if (pkt_total > 11'(MaxDataBytes)) begin
         // longer than the largest data packet
         rollback = 1'b1;
@@ -449,10 +452,9 @@ module hu_usb3_rsm
         n_in_data_pkt = 1'b0;
         n_half = 1'b0;
         n_seg_drop = !head.eop;
-        framing_add = framing_add + segs_now;
+        framing_segs = 1'b1;
       end else if (!(begin_data ? 1'b0 : half)) begin
         if (head.eop && pdf != U3DataEnd && beat_bytes == 6'(HalfBytes)) begin
-          n_hold = head.data[HalfBits-1:0];
           n_half = 1'b1;
         end else begin
           wr_en = 1'b1;
@@ -465,7 +467,6 @@ module hu_usb3_rsm
         end
       end else begin
         wr_en = 1'b1;
-        n_hold = head.data[BeatBits-1-:HalfBits];
         wr_side = '{
             sop: first_write,
             eop: head.eop && pdf == U3DataEnd && beat_bytes <= 6'(HalfBytes),
@@ -535,8 +536,15 @@ module hu_usb3_rsm
     end
   end
 
+  // The holding register also loads from registers alone. With no half beat
+  // waiting it may load in any cycle, and with one waiting only a data beat
+  // of the packet replaces it.
+  logic hold_load;
+
+  assign hold_load = !half || (step && !drop_this && (head.sop ? is_data_pdf : seg_data));
+
   always_ff @(posedge clk) begin
-    hold <= n_hold;
+    if (hold_load) hold <= wr_shift ? head.data[BeatBits-1-:HalfBits] : head.data[HalfBits-1:0];
   end
 
   // Both RAM writes are registered, because the writer's decisions take
@@ -586,16 +594,26 @@ module hu_usb3_rsm
   assign drop_inactive = step && head.sop && !active;
   assign drop_poison = step && !drop_this && head.eop && head.poison && !(head.sop ? is_data_pdf : seg_data);
 
-  // Framing counts can come several at once, and leave one per cycle.
+  // Framing counts can come several at once, and leave one per cycle. The
+  // segments of a faulty data packet are added a cycle later, because the
+  // length check that finds the fault leaves no time for the sum.
   always_ff @(posedge clk) begin
     if (rst || clear) begin
-      framing_add_q <= '0;
-      framing_owed  <= '0;
+      framing_add_q  <= '0;
+      framing_segs_q <= 1'b0;
+      framing_owed   <= '0;
     end else begin
-      framing_add_q <= framing_add;
-      framing_owed  <= framing_owed + 8'(framing_add_q) - 8'(framing_owed != '0);
+      framing_add_q  <= framing_add;
+      framing_segs_q <= framing_segs;
+      framing_owed   <= framing_owed + 8'(framing_sum) - 8'(framing_owed != '0);
     end
   end
+
+  always_ff @(posedge clk) begin
+    segs_q <= segs_now;
+  end
+
+  assign framing_sum = framing_add_q + (framing_segs_q ? segs_q : '0);
 
   assign drop_framing = (framing_owed != '0);
 
