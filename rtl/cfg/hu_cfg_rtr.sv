@@ -232,8 +232,8 @@ module hu_cfg_rtr
 
   always_ff @(posedge clk) begin
     if (defaults) sleep_ready_q <= 1'b0;
-    else if ((state_q == RsEnumerated) && enter_sleep) sleep_ready_q <= 1'b1;
-    else if ((state_q == RsSleep) && leave_sleep) sleep_ready_q <= 1'b0;
+    else if (enter_sleep) sleep_ready_q <= 1'b1;
+    else if (leave_sleep) sleep_ready_q <= 1'b0;
   end
 
   // Read mux
