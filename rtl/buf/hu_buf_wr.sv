@@ -373,12 +373,11 @@ module hu_buf_wr #(
     enqev.in_hopid <= ev_in_hopid_next;
   end
 
-  // Every crossbar scheduler compares the input HopID with each of its 128
-  // flows, which is far too many loads for one register in the unplaced
-  // netlist. Each scheduler therefore reads its own copies, one per 16
-  // flows, and the keep attribute stops synthesis from merging the equal
-  // registers. The control egress matches on the source alone, and the
-  // control unit's events need no copies.
+  // Each scheduler compares the input HopID with all 128 of its flows, too
+  // many loads for one register before layout, so every scheduler reads
+  // copies of its own, one per group of 16 flows. The keep attribute stops
+  // synthesis from merging these equal registers. The control egress and
+  // the control unit's events need none.
   for (genvar e = 0; e < hu_build_pkg::MaxXbarPorts; e++) begin : g_ev_copy
     for (genvar c = 0; c < HopIdCopies; c++) begin : g_part
       if (IsCtl || (e == CtlXp) || (e >= NumXp)) begin : g_none
