@@ -60,11 +60,51 @@ again the USB3 reassembly (``u_rsm.u_merge.out_sop`` to
 ``store_wdata_q``), now -77.5 ps. The layout estimate, which sizes and
 buffers, misses on ports: the configuration unit's ``sleep_ready`` to the
 router port (host, -10.1 ps) and to the device's PCIe adapter
-(``u_pcie_0/sleep``, -13.7 ps). The fix for the host path is a flow match
-that reads the event's HopID through a few buffered copies, for example
-one register per scheduler group in the buffer, and was not tried. The
-builds were not synthesized again after the crossbar, USB3 and PCIe
-changes that followed ``fd7dee5``.
+(``u_pcie_0/sleep``, -13.7 ps). The builds were not synthesized again
+after the crossbar, USB3 and PCIe changes that followed ``fd7dee5``.
+
+Three changes aimed at these paths followed, none of which adds a cycle,
+and neither build has been synthesized with them. Every lane and protocol
+buffer now registers eight copies of the event's input HopID for each
+scheduler except the control egress's, one for each group of 16 flows,
+with a keep attribute so that synthesis does not merge them, and each
+scheduler matches a group against its own copy. In the USB3 reassembly
+the stored beat and the holding register take their data from registers
+alone, off the writer's decisions, and the segments of a faulty data
+packet join the framing count through a register, which leaves the count
+on its old cycle. The configuration unit drives ``sleep_ready`` from a
+register of its own that it loads with the router state. We measured them
+only with unit synthesis (``make synth-unit``), whose ideal input drivers
+do not show the fan-out of a HopID input:
+
+==============  ==================  =============  ============  ======================================
+Unit            Parameters          Slack before   Slack after   Worst path after
+==============  ==================  =============  ============  ======================================
+hu_xbar_sched   host, ``Xp=5``      81.9 ps        41.5 ps       ``res_in_egress`` to ``sl_beats``
+hu_buf          host, ``Adp=8``     170.2 ps       17.9 ps       ``deq.req_queue`` to ``u_desc``
+hu_buf          host, ``Adp=1``     151.1 ps       154.4 ps      ``dq_queue`` to ``u_queue``
+hu_usb3         device, ``Adp=7``   133.1 ps       67.0 ps       ``u_merge.out_sop`` to ``commit_ptr``
+hu_cfg          device              51.8 ps        29.0 ps       ``req.req_adp`` to ``hold_adp_q``
+==============  ==================  =============  ============  ======================================
+
+The worst paths of the scheduler, the PCIe buffer and the configuration
+unit are the same before and after and do not pass the changed logic, so
+their moves come from synthesis choosing other structures. In the USB3
+adapter ``store_wdata_q`` and ``hold`` have left the 20 worst endpoints,
+which are now the narrow pointers. The copies add 336 registers to each
+lane and protocol buffer (102.8 um2 in the PCIe buffer). The scheduler
+synthesized with its event inputs driven by a register showed 22 loads on
+a copy and 22 on its inverter, against 41 and 135 before, and 202 ps
+instead of 345 ps before the flow match. At the configuration unit's
+output ``sleep_ready`` now has 555.9 ps of slack, against 389.1 ps.
+
+In a lane buffer the copies load the HopID straight from the lane
+ingress's output register, 48 more loads on a net that classification
+also reads late. A trial synthesis of the lane buffer with that input
+driven by a register at the unit budget of 733 ps went from 182.3 ps to
+-15.7 ps on the classification. In the build the input comes straight
+from a register, well before that budget, so we expect it to hold, but a
+run of ``make synth`` has to show it.
 
 Before the PCIe adapters, one run at ``4f7938a`` gave:
 
