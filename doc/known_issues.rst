@@ -84,7 +84,7 @@ hu_xbar_sched   host, ``Xp=5``      81.9 ps        41.5 ps       ``res_in_egress
 hu_buf          host, ``Adp=8``     170.2 ps       17.9 ps       ``deq.req_queue`` to ``u_desc``
 hu_buf          host, ``Adp=1``     151.1 ps       154.4 ps      ``dq_queue`` to ``u_queue``
 hu_usb3         device, ``Adp=7``   133.1 ps       67.0 ps       ``u_merge.out_sop`` to ``commit_ptr``
-hu_cfg          device              51.8 ps        29.0 ps       ``req.req_adp`` to ``hold_adp_q``
+hu_cfg          device              51.8 ps        113.6 ps      ``req.req_adp`` to ``hold_adp_q``
 ==============  ==================  =============  ============  ======================================
 
 The worst paths of the scheduler, the PCIe buffer and the configuration
@@ -96,7 +96,7 @@ lane and protocol buffer (102.8 um2 in the PCIe buffer). The scheduler
 synthesized with its event inputs driven by a register showed 22 loads on
 a copy and 22 on its inverter, against 41 and 135 before, and 202 ps
 instead of 345 ps before the flow match. At the configuration unit's
-output ``sleep_ready`` now has 555.9 ps of slack, against 389.1 ps.
+output ``sleep_ready`` now has 542.8 ps of slack, against 389.1 ps.
 
 In a lane buffer the copies load the HopID straight from the lane
 ingress's output register, 48 more loads on a net that classification
