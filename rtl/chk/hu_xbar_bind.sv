@@ -63,7 +63,8 @@ bind hu_xbar_sched hu_xbar_sched_chk #(
     .CountBits(CountBits),
     .RoomBits (RoomBits),
     .RoomInit (RoomInit),
-    .NumSlots (NumSlots)
+    .NumSlots (NumSlots),
+    .BackBits (BackBits)
 ) u_sched_chk (
     .clk         (clk),
     .rst         (rst),
@@ -93,5 +94,6 @@ bind hu_xbar_sched hu_xbar_sched_chk #(
     .s_picked    (Flows'(s_slice) << (s_group * GroupW)),
     .fast        (fast),
     .fast_flows  (ev_hit & elig & ~k_onehot),
-    .elig        (elig)
+    .elig        (elig),
+    .turn_back   (turn_back)
 );

@@ -5,7 +5,8 @@ module hu_xbar_sched_chk #(
     parameter int unsigned CountBits = 8,
     parameter int unsigned RoomBits = 7,
     parameter int unsigned RoomInit = 32,
-    parameter int unsigned NumSlots = 4
+    parameter int unsigned NumSlots = 4,
+    parameter int unsigned BackBits = 3
 ) (
     input logic clk,
     input logic rst,
@@ -36,7 +37,8 @@ module hu_xbar_sched_chk #(
     input logic [    Flows-1:0] s_picked,
     input logic                 fast,
     input logic [    Flows-1:0] fast_flows,
-    input logic [    Flows-1:0] elig
+    input logic [    Flows-1:0] elig,
+    input logic [ BackBits-1:0] turn_back   [Flows]
 );
 
   // A disable reads current values, and the registered clear has already
@@ -58,6 +60,10 @@ module hu_xbar_sched_chk #(
   for (genvar f = 0; f < Flows; f++) begin : g_flow
     a_count_no_wrap :
     assert property (@(posedge clk) disable iff (off) ev_hit[f] |-> count[f] != {CountBits{1'b1}});
+
+    // Each turn given back stands for a request that was in a slot
+    a_turn_back_bounded :
+    assert property (@(posedge clk) disable iff (off) turn_back[f] <= BackBits'(NumSlots));
   end
 
   // At most one decision every two cycles

@@ -81,6 +81,7 @@ module hu_xbar_sched
   localparam int unsigned LevelBits = 3;
   localparam int unsigned CountBits = 8;
   localparam int unsigned ServedBits = 5;
+  localparam int unsigned BackBits = $clog2(NumSlots + 1);
   localparam int unsigned RoomInit = tx_buf_beats(Build, MyAdp);
   localparam int unsigned RoomBits = $clog2(RoomInit + 1) + 1;
   localparam logic [2:0] StaticPrio = 3'd7;
@@ -90,6 +91,7 @@ module hu_xbar_sched
   typedef logic [LevelBits-1:0] level_t;
   typedef logic [CountBits-1:0] count_t;
   typedef logic [ServedBits-1:0] served_t;
+  typedef logic [BackBits-1:0] back_t;
   typedef logic [RoomBits-1:0] room_t;
   typedef logic [GroupW-1:0] slice_t;
   typedef logic [GroupBits-1:0] group_t;
@@ -199,6 +201,13 @@ module hu_xbar_sched
   served_t served[Levels];
   flow_t start[Levels];
 
+  // Weight turns given back by lost or refused requests and not yet used.
+  // A flow's own requests in flight and its turns given back never exceed
+  // the slots together, so the count cannot wrap.
+  back_t turn_back[Flows];
+  logic [Flows-1:0] back_any;
+  logic [Flows-1:0] back_more;
+
   // Request slots
   logic [NumSlots-1:0] sl_busy;
   logic [NumSlots-1:0] sl_done;
@@ -209,6 +218,13 @@ module hu_xbar_sched
   beatcnt_t sl_beats[NumSlots];
   flow_t sl_flow[NumSlots];
   level_t sl_level[NumSlots];
+  logic drain;
+  logic [SlotBits-1:0] drain_slot;
+  flow_t drain_flow;
+  level_t drain_level;
+  logic drain_restore;
+  logic drain_refund;
+  logic drain_rollback;
 
   room_t room;
 
@@ -407,15 +423,29 @@ module hu_xbar_sched
     p_start  = '0;
     for (int j = 0; j < GroupW; j++) begin
       logic [3:0] weight;
+      logic back;
+      logic stay;
       served_t turn;
       weight = '0;
-      for (int g = 0; g < Groups; g++) weight |= fweight[g*GroupW+j] & {4{s_group == group_t'(g)}};
+      back = 1'b0;
+      stay = 1'b0;
+      for (int g = 0; g < Groups; g++) begin
+        weight |= fweight[g*GroupW+j] & {4{s_group == group_t'(g)}};
+        back |= back_any[g*GroupW+j] && (s_group == group_t'(g));
+        stay |= back_more[g*GroupW+j] && (s_group == group_t'(g));
+      end
       turn = weight_eff(weight);
       c_flow[j] = (Groups > 1) ? flow_t'({s_group, ingroup_t'(j)}) : flow_t'(j);
-      // a flow picked again after its turn ran out starts a new turn
-      c_served[j] = ((c_flow[j] == s_cur) && (s_served < turn)) ? s_served + served_t'(1) :
-          served_t'(1);
-      c_start[j] = (c_served[j] < turn) ? c_flow[j] : flow_t'(c_flow[j] + flow_t'(1));
+      stay |= drain_rollback && (drain_level == s_level) && (drain_flow == c_flow[j]);
+
+      // A packet paid by a turn given back leaves served as it is. A flow
+      // picked again after its turn ran out starts a new turn.
+      if ((c_flow[j] == s_cur) && ((s_served < turn) || back)) begin
+        c_served[j] = back ? s_served : s_served + served_t'(1);
+      end else begin
+        c_served[j] = back ? served_t'(0) : served_t'(1);
+      end
+      c_start[j] = ((c_served[j] < turn) || stay) ? c_flow[j] : flow_t'(c_flow[j] + flow_t'(1));
       p_served |= c_served[j] & {ServedBits{p_onehot[j]}};
       p_start |= c_start[j] & {FlowBits{p_onehot[j]}};
     end
@@ -534,14 +564,6 @@ module hu_xbar_sched
   end
 
   // Drain one resolved slot per cycle
-  logic drain;
-  logic [SlotBits-1:0] drain_slot;
-  flow_t drain_flow;
-  level_t drain_level;
-  logic drain_restore;
-  logic drain_refund;
-  logic drain_rollback;
-
   always_comb begin
     drain = 1'b0;
     drain_slot = '0;
@@ -626,6 +648,7 @@ module hu_xbar_sched
         fweight[f] <= static_flow(f) ? 4'd1 : '0;
         fese[f] <= 1'b0;
         count[f] <= '0;
+        turn_back[f] <= '0;
       end
     end else begin
       for (int unsigned f = 0; f < Flows; f++) begin
@@ -668,12 +691,25 @@ module hu_xbar_sched
           down = p_commit && (p_flow == flow_t'(f)) && cnt_nz[f];
           count[f] <= count[f] + up - count_t'(down);
         end
+
+        if (reset_count) turn_back[f] <= '0;
+        else turn_back[f] <= turn_back[f] + back_t'(drain_rollback && (drain_flow == flow_t'(f))) -
+            back_t'(p_commit && (p_flow == flow_t'(f)) && back_any[f]);
       end
     end
   end
 
   // Weighted round robin per level. Only granted packets count toward the
-  // Weight, so a drained loss or refusal gives its turn back.
+  // Weight, so a drained loss or refusal gives its flow a turn back, which
+  // the flow's next pick uses. When the flow is still the current one, the
+  // search starts from it again so that it finishes its turn.
+  always_comb begin
+    for (int unsigned f = 0; f < Flows; f++) begin
+      back_any[f]  = (turn_back[f] != '0);
+      back_more[f] = (turn_back[f] > back_t'(1));
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst || clear_q) begin
       for (int p = 0; p < Levels; p++) begin
@@ -687,10 +723,8 @@ module hu_xbar_sched
           cur[p] <= p_flow;
           served[p] <= p_served;
           start[p] <= p_start;
-        end else if (drain_rollback && (drain_level == level_t'(p)) &&
-                     (drain_flow == cur[p]) && (served[p] != '0)) begin
-          served[p] <= served[p] - served_t'(1);
-          start[p]  <= cur[p];
+        end else if (drain_rollback && (drain_level == level_t'(p)) && (drain_flow == cur[p])) begin
+          start[p] <= cur[p];
         end
       end
     end
