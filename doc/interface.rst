@@ -809,14 +809,15 @@ last, and grants the first asking egress at or after the pointer, counting
 ports upward and wrapping around. With egresses 0, 2 and 4 asking and the
 pointer at 3, egress 4 wins and the pointer moves to 5. Only a granted packet counts toward Weight. A request that
 loses or is refused gives one packet of Weight back to its flow when its
-outcome arrives, whatever the egress has decided in the meantime, and the
-flow's next decision uses it without counting toward Weight. For example,
-when the fourth packet of a Weight 4 turn loses after the egress has moved
-on to a Weight 1 flow, the Weight 4 flow is decided five times in its next
-turn if none of those loses. A buffer refuses a request when the queue is
-detached, empty, or its head packet is poisoned and complete. It discards
-such a head packet, counts it as Poisoned and returns its cell. On a
-refusal the egress refunds the credit it debited.
+outcome arrives, whatever the egress has decided in the meantime. The
+flow's next decision made after that cycle uses it without counting
+toward Weight. For example, when the fourth packet of a Weight 4 turn loses
+after the egress has moved on to a Weight 1 flow, the Weight 4 flow is
+decided five times in its next turn if none of those loses. A buffer
+refuses a request when the queue is detached, empty, or its head packet is
+poisoned and complete. It discards such a head packet, counts it as
+Poisoned and returns its cell. On a refusal the egress refunds the credit
+it debited.
 
 A request that an egress decided before the crossbar applied the removal of
 its queue is refused too, because the queue may by then hold packets of the

@@ -190,6 +190,11 @@ module hu_xbar_sched
   group_t s_group;
   slice_t s_slice;
 
+  // The selected group once more, one-hot, for the turns given back. It
+  // keeps their select off the group decode that the Weight and the flow
+  // fields already load.
+  logic [Groups-1:0] s_turn_group;
+
   // k_valid is read only by the bound checker, which asserts the kill
   // one-hot against it.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -205,8 +210,11 @@ module hu_xbar_sched
   // A flow's own requests in flight and its turns given back never exceed
   // the slots together, so the count cannot wrap.
   back_t turn_back[Flows];
+  back_t back_left[Flows];
   logic [Flows-1:0] back_any;
   logic [Flows-1:0] back_more;
+  logic used_valid;
+  flow_t used_flow;
 
   // Request slots
   logic [NumSlots-1:0] sl_busy;
@@ -218,13 +226,6 @@ module hu_xbar_sched
   beatcnt_t sl_beats[NumSlots];
   flow_t sl_flow[NumSlots];
   level_t sl_level[NumSlots];
-  logic drain;
-  logic [SlotBits-1:0] drain_slot;
-  flow_t drain_flow;
-  level_t drain_level;
-  logic drain_restore;
-  logic drain_refund;
-  logic drain_rollback;
 
   room_t room;
 
@@ -358,6 +359,9 @@ module hu_xbar_sched
   logic p_commit;
   logic p_last;
   logic p_spent;
+  logic p_back;
+  slice_t p_backs;
+  slice_t p_more;
   xp_t p_src;
   hopid_t p_queue;
   served_t p_served;
@@ -419,36 +423,34 @@ module hu_xbar_sched
       s_cur |= cur[p] & {FlowBits{s_level == level_t'(p)}};
       s_served |= served[p] & {ServedBits{s_level == level_t'(p)}};
     end
+    p_backs = '0;
+    p_more  = '0;
+    for (int g = 0; g < Groups; g++) begin
+      p_backs |= back_any[g*GroupW+:GroupW] & {GroupW{s_turn_group[g]}};
+      p_more  |= back_more[g*GroupW+:GroupW] & {GroupW{s_turn_group[g]}};
+    end
     p_served = '0;
     p_start  = '0;
     for (int j = 0; j < GroupW; j++) begin
       logic [3:0] weight;
-      logic back;
-      logic stay;
       served_t turn;
       weight = '0;
-      back = 1'b0;
-      stay = 1'b0;
-      for (int g = 0; g < Groups; g++) begin
-        weight |= fweight[g*GroupW+j] & {4{s_group == group_t'(g)}};
-        back |= back_any[g*GroupW+j] && (s_group == group_t'(g));
-        stay |= back_more[g*GroupW+j] && (s_group == group_t'(g));
-      end
+      for (int g = 0; g < Groups; g++) weight |= fweight[g*GroupW+j] & {4{s_group == group_t'(g)}};
       turn = weight_eff(weight);
       c_flow[j] = (Groups > 1) ? flow_t'({s_group, ingroup_t'(j)}) : flow_t'(j);
-      stay |= drain_rollback && (drain_level == s_level) && (drain_flow == c_flow[j]);
 
       // A packet paid by a turn given back leaves served as it is. A flow
       // picked again after its turn ran out starts a new turn.
-      if ((c_flow[j] == s_cur) && ((s_served < turn) || back)) begin
-        c_served[j] = back ? s_served : s_served + served_t'(1);
+      if ((c_flow[j] == s_cur) && ((s_served < turn) || p_backs[j])) begin
+        c_served[j] = p_backs[j] ? s_served : s_served + served_t'(1);
       end else begin
-        c_served[j] = back ? served_t'(0) : served_t'(1);
+        c_served[j] = p_backs[j] ? served_t'(0) : served_t'(1);
       end
-      c_start[j] = ((c_served[j] < turn) || stay) ? c_flow[j] : flow_t'(c_flow[j] + flow_t'(1));
+      c_start[j] = ((c_served[j] < turn) || p_more[j]) ? c_flow[j] : flow_t'(c_flow[j] + flow_t'(1));
       p_served |= c_served[j] & {ServedBits{p_onehot[j]}};
       p_start |= c_start[j] & {FlowBits{p_onehot[j]}};
     end
+    p_back = |(p_onehot & p_backs);
     p_ok = |(p_onehot & p_fresh) && slot_free &&
         (discard || (!hold && (room >= room_t'(MaxIntBeats))));
     p_commit = s_valid && p_found && p_ok;
@@ -465,6 +467,7 @@ module hu_xbar_sched
   level_t fast_level;
   group_t fast_group;
   slice_t fast_slice;
+  logic [Groups-1:0] fast_turn_group;
 
   always_comb begin
     for (int p = 0; p < Levels; p++) lv_any[p] = |lv[p];
@@ -478,6 +481,7 @@ module hu_xbar_sched
     for (int g = 0; g < Groups; g++) begin
       fast_group |= group_t'(g) & {GroupBits{|ev_hit[g*GroupW+:GroupW]}};
       fast_slice |= ev_hit[g*GroupW+:GroupW];
+      fast_turn_group[g] = |ev_hit[g*GroupW+:GroupW];
     end
     fast = !s_valid && (lv_any == '0) && ((ev_mine & (ev_mine - NumXp'(1))) == '0) &&
         (fresh == '0) && ((ev_hit & elig & ~k_onehot) != '0);
@@ -489,6 +493,7 @@ module hu_xbar_sched
       s_level  <= '0;
       s_group  <= '0;
       s_slice  <= '0;
+      s_turn_group <= '0;
       k_valid  <= 1'b0;
       k_onehot <= '0;
     end else begin
@@ -497,10 +502,12 @@ module hu_xbar_sched
         s_level <= fast_level;
         s_group <= fast_group;
         s_slice <= fast_slice;
+        s_turn_group <= fast_turn_group;
       end else begin
         s_level <= sel_level;
         s_group <= cand_group[sel_level];
         s_slice <= cand_slice[sel_level];
+        for (int g = 0; g < Groups; g++) s_turn_group[g] <= (cand_group[sel_level] == group_t'(g));
       end
       k_valid  <= p_commit && (p_last || (p_spent && !discard));
       k_onehot <= '0;
@@ -564,6 +571,14 @@ module hu_xbar_sched
   end
 
   // Drain one resolved slot per cycle
+  logic drain;
+  logic [SlotBits-1:0] drain_slot;
+  flow_t drain_flow;
+  level_t drain_level;
+  logic drain_restore;
+  logic drain_refund;
+  logic drain_rollback;
+
   always_comb begin
     drain = 1'b0;
     drain_slot = '0;
@@ -693,9 +708,28 @@ module hu_xbar_sched
         end
 
         if (reset_count) turn_back[f] <= '0;
-        else turn_back[f] <= turn_back[f] + back_t'(drain_rollback && (drain_flow == flow_t'(f))) -
-            back_t'(p_commit && (p_flow == flow_t'(f)) && back_any[f]);
+        else turn_back[f] <= back_left[f] + back_t'(drain_rollback && (drain_flow == flow_t'(f)));
       end
+    end
+  end
+
+  // A pick that used a turn given back takes it off in the next cycle,
+  // which is never a pick cycle, so the commit's fan-out stays as it was.
+  always_ff @(posedge clk) begin
+    if (rst || clear_q) used_valid <= 1'b0;
+    else used_valid <= p_commit && p_back;
+  end
+
+  // qualified by used_valid
+  always_ff @(posedge clk) used_flow <= p_flow;
+
+  always_comb begin
+    for (int unsigned f = 0; f < Flows; f++) begin
+      logic used;
+      used = used_valid && (used_flow == flow_t'(f)) && (turn_back[f] != '0);
+      back_left[f] = turn_back[f] - back_t'(used);
+      back_any[f]  = (back_left[f] != '0);
+      back_more[f] = (back_left[f] > back_t'(1));
     end
   end
 
@@ -703,13 +737,6 @@ module hu_xbar_sched
   // Weight, so a drained loss or refusal gives its flow a turn back, which
   // the flow's next pick uses. When the flow is still the current one, the
   // search starts from it again so that it finishes its turn.
-  always_comb begin
-    for (int unsigned f = 0; f < Flows; f++) begin
-      back_any[f]  = (turn_back[f] != '0);
-      back_more[f] = (turn_back[f] > back_t'(1));
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (rst || clear_q) begin
       for (int p = 0; p < Levels; p++) begin
