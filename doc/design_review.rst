@@ -42,7 +42,7 @@ First review
      - One enqueue event per packet and a packet count per flow at the
        egress. A lost or refused request refunds the credit, and only a
        granted packet counts toward Weight.
-     - ``xbar.contention``, ``top.contend``
+     - ``xbar.contention``, ``xbar.weights_lost``, ``top.contend``
    * - 3
      - Two ESE paths share one shared credit. The second decision reads a
        stale shared count and both packets go, so the partner drops one.

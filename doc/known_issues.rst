@@ -641,10 +641,15 @@ Review findings
 
 * A second read of the crossbar, the packet buffer and the PCIe adapter
   against the specification left six faults with seven failing tests, each
-  listed as known in its ``tests.txt``. The two below are still open.
+  listed as known in its ``tests.txt``. The one below is still open.
   ``xbar.stale_drain`` (a stray take that waited at the ingress across a
   move of its path discarded the first packet of the moved path) passes
   since the ingress refuses asks decided before their queue's removal.
+  ``xbar.weights_lost`` (a Weight 4 flow whose asks lost at a contended
+  ingress measured 3.47:1 against Weight 1) passes since each scheduler
+  keeps a count per flow of the Weight turns that lost or refused requests
+  gave back, which the flow's next decisions use whatever was decided in
+  between. The specification now says so under "Crossbar and egress".
   The three PCIe faults are fixed and their tests pass. A TLP of 253 to 256
   bytes that ended badly in the beat holding its byte 251 sent its 3h and a
   7h (``pcie.pcie_nullify_seg0_beat``). A DLLP 3h of the wrong Length while
@@ -656,10 +661,6 @@ Review findings
   leaves the packet open in the segmenter, which holds ``sleep_idle`` low
   until the port's next packet. No test covers that case yet.
 
-  * ``xbar.weights_lost``: an ask that loses at a contended ingress gives
-    its Weight turn back only if no later decision of the same level came
-    first, which is rarely the case, so a Weight 4 flow whose ingress other
-    egresses also ask measures 3.47:1 against Weight 1 instead of 4:1.
   * ``buf.lane_setup_held``: when a path's allocation is raised while the
     reader still holds a granted packet of it, ``flush_busy`` falls as soon
     as the walker is done and the SET can go out, but classification keeps

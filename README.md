@@ -131,11 +131,11 @@ test on fixed seeds with assertions on, some from a random start state),
 `make elab` (each build read as synthesis reads it, refusing latches,
 combinational loops, undriven and multiply driven nets), `make mutants`
 and `make formal` (16 proofs, run side by side, and 21 simulator runs with
-the proof checkers bound). On this tree `make test` lists 482 tests. Five
+the proof checkers bound). On this tree `make test` lists 482 tests. Four
 are listed as known failures (`sys.pcie_rate`, `sys.pcie_rate_usb3_10g`,
-`xbar.weights_lost`, `buf.lane_setup_held`, and `pcie.pcie_random_1_up`,
-which fails under Verilator only; see `doc/known_issues.rst`), which the
-run reports without failing. RUNFIGURES
+`buf.lane_setup_held`, and `pcie.pcie_random_1_up`, which fails under
+Verilator only; see `doc/known_issues.rst`), which the run reports without
+failing. RUNFIGURES
 `make model` runs the protocol models, with deadlock detection, outside
 CI. The models take 4.4 minutes of processor time.
 
@@ -173,7 +173,7 @@ and cells of both parities in the packet stores.
 | Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | not met: 95 rows, 87 killed, 4 proved equivalent (M06, M29, M102, M105) and 4 waived (M17, M28, M92, M95), two over the limit; M17 and M92 survive since the mutant run stopped counting a random-start test's own failure as a kill. The rows were run in parts on this tree, not in one `make mutants` (see `dv/mutants/README.rst`) | `make mutants` |
 | Clock, slow corner | 2222 ps | not met, at `fd7dee5` (the first tree with the PCIe adapters; not synthesized again after the crossbar, USB3 and PCIe fixes that followed): static timing of the unplaced netlist -961.8 ps (host, the PCIe protocol buffer's enqueue event `in_hopid` into every scheduler's flow match, unbuffered fan-out of 129 and 127) and -77.5 ps (device, USB3 reassembly `u_merge.out_sop` to `store_wdata_q`); synthesis's estimate of the layout misses by 10.1 ps (host) and 13.7 ps (device), on the configuration unit's `sleep_ready` to a port. Before PCIe, at `4f7938a`, the best of two attempts was -119.3 and -137.6 ps (see `doc/known_issues.rst`) | `make synth` |
 | Area and cells before placement | none given | at `fd7dee5`: host 1,283,831 cells (242,026 registers), 221,481 square micrometres; device 1,372,916 cells (255,879 registers), 239,333 square micrometres; with the macros | `make synth` |
-| Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, outputs within the boundary rule between units | not met. At `fd7dee5`, 14 unit modules were laid out and all pass: the three PCIe adapters, both control units (the host's now with +30.9 ps WC, after its route decode took the topology from a register), both configuration units, the host interface, the protocol buffers and lane egresses of both builds (+61.2 ps WC or more) and one crossbar scheduler in each build. The path tables, link units and counter merges are unchanged since `4f7938a` and their layouts stand. The lane buffers and ingresses, control stores, USB3 adapters and the other crossbar parts have no layout at this RTL, and the PCIe adapter, crossbar ingress and USB3 reassembly changed after `fd7dee5` (see `pnr/README.rst`) | `make pnr` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, outputs within the boundary rule between units | not met. At `fd7dee5`, 14 unit modules were laid out and all pass: the three PCIe adapters, both control units (the host's now with +30.9 ps WC, after its route decode took the topology from a register), both configuration units, the host interface, the protocol buffers and lane egresses of both builds (+61.2 ps WC or more) and one crossbar scheduler in each build. The path tables, link units and counter merges are unchanged since `4f7938a` and their layouts stand. The lane buffers and ingresses, control stores, USB3 adapters and the other crossbar parts have no layout at this RTL, and the PCIe adapter, crossbar ingress and scheduler and USB3 reassembly changed after `fd7dee5` (see `pnr/README.rst`) | `make pnr` |
 | Equivalence of each routed unit to its RTL | every routed unit proved | not met. Of the layouts at `fd7dee5`, the host PCIe adapter, the device PCIe adapter 9 and the host control unit gave no answer in 20 minutes on the loaded machine, and the rest had no proof in the time. The proofs of the unchanged path tables, link units and counter merges at `4f7938a` stand (see `doc/known_issues.rst`) | `make equiv` |
 | Gate-level netlist | enumeration passes, every control output known after reset | met at `4f7938a`: the host and device enumerations (200 and 276 checks) and both reset checks pass on its netlists. Not run on the netlists with the PCIe adapters | `make gate` |
 
