@@ -427,7 +427,7 @@ module hu_xbar_sched
     p_more  = '0;
     for (int g = 0; g < Groups; g++) begin
       p_backs |= back_any[g*GroupW+:GroupW] & {GroupW{s_turn_group[g]}};
-      p_more  |= back_more[g*GroupW+:GroupW] & {GroupW{s_turn_group[g]}};
+      p_more |= back_more[g*GroupW+:GroupW] & {GroupW{s_turn_group[g]}};
     end
     p_served = '0;
     p_start  = '0;
@@ -493,7 +493,6 @@ module hu_xbar_sched
       s_level  <= '0;
       s_group  <= '0;
       s_slice  <= '0;
-      s_turn_group <= '0;
       k_valid  <= 1'b0;
       k_onehot <= '0;
     end else begin
@@ -502,16 +501,24 @@ module hu_xbar_sched
         s_level <= fast_level;
         s_group <= fast_group;
         s_slice <= fast_slice;
-        s_turn_group <= fast_turn_group;
       end else begin
         s_level <= sel_level;
         s_group <= cand_group[sel_level];
         s_slice <= cand_slice[sel_level];
-        for (int g = 0; g < Groups; g++) s_turn_group[g] <= (cand_group[sel_level] == group_t'(g));
       end
       k_valid  <= p_commit && (p_last || (p_spent && !discard));
       k_onehot <= '0;
       if (p_commit && (p_last || (p_spent && !discard))) k_onehot[p_flow] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || clear_q) begin
+      s_turn_group <= '0;
+    end else if (fast) begin
+      s_turn_group <= fast_turn_group;
+    end else begin
+      for (int g = 0; g < Groups; g++) s_turn_group[g] <= (cand_group[sel_level] == group_t'(g));
     end
   end
 
@@ -728,7 +735,7 @@ module hu_xbar_sched
       logic used;
       used = used_valid && (used_flow == flow_t'(f)) && (turn_back[f] != '0);
       back_left[f] = turn_back[f] - back_t'(used);
-      back_any[f]  = (back_left[f] != '0);
+      back_any[f] = (back_left[f] != '0);
       back_more[f] = (back_left[f] > back_t'(1));
     end
   end
