@@ -82,6 +82,7 @@ module hu_xbar_sched
   localparam int unsigned LevelBits = 3;
   localparam int unsigned CountBits = 8;
   localparam int unsigned ServedBits = 5;
+  localparam int unsigned BackBits = $clog2(NumSlots + 1);
   localparam int unsigned RoomInit = tx_buf_beats(Build, MyAdp);
   localparam int unsigned RoomBits = $clog2(RoomInit + 1) + 1;
   localparam logic [2:0] StaticPrio = 3'd7;
@@ -91,6 +92,7 @@ module hu_xbar_sched
   typedef logic [LevelBits-1:0] level_t;
   typedef logic [CountBits-1:0] count_t;
   typedef logic [ServedBits-1:0] served_t;
+  typedef logic [BackBits-1:0] back_t;
   typedef logic [RoomBits-1:0] room_t;
   typedef logic [GroupW-1:0] slice_t;
   typedef logic [GroupBits-1:0] group_t;
@@ -189,6 +191,11 @@ module hu_xbar_sched
   group_t s_group;
   slice_t s_slice;
 
+  // The selected group once more, one-hot, for the turns given back. It
+  // keeps their select off the group decode that the Weight and the flow
+  // fields already load.
+  logic [Groups-1:0] s_turn_group;
+
   // k_valid is read only by the bound checker, which asserts the kill
   // one-hot against it.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -199,6 +206,16 @@ module hu_xbar_sched
   flow_t cur[Levels];
   served_t served[Levels];
   flow_t start[Levels];
+
+  // Weight turns given back by lost or refused requests and not yet used.
+  // A flow's own requests in flight and its turns given back never exceed
+  // the slots together, so the count cannot wrap.
+  back_t turn_back[Flows];
+  back_t back_left[Flows];
+  logic [Flows-1:0] back_any;
+  logic [Flows-1:0] back_more;
+  logic used_valid;
+  flow_t used_flow;
 
   // Request slots
   logic [NumSlots-1:0] sl_busy;
@@ -343,6 +360,9 @@ module hu_xbar_sched
   logic p_commit;
   logic p_last;
   logic p_spent;
+  logic p_back;
+  slice_t p_backs;
+  slice_t p_more;
   xp_t p_src;
   hopid_t p_queue;
   served_t p_served;
@@ -404,6 +424,12 @@ module hu_xbar_sched
       s_cur |= cur[p] & {FlowBits{s_level == level_t'(p)}};
       s_served |= served[p] & {ServedBits{s_level == level_t'(p)}};
     end
+    p_backs = '0;
+    p_more  = '0;
+    for (int g = 0; g < Groups; g++) begin
+      p_backs |= back_any[g*GroupW+:GroupW] & {GroupW{s_turn_group[g]}};
+      p_more |= back_more[g*GroupW+:GroupW] & {GroupW{s_turn_group[g]}};
+    end
     p_served = '0;
     p_start  = '0;
     for (int j = 0; j < GroupW; j++) begin
@@ -413,13 +439,19 @@ module hu_xbar_sched
       for (int g = 0; g < Groups; g++) weight |= fweight[g*GroupW+j] & {4{s_group == group_t'(g)}};
       turn = weight_eff(weight);
       c_flow[j] = (Groups > 1) ? flow_t'({s_group, ingroup_t'(j)}) : flow_t'(j);
-      // a flow picked again after its turn ran out starts a new turn
-      c_served[j] = ((c_flow[j] == s_cur) && (s_served < turn)) ? s_served + served_t'(1) :
-          served_t'(1);
-      c_start[j] = (c_served[j] < turn) ? c_flow[j] : flow_t'(c_flow[j] + flow_t'(1));
+
+      // A packet paid by a turn given back leaves served as it is. A flow
+      // picked again after its turn ran out starts a new turn.
+      if ((c_flow[j] == s_cur) && ((s_served < turn) || p_backs[j])) begin
+        c_served[j] = p_backs[j] ? s_served : s_served + served_t'(1);
+      end else begin
+        c_served[j] = p_backs[j] ? served_t'(0) : served_t'(1);
+      end
+      c_start[j] = ((c_served[j] < turn) || p_more[j]) ? c_flow[j] : flow_t'(c_flow[j] + flow_t'(1));
       p_served |= c_served[j] & {ServedBits{p_onehot[j]}};
       p_start |= c_start[j] & {FlowBits{p_onehot[j]}};
     end
+    p_back = |(p_onehot & p_backs);
     p_ok = |(p_onehot & p_fresh) && slot_free &&
         (discard || (!hold && (room >= room_t'(MaxIntBeats))));
     p_commit = s_valid && p_found && p_ok;
@@ -436,6 +468,7 @@ module hu_xbar_sched
   level_t fast_level;
   group_t fast_group;
   slice_t fast_slice;
+  logic [Groups-1:0] fast_turn_group;
 
   always_comb begin
     for (int p = 0; p < Levels; p++) lv_any[p] = |lv[p];
@@ -449,6 +482,7 @@ module hu_xbar_sched
     for (int g = 0; g < Groups; g++) begin
       fast_group |= group_t'(g) & {GroupBits{|ev_hit[g*GroupW+:GroupW]}};
       fast_slice |= ev_hit[g*GroupW+:GroupW];
+      fast_turn_group[g] = |ev_hit[g*GroupW+:GroupW];
     end
     fast = !s_valid && (lv_any == '0) && ((ev_mine & (ev_mine - NumXp'(1))) == '0) &&
         (fresh == '0) && ((ev_hit & elig & ~k_onehot) != '0);
@@ -476,6 +510,16 @@ module hu_xbar_sched
       k_valid  <= p_commit && (p_last || (p_spent && !discard));
       k_onehot <= '0;
       if (p_commit && (p_last || (p_spent && !discard))) k_onehot[p_flow] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || clear_q) begin
+      s_turn_group <= '0;
+    end else if (fast) begin
+      s_turn_group <= fast_turn_group;
+    end else begin
+      for (int g = 0; g < Groups; g++) s_turn_group[g] <= (cand_group[sel_level] == group_t'(g));
     end
   end
 
@@ -627,6 +671,7 @@ module hu_xbar_sched
         fweight[f] <= static_flow(f) ? 4'd1 : '0;
         fese[f] <= 1'b0;
         count[f] <= '0;
+        turn_back[f] <= '0;
       end
     end else begin
       for (int unsigned f = 0; f < Flows; f++) begin
@@ -669,12 +714,37 @@ module hu_xbar_sched
           down = p_commit && (p_flow == flow_t'(f)) && cnt_nz[f];
           count[f] <= count[f] + up - count_t'(down);
         end
+
+        if (reset_count) turn_back[f] <= '0;
+        else turn_back[f] <= back_left[f] + back_t'(drain_rollback && (drain_flow == flow_t'(f)));
       end
     end
   end
 
+  // A pick that used a turn given back takes it off in the next cycle,
+  // which is never a pick cycle, so the commit's fan-out stays as it was.
+  always_ff @(posedge clk) begin
+    if (rst || clear_q) used_valid <= 1'b0;
+    else used_valid <= p_commit && p_back;
+  end
+
+  // qualified by used_valid
+  always_ff @(posedge clk) used_flow <= p_flow;
+
+  always_comb begin
+    for (int unsigned f = 0; f < Flows; f++) begin
+      logic used;
+      used = used_valid && (used_flow == flow_t'(f)) && (turn_back[f] != '0);
+      back_left[f] = turn_back[f] - back_t'(used);
+      back_any[f] = (back_left[f] != '0);
+      back_more[f] = (back_left[f] > back_t'(1));
+    end
+  end
+
   // Weighted round robin per level. Only granted packets count toward the
-  // Weight, so a drained loss or refusal gives its turn back.
+  // Weight, so a drained loss or refusal gives its flow a turn back, which
+  // the flow's next pick uses. When the flow is still the current one, the
+  // search starts from it again so that it finishes its turn.
   always_ff @(posedge clk) begin
     if (rst || clear_q) begin
       for (int p = 0; p < Levels; p++) begin
@@ -688,10 +758,8 @@ module hu_xbar_sched
           cur[p] <= p_flow;
           served[p] <= p_served;
           start[p] <= p_start;
-        end else if (drain_rollback && (drain_level == level_t'(p)) &&
-                     (drain_flow == cur[p]) && (served[p] != '0)) begin
-          served[p] <= served[p] - served_t'(1);
-          start[p]  <= cur[p];
+        end else if (drain_rollback && (drain_level == level_t'(p)) && (drain_flow == cur[p])) begin
+          start[p] <= cur[p];
         end
       end
     end
