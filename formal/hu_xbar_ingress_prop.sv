@@ -18,7 +18,6 @@ module hu_xbar_ingress_prop
     input logic                                       rst,
     input logic                                       clear,
     input logic   [    NumXp-1:0]                     req_valid_in,
-    input logic   [    NumXp-1:0][        XpBits-1:0] req_src_in,
     input logic   [    NumXp-1:0][$bits(hopid_t)-1:0] req_queue_in,
     input logic   [    NumXp-1:0][               1:0] req_slot_in,
     input logic   [    NumXp-1:0]                     req_discard_in,
@@ -40,8 +39,7 @@ module hu_xbar_ingress_prop
 
   typedef logic [CountBits-1:0] count_t;
 
-  logic                req_valid        [NumXp];
-  logic   [XpBits-1:0] req_src          [NumXp];
+  logic   [ NumXp-1:0] req_valid;
   hopid_t              req_queue        [NumXp];
   logic   [       1:0] req_slot         [NumXp];
   logic                req_discard      [NumXp];
@@ -71,7 +69,6 @@ module hu_xbar_ingress_prop
   always_comb begin
     for (int e = 0; e < NumXp; e++) begin
       req_valid[e]   = req_valid_in[e];
-      req_src[e]     = req_src_in[e];
       req_queue[e]   = req_queue_in[e];
       req_slot[e]    = req_slot_in[e];
       req_discard[e] = req_discard_in[e];
@@ -86,7 +83,6 @@ module hu_xbar_ingress_prop
       .rst             (rst),
       .clear           (clear),
       .req_valid       (req_valid),
-      .req_src         (req_src),
       .req_queue       (req_queue),
       .req_slot        (req_slot),
       .req_discard     (req_discard),

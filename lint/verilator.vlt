@@ -19,3 +19,8 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/if/hu_deq_if.sv" -match "*req_egress*"
 // The formatter never reads the bypass bit of its slot, which picks the stored or
 // the arriving beat one stage earlier (f_raw)
 lint_off -rule UNUSEDSIGNAL -file "rtl/lane_tx/hu_lane_tx.sv" -match "*fmt_slot*"
+
+// The requests reach each ingress already decoded by target, so its place no
+// longer enters its logic. The parameter stays, so that every place remains a
+// module of its own for the crossbar's layout by parts.
+lint_off -rule UNUSEDPARAM -file "rtl/xbar/hu_xbar_ingress.sv" -match "*Xp*"

@@ -85,7 +85,7 @@ bind hu_xbar_sched hu_xbar_sched_chk #(
     .refund_flow (FlowBits'(refund_hopid)),
     .settle_valid(drain && sl_grant[drain_slot] && sl_debit[drain_slot]),
     .settle_flow (drain_flow),
-    .req_valid   (req_valid),
+    .req_valid   (req_valid != '0),
     .k_valid     (k_valid),
     .k_onehot    (k_onehot),
     .p_spent     (p_spent),

@@ -71,12 +71,17 @@ module hu_xbar
   logic rd_poison[NumXp];
   logic [NumXp-1:0] rd_ready;
 
-  // Egress requests and their outcome
-  logic req_valid[NumXp];
-  xp_t req_src[NumXp];
-  hopid_t req_queue[NumXp];
-  logic [SlotBits-1:0] req_slot[NumXp];
-  logic req_discard[NumXp];
+  // Egress requests and their outcome. The schedulers register a copy of
+  // each request per ingress, indexed [egress][ingress], and every ingress
+  // takes its own column.
+  logic [NumXp-1:0] req_valid[NumXp];
+  hopid_t req_queue[NumXp][NumXp];
+  logic [SlotBits-1:0] req_slot[NumXp][NumXp];
+  logic req_discard[NumXp][NumXp];
+  logic [NumXp-1:0] in_req_valid[NumXp];
+  hopid_t in_req_queue[NumXp][NumXp];
+  logic [SlotBits-1:0] in_req_slot[NumXp][NumXp];
+  logic in_req_discard[NumXp][NumXp];
   logic [NumXp-1:0] win[NumXp];
   logic win_stray[NumXp];
 
@@ -298,6 +303,17 @@ module hu_xbar
 
   // Ingress side. The ingress sees the buffer's read handshake itself, so
   // its stream moves on the beat without a path through our logic.
+  always_comb begin
+    for (int unsigned i = 0; i < NumXp; i++) begin
+      for (int unsigned e = 0; e < NumXp; e++) begin
+        in_req_valid[i][e] = req_valid[e][i];
+        in_req_queue[i][e] = req_queue[e][i];
+        in_req_slot[i][e] = req_slot[e][i];
+        in_req_discard[i][e] = req_discard[e][i];
+      end
+    end
+  end
+
   for (genvar i = 0; i < NumXp; i++) begin : g_in
     hu_xbar_ingress #(
         .Build(Build),
@@ -306,11 +322,10 @@ module hu_xbar
         .clk             (clk),
         .rst             (rst),
         .clear           (clear),
-        .req_valid       (req_valid),
-        .req_src         (req_src),
-        .req_queue       (req_queue),
-        .req_slot        (req_slot),
-        .req_discard     (req_discard),
+        .req_valid       (in_req_valid[i]),
+        .req_queue       (in_req_queue[i]),
+        .req_slot        (in_req_slot[i]),
+        .req_discard     (in_req_discard[i]),
         .win             (win[i]),
         .win_stray       (win_stray[i]),
         .stray_waiting   (stray_waiting[i]),
@@ -376,7 +391,6 @@ module hu_xbar
         .refund_valid (egr[e].refund_valid),
         .refund_hopid (egr[e].refund_hopid),
         .req_valid    (req_valid[e]),
-        .req_src      (req_src[e]),
         .req_queue    (req_queue[e]),
         .req_slot     (req_slot[e]),
         .req_discard  (req_discard[e]),

@@ -1,11 +1,14 @@
 // One crossbar ingress. The egresses' registered requests are granted round
 // robin and go to the buffer's dequeue port through a register, with a
 // two-entry queue behind it, and a small ring follows every request the
-// buffer takes through its answer and its stream. Strays are asked for here
-// with the discard flag, when the ingress is idle or once StrayWait cycles
-// have passed since the last one. An ask decided before the schedulers
-// applied the removal of its queue never reaches the buffer and is answered
-// as refused, because the queue may already hold the new path's packets.
+// buffer takes through its answer and its stream. Each scheduler registers
+// its own copy of the request for every ingress, already decoded by target,
+// so the grant starts from lightly loaded registers. Strays are asked for
+// here with the discard flag, when the ingress is idle or once StrayWait
+// cycles have passed since the last one. An ask decided before the
+// schedulers applied the removal of its queue never reaches the buffer and
+// is answered as refused, because the queue may already hold the new path's
+// packets.
 module hu_xbar_ingress
   import hu_pkg::*;
   import hu_build_pkg::*;
@@ -21,9 +24,9 @@ module hu_xbar_ingress
     input logic rst,
     input logic clear,
 
-    // registered requests of every egress, and the grant a cycle later
-    input  logic                  req_valid  [NumXp],
-    input  logic   [  XpBits-1:0] req_src    [NumXp],
+    // registered requests of every egress to this ingress, and the grant a
+    // cycle later
+    input  logic   [   NumXp-1:0] req_valid,
     input  hopid_t                req_queue  [NumXp],
     input  logic   [SlotBits-1:0] req_slot   [NumXp],
     input  logic                  req_discard[NumXp],
@@ -118,7 +121,9 @@ module hu_xbar_ingress
 
   logic [NumXp-1:0] asking;
   logic [NumXp-1:0] blocked;
-  xp_t rr_next;
+  logic [NumXp-1:0] rr_mask;
+  logic [NumXp-1:0] ahead;
+  logic [NumXp-1:0] grant;
   logic any_pick;
   xp_t pick;
   ask_t pick_ask;
@@ -188,8 +193,7 @@ module hu_xbar_ingress
   // discard or a packet sent ahead of a stray.
   always_comb begin
     for (int unsigned e = 0; e < NumXp; e++) begin
-      asking[e] = req_valid[e] && (req_src[e] == xp_t'(Xp)) &&
-          !(stray_take && (stray_take_queue == req_queue[e]));
+      asking[e] = req_valid[e] && !(stray_take && (stray_take_queue == req_queue[e]));
       blocked[e] = stray_waiting[req_queue[e]];
     end
   end
@@ -221,27 +225,32 @@ module hu_xbar_ingress
 
   // Round-robin grant. An ask for a queue that still holds strays is granted
   // as a discard of the oldest stray and reported as lost, so the strays of
-  // a path that took over a flow leave first.
+  // a path that took over a flow leave first. The grant is found one-hot,
+  // and every field is selected from it by AND-OR, so no encoded index sits
+  // between the asks and the dequeue request.
   always_comb begin
+    logic [NumXp-1:0] first_ahead;
+    logic [NumXp-1:0] first_any;
+
     // lowest asking egress at or after the pointer, else the lowest
-    any_pick = 1'b0;
+    ahead = asking & rr_mask;
+    for (int e = 0; e < NumXp; e++) begin
+      logic [NumXp-1:0] below;
+      below = (NumXp'(1) << e) - NumXp'(1);
+      first_ahead[e] = ahead[e] && ((ahead & below) == '0);
+      first_any[e] = asking[e] && ((asking & below) == '0);
+    end
+    grant = (ahead != '0) ? first_ahead : first_any;
+    any_pick = (asking != '0);
     pick = '0;
-    for (int e = NumXp - 1; e >= 0; e--) begin
-      if (asking[e]) begin
-        any_pick = 1'b1;
-        pick = xp_t'(e);
-      end
-    end
-    for (int e = NumXp - 1; e >= 0; e--) begin
-      if (asking[e] && (xp_t'(e) >= rr_next)) pick = xp_t'(e);
-    end
+    for (int e = 0; e < NumXp; e++) pick |= xp_t'(e) & {XpBits{grant[e]}};
 
     pick_ask = '0;
     pick_blocked = 1'b0;
     win_stale = 1'b0;
     for (int e = 0; e < NumXp; e++) begin
       logic hit;
-      hit = (pick == xp_t'(e));
+      hit = grant[e];
       win_stale |= req_stale[e] && hit;
       pick_ask.hop |= req_queue[e] & {$bits(hopid_t) {hit}};
       pick_ask.slot |= req_slot[e] & {SlotBits{hit}};
@@ -258,7 +267,7 @@ module hu_xbar_ingress
     use_drain = stray_due || !any_pick;
     any_win = q_in_ready && !stray_due && any_pick;
     drain_issue = q_in_ready && drain_valid && !stray_take && (stray_due || (!any_pick && idle));
-    for (int e = 0; e < NumXp; e++) win_next[e] = any_win && (pick == xp_t'(e));
+    win_next = grant & {NumXp{any_win}};
     win_stray_next = any_win && pick_blocked;
 
     win_ask = pick_ask;
@@ -276,11 +285,16 @@ module hu_xbar_ingress
 
   assign idle = !out_valid && !q_out_valid && (ring_count == '0);
 
+  // Pointer as a mask of the egresses after the last winner. After the
+  // highest it is empty, which grants the lowest asking egress as a full
+  // mask would.
   always_ff @(posedge clk) begin
     if (rst || clear_q) begin
-      rr_next <= '0;
+      rr_mask <= '0;
     end else if (any_win) begin
-      rr_next <= (pick == xp_t'(NumXp - 1)) ? '0 : pick + xp_t'(1);
+      for (int e = 0; e < NumXp; e++) begin
+        rr_mask[e] <= ((grant & ((NumXp'(1) << e) - NumXp'(1))) != '0);
+      end
     end
   end
 
@@ -324,13 +338,16 @@ module hu_xbar_ingress
   assign q_out_ready = out_free;
   assign q_in_valid = any_ask && !(out_free && !q_out_valid);
 
+  // The grant arrives last, so it only picks between finished terms. With
+  // the register free and the queue empty the stale flag follows the grant
+  // even when nothing is granted, because out_valid then falls.
   always_comb begin
-    if (out_load && q_out_valid) begin
-      out_stale_next = q_out_stale || (removed_valid && (q_out.hop == removed_queue));
-    end else if (out_load) begin
-      out_stale_next = win_stale;
-    end else begin
+    if (!out_free) begin
       out_stale_next = out_stale || (removed_valid && (out_ask.hop == removed_queue));
+    end else if (q_out_valid) begin
+      out_stale_next = q_out_stale || (removed_valid && (q_out.hop == removed_queue));
+    end else begin
+      out_stale_next = win_stale;
     end
   end
 
@@ -361,10 +378,11 @@ module hu_xbar_ingress
     end
   end
 
-  // qualified by the queue count
+  // Qualified by the queue count. The entry at the write pointer is free
+  // while the queue has room, so it takes every ask, granted or not.
   always_ff @(posedge clk) begin
     for (int unsigned k = 0; k < QueueDepth; k++) begin
-      if (q_in_valid && q_in_ready && (queue_write == queue_ptr_t'(k))) queue_ask[k] <= win_ask;
+      if (q_in_ready && (queue_write == queue_ptr_t'(k))) queue_ask[k] <= win_ask;
     end
   end
 
@@ -380,14 +398,15 @@ module hu_xbar_ingress
     end else begin
       out_valid <= out_load || !out_free;
       out_stale <= out_stale_next;
-      deq_req_valid <= (out_load || !out_free) && !out_stale_next &&
-          (ring_count_next != ring_count_t'(RingDepth));
+      deq_req_valid <= (ring_count_next != ring_count_t'(RingDepth)) &&
+          ((!out_free || q_out_valid) ? !out_stale_next : (any_ask && !win_stale));
     end
   end
 
-  // qualified by out_valid
+  // Qualified by out_valid. It loads whenever the register is free, so the
+  // late grant reaches only its data inputs and not their enable.
   always_ff @(posedge clk) begin
-    if (out_load) begin
+    if (out_free) begin
       out_ask <= out_next;
       out_adp <= egress_adp(out_next.egress);
     end

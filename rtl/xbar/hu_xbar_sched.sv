@@ -47,12 +47,12 @@ module hu_xbar_sched
     output logic                   refund_valid,
     output hopid_t                 refund_hopid,
 
-    // request to an ingress, the cycle after the commit
-    output logic                  req_valid,
-    output logic   [  XpBits-1:0] req_src,
-    output hopid_t                req_queue,
-    output logic   [SlotBits-1:0] req_slot,
-    output logic                  req_discard,
+    // request to an ingress, the cycle after the commit, with one copy for
+    // every ingress
+    output logic   [   NumXp-1:0] req_valid,
+    output hopid_t                req_queue  [NumXp],
+    output logic   [SlotBits-1:0] req_slot   [NumXp],
+    output logic                  req_discard[NumXp],
 
     // grants of every ingress, the cycle after the request
     input logic [NumXp-1:0] win      [NumXp],
@@ -481,6 +481,8 @@ module hu_xbar_sched
   // Requests, and the outcome that comes back for them. The ingress grants
   // a request in the cycle it is presented and shows the grant a cycle
   // later, so we keep each request one more cycle to judge it.
+  xp_t sent_src;
+  logic [SlotBits-1:0] sent_slot;
   logic ask_valid;
   xp_t ask_src;
   logic [SlotBits-1:0] ask_slot;
@@ -490,24 +492,38 @@ module hu_xbar_sched
   len_t res_len[NumSlots];
   logic [NumSlots-1:0] res_head;
 
+  // Requests per ingress. The target is decoded before the register, so an
+  // ingress reads its own valid bit without a compare.
   always_ff @(posedge clk) begin
-    if (rst || clear_q) begin
-      req_valid <= 1'b0;
-      ask_valid <= 1'b0;
-    end else begin
-      req_valid <= p_commit;
-      ask_valid <= req_valid;
+    for (int unsigned i = 0; i < NumXp; i++) begin
+      if (rst || clear_q) req_valid[i] <= 1'b0;
+      else req_valid[i] <= p_commit && (p_src == xp_t'(i));
     end
+  end
+
+  // Qualified by req_valid. Every ingress reads its own copy, because one
+  // set would drive the grant logic of all of them. The copies carry keep,
+  // which stops synthesis from joining them as equal registers.
+  (* keep *)
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < NumXp; i++) begin
+      req_queue[i] <= p_queue;
+      req_slot[i] <= slot_new;
+      req_discard[i] <= discard;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || clear_q) ask_valid <= 1'b0;
+    else ask_valid <= (req_valid != '0);
   end
 
   // qualified by req_valid and ask_valid
   always_ff @(posedge clk) begin
-    req_src <= p_src;
-    req_queue <= p_queue;
-    req_slot <= slot_new;
-    req_discard <= discard;
-    ask_src <= req_src;
-    ask_slot <= req_slot;
+    sent_src <= p_src;
+    sent_slot <= slot_new;
+    ask_src <= sent_src;
+    ask_slot <= sent_slot;
   end
 
   // An ask turned into a stray discard counts as lost

@@ -643,7 +643,7 @@ always @(posedge clk) begin
     int pick;
     asking = rr_asking_before;
     for (int e = 0; e < N; e++) begin
-      rr_asking_before[e] = dut.req_valid[e] && (dut.req_src[e] == RrIngress);
+      rr_asking_before[e] = dut.req_valid[e][RrIngress];
     end
     pick = -1;
     for (int k = 0; k < N; k++) begin
