@@ -66,6 +66,54 @@ one register per scheduler group in the buffer, and was not tried. The
 builds were not synthesized again after the crossbar, USB3 and PCIe
 changes that followed ``fd7dee5``.
 
+A later run at ``de2447a`` gave -1,043.5 ps in the host build, on the same
+flow match, and -366.0 ps in the device build. The device build's worst 40
+endpoints all started at a scheduler's request register
+(``g_out[2].u_sched/req_queue[0]``), whose 100 loads in the seven ingresses
+took 664 ps before the first gate, and ran through the grant of
+``g_in[3].u_ingress`` to its ``deq_req_valid``, ``out_stale``, ``out_ask``
+and ``out_adp`` registers, past two more nets of 40 and 29 loads. Each
+scheduler now registers its request once per ingress, with the target
+decoded before the register, and the copies carry ``keep`` so that
+synthesis does not join them again. The ingress grants one-hot against a
+mask of the egresses after the last winner, and the grant no longer
+reaches the enables of its dequeue request register and queue entries.
+Neither build was synthesized whole after this change. Synthesis of the
+device build's parts alone (``make synth-unit BUILD=device`` with
+``UNIT=hu_xbar_ingress PARAMS="Build=hu_build_pkg::BuildDevice Xp=3"`` and
+``UNIT=hu_xbar_sched PARAMS="Build=hu_build_pkg::BuildDevice Xp=2"``)
+gives these slacks under the unit budgets:
+
+===============================================  ===========  ===========
+Path                                             ``de2447a``  This change
+===============================================  ===========  ===========
+Ingress, request inputs to ``deq_req_valid``     380.4 ps     585.4 ps
+Ingress, request inputs to any register          314.1 ps     470.8 ps
+Ingress, worst (``head_ptr`` to ``head_valid``)  277.6 ps     274.6 ps
+Scheduler, request outputs                       542.1 ps     541.8 ps
+Scheduler, worst                                 81.4 ps      64.6 ps
+===============================================  ===========  ===========
+
+An input of a part counts as arriving 733 ps after the edge, so the path
+between the parts shows as two halves. On this tree the ingress needs
+824 ps from its request inputs to ``deq_req_valid`` and the scheduler's
+request reaches its port by 91 ps. The scheduler's worst path moved from
+the packet count (``shared_ok`` to ``count[77]``) to the flow match of the
+enqueue event (``ev_in_hopid`` to ``s_slice``), which this change does not
+touch, and its layout estimate has 7 ps to spare against 25 ps before.
+
+To see the whole path, the device build's crossbar was also synthesized
+alone with its ingresses and schedulers kept as modules with their ports,
+as the build keeps them, under the unit budgets. At ``de2447a`` its worst
+40 endpoints were the same request paths, worst -270.1 ps
+(``g_out[5].u_sched/req_queue[2]``, 101 loads, 645 ps, to
+``g_in[3].u_ingress/deq_req_valid``). On this tree the worst path from a
+request register has +923.6 ps (to ``g_in[3].u_ingress/out_adp``), and
+each copy drives only the 14 loads of one ingress. The crossbar's worst path is
+then -109.1 ps, from the enqueue event input ``enqev[5].in_hopid`` to a
+scheduler's ``s_slice``, the flow match above with its input counted at
+733 ps.
+
 Before the PCIe adapters, one run at ``4f7938a`` gave:
 
 ======  =========  =========  ==========  ====================  ==================
