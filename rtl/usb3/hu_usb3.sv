@@ -93,12 +93,19 @@ module hu_usb3
     if (rst || clear_q) begin
       active <= 1'b0;
       keep <= 1'b0;
-      remote_term <= 1'b0;
     end else begin
       active <= active_now;
       keep <= active_now && out_adp_up;
-      remote_term <= active_now && out_adp_up;
     end
+  end
+
+  // remote_term equals keep, and synthesis would join the two, so the port
+  // would carry every load of keep inside the adapter. The attribute keeps
+  // a flip-flop of its own for the port.
+  (* keep *)
+  always_ff @(posedge clk) begin
+    if (rst || clear_q) remote_term <= 1'b0;
+    else remote_term <= active_now && out_adp_up;
   end
 
   // Link to router
