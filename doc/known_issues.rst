@@ -114,6 +114,22 @@ then -109.1 ps, from the enqueue event input ``enqev[5].in_hopid`` to a
 scheduler's ``s_slice``, the flow match above with its input counted at
 733 ps.
 
+The layout estimate of the run at ``de2447a`` also missed by about 9 ps on
+two paths between units, both from registers. The device USB3 adapter's
+``remote_term`` was joined in synthesis with ``keep``, an equal register
+that the adapter reads inside, so the port carried those loads too (the
+adapter synthesized alone showed ``remote_term`` driven by
+``keep$_DFF_P_``). It now has a flip-flop of its own, kept apart by the
+``keep`` attribute, and follows its inputs in the same cycle as before.
+The same unit's worst path, in the reassembly (``u_rsm.u_merge.out_sop``),
+went from 133.1 ps to 63.0 ps with this one flip-flop, another sign of how
+far that logic moves with small changes. The path tables' event
+(``ev.new_entry`` to the crossbar's ``pathev``, both builds) leaves a
+register of its own already, and a further register would present the
+event a cycle later than "Path tables" in the specification allows, so
+that path is unchanged. Neither miss was measured again, since neither
+build was synthesized whole.
+
 Before the PCIe adapters, one run at ``4f7938a`` gave:
 
 ======  =========  =========  ==========  ====================  ==================
