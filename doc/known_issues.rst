@@ -118,8 +118,8 @@ The layout estimate of the run at ``de2447a`` also missed by about 9 ps on
 two paths between units, both from registers. The device USB3 adapter's
 ``remote_term`` was joined in synthesis with ``keep``, an equal register
 that the adapter reads inside, so the port carried those loads too (the
-adapter synthesized alone showed ``remote_term`` driven by
-``keep$_DFF_P_``). It now has a flip-flop of its own, kept apart by the
+adapter synthesized alone showed ``remote_term`` driven by the flip-flop
+of ``keep``). It now has a flip-flop of its own, kept apart by the
 ``keep`` attribute, and follows its inputs in the same cycle as before.
 The same unit's worst path, in the reassembly (``u_rsm.u_merge.out_sop``),
 went from 133.1 ps to 63.0 ps with this one flip-flop, another sign of how
