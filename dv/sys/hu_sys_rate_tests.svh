@@ -139,7 +139,8 @@
     end
   endtask
 
-  // Largest data packets, back to back unless a period is set
+  // Largest data packets, with a DPH that gives their length, back to back
+  // unless a period is set
   task automatic rate_usb3_feeder(bit down);
     longint next_at;
     next_at = 0;
@@ -147,8 +148,8 @@
       @(posedge clk);
       if (rate_usb3_feed && cycle >= next_at &&
           (down ? host_usb.send_q.size() : device_usb.send_q.size()) < 2) begin
-        if (down) send_down(random_pkt(4'h4, 7'd0, RateUsb3Bytes));
-        else send_up(random_pkt(4'h4, 7'd0, RateUsb3Bytes));
+        if (down) send_down(usb3_data_pkt(RateUsb3Bytes));
+        else send_up(usb3_data_pkt(RateUsb3Bytes));
         next_at = cycle + rate_usb3_period;
       end
     end
