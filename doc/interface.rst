@@ -58,7 +58,8 @@ Shared pool                            32 cells     Lane 0 adapters
 Cells per protocol adapter store       16           HIA, USB3 and PCIe adapters
 Cells of the control unit store        16           adapter 0
 Lane egress output buffer              32 beats     internal beats
-Protocol egress output buffer          16 beats     internal beats
+Protocol egress output buffer          16 beats     HIA and USB3 adapters, internal beats
+PCIe egress output buffer              24 beats     PCIe adapters, internal beats
 USB3 data packet, largest carried      1044 bytes   16-byte DPH, 1024 data bytes, 4-byte CRC
 PCIe TLP, largest carried              4128 bytes   see PCIe tunneling
 =====================================  ===========  =====================

@@ -41,6 +41,12 @@ package hu_build_pkg;
   localparam int unsigned LaneTxBufBeats = 32;
   localparam int unsigned ProtoTxBufBeats = 16;
 
+  // The crossbar reserves a whole packet per request and the PCIe adapter
+  // keeps each segment until its last beat is in, so a 16-beat buffer let
+  // only two segments toward the port at once and held the receive side to
+  // about 15 bytes per cycle. Three are needed for the PCIe rate.
+  localparam int unsigned PcieTxBufBeats = 24;
+
   function automatic adp_role_e adp_role(input build_e build, input int unsigned adp);
     unique case (adp)
       0: return RoleControl;
@@ -124,7 +130,9 @@ package hu_build_pkg;
   endfunction
 
   function automatic int unsigned tx_buf_beats(input build_e build, input int unsigned adp);
-    return (adp_role(build, adp) == RoleLane0) ? LaneTxBufBeats : ProtoTxBufBeats;
+    if (adp_role(build, adp) == RoleLane0) return LaneTxBufBeats;
+    if (is_pcie(build, adp)) return PcieTxBufBeats;
+    return ProtoTxBufBeats;
   endfunction
 
   // Crossbar ports in adapter order: host 0 1 3 5 6 7 8, device 0 1 3 5 7 8 9

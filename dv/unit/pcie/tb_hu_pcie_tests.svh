@@ -693,6 +693,10 @@ task automatic test_random();
       if ($urandom_range(31) == 0) xbar_send(far.ei($urandom_range(1)));
     end
   join
+
+  // Two-beat TLPs back to back fill the output buffer whatever its size,
+  // since the port spends a cycle after every packet longer than a beat
+  repeat (4 * RoomBeats) rx_send(tlp($urandom_range(2 * BeatBytes - 4, BeatBytes + 1)));
   wait_idle("random");
   check(store_full_seen, "random: the store never held the port back");
   check(room_empty_seen, "random: the crossbar never ran out of room");
