@@ -157,18 +157,25 @@
 
   // Both PCIe directions at once beside USB3 data packets both ways. The
   // USB3 load is as heavy as the port takes, or one packet per period for
-  // +usb3_gbps, or none for a negative value.
+  // +usb3_gbps, or none for a negative value. +cable_full=1 takes the 80 Gb/s
+  // pacing off the cable, so that the routers rather than the cable set the
+  // rate.
   task automatic test_pcie_rate();
     rate_snap_t first;
     rate_snap_t last;
     real pcie_rate[2];
     real usb3_gbps;
+    int cable_full;
     string names[2] = '{"device pe0 to host pe0", "host pe0 to device pe0"};
 
     usb3_gbps = 0.0;
+    cable_full = 0;
     void'($value$plusargs("usb3_gbps=%f", usb3_gbps));
     void'($value$plusargs("adapter_cells=%d", pcie_adapter_cells));
     void'($value$plusargs("lane_cells=%d", pcie_lane_cells));
+    void'($value$plusargs("cable_full=%d", cable_full));
+    cable.a_to_b.full_rate = (cable_full != 0);
+    cable.b_to_a.full_rate = (cable_full != 0);
     if (usb3_gbps > 0.0) rate_usb3_period = int'($ceil(RateUsb3Bytes * 8.0 * ClockMhz /
                                                         (usb3_gbps * 1000.0)));
 
@@ -196,10 +203,11 @@
 
     $display("pcie_rate: PCIe paths with %0d cells at the adapters and %0d at the lane adapters",
              pcie_adapter_cells, pcie_lane_cells);
-    $display("pcie_rate: %0d-byte TLPs and a %0d-byte Ack per four TLPs, USB3 data packets of %0d bytes %s",
+    $display("pcie_rate: %0d-byte TLPs and a %0d-byte Ack per four TLPs, USB3 data packets of %0d bytes %s, cable %s",
              RateTlpBytes, RateAckBytes, RateUsb3Bytes, usb3_gbps < 0.0 ? "off" :
              rate_usb3_period == 0 ? "back to back" :
-             $sformatf("every %0d cycles", rate_usb3_period));
+             $sformatf("every %0d cycles", rate_usb3_period),
+             cable_full ? "unpaced" : "paced at 80 Gb/s");
     for (int d = 1; d >= 0; d--) begin
       pcie_rate[d] = per_cycle(last.pcie_delivered[d] - first.pcie_delivered[d]);
       $display("pcie_rate: %s delivered %0.2f bytes per cycle (taken %0.2f, sending port held %0.1f%% of cycles, %0.1f%% right after a taken beat, receiving port busy %0.1f%%)",
