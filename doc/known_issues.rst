@@ -429,14 +429,14 @@ Verilator's own random stream).
 After the fixes of the segment 0 end, the short DLLP with a TLP open, the
 clear in the middle of a port TLP and the count backlog, the 63 PCIe unit
 tests were run under Verilator (``dv/cov/run_cov.py --only pcie.``). 62
-pass. ``pcie.pcie_random_1_up`` fails its stimulus check that the crossbar
-ran out of room at least once, and it passes in the simulator. It passed
-under Verilator on the tree before these fixes, so it is a regression whose
-cause has not been found, so it is listed as known in
-``dv/unit/pcie/tests.txt``. Our guess is a shifted random sequence rather
-than a fault in the adapter, but that was not checked. ``sys.pcie``,
-``sys.perst_load`` and ``sys.pcie_gaps`` were run in the simulator only
-after these fixes, and pass.
+passed, and ``pcie.pcie_random_1_up`` failed its stimulus check that the
+crossbar ran out of room at least once. Its random stream had simply not
+filled the output buffer. The random tests now end with a run of two-beat
+TLPs that fills it whatever its size, and with the 24-beat PCIe egress
+buffer all 63 pass under Verilator and in the simulator, so the test is no
+longer listed as known. ``sys.pcie``, ``sys.perst_load`` and
+``sys.pcie_gaps`` were run in the simulator only after these fixes, and
+pass.
 The other top-level tests were last run as a whole under Verilator before
 the packed lane stream's final fixes, and the configuration and control
 unit suites were not run under it after the adapter numbers were widened.
@@ -687,9 +687,10 @@ tests and two-router tests, but not every part of the feature is closed.
 
 * The 17.8 bytes per cycle target is met by the adapter alone
   (``pcie.pcie_throughput``: 30.2 bytes per cycle transmit and 27.3
-  receive) but not through a USB4 port. See "PCIe rate through a USB4
-  port" below. The PCIe stores are still 16 cells with a 16-beat egress
-  buffer, as for the other protocol adapters.
+  receive) and through a USB4 port with no USB3 traffic, but not beside a
+  USB3 tunnel on the paced cable of the two-router testbench. See "PCIe
+  rate through a USB4 port" below. The PCIe stores are 16 cells, and the
+  PCIe egress output buffers 24 beats.
 * The receive proof (``formal/hu_pcie_rx.sby``) is bounded, and no
   unbounded proof of it was reached. From the head merge on, the ``join``
   jobs cover every packet that reaches the port within 24 cycles, which
@@ -744,43 +745,100 @@ DLLP (four bytes and its CRC) after every four, and its queue is kept two
 packets deep. Beside it the USB3 tunnel carries 1,044-byte data packets
 both ways. We count the bytes of packets delivered whole at each receiving
 port over 20,000 cycles after 3,000 cycles of warm-up. Every packet is
-checked end to end and arrives, and no PCIe adapter counts a drop. Both
-tests fail and are listed as known.
+checked end to end and arrives, no PCIe adapter counts a drop and the USB3
+segments balance. The feeder gives each USB3 data packet a DPH with its
+Data Length, since the reassembly discarded the earlier random ones as
+Framing. The two tests with USB3 on a paced cable fail and are listed as
+known. The other two pass.
 
-==========================  ==========================  =========  =======  =========  =======
-Test                        USB3 load each way          PCIe down  PCIe up  USB3 down  USB3 up
-==========================  ==========================  =========  =======  =========  =======
-``sys.pcie_rate``           as fast as ``u0`` takes it  2.99       3.07     17.57      17.53
-``sys.pcie_rate_usb3_10g``  one packet per 376 cycles   14.80      14.90    2.77       2.77
-``+usb3_gbps=-1``           none                        15.04      15.12    0          0
-==========================  ==========================  =========  =======  =========  =======
+==================================  ==========================  ========  =========  =======  =========  =======
+Test                                USB3 load each way          Cable     PCIe down  PCIe up  USB3 down  USB3 up
+==================================  ==========================  ========  =========  =======  =========  =======
+``sys.pcie_rate``                   as fast as ``u0`` takes it  paced     3.00       2.98     17.58      17.58
+``sys.pcie_rate_usb3_10g``          one packet per 376 cycles   paced     16.84      16.87    2.77       2.77
+``sys.pcie_rate_no_usb3``           none                        paced     19.45      19.45    0          0
+``sys.pcie_rate_usb3_10g_unpaced``  one packet per 376 cycles   unpaced   20.35      20.42    2.77       2.77
+==================================  ==========================  ========  =========  =======  =========  =======
 
-Figures are bytes per cycle. The last row is ``sys.pcie_rate`` run by hand
-with that plusarg. Two separate faults show.
+Figures are bytes per cycle. Three separate limits show.
 
 * Priority. The router gives USB3 paths Priority 4 and PCIe paths
   Priority 2, so a USB3 tunnel that is loaded as heavily as its port
-  allows takes most of the cable (17.9 of the 21.1 bytes per cycle that
+  allows takes most of the cable (17.6 of the 21.1 bytes per cycle that
   the cable carries with headers and padding), and PCIe gets the rest.
   With this priority no router can meet the figure under that load. The
   specification should say what "a loaded USB3 tunnel" means here, for
   example the 10 Gb/s of a USB3 Gen 2 link as in
   ``sys.pcie_rate_usb3_10g``.
-* Time lost in the sending router. With no USB3 at all each direction
-  still moves only 15.0 bytes per cycle. The sending port's ``in_ready``
-  is low in 50% of the cycles, in stalls of about 8.5 cycles that start in
-  5.9% of the cycles, so about one stall per TLP. The lane egress of the
-  same router offers no beat in 43% of the cycles, while it holds credit
-  for the PCIe HopID in all but 0.5% of them (debits and ADD records at
-  the pins) and the cable never holds it. A group of four TLPs and an Ack
-  is nine tunneled packets that fill about 37 internal beats, and it takes
-  74 cycles, so about four cycles per packet are idle. More credit changes
-  nothing: 16 cells at the PCIe adapters gave 14.98 and 15.07, and 32
-  cells at the lane adapters gave 15.18 and 15.11. So the time is lost
-  between the PCIe port and the lane egress of the sending router, in the
-  adapter, its protocol store or the crossbar's path out of that store.
-  The adapter's own testbench does not see it, because it models the
-  store and the crossbar as always ready.
+* The cable model. It paces every packet to a whole number of cycles at
+  22.2 bytes per cycle, so a 3h of 260 bytes on the cable takes 12 cycles,
+  a 4h of 36 bytes takes 2 and an Ack of 16 bytes takes 1. A group of four
+  TLPs and an Ack then needs at least 57 cycles for its 1,118 bytes, which
+  caps PCIe alone at 19.6 bytes per cycle, and the model's random gaps take
+  a little more (the 19.45 of ``sys.pcie_rate_no_usb3``). Beside USB3 at
+  10 Gb/s the cable carries about 20.9 bytes per cycle each way and PCIe
+  gets 16.84 and 16.87. The cells of the PCIe path then wait on the cable,
+  not in either router. Even a cable paced exactly at 22.2 bytes per cycle
+  would carry 17.8 bytes per cycle of PCIe (19.1 with headers and padding)
+  beside 10 Gb/s of USB3 (2.85) with about 1% to spare, which is less than
+  the model's gaps take. So ``sys.pcie_rate_usb3_10g`` stays known, and
+  the target needs a cable model and a definition of the USB3 load that fit
+  together.
+* Egress room at the receiving PCIe adapter, now fixed. Until the PCIe
+  egress output buffer grew from 16 to 24 beats, each direction moved only
+  15.0 bytes per cycle even with no USB3. The earlier reading put the loss
+  in the sending router, because its lane egress offered no beat in 43% of
+  the cycles while the credit count at the pins showed credit left. Probes
+  inside both routers showed that the sending lane egress's own credit for
+  the PCIe HopID stood at 0 to 2 cells (the scheduler debits a packet
+  before it reaches the pins) and that the receiving lane adapter held 9 to
+  12 of the path's 16 cells. Those cells waited for the receiving PCIe
+  adapter. The crossbar reserves 8 beats of egress room per request and
+  returns the unused part only with the buffer's answer, and the adapter
+  keeps each tunneled packet in its output buffer until the last beat is
+  in. With 16 beats at most two packets were under way toward the port,
+  and the scheduler's room was often zero. The adapter's unit
+  testbench did not see this, because its crossbar model counts room by the
+  beat. With the cable unpaced the two routers now carry 20.35 and 20.42
+  bytes per cycle beside USB3 at 10 Gb/s, and 21.28 and 21.34 with no USB3
+  (``sys.pcie_rate`` run by hand with ``+usb3_gbps=-1 +cable_full=1``), so
+  the routers are no longer what limits the paced runs. A 32-beat buffer
+  gave 25.4 by hand with the cable's pacing and random gaps both off, but
+  24 beats are enough for the target and cost less area.
+
+The budget of one tunneled packet through the sending router is below, for
+the 3h of the first TLP of ``sys.pcie_rate_no_usb3`` on an idle host router
+(cycle 0 is the port's start beat taken by ``in_valid`` and ``in_ready``).
+
+=====  ===============================================================
+Cycle  Step
+=====  ===============================================================
+0      start beat taken into the adapter's port queue
+2      framing register holds it, and the rotator takes it
+3      first beat of the 3h in the segmenter's output register
+10     eighth and last beat of the 3h in that register
+11     the segment complete in staging, and the sender picks it
+12     first beat offered to the protocol store
+13     the store admits the 3h to a cell
+19     last beat offered to the store
+21     the store marks the packet complete
+22     enqueue event at the lane egress scheduler
+23     scheduler commits (the idle path skips the select)
+24     request to the crossbar ingress
+25     dequeue request taken by the store
+27     the store's grant
+28     first beat out of the store
+29     first beat at the lane egress
+31     first beat at the lane pins
+=====  ===============================================================
+
+Under load the segmenter stages the next segment, and the store takes its
+beats, while the crossbar reads the one before, so these cycles overlap and
+back-to-back segments leave the adapter with no idle cycle between them.
+The store's read side still leaves an occasional idle beat, where a read
+loses its bank to the write of the next segment and between two packets
+of the path. Those were not changed, since the routers already carry more
+than the cable.
 
 The lane targets were not checked in these runs, because the cable is
 paced below the 22.2 bytes per cycle of payload that they need. Device

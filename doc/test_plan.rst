@@ -807,8 +807,10 @@ through a store model and runs ``pcie_late_pe`` only.
        LTSSM changes read back through ``sts``
    * - ``pcie_random_1``, ``pcie_random_2``
      - random TLPs, DLLPs, nullified TLPs, ordered sets and idle changes both
-       ways at once, with the store ready 50% and 30% of cycles. Each must see
-       ``in_ready`` fall and the crossbar run out of room
+       ways at once, with the store ready 50% and 30% of cycles, then a run of
+       two-beat TLPs from the far side, which fills the output buffer because
+       the port spends a cycle after each. Each must see ``in_ready`` fall and
+       the crossbar run out of room
    * - ``pcie_throughput``
      - 278-byte TLPs and one 8-byte DLLP per four TLPs in both directions at
        once with the store always ready and the crossbar at full rate. Each
@@ -938,8 +940,14 @@ lost, which only the loss tests allow. A DLLP never arrives nullified.
      - cable pulled while a TLP segment is halfway onto the device's receive stream under load both ways: PERST# asserted at the device and both tunnels down, unplug and plug Hot Plug Events, the device enumerated again and the PCIe path set up anew, PERST# released by the host adapter's periodic PERST state, training, then 20 packets each way all arrive
      - listed
    * - ``sys.pcie_rate``
-     - 278-byte TLPs (sequence number, four-DW header, 256 payload bytes and LCRC) with a 6-byte Ack DLLP (four bytes and CRC) after every four, from host ``pe0`` and device ``pe0`` at once with each port's queue two packets deep, beside 1,044-byte USB3 data packets both ways as fast as the USB3 ports take them. After 3,000 cycles the bytes of packets delivered whole at each receiving PCIe port are counted over 20,000 cycles and must reach 17.8 per cycle. Every packet arrives and is checked end to end, no PCIe adapter counts a drop and the USB3 segments balance. The test prints the USB3 rate, the cable's use and, from debits and ADD records at the pins, how often each lane egress lacked credit for the PCIe HopID. ``+usb3_gbps=N`` sends one USB3 data packet per N Gb/s period instead, and a negative N none. ``+adapter_cells`` and ``+lane_cells`` set the PCIe paths' allocations (8 and 16)
+     - 278-byte TLPs (sequence number, four-DW header, 256 payload bytes and LCRC) with a 6-byte Ack DLLP (four bytes and CRC) after every four, from host ``pe0`` and device ``pe0`` at once with each port's queue two packets deep, beside 1,044-byte USB3 data packets both ways as fast as the USB3 ports take them. After 3,000 cycles the bytes of packets delivered whole at each receiving PCIe port are counted over 20,000 cycles and must reach 17.8 per cycle. Every packet arrives and is checked end to end, no PCIe adapter counts a drop and the USB3 segments balance. The test prints the USB3 rate, the cable's use and, from debits and ADD records at the pins, how often each lane egress lacked credit for the PCIe HopID. ``+usb3_gbps=N`` sends one USB3 data packet per N Gb/s period instead, and a negative N none. ``+adapter_cells`` and ``+lane_cells`` set the PCIe paths' allocations (8 and 16), and ``+cable_full=1`` takes the 80 Gb/s pacing off the cable
      - listed as known
    * - ``sys.pcie_rate_usb3_10g``
      - as ``sys.pcie_rate`` with one USB3 data packet each way every 376 cycles (10 Gb/s)
      - listed as known
+   * - ``sys.pcie_rate_no_usb3``
+     - as ``sys.pcie_rate`` with no USB3 traffic
+     - listed
+   * - ``sys.pcie_rate_usb3_10g_unpaced``
+     - as ``sys.pcie_rate_usb3_10g`` with the cable unpaced, so that the routers rather than the cable set the rate
+     - listed

@@ -131,11 +131,10 @@ test on fixed seeds with assertions on, some from a random start state),
 `make elab` (each build read as synthesis reads it, refusing latches,
 combinational loops, undriven and multiply driven nets), `make mutants`
 and `make formal` (16 proofs, run side by side, and 21 simulator runs with
-the proof checkers bound). On this tree `make test` lists 482 tests. Five
+the proof checkers bound). On this tree `make test` lists 484 tests. Four
 are listed as known failures (`sys.pcie_rate`, `sys.pcie_rate_usb3_10g`,
-`xbar.weights_lost`, `buf.lane_setup_held`, and `pcie.pcie_random_1_up`,
-which fails under Verilator only; see `doc/known_issues.rst`), which the
-run reports without failing. RUNFIGURES
+`xbar.weights_lost` and `buf.lane_setup_held`; see `doc/known_issues.rst`),
+which the run reports without failing. RUNFIGURES
 `make model` runs the protocol models, with deadlock detection, outside
 CI. The models take 4.4 minutes of processor time.
 
@@ -167,7 +166,7 @@ and cells of both parities in the packet stores.
 | Header faults over all 32 bits, one- and two-bit, on packed streams | every one-bit fault delivered, every other dropped and counted | 100,000 injected (about 10,500 single Length bits), all as required; 25,000 in each device run | `make test` (`top.hec_100k`, `dev.hec_s1` to `dev.hec_s4`) |
 | Upstream disconnect, paths gone and buffers free | 300 cycles | every path invalid, every store empty and every credit counter reset 13 cycles after the loss, loaded on every adapter | `make test` (`dev.loss_target`) |
 | PCIe adapter throughput, each direction at once, 278-byte TLPs and a DLLP per four TLPs, 20,000 cycles | 17.8 bytes/cycle of data link layer bytes | 30.2 transmit and 27.3 receive for the adapter alone (every PCIe adapter of both builds) | `make test` (`pcie.pcie_throughput`, `_up`, `_dn9`) |
-| The same through a USB4 port between two routers, beside a loaded USB3 tunnel | 17.8 bytes/cycle | not met: 14.80 and 14.90 beside USB3 at 10 Gb/s, 2.99 and 3.07 beside USB3 as fast as its port takes it (see `doc/known_issues.rst`) | `make test` (`sys.pcie_rate_usb3_10g`, `sys.pcie_rate`) |
+| The same through a USB4 port between two routers, beside a loaded USB3 tunnel | 17.8 bytes/cycle | not met on the paced cable: 16.84 and 16.87 beside USB3 at 10 Gb/s, the most the cable model carries, and 3.00 and 2.98 beside USB3 as fast as its port takes it. Met with no USB3 (19.45 both ways) and beside USB3 at 10 Gb/s on an unpaced cable (20.35 and 20.42) (see `doc/known_issues.rst`) | `make test` (`sys.pcie_rate_usb3_10g`, `sys.pcie_rate`, `sys.pcie_rate_no_usb3`, `sys.pcie_rate_usb3_10g_unpaced`) |
 | Weight 4 against Weight 1 | 4:1 | 3.99 (1,609 to 403) | `make test` (`xbar.weights`) |
 | Line and branch coverage of the RTL | 90% in every unit | not measured on this tree: no full run, so coverage is not in `make ci` (see `doc/known_issues.rst`) | `make coverage` |
 | Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | not met: 95 rows, 87 killed, 4 proved equivalent (M06, M29, M102, M105) and 4 waived (M17, M28, M92, M95), two over the limit; M17 and M92 survive since the mutant run stopped counting a random-start test's own failure as a kill. The rows were run in parts on this tree, not in one `make mutants` (see `dv/mutants/README.rst`) | `make mutants` |
