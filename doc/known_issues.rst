@@ -31,9 +31,12 @@ Missed targets
   full run has passed on this tree. A full run on the final tree was
   started beside the test run and did not finish in the time (see
   "Coverage").
-* PCIe throughput through a USB4 port. Each direction moves 14.8 bytes per
-  cycle beside a 10 Gb/s USB3 tunnel, and 3.0 beside a USB3 tunnel loaded
-  as heavily as its port takes, against 17.8 (see "PCIe tunneling").
+* PCIe throughput through a USB4 port. On the paced cable of the
+  two-router testbench each direction moves 16.8 bytes per cycle beside a
+  10 Gb/s USB3 tunnel, which is what that cable model carries, and 3.0
+  beside a USB3 tunnel loaded as heavily as its port takes, against 17.8.
+  With no USB3, or with the cable unpaced, the target is met (see "PCIe
+  tunneling").
 
 Timing
 ======
