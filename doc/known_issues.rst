@@ -731,7 +731,13 @@ tests and two-router tests, but not every part of the feature is closed.
   transmit tag, turn-taking and repeat changes, and its worst path (the
   segmenter's framing, from the port queue to ``f_data``) did not change
   with them. The earlier figures of 219 ps (device) and 278 ps (host) were
-  not reproduced by this command.
+  not reproduced by this command. At the tree before the 24-beat PCIe
+  egress buffer the same command for device adapter 8 gave 249 ps, and
+  with it 274 ps, with the receive side's decode register as the worst
+  end both times. The adapter grew from 47,843 cells (13,273 registers,
+  7,068 square micrometres) to 55,971 cells (15,717 registers, 8,319
+  square micrometres). Host adapter 8 and the layout estimate were not
+  run again.
 * The two-router testbench sets the PCIe ports' LTSSM and link up pins from
   the test, with no LTSSM model, so training is checked only as TS1 and TS2
   sets arriving end to end in order. Credit records on the cable are never
