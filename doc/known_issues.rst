@@ -849,6 +849,13 @@ loses its bank to the write of the next segment and between two packets
 of the path. Those were not changed, since the routers already carry more
 than the cable.
 
+With the 24-beat buffer the four rate tests were also run under Verilator
+(``dv/cov/run_cov.py --only sys.pcie_rate``). ``sys.pcie_rate_no_usb3``
+(19.47 each way) and ``sys.pcie_rate_usb3_10g_unpaced`` (20.35 and 20.40)
+pass, and the two known tests fail as in the simulator (3.00 and 3.00, and
+16.84 and 16.88). The PCIe unit suite (63 tests) and the crossbar suite
+(41, with ``xbar.weights_lost`` known) pass under Verilator too.
+
 The lane targets were not checked in these runs, because the cable is
 paced below the 22.2 bytes per cycle of payload that they need. Device
 adapter 9 was not measured. The testbench joins host adapter 8 to device
