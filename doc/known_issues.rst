@@ -854,7 +854,10 @@ With the 24-beat buffer the four rate tests were also run under Verilator
 (19.47 each way) and ``sys.pcie_rate_usb3_10g_unpaced`` (20.35 and 20.40)
 pass, and the two known tests fail as in the simulator (3.00 and 3.00, and
 16.84 and 16.88). The PCIe unit suite (63 tests) and the crossbar suite
-(41, with ``xbar.weights_lost`` known) pass under Verilator too.
+(41, with ``xbar.weights_lost`` known) pass under Verilator too. In the
+simulator the host (74 tests), device (111), two-router (14), PCIe (63),
+crossbar (42) and buffer (22) suites were run with the 24-beat buffer, and
+every test passes but the known ones.
 
 The lane targets were not checked in these runs, because the cable is
 paced below the 22.2 bytes per cycle of payload that they need. Device
