@@ -809,10 +809,11 @@ through a store model and runs ``pcie_late_pe`` only.
      - random TLPs, DLLPs, nullified TLPs, ordered sets and idle changes both
        ways at once, with the store ready 50% and 30% of cycles. The crossbar
        starts with 40 TLPs of 278 bytes at full rate, which the receive side
-       drains in ten cycles for every nine beats, so its output buffer fills
-       whatever the random streams do. Each test must see ``in_ready`` fall
-       and the crossbar run out of room, and prints how many cycles the
-       crossbar waited
+       drains in ten cycles for every nine beats, and the test ends with a
+       run of two-beat TLPs from the far side, after each of which the port
+       spends a cycle, so the output buffer fills whatever the random streams
+       do. Each test must see ``in_ready`` fall and the crossbar run out of
+       room, and prints how many cycles the crossbar waited
    * - ``pcie_throughput``
      - 278-byte TLPs and one 8-byte DLLP per four TLPs in both directions at
        once with the store always ready and the crossbar at full rate. Each
@@ -953,8 +954,14 @@ lost, which only the loss tests allow. A DLLP never arrives nullified.
      - cable pulled while a TLP segment is halfway onto the device's receive stream under load both ways: PERST# asserted at the device and both tunnels down, unplug and plug Hot Plug Events, the device enumerated again and the PCIe path set up anew, PERST# released by the host adapter's periodic PERST state, training, then 20 packets each way all arrive
      - listed
    * - ``sys.pcie_rate``
-     - 278-byte TLPs (sequence number, four-DW header, 256 payload bytes and LCRC) with a 6-byte Ack DLLP (four bytes and CRC) after every four, from host ``pe0`` and device ``pe0`` at once with each port's queue two packets deep, beside 1,044-byte USB3 data packets both ways as fast as the USB3 ports take them. After 3,000 cycles the bytes of packets delivered whole at each receiving PCIe port are counted over 20,000 cycles and must reach 17.8 per cycle. Every packet arrives and is checked end to end, no PCIe adapter counts a drop and the USB3 segments balance. The test prints the USB3 rate, the cable's use and, from debits and ADD records at the pins, how often each lane egress lacked credit for the PCIe HopID. ``+usb3_gbps=N`` sends one USB3 data packet per N Gb/s period instead, and a negative N none. ``+adapter_cells`` and ``+lane_cells`` set the PCIe paths' allocations (8 and 16)
+     - 278-byte TLPs (sequence number, four-DW header, 256 payload bytes and LCRC) with a 6-byte Ack DLLP (four bytes and CRC) after every four, from host ``pe0`` and device ``pe0`` at once with each port's queue two packets deep, beside 1,044-byte USB3 data packets both ways as fast as the USB3 ports take them. After 3,000 cycles the bytes of packets delivered whole at each receiving PCIe port are counted over 20,000 cycles and must reach 17.8 per cycle. Every packet arrives and is checked end to end, no PCIe adapter counts a drop and the USB3 segments balance. The test prints the USB3 rate, the cable's use and, from debits and ADD records at the pins, how often each lane egress lacked credit for the PCIe HopID. ``+usb3_gbps=N`` sends one USB3 data packet per N Gb/s period instead, and a negative N none. ``+adapter_cells`` and ``+lane_cells`` set the PCIe paths' allocations (8 and 16), and ``+cable_full=1`` takes the 80 Gb/s pacing off the cable
      - listed as known
    * - ``sys.pcie_rate_usb3_10g``
      - as ``sys.pcie_rate`` with one USB3 data packet each way every 376 cycles (10 Gb/s)
      - listed as known
+   * - ``sys.pcie_rate_no_usb3``
+     - as ``sys.pcie_rate`` with no USB3 traffic
+     - listed
+   * - ``sys.pcie_rate_usb3_10g_unpaced``
+     - as ``sys.pcie_rate_usb3_10g`` with the cable unpaced, so that the routers rather than the cable set the rate
+     - listed

@@ -704,6 +704,10 @@ task automatic test_random();
       end
     end
   join
+
+  // Two-beat TLPs back to back fill the output buffer whatever its size,
+  // since the port spends a cycle after every packet longer than a beat
+  repeat (4 * RoomBeats) rx_send(tlp($urandom_range(2 * BeatBytes - 4, BeatBytes + 1)));
   wait_idle("random");
   $display("random: the crossbar waited %0d cycles for room, least room left %0d of %0d beats",
            room_waits, room_low, RoomBeats);
