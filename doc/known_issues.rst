@@ -27,9 +27,10 @@ Missed targets
   equivalent by a reading of the reader, without a proof. Both were
   counted as killed before only because a random-start test failed for
   another reason, which the mutant run no longer does.
-* Coverage in CI. ``make coverage`` is not part of ``make ci``, because no
-  full run has passed on this tree. A full run on the final tree was
-  started beside the test run and did not finish in the time (see
+* Coverage in CI. ``make coverage`` is not part of ``make ci``. Its
+  second timed run took 51.4 minutes beside a run of ``make ci`` that took
+  82.5 minutes, so the two together are over the 100 minutes CI is given.
+  Every unit is above 90% of lines and branches in that run (see
   "Coverage").
 * PCIe throughput through a USB4 port. On the paced cable of the
   two-router testbench each direction moves 16.8 bytes per cycle beside a
@@ -414,86 +415,57 @@ proofs are not passes.
 Coverage
 ========
 
-``make coverage`` runs every test of ``dv/cov/selection`` under
-Verilator's coverage build and fails on a failing test, a unit under 90%
-of lines or branches, or a cover point not hit, unless the miss is listed
-in ``dv/cov/misses`` with its reason. It is not part of ``make ci``,
-because the whole selection has not run to its end on this tree. Its time
-and its merged figures are not known, and ``dv/cov/misses`` lists no miss
-yet. One full run on a clean clone of the final tree (``--jobs 3``) was
-started beside the test run of ``make ci`` and had to share the machine
-with it, and it did not finish in the time at hand. This is the first
-attempt at coverage in CI with a timed run, and it is a miss.
+``make coverage`` runs every test of ``dv/cov/selection`` (today every
+listed test) under Verilator's coverage build and fails on a failing test,
+a unit under 90% of lines or branches, or a cover point not hit, unless the
+miss is listed in ``dv/cov/misses`` with its reason. It is not part of
+``make ci``. That is a missed target after two attempts at a timed run.
 
-We expect the full run to take 25 to 35 minutes at ``--jobs 8`` on a quiet
-8-core machine. That estimate adds up the processor times below, which were
-measured with three job slots on the development machine at a load average
-of 30 to 50, so they are likely on the high side. The longest test seen
-is ``top.hec_100k``. It reached the 1,800-second time-out of one test in
-that run after about 10 minutes of processor time and did not pass there,
-so its full time is not known and the estimate may be short by its
-remainder.
+The second attempt ran ``make coverage COV_JOBS=3`` on a clean clone at
+``acf8811`` (the PCIe segmenter fix, before the buffer, crossbar, PCIe
+buffer and timing changes that followed), beside ``make ci JOBS=5`` and the
+simulations of other work, at a load average of 20 to 70 on 8 cores. It
+ran to its end in 51.4 minutes: 29 builds (2,777 s of compiler processor
+time, the slowest ``sys.hu_sys_tb`` with 972 s) and 481 tests (2,367 s of
+processor time). ``make ci`` itself took 82.5 minutes on the same machine
+at the same time (``JOBS=5``), so the two together would take over the 100
+minutes that CI is given, and coverage stays out until the run is shorter
+(fewer builds, for example one coverage build per top-level testbench
+shared by both build kinds, or a selection of the tests that add lines).
+The first attempt did not run to its end.
 
-========================  ==============  =====================
-Build                     Verilator (s)   C++ processor time (s)
-========================  ==============  =====================
-``top`` (host router)     138             674
-``dev`` (device router)   145             700
-``sys`` (two routers)     241             954
-each unit testbench       under 90        43 to 268
-========================  ==============  =====================
+480 tests passed and one failed: ``dev.reset_loss`` (see "Failing
+tests"). The four tests then listed as known (``buf.lane_setup_held``,
+``sys.pcie_rate``, ``sys.pcie_rate_usb3_10g`` and ``xbar.weights_lost``)
+were not counted. The 480 passing tests gave:
 
-Tests took 4 to 122 s of processor time each at the top level
-(``top.enum`` 3.9 s, ``top.throughput`` 34 s, ``dev.hec_s1`` 122 s), 20 to
-44 s in the two-router suite, and mostly under 2 s in the unit suites.
+==========  =======  ========
+Unit        Lines    Branches
+==========  =======  ========
+buf         99.5%    98.7%
+cfg         97.7%    97.3%
+common      100.0%   100.0%
+ctl         98.7%    98.9%
+hia         98.5%    95.8%
+lane_rx     97.8%    96.5%
+lane_tx     98.3%    95.6%
+link        100.0%   100.0%
+path_tab    95.1%    96.7%
+pcie        99.7%    100.0%
+top         100.0%   100.0%
+usb3        99.4%    100.0%
+xbar        99.7%    98.5%
+total       98.8%    98.0%
+==========  =======  ========
 
-These runs were made on this tree under Verilator's coverage build:
-
-* ``python3 dv/cov/run_cov.py --only pcie. --jobs 3``, the PCIe unit suite
-  before the unit builds kept tasks as functions. All 51 tests pass, the
-  PCIe unit reaches 99.5% of lines and 99.6% of branches, and every cover
-  point of ``hu_cov_pcie`` was hit. The run's receive head did not yet
-  leave out the spill cycle, which could count a 3h as arriving while a
-  TLP was open.
-* ``python3 dv/cov/run_cov.py --only sys. --jobs 3``, the two-router
-  suite. Nine tests pass and ``sys.hec_faults`` fails as in the simulator.
-  Both builds compile with the PCIe cover module bound.
-* The selection of every unit suite and eight top-level tests, stopped
-  before the builds of the lane ingress, lane egress, link, control unit,
-  counter merge and the host PCIe testbench were done. Every test that ran
-  passed except ``xbar.stale_request`` (known) and ``top.hec_100k`` (time-out).
-
-Merged with the two-router data, the 170 tests that passed gave the
-figures below (``--report-only`` on that folder). They are not the
-figures of the selection, because the ``ctl``, ``lane_rx``, ``lane_tx``
-and ``link`` unit suites and all but seven top-level tests are missing
-from them.
-
-==========  ======  ========
-Unit        Lines   Branches
-==========  ======  ========
-buf         99.5%   98.7%
-cfg         97.4%   96.0%
-common      93.6%   94.0%
-ctl         95.6%   94.1%
-hia         98.5%   95.8%
-lane_rx     96.0%   92.4%
-lane_tx     95.1%   90.7%
-link        90.9%   100.0%
-path_tab    95.1%   96.7%
-pcie        99.7%   100.0%
-top         100.0%  100.0%
-usb3        99.3%   100.0%
-xbar        99.7%   98.4%
-==========  ======  ========
-
-In that data 414 of 460 cover points were hit. The 46 not hit belong to
-cover modules whose unit suites did not run (control unit, notifications,
-lane ingress and egress, link) or to top-level tests that did not run
-(wake sources, unplug with a notification outstanding), so none of them is
-listed as a known miss. Earlier partial runs left ``c_down_mid_packet``,
-``c_down_at_shared_beat``, ``size_17`` and ``resent_more_x_notification``
-unhit, and these may need entries in ``dv/cov/misses``.
+459 of 460 cover points were hit. ``c_revalid_with_old_packets``
+(``hu_cov_buf``) was not, because the test that reaches it,
+``buf.lane_setup_held``, was then a known failure and not counted. It
+passes now, but coverage was not run again, so ``dv/cov/misses`` lists
+nothing. The new PCIe cover points asked for (every PDF, every error case,
+nullify at the first, middle and last segment) are in ``hu_cov_pcie`` and
+were all hit. There is no cover point yet for a port packet cut by link
+down or PERST#.
 
 The PCIe cover module reads the receive side's decode register, open TLP
 state and spill flag by name, so a rename inside ``hu_pcie_rx`` must be
