@@ -140,9 +140,9 @@ CI. The models take 4.4 minutes of processor time.
 
 `make coverage` compiles each testbench once under Verilator, runs the
 tests of `dv/cov/selection` (every listed test today) and reports line,
-branch and cover point coverage (see `doc/test_plan.rst`). No full run has
-passed on this tree, so coverage is not in `make ci` yet (see
-`doc/known_issues.rst`). Outside CI, `make synth` synthesizes both builds,
+branch and cover point coverage (see `doc/test_plan.rst`). A full run
+takes about 50 minutes, which with `make ci` is over the time CI is
+given, so coverage is not in `make ci` (see `doc/known_issues.rst`). Outside CI, `make synth` synthesizes both builds,
 `make timing` writes the host build's timing reports, `make pnr` lays out
 each unit of both builds, `make equiv` proves each routed unit equal to
 its RTL and `make gate` runs both synthesized netlists in the simulator.
@@ -168,7 +168,7 @@ and cells of both parities in the packet stores.
 | PCIe adapter throughput, each direction at once, 278-byte TLPs and a DLLP per four TLPs, 20,000 cycles | 17.8 bytes/cycle of data link layer bytes | 30.2 transmit and 27.3 receive for the adapter alone (every PCIe adapter of both builds) | `make test` (`pcie.pcie_throughput`, `_up`, `_dn9`) |
 | The same through a USB4 port between two routers, beside a loaded USB3 tunnel | 17.8 bytes/cycle | not met on the paced cable: 16.84 and 16.87 beside USB3 at 10 Gb/s, the most the cable model carries, and 3.00 and 2.98 beside USB3 as fast as its port takes it. Met with no USB3 (19.45 both ways) and beside USB3 at 10 Gb/s on an unpaced cable (20.35 and 20.42) (see `doc/known_issues.rst`) | `make test` (`sys.pcie_rate_usb3_10g`, `sys.pcie_rate`, `sys.pcie_rate_no_usb3`, `sys.pcie_rate_usb3_10g_unpaced`) |
 | Weight 4 against Weight 1 | 4:1 | 3.99 (1,609 to 403) | `make test` (`xbar.weights`) |
-| Line and branch coverage of the RTL | 90% in every unit | not measured on this tree: no full run, so coverage is not in `make ci` (see `doc/known_issues.rst`) | `make coverage` |
+| Line and branch coverage of the RTL | 90% in every unit | met at `acf8811`, a few commits before this tree: every unit at 95.1% of lines or more (path table the lowest) and 95.6% of branches or more (lane egress), 98.8% and 98.0% in all, 459 of 460 cover points, from the 480 tests that passed under Verilator (`dev.reset_loss` failed under it). Not run again on this tree, and not in `make ci` (see `doc/known_issues.rst`) | `make coverage` |
 | Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | not met: 95 rows, 87 killed, 4 proved equivalent (M06, M29, M102, M105) and 4 waived (M17, M28, M92, M95), two over the limit; M17 and M92 survive since the mutant run stopped counting a random-start test's own failure as a kill. The rows were run in parts on this tree, not in one `make mutants` (see `dv/mutants/README.rst`) | `make mutants` |
 | Clock, slow corner | 2222 ps | not met, at `fd7dee5` (the first tree with the PCIe adapters; not synthesized again after the crossbar, USB3 and PCIe fixes that followed): static timing of the unplaced netlist -961.8 ps (host, the PCIe protocol buffer's enqueue event `in_hopid` into every scheduler's flow match, unbuffered fan-out of 129 and 127) and -77.5 ps (device, USB3 reassembly `u_merge.out_sop` to `store_wdata_q`); synthesis's estimate of the layout misses by 10.1 ps (host) and 13.7 ps (device), on the configuration unit's `sleep_ready` to a port. Before PCIe, at `4f7938a`, the best of two attempts was -119.3 and -137.6 ps (see `doc/known_issues.rst`) | `make synth` |
 | Area and cells before placement | none given | at `fd7dee5`: host 1,283,831 cells (242,026 registers), 221,481 square micrometres; device 1,372,916 cells (255,879 registers), 239,333 square micrometres; with the macros | `make synth` |
