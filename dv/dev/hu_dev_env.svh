@@ -343,11 +343,9 @@
   // since the specification leaves it open
   bit [55:0] topology_before;
 
-  // Events from this router: every new one is acted on once, copies are
-  // acknowledged again
-  bit event_seen_any = 0;
-  bit [1:0] event_last_seq;
-  bit [1:0] event_next_seq = 0;
+  // Events from this router, numbered by the route string they carry:
+  // every new one is acted on once, copies are acknowledged again
+  ref_event_seq event_numbers = new();
   int events_new = 0;
   int event_copies = 0;
   int acks_sent = 0;
@@ -399,18 +397,19 @@
 
   task automatic event_in(bit [3:0] pdf, dws_t body);
     bit [1:0] seq;
-    seq = (pdf == PdfHotPlug) ? body[2][30:29] : body[2][31:30];
-    if (event_seen_any && seq == event_last_seq) event_copies++;
+    bit [1:0] wanted;
+    int kind;
+    seq = event_seq_of(pdf, body[2]);
+    wanted = event_numbers.expected(route_of(body));
+    kind = event_numbers.take(route_of(body), seq);
+    if (kind == 1) event_copies++;
     else begin
       events_new++;
-      if (seq != event_next_seq) begin
+      if (kind == 2) begin
         $error("cm: event %0h DW3 %08h has sequence number %0d, expected %0d", pdf, body[2], seq,
-               event_next_seq);
+               wanted);
         cm_errors++;
       end
-      event_next_seq = seq + 1;
-      event_last_seq = seq;
-      event_seen_any = 1;
       event_log.push_back(body[2]);
       event_cycle.push_back(cycle);
       if (pdf == PdfHotPlug) hotplug_log.push_back(body[2]);
@@ -430,8 +429,7 @@
 
   // A new enumeration starts the sequence numbers again
   function automatic void cm_forget();
-    event_seen_any = 0;
-    event_next_seq = 0;
+    event_numbers.clear();
   endfunction
 
   task automatic acknowledge(bit [3:0] pdf, dws_t body);

@@ -539,6 +539,45 @@ package hu_ref_pkg;
     return packet;
   endfunction
 
+  // Sequence number of a Notification (bits 31:30) or a Hot Plug Event
+  // (bits 30:29)
+  function automatic bit [1:0] event_seq_of(bit [3:0] pdf, bit [31:0] dw3);
+    return (pdf == PdfHotPlug) ? dw3[30:29] : dw3[31:30];
+  endfunction
+
+  // Event sequence numbers as a CM keeps them, one count per router, found
+  // by the route string its events carry. A router numbers its events from
+  // 0 after reset or upstream loss, so the CM forgets a router's count when
+  // it enumerates that router.
+  class ref_event_seq;
+    bit [1:0] last[route_t];
+    bit [1:0] next[route_t];
+
+    // 0 a new event in order, 1 a copy of the last one, 2 a new event out of order
+    function int take(route_t route, bit [1:0] seq);
+      int result;
+      if (last.exists(route) && last[route] == seq) return 1;
+      result = (seq == expected(route)) ? 0 : 2;
+      last[route] = seq;
+      next[route] = seq + 2'd1;
+      return result;
+    endfunction
+
+    function bit [1:0] expected(route_t route);
+      return next.exists(route) ? next[route] : 2'd0;
+    endfunction
+
+    function void forget(route_t route);
+      last.delete(route);
+      next.delete(route);
+    endfunction
+
+    function void clear();
+      last.delete();
+      next.delete();
+    endfunction
+  endclass
+
   // A USB3 data packet of len bytes whose DPH gives its Data Length,
   // len - 20, in bytes 6 (low) and 7. Below 20 bytes no length fits.
   function automatic ref_pkt usb3_data_pkt(int len);
@@ -1108,6 +1147,18 @@ package hu_ref_pkg;
         return 0;
       end
       return next;
+    endfunction
+
+    // DW3 of the Hot Plug Event for a plug or unplug of a downstream port.
+    // It takes the next sequence number, shared with the Notifications.
+    function bit [31:0] hot_plug(int adp, bit unplugged);
+      bit [31:0] dw3;
+      dw3 = '0;
+      dw3[5:0] = 6'(adp);
+      dw3[30:29] = notif_seq;
+      dw3[31] = unplugged;
+      notif_seq++;
+      return dw3;
     endfunction
 
     function dws_t notification(bit [7:0] code, int adp);

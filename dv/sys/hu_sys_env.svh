@@ -370,6 +370,7 @@
   // TopologyID Valid, which makes the route string count.
   task automatic enumerate_device();
     dws_t values;
+    cm.forget(DeviceRoute);
     cfg_read(1, SpaceRouter, 0, 0, 7, values);
     check(values.size() == 7 && values[6][5:4] == 2'd1, "device router not Uninitialized Plugged before enumeration");
     cfg_write1(1, SpaceRouter, 0, 4, 32'd4);
@@ -475,6 +476,7 @@
 
   `include "hu_sys_pcie_tests.svh"
   `include "hu_sys_rate_tests.svh"
+  `include "hu_sys_event_tests.svh"
   `include "hu_sys_tests.svh"
 
   initial begin

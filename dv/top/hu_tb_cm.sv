@@ -105,6 +105,7 @@ module hu_tb_cm (
   int ack_sent;
   bit [31:0] notif_log[$];
   int rx_poisoned;
+  ref_event_seq events = new();
 
   hu_tb_axi_mem mem (
       .clk    (clk),
@@ -426,7 +427,7 @@ module hu_tb_cm (
     rx_next = 0;
     reg_write(RegRxProd, rx_prod);
     tx_prod = 0;
-    event_seen = 0;
+    events.clear();
     reg_write(RegIntMask, 32'hF);
     reg_write(RegIntCtl, 32'h1);
     reg_write(RegCtrl, 32'h3);
@@ -564,31 +565,70 @@ module hu_tb_cm (
       hotplug_seen++;
       notif_log.push_back(dw3);
       hotplug_write_cycle.push_back(rx_write_cycle.exists(index) ? rx_write_cycle[index] : -1);
-      if (!is_copy(dw3[30:29])) hotplug_events++;
-      note_event(dw3[30:29]);
+      if (!event_in(packet, index)) hotplug_events++;
       ack_q.push_back(packet);
-    end else if (packet.pdf == PdfNotif && packet.len == 16 &&
-                 is_copy(bytes_to_dws(packet.data)[2][31:30])) begin
+    end else if (packet.pdf == PdfNotif && packet.len == 16 && event_in(packet, index)) begin
       notif_copies++;
       ack_q.push_back(packet);
-    end else begin
-      if (packet.pdf == PdfNotif && packet.len == 16) note_event(bytes_to_dws(packet.data)[2][31:30]);
-      ctl_rx.push_back(packet);
+    end else ctl_rx.push_back(packet);
+  endfunction
+
+  // Events carry the route string of the router that sent them, and each
+  // router numbers its own. An event with the number of the last one seen
+  // from its router is a copy, acknowledged again and otherwise ignored. A
+  // new event must have the next number of its router.
+
+  typedef struct {
+    route_t route;
+    bit [3:0] pdf;
+    bit [31:0] dw3;
+    longint written;
+    bit copy;
+  } event_rec_t;
+  event_rec_t event_log[$];
+
+  function automatic route_t route_of(dws_t body);
+    return {body[0][23:0], body[1]};
+  endfunction
+
+  // Returns 1 for a copy
+  function automatic bit event_in(ref_pkt packet, int index);
+    dws_t body;
+    event_rec_t record;
+    bit [1:0] seq_number;
+    bit [1:0] wanted;
+    int kind;
+    body = bytes_to_dws(packet.data);
+    record.route = route_of(body);
+    record.pdf = packet.pdf;
+    record.dw3 = body[2];
+    record.written = rx_write_cycle.exists(index) ? rx_write_cycle[index] : -1;
+    seq_number = event_seq_of(packet.pdf, body[2]);
+    wanted = events.expected(record.route);
+    kind = events.take(record.route, seq_number);
+    record.copy = (kind == 1);
+    event_log.push_back(record);
+    if (kind == 2) begin
+      $error("cm: event %0h DW3 %08h from route %014h has sequence number %0d, expected %0d",
+             packet.pdf, body[2], record.route, seq_number, wanted);
+      errors++;
     end
+    return record.copy;
   endfunction
 
-  // Events share one 2-bit sequence number. An event with the number of the
-  // last one seen is a copy, acknowledged again and otherwise ignored.
-  bit event_seen = 0;
-  bit [1:0] event_seq;
-
-  function automatic bit is_copy(bit [1:0] seq_number);
-    return event_seen && seq_number == event_seq;
+  // A router is numbered afresh when it is enumerated after reset or
+  // upstream loss
+  function automatic void forget(route_t route);
+    events.forget(route);
   endfunction
 
-  function automatic void note_event(bit [1:0] seq_number);
-    event_seen = 1;
-    event_seq  = seq_number;
+  // Acknowledgements to the routers named here wait until released
+  bit ack_held[route_t];
+
+  function automatic bit held(ref_pkt packet);
+    route_t route;
+    route = route_of(bytes_to_dws(packet.data));
+    return ack_held.exists(route) && ack_held[route];
   endfunction
 
   // Hot Plug Events and copies of Notifications are acknowledged as they come
@@ -596,9 +636,15 @@ module hu_tb_cm (
     forever begin
       @(posedge clk);
       if (ack_q.size() != 0 && ack_notifications) begin
-        ref_pkt event_packet;
-        event_packet = ack_q.pop_front();
-        acknowledge(bytes_to_dws(event_packet.data), event_packet.pdf == PdfHotPlug);
+        for (int i = 0; i < ack_q.size(); i++) begin
+          if (!held(ack_q[i])) begin
+            ref_pkt event_packet;
+            event_packet = ack_q[i];
+            ack_q.delete(i);
+            acknowledge(bytes_to_dws(event_packet.data), event_packet.pdf == PdfHotPlug);
+            break;
+          end
+        end
       end
     end
   end
@@ -687,15 +733,20 @@ module hu_tb_cm (
           if (got.size() >= 4 && (ctl_rx[i].pdf == pdf && got[2] == dw3 ||
                                   ctl_rx[i].pdf == PdfNotif &&
                                   got[2][7:0] inside {EvConn, EvAddr, EvAdp, EvLen})) begin
+            ref_pkt taken;
+            taken = ctl_rx[i];
             answer = got;
-            answer_pdf = ctl_rx[i].pdf;
+            answer_pdf = taken.pdf;
             ctl_rx.delete(i);
             ok = 1;
             if (!ctl_crc_ok(answer)) begin
               $error("cm: answer to %0h has a bad CRC", pdf);
               errors++;
             end
-            if (answer_pdf == PdfNotif && ack_notifications) acknowledge(answer, 0);
+            if (answer_pdf == PdfNotif && ack_notifications) begin
+              if (held(taken)) ack_q.push_back(taken);
+              else acknowledge(answer, 0);
+            end
             break;
           end
         end
