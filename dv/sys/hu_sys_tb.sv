@@ -394,19 +394,23 @@ module hu_sys_tb;
       .sleep_ready      (d_sleep_ready)
   );
 
-  // Ports with nothing plugged in
+  // Ports with no partner. A test may raise link_up on them to plug one
+  // in, which is all a Hot Plug Event needs.
+  logic h_p1_plugged = 0;
+  logic d_p1_plugged = 0;
+  logic d_p2_plugged = 0;
   assign h_wake = 0;
   assign d_wake = 0;
   always_comb begin
     {h_p1_rx_valid, h_p1_rx_sop, h_p1_rx_eop, h_p1_rx_sop_dw, h_p1_rx_eop_dw} = '0;
     {h_p1_rx_data, h_p1_tx_ready, h_p1_crec_in_valid, h_p1_crec_in} = '0;
-    {h_p1_link_up, h_p1_link_recovery} = '0;
+    {h_p1_link_up, h_p1_link_recovery} = {h_p1_plugged, 1'b0};
     {d_p1_rx_valid, d_p1_rx_sop, d_p1_rx_eop, d_p1_rx_sop_dw, d_p1_rx_eop_dw} = '0;
     {d_p1_rx_data, d_p1_tx_ready, d_p1_crec_in_valid, d_p1_crec_in} = '0;
-    {d_p1_link_up, d_p1_link_recovery} = '0;
+    {d_p1_link_up, d_p1_link_recovery} = {d_p1_plugged, 1'b0};
     {d_p2_rx_valid, d_p2_rx_sop, d_p2_rx_eop, d_p2_rx_sop_dw, d_p2_rx_eop_dw} = '0;
     {d_p2_rx_data, d_p2_tx_ready, d_p2_crec_in_valid, d_p2_crec_in} = '0;
-    {d_p2_link_up, d_p2_link_recovery} = '0;
+    {d_p2_link_up, d_p2_link_recovery} = {d_p2_plugged, 1'b0};
   end
 
   hu_sys_link cable (

@@ -270,6 +270,9 @@
       "seg_loss_pairs": test_seg_loss_pairs();
       "unplug_tlp": test_unplug_tlp();
       "pcie_rate": test_pcie_rate();
+      "events": test_events();
+      "event_retry": test_event_retry();
+      "event_reenum": test_event_reenum();
       default: fail($sformatf("no test %s", name));
     endcase
   endtask
