@@ -815,8 +815,3 @@ extra testbench processes, ``sys.unplug`` (seed 1) delivered a 480-byte
 data packet at the device's USB3 adapter after the cable was pulled 25 DWs
 short of a packet's end, where a 475-byte packet with the same DPH had
 been sent. The listed test keeps its original streams and passes.
-
-The CM model of the top-level testbench keeps one event sequence number for
-every router, so an event from the device router with the host's last
-number would be taken as a retry. No test sends events from the device
-router yet.

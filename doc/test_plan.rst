@@ -894,6 +894,19 @@ by the sending egress in Recovery (LinkDiscard) or lost by the cable.
 HecCorrected and HecDropped must equal the cable's own count of one-bit
 and two-bit faults, and LinkDiscard its count of packets cut by Recovery.
 
+Events reach the CM from both routers, each carrying its own route string
+and numbered by its own router, so the CM keeps one sequence number per
+route string. An event with the last number of its router is a copy, and a
+new event must have that router's next number. The CM forgets the device's
+number when it enumerates the device. The host's port 1 and the device's
+ports 1 and 2 have no partner, but a test can raise their ``link_up`` to
+plug them in. The event tests predict every Hot Plug Event and error
+Notification of a router with its model, sequence number included, and
+compare the events the CM takes in order per router. A copy must equal the
+newest event of its router. The CM can hold back its acknowledgements to
+one router, and a resend must then follow the one before it by the
+router's Notification Timeout, within 16 cycles.
+
 PCIe port models (``hu_sys_pcie``) sit on host ``pe0`` (the root port),
 device ``pe0`` (the upstream port of the dock's switch) and device ``pe1``,
 which has no path and must receive nothing. They send packets back to back
@@ -936,6 +949,15 @@ lost, which only the loss tests allow. A DLLP never arrives nullified.
      - listed
    * - ``sys.unplug_tlp``
      - cable pulled while a TLP segment is halfway onto the device's receive stream under load both ways: PERST# asserted at the device and both tunnels down, unplug and plug Hot Plug Events, the device enumerated again and the PCIe path set up anew, PERST# released by the host adapter's periodic PERST state, training, then 20 packets each way all arrive
+     - listed
+   * - ``sys.events``
+     - the device's first Hot Plug Event (plug of port 1) numbered 0 like the host's plug of port 0 before it, then three rounds in which the host's port 1 and one device port change in the same cycle, so that both routers' events 1, 2 and 3 meet at the CM, then a read past router space at each router, answered at once by EvErrAddr numbered 0 after the wrap, and one more round. Every event matches its router's model and no copy comes while every event is acknowledged at once
+     - listed
+   * - ``sys.event_retry``
+     - Notification Timeout 2 at the host and 4 at the device. Both routers' Hot Plug Events numbered 1 are held unacknowledged for 3,300 cycles, so the host sends its event at least six times 512 cycles apart and the device at least three times 1,024 cycles apart. The host's is then acknowledged and its copies stop, while the device goes on until its own is acknowledged. Then the device's EvErrAddr numbered 2 is held and sent again while the host's EvErrAddr numbered 2 is answered and acknowledged, and both routers' unplug events are numbered 3. At most one copy may follow a release
+     - listed
+   * - ``sys.event_reenum``
+     - two EvErrAddr from the device (0 and 1) and a host plug, then the cable pulled and plugged again: the host's unplug and plug events (2 and 3), the device enumerated again, and its next events, plugs of ports 1 and 2, numbered 0 and 1 again, the first in the same cycle as the host's event 0 after its wrap
      - listed
    * - ``sys.pcie_rate``
      - 278-byte TLPs (sequence number, four-DW header, 256 payload bytes and LCRC) with a 6-byte Ack DLLP (four bytes and CRC) after every four, from host ``pe0`` and device ``pe0`` at once with each port's queue two packets deep, beside 1,044-byte USB3 data packets both ways as fast as the USB3 ports take them. After 3,000 cycles the bytes of packets delivered whole at each receiving PCIe port are counted over 20,000 cycles and must reach 17.8 per cycle. Every packet arrives and is checked end to end, no PCIe adapter counts a drop and the USB3 segments balance. The test prints the USB3 rate, the cable's use and, from debits and ADD records at the pins, how often each lane egress lacked credit for the PCIe HopID. ``+usb3_gbps=N`` sends one USB3 data packet per N Gb/s period instead, and a negative N none. ``+adapter_cells`` and ``+lane_cells`` set the PCIe paths' allocations (8 and 16)
