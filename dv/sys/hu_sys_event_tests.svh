@@ -1,6 +1,6 @@
 // Events of both routers at the CM, predicted by the router models
 
-  typedef struct {
+  typedef struct packed {
     bit [3:0] pdf;
     bit [31:0] dw3;
   } event_due_t;
@@ -74,10 +74,12 @@
       end
       if (device) begin
         device_newest = got;
-        device_sends = '{written};
+        device_sends.delete();
+        device_sends.push_back(written);
       end else begin
         host_newest = got;
-        host_sends = '{written};
+        host_sends.delete();
+        host_sends.push_back(written);
       end
     end
   endfunction
@@ -153,11 +155,15 @@
   function automatic void check_resends(bit device, int period, int at_least);
     longint sends[$];
     string who;
-    sends = device ? device_sends : host_sends;
+    string cycles;
+    if (device) sends = device_sends;
+    else sends = host_sends;
     who = device ? "device" : "host";
     check(sends.size() > at_least, $sformatf("%s router: event sent %0d times while unacknowledged, expected %0d or more",
                                              who, sends.size(), at_least + 1));
-    $display("%s router: event written at cycles %p", who, sends);
+    cycles = "";
+    foreach (sends[i]) cycles = {cycles, $sformatf(" %0d", sends[i])};
+    $display("%s router: event written at cycles%s", who, cycles);
     for (int i = 1; i < sends.size(); i++) begin
       longint apart;
       apart = sends[i] - sends[i-1];
