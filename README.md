@@ -131,7 +131,7 @@ test on fixed seeds with assertions on, some from a random start state),
 `make elab` (each build read as synthesis reads it, refusing latches,
 combinational loops, undriven and multiply driven nets), `make mutants`
 and `make formal` (16 proofs, run side by side, and 21 simulator runs with
-the proof checkers bound). On this tree `make test` lists 482 tests. Five
+the proof checkers bound). On this tree `make test` lists 485 tests. Five
 are listed as known failures (`sys.pcie_rate`, `sys.pcie_rate_usb3_10g`,
 `xbar.weights_lost`, `buf.lane_setup_held`, and `pcie.pcie_random_1_up`,
 which fails under Verilator only; see `doc/known_issues.rst`), which the
