@@ -441,6 +441,16 @@ The other top-level tests were last run as a whole under Verilator before
 the packed lane stream's final fixes, and the configuration and control
 unit suites were not run under it after the adapter numbers were widened.
 
+With the CM's event sequence numbers kept per router, the whole two-router,
+host and device suites were run under Verilator (``dv/cov/run_cov.py``
+with ``--only sys.``, ``--only top.`` and ``--only dev.``). Every test
+passes apart from the two known two-router tests and ``dev.reset_loss``.
+That test fails its check that port 2 hands over no packet before the
+credit resync has finished (HopID 19 at cycle 32805), and it passes in the
+simulator. The device testbench built from the tree before the CM change
+fails it the same way, so the CM change is not its cause. The cause was not
+looked for, and the test is listed as known in ``dv/dev/tests.txt``.
+
 Weaknesses found by review and probes
 =====================================
 
