@@ -131,10 +131,11 @@ test on fixed seeds with assertions on, some from a random start state),
 `make elab` (each build read as synthesis reads it, refusing latches,
 combinational loops, undriven and multiply driven nets), `make mutants`
 and `make formal` (16 proofs, run side by side, and 21 simulator runs with
-the proof checkers bound). On this tree `make test` lists 485 tests. Five
+the proof checkers bound). On this tree `make test` lists 485 tests. Six
 are listed as known failures (`sys.pcie_rate`, `sys.pcie_rate_usb3_10g`,
-`xbar.weights_lost`, `buf.lane_setup_held`, and `pcie.pcie_random_1_up`,
-which fails under Verilator only; see `doc/known_issues.rst`), which the
+`xbar.weights_lost`, `buf.lane_setup_held`, and `pcie.pcie_random_1_up`
+and `dev.reset_loss`, which fail under Verilator only; see
+`doc/known_issues.rst`), which the
 run reports without failing. RUNFIGURES
 `make model` runs the protocol models, with deadlock detection, outside
 CI. The models take 4.4 minutes of processor time.
