@@ -348,7 +348,7 @@ allocation).
    * - ``dev.reset_loss``
      - device
      - reset 0, 1, 2, 7 and 60 cycles into an upstream loss under downstream traffic, released with the upstream link still down. ``disconnect_clear`` is high within 300 cycles of the loss, and after the link comes back the CM enumerates, sets up paths and the balance holds
-     - listed
+     - listed as known (fails under Verilator only)
    * - ``dev.loss_skid``
      - device
      - a one-DW write that makes HopID 40 of adapter 3 valid, held in the configuration unit while port 1's unplug walk runs, then upstream loss. No entry is valid after the loss until the CM writes one again
