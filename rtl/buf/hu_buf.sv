@@ -163,7 +163,10 @@ module hu_buf #(
   logic                          gq_pop;
   logic        [  GrantBits-1:0] gq_out;
   cell_desc_t                    gq_entry;
-  logic        [            1:0] unused_gq_count;
+  logic                          gq_push;
+  logic        [  GrantBits-1:0] gq_in;
+  logic                          gq_tail_valid;
+  logic        [  GrantBits-1:0] gq_tail;
   cell_t                         look_cell;
   cell_t                         look_new_cell;
   logic                          rd_busy;
@@ -540,21 +543,36 @@ module hu_buf #(
     end
   end
 
-  hu_fifo #(
-      .Width(GrantBits),
-      .Depth(2)
-  ) u_grant_fifo (
-      .clk      (clk),
-      .rst      (rst),
-      .flush    (clear_q),
-      .in_valid (dq_done && dq_grant && !direct_ready),
-      .in_ready (gq_in_ready),
-      .in_data  ({dq_cell, dq_queue, dq_entry}),
-      .out_valid(gq_valid),
-      .out_ready(gq_pop),
-      .out_data (gq_out),
-      .count    (unused_gq_count)
-  );
+  // Grant queue of two entries. The head is a register of its own, loaded
+  // from the tail on a pop and written through when the queue empties, so
+  // the reader's load sees the grant straight from flip-flops rather than
+  // through a read pointer's select.
+  assign gq_in = {dq_cell, dq_queue, dq_entry};
+  assign gq_push = dq_done && dq_grant && !direct_ready && gq_in_ready;
+  assign gq_in_ready = !gq_tail_valid;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear_q) begin
+      gq_valid      <= 1'b0;
+      gq_tail_valid <= 1'b0;
+    end else if (gq_pop) begin
+      gq_valid      <= gq_tail_valid || gq_push;
+      gq_tail_valid <= 1'b0;
+    end else if (gq_push) begin
+      gq_valid      <= 1'b1;
+      gq_tail_valid <= gq_valid;
+    end
+  end
+
+  // An empty entry follows the input every cycle, which keeps the late
+  // push out of the data enables
+  always_ff @(posedge clk) begin
+    if (gq_pop || !gq_valid) gq_out <= gq_tail_valid ? gq_tail : gq_in;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!gq_tail_valid) gq_tail <= gq_in;
+  end
 
   assign gq_entry = cell_desc_t'(gq_out[CellDescBits-1:0]);
 

@@ -262,8 +262,10 @@ module hu_buf_rd #(
     else inflight <= issue;
   end
 
+  // Loaded every cycle and read only with inflight set. An enable here put
+  // the issue decision's fan-out in front of every metadata bit.
   always_ff @(posedge clk) begin
-    if (issue) inflight_meta <= issue_meta;
+    inflight_meta <= issue_meta;
   end
 
   //--------------------------------------------------------------------------
