@@ -166,6 +166,8 @@ module hu_buf #(
   logic                          gq_push;
   logic        [  GrantBits-1:0] gq_in;
   logic                          gq_tail_valid;
+  (* keep *)
+  logic                          gq_select;
   logic        [  GrantBits-1:0] gq_tail;
   cell_t                         look_cell;
   cell_t                         look_new_cell;
@@ -564,6 +566,15 @@ module hu_buf #(
     end
   end
 
+  // Equal copy of gq_valid for the reader's grant selects. It carries keep
+  // because synthesis would join it with gq_valid and put the selects' loads
+  // back on the reader's control.
+  always_ff @(posedge clk) begin
+    if (rst || clear_q) gq_select <= 1'b0;
+    else if (gq_pop) gq_select <= gq_tail_valid || gq_push;
+    else if (gq_push) gq_select <= 1'b1;
+  end
+
   // An empty entry follows the input every cycle, which keeps the late
   // push out of the data enables
   always_ff @(posedge clk) begin
@@ -591,6 +602,7 @@ module hu_buf #(
       .direct_desc    (dq_desc),
       .direct_beats   (dq_entry.beats),
       .grant_valid    (gq_valid),
+      .grant_select   (gq_select),
       .grant_pop      (gq_pop),
       .grant_cell     (gq_out[GrantBits-1-:CellBits]),
       .grant_queue    (gq_out[CellDescBits+:QueueBits]),

@@ -26,8 +26,10 @@ module hu_buf_rd #(
     input  hu_pkg::pkt_desc_t                 direct_desc,
     input  hu_pkg::beatcnt_t                  direct_beats,
 
-    // Granted packets that waited
+    // Granted packets that waited. grant_select is an equal copy of
+    // grant_valid that drives only the selects of the loaded packet.
     input  logic                              grant_valid,
+    input  logic                              grant_select,
     output logic                              grant_pop,
     input  logic              [ CellBits-1:0] grant_cell,
     input  logic              [QueueBits-1:0] grant_queue,
@@ -178,10 +180,10 @@ module hu_buf_rd #(
   // Direct grants only reach an idle reader with nothing waiting
   assign direct_ready = !pkt_active && !grant_valid;
   assign load = !pkt_active && (direct_valid || grant_valid);
-  assign new_cell = grant_valid ? grant_cell : direct_cell;
-  assign new_queue = grant_valid ? grant_queue : direct_queue;
-  assign new_desc = grant_valid ? grant_desc : direct_desc;
-  assign new_beats = grant_valid ? grant_beats : direct_beats;
+  assign new_cell = grant_select ? grant_cell : direct_cell;
+  assign new_queue = grant_select ? grant_queue : direct_queue;
+  assign new_desc = grant_select ? grant_desc : direct_desc;
+  assign new_beats = grant_select ? grant_beats : direct_beats;
   assign new_last = (words_of(new_beats) == word_count_t'(1));
   assign look_new_cell = new_cell;
   assign new_readable = look_new_done ||

@@ -84,6 +84,7 @@ bind hu_buf hu_buf_chk #(
         ((queue_count[dq_queue] != '0) && (queue_head[dq_queue] == dq_cell) &&
          path_valid[dq_queue])),
     .grant_valid(gq_valid),
+    .grant_select(gq_select),
     .rd_busy(rd_busy),
     .read_fresh(store_rd_en && admit_pending && admit_cell[store_rd_cell]),
     .decide_fresh(dq_ok && admit_pending && admit_cell[dq_cell])

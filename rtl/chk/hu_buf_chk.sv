@@ -98,6 +98,7 @@ module hu_buf_chk #(
     input logic                 dq_valid,
     input logic                 dq_kept,
     input logic                 grant_valid,
+    input logic                 grant_select,
     input logic                 rd_busy,
     input logic                 read_fresh,
     input logic                 decide_fresh
@@ -224,6 +225,8 @@ module hu_buf_chk #(
   assert property (word_push |-> word_ready);
   a_grant_fifo_room :
   assert property (grant_push |-> grant_ready);
+  a_grant_select_copy :
+  assert property (grant_select == grant_valid);
   a_free_not_empty :
   assert property (admit |-> free_count != '0);
 
