@@ -221,6 +221,38 @@ likely fixes are a lookup of each group's first stray queue beside the
 group choice in the crossbar, and a shorter enable of ``hold`` in the
 reassembly.
 
+A run of ``make synth`` at ``db4e37a`` gave -178.3 ps (host) and -200.6 ps
+(device), and in both builds the worst 40 endpoints were in a protocol
+buffer's reader. They started at the grant queue's read pointer (86 loads),
+ran through the select of its entry and the reader's load and issue
+decisions, and ended at ``u_rd.inflight_meta`` behind issue enables of 76
+and 69 loads. The grant queue now holds its head in a register, which a pop
+loads from the second entry and which follows the input while the queue is
+empty, so a waiting grant reaches the reader from flip-flops. The reader's
+selects between a waiting and a direct grant use ``gq_select``, an equal
+copy of ``gq_valid`` kept apart by ``keep`` (the buffer checker asserts the
+two equal). ``u_rd.inflight_meta`` is loaded every cycle, because it is read
+only while ``inflight`` is set, so it has no enable. A grant still reaches
+the reader in the cycle after the decision, and ``dev.latency`` stays at 13
+cycles. We measured this only with unit synthesis of the device PCIe
+buffer (``make synth-unit UNIT=hu_buf BUILD=device PARAMS="Build=1
+Adp=8"``), with a further report of the paths into ``u_rd.inflight_meta``:
+
+==========================================  =============  ============
+Path                                        Before         After
+==========================================  =============  ============
+Worst (``deq.req_queue`` to ``u_desc``)     73.7 ps        39.5 ps
+Into ``u_rd.inflight_meta``                 303.5 ps       1,168.4 ps
+Worst between registers                     194.8 ps       99.3 ps
+==========================================  =============  ============
+
+Before the change the path into ``u_rd.inflight_meta`` started at
+``u_grant_fifo.rd_ptr``, and after it the worst one starts at ``dq_cell``
+(a direct grant). The unit's worst path is an input path, and its worst
+path between registers runs from the writer's input queue to ``u_desc``.
+Neither passes the changed logic, so their moves come from synthesis's
+other choices. Neither build was synthesized whole with this change.
+
 Layout
 ======
 
