@@ -491,10 +491,11 @@ total       98.8%    98.0%
 ==========  =======  ========
 
 459 of 460 cover points were hit. ``c_revalid_with_old_packets``
-(``hu_cov_buf``) was not, because the test that reaches it,
-``buf.lane_setup_held``, was then a known failure and not counted. It
-passes now, but coverage was not run again, so ``dv/cov/misses`` lists
-nothing. The new PCIe cover points asked for (every PDF, every error case,
+(``hu_cov_buf``, a path made valid again while the walker still clears
+its old packets from shared cells) was not, and the buffer unit suite run
+alone under Verilator after the later buffer changes does not hit it
+either, so no test reaches that case yet. It is a miss, not listed in
+``dv/cov/misses``. The new PCIe cover points asked for (every PDF, every error case,
 nullify at the first, middle and last segment) are in ``hu_cov_pcie`` and
 were all hit. There is no cover point yet for a port packet cut by link
 down or PERST#.
