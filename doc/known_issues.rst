@@ -11,12 +11,12 @@ Missed targets
 ==============
 
 * Clock. The 2222 ps clock at the slow corner is not met in the static
-  timing of the unplaced netlists that ``make synth`` writes for the builds
-  with the PCIe adapters (``fd7dee5``): -961.8 ps (host) and -77.5 ps
-  (device). Synthesis's own estimate of the layout misses it by 10.1 ps
-  (host) and 13.7 ps (device). See "Timing". Before the PCIe adapters
-  (``4f7938a``) the best of two attempts was -119.3 ps (host) and
-  -137.6 ps (device) with the layout estimate met by 3 ps.
+  timing of the unplaced netlists that ``make synth`` writes for this
+  tree's RTL: -115.2 ps (host) and -94.5 ps (device), both in the USB3
+  reassembly. Synthesis's own estimate of the layout misses it by 13.1 ps
+  (host) and 12.5 ps (device), on the configuration unit's
+  ``sleep_ready``. This is the best figure after four runs on this tree
+  with fixes between them (see "Timing").
 * Layout. Not every unit of both builds is laid out at this RTL, and
   several units that were laid out miss setup or hold. See "Layout".
 * Equivalence. Not every routed unit is proved equal to its RTL. See
@@ -41,6 +41,49 @@ Missed targets
 
 Timing
 ======
+
+The last run of ``make synth`` is of this tree's RTL, at ``9cbf16b``:
+
+======  =========  =========  ==========  ====================  =====================
+Build   Cells      Registers  Area (um2)  Worst slack unplaced  Layout estimate
+======  =========  =========  ==========  ====================  =====================
+host    1,384,203  249,473    233,087     -115.2 ps             missed by 13.1 ps
+device  1,478,797  265,757    251,831     -94.5 ps              missed by 12.5 ps
+======  =========  =========  ==========  ====================  =====================
+
+In both builds the worst paths are in the USB3 reassembly, from
+``u_rsm.u_merge.out_sop`` to the commit pointer (``u_rsm.commit_ptr[7]``)
+of every USB3 adapter. The layout estimate misses on the configuration
+unit's ``sleep_ready`` to the host interface's ``asleep`` (host) and to
+the device's PCIe adapter (``u_pcie_0/sleep``), and by 9.2 ps on the path
+tables' change event into the crossbar (``ev.new_entry`` to ``pathev``).
+The clock is a missed target after these attempts. The reassembly's
+commit pointer would be the next fix, for example a commit decision
+registered a cycle ahead from the merge's registered start flag.
+
+Four runs of ``make synth`` were made on this tree as its timing changes
+landed, each of both builds and each taking 5 to 13 minutes:
+
+===========  ================================================  ===========  ===========  ============================================
+Commit       Change                                            Host         Device       Worst path
+===========  ================================================  ===========  ===========  ============================================
+``de2447a``  (start)                                           -1,043.5 ps  -366.0 ps    host: enqueue event ``in_hopid`` to every
+                                                                                         scheduler's flow match; device: scheduler
+                                                                                         ``req_queue`` to an ingress's grant
+``2fa39f1``  HopID copies per flow group, reassembly data      -349.5 ps    -369.2 ps    scheduler ``req_queue`` to an ingress's
+             from registers, ``sleep_ready`` registered                                  grant (both)
+``db4e37a``  request copies per ingress, one-hot ingress       -178.3 ps    -200.6 ps    protocol buffer ``u_grant_fifo.rd_ptr`` to
+             grant, Weight turns, 24-beat PCIe buffer                                    ``u_rd.inflight_meta`` (both)
+``9cbf16b``  grant queue with a registered head                -115.2 ps    -94.5 ps     USB3 reassembly ``out_sop`` to
+                                                                                         ``commit_ptr`` (both)
+===========  ================================================  ===========  ===========  ============================================
+
+Cells grew from 1,284,531 (host) and 1,374,724 (device) at ``de2447a`` to
+the figures above, mostly from the HopID and request copies, the Weight
+turn counts and the larger PCIe buffers. The paragraphs below record the
+earlier runs and each change as it was made. Where they say that a build
+was not synthesized with a change, the runs in this table have since done
+so.
 
 One run of ``make synth`` at ``fd7dee5``, the first of the builds with the
 PCIe adapters and the seven-port crossbar, gives:
