@@ -803,6 +803,17 @@ gives c(h) = 2 again. Records and refunds that arrive between the loss and
 the next SHARED_SET find no synced HopID and only lower a pending count that
 is not zero.
 
+The Recovery that answers ``lr_req`` can start while the first beat of the
+completed packet still waits for ``tx_ready``. That beat is then withdrawn
+like any other, and the egress drops the packet whole with the rest of its
+zero DWs, along with the end of an open packet that shares the beat. Nothing
+of it is sent after Recovery, because the loss has written it off and a
+start of HopID h would reach the partner before SYNC_DONE. The drop is not
+counted. For example, a beat that holds the end of one packet and the start
+of a packet on HopID 19, and is still waiting when ``link_recovery`` rises
+two cycles after the loss cycle, never reaches the logical layer, and the
+first beat after Recovery starts a new packet.
+
 All paths are gone and all buffers free within 300 cycles of upstream loss.
 
 Crossbar and egress
@@ -2410,7 +2421,8 @@ Link down and a packet half received                The packet is poisoned at it
 Link Recovery or link down and a transmit beat      The beat is withdrawn. The packet that ends in it is discarded and
 holding one packet's end and the next one's start   counted (see Link up and Link Recovery). The packet that starts in it
                                                     was not handed over: on link down it is dropped with the buffer, in
-                                                    Recovery it stays and is sent whole in a later beat.
+                                                    Recovery it stays and is sent whole in a later beat, unless
+                                                    upstream loss has written it off (see "Upstream loss").
 Receive start inside the spacing window             The later packet is dropped whole (RxOverrun) and its credit returned.
 PCIe control packet and TLP segments                They take turns between packets, the kind that did not go last going
                                                     first.

@@ -458,6 +458,7 @@ module hu_lane_tx
   logic cut_trim;
   logic o_stale;
   logic o_ready;
+  logic lost_start;
   hopid_t pkt_hopid;
   logic pkt_fc;
 
@@ -485,6 +486,12 @@ module hu_lane_tx
   assign o_drop = o_valid && (!link.up || o_stale);
   assign cut_trim = o_valid && cut_keep && !o_drop;
 
+  // A start kept through a clear and then withdrawn by Recovery is dropped
+  // with the rest of its zero fill, and so is the end of an open packet in
+  // its beat. The clear has written the packet off, so it must not go out
+  // after Recovery, where it would reach the partner before SYNC_DONE.
+  assign lost_start = o_valid && o_beat.sop && o_beat.filler && link.recovery;
+
   // In a clear cycle only a beat already on the lane stays up, so nothing
   // new starts while the buffers empty. A flow-controlled packet does not
   // start before the credits are resynchronized.
@@ -501,7 +508,7 @@ module hu_lane_tx
   assign accept = lane_valid && lane.ready;
   assign o_load = !o_valid || o_drop
       || (o_ready && link.up && !link.recovery && lane_open && lane.ready);
-  assign pack_take = o_load && !filling && !clear_q;
+  assign pack_take = o_load && !filling && !clear_q && !lost_start;
 
   always_comb begin
     fill_beat = '0;
@@ -540,6 +547,9 @@ module hu_lane_tx
         else if (accept) fill_left <= o_rest;
         else fill_left <= (tx_in_pkt && !cut) ? lane_rest : '0;
       end
+    end else if (lost_start) begin
+      o_valid   <= 1'b0;
+      fill_left <= '0;
     end else if (o_load) begin
       o_valid <= filling || pack_valid;
       o_beat  <= filling ? fill_beat : pack_beat;
@@ -584,7 +594,11 @@ module hu_lane_tx
         lane_rest <= o_rest;
         tx_in_pkt <= (o_rest != '0);
       end
-      if (cut_now) begin
+      if (lost_start) begin
+        cut <= 1'b0;
+        tx_in_pkt <= 1'b0;
+        lane_rest <= '0;
+      end else if (cut_now) begin
         cut <= 1'b1;
       end else if (cut && o_valid && o_beat.eop && (cut_keep || o_drop)) begin
         cut <= 1'b0;
