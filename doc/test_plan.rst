@@ -56,8 +56,8 @@ reset in mid-traffic, and a transfer in the first cycle after each.
      - ``weights``, ``weights_lost``, ``priority``, ``ese_shared``, ``last_credit``, ``contention``, ``removal``, ``b2b64``, ``discard``, ``hold``, ``random_*``, ``clear``, ``reset``, ``*_device``, ``stray*``, ``takeover*``, ``stale_*``
      - each Priority level; Weight 0, 1 and 15; loser of an ingress decides again; Weight 4:1 held within 10% while another egress makes over 100 asks of the Weight 4 flow lose at its ingress; refund on refusal; ESE flow on the last shared credit; a decision every second cycle while a Weight 4 flow keeps spending its only dedicated credit; room exhausted; discard and hold; strays of two queues drained within the stray bound while other paths keep their ingress at line rate; a stray path that takes over a free flow by a rewrite of each of Weight, ISE, ESE, CE and Counter ID discards its earlier packets and sends the later ones in order; a path moved while one to three of its requests wait at a busy buffer, each request refused and refunded and every later packet sent at the new output; a move that meets the old flow's last request at each stage from the scheduler to the buffer, with a packet looked up on the old entry after the flush drained as a stray
    * - lane_tx
-     - ``lane_tx_frame``, ``lane_tx_frame_backpressure``, ``lane_tx_credit``, ``lane_tx_shared``, ``lane_tx_sync``, ``lane_tx_poison``, ``lane_tx_down``, ``lane_tx_recovery``, ``lane_tx_all``, ``lane_tx_clear``, ``lane_tx_pace``
-     - padding for 1 to 8 DWs; HEC regenerated; each record kind; SYNC with pending; poisoned refund; Recovery with a half-sent packet; hold until SYNC_DONE; link down with a full buffer; ``ded_ok``, ``ded_last`` and ``shared_ok`` read at the crossbar's pace, a decision every second cycle with its debit in the next
+     - ``lane_tx_frame``, ``lane_tx_frame_backpressure``, ``lane_tx_credit``, ``lane_tx_shared``, ``lane_tx_sync``, ``lane_tx_poison``, ``lane_tx_down``, ``lane_tx_recovery``, ``lane_tx_all``, ``lane_tx_clear``, ``lane_tx_clear_recovery*``, ``lane_tx_pace``
+     - padding for 1 to 8 DWs; HEC regenerated; each record kind; SYNC with pending; poisoned refund; Recovery with a half-sent packet; hold until SYNC_DONE; link down with a full buffer; a start kept on the lane through a clear and withdrawn by Recovery before it is taken, of one beat and of several, dropped whole with nothing offered until SYNC_DONE; ``ded_ok``, ``ded_last`` and ``shared_ok`` read at the crossbar's pace, a decision every second cycle with its debit in the next
    * - ctl
      - ``crc_*``, ``route_*``, ``request_*``, ``dup_*``, ``notif_*``, ``clear_*``, ``mix_*``, ``hold_*``, ``share_*``
      - each PDF local and forwarded; a destination whose share of the control store is used up, with its packets dropped and counted as Ctl while other destinations go on; each error code; bad CRC and bad Length; duplicate hit and miss after wrap; retransmit; stale, repeated and wrong-kind acknowledgements; event queue full; Hot Plug Event held in Sleep while an error Notification goes out, then sent after the wake; an event taken in the cycle Sleep begins, which waits in the control unit and keeps it busy until the wake
@@ -345,9 +345,9 @@ allocation).
      - device
      - ``p0_link_up`` first low in cycle 0, 1, 2 and 3 after reset. Each time ``stores_clear`` and ``disconnect_clear`` are high within 300 cycles of the loss, and from cycle 1 on ``lr_req`` is pulsed on both downstream ports; the CM then enumerates again, sets up paths and the balance holds
      - listed
-   * - ``dev.reset_loss``
+   * - ``dev.reset_loss``, ``dev.reset_loss_s8``
      - device
-     - reset 0, 1, 2, 7 and 60 cycles into an upstream loss under downstream traffic, released with the upstream link still down. ``disconnect_clear`` is high within 300 cycles of the loss, and after the link comes back the CM enumerates, sets up paths and the balance holds
+     - reset 0, 1, 2, 7 and 60 cycles into an upstream loss under downstream traffic, released with the upstream link still down. ``disconnect_clear`` is high within 300 cycles of the loss, and after the link comes back the CM enumerates, sets up paths and the balance holds. No port hands over a packet of a nonzero HopID from Recovery or reset until the partner's SYNC_DONE. In the simulator, seed 8 has a beat with an end and a start held on port 1 at the loss, still waiting when the Recovery that answers ``lr_req`` begins
      - listed
    * - ``dev.loss_skid``
      - device

@@ -807,6 +807,7 @@ module tb_hu_lane_tx;
     cuts++;
   endfunction
 
+  // A beat kept through a clear and not yet taken is withdrawn for good
   task automatic enter_recovery();
     if (pin_lead) begin
       pin_recovery_early = 1'b1;
@@ -815,6 +816,7 @@ module tb_hu_lane_tx;
     link.recovery = 1'b1;
     model_unsync();
     cut_open_packet();
+    kept_pending = 1'b0;
   endtask
 
   task automatic end_recovery();
@@ -1223,6 +1225,63 @@ module tb_hu_lane_tx;
     resync(count_of, held_of);
     compare_credits("after clear with a beat held");
     probe(19, "HopID 19 after clear with a beat held");
+    send_flow(random_pkt(19, 64));
+    wait_drained();
+  endtask
+
+  // A clear while the first beat of a packet waits on the lane, and
+  // Recovery before that beat is taken. The clear has written the packet
+  // off, so it is dropped whole, and nothing is offered between Recovery and
+  // SYNC_DONE. With one_beat the kept beat holds the whole packet.
+  bit watch_offers = 1'b0;
+  int offers = 0;
+
+  always @(posedge clk) if (watch_offers && lane.valid) offers++;
+
+  task automatic phase_clear_recovery(input bit one_beat);
+    int count_of [NumHopIds];
+    int held_of  [NumHopIds];
+    int discards;
+    int poisons;
+    ready_pct = 0;
+    fork
+      send_flow(random_pkt(19, one_beat ? $urandom_range(20, 1) : $urandom_range(224, 160)));
+    join_none
+    wait fork;
+    while (!(lane.valid && !lane.ready)) @(negedge clk);
+    repeat ($urandom_range(3)) @(negedge clk);
+    discards = discard_count;
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    @(negedge clk);
+    expect_q.delete();
+    model_clear();
+    poisons = poison_count;
+    check(kept_pending, "no beat waiting on the lane at the clear");
+    check(lane.valid && lane.sop, "the beat kept at the clear holds no start");
+    repeat ($urandom_range(3)) @(negedge clk);
+
+    enter_recovery();
+    offers = 0;
+    watch_offers = 1'b1;
+    ready_pct = 100;
+    repeat (5) @(negedge clk);
+    end_recovery();
+    repeat (30) @(negedge clk);
+    for (int h = 0; h < NumHopIds; h++) begin
+      count_of[h] = 9;
+      held_of[h]  = 0;
+    end
+    resync(count_of, held_of);
+    repeat (10) @(negedge clk);
+    watch_offers = 1'b0;
+    check(offers == 0, $sformatf("%0d beats offered from Recovery to SYNC_DONE", offers));
+    check(discard_count == discards, "the dropped packet was counted as a discard");
+    check(poison_count == poisons, "the dropped packet was counted as poisoned");
+    check(room == RoomBeats, "room not restored by clear");
+    compare_credits("after Recovery that withdrew a kept start");
+    probe(19, "HopID 19 after Recovery that withdrew a kept start");
     send_flow(random_pkt(19, 64));
     wait_drained();
   endtask
@@ -1718,6 +1777,8 @@ module tb_hu_lane_tx;
     if (test == "down_shared" || test == "all") phase_down_shared();
     if (test == "disturb" || test == "all") phase_disturb();
     if (test == "clear_shared" || test == "all") phase_clear_shared();
+    if (test == "clear_recovery" || test == "all") phase_clear_recovery(1'b0);
+    if (test == "clear_recovery_one" || test == "all") phase_clear_recovery(1'b1);
     if (test == "sync_overdraft" || test == "all") phase_sync_overdraft();
 
     wait_drained();
