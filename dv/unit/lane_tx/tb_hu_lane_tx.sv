@@ -1233,16 +1233,13 @@ module tb_hu_lane_tx;
   // Recovery before that beat is taken. The clear has written the packet
   // off, so it is dropped whole, and nothing is offered between Recovery and
   // SYNC_DONE. With one_beat the kept beat holds the whole packet.
-  bit watch_offers = 1'b0;
-  int offers = 0;
-
-  always @(posedge clk) if (watch_offers && lane.valid) offers++;
-
   task automatic phase_clear_recovery(input bit one_beat);
     int count_of [NumHopIds];
     int held_of  [NumHopIds];
     int discards;
     int poisons;
+    int offers;
+    bit watching;
     ready_pct = 0;
     fork
       send_flow(random_pkt(19, one_beat ? $urandom_range(20, 1) : $urandom_range(224, 160)));
@@ -1262,20 +1259,28 @@ module tb_hu_lane_tx;
     check(lane.valid && lane.sop, "the beat kept at the clear holds no start");
     repeat ($urandom_range(3)) @(negedge clk);
 
-    enter_recovery();
-    offers = 0;
-    watch_offers = 1'b1;
-    ready_pct = 100;
-    repeat (5) @(negedge clk);
-    end_recovery();
-    repeat (30) @(negedge clk);
     for (int h = 0; h < NumHopIds; h++) begin
       count_of[h] = 9;
       held_of[h]  = 0;
     end
-    resync(count_of, held_of);
-    repeat (10) @(negedge clk);
-    watch_offers = 1'b0;
+    offers   = 0;
+    watching = 1'b1;
+    fork
+      begin
+        enter_recovery();
+        ready_pct = 100;
+        repeat (5) @(negedge clk);
+        end_recovery();
+        repeat (30) @(negedge clk);
+        resync(count_of, held_of);
+        repeat (10) @(negedge clk);
+        watching = 1'b0;
+      end
+      while (watching) begin
+        @(posedge clk);
+        if (lane.valid) offers++;
+      end
+    join
     check(offers == 0, $sformatf("%0d beats offered from Recovery to SYNC_DONE", offers));
     check(discard_count == discards, "the dropped packet was counted as a discard");
     check(poison_count == poisons, "the dropped packet was counted as poisoned");
