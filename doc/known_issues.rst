@@ -509,8 +509,8 @@ minutes that CI is given, and coverage stays out until the run is shorter
 shared by both build kinds, or a selection of the tests that add lines).
 The first attempt did not run to its end.
 
-480 tests passed and one failed: ``dev.reset_loss`` (see "Failing
-tests"). The four tests then listed as known (``buf.lane_setup_held``,
+480 tests passed and one failed: ``dev.reset_loss``, a lane egress fault
+fixed since (see "Failing tests"). The four tests then listed as known (``buf.lane_setup_held``,
 ``sys.pcie_rate``, ``sys.pcie_rate_usb3_10g`` and ``xbar.weights_lost``)
 were not counted. The 480 passing tests gave:
 
@@ -605,11 +605,22 @@ With the CM's event sequence numbers kept per router, the whole two-router,
 host and device suites were run under Verilator (``dv/cov/run_cov.py``
 with ``--only sys.``, ``--only top.`` and ``--only dev.``). Every test
 passes apart from the two known two-router tests and ``dev.reset_loss``.
-That test fails its check that port 2 hands over no packet before the
-credit resync has finished (HopID 19 at cycle 32805), and it passes in the
-simulator. The device testbench built from the tree before the CM change
-fails it the same way, so the CM change is not its cause. The cause was not
-looked for, and the test is listed as known in ``dv/dev/tests.txt``.
+That test failed its check that port 2 hands over no packet before the
+credit resync has finished (HopID 19 at cycle 32805), and it passed in the
+simulator on its listed seed but failed the same way there on seed 8. It
+was a fault of the lane egress: a beat holding a packet's start, kept
+through the clear of an upstream loss with its credit written off, went
+out after the Recovery that followed, before the partner's SYNC_DONE. The
+egress now drops such a start with its fill, and the specification says
+so under "Upstream loss". ``dev.reset_loss`` passes under both, and so
+does the new ``dev.reset_loss_s8`` (seed 8), with the unit tests
+``lane_tx.lane_tx_clear_recovery``, ``_one`` and ``_pins``, which fail on
+the egress before the fix. After the fix, the whole host, device and
+two-router suites and the lane egress suite were run in the simulator and
+pass (apart from the two known two-router tests), and the lane egress
+suite, ``dev.reset_loss`` and ``dev.reset_loss_s8`` under Verilator. The
+other host, device and two-router tests were not run under Verilator
+after this fix.
 
 Weaknesses found by review and probes
 =====================================
