@@ -27,6 +27,11 @@ Missed targets
   equivalent by a reading of the reader, without a proof. Both were
   counted as killed before only because a random-start test failed for
   another reason, which the mutant run no longer does.
+  Since the buffer changes of this tree, ``buf.lane_random`` alone no
+  longer kills M52 (the free list's read pointer stepping back), and
+  ``buf.lane_random_b`` does, so the row now names both. Why the first
+  test no longer sees it was not traced. M24 follows ``remote_term`` into
+  its own flip-flop.
 * Coverage in CI. ``make coverage`` is not part of ``make ci``. Its
   second timed run took 51.4 minutes beside a run of ``make ci`` that took
   82.5 minutes, so the two together are over the 100 minutes CI is given.
