@@ -29,7 +29,7 @@ Missed targets
   another reason, which the mutant run no longer does.
   Since the buffer changes of this tree, ``buf.lane_random`` alone no
   longer kills M52 (the free list's read pointer stepping back), and
-  ``buf.lane_random_b`` does, so the row now names both. Why the first
+  ``buf.lane_random_b`` does, so the row now runs the whole buffer suite. Why the first
   test no longer sees it was not traced. M24 follows ``remote_term`` into
   its own flip-flop.
 * Coverage in CI. ``make coverage`` is not part of ``make ci``. Its
