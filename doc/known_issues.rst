@@ -15,7 +15,7 @@ Missed targets
   tree's RTL: -115.2 ps (host) and -94.5 ps (device), both in the USB3
   reassembly. Synthesis's own estimate of the layout misses it by 13.1 ps
   (host) and 12.5 ps (device), on the configuration unit's
-  ``sleep_ready``. This is the best figure after four runs on this tree
+  ``sleep_ready``. This is the best figure after five runs on this tree
   with fixes between them (see "Timing").
 * Layout. Not every unit of both builds is laid out at this RTL, and
   several units that were laid out miss setup or hold. See "Layout".
@@ -47,13 +47,13 @@ Missed targets
 Timing
 ======
 
-The last run of ``make synth`` is of this tree's RTL, at ``9cbf16b``:
+The last run of ``make synth`` is of this tree's RTL, at ``d3da2e7``:
 
 ======  =========  =========  ==========  ====================  =====================
 Build   Cells      Registers  Area (um2)  Worst slack unplaced  Layout estimate
 ======  =========  =========  ==========  ====================  =====================
-host    1,384,203  249,473    233,087     -115.2 ps             missed by 13.1 ps
-device  1,478,797  265,757    251,831     -94.5 ps              missed by 12.5 ps
+host    1,384,261  249,473    233,090     -115.2 ps             missed by 13.1 ps
+device  1,479,224  265,757    251,859     -94.5 ps              missed by 12.5 ps
 ======  =========  =========  ==========  ====================  =====================
 
 In both builds the worst paths are in the USB3 reassembly, from
@@ -66,8 +66,10 @@ The clock is a missed target after these attempts. The reassembly's
 commit pointer would be the next fix, for example a commit decision
 registered a cycle ahead from the merge's registered start flag.
 
-Four runs of ``make synth`` were made on this tree as its timing changes
-landed, each of both builds and each taking 5 to 13 minutes:
+Five runs of ``make synth`` were made on this tree as its changes landed,
+each of both builds and each taking 4 to 13 minutes. The last, at
+``d3da2e7`` (the lane egress fix for a start kept through an upstream
+loss), gave the same worst paths as ``9cbf16b``:
 
 ===========  ================================================  ===========  ===========  ============================================
 Commit       Change                                            Host         Device       Worst path
