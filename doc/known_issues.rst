@@ -17,10 +17,15 @@ Missed targets
   (host) and 12.5 ps (device), on the configuration unit's
   ``sleep_ready``. This is the best figure after five runs on this tree
   with fixes between them (see "Timing").
-* Layout. Not every unit of both builds is laid out at this RTL, and
-  several units that were laid out miss setup or hold. See "Layout".
-* Equivalence. Not every routed unit is proved equal to its RTL. See
-  "Layout".
+* Layout. Of the 42 unit modules and crossbar parts laid out at this
+  tree's RTL (every one but the unchanged path tables, link units and
+  counter merges), all route clean and meet hold, and three miss setup at
+  WC: the crossbar's own logic in both builds (-223.4 and -221.1 ps, from
+  a stray drain's ``drain_queue``) and the device configuration unit
+  (-1.4 ps, from the input ``req.req_adp``). Each was laid out once at
+  this RTL. See "Layout".
+* Equivalence. ``make equiv`` was not run on the layouts of this tree, so
+  no routed unit of it is proved equal to its RTL. See "Layout".
 * Mutants. Four rows are waived where the target allows two. M92 (which
   waiting ingress takes a free egress) changes an order the specification
   does not give, and M17 (the unused upper half of a buffer word) is
@@ -311,6 +316,20 @@ Layout
 rule, and ``pnr/README.rst`` ("Layouts of the builds with the PCIe
 adapters" and the sections after it) has every unit's figures and the
 commit they are from.
+
+Every unit module and crossbar part of this tree's RTL but the path
+tables, link units and counter merges was laid out (42 layouts, listed in
+``pnr/README.rst``, "Layouts of this tree"). All route every net with no
+DRC violation and meet hold at both corners, and 39 meet setup at both
+corners. The crossbar's own logic misses setup in both builds (-223.4 ps
+host, -221.1 ps device, WC) from a stray drain's ``drain_queue`` register,
+the path described under "Timing" at ``bdb0c8a``, whose likely fix is a
+lookup of each group's first stray queue beside the group choice. The
+device configuration unit misses by 1.4 ps WC from its input
+``req.req_adp[0]`` to ``pt_wr_valid_q[9]``, where the host's passes with
+30.4 ps. ``make equiv`` was not run on these layouts, which is a missed
+target. ``make gate`` passes on the netlists of ``d3da2e7``. The
+paragraphs below give the earlier layouts.
 
 At ``fd7dee5``, the first tree with the PCIe adapters, fourteen unit
 modules were laid out and pass: the three PCIe adapters, both control

@@ -172,9 +172,9 @@ and cells of both parities in the packet stores.
 | Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | not met: 95 rows, 87 killed, 4 proved equivalent (M06, M29, M102, M105) and 4 waived (M17, M28, M92, M95), two over the limit; M17 and M92 survive since the mutant run stopped counting a random-start test's own failure as a kill. The rows were run in parts on this tree, not in one `make mutants` (see `dv/mutants/README.rst`) | `make mutants` |
 | Clock, slow corner | 2222 ps | not met: static timing of the unplaced netlist -115.2 ps (host) and -94.5 ps (device), both in the USB3 reassembly (`u_merge.out_sop` to `commit_ptr`); synthesis's estimate of the layout misses by 13.1 ps (host) and 12.5 ps (device), on the configuration unit's `sleep_ready` to a unit. The best of five runs on this tree, from -1,043.5 and -366.0 ps at its start (see `doc/known_issues.rst`) | `make synth` |
 | Area and cells before placement | none given | host 1,384,261 cells (249,473 registers), 233,090 square micrometres; device 1,479,224 cells (265,757 registers), 251,859 square micrometres; with the macros | `make synth` |
-| Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, outputs within the boundary rule between units | not met. At `fd7dee5`, 14 unit modules were laid out and all pass: the three PCIe adapters, both control units (the host's now with +30.9 ps WC, after its route decode took the topology from a register), both configuration units, the host interface, the protocol buffers and lane egresses of both builds (+61.2 ps WC or more) and one crossbar scheduler in each build. The path tables, link units and counter merges are unchanged since `4f7938a` and their layouts stand. The lane buffers and ingresses, control stores, USB3 adapters and the other crossbar parts have no layout at this RTL, and the PCIe adapter, crossbar ingress and scheduler and USB3 reassembly changed after `fd7dee5` (see `pnr/README.rst`) | `make pnr` |
-| Equivalence of each routed unit to its RTL | every routed unit proved | not met. Of the layouts at `fd7dee5`, the host PCIe adapter, the device PCIe adapter 9 and the host control unit gave no answer in 20 minutes on the loaded machine, and the rest had no proof in the time. The proofs of the unchanged path tables, link units and counter merges at `4f7938a` stand (see `doc/known_issues.rst`) | `make equiv` |
-| Gate-level netlist | enumeration passes, every control output known after reset | met at `4f7938a`: the host and device enumerations (200 and 276 checks) and both reset checks pass on its netlists. Not run on the netlists with the PCIe adapters | `make gate` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, outputs within the boundary rule between units | not met. 42 unit modules and crossbar parts laid out at this tree's RTL (all but the unchanged path tables, link units and counter merges, whose earlier layouts stand): every one routes clean and meets hold, and 39 meet setup. The crossbar's own logic misses by 223.4 ps (host) and 221.1 ps (device) from a stray drain register, and the device configuration unit by 1.4 ps (see `pnr/README.rst`) | `make pnr` |
+| Equivalence of each routed unit to its RTL | every routed unit proved | not met: not run on the layouts of this tree. The proofs of the unchanged path tables, link units and counter merges at `4f7938a` stand (see `doc/known_issues.rst`) | `make equiv` |
+| Gate-level netlist | enumeration passes, every control output known after reset | met on the netlists of `d3da2e7`: the host and device enumerations (215 and 318 checks) and both reset checks pass | `make gate` |
 
 Missed targets, failing tests and open weaknesses are listed in
 `doc/known_issues.rst`.
