@@ -131,10 +131,19 @@ test on fixed seeds with assertions on, some from a random start state),
 `make elab` (each build read as synthesis reads it, refusing latches,
 combinational loops, undriven and multiply driven nets), `make mutants`
 and `make formal` (16 proofs, run side by side, and 21 simulator runs with
-the proof checkers bound). On this tree `make test` lists NTESTS tests. Two
+the proof checkers bound). On this tree `make test` lists 495 tests. Two
 are listed as known failures (`sys.pcie_rate` and `sys.pcie_rate_usb3_10g`;
 see `doc/known_issues.rst`), which the run reports without failing.
-RUNFIGURES
+The phases of `make ci` were last run on clean clones of this tree
+(at `2fa3fcb`, and `make mutants` at `77225aa` after its M52 row was
+widened, which differ from this tree only in documents), side by side on
+the 8-core development machine: `make lint`, `make elab` and `make formal`
+passed in 10 minutes, `make mutants` in 14 minutes with three jobs (95
+rows, each killed, proved equivalent or waived as its row says) and `make
+test` in 25 minutes with five jobs (493 passed and the two known failures
+failed as listed). A whole `make ci` at `de2447a`, earlier in this tree,
+passed in 82.5 minutes with five jobs on the machine shared with other
+work.
 `make model` runs the protocol models, with deadlock detection, outside
 CI. The models take 4.4 minutes of processor time.
 
@@ -159,15 +168,15 @@ and cells of both parities in the packet stores.
 | Figure | Target | Measured | Where |
 |---|---|---|---|
 | Idle header latency, lane ingress to lane egress, at every receive start DW | 14 cycles | 13 cycles at every start DW (both builds) | `make test` (`top.latency`, `dev.latency`) |
-| Throughput per USB4 port, 64 to 256-byte mix, 20,000 cycles | 22.2 bytes/cycle (80 Gb/s) | 28.59 (host), 28.50 (device), worst port | `make test` (`top.throughput`, `dev.throughput`) |
+| Throughput per USB4 port, 64 to 256-byte mix, 20,000 cycles | 22.2 bytes/cycle (80 Gb/s) | 29.61 (host), 29.57 (device), worst port | `make test` (`top.throughput`, `dev.throughput`) |
 | Throughput per USB4 port, worst payload size from 64 to 256 bytes | 22.2 bytes/cycle | 22.99 (host) and 23.00 (device) at 69 bytes, the most the receive spacing rule allows at that size | `make test` (`top.throughput_sizes_a` to `_f`, `dev.size_64_111` to `dev.size_208_256`) |
-| Throughput per USB4 port, 64-byte payloads | 22.2 bytes/cycle | 25.60 (both builds), since a two-beat packet takes 2.5 egress cycles on average with the ingress grant in its own cycle (see `doc/known_issues.rst`) | `make test` (`top.throughput_64`, `dev.throughput_64`) |
+| Throughput per USB4 port, 64-byte payloads | 22.2 bytes/cycle | 25.61 (host) and 25.60 (device), since a two-beat packet takes 2.5 egress cycles on average with the ingress grant in its own cycle (see `doc/known_issues.rst`) | `make test` (`top.throughput_64`, `dev.throughput_64`) |
 | Throughput per USB4 port, 68 and 69-byte permutations | 22.2 bytes/cycle | 27.20 and 22.98 (host), 27.20 and 23.00 (device) | `make test` (`top.throughput_68`, `top.throughput_69`, `dev.perm_68`, `dev.perm_69`) |
-| Header faults over all 32 bits, one- and two-bit, on packed streams | every one-bit fault delivered, every other dropped and counted | 100,000 injected (about 10,500 single Length bits), all as required; 25,000 in each device run | `make test` (`top.hec_100k`, `dev.hec_s1` to `dev.hec_s4`) |
+| Header faults over all 32 bits, one- and two-bit, on packed streams | every one-bit fault delivered, every other dropped and counted | 100,000 injected (10,616 more in a single Length bit), all as required; 25,000 in each device run | `make test` (`top.hec_100k`, `dev.hec_s1` to `dev.hec_s4`) |
 | Upstream disconnect, paths gone and buffers free | 300 cycles | every path invalid, every store empty and every credit counter reset 13 cycles after the loss, loaded on every adapter | `make test` (`dev.loss_target`) |
 | PCIe adapter throughput, each direction at once, 278-byte TLPs and a DLLP per four TLPs, 20,000 cycles | 17.8 bytes/cycle of data link layer bytes | 30.2 transmit and 27.3 receive for the adapter alone (every PCIe adapter of both builds) | `make test` (`pcie.pcie_throughput`, `_up`, `_dn9`) |
 | The same through a USB4 port between two routers, beside a loaded USB3 tunnel | 17.8 bytes/cycle | not met on the paced cable: 16.84 and 16.87 beside USB3 at 10 Gb/s, the most the cable model carries, and 3.00 and 2.98 beside USB3 as fast as its port takes it. Met with no USB3 (19.45 both ways) and beside USB3 at 10 Gb/s on an unpaced cable (20.35 and 20.42) (see `doc/known_issues.rst`) | `make test` (`sys.pcie_rate_usb3_10g`, `sys.pcie_rate`, `sys.pcie_rate_no_usb3`, `sys.pcie_rate_usb3_10g_unpaced`) |
-| Weight 4 against Weight 1 | 4:1 | 3.99 (1,609 to 403) | `make test` (`xbar.weights`) |
+| Weight 4 against Weight 1 | 4:1 | 3.995 (1,602 to 401) | `make test` (`xbar.weights`) |
 | Line and branch coverage of the RTL | 90% in every unit | met at `acf8811`, a few commits before this tree: every unit at 95.1% of lines or more (path table the lowest) and 95.6% of branches or more (lane egress), 98.8% and 98.0% in all, 459 of 460 cover points, from the 480 tests that passed under Verilator (`dev.reset_loss` failed under it). Not run again on this tree, and not in `make ci` (see `doc/known_issues.rst`) | `make coverage` |
 | Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | not met: 95 rows, 87 killed, 4 proved equivalent (M06, M29, M102, M105) and 4 waived (M17, M28, M92, M95), two over the limit; M17 and M92 survive since the mutant run stopped counting a random-start test's own failure as a kill. The rows were run in parts on this tree, not in one `make mutants` (see `dv/mutants/README.rst`) | `make mutants` |
 | Clock, slow corner | 2222 ps | not met: static timing of the unplaced netlist -115.2 ps (host) and -94.5 ps (device), both in the USB3 reassembly (`u_merge.out_sop` to `commit_ptr`); synthesis's estimate of the layout misses by 13.1 ps (host) and 12.5 ps (device), on the configuration unit's `sleep_ready` to a unit. The best of five runs on this tree, from -1,043.5 and -366.0 ps at its start (see `doc/known_issues.rst`) | `make synth` |
