@@ -21,6 +21,6 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/if/hu_deq_if.sv" -match "*req_egress*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/lane_tx/hu_lane_tx.sv" -match "*fmt_slot*"
 
 // The requests reach each ingress already decoded by target, so its place no
-// longer enters its logic. The parameter stays, so that every place remains a
-// module of its own for the crossbar's layout by parts.
+// longer enters its logic. The parameter is kept in the instances, and since
+// the seven places are now equal, synthesis makes them one module, laid out once.
 lint_off -rule UNUSEDPARAM -file "rtl/xbar/hu_xbar_ingress.sv" -match "*Xp*"
