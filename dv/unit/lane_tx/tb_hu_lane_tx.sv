@@ -315,6 +315,17 @@ module tb_hu_lane_tx;
     if (!rst) check(room <= RoomBeats, "room returned beyond the output buffer");
   end
 
+  // One cycle of clear, after which the model forgets every packet and
+  // credit as the sender does
+  task automatic pulse_clear();
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    @(negedge clk);
+    expect_q.delete();
+    model_clear();
+  endtask
+
   function automatic pkt_t random_pkt(input int h, input int len);
     pkt_t p;
     p.id = 0;
@@ -1148,12 +1159,7 @@ module tb_hu_lane_tx;
     for (int i = 0; i < 6; i++) send_flow(random_pkt(17, $urandom_range(256, 100)));
     while (!rx_mid) @(negedge clk);
     discards = discard_count;
-    clear = 1'b1;
-    @(negedge clk);
-    clear = 1'b0;
-    @(negedge clk);
-    expect_q.delete();
-    model_clear();
+    pulse_clear();
     poisons   = poison_count;
     ready_pct = 100;
     repeat (40) @(negedge clk);
@@ -1198,12 +1204,7 @@ module tb_hu_lane_tx;
     while (!(lane.valid && !lane.ready)) @(negedge clk);
     repeat ($urandom_range(3)) @(negedge clk);
     discards = discard_count;
-    clear = 1'b1;
-    @(negedge clk);
-    clear = 1'b0;
-    @(negedge clk);
-    expect_q.delete();
-    model_clear();
+    pulse_clear();
     poisons = poison_count;
     check(kept_pending, "no beat waiting on the lane at the clear");
     check(rx_mid || rx_loose || kept_pending, "no packet to complete after the clear");
@@ -1248,12 +1249,7 @@ module tb_hu_lane_tx;
     while (!(lane.valid && !lane.ready)) @(negedge clk);
     repeat ($urandom_range(3)) @(negedge clk);
     discards = discard_count;
-    clear = 1'b1;
-    @(negedge clk);
-    clear = 1'b0;
-    @(negedge clk);
-    expect_q.delete();
-    model_clear();
+    pulse_clear();
     poisons = poison_count;
     check(kept_pending, "no beat waiting on the lane at the clear");
     check(lane.valid && lane.sop, "the beat kept at the clear holds no start");
@@ -1304,13 +1300,8 @@ module tb_hu_lane_tx;
     // a beat first shown in the clear cycle is not kept, so let it be seen
     @(negedge clk);
     discards = discard_count;
-    clear = 1'b1;
-    @(negedge clk);
-    clear = 1'b0;
-    @(negedge clk);
+    pulse_clear();
     stall_shared = 1'b0;
-    expect_q.delete();
-    model_clear();
     poisons = poison_count;
     check(kept_pending, "no beat waiting on the lane at the clear");
     repeat (60) @(negedge clk);
@@ -1532,12 +1523,7 @@ module tb_hu_lane_tx;
     wait fork;
     while (!(lane.valid && !lane.ready)) @(negedge clk);
     check(pending[25] == 2, $sformatf("model pending %0d before the clear", pending[25]));
-    clear = 1'b1;
-    @(negedge clk);
-    clear = 1'b0;
-    @(negedge clk);
-    expect_q.delete();
-    model_clear();
+    pulse_clear();
     check(credits_clear, "credits_clear low in the cycle after the clear");
     check(!synced && !dut.synced, "sender still synced after the clear");
     for (int h = 1; h < NumHopIds; h++)
