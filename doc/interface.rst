@@ -279,6 +279,10 @@ that cycle. A lane whose ``link_up`` is high in that cycle counts as having
 just come up, so it starts the credit resynchronization at once. Nothing in
 the router relies on initial values.
 
+``rst`` is also the reset of the AXI4 master and AXI4-Lite slave
+interfaces, so the interconnect resets its side of both with the router and
+no response to a transaction from before the reset reaches the router.
+
 The ready outputs listed above are combinational from ``rst``. Each is the
 ready of its adapter with ``rst`` low, gated in the top
 (``hu_host_router``, ``hu_device_router``), so it falls in the cycle in
@@ -1298,8 +1302,10 @@ one instead of waiting. A destination whose partner has stopped taking
 packets can therefore fill only its own cells. For example, in the device
 build the partner of port 1 holds ``tx_ready`` low while the CM sends
 packets to the router below port 1. The first five wait in the store for
-adapter 3 and every later one is dropped and counted, while packets going
-up and local requests are handled as usual.
+adapter 3, and more wait in port 1's egress output buffer while it has
+room, since the crossbar reads a packet out of the store into that buffer.
+Once both are full, every later one is dropped and counted as Ctl, while
+packets going up and local requests are handled as usual.
 
 A local request whose response would find the Upstream Adapter's share used
 up is dropped in the same way before it is executed, so nothing is written
@@ -1349,7 +1355,8 @@ Fault                                          Outcome                          
 Size 0 or above 60, or a Length other than     error Notification EvErrLen          Ctl
 the layout gives
 Adapter Num above Max Adapter (8 host, 9       error Notification EvErrAddr         Ctl
-device), or the space of that adapter is
+device) in a path, adapter or counters
+request, or the space of that adapter is
 empty
 Address + Size runs past the last DW of the    error Notification EvErrAddr         Ctl
 space
@@ -1377,7 +1384,9 @@ Hot Plug Event (5h)                   30:29   Sequence number
 Hot Plug Event (5h)                   31      Unplug (1) or plug (0)
 ====================================  ======  =========================================
 
-Other DW3 bits are zero when sent and ignored when received.
+Other DW3 bits are zero when sent and ignored when received. The Adapter
+field of a routing error holds byte Depth+1 (see Routing). For EvErrLen and
+EvErrAddr it holds the request's Adapter Num.
 
 ==========  ============  ======================================================
 Code        Name          Sent when
@@ -1407,7 +1416,8 @@ a local Notification Acknowledgement (4h) with the same sequence number. A
 Hot Plug Event is acknowledged by a local Notification (3h) with code
 EvHotPlugAck and the same sequence number. Acknowledgement retires the event
 and the next one is sent. An acknowledgement with any other sequence number,
-of the other kind, or with nothing outstanding, is ignored, so each event
+of the other kind, or with nothing outstanding, is ignored and not counted,
+so each event
 is retired exactly once. If an acknowledgement arrives in the cycle the
 timer expires, one more copy may be sent, and its acknowledgement is then
 ignored.
@@ -1496,8 +1506,8 @@ DW     Field                  Bits   Access  Reset                Origin
 0Dh    Build code             31:0   RO      48550001h host,      own
                                              48550002h device
 0Eh    Scratch                31:0   RW      0                    own
-0Fh    Version Minor          7:0    RO      01h                  own
-0Fh    Version Major          15:8   RO      01h                  own
+0Fh    Version Minor          7:0    RO      00h                  own
+0Fh    Version Major          15:8   RO      02h                  own
 =====  =====================  =====  ======  ===================  ========
 
 "own bits" marks a field that the reference names in ROUTER_CS_4 or in the
@@ -1679,8 +1689,9 @@ link unit (unless DHP is set on that port), and the event is sent after the
 next wake, so the CM sees the router in state 1 and learns which port
 changed. With Wake on Plug set the plug is that wake, and its event follows
 it in the same way. A link unit holds four events, and a further plug or
-unplug of a port whose queue is full drops the newest queued event with it,
-so the last event queued still gives the port's final state.
+unplug of a port whose queue is full is dropped together with the newest
+queued event, as the two cancel, so the last event queued still gives the
+port's final state.
 
 The table gives what a plug or unplug on a downstream port does near entry,
 with ``sleep_idle`` high in cycle c and the router Enumerated with Sleep
@@ -1952,6 +1963,8 @@ Framing, one count per discarded segment:
 * a data packet that would grow past 1044 bytes;
 * a data packet whose length at its End is not the Data Length of its DPH
   plus 20 bytes (see below);
+* a data packet whose Start or a Middle does not carry a multiple of 16
+  bytes;
 * every segment of a data packet that contains a poisoned segment;
 * the partial data packet when the path stops being active (Path Enable or
   Valid cleared, or the link of its Output Adapter going down).
@@ -1984,7 +1997,9 @@ capability are both set and entry 8 of its own path table is valid. Items
 from the USB3 link go through entry 8, so their packets leave on its Output
 Adapter with its Output HopID, which the CM sets to the hop of the USB3
 path. While the path is not active, items from the USB3 link and tunneled
-packets to the adapter are taken and dropped, counted as NoPath.
+packets to the adapter are taken and dropped, counted as NoPath. While the
+path is not active every item from the link, malformed or not, counts as
+NoPath.
 
 ``u<n>_remote_term`` is high while the path is active and the link of its
 Output Adapter is up. It follows a change of any of these within 2 cycles,

@@ -114,7 +114,9 @@ HEADER is the transport header as it would travel on a link from adapter 5:
 PDF in 31:28, SuppID in 27, bits 26:23 zero, the Output HopID of the path
 (HopID 0 for control packets) in 22:16, Length in 15:8 (00h for 256 bytes)
 and the HEC over bits 31:8 in 7:0. ADDR_LO bits 4:0 are ignored for a
-receive buffer, which is taken as 32-byte aligned.
+receive buffer, which is taken as 32-byte aligned. Packets that the router
+makes itself (responses, Notifications and Hot Plug Events) show IN_ADP 0
+and IN_HOPID 0.
 
 Only the payload bytes are written. The last beat of a packet carries byte
 strobes for its LENGTH bytes only, so the rest of the buffer keeps its old
