@@ -77,6 +77,8 @@ module hu_lane_tx_chk
   logic counters_zero;
   logic [NumHopIds-1:0] ded_ok_q;
   logic [NumHopIds-1:0] ded_ok_decided;
+  logic synced_q;
+  logic synced_decided;
   logic [NumHopIds-1:0] pending_nz;
   logic [NumHopIds-1:0] last_wrong;
   logic shared_debit;
@@ -271,10 +273,22 @@ module hu_lane_tx_chk
       + int'(shared_change[2]);
 
   // The debit, refund and record inputs are the ones applied to the counters
-  // this cycle. A debit applied now was decided two cycles earlier.
+  // this cycle. A debit applied now was decided two cycles earlier, so the
+  // offer and the sync state are read as of that decision. A decision in
+  // the first Recovery cycle is applied after the sender has left synced,
+  // and no decision comes out of reset.
   always_ff @(posedge clk) begin
-    ded_ok_q <= ded_ok;
-    ded_ok_decided <= ded_ok_q;
+    if (rst) begin
+      ded_ok_q <= '0;
+      ded_ok_decided <= '0;
+      synced_q <= 1'b0;
+      synced_decided <= 1'b0;
+    end else begin
+      ded_ok_q <= ded_ok;
+      ded_ok_decided <= ded_ok_q;
+      synced_q <= synced;
+      synced_decided <= synced_q;
+    end
   end
 
   // ded_last marks exactly one credit left once the debit in flight is
@@ -308,9 +322,11 @@ module hu_lane_tx_chk
   // shared credits it holds. A debit past the allocation must find a shared
   // credit free, with every applied SET counted, unless the crossbar decided
   // on dedicated credit or a grant of the HopID meets the debit in its cycle.
+  // The sender must have been synced when the packet was decided.
   a_outstanding_within_credit :
   assert property (@(posedge clk) disable iff (rst || !link_up)
-      shared_debit && !returned && !ded_ok_decided[debit_hopid] |-> synced && shared_now > 0);
+      shared_debit && !returned && !ded_ok_decided[debit_hopid] |-> synced_decided
+      && shared_now > 0);
 
   // A flow with ESE clear is decided on ded_ok alone, so a debit that
   // follows a dedicated offer must never be booked as shared.

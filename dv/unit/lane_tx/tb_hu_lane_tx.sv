@@ -1731,6 +1731,56 @@ module tb_hu_lane_tx;
     compare_credits("after the resync that ends the overdraft phase");
   endtask
 
+  // Two packets of ESE HopID 60 on its one cell, the second decided on the
+  // pool in the first Recovery cycle. Its debit is applied once the sender
+  // has left synced, it waits in the egress and stays pending, and SYNC
+  // charges both packets.
+  task automatic phase_recovery_decision();
+    int count_of[NumHopIds];
+    int held_of[NumHopIds];
+    bit ese_before;
+    ready_pct = 100;
+    wait_drained();
+    ese_before = ese[60];
+    ese[60] = 1'b1;
+    send_rec(CrecSet, 60, 1, 0);
+    compare_credits("HopID 60 granted one cell");
+    check(credit[60] == 1 && pending[60] == 0, $sformatf(
+          "model credit %0d, pending %0d of HopID 60", credit[60], pending[60]));
+
+    check(egr.ded_ok[60], "HopID 60 not offered its dedicated cell");
+    debit(60);
+    @(negedge clk);
+    enter_recovery();
+    check(egr.shared_ok, "shared_ok low in the first Recovery cycle");
+    @(negedge clk);
+    debit(60);
+
+    for (int h = 0; h < NumHopIds; h++) begin
+      count_of[h] = 40;
+      held_of[h]  = 0;
+    end
+    count_of[60] = 1;
+    fork
+      begin
+        xbar_send(random_pkt(60, 200), 1'b1);
+        xbar_send(random_pkt(60, 200), 1'b1);
+      end
+      begin
+        repeat (4) @(negedge clk);
+        check(!lane.valid, "a beat on the lane in Recovery");
+        end_recovery();
+        resync(count_of, held_of);
+      end
+    join
+    check(credit[60] == -1, $sformatf("model credit %0d of HopID 60 after SYNC", credit[60]));
+    compare_credits("after the resync with two packets of HopID 60 pending");
+    wait_drained();
+    check(pending[60] == 0, "model still has HopID 60 pending");
+    compare_credits("HopID 60 drained with the partner keeping its cells");
+    ese[60] = ese_before;
+  endtask
+
   initial begin
     string test;
     if (!$value$plusargs("test=%s", test)) test = "all";
@@ -1771,6 +1821,7 @@ module tb_hu_lane_tx;
     if (test == "clear_recovery" || test == "all") phase_clear_recovery(1'b0);
     if (test == "clear_recovery_one" || test == "all") phase_clear_recovery(1'b1);
     if (test == "sync_overdraft" || test == "all") phase_sync_overdraft();
+    if (test == "recovery_decision" || test == "all") phase_recovery_decision();
 
     wait_drained();
     $display("checks %0d errors %0d, %0d packets sent, %0d received", checks, errors, sent,
