@@ -16,6 +16,7 @@ module hu_lane_tx_credit_prop
     input logic   clear,
     input logic   link_up,
     input logic   link_recovery,
+    input logic   link_up_pin,
     input logic   crec_valid,
     input crec_t  crec,
     input logic   debit_valid,
@@ -46,6 +47,7 @@ module hu_lane_tx_credit_prop
       .clear            (clear),
       .link_up          (link_up),
       .link_recovery    (link_recovery),
+      .link_up_pin      (link_up_pin),
       .crec_valid       (crec_valid),
       .crec             (crec),
       .debit_valid      (debit_valid),
@@ -72,6 +74,15 @@ module hu_lane_tx_credit_prop
     if (initial_cycle) assume (rst);
   end
 
+  // The link unit's copy follows the pin by a cycle, in reset too
+  logic pin_q;
+
+  always_ff @(posedge clk) pin_q <= link_up_pin;
+
+  always_comb begin
+    if (!initial_cycle) assume (link_up == pin_q);
+  end
+
   // Ghost state. A debit, refund or handover is applied one cycle after it
   // arrives and a record two cycles after, as in the unit, so every ghost
   // counter changes in the cycle the unit's does.
@@ -84,6 +95,7 @@ module hu_lane_tx_credit_prop
   phase_e phase;
   hopid_t sync_next;
   logic accept;
+  logic rec_accept;
   logic link_up_q;
   logic rec_early_valid;
   crec_t rec_early;
@@ -107,6 +119,7 @@ module hu_lane_tx_credit_prop
   logic [Flows-1:0] sync_seen;
 
   assign accept = link_up && !clear;
+  assign rec_accept = link_up_pin && !clear;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -127,7 +140,7 @@ module hu_lane_tx_credit_prop
       recovery_q <= 1'b0;
     end else begin
       link_up_q <= link_up;
-      rec_early_valid <= crec_valid && accept;
+      rec_early_valid <= crec_valid && rec_accept;
       rec_early <= crec;
       rec_valid <= rec_early_valid && accept;
       rec <= rec_early;
@@ -146,7 +159,7 @@ module hu_lane_tx_credit_prop
 
   // the partner's record sequence
   always_ff @(posedge clk) begin
-    if (rst || !link_up || link_recovery) begin
+    if (rst || !link_up_pin || link_recovery) begin
       phase <= PhaseIdle;
       sync_next <= 7'd1;
     end else if (crec_valid) begin
@@ -218,8 +231,9 @@ module hu_lane_tx_credit_prop
   end
 
   // Partner: SHARED_SET, SYNC for HopIDs 1 upwards, SYNC_DONE, then ADD and
-  // SET only, never while the link is down or in Recovery. An ADD returns
-  // no more than the partner holds of that HopID.
+  // SET only, never in Recovery. A record may come in the first cycle the
+  // pin shows the link up, and one in the cycle it falls is ignored. An ADD
+  // returns no more than the partner holds of that HopID.
   ghost_t in_flight_add;
 
   assign in_flight_add = ((rec_valid && rec.op == CrecAdd && rec.hopid == crec.hopid) ?
@@ -227,7 +241,7 @@ module hu_lane_tx_credit_prop
       rec_early.hopid == crec.hopid) ? rec_early.count : '0);
 
   always_comb begin
-    if (!link_up || link_recovery) assume (!crec_valid);
+    if (!(link_up_pin || link_up) || link_recovery) assume (!crec_valid);
     if (crec_valid) begin
       assume (crec.op inside {CrecAdd, CrecSet, CrecSharedSet, CrecSync, CrecSyncDone});
       if (phase == PhaseIdle) assume (crec.op == CrecSharedSet);

@@ -663,6 +663,7 @@ module hu_lane_tx
       .clear            (clear_q),
       .link_up          (link.up),
       .link_recovery    (link.recovery),
+      .link_up_pin      (link_up_pin),
       .crec_valid       (crec.valid),
       .crec             (crec.rec),
       .debit_valid      (egr.debit_valid),

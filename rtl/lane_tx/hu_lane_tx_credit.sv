@@ -12,6 +12,7 @@ module hu_lane_tx_credit
     input logic clear,
     input logic link_up,
     input logic link_recovery,
+    input logic link_up_pin,
 
     input logic  crec_valid,
     input crec_t crec,
@@ -73,6 +74,7 @@ module hu_lane_tx_credit
   // Event registers
 
   logic   accept;
+  logic   rec_accept;
 
   logic   rec_early_valid;
   crec_t  rec_early;
@@ -114,7 +116,14 @@ module hu_lane_tx_credit
   // ahead of both record registers, as they hold ded_ok and shared_ok, and
   // ADD and SYNC ahead of the second, so every entry update selects on a
   // flop. A SYNC counts only if the sync state will be busy as it applies.
+  //
+  // A record counts by the pin level of its own cycle, because the partner
+  // may send SHARED_SET in the first cycle of link up, where the link unit's
+  // copy is still low. The second stage reads that copy, which is then the
+  // same level a cycle later. Debits and refunds keep the copy, as none can
+  // be live in that first cycle.
   assign accept = link_up && !clear;
+  assign rec_accept = link_up_pin && !clear;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -146,17 +155,17 @@ module hu_lane_tx_credit
       cut_q <= 1'b0;
       cut_hit_q <= '0;
     end else begin
-      rec_early_valid <= crec_valid && accept;
+      rec_early_valid <= crec_valid && rec_accept;
       rec_early <= crec;
       rec_early_hit <= decode(1'b1, crec.hopid);
-      early_set <= crec_valid && accept && (crec.op == CrecSet);
-      early_shared_set <= crec_valid && accept && (crec.op == CrecSharedSet);
+      early_set <= crec_valid && rec_accept && (crec.op == CrecSet);
+      early_shared_set <= crec_valid && rec_accept && (crec.op == CrecSharedSet);
       rec_set <= early_set && accept;
       rec_shared_set <= early_shared_set && accept;
       rec_add <= rec_early_valid && accept && (rec_early.op == CrecAdd);
       rec_sync <= rec_early_valid && accept && (rec_early.op == CrecSync) && busy_next;
       set_hold <= decode(
-          crec_valid && accept && (crec.op == CrecSet), crec.hopid
+          crec_valid && rec_accept && (crec.op == CrecSet), crec.hopid
       ) | ((early_set && accept) ? rec_early_hit : '0);
       crec_q_valid <= rec_early_valid && accept;
       crec_q <= rec_early;
@@ -635,7 +644,7 @@ module hu_lane_tx_credit
     for (int g = 0; g < Groups; g++) begin
       if (rst) offer[g] <= 1'b0;
       else
-        offer[g] <= done_next && !(crec_valid && accept && (crec.op == CrecSharedSet))
+        offer[g] <= done_next && !(crec_valid && rec_accept && (crec.op == CrecSharedSet))
             && !(early_shared_set && accept);
     end
   end
@@ -662,7 +671,7 @@ module hu_lane_tx_credit
   always_ff @(posedge clk) begin
     if (rst) shared_gate <= 1'b0;
     else
-      shared_gate <= done_next && !(crec_valid && accept && (crec.op == CrecSet))
+      shared_gate <= done_next && !(crec_valid && rec_accept && (crec.op == CrecSet))
           && !(early_set && accept) && !rec_set && !shrink_next;
   end
 

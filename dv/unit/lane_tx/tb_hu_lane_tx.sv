@@ -1781,6 +1781,56 @@ module tb_hu_lane_tx;
     ese[60] = ese_before;
   endtask
 
+  // The partner's SHARED_SET in the first cycle the pin shows the link up,
+  // while the link unit's copy is still low, opens the resync. HopID 50 is
+  // then granted two cells, and both its packets must leave.
+  task automatic phase_first_record();
+    int received_before;
+    int cycles;
+    bit pin_lead_before;
+    ready_pct = 100;
+    wait_drained();
+    link_go_down();
+    repeat (10) @(negedge clk);
+    pin_lead_before = pin_lead;
+    pin_up_early = 1'b0;
+    pin_recovery_early = 1'b0;
+    pin_lead = 1'b1;
+
+    fork
+      link_come_up();
+      begin
+        send_rec(CrecSharedSet, 0, Pool, 0);
+        check(link.up, "the link unit's copy not up after the first pin cycle");
+      end
+    join
+    for (int h = 1; h < NumHopIds; h++) send_rec(CrecSync, h, (h == 50) ? 2 : 0, 0);
+    send_rec(CrecSyncDone, 0, 0, 0);
+    check(synced && credit[50] == 2, $sformatf(
+          "model synced %0b, credit %0d of HopID 50", synced, credit[50]));
+    compare_credits("after a resync opened in the first cycle of link up");
+
+    received_before = received;
+    for (int i = 0; i < 2; i++) send_flow(random_pkt(50, $urandom_range(256, 1)));
+    cycles = 0;
+    while ((expect_q.size() != 0 || lane.valid) && cycles < 2000) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(received == received_before + 2, $sformatf(
+          "%0d of 2 packets of HopID 50 left", received - received_before));
+    compare_credits("HopID 50 used up");
+
+    // packets still held would keep the final drain waiting
+    if (expect_q.size() != 0) begin
+      link_go_down();
+      expect_q.delete();
+      repeat (10) @(negedge clk);
+      bring_up(40);
+    end
+    pin_lead = pin_lead_before;
+  endtask
+
   initial begin
     string test;
     if (!$value$plusargs("test=%s", test)) test = "all";
@@ -1822,6 +1872,7 @@ module tb_hu_lane_tx;
     if (test == "clear_recovery_one" || test == "all") phase_clear_recovery(1'b1);
     if (test == "sync_overdraft" || test == "all") phase_sync_overdraft();
     if (test == "recovery_decision" || test == "all") phase_recovery_decision();
+    if (test == "first_record" || test == "all") phase_first_record();
 
     wait_drained();
     $display("checks %0d errors %0d, %0d packets sent, %0d received", checks, errors, sent,
