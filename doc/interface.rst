@@ -718,10 +718,12 @@ synced) and drops its output buffer, counting each dropped packet as
 LinkDiscard. The sender is unsynced from the cycle after ``link_up`` falls,
 and its counters read zero from the cycle after that. It ignores every
 debit, refund and record presented while the link is down, and a record
-presented in the cycle before. From the cycle after ``link_up`` falls, the
-crossbar egress takes and discards every packet offered to it, without
-credits, counted as LinkDiscard. Flows of HopID 0 are also discarded while
-the link is down. A packet decided in the cycle ``link_up`` falls is sent to
+presented in the cycle before. A record is judged by ``link_up`` in its own
+cycle, so one presented in the first cycle in which ``link_up`` is high
+counts, and the receiver's SHARED_SET may come in that cycle. From the
+cycle after ``link_up`` falls, the crossbar egress takes and discards every
+packet offered to it, without credits, counted as LinkDiscard. Flows of
+HopID 0 are also discarded while the link is down. A packet decided in the cycle ``link_up`` falls is sent to
 the egress as usual and dropped there, also counted as LinkDiscard.
 
 While the link is in Recovery, flows are held and not discarded, from the

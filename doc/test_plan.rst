@@ -56,8 +56,8 @@ reset in mid-traffic, and a transfer in the first cycle after each.
      - ``weights``, ``weights_lost``, ``priority``, ``ese_shared``, ``last_credit``, ``contention``, ``removal``, ``b2b64``, ``discard``, ``hold``, ``random_*``, ``clear``, ``reset``, ``*_device``, ``stray*``, ``takeover*``, ``stale_*``
      - each Priority level; Weight 0, 1 and 15; loser of an ingress decides again; Weight 4:1 held within 10% while another egress makes over 100 asks of the Weight 4 flow lose at its ingress; refund on refusal; ESE flow on the last shared credit; a decision every second cycle while a Weight 4 flow keeps spending its only dedicated credit; room exhausted; discard and hold; strays of two queues drained within the stray bound while other paths keep their ingress at line rate; a stray path that takes over a free flow by a rewrite of each of Weight, ISE, ESE, CE and Counter ID discards its earlier packets and sends the later ones in order; a path moved while one to three of its requests wait at a busy buffer, each request refused and refunded and every later packet sent at the new output; a move that meets the old flow's last request at each stage from the scheduler to the buffer, with a packet looked up on the old entry after the flush drained as a stray
    * - lane_tx
-     - ``lane_tx_frame``, ``lane_tx_frame_backpressure``, ``lane_tx_credit``, ``lane_tx_shared``, ``lane_tx_sync``, ``lane_tx_poison``, ``lane_tx_down``, ``lane_tx_recovery``, ``lane_tx_all``, ``lane_tx_clear``, ``lane_tx_clear_recovery*``, ``lane_tx_pace``
-     - padding for 1 to 8 DWs; HEC regenerated; each record kind; SYNC with pending; poisoned refund; Recovery with a half-sent packet; hold until SYNC_DONE; link down with a full buffer; a start kept on the lane through a clear and withdrawn by Recovery before it is taken, of one beat and of several, dropped whole with nothing offered until SYNC_DONE; ``ded_ok``, ``ded_last`` and ``shared_ok`` read at the crossbar's pace, a decision every second cycle with its debit in the next
+     - ``lane_tx_frame``, ``lane_tx_frame_backpressure``, ``lane_tx_credit``, ``lane_tx_shared``, ``lane_tx_sync``, ``lane_tx_poison``, ``lane_tx_down``, ``lane_tx_recovery``, ``lane_tx_all``, ``lane_tx_clear``, ``lane_tx_clear_recovery*``, ``lane_tx_pace``, ``lane_tx_recovery_decision*``, ``lane_tx_first_record``
+     - padding for 1 to 8 DWs; HEC regenerated; each record kind; SYNC with pending; poisoned refund; Recovery with a half-sent packet; hold until SYNC_DONE; link down with a full buffer; a SHARED_SET in the first cycle the pin shows the link up, while the link unit's copy is still low, after which the resync completes and the granted packets leave; a packet decided on the shared pool in the first Recovery cycle, debited after the sender has left synced, pending through the resync and sent after SYNC_DONE; a start kept on the lane through a clear and withdrawn by Recovery before it is taken, of one beat and of several, dropped whole with nothing offered until SYNC_DONE; ``ded_ok``, ``ded_last`` and ``shared_ok`` read at the crossbar's pace, a decision every second cycle with its debit in the next
    * - ctl
      - ``crc_*``, ``route_*``, ``request_*``, ``dup_*``, ``notif_*``, ``clear_*``, ``mix_*``, ``hold_*``, ``share_*``
      - each PDF local and forwarded; a destination whose share of the control store is used up, with its packets dropped and counted as Ctl while other destinations go on; each error code; bad CRC and bad Length; duplicate hit and miss after wrap; retransmit; stale, repeated and wrong-kind acknowledgements; event queue full; Hot Plug Event held in Sleep while an error Notification goes out, then sent after the wake; an event taken in the cycle Sleep begins, which waits in the control unit and keeps it busy until the wake
