@@ -177,6 +177,8 @@ module hu_hia_tx
   logic ev_beat;
   logic ev_last;
   logic ev_fail;
+  strb_t ev_keep;
+  beat_t ev_keep_bits;
   logic wq_push;
   cmpl_t wq_new;
   logic wq_ready;
@@ -522,6 +524,21 @@ module hu_hia_tx
     if (ev_start) ev_pkt <= pfifo_head;
   end
 
+  // Byte enable of the next beat, set a beat ahead. The buffer holds whatever
+  // memory had past LENGTH, and the router needs zeros there.
+  always_ff @(posedge clk) begin
+    if (ev_start) begin
+      ev_keep <= (pkt_beats(pfifo_head.desc.len, 1'b0) == beatcnt_t'(1)) ?
+          last_strb(pfifo_head.desc.len[4:0]) : '1;
+    end else if (ev_beat) begin
+      ev_keep <= (ev_left == beatcnt_t'(2)) ? last_strb(ev_pkt.desc.len[4:0]) : '1;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BeatBytes; b++) ev_keep_bits[8*b+:8] = {8{ev_keep[b]}};
+  end
+
   always_ff @(posedge clk) begin
     if (rst || clear) begin
       enq.valid <= 1'b0;
@@ -534,7 +551,7 @@ module hu_hia_tx
     if (ev_load) begin
       enq.sop    <= ev_first;
       enq.eop    <= ev_last;
-      enq.data   <= dbuf_data;
+      enq.data   <= dbuf_data & swap_dw_bytes(ev_keep_bits);
       enq.desc   <= ev_pkt.desc;
       enq.poison <= 1'b0;
     end

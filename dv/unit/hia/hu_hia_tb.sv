@@ -144,7 +144,7 @@ module hu_hia_tb;
       why = $sformatf("descriptor %p, expected %p", seen.desc, exp.desc);
       return 0;
     end
-    for (int k = 0; k < int'(exp.desc.len); k++) begin
+    for (int k = 0; k < BeatBytes * beats_for(int'(exp.desc.len)); k++) begin
       if (seen.data[k] != exp.data[k]) begin
         why = $sformatf("byte %0d is %h, expected %h", k, seen.data[k], exp.data[k]);
         return 0;
@@ -367,6 +367,7 @@ module hu_hia_tb;
   int rx_prod = 0;
   int rx_cons = 0;
   txd_t tx_ring[$];
+  bit [7:0] tx_fill = 8'h00;
   int unsigned tx_done = 0;
   int unsigned rx_done = 0;
   int unsigned tx_int_done = 0;
@@ -419,9 +420,13 @@ module hu_hia_tb;
     d.pkt.desc.in_hopid = hopid;
     d.pkt.desc.out_adp = adp_t'(entry.dw0.out_adapter);
     d.pkt.desc.out_hopid = entry.dw0.out_hopid;
+    // Bytes past LENGTH are zero in the router, whatever the buffer holds
+    // up to the end of its last beat
     for (int k = 0; k < MaxPayloadBytes; k++) begin
-      d.pkt.data[k] = 8'($urandom());
+      d.pkt.data[k] = (k < len) ? 8'($urandom()) : 8'h00;
       if (k < len) mem[d.buf_addr+k] = d.pkt.data[k];
+      else if (len <= MaxPayloadBytes && k < BeatBytes * beats_for(misalign + len) - misalign)
+        mem[d.buf_addr+k] = (tx_fill != 0) ? tx_fill : 8'($urandom_range(1, 255));
     end
     if (d.status == StOk) tx_exp.push_back(d.pkt);
     if (d.status == StOk && hopid != 0 && entry.dw1.ce) sets_expected++;
@@ -667,6 +672,14 @@ module hu_hia_tb;
   task automatic test_lengths();
     setup_rings(16, 16);
     traffic(256, 1, 256, 1);
+  endtask
+
+  // Buffers filled with A5h past LENGTH, over lengths that end on and off a
+  // DW and a beat
+  task automatic test_tx_pad();
+    tx_fill = 8'hA5;
+    setup_rings(16, 16);
+    traffic(72, 1, 72, 1);
   endtask
 
   // Every flag, every status, HopID 0, PDF and SuppID patterns
@@ -1466,6 +1479,7 @@ module hu_hia_tb;
       "basic": test_basic();
       "traffic": test_traffic();
       "lengths": test_lengths();
+      "tx_pad": test_tx_pad();
       "flags": test_flags();
       "irq": test_irq();
       "err_tx_desc": test_error(0);
