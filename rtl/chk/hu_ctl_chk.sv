@@ -125,10 +125,12 @@ module hu_ctl_chk
   a_notif_between :
   assert property (@(posedge clk) disable iff (rst) notif_take |-> notif_valid && !eng_mid);
 
-  // The sequence number moves only when an event is retired
+  // The sequence number moves only when an event is retired. A reset of one
+  // cycle leaves $past with the number from before it, so the cycle after a
+  // reset is left out like those after a loss or clear.
   a_seq_step :
   assert property (@(posedge clk) disable iff (rst || clear || upstream_loss) !$past(
-      upstream_loss || clear
+      rst || upstream_loss || clear
   ) && (notif_seq != $past(
       notif_seq
   )) |-> $past(

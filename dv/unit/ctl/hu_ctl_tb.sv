@@ -1098,6 +1098,37 @@ module hu_ctl_tb
     expect_out(exp, "event taken in the first cycle after reset, acknowledged");
   endtask
 
+  // A reset of one cycle while a Hot Plug Event waits for its acknowledgement
+  // drops the event and restarts the sequence numbers
+  task automatic test_reset_one();
+    pkt_t exp[$];
+    rtr.topo_valid = 1'b1;
+    rtr.topo_id = 56'h00_0000_0000_0003;
+    rtr.depth = 3'd1;
+    rtr.notif_timeout = 8'd2;
+
+    hot_plug(0, 0);
+    expect_copy(hot_plug_event(1, 0, 0), 0, "first event");
+    acknowledge(1, 0);
+    settle(30);
+    hot_plug(1, 0);
+    expect_copy(hot_plug_event(3, 0, 1), 0, "second event");
+
+    rst <= 1'b1;
+    beat_q.delete();
+    @(posedge clk);
+    rst <= 1'b0;
+    room = RoomBeats;
+    settle(2 * 256 + 100);
+    expect_out(exp, "outstanding event dropped by a reset of one cycle");
+
+    hot_plug(0, 1);
+    expect_copy(hot_plug_event(1, 1, 0), 0, "sequence restarts after a reset of one cycle");
+    acknowledge(1, 0);
+    settle(2 * 256 + 100);
+    expect_out(exp, "event after the reset acknowledged");
+  endtask
+
   task automatic test_notif();
     pkt_t exp[$];
     int timeout = 2;
@@ -1731,6 +1762,7 @@ module hu_ctl_tb
       "mix": test_mix();
       "hold": test_hold();
       "first": test_first();
+      "reset_one": test_reset_one();
       "share": test_share();
       "clear_pop": test_clear_pop();
       default: $fatal(1, "unknown test %s", test);
