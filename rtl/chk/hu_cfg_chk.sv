@@ -84,7 +84,8 @@ module hu_cfg_chk
 
   // Sleep is entered only on idle stores with no port change in the two
   // cycles before, and left only on a wake source, a kept wake, a write that
-  // clears Sleep or a loss
+  // clears Sleep or a loss. A reset also leaves Sleep, and after a reset of
+  // one cycle $fell still sees the state from before it.
   a_sleep_needs_idle :
   assert property (@(posedge clk) disable iff (rst) $rose(sleep_ready) |-> $past(stores_idle));
 
@@ -98,7 +99,9 @@ module hu_cfg_chk
   ));
 
   a_wake_has_source :
-  assert property (@(posedge clk) disable iff (rst) $fell(
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && $fell(
       sleep_ready
   ) |-> $past(
       wake || hotplug || usb3_activity || upstream_loss || sleep_clear_write || wake_kept

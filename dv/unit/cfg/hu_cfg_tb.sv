@@ -1042,6 +1042,23 @@ module hu_cfg_tb
     check_read(2, 0, 0, 16, {source, " router space"});
   endtask
 
+  // A reset of one cycle in Sleep leaves Sleep, with no wake source
+  task automatic test_sleep_reset();
+    for (int a = 0; a <= MaxAdp; a++) lane_state[a] = LsDown;
+    repeat (2) @(posedge clk);
+    enumerate_with(32'h8000_0000);
+    request_sleep(32'h8000_0000);
+    @(posedge clk);
+    rst <= 1'b1;
+    @(posedge clk);
+    rst <= 1'b0;
+    model_reset();
+    expect_pin(1'b0, "first cycle after a reset of one cycle");
+    repeat (4) @(posedge clk);
+    expect_pin(1'b0, "after a reset of one cycle in Sleep");
+    check_read(2, 0, 5, 1, "after a reset of one cycle in Sleep");
+  endtask
+
   task automatic test_sleep();
     bit [31:0] data[$];
     for (int a = 0; a <= MaxAdp; a++) lane_state[a] = LsDown;
@@ -1406,6 +1423,7 @@ module hu_cfg_tb
       "sleep_race": test_sleep_race();
       "sleep_clear": test_sleep_clear();
       "sleep_hold": test_sleep_hold();
+      "sleep_reset": test_sleep_reset();
       default: $fatal(1, "unknown test %s", test);
     endcase
 
