@@ -30,8 +30,10 @@ module hu_link_chk (
   assert property (@(posedge clk) disable iff (rst) resync |-> up && !recovery && !came_up);
   a_up_steady :
   assert property (@(posedge clk) disable iff (rst) $rose(up) |-> came_up);
+  // The pins are sampled in reset, so up can fall in the first cycle after
+  // it while the state, already down, pulses nothing
   a_down_steady :
-  assert property (@(posedge clk) disable iff (rst) $fell(up) |-> went_down);
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) && $fell(up) |-> went_down);
   a_remove_paths :
   assert property (@(posedge clk) disable iff (rst) remove_paths |-> went_down);
   a_upstream_loss :

@@ -355,6 +355,30 @@ module tb_hu_link;
 
   endtask
 
+  // The link falls in a reset of one cycle: the unit comes out of reset
+  // down, with no event and no unplug pulse
+  task automatic test_reset_fall();
+    drive(1'b1, 1'b0);
+    compare_all("link up");
+    rst <= 1'b1;
+    link_up <= 1'b0;
+    @(posedge clk);
+    rst <= 1'b0;
+    model_state = ModelDown;
+    expect_came_up = 0;
+    expect_went_down = 0;
+    expect_resync = 0;
+    for (int d = 0; d < NumDuts; d++) begin
+      expect_events[d].delete();
+      seen_events[d].delete();
+    end
+    repeat (4) @(posedge clk);
+    for (int d = 0; d < NumDuts; d++) check(!st_up[d], "link up after a reset that saw it fall");
+    compare_all("link down across a reset of one cycle");
+    drive(1'b1, 1'b0);
+    compare_all("link up after the reset");
+  endtask
+
   //--------------------------------------------------------------------------
   // Device router links
 
@@ -534,6 +558,7 @@ module tb_hu_link;
         test_events_after_loss();
       end
       "upstream_down": test_upstream_down();
+      "reset_fall": test_reset_fall();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
 
