@@ -59,20 +59,20 @@ reset in mid-traffic, and a transfer in the first cycle after each.
      - ``lane_tx_frame``, ``lane_tx_frame_backpressure``, ``lane_tx_credit``, ``lane_tx_shared``, ``lane_tx_sync``, ``lane_tx_poison``, ``lane_tx_down``, ``lane_tx_recovery``, ``lane_tx_all``, ``lane_tx_clear``, ``lane_tx_clear_recovery*``, ``lane_tx_pace``
      - padding for 1 to 8 DWs; HEC regenerated; each record kind; SYNC with pending; poisoned refund; Recovery with a half-sent packet; hold until SYNC_DONE; link down with a full buffer; a start kept on the lane through a clear and withdrawn by Recovery before it is taken, of one beat and of several, dropped whole with nothing offered until SYNC_DONE; ``ded_ok``, ``ded_last`` and ``shared_ok`` read at the crossbar's pace, a decision every second cycle with its debit in the next
    * - ctl
-     - ``crc_*``, ``route_*``, ``request_*``, ``dup_*``, ``notif_*``, ``clear_*``, ``mix_*``, ``hold_*``, ``share_*``
-     - each PDF local and forwarded; a destination whose share of the control store is used up, with its packets dropped and counted as Ctl while other destinations go on; each error code; bad CRC and bad Length; duplicate hit and miss after wrap; retransmit; stale, repeated and wrong-kind acknowledgements; event queue full; Hot Plug Event held in Sleep while an error Notification goes out, then sent after the wake; an event taken in the cycle Sleep begins, which waits in the control unit and keeps it busy until the wake
+     - ``crc_*``, ``route_*``, ``request_*``, ``dup_*``, ``notif_*``, ``clear_*``, ``mix_*``, ``hold_*``, ``share_*``, ``reset_one_*``
+     - each PDF local and forwarded; a destination whose share of the control store is used up, with its packets dropped and counted as Ctl while other destinations go on; each error code; bad CRC and bad Length; duplicate hit and miss after wrap; retransmit; stale, repeated and wrong-kind acknowledgements; event queue full; Hot Plug Event held in Sleep while an error Notification goes out, then sent after the wake; an event taken in the cycle Sleep begins, which waits in the control unit and keeps it busy until the wake; a reset of exactly one cycle while a Hot Plug Event waits for its acknowledgement, after which the event is gone and the next one carries sequence number 0
    * - cfg
      - ``regs_*``, ``state_*``, ``counters_*``, ``path_*``, ``reset_*``, ``sleep_*``
-     - every register read after reset, the version included; every RW field written; every write restriction; each router state transition in both builds; counter saturation and clear with increment in one cycle; each wake source swept from one cycle before to three cycles after c, with its enable set and clear; a port change in each cycle around entry; wakes kept through ROUTER_CS_5 writes that hold entry off, and dropped by a write that clears Sleep; each answer four cycles after its DW is taken, a DW held in the skid register behind a waiting path DW
+     - every register read after reset, the version included; every RW field written; every write restriction; each router state transition in both builds; counter saturation and clear with increment in one cycle; each wake source swept from one cycle before to three cycles after c, with its enable set and clear; a port change in each cycle around entry; wakes kept through ROUTER_CS_5 writes that hold entry off, and dropped by a write that clears Sleep; each answer four cycles after its DW is taken, a DW held in the skid register behind a waiting path DW; a reset of exactly one cycle in Sleep (``sleep_reset_*``), with Sleep Ready low after it
    * - usb3
      - ``usb3_tx``, ``usb3_rx``, ``usb3_seq``, ``usb3_enable``, ``usb3_tx_bad``, ``usb3_abort``, ``usb3_term``, ``usb3_clear``, ``usb3_all_backpressure``, ``usb3_loss*``, ``usb3_held_start``, ``usb3_splice*``
      - each item kind; data packets of 17, 256, 257, 512 and 1044 bytes; each reassembly discard case; remote termination on each of its inputs; ``empty`` in the first cycle after a clear, with and without an item cut on its way to the link; 1,500 items whose segments are lost (12%) or poisoned (2%) at random, against a model of the receive rules; a Start after a DPH that waits alone in the holding register; a lost Middle, a lost End before the next Start, the Start of one packet with the End of the next and a Data Length past 1024, each discarded with one Framing count per segment, and a join of two packets of equal length, which is delivered
    * - hia
-     - ``basic``, ``traffic*``, ``lengths``, ``flags``, ``irq``, ``err_*``, ``inflight``, ``restart``, ``sleep_idle``, ``wake``
-     - as given in the host interface adapter section; the idle flag against the AXI4 and router ports cycle by cycle, with read-ahead receive descriptors, a packet waiting for a buffer and a transmit descriptor; WAKE and SLEEP around a wake, with an access in its first cycle
+     - ``basic``, ``traffic*``, ``lengths``, ``tx_pad``, ``flags``, ``irq``, ``err_*``, ``inflight``, ``restart``, ``sleep_idle``, ``wake``
+     - as given in the host interface adapter section; every transmit buffer holds nonzero bytes past LENGTH up to the end of its last beat, and every byte of the router beats past LENGTH is checked to be zero (``tx_pad`` fills them with A5h over lengths 1 to 72); the idle flag against the AXI4 and router ports cycle by cycle, with read-ahead receive descriptors, a packet waiting for a buffer and a transmit descriptor; WAKE and SLEEP around a wake, with an access in its first cycle
    * - link
-     - ``link_states``
-     - Down, Up, Recovery and back; plug and unplug events with DHP set and clear; upstream loss pulse
+     - ``link_states``, ``loss_clear``, ``upstream_down``, ``reset_fall``
+     - Down, Up, Recovery and back; plug and unplug events with DHP set and clear; upstream loss pulse; a link that falls in a reset of exactly one cycle, with no event or unplug pulse after it
 
 Top-level tests
 ===============
