@@ -81,7 +81,6 @@ module hu_buf_wr #(
 
   // Input
   logic                     in_ready;
-  logic     [          1:0] unused_in_count;
   logic                     head_pop;
   logic     [   InBits-1:0] head_word;
   logic                     head_sop;
@@ -118,6 +117,11 @@ module hu_buf_wr #(
   queue_t                   wr_queue;
   logic                     wr_detached;
 
+  // Removal of the cycle before, and input FIFO entries looked up before it
+  logic                     detach_late;
+  queue_t                   detach_late_queue;
+  logic                     head_removed;
+
   //--------------------------------------------------------------------------
   // Input. A lane beat is classified in the cycle it arrives, because the
   // lane ingress cannot wait; protocol and control beats pass a two-entry
@@ -129,8 +133,18 @@ module hu_buf_wr #(
     // beat needs no gating by them, which would only make it later.
     assign head_valid = enq.valid;
     assign head_word = {enq.sop, enq.eop, enq.poison, enq.desc, enq.data};
-    assign unused_in_count = '0;
+    assign head_removed = 1'b0;
   end else begin : g_fifo_in
+    logic   [1:0] in_count;
+    logic         in_push;
+    queue_t       in_queue;
+    logic         in_stale;
+    logic   [1:0] place;
+    logic   [1:0] slot_stale;
+    logic   [1:0] stale_next;
+    queue_t       slot_queue [2];
+    queue_t       queue_next [2];
+
     hu_fifo #(
         .Width(InBits),
         .Depth(2)
@@ -144,8 +158,45 @@ module hu_buf_wr #(
         .out_valid(head_valid),
         .out_ready(head_pop),
         .out_data (head_word),
-        .count    (unused_in_count)
+        .count    (in_count)
     );
+
+    // A first beat carries the lookup made two cycles before it is offered,
+    // so one taken up to the cycle after its queue's detach belongs to the
+    // removed path. The FIFO can hold it past the detach, so each entry
+    // keeps a mark, and a marked first beat is dropped as NoPath at the head.
+    assign in_push = enq.valid && in_ready;
+    assign in_queue = IsCtl ? queue_t'(enq.desc.out_adp) : queue_t'(enq.desc.in_hopid);
+    assign in_stale = enq.sop && ((detach && (pev_queue == in_queue)) ||
+        (detach_late && (detach_late_queue == in_queue)));
+    assign place = in_count - 2'(head_pop);
+
+    always_comb begin
+      stale_next = slot_stale;
+      queue_next = slot_queue;
+      for (int k = 0; k < 2; k++) begin
+        if (detach && (slot_queue[k] == pev_queue)) stale_next[k] = 1'b1;
+      end
+      if (head_pop) begin
+        stale_next[0] = stale_next[1];
+        queue_next[0] = queue_next[1];
+      end
+      if (in_push) begin
+        stale_next[place[0]] = in_stale;
+        queue_next[place[0]] = in_queue;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst || clear) slot_stale <= '0;
+      else slot_stale <= stale_next;
+    end
+
+    always_ff @(posedge clk) begin
+      slot_queue <= queue_next;
+    end
+
+    assign head_removed = slot_stale[0];
   end
 
   // A beat taken while clear is high is dropped with everything else
@@ -158,9 +209,23 @@ module hu_buf_wr #(
   assign sop_queue = IsCtl ? queue_t'(head_desc.out_adp) : queue_t'(head_desc.in_hopid);
   assign sop_select = NumQueues'(1) << sop_queue;
 
+  // A lane first beat is classified two cycles after its lookup, so beats of
+  // a removed queue are dropped in the detach cycle and the one after it.
+  // The flush has taken every packet admitted before.
+  always_ff @(posedge clk) begin
+    if (rst || clear) detach_late <= 1'b0;
+    else detach_late <= detach;
+  end
+
+  always_ff @(posedge clk) begin
+    detach_late_queue <= pev_queue;
+  end
+
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
-      path_ok[q] = path_valid[q] && !(detach && (pev_queue == queue_t'(q)));
+      path_ok[q] = path_valid[q] && !(detach && (pev_queue == queue_t'(q))) &&
+          !(IsLane && detach_late && (detach_late_queue == queue_t'(q))) &&
+          !(!IsLane && head_removed && (sop_queue == queue_t'(q)));
     end
   end
 

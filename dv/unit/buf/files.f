@@ -29,5 +29,6 @@ dv/unit/buf/tb_buf_pca.sv
 dv/unit/buf/tb_buf_progress.sv
 dv/unit/buf/tb_buf_stream.sv
 dv/unit/buf/tb_buf_setup.sv
+dv/unit/buf/tb_buf_rewrite.sv
 formal/hu_buf_queue_chk.sv
 formal/hu_buf_queue_bind.sv

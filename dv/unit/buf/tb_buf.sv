@@ -290,6 +290,8 @@ module tb_buf #(
     int held_start[NumQ];
     bit det;
     int det_q;
+    bit det_late;
+    int det_late_q;
     bit exp_ev;
     Pkt ev_pkt;
     bit exp_drop;
@@ -319,6 +321,20 @@ module tb_buf #(
                             (o.dw0.out_hopid != n.dw0.out_hopid) ||
                             (o.dw0.credits != n.dw0.credits));
       det_q = pev_hop_log[c-1];
+    end
+
+    // A lane first beat of cycle c was looked up two cycles earlier, so a
+    // removal of the cycle before the detach drops it too
+    det_late   = 1'b0;
+    det_late_q = 0;
+    if (pev_hop_log.exists(c - 2)) begin
+      path_entry_t o, n;
+      o = pev_old_log[c-2];
+      n = pev_new_log[c-2];
+      det_late = o.dw1.valid && (!n.dw1.valid || (o.dw0.out_adapter != n.dw0.out_adapter) ||
+                                 (o.dw0.out_hopid != n.dw0.out_hopid) ||
+                                 (o.dw0.credits != n.dw0.credits));
+      det_late_q = pev_hop_log[c-2];
     end
 
     // First dequeue stage sees the queue in cycle c
@@ -412,7 +428,7 @@ module tb_buf #(
         free -= held_start[h];
         if (h != 0 && held_start[h] > m_pca[h]) shared += held_start[h] - m_pca[h];
       end
-      path_ok = m_valid[q] && !(det && det_q == q);
+      path_ok = m_valid[q] && !(det && det_q == q) && !(det_late && det_late_q == q);
       arrivals[q]++;
       if (!path_ok) begin
         exp_drop = 1'b1;
@@ -755,7 +771,7 @@ module tb_buf #(
       tx_beat = 0;
     end
     if (!IsLane && !first_after && $urandom_range(99) >= valid_pct) return;
-    if (!IsLane && tx_beat == 0 && last_pev[tx_pkt.queue] >= cyc - 1) return;
+    if (!IsLane && tx_beat == 0 && last_pev[tx_pkt.queue] >= cyc - 2) return;
     enq.valid = 1'b1;
     enq.sop = (tx_beat == 0);
     enq.eop = (tx_beat == tx_pkt.beats - 1);
