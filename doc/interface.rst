@@ -942,7 +942,11 @@ Removing a stray path changes nothing for the owner. Removing the owner
 frees the flow, and the packets of a stray path that stays valid are still
 discarded. Only a removal (Valid cleared, or a new Output Adapter, Output
 HopID or Path Credits Allocated) clears the stray count of a queue, since
-the buffer flushes the queue then.
+the buffer flushes the queue then. The clear takes effect at the end of the
+cycle after the event, and the crossbar also drops the stray that an
+enqueue event of that cycle brings to the queue. The buffer sends no later
+enqueue event for a packet looked up on the removed entry (see Path
+tables).
 
 The next path change event of a valid path with the pair of a free flow
 takes the flow over. This is a setup, or a rewrite of a path that was
@@ -1190,6 +1194,25 @@ count is lost. The counter-set event of a poisoned discard that falls in
 the cycle of a counted overflow drop waits the same way, in a backlog of
 its own set, and while that backlog is full the discard waits at the
 dequeue.
+
+A packet belongs to the entry that its lookup saw, so a removal must also
+catch the packets still on their way from the lookup to the buffer. A lane
+start reaches the buffer two cycles after its lookup, and a USB3 or PCIe
+adapter offers a first beat with the entry that it looked up two cycles
+before. For an event presented in cycle t + 2, the buffer detaches the
+queue in cycle t + 3 and drops as NoPath every first beat of that queue
+that it classifies in cycle t + 3 or t + 4. A protocol store also drops
+every first beat of the queue that its input FIFO took by cycle t + 4, when
+it reaches the head, however long it waited there. Each packet looked up on
+the old entry is therefore counted once as NoPath at the buffer's adapter,
+either flushed or dropped, and the last enqueue event that such a packet
+can cause leaves the buffer in cycle t + 3. For example, when a write taken
+in cycle 100 moves HopID 9 from Output HopID 20 to 21, a lane start looked
+up in cycle 102 reaches the buffer in cycle 104 and is dropped as NoPath,
+and one looked up in cycle 103 is admitted in cycle 105 and leaves on
+HopID 21. The host interface adapter looks up a path when it reads the
+descriptor, much earlier, and its ring has a rule of its own (Host
+interface adapter, "Transmit descriptor").
 
 Each buffer drives ``empty`` high when every cell of its store is free, no
 detached cell waits for the walker and no packet is being written or read.
@@ -1862,7 +1885,7 @@ DW    Counter         Counts
 ====  ==============  ============================================================
 00h   HecCorrected    headers corrected at this lane ingress
 01h   HecDropped      packets dropped at this lane ingress for an uncorrectable header
-02h   NoPath          packets dropped because no valid path exists: at ingress, flushed from a removed path, at an inactive USB3 or PCIe adapter
+02h   NoPath          packets dropped because no valid path exists: at ingress, flushed from a removed path or looked up on its old entry, at an inactive USB3 or PCIe adapter
 03h   Framing         packets that ended early or ran past their Length at this ingress, beats outside a packet, USB3 segments discarded by reassembly, USB3 items too long, PCIe framing faults (see PCIe tunneling)
 04h   Overflow        packets dropped at this ingress because no credit class had room
 05h   Poisoned        poisoned packets discarded by this buffer or sent poisoned by this egress

@@ -703,7 +703,13 @@ Weaknesses found by review and probes
 * A plug or unplug holds Sleep entry off for two cycles even with DHP set.
 * The host interface adapter applies a path change only to descriptors
   read after it, and completes a descriptor whose packet a router clear
-  dropped with OK status (the host build never raises a clear).
+  dropped with OK status (the host build never raises a clear). When a
+  rewrite moves a path to another Output Adapter or Output HopID, a
+  packet of a descriptor read before it that reaches the buffer more than
+  two cycles after the event is admitted to the new path's queue with the
+  old pair, and the crossbar discards it as a stray at the old egress
+  (LinkDiscard) instead of NoPath at adapter 5. The specification asks
+  the CM to let the ring drain first.
 * Elaboration warns that reads of non-power-of-two queues (``hu_fifo`` of
   depth 3 and 17, the USB3 segmenter's tail, the lane egress packer's
   chunk table) can pass their end. Every such read is bounded by the

@@ -51,7 +51,7 @@ reset in mid-traffic, and a transfer in the first cycle after each.
      - two-DW commit, one-DW merge of each DW, entry 0 write ignored, each Priority class, event on each field, no event on no change, lookup in the commit cycle and the next, unplug walk, back-to-back reads and back-to-back writes held through a walk with the walk's bound and event cycles exact, an access in the cycle after the unplug, a walk started again in its middle
    * - buf
      - ``lane_*``, ``proto_*``, ``ctl_*``
-     - dedicated, shared and reserve enqueue; overflow; refusal for detached, empty and poisoned head; flush while reading; short and long packets; free list empty; clear and reset mid-packet; an allocation raised while the reader holds one packet of the path, or three packets above the old allocation, after which every packet the partner may send within the new allocation is dedicated and the store drains empty
+     - dedicated, shared and reserve enqueue; overflow; refusal for detached, empty and poisoned head; flush while reading; short and long packets; free list empty; clear and reset mid-packet; an allocation raised while the reader holds one packet of the path, or three packets above the old allocation, after which every packet the partner may send within the new allocation is dedicated and the store drains empty; an Output HopID rewrite with a first beat offered at each offset from two cycles before the event to four after, and with two first beats waiting in a protocol store's input FIFO, where every packet looked up on the old entry is counted once as NoPath and gives no enqueue event after the crossbar's window (``lane_rewrite_race``, ``proto_rewrite_race``)
    * - xbar
      - ``weights``, ``weights_lost``, ``priority``, ``ese_shared``, ``last_credit``, ``contention``, ``removal``, ``b2b64``, ``discard``, ``hold``, ``random_*``, ``clear``, ``reset``, ``*_device``, ``stray*``, ``takeover*``, ``stale_*``
      - each Priority level; Weight 0, 1 and 15; loser of an ingress decides again; Weight 4:1 held within 10% while another egress makes over 100 asks of the Weight 4 flow lose at its ingress; refund on refusal; ESE flow on the last shared credit; a decision every second cycle while a Weight 4 flow keeps spending its only dedicated credit; room exhausted; discard and hold; strays of two queues drained within the stray bound while other paths keep their ingress at line rate; a stray path that takes over a free flow by a rewrite of each of Weight, ISE, ESE, CE and Counter ID discards its earlier packets and sends the later ones in order; a path moved while one to three of its requests wait at a busy buffer, each request refused and refunded and every later packet sent at the new output; a move that meets the old flow's last request at each stage from the scheduler to the buffer, with a packet looked up on the old entry after the flush drained as a stray
