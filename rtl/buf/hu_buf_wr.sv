@@ -139,7 +139,7 @@ module hu_buf_wr #(
     logic         in_push;
     queue_t       in_queue;
     logic         in_stale;
-    logic   [1:0] place;
+    logic         place;
     logic   [1:0] slot_stale;
     logic   [1:0] stale_next;
     queue_t       slot_queue [2];
@@ -169,7 +169,8 @@ module hu_buf_wr #(
     assign in_queue = IsCtl ? queue_t'(enq.desc.out_adp) : queue_t'(enq.desc.in_hopid);
     assign in_stale = enq.sop && ((detach && (pev_queue == in_queue)) ||
         (detach_late && (detach_late_queue == in_queue)));
-    assign place = in_count - 2'(head_pop);
+    // a push never meets a full FIFO, so it lands behind what stays
+    assign place = (in_count != '0) && !head_pop;
 
     always_comb begin
       stale_next = slot_stale;
@@ -182,8 +183,8 @@ module hu_buf_wr #(
         queue_next[0] = queue_next[1];
       end
       if (in_push) begin
-        stale_next[place[0]] = in_stale;
-        queue_next[place[0]] = in_queue;
+        stale_next[place] = in_stale;
+        queue_next[place] = in_queue;
       end
     end
 
