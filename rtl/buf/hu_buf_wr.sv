@@ -222,11 +222,13 @@ module hu_buf_wr #(
     detach_late_queue <= pev_queue;
   end
 
+  // A protocol store reads path_ok of the head's queue only, so the head's
+  // mark applies to every queue.
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
       path_ok[q] = path_valid[q] && !(detach && (pev_queue == queue_t'(q))) &&
           !(IsLane && detach_late && (detach_late_queue == queue_t'(q))) &&
-          !(!IsLane && head_removed && (sop_queue == queue_t'(q)));
+          !(!IsLane && head_removed);
     end
   end
 
