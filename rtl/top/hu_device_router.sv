@@ -192,6 +192,7 @@ module hu_device_router
   pcie_sts_t pcie_sts[NumPe];
   logic [NumAdp-1:0] adp_up;
   logic clear;
+  logic asleep;
 
   // Store status, read only by the bound checker of the top
   /* verilator lint_off UNUSEDSIGNAL */
@@ -207,7 +208,7 @@ module hu_device_router
   assign lane_rx[0].data = p0_rx_data;
   assign lane_rx[0].sop_dw = p0_rx_sop_dw;
   assign lane_rx[0].eop_dw = p0_rx_eop_dw;
-  assign p0_tx_valid = lane_tx[0].valid;
+  assign p0_tx_valid = lane_tx[0].valid && !rst;
   assign lane_tx[0].ready = p0_tx_ready;
   assign p0_tx_sop = lane_tx[0].sop;
   assign p0_tx_eop = lane_tx[0].eop;
@@ -217,11 +218,11 @@ module hu_device_router
   assign p0_tx_poison = lane_tx[0].poison;
   assign crec_in[0].valid = p0_crec_in_valid;
   assign crec_in[0].rec = p0_crec_in;
-  assign p0_crec_out_valid = crec_out[0].valid;
+  assign p0_crec_out_valid = crec_out[0].valid && !rst;
   assign p0_crec_out = crec_out[0].rec;
   assign link_up[0] = p0_link_up;
   assign link_recovery[0] = p0_link_recovery;
-  assign p0_lr_req = lr_req[0];
+  assign p0_lr_req = lr_req[0] && !rst;
   assign p0_lane_disable = lane_disable[0];
 
   // Port 1
@@ -231,7 +232,7 @@ module hu_device_router
   assign lane_rx[1].data = p1_rx_data;
   assign lane_rx[1].sop_dw = p1_rx_sop_dw;
   assign lane_rx[1].eop_dw = p1_rx_eop_dw;
-  assign p1_tx_valid = lane_tx[1].valid;
+  assign p1_tx_valid = lane_tx[1].valid && !rst;
   assign lane_tx[1].ready = p1_tx_ready;
   assign p1_tx_sop = lane_tx[1].sop;
   assign p1_tx_eop = lane_tx[1].eop;
@@ -241,11 +242,11 @@ module hu_device_router
   assign p1_tx_poison = lane_tx[1].poison;
   assign crec_in[1].valid = p1_crec_in_valid;
   assign crec_in[1].rec = p1_crec_in;
-  assign p1_crec_out_valid = crec_out[1].valid;
+  assign p1_crec_out_valid = crec_out[1].valid && !rst;
   assign p1_crec_out = crec_out[1].rec;
   assign link_up[1] = p1_link_up;
   assign link_recovery[1] = p1_link_recovery;
-  assign p1_lr_req = lr_req[1];
+  assign p1_lr_req = lr_req[1] && !rst;
   assign p1_lane_disable = lane_disable[1];
 
   // Port 2
@@ -255,7 +256,7 @@ module hu_device_router
   assign lane_rx[2].data = p2_rx_data;
   assign lane_rx[2].sop_dw = p2_rx_sop_dw;
   assign lane_rx[2].eop_dw = p2_rx_eop_dw;
-  assign p2_tx_valid = lane_tx[2].valid;
+  assign p2_tx_valid = lane_tx[2].valid && !rst;
   assign lane_tx[2].ready = p2_tx_ready;
   assign p2_tx_sop = lane_tx[2].sop;
   assign p2_tx_eop = lane_tx[2].eop;
@@ -265,24 +266,26 @@ module hu_device_router
   assign p2_tx_poison = lane_tx[2].poison;
   assign crec_in[2].valid = p2_crec_in_valid;
   assign crec_in[2].rec = p2_crec_in;
-  assign p2_crec_out_valid = crec_out[2].valid;
+  assign p2_crec_out_valid = crec_out[2].valid && !rst;
   assign p2_crec_out = crec_out[2].rec;
   assign link_up[2] = p2_link_up;
   assign link_recovery[2] = p2_link_recovery;
-  assign p2_lr_req = lr_req[2];
+  assign p2_lr_req = lr_req[2] && !rst;
   assign p2_lane_disable = lane_disable[2];
 
   // USB3 adapter 0 (adapter 7)
   assign u3_in[0].valid = u0_in_valid;
-  // The USB3 and PCIe ports' readies are held low here while rst is high, so
-  // the adapters keep the reset off their own outputs.
+  // Every ready and valid of the USB3, PCIe and lane ports, lr_req and
+  // sleep_ready are held low here while rst is high, so the units keep the
+  // reset off their own outputs. A unit's registered valid still shows the
+  // state from before the reset in its first cycle.
   assign u0_in_ready = u3_in[0].ready && !rst;
   assign u3_in[0].sop = u0_in_sop;
   assign u3_in[0].eop = u0_in_eop;
   assign u3_in[0].kind = u0_in_kind;
   assign u3_in[0].data = u0_in_data;
   assign u3_in[0].bytes = u0_in_bytes;
-  assign u0_out_valid = u3_out[0].valid;
+  assign u0_out_valid = u3_out[0].valid && !rst;
   assign u3_out[0].ready = u0_out_ready;
   assign u0_out_sop = u3_out[0].sop;
   assign u0_out_eop = u3_out[0].eop;
@@ -320,7 +323,7 @@ module hu_device_router
   assign pe[0].in_data = pe0_in_data;
   assign pe[0].in_last = pe0_in_last;
   assign pe[0].in_nullify = pe0_in_nullify;
-  assign pe0_out_valid = pe[0].out_valid;
+  assign pe0_out_valid = pe[0].out_valid && !rst;
   assign pe0_out_sop = pe[0].out_sop;
   assign pe0_out_eop = pe[0].out_eop;
   assign pe0_out_kind = pe[0].out_kind;
@@ -331,15 +334,15 @@ module hu_device_router
   assign pe[0].os_in_valid = pe0_os_in_valid;
   assign pe0_os_in_ready = pe[0].os_in_ready && !rst;
   assign pe[0].os_in_data = pe0_os_in_data;
-  assign pe0_os_out_valid = pe[0].os_out_valid;
+  assign pe0_os_out_valid = pe[0].os_out_valid && !rst;
   assign pe0_os_out_data = pe[0].os_out_data;
   assign pe[0].ei_in = pe0_ei_in;
-  assign pe0_ei_out = pe[0].ei_out;
+  assign pe0_ei_out = pe[0].ei_out || rst;
   assign pe[0].ltssm = pe0_ltssm;
   assign pe[0].link_up = pe0_link_up;
-  assign pe0_tunnel_up = pe[0].tunnel_up;
+  assign pe0_tunnel_up = pe[0].tunnel_up && !rst;
   assign pe[0].perst_n_in = pe0_perst_n_in;
-  assign pe0_perst_n_out = pe[0].perst_n_out;
+  assign pe0_perst_n_out = pe[0].perst_n_out && !rst;
   assign proto_remote_term[proto_index(Build, 8)] = 1'b0;
 
   hu_pcie #(
@@ -356,7 +359,7 @@ module hu_device_router
       .ctl   (pcie_ctl[0]),
       .sts   (pcie_sts[0]),
       .adp_up(adp_up),
-      .sleep (sleep_ready),
+      .sleep (asleep),
       .empty (proto_empty[proto_index(Build, 8)]),
       .cnt   (proto_cnt[proto_index(Build, 8)])
   );
@@ -371,7 +374,7 @@ module hu_device_router
   assign pe[1].in_data = pe1_in_data;
   assign pe[1].in_last = pe1_in_last;
   assign pe[1].in_nullify = pe1_in_nullify;
-  assign pe1_out_valid = pe[1].out_valid;
+  assign pe1_out_valid = pe[1].out_valid && !rst;
   assign pe1_out_sop = pe[1].out_sop;
   assign pe1_out_eop = pe[1].out_eop;
   assign pe1_out_kind = pe[1].out_kind;
@@ -382,13 +385,13 @@ module hu_device_router
   assign pe[1].os_in_valid = pe1_os_in_valid;
   assign pe1_os_in_ready = pe[1].os_in_ready && !rst;
   assign pe[1].os_in_data = pe1_os_in_data;
-  assign pe1_os_out_valid = pe[1].os_out_valid;
+  assign pe1_os_out_valid = pe[1].os_out_valid && !rst;
   assign pe1_os_out_data = pe[1].os_out_data;
   assign pe[1].ei_in = pe1_ei_in;
-  assign pe1_ei_out = pe[1].ei_out;
+  assign pe1_ei_out = pe[1].ei_out || rst;
   assign pe[1].ltssm = pe1_ltssm;
   assign pe[1].link_up = pe1_link_up;
-  assign pe1_tunnel_up = pe[1].tunnel_up;
+  assign pe1_tunnel_up = pe[1].tunnel_up && !rst;
   assign pe[1].perst_n_in = pe1_perst_n_in;
   assign pe1_perst_n_out = pe[1].perst_n_out;
   assign proto_remote_term[proto_index(Build, 9)] = 1'b0;
@@ -407,7 +410,7 @@ module hu_device_router
       .ctl   (pcie_ctl[1]),
       .sts   (pcie_sts[1]),
       .adp_up(adp_up),
-      .sleep (sleep_ready),
+      .sleep (asleep),
       .empty (proto_empty[proto_index(Build, 9)]),
       .cnt   (proto_cnt[proto_index(Build, 9)])
   );
@@ -438,10 +441,12 @@ module hu_device_router
       .clear            (clear),
       .wake             (wake),
       .usb3_activity    (u0_in_valid),
-      .sleep_ready      (sleep_ready),
+      .sleep_ready      (asleep),
       .sleep_idle       (sleep_idle),
       .stores_clear     (stores_clear),
       .credits_clear    (credits_clear)
   );
+
+  assign sleep_ready = asleep && !rst;
 
 endmodule

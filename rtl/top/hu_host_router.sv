@@ -205,6 +205,8 @@ module hu_host_router
   pcie_sts_t pcie_sts[NumPe];
   logic [NumAdp-1:0] adp_up;
   logic clear;
+  logic hia_irq;
+  logic asleep;
 
   // Store status, read only by the bound checker of the top
   /* verilator lint_off UNUSEDSIGNAL */
@@ -213,8 +215,10 @@ module hu_host_router
   logic credits_clear;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The readies of the USB3, PCIe and AXI ports are held low here while rst
-  // is high, so the units keep the reset off their own outputs.
+  // Every ready and valid of the USB3, PCIe, lane and AXI ports, lr_req,
+  // irq and sleep_ready are held low here while rst is high, so the units
+  // keep the reset off their own outputs. A unit's registered valid still
+  // shows the state from before the reset in its first cycle.
 
   // Port 0
   assign lane_rx[0].valid = p0_rx_valid;
@@ -223,7 +227,7 @@ module hu_host_router
   assign lane_rx[0].data = p0_rx_data;
   assign lane_rx[0].sop_dw = p0_rx_sop_dw;
   assign lane_rx[0].eop_dw = p0_rx_eop_dw;
-  assign p0_tx_valid = lane_tx[0].valid;
+  assign p0_tx_valid = lane_tx[0].valid && !rst;
   assign lane_tx[0].ready = p0_tx_ready;
   assign p0_tx_sop = lane_tx[0].sop;
   assign p0_tx_eop = lane_tx[0].eop;
@@ -233,11 +237,11 @@ module hu_host_router
   assign p0_tx_poison = lane_tx[0].poison;
   assign crec_in[0].valid = p0_crec_in_valid;
   assign crec_in[0].rec = p0_crec_in;
-  assign p0_crec_out_valid = crec_out[0].valid;
+  assign p0_crec_out_valid = crec_out[0].valid && !rst;
   assign p0_crec_out = crec_out[0].rec;
   assign link_up[0] = p0_link_up;
   assign link_recovery[0] = p0_link_recovery;
-  assign p0_lr_req = lr_req[0];
+  assign p0_lr_req = lr_req[0] && !rst;
   assign p0_lane_disable = lane_disable[0];
 
   // Port 1
@@ -247,7 +251,7 @@ module hu_host_router
   assign lane_rx[1].data = p1_rx_data;
   assign lane_rx[1].sop_dw = p1_rx_sop_dw;
   assign lane_rx[1].eop_dw = p1_rx_eop_dw;
-  assign p1_tx_valid = lane_tx[1].valid;
+  assign p1_tx_valid = lane_tx[1].valid && !rst;
   assign lane_tx[1].ready = p1_tx_ready;
   assign p1_tx_sop = lane_tx[1].sop;
   assign p1_tx_eop = lane_tx[1].eop;
@@ -257,11 +261,11 @@ module hu_host_router
   assign p1_tx_poison = lane_tx[1].poison;
   assign crec_in[1].valid = p1_crec_in_valid;
   assign crec_in[1].rec = p1_crec_in;
-  assign p1_crec_out_valid = crec_out[1].valid;
+  assign p1_crec_out_valid = crec_out[1].valid && !rst;
   assign p1_crec_out = crec_out[1].rec;
   assign link_up[1] = p1_link_up;
   assign link_recovery[1] = p1_link_recovery;
-  assign p1_lr_req = lr_req[1];
+  assign p1_lr_req = lr_req[1] && !rst;
   assign p1_lane_disable = lane_disable[1];
 
   // USB3 adapter 0 (adapter 6)
@@ -272,7 +276,7 @@ module hu_host_router
   assign u3_in[0].kind = u0_in_kind;
   assign u3_in[0].data = u0_in_data;
   assign u3_in[0].bytes = u0_in_bytes;
-  assign u0_out_valid = u3_out[0].valid;
+  assign u0_out_valid = u3_out[0].valid && !rst;
   assign u3_out[0].ready = u0_out_ready;
   assign u0_out_sop = u3_out[0].sop;
   assign u0_out_eop = u3_out[0].eop;
@@ -308,7 +312,7 @@ module hu_host_router
   assign u3_in[1].kind = u1_in_kind;
   assign u3_in[1].data = u1_in_data;
   assign u3_in[1].bytes = u1_in_bytes;
-  assign u1_out_valid = u3_out[1].valid;
+  assign u1_out_valid = u3_out[1].valid && !rst;
   assign u3_out[1].ready = u1_out_ready;
   assign u1_out_sop = u3_out[1].sop;
   assign u1_out_eop = u3_out[1].eop;
@@ -340,7 +344,7 @@ module hu_host_router
   hu_axi_if axi ();
   hu_axil_if axil ();
 
-  assign m_axi_arvalid = axi.arvalid;
+  assign m_axi_arvalid = axi.arvalid && !rst;
   assign axi.arready = m_axi_arready;
   assign m_axi_arid = axi.arid;
   assign m_axi_araddr = axi.araddr;
@@ -353,14 +357,14 @@ module hu_host_router
   assign axi.rdata = m_axi_rdata;
   assign axi.rresp = m_axi_rresp;
   assign axi.rlast = m_axi_rlast;
-  assign m_axi_awvalid = axi.awvalid;
+  assign m_axi_awvalid = axi.awvalid && !rst;
   assign axi.awready = m_axi_awready;
   assign m_axi_awid = axi.awid;
   assign m_axi_awaddr = axi.awaddr;
   assign m_axi_awlen = axi.awlen;
   assign m_axi_awsize = axi.awsize;
   assign m_axi_awburst = axi.awburst;
-  assign m_axi_wvalid = axi.wvalid;
+  assign m_axi_wvalid = axi.wvalid && !rst;
   assign axi.wready = m_axi_wready;
   assign m_axi_wdata = axi.wdata;
   assign m_axi_wstrb = axi.wstrb;
@@ -377,13 +381,13 @@ module hu_host_router
   assign s_axil_wready = axil.wready && !rst;
   assign axil.wdata = s_axil_wdata;
   assign axil.wstrb = s_axil_wstrb;
-  assign s_axil_bvalid = axil.bvalid;
+  assign s_axil_bvalid = axil.bvalid && !rst;
   assign axil.bready = s_axil_bready;
   assign s_axil_bresp = axil.bresp;
   assign axil.arvalid = s_axil_arvalid;
   assign s_axil_arready = axil.arready && !rst;
   assign axil.araddr = s_axil_araddr;
-  assign s_axil_rvalid = axil.rvalid;
+  assign s_axil_rvalid = axil.rvalid && !rst;
   assign axil.rready = s_axil_rready;
   assign s_axil_rdata = axil.rdata;
   assign s_axil_rresp = axil.rresp;
@@ -397,8 +401,8 @@ module hu_host_router
       .clear (clear),
       .axi   (axi),
       .axil  (axil),
-      .irq   (irq),
-      .asleep(sleep_ready),
+      .irq   (hia_irq),
+      .asleep(asleep),
       .idle  (proto_empty[0]),
       .lookup(proto_lookup[0]),
       .enq   (proto_enq[0]),
@@ -406,6 +410,7 @@ module hu_host_router
       .cnt   (proto_cnt[0])
   );
 
+  assign irq = hia_irq && !rst;
   assign proto_remote_term[0] = 1'b0;
 
   // PCIe adapter 0 (adapter 8, Downstream)
@@ -418,7 +423,7 @@ module hu_host_router
   assign pe[0].in_data = pe0_in_data;
   assign pe[0].in_last = pe0_in_last;
   assign pe[0].in_nullify = pe0_in_nullify;
-  assign pe0_out_valid = pe[0].out_valid;
+  assign pe0_out_valid = pe[0].out_valid && !rst;
   assign pe0_out_sop = pe[0].out_sop;
   assign pe0_out_eop = pe[0].out_eop;
   assign pe0_out_kind = pe[0].out_kind;
@@ -429,13 +434,13 @@ module hu_host_router
   assign pe[0].os_in_valid = pe0_os_in_valid;
   assign pe0_os_in_ready = pe[0].os_in_ready && !rst;
   assign pe[0].os_in_data = pe0_os_in_data;
-  assign pe0_os_out_valid = pe[0].os_out_valid;
+  assign pe0_os_out_valid = pe[0].os_out_valid && !rst;
   assign pe0_os_out_data = pe[0].os_out_data;
   assign pe[0].ei_in = pe0_ei_in;
-  assign pe0_ei_out = pe[0].ei_out;
+  assign pe0_ei_out = pe[0].ei_out || rst;
   assign pe[0].ltssm = pe0_ltssm;
   assign pe[0].link_up = pe0_link_up;
-  assign pe0_tunnel_up = pe[0].tunnel_up;
+  assign pe0_tunnel_up = pe[0].tunnel_up && !rst;
   assign pe[0].perst_n_in = pe0_perst_n_in;
   assign pe0_perst_n_out = pe[0].perst_n_out;
   assign proto_remote_term[proto_index(Build, 8)] = 1'b0;
@@ -454,7 +459,7 @@ module hu_host_router
       .ctl   (pcie_ctl[0]),
       .sts   (pcie_sts[0]),
       .adp_up(adp_up),
-      .sleep (sleep_ready),
+      .sleep (asleep),
       .empty (proto_empty[proto_index(Build, 8)]),
       .cnt   (proto_cnt[proto_index(Build, 8)])
   );
@@ -485,10 +490,12 @@ module hu_host_router
       .clear            (clear),
       .wake             (wake),
       .usb3_activity    (u0_in_valid || u1_in_valid),
-      .sleep_ready      (sleep_ready),
+      .sleep_ready      (asleep),
       .sleep_idle       (sleep_idle),
       .stores_clear     (stores_clear),
       .credits_clear    (credits_clear)
   );
+
+  assign sleep_ready = asleep && !rst;
 
 endmodule
