@@ -71,7 +71,7 @@ module hu_buf_chk #(
 
     input logic                 path_event,
     input hu_pkg::hopid_t       path_event_hopid,
-    input logic [          6:0] path_event_credits,
+    input logic           [6:0] path_event_credits,
 
     input logic                 dfree_valid,
     input logic [ CellBits-1:0] dfree_cell,
@@ -183,7 +183,7 @@ module hu_buf_chk #(
   logic                 written_event;
   logic [QueueBits-1:0] written_queue;
   logic [          6:0] written_credits;
-  logic [          6:0] written          [NumQueues];
+  logic [          6:0] written         [NumQueues];
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
@@ -346,6 +346,10 @@ module hu_buf_chk #(
   // order, whether it waited in the read queue or went straight to the
   // output register. Each packet leaves with the descriptor and head DW it
   // was admitted with, and its grant carries the form of that descriptor.
+  // The descriptor is taken when the first word is read, because the cell
+  // is freed at its last word and can be admitted again before the packet's
+  // first beat leaves. A grant reads its cell one cycle after the decision,
+  // while the cell still waits for its read.
   typedef struct {
     logic [hu_pkg::BeatBits-1:0] data;
     logic                        sop;
@@ -353,7 +357,7 @@ module hu_buf_chk #(
   } beat_entry_t;
 
   beat_entry_t                      beats_due      [    $];
-  int                               cells_due      [    $];
+  hu_pkg::pkt_desc_t                descs_due      [    $];
   hu_pkg::pkt_desc_t                admitted       [Cells];
   logic                             decided_q;
   logic              [CellBits-1:0] decided_cell_q;
@@ -361,11 +365,11 @@ module hu_buf_chk #(
   always_ff @(posedge clk) begin
     if (rst || clear) begin
       beats_due.delete();
-      cells_due.delete();
+      descs_due.delete();
       decided_q <= 1'b0;
     end else begin
       if (admit) admitted[free_head] <= head_desc;
-      if (store_rd_en && store_rd_word == '0) cells_due.push_back(int'(store_rd_cell));
+      if (store_rd_en && store_rd_word == '0) descs_due.push_back(admitted[store_rd_cell]);
       decided_q <= decide_grant;
       decided_cell_q <= decide_cell;
       if (resp_valid && resp_grant) begin
@@ -381,9 +385,9 @@ module hu_buf_chk #(
         if (beats_due.size() != 0) void'(beats_due.pop_front());
         if (rd_sop) begin
           a_head_kept :
-          assert (cells_due.size() != 0 && rd_desc == admitted[cells_due[0]])
+          assert (descs_due.size() != 0 && rd_desc == descs_due[0])
           else $error("descriptor or head DW of the packet read differs from its admission");
-          if (cells_due.size() != 0) void'(cells_due.pop_front());
+          if (descs_due.size() != 0) void'(descs_due.pop_front());
         end
       end
       if (word_arrive) begin

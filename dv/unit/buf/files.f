@@ -31,3 +31,4 @@ dv/unit/buf/tb_buf_stream.sv
 dv/unit/buf/tb_buf_setup.sv
 formal/hu_buf_queue_chk.sv
 formal/hu_buf_queue_bind.sv
+dv/unit/buf/tb_buf_reuse.sv
