@@ -20,22 +20,31 @@
     if (p1_lr_req !== 1'b0) names = {names, " p1_lr_req"};
     if (p2_lr_req !== 1'b0) names = {names, " p2_lr_req"};
     if (u0_out_valid !== 1'b0) names = {names, " u0_out_valid"};
+    if (pe0_out_valid !== 1'b0) names = {names, " pe0_out_valid"};
+    if (pe1_out_valid !== 1'b0) names = {names, " pe1_out_valid"};
+    if (pe0_os_out_valid !== 1'b0) names = {names, " pe0_os_out_valid"};
+    if (pe1_os_out_valid !== 1'b0) names = {names, " pe1_os_out_valid"};
     if (sleep_ready !== 1'b0) names = {names, " sleep_ready"};
+    if (pe0_ei_out !== 1'b1) names = {names, " pe0_ei_out"};
+    if (pe1_ei_out !== 1'b1) names = {names, " pe1_ei_out"};
+    if (pe0_tunnel_up !== 1'b0) names = {names, " pe0_tunnel_up"};
+    if (pe1_tunnel_up !== 1'b0) names = {names, " pe1_tunnel_up"};
+    if (pe0_perst_n_out !== 1'b0) names = {names, " pe0_perst_n_out"};
+    if (pe1_perst_n_out !== 1'b1) names = {names, " pe1_perst_n_out"};
     return names;
   endfunction
 
-  // The ready is low in every reset cycle. Registered valids are checked
-  // from the second one, since the first still shows the state before the
-  // edge that took the reset.
+  // Every ready and valid output is low in every reset cycle, the first
+  // included
   always @(posedge clk) begin
     if (reset_watch && rst) begin
       string names;
       reset_cycles_seen++;
-      check(u0_in_ready === 1'b0, "u0_in_ready high while rst is high");
-      if (rst_seen) begin
-        names = valids_high();
-        check(names == "", $sformatf("output valid high in reset:%s", names));
-      end
+      check(u0_in_ready === 1'b0 && pe0_in_ready === 1'b0 && pe1_in_ready === 1'b0 &&
+            pe0_os_in_ready === 1'b0 && pe1_os_in_ready === 1'b0,
+            "a ready output is high while rst is high");
+      names = valids_high();
+      check(names == "", $sformatf("output not at its reset value while rst is high:%s", names));
     end
   end
 
@@ -618,4 +627,147 @@
 
     pcie_traffic_one(8, 0, 30, 31);
     pcie_traffic_one(9, 1, 32, 33);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Resets at random points of traffic on every lane, USB3 and PCIe port.
+  // Every valid output and lr_req must be low in every reset cycle. The
+  // units' own valids are read at the first reset cycle only to count how
+  // often the reset caught them high, so that the test is known to reach
+  // the case.
+
+  int caught_tx = 0;
+  int caught_crec = 0;
+  int caught_other = 0;
+
+  always @(posedge clk) begin
+    if (reset_watch && rst && !rst_seen) begin
+      if (dut.lane_tx[0].valid || dut.lane_tx[1].valid || dut.lane_tx[2].valid) caught_tx++;
+      if (dut.crec_out[0].valid || dut.crec_out[1].valid || dut.crec_out[2].valid) caught_crec++;
+      if (dut.u3_out[0].valid || dut.pe[0].out_valid || dut.pe[1].out_valid ||
+          dut.pe[0].os_out_valid || dut.pe[1].os_out_valid || dut.pe[0].tunnel_up ||
+          dut.pe[1].tunnel_up || dut.lr_req != '0)
+        caught_other++;
+    end
+  end
+
+  // Tunnel traffic of PCIe adapter adp across port, both ways
+  task automatic reset_round_pcie(int adp, int port, int hop_out, int hop_in);
+    hu_pcie_ref_pkg::pcie_tx_model far;
+    hu_pcie_ref_pkg::tun_pkt_t tunneled[$];
+    far = new();
+    pcie_from_port(adp, 2 * port + 1, hop_out, pcie_packet(hu_pcie_ref_pkg::KindTlp, 300));
+    pcie_from_port(adp, 2 * port + 1, hop_out, pcie_packet(hu_pcie_ref_pkg::KindDllp, 8));
+    tunneled.push_back(far.ei(0));
+    far.packet(pcie_packet(hu_pcie_ref_pkg::KindTlp, 280), tunneled);
+    far.packet(pcie_packet(hu_pcie_ref_pkg::KindDllp, 8), tunneled);
+    tunneled.push_back(hu_pcie_ref_pkg::ord_set({$urandom, $urandom, $urandom, $urandom}));
+    far.packet(pcie_packet(hu_pcie_ref_pkg::KindTlp, 200), tunneled);
+    pcie_into_tunnel(port, hop_in, tunneled);
+  endtask
+
+  // The reset ends both tunnels, so their models and repeat timers start
+  // again with the next ones
+  function automatic void reset_pcie_forget();
+    pcie0.send_q.delete();
+    pcie0.os_send_q.delete();
+    pcie1.send_q.delete();
+    pcie1.os_send_q.delete();
+    pcie_tunnel_of.delete();
+    for (int adp = 8; adp <= 9; adp++) begin
+      pcie_tx[adp] = null;
+      pcie_rx[adp] = null;
+      pcie_ei_last[adp] = 1;
+      for (int pdf = 0; pdf < 16; pdf++) pcie_control_seen[adp][pdf] = 0;
+    end
+  endfunction
+
+  // Paths of one round: four from each port to the next, the USB3 tunnel
+  // across port 0 and both PCIe tunnels
+  task automatic reset_round_paths();
+    permutation_paths();
+    usb3_path(0, 12);
+    pcie_tunnel_open(8, 0, 30, 31);
+    pcie_tunnel_open(9, 1, 32, 33);
+  endtask
+
+  task automatic reset_round_traffic();
+    for (int i = 0; i < 36; i++)
+      lane_send(i % 3, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(256, 1)));
+    usb3_send(usb3_item(4'h4, 20 + $urandom_range(600, 0)));
+    usb3_send(usb3_item(4'h3, 20));
+    usb3_from_lane(0, 12, usb3_item(4'h4, 20 + $urandom_range(600, 0)));
+    usb3_from_lane(0, 12, usb3_item(4'h4, 20 + $urandom_range(600, 0)));
+    reset_round_pcie(8, 0, 30, 31);
+    reset_round_pcie(9, 1, 32, 33);
+  endtask
+
+  task automatic test_reset_outputs();
+    int rounds;
+    int hold;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 30;
+    watchdog_limit = 100000 + 20000 * rounds;
+    start_all();
+    lane0.ready_in_reset = 1;
+    lane1.ready_in_reset = 1;
+    lane2.ready_in_reset = 1;
+    usb.drop_in_reset = 1;
+    pcie0.drop_in_reset = 1;
+    pcie1.drop_in_reset = 1;
+    lane0.ready_percent = 70;
+    lane1.ready_percent = 70;
+    lane2.ready_percent = 70;
+    usb.ready_percent = 60;
+    reset_watch = 1;
+
+    for (int round = 0; round < rounds; round++) begin
+      reset_round_paths();
+      reset_round_traffic();
+      repeat ($urandom_range(300, 20)) @(posedge clk);
+
+      // Reset for 2 to 5 cycles; what is in flight is lost
+      hold = $urandom_range(5, 2);
+      $display("reset_outputs: round %0d, rst high from cycle %0d for %0d cycles", round, cycle,
+               hold);
+      rst <= 1;
+      @(posedge clk);
+      lane0.send_q.delete();
+      lane1.send_q.delete();
+      lane2.send_q.delete();
+      usb.send_q.delete();
+      allow_loss_all();
+
+      // What left at the edge that took the reset is checked in that edge's
+      // own step, so the models are dropped after it
+      @(negedge clk);
+      reset_pcie_forget();
+      model.reset();
+      cm_forget();
+      forget_counts();
+      forget_expected();
+      ctl_rx.delete();
+      u3_open = 0;
+      repeat (hold - 1) @(posedge clk);
+      rst <= 0;
+      wait_port_synced(0);
+      wait_port_synced(1);
+      wait_port_synced(2);
+      enumerate();
+    end
+
+    $display("reset_outputs: %0d resets, %0d reset cycles watched; the reset caught a unit's lane valid %0d times, a credit record %0d times, another valid, tunnel_up or lr_req %0d times",
+             rounds, reset_cycles_seen, caught_tx, caught_crec, caught_other);
+    check(caught_tx > 0 && caught_crec > 0, $sformatf(
+          "no reset came while a unit's lane valid (%0d) or credit record (%0d) was high",
+          caught_tx, caught_crec));
+
+    // The router carries traffic after the last reset
+    reset_watch = 0;
+    lane0.ready_in_reset = 0;
+    lane1.ready_in_reset = 0;
+    lane2.ready_in_reset = 0;
+    permutation_paths();
+    for (int i = 0; i < 60; i++)
+      lane_send(i % 3, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(256, 1)));
+    drain();
   endtask

@@ -1242,6 +1242,7 @@
       "recovery_mid": test_recovery_mid();
       "reset": test_reset();
       "first_cycle": test_first_cycle();
+      "reset_outputs": test_reset_outputs();
       "pcie_first_cycle": test_pcie_first_cycle();
       "loss_first": test_loss_first();
       "reset_loss": test_reset_loss();

@@ -491,14 +491,24 @@ module hu_tb_cm (
     reg_write(RegTxProd, tx_prod);
   endtask
 
-  // Interrupt and receive ring service
+  // Interrupt and receive ring service. A pass that a reset overtook reads
+  // CONS of the new ring, so it takes nothing.
+  int   resets_seen = 0;
+  logic rst_q = 0;
+  always @(posedge clk) begin
+    rst_q <= rst;
+    if (rst && !rst_q) resets_seen++;
+  end
+
   task automatic service();
     bit [31:0] status;
     bit [31:0] cons;
+    int resets_before;
     forever begin
       if (use_irq) begin
         @(posedge clk iff (irq || rst));
         if (rst) continue;
+        resets_before = resets_seen;
         irq_count++;
         reg_read(RegIntStatus, status);
         int_status_log.push_back(status);
@@ -509,8 +519,12 @@ module hu_tb_cm (
           reg_read(RegErrStatus, err);
           $display("cm: ring error, INT_STATUS %08h ERR_STATUS %08h", status, err);
         end
-      end else repeat (16) @(posedge clk);
+      end else begin
+        repeat (16) @(posedge clk);
+        resets_before = resets_seen;
+      end
       reg_read(RegRxCons, cons);
+      if (resets_seen != resets_before) continue;
       while (rx_next != cons) begin
         take_rx(rx_next);
         post_rx((rx_prod) % RxSize);

@@ -477,11 +477,13 @@ module hu_tb_lane #(
     end
   end
 
-  // Transmit stream. Ready is held low in reset, as the router's port
-  // checker expects, and while the link takes nothing.
+  // Transmit stream. Ready is held low in reset, unless ready_in_reset asks
+  // for a logical layer that ignores the reset, and while the link takes
+  // nothing.
   bit ready_draw = 0;
+  bit ready_in_reset = 0;
   always @(posedge clk) ready_draw <= ($urandom_range(99) < ready_percent);
-  assign tx_ready = ready_draw && !rst && link_up && !link_recovery;
+  assign tx_ready = ready_draw && (!rst || ready_in_reset) && link_up && !link_recovery;
 
   bit tx_open = 0;
   bit [31:0] tx_words[$];

@@ -156,13 +156,16 @@ module hu_tb_pcie #(
     end
   end
 
-  // Receiver: beats of one packet, gaps allowed, no back-pressure
+  // Receiver: beats of one packet, gaps allowed, no back-pressure. With
+  // drop_in_reset a reset abandons the packet being received.
   bytes_t open_data;
   bit open_kind;
   int open_len;
   bit is_open = 0;
+  bit drop_in_reset = 0;
 
   always @(posedge clk) begin
+    if (rst && drop_in_reset) is_open = 0;
     if (!rst && out_valid) begin
       if (out_sop) begin
         if (is_open) begin

@@ -36,24 +36,26 @@
     if (m_axi_wvalid !== 1'b0) names = {names, " m_axi_wvalid"};
     if (s_axil_bvalid !== 1'b0) names = {names, " s_axil_bvalid"};
     if (s_axil_rvalid !== 1'b0) names = {names, " s_axil_rvalid"};
+    if (pe0_out_valid !== 1'b0) names = {names, " pe0_out_valid"};
+    if (pe0_os_out_valid !== 1'b0) names = {names, " pe0_os_out_valid"};
     if (irq !== 1'b0) names = {names, " irq"};
     if (sleep_ready !== 1'b0) names = {names, " sleep_ready"};
+    if (pe0_ei_out !== 1'b1) names = {names, " pe0_ei_out"};
+    if (pe0_tunnel_up !== 1'b0) names = {names, " pe0_tunnel_up"};
+    if (pe0_perst_n_out !== 1'b1) names = {names, " pe0_perst_n_out"};
     return names;
   endfunction
 
-  // A ready is low in every reset cycle. Registered valids are checked from
-  // the second one, since the first still shows the state before the edge
-  // that took the reset.
+  // Every ready and valid output is low in every reset cycle, the first
+  // included
   always @(posedge clk) begin
     if (reset_watch && rst) begin
       string names;
       reset_cycles_seen++;
       names = readies_high();
       check(names == "", $sformatf("ready high while rst is high:%s", names));
-      if (rst_seen) begin
-        names = valids_high();
-        check(names == "", $sformatf("output valid high in reset:%s", names));
-      end
+      names = valids_high();
+      check(names == "", $sformatf("output not at its reset value while rst is high:%s", names));
     end
   end
 
@@ -534,4 +536,187 @@
           pe0_tunnel_up === 1'b0, "pe0: output or tunnel state after packets at an inactive adapter");
 
     pcie_traffic_one(8, 0, 30, 31);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Resets at random points of traffic on every lane, USB3, PCIe and host
+  // port.
+  // Every valid output, lr_req and irq must be low in every reset cycle.
+  // The units' own valids are read at the first reset cycle only to count
+  // how often the reset caught them high, so that the test is known to
+  // reach the case.
+
+  int caught_tx = 0;
+  int caught_crec = 0;
+  int caught_rvalid = 0;
+  int caught_other = 0;
+  int reads_answered = 0;
+  bit reads_on = 0;
+
+  always @(posedge clk) begin
+    if (reset_watch && rst && !rst_seen) begin
+      if (dut.lane_tx[0].valid || dut.lane_tx[1].valid) caught_tx++;
+      if (dut.crec_out[0].valid || dut.crec_out[1].valid) caught_crec++;
+      if (dut.axil.rvalid) caught_rvalid++;
+      if (dut.u3_out[0].valid || dut.u3_out[1].valid || dut.axi.arvalid || dut.axi.awvalid ||
+          dut.axi.wvalid || dut.axil.bvalid || dut.u_hia.irq || dut.pe[0].out_valid ||
+          dut.pe[0].os_out_valid || dut.pe[0].tunnel_up)
+        caught_other++;
+    end
+    if (reads_on && !rst && s_axil_rvalid && s_axil_rready) begin
+      reads_answered++;
+      check(s_axil_rdata == cm.HiaId && s_axil_rresp == 2'b00, $sformatf(
+            "register read answered %08h with response %0d, expected ID %08h", s_axil_rdata,
+            s_axil_rresp, cm.HiaId));
+    end
+  end
+
+  // PCIe tunnel of adapter 8 across port 0, with traffic both ways
+  localparam int ResetPcieOut = 40;
+  localparam int ResetPcieIn = 41;
+
+  task automatic reset_round_pcie();
+    hu_pcie_ref_pkg::pcie_tx_model far;
+    hu_pcie_ref_pkg::tun_pkt_t tunneled[$];
+    far = new();
+    pcie_from_port(8, Port0, ResetPcieOut, pcie_packet(hu_pcie_ref_pkg::KindTlp, 300));
+    pcie_from_port(8, Port0, ResetPcieOut, pcie_packet(hu_pcie_ref_pkg::KindDllp, 8));
+    tunneled.push_back(far.ei(0));
+    far.packet(pcie_packet(hu_pcie_ref_pkg::KindTlp, 280), tunneled);
+    far.packet(pcie_packet(hu_pcie_ref_pkg::KindDllp, 8), tunneled);
+    tunneled.push_back(hu_pcie_ref_pkg::ord_set({$urandom, $urandom, $urandom, $urandom}));
+    far.packet(pcie_packet(hu_pcie_ref_pkg::KindTlp, 200), tunneled);
+    pcie_into_tunnel(0, ResetPcieIn, tunneled);
+  endtask
+
+  // The reset ends the tunnel, so its model and its repeat timers start
+  // again with the next one
+  function automatic void reset_pcie_forget();
+    pcie0.send_q.delete();
+    pcie0.os_send_q.delete();
+    pcie_tx[8] = null;
+    pcie_rx[8] = null;
+    pcie_tunnel_of.delete();
+    pcie_ei_last[8] = 1;
+    for (int pdf = 0; pdf < 16; pdf++) pcie_control_seen[8][pdf] = 0;
+  endfunction
+
+  // Paths of one round: four each way between the ports, port 0 to the
+  // host and the host to port 1, each USB3 adapter both ways and the PCIe
+  // tunnel
+  task automatic reset_round_paths();
+    lane_paths();
+    path_setup(Port0, 30, Hia, 30, 8);
+    path_setup(Hia, 31, Port1, 31, 8, 1, 0, 0, 16);
+    path_setup(Port0, 12, Usb0, 8, 8);
+    path_setup(Usb0, 8, Port0, 12, 8, 1, 0, 0, 16);
+    path_setup(Port1, 12, Usb0 + 1, 8, 8);
+    path_setup(Usb0 + 1, 8, Port1, 12, 8, 1, 0, 0, 16);
+    cfg_write1(SpaceAdapter, Usb0, 9, 32'hC000_0000);
+    cfg_write1(SpaceAdapter, Usb0 + 1, 9, 32'hC000_0000);
+    pcie_tunnel_open(8, 0, ResetPcieOut, ResetPcieIn);
+  endtask
+
+  // Tunneled USB3 data item from a lane's partner
+  task automatic usb3_from_lane(int port);
+    bytes_t parts[$];
+    bit [3:0] pdfs[$];
+    ref_pkt item;
+    item = usb3_data_pkt(20 + $urandom_range(600, 0));
+    usb3_segments(item.data, parts, pdfs);
+    foreach (parts[j]) begin
+      ref_pkt segment;
+      segment = new(pdfs[j], 7'd12, parts[j].size());
+      segment.data = parts[j];
+      segment.serial = serial++;
+      lane_send(port, segment);
+    end
+  endtask
+
+  task automatic reset_round_traffic();
+    for (int i = 0; i < 24; i++)
+      lane_send($urandom_range(1), data_pkt(4'($urandom_range(15)), 8 + $urandom_range(3),
+                                            $urandom_range(256, 1)));
+    for (int i = 0; i < 4; i++) lane_send(0, data_pkt(4'h9, 30, $urandom_range(256, 1)));
+    for (int i = 0; i < 3; i++) hia_send(data_pkt(4'h9, 31, 32 * $urandom_range(8, 1)));
+    for (int n = 0; n < 2; n++) begin
+      usb3_send(Usb0 + n, usb3_data_pkt(20 + $urandom_range(600, 0)));
+      usb3_send(Usb0 + n, random_pkt(4'h3, 7'd0, 20));
+      usb3_from_lane(n);
+      usb3_from_lane(n);
+    end
+    reset_round_pcie();
+  endtask
+
+  task automatic test_reset_outputs();
+    int rounds;
+    int hold;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 30;
+    watchdog_limit = 100000 + 20000 * rounds;
+    lane0.ready_in_reset = 1;
+    lane1.ready_in_reset = 1;
+    usb0.drop_in_reset = 1;
+    usb1.drop_in_reset = 1;
+    pcie0.drop_in_reset = 1;
+    lane0.ready_percent = 70;
+    lane1.ready_percent = 70;
+    usb0.ready_percent = 60;
+    usb1.ready_percent = 60;
+    reset_watch = 1;
+
+    for (int round = 0; round < rounds; round++) begin
+      reset_round_paths();
+      reset_round_traffic();
+
+      // Register reads back to back from a random point up to the reset,
+      // once the transmit ring holds every packet of the round
+      while (!cm.tx_idle()) @(posedge clk);
+      repeat ($urandom_range(300, 20)) @(posedge clk);
+      cm.hold_bus();
+      cm.s_axil_araddr <= 12'h000;
+      cm.s_axil_arvalid <= 1;
+      reads_on = 1;
+      repeat ($urandom_range(30, 2)) @(posedge clk);
+
+      // Reset for 2 to 5 cycles; what is in flight is lost
+      hold = $urandom_range(5, 2);
+      $display("reset_outputs: round %0d, rst high from cycle %0d for %0d cycles", round, cycle,
+               hold);
+      rst <= 1;
+      @(posedge clk);
+      cm.s_axil_arvalid <= 0;
+      reads_on = 0;
+      lane0.send_q.delete();
+      lane1.send_q.delete();
+      usb0.send_q.delete();
+      usb1.send_q.delete();
+
+      // What left at the edge that took the reset is checked in that edge's
+      // own step, so the models are dropped after it
+      @(negedge clk);
+      reset_pcie_forget();
+      forgive_all();
+      model.reset();
+      repeat (hold - 1) @(posedge clk);
+      rst <= 0;
+      @(posedge clk);
+      cm.release_bus();
+      wait_synced();
+      cm.start();
+    end
+
+    $display("reset_outputs: %0d resets, %0d reset cycles watched, %0d register reads answered; the reset caught a unit's lane valid %0d times, a credit record %0d times, RVALID %0d times, another valid or irq %0d times",
+             rounds, reset_cycles_seen, reads_answered, caught_tx, caught_crec, caught_rvalid,
+             caught_other);
+    check(caught_tx > 0 && caught_crec > 0 && caught_rvalid > 0, $sformatf(
+          "no reset came while a unit's lane valid (%0d), credit record (%0d) or RVALID (%0d) was high",
+          caught_tx, caught_crec, caught_rvalid));
+
+    // The router carries traffic after the last reset
+    reset_watch = 0;
+    lane0.ready_in_reset = 0;
+    lane1.ready_in_reset = 0;
+    reset_round_paths();
+    reset_round_traffic();
+    drain();
   endtask

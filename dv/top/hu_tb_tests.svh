@@ -1274,6 +1274,7 @@
       "usb3": test_usb3();
       "reset": test_reset();
       "first_cycle": test_first_cycle();
+      "reset_outputs": test_reset_outputs();
       "pcie_first_cycle": test_pcie_first_cycle();
       "path_race": test_path_race();
       "len256": begin

@@ -24,6 +24,10 @@ module hu_tb_u3 #(
 
   int ready_percent = 100;
   bit drive_in_reset = 0;
+
+  // With drop_in_reset a reset abandons the item being sent and the one
+  // being received, and out_ready keeps its random draw while rst is high
+  bit drop_in_reset = 0;
   longint taken_at = -1;
   longint cycle = 0;
   int errors;
@@ -81,7 +85,8 @@ module hu_tb_u3 #(
       in_data  <= data;
       in_bytes <= 6'(count);
       @(posedge clk);
-      while (!in_ready || rst) @(posedge clk);
+      while ((!in_ready || rst) && !(rst && drop_in_reset)) @(posedge clk);
+      if (rst && drop_in_reset) break;
       if (b == 0) taken_at = cycle;
     end
     in_valid <= 0;
@@ -94,11 +99,12 @@ module hu_tb_u3 #(
   always @(posedge clk) cycle <= cycle + 1;
 
   always @(posedge clk) begin
-    if (rst) out_ready <= 0;
+    if (rst && !drop_in_reset) out_ready <= 0;
     else out_ready <= ($urandom_range(99) < ready_percent);
   end
 
   always @(posedge clk) begin
+    if (rst && drop_in_reset) in_item = 0;
     if (!rst && out_valid && out_ready) begin
       if (out_sop) begin
         if (in_item) begin

@@ -80,15 +80,22 @@ module hu_top_port_chk #(
         .payload(tx_poison[p])
     );
 
+    // No transmit beat in reset, from the first cycle of it on
+    a_tx_reset :
+    assert property (@(posedge clk) rst |-> !tx_valid[p]);
+
     // Poison only with an end
     a_tx_poison_last :
     assert property (@(posedge clk) disable iff (rst) tx_valid[p] && tx_poison[p] |-> tx_eop[p]);
   end
 
   for (genvar u = 0; u < NumU3; u++) begin : g_u3
-    // The router takes nothing in reset
+    // The router takes and presents nothing in reset
     a_u3_in_reset :
     assert property (@(posedge clk) rst |-> !u3_in_ready[u]);
+
+    a_u3_out_reset :
+    assert property (@(posedge clk) rst |-> !u3_out_valid[u]);
 
     hu_stream_chk #(
         .Width(1)
@@ -135,12 +142,10 @@ module hu_top_port_chk #(
     a_pe_in_reset :
     assert property (@(posedge clk) rst |-> !pe_in_ready[n] && !pe_os_in_ready[n]);
 
-    // Outputs in reset, from the first edge of it on
+    // Outputs in reset, from the first cycle of it on
     a_pe_out_reset :
-    assert property (@(posedge clk) rst && $past(
-        rst
-    ) |-> !pe_out_valid[n] && !pe_os_out_valid[n] && pe_ei_out[n] && !pe_tunnel_up[n] &&
-        (pe_perst_n_out[n] == !PeUp[n]));
+    assert property (@(posedge clk) rst |-> !pe_out_valid[n] && !pe_os_out_valid[n] &&
+        pe_ei_out[n] && !pe_tunnel_up[n] && (pe_perst_n_out[n] == !PeUp[n]));
 
     // Packets to the port are framed, with gaps allowed inside
     a_pe_out_sop :
