@@ -45,6 +45,7 @@
             "a ready output is high while rst is high");
       names = valids_high();
       check(names == "", $sformatf("output not at its reset value while rst is high:%s", names));
+      if (!rst_seen) count_caught();
     end
   end
 
@@ -640,16 +641,16 @@
   int caught_crec = 0;
   int caught_other = 0;
 
-  always @(posedge clk) begin
-    if (reset_watch && rst && !rst_seen) begin
-      if (dut.lane_tx[0].valid || dut.lane_tx[1].valid || dut.lane_tx[2].valid) caught_tx++;
-      if (dut.crec_out[0].valid || dut.crec_out[1].valid || dut.crec_out[2].valid) caught_crec++;
-      if (dut.u3_out[0].valid || dut.pe[0].out_valid || dut.pe[1].out_valid ||
-          dut.pe[0].os_out_valid || dut.pe[1].os_out_valid || dut.pe[0].tunnel_up ||
-          dut.pe[1].tunnel_up || dut.lr_req != '0)
-        caught_other++;
-    end
-  end
+  // Called by the reset watch, which adds no process, so that the random
+  // stream of every other test stays as it was
+  function automatic void count_caught();
+    if (dut.lane_tx[0].valid || dut.lane_tx[1].valid || dut.lane_tx[2].valid) caught_tx++;
+    if (dut.crec_out[0].valid || dut.crec_out[1].valid || dut.crec_out[2].valid) caught_crec++;
+    if (dut.u3_out[0].valid || dut.pe[0].out_valid || dut.pe[1].out_valid ||
+        dut.pe[0].os_out_valid || dut.pe[1].os_out_valid || dut.pe[0].tunnel_up ||
+        dut.pe[1].tunnel_up || dut.lr_req != '0)
+      caught_other++;
+  endfunction
 
   // Tunnel traffic of PCIe adapter adp across port, both ways
   task automatic reset_round_pcie(int adp, int port, int hop_out, int hop_in);

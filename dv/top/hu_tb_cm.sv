@@ -159,9 +159,16 @@ module hu_tb_cm (
     s_axil_rready = !rst;
   end
 
-  // Cycle count, the same as the testbench's
+  // Cycle count, the same as the testbench's, and resets seen. One process
+  // counts both, to keep the random stream of the memory model as it was.
   longint cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
+  int resets_seen = 0;
+  logic rst_q = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    rst_q <= rst;
+    if (rst && !rst_q) resets_seen++;
+  end
 
   // INT_STATUS as the service read it, and when
   bit [31:0] int_status_log[$];
@@ -493,13 +500,6 @@ module hu_tb_cm (
 
   // Interrupt and receive ring service. A pass that a reset overtook reads
   // CONS of the new ring, so it takes nothing.
-  int   resets_seen = 0;
-  logic rst_q = 0;
-  always @(posedge clk) begin
-    rst_q <= rst;
-    if (rst && !rst_q) resets_seen++;
-  end
-
   task automatic service();
     bit [31:0] status;
     bit [31:0] cons;

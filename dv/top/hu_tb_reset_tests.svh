@@ -56,7 +56,9 @@
       check(names == "", $sformatf("ready high while rst is high:%s", names));
       names = valids_high();
       check(names == "", $sformatf("output not at its reset value while rst is high:%s", names));
+      if (!rst_seen) count_caught();
     end
+    if (reads_on && !rst && s_axil_rvalid && s_axil_rready) check_read();
   end
 
   // What the inputs carried in the first cycle after reset
@@ -553,23 +555,24 @@
   int reads_answered = 0;
   bit reads_on = 0;
 
-  always @(posedge clk) begin
-    if (reset_watch && rst && !rst_seen) begin
-      if (dut.lane_tx[0].valid || dut.lane_tx[1].valid) caught_tx++;
-      if (dut.crec_out[0].valid || dut.crec_out[1].valid) caught_crec++;
-      if (dut.axil.rvalid) caught_rvalid++;
-      if (dut.u3_out[0].valid || dut.u3_out[1].valid || dut.axi.arvalid || dut.axi.awvalid ||
-          dut.axi.wvalid || dut.axil.bvalid || dut.u_hia.irq || dut.pe[0].out_valid ||
-          dut.pe[0].os_out_valid || dut.pe[0].tunnel_up)
-        caught_other++;
-    end
-    if (reads_on && !rst && s_axil_rvalid && s_axil_rready) begin
-      reads_answered++;
-      check(s_axil_rdata == cm.HiaId && s_axil_rresp == 2'b00, $sformatf(
-            "register read answered %08h with response %0d, expected ID %08h", s_axil_rdata,
-            s_axil_rresp, cm.HiaId));
-    end
-  end
+  // Called by the reset watch, which adds no process, so that the random
+  // stream of every other test stays as it was
+  function automatic void count_caught();
+    if (dut.lane_tx[0].valid || dut.lane_tx[1].valid) caught_tx++;
+    if (dut.crec_out[0].valid || dut.crec_out[1].valid) caught_crec++;
+    if (dut.axil.rvalid) caught_rvalid++;
+    if (dut.u3_out[0].valid || dut.u3_out[1].valid || dut.axi.arvalid || dut.axi.awvalid ||
+        dut.axi.wvalid || dut.axil.bvalid || dut.u_hia.irq || dut.pe[0].out_valid ||
+        dut.pe[0].os_out_valid || dut.pe[0].tunnel_up)
+      caught_other++;
+  endfunction
+
+  function automatic void check_read();
+    reads_answered++;
+    check(s_axil_rdata == cm.HiaId && s_axil_rresp == 2'b00, $sformatf(
+          "register read answered %08h with response %0d, expected ID %08h", s_axil_rdata,
+          s_axil_rresp, cm.HiaId));
+  endfunction
 
   // PCIe tunnel of adapter 8 across port 0, with traffic both ways
   localparam int ResetPcieOut = 40;
