@@ -263,7 +263,7 @@ router. ``rst`` is synchronous and active high. While ``rst`` is high:
 * every ready output (``u<n>_in_ready``, ``pe<n>_in_ready``,
   ``pe<n>_os_in_ready``, ``m_axi_rready``, ``m_axi_bready``,
   ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``) is low, and
-  every valid output, ``lr_req`` and ``irq`` is low;
+  every valid output, ``lr_req``, ``irq`` and ``sleep_ready`` is low;
 * ``pe<n>_perst_n_out`` of an Upstream PCIe adapter is low, ``pe<n>_ei_out``
   is high and ``pe<n>_tunnel_up`` is low;
 * lane receive inputs, credit records and ``wake`` are ignored;
@@ -279,17 +279,21 @@ that cycle. A lane whose ``link_up`` is high in that cycle counts as having
 just come up, so it starts the credit resynchronization at once. Nothing in
 the router relies on initial values.
 
-The ready outputs listed above are combinational from ``rst``. Each is the
-ready of its adapter with ``rst`` low, gated in the top
-(``hu_host_router``, ``hu_device_router``), so it falls in the cycle in
-which ``rst`` rises and is its adapter's ready again in the first cycle
-after ``rst`` falls. ``m_axi_rready`` and ``m_axi_bready`` are high in
-every cycle outside reset.
+Every output named in the first two items above is combinational from
+``rst``. Each is its unit's output gated with ``rst`` in the top
+(``hu_host_router``, ``hu_device_router``), so it takes its reset value in
+the cycle in which ``rst`` rises and follows its unit again from the first
+cycle after ``rst`` falls. The units' own registers clear only at the end of
+the first reset cycle, so without the gate a valid could be high in that
+cycle, and a logical layer that holds ``tx_ready`` high would take a beat
+that the reset then forgets. ``m_axi_rready`` and ``m_axi_bready`` are high
+in every cycle outside reset.
 
-Inside the router a ready is never gated by the reset. Every unit shares
-``rst``, so a sender's valid is already low while it is high, and each
-receiving unit's checker asserts this from the second reset cycle on (the
-first reset cycle still shows the state from before it).
+Inside the router neither a ready nor a valid is gated by the reset. Every
+unit shares ``rst``, so a sender's valid is low from the second reset cycle
+on, and each receiving unit's checker asserts this from then (the first
+reset cycle still shows the state from before it). A transfer between units
+in the first reset cycle is lost with the reset.
 
 Design note: timing budget between units (*own*). The router is laid out
 unit by unit (``pnr/README.rst``), so a path from one unit into another is

@@ -648,8 +648,21 @@ suite, ``dev.reset_loss`` and ``dev.reset_loss_s8`` under Verilator. The
 other host, device and two-router tests were not run under Verilator
 after this fix.
 
+``top.reset_outputs`` fails in the simulator on ``a_seq_step`` of the
+control unit's checker alone, after each of its resets that lasts two
+cycles. The test drives ``rst`` from the clock edge, so ``rst`` falls at the
+edge that closes the last reset cycle, the property is no longer disabled
+there, and its ``$past(notif_seq)`` reads the number from before the reset.
+The test's own checks pass. It is listed as known until the property
+leaves out the cycles that read across a reset.
+
 Weaknesses found by review and probes
 =====================================
+
+* ``dev.dev_loss`` fails on seeds 8, 9 and 16 (the listed seeds 1, 3, 5
+  and 6 pass): one packet of the old traffic leaves port 1 or 2 intact
+  after the upstream loss at cycle 1832. This was seen by running more
+  seeds of the test and was not traced.
 
 * The lane egress packs a packet's payload without masking the bytes past
   its Length, because the internal stream guarantees they are zero. A

@@ -51,7 +51,7 @@ reset in mid-traffic, and a transfer in the first cycle after each.
      - two-DW commit, one-DW merge of each DW, entry 0 write ignored, each Priority class, event on each field, no event on no change, lookup in the commit cycle and the next, unplug walk, back-to-back reads and back-to-back writes held through a walk with the walk's bound and event cycles exact, an access in the cycle after the unplug, a walk started again in its middle
    * - buf
      - ``lane_*``, ``proto_*``, ``ctl_*``
-     - dedicated, shared and reserve enqueue; overflow; refusal for detached, empty and poisoned head; flush while reading; short and long packets; free list empty; clear and reset mid-packet; an allocation raised while the reader holds one packet of the path, or three packets above the old allocation, after which every packet the partner may send within the new allocation is dedicated and the store drains empty
+     - dedicated, shared and reserve enqueue; overflow; refusal for detached, empty and poisoned head; flush while reading; short and long packets; free list empty; a cell freed at its last word and admitted again while its packet still waits at the output (``proto_cell_reuse``); clear and reset mid-packet; an allocation raised while the reader holds one packet of the path, or three packets above the old allocation, after which every packet the partner may send within the new allocation is dedicated and the store drains empty
    * - xbar
      - ``weights``, ``weights_lost``, ``priority``, ``ese_shared``, ``last_credit``, ``contention``, ``removal``, ``b2b64``, ``discard``, ``hold``, ``random_*``, ``clear``, ``reset``, ``*_device``, ``stray*``, ``takeover*``, ``stale_*``
      - each Priority level; Weight 0, 1 and 15; loser of an ingress decides again; Weight 4:1 held within 10% while another egress makes over 100 asks of the Weight 4 flow lose at its ingress; refund on refusal; ESE flow on the last shared credit; a decision every second cycle while a Weight 4 flow keeps spending its only dedicated credit; room exhausted; discard and hold; strays of two queues drained within the stray bound while other paths keep their ingress at line rate; a stray path that takes over a free flow by a rewrite of each of Weight, ISE, ESE, CE and Counter ID discards its earlier packets and sends the later ones in order; a path moved while one to three of its requests wait at a busy buffer, each request refused and refunded and every later packet sent at the new output; a move that meets the old flow's last request at each stage from the scheduler to the buffer, with a packet looked up on the old entry after the flush drained as a stray
@@ -327,11 +327,15 @@ allocation).
      - listed
    * - ``top.first_cycle``, ``dev.first_cycle``
      - both
-     - every input busy while ``rst`` is high: a control packet on every lane, credit records, an item on every USB3 input, an AXI4-Lite write and read (host) and ``wake``. Every ready output is low in every reset cycle and every valid output from the second, and nothing sent in reset is answered or forwarded. In the first cycle after reset each lane starts a control packet (at DW 0 and 5 in the host build, 3, 6 and 0 in the device build), each partner presents SHARED_SET, each USB3 item and both register accesses are still presented and ``wake`` is high, which the test confirms at the pins. The control packets reach the host or the upstream port unchanged (the Read Request is answered as the model predicts), each USB3 item is counted once as NoPath at its inactive adapter, the write of TX_BASE_HI reads back and the read returns the ID, each with exactly one response, ``sleep_ready`` stays low, and traffic on every port then needs the senders synced from that SHARED_SET. ``top.reset`` also confirms that its lane start and register read fall in the first cycle after reset
+     - every input busy while ``rst`` is high: a control packet on every lane, credit records, an item on every USB3 input, an AXI4-Lite write and read (host) and ``wake``. Every ready and valid output is low in every reset cycle, and nothing sent in reset is answered or forwarded. In the first cycle after reset each lane starts a control packet (at DW 0 and 5 in the host build, 3, 6 and 0 in the device build), each partner presents SHARED_SET, each USB3 item and both register accesses are still presented and ``wake`` is high, which the test confirms at the pins. The control packets reach the host or the upstream port unchanged (the Read Request is answered as the model predicts), each USB3 item is counted once as NoPath at its inactive adapter, the write of TX_BASE_HI reads back and the read returns the ID, each with exactly one response, ``sleep_ready`` stays low, and traffic on every port then needs the senders synced from that SHARED_SET. ``top.reset`` also confirms that its lane start and register read fall in the first cycle after reset
      - listed
    * - ``top.pcie_first_cycle``, ``dev.pcie_first_cycle``
      - both
      - a 100-byte TLP, then a 6-byte DLLP, and an ordered set held at every PCIe port (host ``pe0``, device ``pe0`` and ``pe1``) while ``rst`` is high. ``in_ready`` and ``os_in_ready`` are low in every reset cycle, and the TLP's first beat and the ordered set are taken in the first cycle after reset, which the test confirms at the pins. Reset leaves PE clear and every path invalid, so no path can be set up for that cycle: nothing is sent or presented, ``ei_out`` stays 1, ``tunnel_up`` 0, and each adapter counts the TLP and the DLLP once each as NoPath. Then one TLP and one DLLP go each way through every PCIe adapter as in ``pcie_traffic``
+     - listed
+   * - ``top.reset_outputs``, ``dev.reset_outputs``
+     - both
+     - 30 resets of 2 to 5 cycles, each at a random point of traffic both ways on every lane, USB3 and PCIe port and the host ring, with ``tx_ready`` and the USB3 output ready drawn at random also while ``rst`` is high, credit records flowing and, in the host build, AXI4-Lite reads back to back up to the reset. Every valid output, ``lr_req``, ``irq`` and ``sleep_ready`` is low and the PCIe levels are at their reset values in every reset cycle, sampled at the pins. The test counts the resets that caught a unit's lane valid, credit record or RVALID high in the first reset cycle and requires each count to be nonzero, and the router carries traffic after the last reset
      - listed
    * - ``top.path_race_setup``, ``top.path_race_remove``, ``dev.path_race_setup``, ``dev.path_race_remove``
      - both
