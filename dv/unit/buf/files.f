@@ -32,3 +32,4 @@ dv/unit/buf/tb_buf_setup.sv
 dv/unit/buf/tb_buf_rewrite.sv
 formal/hu_buf_queue_chk.sv
 formal/hu_buf_queue_bind.sv
+dv/unit/buf/tb_buf_reuse.sv
