@@ -619,3 +619,89 @@
     pcie_traffic_one(8, 0, 30, 31);
     pcie_traffic_one(9, 1, 32, 33);
   endtask
+
+  // Adapter 9 active toward port 1. pe1 streams a 4,000-byte TLP back to
+  // back, and upstream loss comes after 10 beats. The port goes on with the
+  // rest, which the adapter takes and drops without a count, so the stores
+  // must read clear long before the TLP ends and stay clear while it
+  // streams. Both downstream partners answer lr_req with Link Recovery 30
+  // cycles after the loss and set the credits again after it.
+  localparam int StreamClearLimit = 30;
+
+  task automatic test_reset_loss_streaming();
+    int taken;
+    longint clear_at;
+    longint end_at;
+    int fell;
+    dws_t values;
+    start_all();
+    pcie_tunnel_open(9, 1, 32, 33);
+    lane1.auto_recovery = 0;
+    lane2.auto_recovery = 0;
+
+    // 10 beats taken, then the loss
+    pcie_from_port(9, Down1, 32, pcie_packet(hu_pcie_ref_pkg::KindTlp, 4000));
+    taken = 0;
+    while (taken < 10) begin
+      @(posedge clk);
+      if (pe1_in_valid && pe1_in_ready) taken++;
+    end
+    allow_loss_all();
+    arm_loss_watch();
+    port_down(0);
+    model.reset();
+    cm_forget();
+    forget_counts();
+    while (loss_cycle < 0) @(posedge clk);
+    fork
+      begin
+        while (cycle < loss_cycle + 30) @(posedge clk);
+        fork
+          lane1.recover();
+          lane2.recover();
+        join
+      end
+    join_none
+
+    // Stores clear while the rest streams
+    clear_at = -1;
+    end_at = -1;
+    fell = 0;
+    while (!pcie1.idle() && cycle < loss_cycle + 1000) begin
+      @(posedge clk);
+      if (clear_at < 0 && dut.u_state_chk.stores_clear === 1'b1)
+        clear_at = cycle - loss_cycle;
+      else if (clear_at >= 0 && dut.u_state_chk.stores_clear !== 1'b1) fell++;
+    end
+    end_at = cycle - loss_cycle;
+    wait fork;
+    repeat (300) @(posedge clk);
+    forget_expected();
+    loss_watch = 0;
+    $display("reset_loss_streaming: loss at cycle %0d, stores clear %0d cycles after it, TLP ended after %0d",
+             loss_cycle, clear_at, end_at);
+    check(pcie1.idle(), "reset_loss_streaming: the port never finished its TLP");
+    check(end_at > StreamClearLimit, $sformatf(
+          "reset_loss_streaming: the TLP ended %0d cycles after the loss, too early for the case",
+          end_at));
+    check(clear_at >= 0 && clear_at <= StreamClearLimit, $sformatf(
+          "reset_loss_streaming: stores clear %0d cycles after the loss, limit %0d", clear_at,
+          StreamClearLimit));
+    check(fell == 0, $sformatf(
+          "reset_loss_streaming: stores_clear low in %0d cycles after it rose, with the port streaming",
+          fell));
+
+    // Plugged again: no count of the rest, and the tunnel carries traffic
+    lane1.auto_recovery = 1;
+    lane2.auto_recovery = 1;
+    port_up(0);
+    wait_port_synced(1);
+    wait_port_synced(2);
+    enumerate();
+    check_counters(9, CntNoPath, CntFraming);
+
+    // the loss cleared the adapter, so its control packets start afresh
+    pcie_ei_last[9] = 1;
+    for (int pdf = 0; pdf < 16; pdf++) pcie_control_seen[9][pdf] = 0;
+    pcie_traffic_one(9, 1, 34, 35);
+  endtask

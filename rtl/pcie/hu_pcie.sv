@@ -69,6 +69,7 @@ module hu_pcie
   logic rx_drop_poison;
   logic rx_drop_link;
   logic seg_idle;
+  logic seg_intake;
   logic send_idle;
   logic rx_idle;
   logic [7:0] framing_owed;
@@ -149,6 +150,7 @@ module hu_pcie
       .drop_nopath (tx_drop_nopath),
       .drop_framing(tx_drop_framing),
       .idle        (seg_idle),
+      .intake      (seg_intake),
       .beat_valid  (seg_beat_valid),
       .beat_pop    (seg_beat_pop),
       .beat_data   (seg_beat_data),
@@ -275,12 +277,13 @@ module hu_pcie
 
   // Only a beat taken from the port or the crossbar can fill an idle
   // adapter, so the flag is registered from the state and this cycle's
-  // intake.
+  // intake. A beat of a rest being dropped, and an ordered set taken while
+  // inactive, are dropped at once and fill nothing.
   always_ff @(posedge clk) begin
     if (rst) empty <= 1'b1;
     else
-      empty <= seg_idle && send_idle && rx_idle && !(port.in_valid && port.in_ready)
-          && !(port.os_in_valid && port.os_in_ready) && !egr.valid;
+      empty <= seg_idle && send_idle && rx_idle && !seg_intake
+          && !(port.os_in_valid && port.os_in_ready && active) && !egr.valid;
   end
 
   // Counters

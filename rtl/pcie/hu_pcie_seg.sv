@@ -34,6 +34,8 @@ module hu_pcie_seg
     output logic drop_nopath,
     output logic drop_framing,
     output logic idle,
+    // a beat taken this cycle that is not of a rest being dropped
+    output logic intake,
 
     // complete segments, beats and one descriptor each
     output logic beat_valid,
@@ -77,6 +79,9 @@ module hu_pcie_seg
   logic head_valid;
   logic head_pop;
   logic [1:0] queue_count;
+  logic head_rest;
+  logic queue_rest;
+  logic in_rest;
 
   // framing
   logic in_pkt;
@@ -503,10 +508,20 @@ module hu_pcie_seg
   assign seg_len = desc_head.len;
   assign seg_beats = desc_head.beats;
 
-  // A skip holds no data, so it is left out. After a clear the port may
-  // never finish the packet it was sending, and the adapter must still read
-  // empty.
-  assign idle = (queue_count == '0) && !in_pkt && !f_valid && !r_open && !o_valid
+  // Idle
+
+  // The rest of a packet being dropped holds no data, so neither a skip nor
+  // its beats in the queue or at the port keep us busy. After a clear the
+  // port may stream that rest for a long time, or never finish it. A second
+  // queued beat, or a head that cannot pop, could be the start of the next
+  // packet, so those still count.
+  assign head_rest = skip && !head.sop;
+  assign queue_rest = (queue_count == '0) || ((queue_count == 2'd1) && head_rest);
+  assign in_rest = skip && !in_sop
+      && ((queue_count == '0) || ((queue_count == 2'd1) && head_rest && !head.eop && !count_full));
+  assign intake = in_valid && in_ready && !in_rest;
+
+  assign idle = queue_rest && !in_pkt && !f_valid && !r_open && !o_valid
       && (data_count == '0) && (desc_count == '0);
 
 endmodule

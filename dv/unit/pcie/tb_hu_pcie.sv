@@ -984,6 +984,7 @@ module tb_hu_pcie #(
       "nullify_seg0_beat": test_nullify_seg0_beat();
       "dllp_short_open": test_dllp_short_open();
       "clear_port_mid": test_clear_port_mid();
+      "clear_port_stream": test_clear_port_stream();
       "count_backlog": test_count_backlog();
       "port_stop": test_port_stop();
       "bad_tx": test_bad_tx();

@@ -1108,3 +1108,79 @@ task automatic test_port_stop();
     end
   end
 endtask
+
+// Upstream loss, then link down, seven beats into a 4,000-byte TLP that the
+// port goes on streaming back to back. Whenever the model expects nothing
+// more and the rest is only being dropped, empty must be high within
+// Drain cycles and stay high while the port streams. The cut of a link down
+// leaves a dropped segment of up to MaxIntBeats beats, which the adapter
+// discards at a beat per cycle.
+task automatic test_clear_port_stream();
+  localparam int Drain = int'(SettleCycles + MaxIntBeats);
+  gap_pct = 0;
+  for (int cause = 0; cause < 2; cause++) begin
+    port_pkt_t p;
+    string name;
+    int quiet;
+    int busy_cycles;
+    int seen;
+    name = (cause == 0) ? "clear_port_stream loss" : "clear_port_stream link down";
+    p = tlp(4000);
+    if (cause == 1) tx.taken(p, 7 * BeatBytes, data_q);
+    quiet = 0;
+    busy_cycles = 0;
+    seen = 0;
+    fork
+      port_drive(p);
+      begin
+        int taken;
+        taken = 0;
+        while (taken < 7) begin
+          @(posedge clk);
+          if (pcie.in_valid && pcie.in_ready) taken++;
+        end
+        @(negedge clk);
+        if (cause == 0) begin
+          clear = 1'b1;
+          ctl.pe = 1'b0;
+          rx.clear();
+          tx.tag = '0;
+          foreach (tx.count[i]) tx.count[i] = 0;
+          foreach (rx.count[i]) rx.count[i] = 0;
+          foreach (cnt_seen[i]) cnt_seen[i] = 0;
+          @(negedge clk);
+          clear = 1'b0;
+        end else begin
+          pcie.link_up = 1'b0;
+          rx.set_link_up(1'b0);
+          follow_port_stop();
+        end
+
+        // the model holds nothing while the rest streams
+        while (port_busy) begin
+          @(negedge clk);
+          seen++;
+          if (tx.idle() && data_q.size() == 0 && link_q.size() == 0 && ei_tx_q.size() == 0
+              && rx_pending() == 0 && !enq.valid && !pcie.out_valid)
+            quiet++;
+          else quiet = 0;
+          if (quiet > Drain && !empty) busy_cycles++;
+        end
+      end
+    join
+    check(seen > 100, $sformatf("%s: the port streamed the rest for only %0d cycles", name, seen));
+    check(busy_cycles == 0, $sformatf(
+          "%s: empty low in %0d of %0d cycles while the port streamed a rest being dropped",
+          name, busy_cycles, seen));
+
+    if (cause == 0) begin
+      set_pe(1'b1);
+      if (Upstream) xbar_send(far.perst(1'b0));
+    end else begin
+      set_link_up(1'b1);
+    end
+    port_send(tlp(300));
+    port_send(dllp(8));
+    wait_idle($sformatf("%s, next TLP", name));
+  end
+endtask
