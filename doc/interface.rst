@@ -2442,9 +2442,10 @@ The bound checker of each top (instance ``u_state_chk``, module
 ``hu_top_state_chk``) carries the signals below, so a testbench can read
 them by hierarchical name, for example
 ``hu_dev_tb.dut.u_state_chk.disconnect_clear`` when the device top is
-instance ``dut`` of ``hu_dev_tb``. Each is a plain AND of status bits that
-the units drive from registers, so it describes the state of the cycle in
-which it is read.
+instance ``dut`` of ``hu_dev_tb``. The first three are plain ANDs of status
+bits that the units drive from registers, so each describes the state of the
+cycle in which it is read. ``disconnect_clear`` is kept by the checker
+itself.
 
 =====================================  ================================================================
 Signal                                 High in a cycle in which
@@ -2453,17 +2454,26 @@ Signal                                 High in a cycle in which
 ``u_state_chk.stores_clear``           no path table entry other than HopID 0 is valid in any adapter,
                                        every packet store is empty (free count at its full value), and
                                        every egress output buffer and USB3 store is empty
-``u_state_chk.credits_clear``          every lane egress credit counter, shared counter and pending
-                                       count is at its link-down value
-``u_state_chk.disconnect_clear``       ``stores_clear`` and ``credits_clear`` are both high
+``u_state_chk.credits_clear[p]``       every credit counter, shared counter and pending count of the
+                                       lane egress of port p is at its link-down value
+``u_state_chk.disconnect_clear``       ``p0_link_up`` is low and, counting from the first cycle in
+                                       which it was low, ``stores_clear`` and each bit of
+                                       ``credits_clear`` have been high in at least one cycle up to
+                                       this one
 =====================================  ================================================================
 
 The disconnect target is that ``disconnect_clear`` is high in at least one
 cycle within 300 cycles after the first cycle in which ``p0_link_up`` is
-low. The checker asserts it for ``stores_clear`` (``a_loss_stores``) and
-for ``disconnect_clear`` (``a_loss_clear``) in the device build.
-The checker also asserts that ``sleep_ready`` rises only two cycles after
-``sleep_idle`` was high (``a_sleep_after_idle``).
+low. The stores and the credits need not be clear in the same cycle,
+because each lane partner answers the Link Recovery request at its own
+time. For example, a partner that resynchronizes quickly can set its lane's
+credits again before another port's egress has let go of a packet that its
+partner still holds. In the device build the checker asserts the target for
+``stores_clear`` (``a_loss_stores``) and for each bit of ``credits_clear``
+(``a_loss_clear``, one per lane egress). The host build has no upstream
+loss, so there ``disconnect_clear`` stays low. The checker also asserts that
+``sleep_ready`` rises only two cycles after ``sleep_idle`` was high
+(``a_sleep_after_idle``).
 
 What is not in this router
 ==========================

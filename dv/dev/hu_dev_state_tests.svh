@@ -242,7 +242,7 @@
 
   always @(posedge clk) begin
     if (!rst && loss_watch) begin
-      if (loss_cycle < 0 && p0_link_up) cleared_before_loss = dut.u_state_chk.disconnect_clear;
+      if (loss_cycle < 0 && p0_link_up) cleared_before_loss = dut.u_state_chk.stores_clear;
       if (loss_cycle >= 0 && stores_after < 0 && dut.u_state_chk.stores_clear === 1'b1)
         stores_after = cycle - loss_cycle;
       if (loss_cycle >= 0 && cleared_after < 0 && dut.u_state_chk.disconnect_clear === 1'b1)
@@ -320,6 +320,126 @@
     lane_paths();
     for (int i = 0; i < 100; i++)
       lane_send(1 + (i % 2), data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(256, 1)));
+    drain();
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Disconnect target with partners that answer at different times
+
+  // First cycles after the loss in which each flag was seen high
+  longint partners_stores_at = -1;
+  longint partners_credits_at[3];
+  longint partners_clear_at = -1;
+  int partners_both = 0;
+  bit partners_watch = 0;
+
+  always @(posedge clk) begin
+    if (!rst && partners_watch && loss_cycle >= 0) begin
+      if (partners_stores_at < 0 && dut.u_state_chk.stores_clear === 1'b1)
+        partners_stores_at = cycle - loss_cycle;
+      for (int p = 0; p < 3; p++)
+        if (partners_credits_at[p] < 0 && dut.u_state_chk.credits_clear[p] === 1'b1)
+          partners_credits_at[p] = cycle - loss_cycle;
+      if (partners_clear_at < 0 && dut.u_state_chk.disconnect_clear === 1'b1)
+        partners_clear_at = cycle - loss_cycle;
+      if (dut.u_state_chk.stores_clear === 1'b1 && (&dut.u_state_chk.credits_clear) === 1'b1)
+        partners_both++;
+    end
+  end
+
+  // A 254-byte packet from port 2 to port 1, of which port 1 takes two beats
+  // before its ready falls, then upstream loss. Port 2's partner answers
+  // lr_req at once. Port 1's partner answers five cycles later and raises
+  // its ready after the Recovery. Port 2's credits are set again before port
+  // 1's egress lets go of the packet, yet every store must empty and each
+  // lane egress reach its link-down credits within 300 cycles of the loss.
+  task automatic test_loss_clear_two_partners();
+    int taken;
+    int poisoned;
+    longint lr_at;
+    start_all();
+    lane_paths();
+    lane1.auto_recovery = 0;
+    lane1.ready_percent = 0;
+    lane2.recovery_cycles = 10;
+    lane_send(2, data_pkt(4'h9, 8, 254));
+    while (!p1_tx_valid) @(negedge clk);
+
+    // a ready of two cycles, then low
+    taken = 0;
+    fork
+      begin
+        lane1.ready_percent = 100;
+        @(negedge clk);
+        @(negedge clk);
+        lane1.ready_percent = 0;
+      end
+      repeat (6) begin
+        @(posedge clk);
+        if (p1_tx_valid && p1_tx_ready) taken++;
+      end
+    join
+    check(taken == 2, $sformatf("loss_clear_two_partners: port 1 took %0d beats, 2 wanted", taken));
+    check(p1_tx_valid === 1'b1, "loss_clear_two_partners: no beat waiting on port 1 at the loss");
+    poisoned = lane1.poisoned_count + lane1.partial_count;
+
+    // Upstream loss
+    allow_loss_all();
+    partners_stores_at = -1;
+    partners_credits_at = '{-1, -1, -1};
+    partners_clear_at = -1;
+    partners_both = 0;
+    partners_watch = 1;
+    arm_loss_watch();
+    port_down(0);
+    fork
+      begin
+        while (p1_lr_req !== 1'b1) @(posedge clk);
+        lr_at = cycle;
+        repeat (4) @(posedge clk);
+        lane1.recover();
+        lane1.ready_percent = 100;
+      end
+      repeat (2) @(posedge clk);
+    join_any
+    model.reset();
+    cm_forget();
+    forget_counts();
+    repeat (310) @(posedge clk);
+    wait fork;
+    forget_expected();
+    partners_watch = 0;
+    loss_watch = 0;
+
+    $display("loss_clear_two_partners: loss at cycle %0d, lr_req on port 1 %0d cycles after it",
+             loss_cycle, lr_at - loss_cycle);
+    $display("loss_clear_two_partners: stores clear %0d, credits clear %0d, %0d and %0d, target %0d cycles after the loss",
+             partners_stores_at, partners_credits_at[0], partners_credits_at[1],
+             partners_credits_at[2], partners_clear_at);
+    $display("loss_clear_two_partners: %0d cycles with stores and every credit clear at once",
+             partners_both);
+    check(partners_stores_at >= 0 && partners_stores_at <= 300, $sformatf(
+          "loss_clear_two_partners: stores clear %0d cycles after the loss", partners_stores_at));
+    for (int p = 0; p < 3; p++)
+      check(partners_credits_at[p] >= 0 && partners_credits_at[p] <= 300, $sformatf(
+            "loss_clear_two_partners: port %0d credits at link-down values %0d cycles after the loss",
+            p, partners_credits_at[p]));
+    check(partners_clear_at >= 0 && partners_clear_at <= 300, $sformatf(
+          "loss_clear_two_partners: disconnect_clear %0d cycles after the loss", partners_clear_at));
+    check(lane1.poisoned_count + lane1.partial_count > poisoned,
+          "loss_clear_two_partners: the cut packet reached port 1's partner neither poisoned nor partial");
+    check(intact_after[1] == 0, "loss_clear_two_partners: the cut packet left port 1 intact");
+
+    // Plugged again, with paths and traffic
+    lane1.auto_recovery = 1;
+    lane2.recovery_cycles = 20;
+    port_up(0);
+    wait_port_synced(1);
+    wait_port_synced(2);
+    enumerate();
+    lane_paths();
+    for (int i = 0; i < 40; i++)
+      lane_send(1 + $urandom_range(1), data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(256, 1)));
     drain();
   endtask
 

@@ -1258,6 +1258,7 @@
       "dev_loss": test_dev_loss();
       "dev_sleep": test_dev_sleep();
       "loss_target": test_loss_target();
+      "loss_clear_two_partners": test_loss_clear_two_partners();
       "reset_loss_streaming": test_reset_loss_streaming();
       "sleep_busy": test_sleep_busy();
       "sleep_cancel": test_sleep_cancel();

@@ -87,6 +87,7 @@ bind hu_device_router hu_top_port_chk #(
 );
 
 bind hu_host_router hu_top_state_chk #(
+    .NumP        (2),
     .HasUpstream (1'b0),
     .CheckCredits(1'b0)
 ) u_state_chk (
@@ -100,6 +101,7 @@ bind hu_host_router hu_top_state_chk #(
 );
 
 bind hu_device_router hu_top_state_chk #(
+    .NumP        (3),
     .HasUpstream (1'b1),
     .CheckCredits(1'b1)
 ) u_state_chk (

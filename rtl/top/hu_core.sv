@@ -37,12 +37,12 @@ module hu_core
     output logic               [NumAdp-1:0] adp_up,
     output logic                            clear,
 
-    input  logic wake,
-    input  logic usb3_activity,
+    input logic wake,
+    input logic usb3_activity,
     output logic sleep_ready,
     output logic sleep_idle,
     output logic stores_clear,
-    output logic credits_clear
+    output logic [NumP-1:0] credits_clear
 );
 
   localparam int unsigned NumXp = num_xbar_ports(Build);
@@ -449,7 +449,7 @@ module hu_core
   assign stores_empty = (&buf_empty) && (&tx_empty) && (&proto_empty);
   assign sleep_idle = stores_empty && ctl_idle && !(|hotplug_queued);
   assign stores_clear = stores_empty && (&table_none_valid);
-  assign credits_clear = &tx_credits_clear;
+  assign credits_clear = tx_credits_clear;
   assign hotplug = |port_change;
 
   always_ff @(posedge clk) begin

@@ -197,7 +197,7 @@ module hu_device_router
   /* verilator lint_off UNUSEDSIGNAL */
   logic sleep_idle;
   logic stores_clear;
-  logic credits_clear;
+  logic [NumP-1:0] credits_clear;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Port 0

@@ -210,7 +210,7 @@ module hu_host_router
   /* verilator lint_off UNUSEDSIGNAL */
   logic sleep_idle;
   logic stores_clear;
-  logic credits_clear;
+  logic [NumP-1:0] credits_clear;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The readies of the USB3, PCIe and AXI ports are held low here while rst
