@@ -169,6 +169,14 @@ allocation).
      - device
      - traffic on every adapter, a Start and two Middles of a USB3 data packet at the reassembly and an unacknowledged notification, then upstream loss. The test reports the first cycles after the loss in which ``u_state_chk.stores_clear`` and ``u_state_chk.disconnect_clear`` are high, and fails if ``disconnect_clear`` is not high within 300 cycles
      - listed
+   * - ``dev.loss_clear_two_partners``
+     - device
+     - a 254-byte packet from port 2 to port 1, whose partner takes two beats and then holds ``tx_ready`` low, then upstream loss. Port 2's partner answers ``lr_req`` at once with a Recovery of 10 cycles, port 1's partner answers 5 cycles later and raises ``tx_ready`` after its Recovery, so port 2's credits are set again before port 1's egress lets go of the packet. ``stores_clear``, each bit of ``credits_clear`` and ``disconnect_clear`` must each be high within 300 cycles of the loss, and the packet must reach port 1's partner poisoned or cut. The router is then enumerated again and carries traffic
+     - listed
+   * - ``dev.reset_loss_streaming``
+     - device
+     - adapter 9 active with entry 8 to port 1's Lane 0 adapter, and ``pe1`` streaming a 4,000-byte TLP at a beat per cycle. Upstream loss after 10 beats, the port streams the rest, and both downstream partners answer ``lr_req`` with Recovery 30 cycles after the loss. ``stores_clear`` must be high within 30 cycles of the loss and stay high until the port has ended the TLP. After the router is enumerated again, adapter 9 must show no NoPath or Framing count, and its tunnel must carry a TLP and a DLLP each way
+     - listed
    * - ``dev.loss_unplug``, ``dev.loss_unplug_queued``
      - device
      - both downstream ports unplugged in the cycle of upstream loss, or three cycles ahead of it so that their events are queued. No Hot Plug Event from before the loss reaches the CM after it, and each port raises one plug event when it returns
@@ -864,6 +872,13 @@ through a store model and runs ``pcie_late_pe`` only.
        must pass once the link is back or PERST# released. At a Downstream
        adapter ``perst_n_in`` falls in the middle of the packet instead and
        must not stop it
+   * - ``pcie_clear_port_stream``
+     - upstream loss, then ``link_up`` low, after the port has sent seven
+       beats of a 4,000-byte TLP, with the port streaming the rest back to
+       back. Once the model expects nothing more, ``empty`` must be high
+       within 16 cycles (8 to settle and up to 8 for a cut segment to be
+       discarded) and stay high while the rest streams. A new TLP and DLLP
+       must then pass
    * - ``pcie_late_pe``
      - on the pair, PE set first at the host, then 300 cycles later at the
        device, and the other way round. The early side's activation 2h and
