@@ -326,27 +326,6 @@
   //--------------------------------------------------------------------------
   // Disconnect target with partners that answer at different times
 
-  // First cycles after the loss in which each flag was seen high
-  longint partners_stores_at = -1;
-  longint partners_credits_at[3];
-  longint partners_clear_at = -1;
-  int partners_both = 0;
-  bit partners_watch = 0;
-
-  always @(posedge clk) begin
-    if (!rst && partners_watch && loss_cycle >= 0) begin
-      if (partners_stores_at < 0 && dut.u_state_chk.stores_clear === 1'b1)
-        partners_stores_at = cycle - loss_cycle;
-      for (int p = 0; p < 3; p++)
-        if (partners_credits_at[p] < 0 && dut.u_state_chk.credits_clear[p] === 1'b1)
-          partners_credits_at[p] = cycle - loss_cycle;
-      if (partners_clear_at < 0 && dut.u_state_chk.disconnect_clear === 1'b1)
-        partners_clear_at = cycle - loss_cycle;
-      if (dut.u_state_chk.stores_clear === 1'b1 && (&dut.u_state_chk.credits_clear) === 1'b1)
-        partners_both++;
-    end
-  end
-
   // A 254-byte packet from port 2 to port 1, of which port 1 takes two beats
   // before its ready falls, then upstream loss. Port 2's partner answers
   // lr_req at once. Port 1's partner answers five cycles later and raises
@@ -357,6 +336,10 @@
     int taken;
     int poisoned;
     longint lr_at;
+    longint stores_at;
+    longint credits_at[3];
+    longint clear_at;
+    int both;
     start_all();
     lane_paths();
     lane1.auto_recovery = 0;
@@ -385,11 +368,10 @@
 
     // Upstream loss
     allow_loss_all();
-    partners_stores_at = -1;
-    partners_credits_at = '{-1, -1, -1};
-    partners_clear_at = -1;
-    partners_both = 0;
-    partners_watch = 1;
+    stores_at = -1;
+    credits_at = '{-1, -1, -1};
+    clear_at = -1;
+    both = 0;
     arm_loss_watch();
     port_down(0);
     fork
@@ -400,32 +382,45 @@
         lane1.recover();
         lane1.ready_percent = 100;
       end
-      repeat (2) @(posedge clk);
-    join_any
-    model.reset();
-    cm_forget();
-    forget_counts();
-    repeat (310) @(posedge clk);
-    wait fork;
+      begin
+        // first cycles after the loss in which each flag was seen high
+        while (loss_cycle < 0) @(posedge clk);
+        while (cycle <= loss_cycle + 310) begin
+          if (stores_at < 0 && dut.u_state_chk.stores_clear === 1'b1) stores_at = cycle - loss_cycle;
+          for (int p = 0; p < 3; p++)
+            if (credits_at[p] < 0 && dut.u_state_chk.credits_clear[p] === 1'b1)
+              credits_at[p] = cycle - loss_cycle;
+          if (clear_at < 0 && dut.u_state_chk.disconnect_clear === 1'b1)
+            clear_at = cycle - loss_cycle;
+          if (dut.u_state_chk.stores_clear === 1'b1 && (&dut.u_state_chk.credits_clear) === 1'b1)
+            both++;
+          @(posedge clk);
+        end
+      end
+      begin
+        repeat (2) @(posedge clk);
+        model.reset();
+        cm_forget();
+        forget_counts();
+      end
+    join
     forget_expected();
-    partners_watch = 0;
     loss_watch = 0;
 
     $display("loss_clear_two_partners: loss at cycle %0d, lr_req on port 1 %0d cycles after it",
              loss_cycle, lr_at - loss_cycle);
     $display("loss_clear_two_partners: stores clear %0d, credits clear %0d, %0d and %0d, target %0d cycles after the loss",
-             partners_stores_at, partners_credits_at[0], partners_credits_at[1],
-             partners_credits_at[2], partners_clear_at);
+             stores_at, credits_at[0], credits_at[1], credits_at[2], clear_at);
     $display("loss_clear_two_partners: %0d cycles with stores and every credit clear at once",
-             partners_both);
-    check(partners_stores_at >= 0 && partners_stores_at <= 300, $sformatf(
-          "loss_clear_two_partners: stores clear %0d cycles after the loss", partners_stores_at));
+             both);
+    check(stores_at >= 0 && stores_at <= 300, $sformatf(
+          "loss_clear_two_partners: stores clear %0d cycles after the loss", stores_at));
     for (int p = 0; p < 3; p++)
-      check(partners_credits_at[p] >= 0 && partners_credits_at[p] <= 300, $sformatf(
+      check(credits_at[p] >= 0 && credits_at[p] <= 300, $sformatf(
             "loss_clear_two_partners: port %0d credits at link-down values %0d cycles after the loss",
-            p, partners_credits_at[p]));
-    check(partners_clear_at >= 0 && partners_clear_at <= 300, $sformatf(
-          "loss_clear_two_partners: disconnect_clear %0d cycles after the loss", partners_clear_at));
+            p, credits_at[p]));
+    check(clear_at >= 0 && clear_at <= 300, $sformatf(
+          "loss_clear_two_partners: disconnect_clear %0d cycles after the loss", clear_at));
     check(lane1.poisoned_count + lane1.partial_count > poisoned,
           "loss_clear_two_partners: the cut packet reached port 1's partner neither poisoned nor partial");
     check(intact_after[1] == 0, "loss_clear_two_partners: the cut packet left port 1 intact");
