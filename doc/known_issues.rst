@@ -669,6 +669,13 @@ Weaknesses found by review and probes
 * A packet that starts on a downstream port in the cycle of upstream loss
   is finished as a poisoned zero beat. The disconnect tests accept it
   because it is poisoned.
+* With one more process in the device testbench, which shifts the random
+  traffic of every test, ``dev.dev_loss`` with seed 6 saw one packet of the
+  old traffic leave port 1 and one leave port 2 intact after upstream loss
+  (loss at cycle 1832), with the RTL of this tree and of the tree before
+  the PCIe idle change alike. The test as listed does not reach that case.
+  It was not traced, so it may be a fault of the lane egress at loss or of
+  the test's watch.
 * After a path takes over a free crossbar flow while strays of its own
   queue still wait, its egress picks that flow again after each ask that
   is turned into a stray discard, so other flows of the same Priority on
