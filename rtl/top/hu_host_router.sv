@@ -212,7 +212,7 @@ module hu_host_router
   /* verilator lint_off UNUSEDSIGNAL */
   logic sleep_idle;
   logic stores_clear;
-  logic credits_clear;
+  logic [NumP-1:0] credits_clear;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Every ready and valid of the USB3, PCIe, lane and AXI ports, lr_req,
