@@ -108,6 +108,7 @@ module hu_buf #(
   logic        [  NumQueues-1:0] path_set_on;
   logic        [            2:0] path_set        [NumQueues];
   logic        [            6:0] pca_cfg         [NumQueues];
+  logic        [            6:0] pca_limit       [NumQueues];
   logic        [            6:0] pca             [NumQueues];
   logic        [            6:0] pca_class       [NumQueues];
   logic        [  NumQueues-1:0] pca_step;
@@ -398,9 +399,10 @@ module hu_buf #(
 
   //--------------------------------------------------------------------------
   // Path copies. A removal (path_removed of the old and new entry) detaches
-  // the queue. The shared count is kept against pca, which can lag the
-  // written allocation pca_cfg. Classification takes the larger of the two,
-  // so a raise applies at once and a cut once the queue is down to it.
+  // the queue. The shared count is kept against pca, which can lag
+  // pca_limit, the larger of the written allocation pca_cfg and the bound
+  // below. Classification takes the larger of pca and pca_limit, so a raise
+  // applies at once and a cut once the queue is down to it.
 
   // The removal test is made on the event as it arrives, so the detach that
   // the admission and the walker follow starts at a register.
@@ -442,9 +444,9 @@ module hu_buf #(
       end
       for (int q = 0; q < NumQueues; q++) begin
         logic [6:0] low;
-        low = (pca_cfg[q] < pca[q]) ? pca_cfg[q] : pca[q];
+        low = (pca_limit[q] < pca[q]) ? pca_limit[q] : pca[q];
         if ((occ[q] < occ_t'(low)) || ((occ[q] == occ_t'(low)) && !admit_select[q])) begin
-          pca[q] <= pca_cfg[q];
+          pca[q] <= pca_limit[q];
         end else if (admit_select[q] && pca_step[q]) begin
           pca[q] <= pca[q] + 7'd1;
         end
@@ -452,14 +454,109 @@ module hu_buf #(
     end
   end
 
-  // pca takes pca_cfg only where the queue holds no cell above either value
-  // after this cycle, since shared_used would change otherwise. Until a
-  // raise is taken whole, a cell admitted between the two is dedicated and
+  // pca takes pca_limit only where the queue holds no cell above either
+  // value after this cycle, since shared_used would change otherwise. Until
+  // a raise is taken whole, a cell admitted between the two is dedicated and
   // lifts pca by one, so the number of cells above pca stays the same.
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
-      pca_class[q] = (pca_cfg[q] > pca[q]) ? pca_cfg[q] : pca[q];
-      pca_step[q]  = (occ[q] >= occ_t'(pca[q])) && (occ[q] < occ_t'(pca_cfg[q]));
+      pca_class[q] = (pca_limit[q] > pca[q]) ? pca_limit[q] : pca[q];
+      pca_step[q]  = (occ[q] >= occ_t'(pca[q])) && (occ[q] < occ_t'(pca_limit[q]));
+    end
+  end
+
+  // Allocation bound of a lane store. The partner spends the allocation it
+  // last saw, so after a cut it can still send up to the old value, less the
+  // returns it has had since our SET, and ADDs that we send before that SET
+  // refill it. A removal therefore moves the allocation into the bound and
+  // holds it there. A SET or SYNC whose value the written allocation covers
+  // releases the hold, and from then on every ADD lowers the bound by its
+  // count. A SET or SYNC above the written value was formed before a later
+  // cut and is held like one. pca_limit is worked out a cycle ahead, so the
+  // classification compares no wider than before.
+  if (IsLane) begin : g_bound
+    logic                   rec_valid_q;
+    crec_t                  rec_q;
+    queue_t                 rec_queue;
+    logic                   rec_on_event;
+    logic   [          6:0] bound        [NumQueues];
+    logic   [NumQueues-1:0] bound_hold;
+    logic   [          6:0] rec_bound;
+    logic                   rec_hold;
+    logic   [          6:0] rec_limit;
+    logic   [          6:0] event_base;
+    logic   [          6:0] event_bound;
+    logic                   event_hold;
+    logic   [          6:0] event_limit;
+
+    always_ff @(posedge clk) begin
+      if (rst || clear_q) rec_valid_q <= 1'b0;
+      else rec_valid_q <= cret.rec_valid && (cret.rec.hopid != '0);
+    end
+
+    always_ff @(posedge clk) rec_q <= cret.rec;
+
+    assign rec_queue = queue_t'(rec_q.hopid);
+    assign rec_on_event = rec_valid_q && pev_valid && (rec_queue == pev_queue);
+
+    // Record sent
+    always_comb begin
+      logic [6:0] old_bound;
+      old_bound = bound[rec_queue];
+      rec_bound = old_bound;
+      rec_hold  = bound_hold[rec_queue];
+      if (rec_q.op == CrecAdd) begin
+        if (!bound_hold[rec_queue]) begin
+          rec_bound = (rec_q.count >= 8'(old_bound)) ? '0 : old_bound - 7'(rec_q.count);
+        end
+      end else if ((rec_q.op == CrecSet) || (rec_q.op == CrecSync)) begin
+        rec_hold = rec_q.count > 8'(pca_cfg[rec_queue]);
+        if (rec_hold && (rec_q.count > 8'(old_bound))) rec_bound = 7'(rec_q.count);
+      end
+      rec_limit = (pca_cfg[rec_queue] > rec_bound) ? pca_cfg[rec_queue] : rec_bound;
+    end
+
+    // Path event, after a record of the same cycle
+    always_comb begin
+      event_base = rec_on_event ? rec_bound : bound[pev_queue];
+      event_hold = pev_removal || (rec_on_event ? rec_hold : bound_hold[pev_queue]);
+      event_bound = (pev_removal && (pca_cfg[pev_queue] > event_base)) ?
+          pca_cfg[pev_queue] : event_base;
+      event_limit = (pev_new.dw0.credits > event_bound) ? pev_new.dw0.credits : event_bound;
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst || clear_q) begin
+        for (int q = 0; q < NumQueues; q++) begin
+          bound[q] <= '0;
+          pca_limit[q] <= '0;
+        end
+        bound_hold <= '0;
+      end else begin
+        for (int q = 0; q < NumQueues; q++) begin
+          if (pev_valid && (pev_queue == queue_t'(q))) begin
+            bound[q] <= event_bound;
+            bound_hold[q] <= event_hold;
+            pca_limit[q] <= event_limit;
+          end else if (rec_valid_q && (rec_queue == queue_t'(q))) begin
+            bound[q] <= rec_bound;
+            bound_hold[q] <= rec_hold;
+            pca_limit[q] <= rec_limit;
+          end
+        end
+      end
+    end
+
+    logic [7:0] unused_rec_held;
+
+    assign unused_rec_held = rec_q.held;
+  end else begin : g_no_bound
+    logic unused_rec;
+
+    assign unused_rec = cret.rec_valid ^ (^cret.rec);
+
+    always_comb begin
+      for (int q = 0; q < NumQueues; q++) pca_limit[q] = pca_cfg[q];
     end
   end
 

@@ -694,6 +694,8 @@ module hu_ctl
 
   assign cret.occ_req = 1'b0;
   assign cret.occ_hopid = '0;
+  assign cret.rec_valid = 1'b0;
+  assign cret.rec = '0;
 
   //--------------------------------------------------------------------------
   // Configuration requests

@@ -1,6 +1,8 @@
-// Cells freed in the packet buffer, and its occupancy read port
+// Cells freed in the packet buffer, its occupancy read port, and the credit
+// records sent to the partner
 interface hu_cret_if;
   import hu_pkg::*;
+  import hu_own_pkg::*;
 
   logic         deq_valid;
   hopid_t       deq_hopid;
@@ -14,6 +16,9 @@ interface hu_cret_if;
   hopid_t       occ_hopid;
   logic   [7:0] occ_count;
 
+  logic         rec_valid;
+  crec_t        rec;
+
   modport buffer(
       output deq_valid,
       output deq_hopid,
@@ -24,7 +29,9 @@ interface hu_cret_if;
       output drop_hopid,
       input occ_req,
       input occ_hopid,
-      output occ_count
+      output occ_count,
+      input rec_valid,
+      input rec
   );
   modport rx(
       input deq_valid,
@@ -36,6 +43,8 @@ interface hu_cret_if;
       input drop_hopid,
       output occ_req,
       output occ_hopid,
-      input occ_count
+      input occ_count,
+      output rec_valid,
+      output rec
   );
 endinterface

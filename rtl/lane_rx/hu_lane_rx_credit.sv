@@ -352,4 +352,8 @@ module hu_lane_rx_credit #(
   assign crec.valid = rec_valid_q;
   assign crec.rec   = rec_q;
 
+  // The buffer keeps its allocation bound from the same records
+  assign cret.rec_valid = rec_valid_q;
+  assign cret.rec = rec_q;
+
 endmodule

@@ -326,6 +326,8 @@ module hu_core
     // Protocol buffers return no lane credits
     assign cret[Xp].occ_req = 1'b0;
     assign cret[Xp].occ_hopid = '0;
+    assign cret[Xp].rec_valid = 1'b0;
+    assign cret[Xp].rec = '0;
 
     assign proto_ctl[k] = adp_ctl[Adp];
     assign lane_state[Adp] = LsDisabled;

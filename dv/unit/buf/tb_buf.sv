@@ -111,6 +111,7 @@ module tb_buf #(
   int pev_inflight = 0;
   int flush_at = -1;
   int head_pct = IsLane ? 100 : 50;
+  int rec_permille = IsLane ? 200 : 0;
 
   //--------------------------------------------------------------------------
   // Scoreboard state
@@ -137,6 +138,9 @@ module tb_buf #(
   int got_set_poison[CntSets];
   int m_pca_cfg[NumQ];
   int m_pca[NumQ];
+  int m_bound[NumQ];
+  bit m_hold[NumQ];
+  int m_limit[NumQ];
   int m_held[NumQ];
   Pkt m_queue[NumQ][$];
   int m_deq_pend[NumQ];
@@ -164,6 +168,7 @@ module tb_buf #(
   int cret_deq_h[int];
   bit cret_flush_v[int];
   int cret_flush_h[int];
+  crec_t rec_log[int];
 
   // Observed outputs of the current cycle
   bit o_ev_valid;
@@ -216,6 +221,7 @@ module tb_buf #(
   int n_race;
   int n_first;
   int n_set_events;
+  int n_bound;
   int last_event[NumQ];
   int m_nopath_owed;
   int n_nopath_pair;
@@ -252,6 +258,9 @@ module tb_buf #(
       m_set[q] = 0;
       m_pca_cfg[q] = 0;
       m_pca[q] = 0;
+      m_bound[q] = 0;
+      m_hold[q] = 1'b0;
+      m_limit[q] = 0;
       m_held[q] = 0;
       m_queue[q].delete();
       m_deq_pend[q] = 0;
@@ -423,10 +432,11 @@ module tb_buf #(
         else exp_err[ErrOverflow] = 1'b1;
       end else begin
         bit reserve = (free + held_start[0]) > Nfc;
-        int top = m_pca_cfg[q] > m_pca[q] ? m_pca_cfg[q] : m_pca[q];
+        int top = m_limit[q] > m_pca[q] ? m_limit[q] : m_pca[q];
         if (held_start[q] < top && reserve) begin
           admit_q = q;
           admit_dedicated = 1'b1;
+          if (held_start[q] >= m_pca_cfg[q] && held_start[q] >= m_pca[q]) n_bound++;
         end else if (m_ise[q] && shared < Pool && reserve) begin
           admit_q = q;
           n_shared++;
@@ -528,16 +538,25 @@ module tb_buf #(
       end
     end
 
-    // The allocation the shared count is kept against takes the written one
-    // once the queue holds no cell above either, and a cell that is dedicated
-    // only by the written one lifts it by one
+    // The allocation the shared count is kept against takes the limit once
+    // the queue holds no cell above either, and a cell that is dedicated only
+    // by the limit lifts it by one
     for (int q = 0; q < NumQ; q++) begin
-      int low = m_pca_cfg[q] < m_pca[q] ? m_pca_cfg[q] : m_pca[q];
+      int low = m_limit[q] < m_pca[q] ? m_limit[q] : m_pca[q];
       if (held_start[q] < low || (held_start[q] == low && admit_q != q)) begin
-        m_pca[q] = m_pca_cfg[q];
+        m_pca[q] = m_limit[q];
       end else if (admit_q == q && admit_dedicated && held_start[q] >= m_pca[q]) begin
         m_pca[q]++;
       end
+    end
+    // A lane store's bound: a record sent in cycle c-1 counts at the end of
+    // cycle c, and a removal in the same cycle after it
+    if (IsLane && rec_log.exists(c - 1) && !(clear_log.exists(c - 1) && clear_log[c-1])) begin
+      model_record(rec_log[c-1]);
+    end
+    if (IsLane && det) begin
+      if (m_pca_cfg[det_q] > m_bound[det_q]) m_bound[det_q] = m_pca_cfg[det_q];
+      m_hold[det_q] = 1'b1;
     end
     if (pev_hop_log.exists(c - 1)) begin
       int h = pev_hop_log[c-1];
@@ -547,6 +566,9 @@ module tb_buf #(
       m_set_on[h] = pev_new_log[c-1].dw1.valid && pev_new_log[c-1].dw1.ce &&
           pev_new_log[c-1].dw1.counter_id < 11'(CntSets);
       m_set[h] = int'(pev_new_log[c-1].dw1.counter_id[2:0]);
+    end
+    for (int q = 0; q < NumQ; q++) begin
+      m_limit[q] = (IsLane && m_bound[q] > m_pca_cfg[q]) ? m_bound[q] : m_pca_cfg[q];
     end
 
     if (admit_q >= 0) begin
@@ -631,6 +653,55 @@ module tb_buf #(
     cret_deq_h.delete(c - 4);
     cret_flush_v.delete(c - 4);
     cret_flush_h.delete(c - 4);
+    rec_log.delete(c - 4);
+  endtask
+
+  // A credit record that the lane ingress sent, as the bound takes it. An
+  // ADD lowers an unheld bound by its count. A SET or SYNC above the written
+  // allocation holds the bound at least at its value, and one that the
+  // written allocation covers releases the hold.
+  function automatic void model_record(crec_t r);
+    int h;
+    int count;
+    h = int'(r.hopid);
+    count = int'(r.count);
+    if (h == 0) return;
+    if (r.op == CrecAdd) begin
+      if (!m_hold[h]) m_bound[h] = (count >= m_bound[h]) ? 0 : m_bound[h] - count;
+    end else if (r.op == CrecSet || r.op == CrecSync) begin
+      m_hold[h] = count > m_pca_cfg[h];
+      if (m_hold[h] && count > m_bound[h]) m_bound[h] = count;
+    end
+  endfunction
+
+  // Records on the ingress side: ADDs and SETs of the test HopIDs, with
+  // SET and SYNC values both at and away from the written allocation
+  task automatic drive_rec();
+    crec_t r;
+    int roll;
+    int h;
+    cret.rec_valid = 1'b0;
+    cret.rec = '0;
+    if (!IsLane || rst || $urandom_range(999) >= rec_permille) return;
+    roll = $urandom_range(99);
+    h = ($urandom_range(9) == 0) ? $urandom_range(127) : hops[$urandom_range(num_hops-1)];
+    r = '0;
+    r.hopid = hopid_t'(h);
+    if (roll < 55) begin
+      r.op = CrecAdd;
+      r.count = 8'($urandom_range(4, 1));
+    end else if (roll < 92) begin
+      r.op = (roll < 80) ? CrecSet : CrecSync;
+      r.count = ($urandom_range(9) < 7) ? 8'(cfg[h].dw0.credits) : 8'($urandom_range(max_pca));
+      if (r.op == CrecSync) r.held = 8'($urandom_range(8));
+    end else begin
+      r.op = (roll < 96) ? CrecSharedSet : CrecSyncDone;
+      r.hopid = '0;
+      r.count = (r.op == CrecSharedSet) ? 8'(Pool) : 8'd0;
+    end
+    cret.rec_valid = 1'b1;
+    cret.rec = r;
+    rec_log[cyc] = r;
   endtask
 
   //--------------------------------------------------------------------------
@@ -1006,6 +1077,7 @@ module tb_buf #(
     void'($value$plusargs("pev_inflight=%d", pev_inflight));
     void'($value$plusargs("flush_at=%d", flush_at));
     void'($value$plusargs("head_pct=%d", head_pct));
+    void'($value$plusargs("rec_permille=%d", rec_permille));
     if (num_hops > MaxHops) num_hops = MaxHops;
     for (int i = 0; i < MaxHops; i++) hops[i] = IsLane ? 1 + i : 8 + i;
 
@@ -1019,6 +1091,8 @@ module tb_buf #(
     pathev.valid = 1'b0;
     cret.occ_req = 1'b0;
     cret.occ_hopid = '0;
+    cret.rec_valid = 1'b0;
+    cret.rec = '0;
     traffic_on = 1'b0;
     pev_on = 1'b0;
     in_reset = 1'b1;
@@ -1077,6 +1151,7 @@ module tb_buf #(
     cret.occ_req = IsLane && !rst && ($urandom_range(3) == 0);
     cret.occ_hopid = hopid_t'(($urandom_range(3) == 0) ? 0 : hops[$urandom_range(num_hops-1)]);
     if (cret.occ_req) occ_req_log[cyc] = int'(cret.occ_hopid);
+    drive_rec();
 
     // Transfers at the next rising edge
     #1;
@@ -1224,10 +1299,12 @@ module tb_buf #(
     need("need_sets", n_set_events, "counter-set events");
     need("need_head", n_head_grant, "grants of packets with a head DW");
     need("need_plain", n_plain_grant, "grants of packets without a head DW");
+    need("need_bound", n_bound, "a cell dedicated only by the allocation bound");
     $display("tb_buf: removed-path refusals %0d, removal races %0d, first-cycle transfers %0d",
              n_refuse_removed, n_race, n_first);
     $display("tb_buf: empty flag high in %0d cycles, directed removals %0d", n_empty, n_directed);
     $display("tb_buf: walker frees in no-path drop cycles %0d", n_nopath_pair);
+    $display("tb_buf: cells dedicated only by the allocation bound %0d", n_bound);
     if (flush_at >= 0)
       check(n_directed != 0, "directed removal never found a path holding packets");
     if (errors == 0 && checks > 0) $display("TEST PASSED (%0d checks)", checks);

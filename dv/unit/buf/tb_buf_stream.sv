@@ -363,6 +363,8 @@ module tb_buf_stream;
     pathev.new_entry = '0;
     cret.occ_req = 1'b0;
     cret.occ_hopid = '0;
+    cret.rec_valid = 1'b0;
+    cret.rec = '0;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst = 1'b0;
