@@ -436,7 +436,7 @@ module tb_buf #(
         if (held_start[q] < top && reserve) begin
           admit_q = q;
           admit_dedicated = 1'b1;
-          if (held_start[q] >= m_pca_cfg[q] && held_start[q] >= m_pca[q]) n_bound++;
+          if (held_start[q] >= m_pca_cfg[q] && m_limit[q] > m_pca_cfg[q]) n_bound++;
         end else if (m_ise[q] && shared < Pool && reserve) begin
           admit_q = q;
           n_shared++;
@@ -675,25 +675,36 @@ module tb_buf #(
   endfunction
 
   // Records on the ingress side: ADDs and SETs of the test HopIDs, with
-  // SET and SYNC values both at and away from the written allocation
+  // SET and SYNC values both at and away from the written allocation. They
+  // draw from a generator of their own, so the rest of the stimulus sees
+  // the same random numbers as without them.
+  bit [31:0] rec_rng = 32'h2545_F491;
+
+  function automatic int rec_pick(int below);
+    rec_rng ^= rec_rng << 13;
+    rec_rng ^= rec_rng >> 17;
+    rec_rng ^= rec_rng << 5;
+    return int'(rec_rng % below);
+  endfunction
+
   task automatic drive_rec();
     crec_t r;
     int roll;
     int h;
     cret.rec_valid = 1'b0;
     cret.rec = '0;
-    if (!IsLane || rst || $urandom_range(999) >= rec_permille) return;
-    roll = $urandom_range(99);
-    h = ($urandom_range(9) == 0) ? $urandom_range(127) : hops[$urandom_range(num_hops-1)];
+    if (!IsLane || rst || rec_pick(1000) >= rec_permille) return;
+    roll = rec_pick(100);
+    h = (rec_pick(10) == 0) ? rec_pick(128) : hops[rec_pick(num_hops)];
     r = '0;
     r.hopid = hopid_t'(h);
     if (roll < 55) begin
       r.op = CrecAdd;
-      r.count = 8'($urandom_range(4, 1));
+      r.count = 8'(1 + rec_pick(4));
     end else if (roll < 92) begin
       r.op = (roll < 80) ? CrecSet : CrecSync;
-      r.count = ($urandom_range(9) < 7) ? 8'(cfg[h].dw0.credits) : 8'($urandom_range(max_pca));
-      if (r.op == CrecSync) r.held = 8'($urandom_range(8));
+      r.count = (rec_pick(10) < 7) ? 8'(cfg[h].dw0.credits) : 8'(rec_pick(max_pca + 1));
+      if (r.op == CrecSync) r.held = 8'(rec_pick(9));
     end else begin
       r.op = (roll < 96) ? CrecSharedSet : CrecSyncDone;
       r.hopid = '0;
@@ -1078,6 +1089,8 @@ module tb_buf #(
     void'($value$plusargs("flush_at=%d", flush_at));
     void'($value$plusargs("head_pct=%d", head_pct));
     void'($value$plusargs("rec_permille=%d", rec_permille));
+    void'($value$plusargs("rec_seed=%d", rec_rng));
+    if (rec_rng == 0) rec_rng = 32'h2545_F491;
     if (num_hops > MaxHops) num_hops = MaxHops;
     for (int i = 0; i < MaxHops; i++) hops[i] = IsLane ? 1 + i : 8 + i;
 
@@ -1299,12 +1312,12 @@ module tb_buf #(
     need("need_sets", n_set_events, "counter-set events");
     need("need_head", n_head_grant, "grants of packets with a head DW");
     need("need_plain", n_plain_grant, "grants of packets without a head DW");
-    need("need_bound", n_bound, "a cell dedicated only by the allocation bound");
+    need("need_bound", n_bound, "a cell above the written allocation kept dedicated by the bound");
     $display("tb_buf: removed-path refusals %0d, removal races %0d, first-cycle transfers %0d",
              n_refuse_removed, n_race, n_first);
     $display("tb_buf: empty flag high in %0d cycles, directed removals %0d", n_empty, n_directed);
     $display("tb_buf: walker frees in no-path drop cycles %0d", n_nopath_pair);
-    $display("tb_buf: cells dedicated only by the allocation bound %0d", n_bound);
+    $display("tb_buf: cells above the written allocation kept dedicated by the bound %0d", n_bound);
     if (flush_at >= 0)
       check(n_directed != 0, "directed removal never found a path holding packets");
     if (errors == 0 && checks > 0) $display("TEST PASSED (%0d checks)", checks);
