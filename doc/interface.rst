@@ -598,12 +598,14 @@ every cell.
 The receiver classifies each arriving packet from occupancy. occ(h) is the
 number of cells held by HopID h, including cells of a detached queue that
 the flush has not freed yet and cells of packets that the reader still
-holds. PCA(h) is Path Credits Allocated as last written, and A(h) is the
-allocation that the shared count is kept against, described below. The
-rules use occ(h) and A(h) as they stand at the start of the cycle.
+holds. PCA(h) is Path Credits Allocated as last written, B(h) is the
+allocation bound and L(h) = max(PCA(h), B(h)) the limit, both described
+below, and A(h) is the allocation that the shared count is kept against.
+The rules use occ(h), L(h) and A(h) as they stand at the start of the
+cycle.
 
 * HopID 0 takes a reserve cell if one of the 4 is free, or is dropped.
-* Otherwise, if occ(h) < max(PCA(h), A(h)), the cell is dedicated.
+* Otherwise, if occ(h) < max(L(h), A(h)), the cell is dedicated.
 * Otherwise, if ISE of the entry is set and shared_used < 32, the cell is
   shared.
 * Otherwise the packet is dropped as overflow.
@@ -614,22 +616,52 @@ occ(h) > A(h) before the free. No class is stored per cell, so a cell
 taken as shared can come back as dedicated and the other way round, and
 both ends still agree once the traffic settles.
 
-A(h) follows PCA(h) only where shared_used stays the same, because a change
+A(h) follows L(h) only where shared_used stays the same, because a change
 of A(h) alone would make the counter above drift and lose pool cells for
 good. At the end of a cycle that starts with occ(h) below both values, or
-equal to the lower one with no packet of h admitted, A(h) takes PCA(h).
-Otherwise a packet of h that is dedicated only because PCA(h) is higher
-(A(h) <= occ(h) < PCA(h)) raises A(h) by one as it is admitted, so its cell
+equal to the lower one with no packet of h admitted, A(h) takes L(h).
+Otherwise a packet of h that is dedicated only because L(h) is higher
+(A(h) <= occ(h) < L(h)) raises A(h) by one as it is admitted, so its cell
 counts within A(h) and shared_used does not move. SYNC and SET report
 PCA(h).
 
+The partner spends the allocation it last received, and a lowered one
+reaches it only with the SET, behind every record sent before it. B(h)
+keeps the old allocation for that time.
+
+* A removal of h (see Path setup and removal) raises B(h) to the PCA(h)
+  it replaces, if that is higher, and holds it.
+* A SET or SYNC of h whose allocation is at most PCA(h) releases the hold.
+  One whose allocation is above PCA(h) was formed before a later removal,
+  so it raises B(h) to its allocation and holds it.
+* ADD(h, n) lowers B(h) by n, not below zero, unless B(h) is held.
+* Reset and the router clear set B(h) to zero and release it. A link
+  going down leaves it as it is.
+
+A record presented on ``crec_out`` in cycle t and a removal whose change
+event the path table presents in cycle t both reach L(h) in cycle t + 2,
+the record first.
+
+This keeps every packet that the partner sends within its credit
+dedicated. The sender sends a dedicated packet of h only while its
+outstanding count is below its allocation, and records reach it in
+order. Take a packet sent while the partner still acted on an allocation
+a that a later SET replaced. No ADD that we sent after that SET had
+reached the partner, so all of those returns were still outstanding to
+it, and the packet finds occ(h) below a less those returns. That is what
+B(h) keeps, because the removal raised it to a and held it there until
+the SET, and only the ADDs sent after the SET lowered it. A packet sent
+on the newest allocation finds occ(h) below that, and it is PCA(h) or was
+taken into B(h) by a later removal. The returns that a SYNC folds into
+held are not taken off B(h), and a link that goes down leaves B(h) as it
+is. Both leave B(h) higher than it needs to be, which only accepts more
+than the partner will send.
+
 A raised allocation therefore applies from the second cycle after the path
 table presents the change event, well before the SET that grants it can go
-out, so every packet that the partner sends within it is accepted. A
-lowered one applies once h holds no more cells than the new value, and
-until then the receiver accepts more than the partner will send. Raising
-cannot overrun the store, because the CM keeps the sum of the allocations
-within the cells set aside for them (see Builds and adapters).
+out. A lowered one applies once B(h) has fallen to it and h holds no more
+cells than it, and until then the receiver accepts every packet that the
+partner can still send on the old one.
 
 For example, a path with PCA 1 and ISE set is set up again with PCA 8
 while the reader holds three of its packets, one in a dedicated cell and
@@ -640,6 +672,27 @@ three cells, two leave the pool and one is dedicated, and at occ(h) = 5
 A(h) takes 8. Until the reader frees those two shared cells, the partner
 counts them as dedicated while the receiver still counts them in
 shared_used, so the pool has two cells fewer than the partner expects.
+
+In the other direction, path h has PCA 8 and ISE clear and holds 8
+packets that its egress cannot send, and the CM writes PCA 1. The removal
+sets B(h) to 8 and holds it, and the flush frees the 8 cells and returns
+them by ADD ahead of SET(h, 1). The partner, still at allocation 8, gets c(h) = 8 and
+sends 8 packets, each of them dedicated since occ(h) < L(h) = 8, while
+A(h) stays 8. The SET releases the hold and takes the partner to
+c(h) = 1 - 8 = -7. As the egress frees the 8 cells, their ADDs take B(h)
+down to 0 and the partner back to c(h) = 1, and A(h) follows L(h) down
+to 1.
+
+While a lowered allocation lingers, the packets that the partner sent on
+the old one keep their cells. The CM keeps the sum of the written
+allocations within the cells set aside for them (see Builds and
+adapters), but if it gives the cells of a lowered path to another path
+and the partner fills both before those packets leave, the store holds
+more packets than the written allocations account for. A flow-controlled
+packet that would leave HopID 0 fewer than its 4 reserve cells is then
+dropped as Overflow, and its credit is returned at once. The credits
+stay exact and HopID 0 keeps its cells, but the dropped packet was sent
+within its credit.
 
 Sender
 ------
@@ -740,12 +793,15 @@ Path setup and removal
 SET(h, PCA) is sent when a path becomes valid, once the flush of its old
 queue has finished. Packets of the old path that the reader still holds
 may be freed later, and the SET does not wait for them, because
-classification already takes a raised allocation (see Receiver). The sender's S can go below zero after a SET that
-shrinks an allocation while packets of that HopID are outstanding, and it
-then sends nothing on shared credits until S is positive again. Nothing is
-sent when a path is removed, because every cell of it is returned by ADD as
-the flush frees it, and every packet that arrives while it is invalid is
-returned at once. A write that changes the Output Adapter, Output HopID or
+classification already takes a raised allocation (see Receiver). Nothing
+is sent when a path is removed, because every cell of it is returned by
+ADD as the flush frees it, and every packet that arrives while it is
+invalid is returned at once. These ADDs go out ahead of the SET of the new
+allocation, so the partner can spend its old allocation once more, and
+the allocation bound keeps every such packet dedicated (see Receiver).
+The sender's S can go below zero after a SET that shrinks an allocation
+while packets of that HopID are outstanding, and it then sends nothing on
+shared credits until S is positive again. A write that changes the Output Adapter, Output HopID or
 Path Credits Allocated of a valid entry is a removal followed by a setup.
 Weight, ESE and ISE changes take effect at once. The receiver acts on a path
 change event in the cycle after the path table presents it, in the same

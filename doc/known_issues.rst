@@ -694,6 +694,17 @@ Weaknesses found by review and probes
   as many cells fewer than the partner expects, and a shared packet of
   another path can be dropped as Overflow if the pool is full. The window
   is the reader's drain time, and no test fills the pool in it.
+* A lowered allocation lingers at a lane receiver until the ADDs sent
+  after its SET bring the allocation bound down, and the packets that the
+  partner sent on the old allocation keep their cells until they leave.
+  The flush of a rewrite returns its cells ahead of the SET, so a partner
+  whose packets filled the path fills it once more at the old allocation.
+  If the CM gives those cells to another path at once and that path's
+  partner fills it while they are held, a flow-controlled packet that
+  would take a reserve cell is dropped as Overflow, although it was sent
+  within its credit. No test fills the store in that window. Sending the
+  SET of a setup ahead of the flush's ADDs would narrow the window to the
+  credit that the partner had not used at the removal.
 * The buffer queue proof is full at 2 cells and 2 queues only. At 4 cells
   it did not converge in ten minutes.
 * If a SYNC record and the handover of a cut packet of the same HopID were

@@ -51,7 +51,7 @@ reset in mid-traffic, and a transfer in the first cycle after each.
      - two-DW commit, one-DW merge of each DW, entry 0 write ignored, each Priority class, event on each field, no event on no change, lookup in the commit cycle and the next, unplug walk, back-to-back reads and back-to-back writes held through a walk with the walk's bound and event cycles exact, an access in the cycle after the unplug, a walk started again in its middle
    * - buf
      - ``lane_*``, ``proto_*``, ``ctl_*``
-     - dedicated, shared and reserve enqueue; overflow; refusal for detached, empty and poisoned head; flush while reading; short and long packets; free list empty; clear and reset mid-packet; an allocation raised while the reader holds one packet of the path, or three packets above the old allocation, after which every packet the partner may send within the new allocation is dedicated and the store drains empty
+     - dedicated, shared and reserve enqueue; overflow; refusal for detached, empty and poisoned head; flush while reading; short and long packets; free list empty; clear and reset mid-packet; an allocation raised while the reader holds one packet of the path, or three packets above the old allocation, after which every packet the partner may send within the new allocation is dedicated and the store drains empty; a cell dedicated only by the allocation bound, with random ADD, SET and SYNC records, some of them above the written allocation (``lane_backpressure``, ``lane_full``); with the ingress credit unit and a partner sender that spends every credit, an allocation lowered while the store holds packets of the path (``lane_lower``), while the partner has unused credit (``lane_lower_unused``), and through three rewrites in a row, 3 and 20 cycles apart (``lane_lower_rewrites``, ``lane_lower_spaced``). In each the partner sends more packets than the new allocation before it sees the SET, none is dropped as Overflow, every packet is taken, flushed or dropped as NoPath, and after the drain the partner's credit equals the new allocation and its shared count the pool
    * - xbar
      - ``weights``, ``weights_lost``, ``priority``, ``ese_shared``, ``last_credit``, ``contention``, ``removal``, ``b2b64``, ``discard``, ``hold``, ``random_*``, ``clear``, ``reset``, ``*_device``, ``stray*``, ``takeover*``, ``stale_*``
      - each Priority level; Weight 0, 1 and 15; loser of an ingress decides again; Weight 4:1 held within 10% while another egress makes over 100 asks of the Weight 4 flow lose at its ingress; refund on refusal; ESE flow on the last shared credit; a decision every second cycle while a Weight 4 flow keeps spending its only dedicated credit; room exhausted; discard and hold; strays of two queues drained within the stray bound while other paths keep their ingress at line rate; a stray path that takes over a free flow by a rewrite of each of Weight, ISE, ESE, CE and Counter ID discards its earlier packets and sends the later ones in order; a path moved while one to three of its requests wait at a busy buffer, each request refused and refunded and every later packet sent at the new output; a move that meets the old flow's last request at each stage from the scheduler to the buffer, with a packet looked up on the old entry after the flush drained as a stray

@@ -37,6 +37,12 @@ type
   pkt_t : record
     hop    : hop_t;
     poison : boolean;
+    ded    : boolean;    -- debited against a dedicated credit
+  end;
+
+  wire_t : record
+    hop : hop_t;
+    ded : boolean;
   end;
 
 var
@@ -50,14 +56,14 @@ var
   c         : array [hop_t] of credit_t;
   alloc     : array [hop_t] of cnt_t;
   shared    : credit_t;
-  decision  : record valid : boolean; hop : hop_t; end;
+  decision  : record valid : boolean; hop : hop_t; ded : boolean; end;
   obuf_len  : 0 .. BufDepth;
   obuf      : array [0 .. BufDepth - 1] of pkt_t;
   flow      : array [hop_t] of boolean;   -- upstream hop of the path is set up
 
   -- link
   pkt_len : 0 .. PktDepth;
-  pkts    : array [0 .. PktDepth - 1] of hop_t;
+  pkts    : array [0 .. PktDepth - 1] of wire_t;
   rec_len : 0 .. RecDepth;
   recs    : array [0 .. RecDepth - 1] of rec_t;
 
@@ -65,6 +71,8 @@ var
   valid    : array [hop_t] of boolean;
   rx_cfg   : array [hop_t] of cnt_t;     -- Path Credits Allocated as written
   rx_pca   : array [hop_t] of cnt_t;     -- the value the shared count is kept against
+  rx_bound : array [hop_t] of cnt_t;     -- allocation the partner may still act on
+  rx_hold  : array [hop_t] of boolean;   -- bound kept until a SET or SYNC covers it
   shared_cnt : cnt_t;                    -- shared cells, kept by increments as the RTL does
   overflows : 0 .. 3;                    -- counted overflow drops
   live     : array [hop_t] of cnt_t;     -- cells on the path's queue
@@ -91,18 +99,36 @@ begin
   return live[h] + detached[h];
 end;
 
--- Classification takes the larger of the written allocation and the one the
--- shared count is kept against
-function ded_limit(h : hop_t) : cnt_t;
+-- The limit is the larger of the written allocation and the bound
+function limit(h : hop_t) : cnt_t;
 begin
-  if rx_cfg[h] > rx_pca[h] then return rx_cfg[h]; else return rx_pca[h]; end;
+  if rx_bound[h] > rx_cfg[h] then return rx_bound[h]; else return rx_cfg[h]; end;
 end;
 
--- The kept allocation takes the written one only where no cell of h is above
+-- Classification takes the larger of the limit and the allocation the shared
+-- count is kept against
+function ded_limit(h : hop_t) : cnt_t;
+begin
+  if limit(h) > rx_pca[h] then return limit(h); else return rx_pca[h]; end;
+end;
+
+-- The kept allocation takes the limit only where no cell of h is above
 -- either, so the shared count does not move
 procedure pca_follow(h : hop_t);
 begin
-  if occ(h) <= rx_pca[h] & occ(h) <= rx_cfg[h] then rx_pca[h] := rx_cfg[h]; end;
+  if occ(h) <= rx_pca[h] & occ(h) <= limit(h) then rx_pca[h] := limit(h); end;
+end;
+
+-- A SET or SYNC that the written allocation covers releases the bound, and
+-- one above it holds the bound at its value
+procedure bound_announce(h : hop_t; a : cnt_t);
+begin
+  if a > rx_cfg[h] then
+    if a > rx_bound[h] then rx_bound[h] := a; end;
+    rx_hold[h] := true;
+  else
+    rx_hold[h] := false;
+  end;
 end;
 
 function shared_used() : cnt_t;
@@ -197,6 +223,7 @@ begin
   shared := 0;
   decision.valid := false;
   undefine decision.hop;
+  undefine decision.ded;
   obuf_len := 0;
   undefine obuf;
 end;
@@ -212,6 +239,8 @@ end;
 -- dequeues and not as flushes
 procedure receiver_remove(h : hop_t; keep : cnt_t);
 begin
+  if rx_cfg[h] > rx_bound[h] then rx_bound[h] := rx_cfg[h]; end;
+  rx_hold[h] := true;
   valid[h] := false;
   detached[h] := detached[h] + live[h] - keep;
   live[h] := keep;
@@ -233,6 +262,8 @@ begin
   for h : hop_t do
     flow[h] := true;
     valid[h] := true;
+    rx_bound[h] := 0;
+    rx_hold[h] := false;
     live[h] := 0;
     detached[h] := 0;
     ret[h] := 0;
@@ -336,6 +367,7 @@ begin
   losses := losses + 1;
   decision.valid := false;
   undefine decision.hop;
+  undefine decision.ded;
   obuf_len := 0;
   undefine obuf;
   for h : hop_t do flow[h] := false; end;
@@ -353,6 +385,8 @@ begin
     detached[h] := 0;
     ret[h] := 0;
     set_due[h] := false;
+    rx_bound[h] := 0;
+    rx_hold[h] := false;
   end;
   shared_cnt := 0;
   lr_pending := true;
@@ -367,6 +401,7 @@ ruleset h : hop_t do
     (c[h] > 0 | shared > 0)
   ==>
   begin
+    decision.ded := c[h] > 0;
     if c[h] <= 0 then shared := shared - 1; end;
     c[h] := c[h] - 1;
     decision.valid := true;
@@ -382,9 +417,11 @@ ruleset p : boolean do
     if p then poisons := poisons + 1; end;
     obuf[obuf_len].hop := decision.hop;
     obuf[obuf_len].poison := p;
+    obuf[obuf_len].ded := decision.ded;
     obuf_len := obuf_len + 1;
     decision.valid := false;
     undefine decision.hop;
+    undefine decision.ded;
   end;
 end;
 
@@ -396,6 +433,7 @@ begin
   h := decision.hop;
   decision.valid := false;
   undefine decision.hop;
+  undefine decision.ded;
   give_back(h, 1);
 end;
 
@@ -409,7 +447,8 @@ begin
   if q.poison then
     give_back(q.hop, 1);
   else
-    pkts[pkt_len] := q.hop;
+    pkts[pkt_len].hop := q.hop;
+    pkts[pkt_len].ded := q.ded;
     pkt_len := pkt_len + 1;
   end;
 end;
@@ -458,8 +497,10 @@ rule "packet arrives"
   pkt_len > 0 & (link = Up | link = Settling)
 ==>
 var h : hop_t;
+    ded : boolean;
 begin
-  h := pkts[0];
+  h := pkts[0].hop;
+  ded := pkts[0].ded;
   pkt_pop();
   if !valid[h] then
     ret[h] := ret[h] + 1;
@@ -473,7 +514,9 @@ begin
     live[h] := live[h] + 1;
     shared_cnt := shared_cnt + 1;
   else
-    -- only a changed allocation with packets still in flight can get here
+    -- a raise while the reader holds shared cells leaves the pool short of
+    -- what the sender expects, and only a shared packet can meet that
+    assert !ded "overflow drop of a packet sent on a dedicated credit";
     assert Realloc = 1 "overflow drop: the sender sent without a credit";
     assert occ(h) >= rx_cfg[h] "overflow drop within the written allocation";
     if overflows < 3 then overflows := overflows + 1; end;
@@ -507,6 +550,9 @@ ruleset h : hop_t do
   ==>
   begin
     rec_push(Add, h, ret[h], 0);
+    if !rx_hold[h] then
+      if ret[h] >= rx_bound[h] then rx_bound[h] := 0; else rx_bound[h] := rx_bound[h] - ret[h]; end;
+    end;
     ret[h] := 0;
   end;
 
@@ -515,6 +561,7 @@ ruleset h : hop_t do
   ==>
   begin
     rec_push(Set, h, rx_cfg[h], 0);
+    bound_announce(h, rx_cfg[h]);
     set_due[h] := false;
   end;
 end;
@@ -535,6 +582,7 @@ ruleset h : hop_t do
   begin
     if valid[h] then a := rx_cfg[h]; else a := 0; end;
     rec_push(Sync, h, a, occ(h));
+    bound_announce(h, a);
     ret[h] := 0;
     resync := resync + 1;
   end;
@@ -625,7 +673,7 @@ begin
   n := 0;
   for i : 0 .. PktDepth - 1 do
     if i < pkt_len then
-      if pkts[i] = h then n := n + 1; end;
+      if pkts[i].hop = h then n := n + 1; end;
     end;
   end;
   return n;
