@@ -651,14 +651,6 @@ after this fix.
 Weaknesses found by review and probes
 =====================================
 
-* The lane ingress counts a receive beat by the link unit's registered
-  copy of ``link_up`` and ``link_recovery``, a cycle behind the pins,
-  where "Receive" in the specification counts it by the pins. A beat in
-  the first cycle in which ``link_up`` is high, or in the first cycle after
-  ``link_recovery`` falls, is therefore ignored, and one in the cycle
-  ``link_up`` falls is taken. The pins do not reach the ingress today, so
-  the mend needs a change of the core's wiring. No test shows it, and it
-  was found by reading the ingress.
 * The lane egress packs a packet's payload without masking the bytes past
   its Length, because the internal stream guarantees they are zero. A
   producer that broke that rule would put non-zero idle DWs on the lane,

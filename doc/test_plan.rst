@@ -44,8 +44,8 @@ reset in mid-traffic, and a transfer in the first cycle after each.
      - Tests
      - Cover points
    * - lane_rx
-     - ``hec_single``, ``hec_double``, ``lengths``, ``framing``, ``link_drop``, ``credit``, ``random_*``, ``clear``, ``clear_start``, ``drop_record``
-     - syndrome of each of the 32 bits corrected; a one-beat packet starting in the cycle the registered clear acts, lost with it; two-bit faults on every pair class dropped with ``lr_req``; each ingress outcome of the checks table; Length 00h; each resync record with nonzero held; return by dequeue, flush and drop; ADD of more than one credit; a record ready in the cycle the link stops or enters Recovery (``drop_record``), never one after it
+     - ``hec_single``, ``hec_double``, ``lengths``, ``framing``, ``link_drop``, ``credit``, ``random_*``, ``clear``, ``clear_start``, ``drop_record``, ``link_edge*``, ``*_pins``
+     - syndrome of each of the 32 bits corrected; a one-beat packet starting in the cycle the registered clear acts, lost with it; two-bit faults on every pair class dropped with ``lr_req``; each ingress outcome of the checks table; Length 00h; each resync record with nonzero held; return by dequeue, flush and drop; ADD of more than one credit; a record ready in the cycle the link stops or enters Recovery (``drop_record``), never one after it; with the link unit's state a cycle behind the pins (``link_edge`` and ``+pins``), a start in the first cycle of link up or after Recovery taken, and a one-beat start or a middle beat in the first cycle of link down or Recovery not counted
    * - path_tab
      - ``directed``, ``random_*``, ``unplug``, ``unplug_reads``, ``unplug_writes``, ``clear``
      - two-DW commit, one-DW merge of each DW, entry 0 write ignored, each Priority class, event on each field, no event on no change, lookup in the commit cycle and the next, unplug walk, back-to-back reads and back-to-back writes held through a walk with the walk's bound and event cycles exact, an access in the cycle after the unplug, a walk started again in its middle

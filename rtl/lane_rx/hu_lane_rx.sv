@@ -14,6 +14,8 @@ module hu_lane_rx #(
     input  logic             clear,
            hu_lane_rx_if.dst lane,
            hu_link_if.user   link,
+    input  logic             link_up_pin,
+    input  logic             link_recovery_pin,
            hu_lookup_if.user lookup,
            hu_pathev_if.dst  pathev,
            hu_enq_if.src     enq,
@@ -152,8 +154,10 @@ module hu_lane_rx #(
   assign pathev_q.old_entry = pathev_old_q;
   assign pathev_q.new_entry = pathev_new_q;
 
+  // A beat counts by the port pins of its own cycle, as the link unit's
+  // state lags them by a cycle. Credit records keep that registered state.
   logic link_ok;
-  assign link_ok = link.up && !link.recovery;
+  assign link_ok = link_up_pin && !link_recovery_pin;
 
   // Framing of the arriving beat
   logic     open_q;

@@ -154,18 +154,20 @@ module hu_core
         .Build(Build),
         .Adp  (Adp)
     ) u_lane_rx (
-        .clk   (clk),
-        .rst   (rst),
-        .clear (clear),
-        .lane  (lane_rx[p]),
-        .link  (link_st[p]),
-        .lookup(lookup[Xp]),
-        .pathev(pathev[Xp]),
-        .enq   (enq[Xp]),
-        .cret  (cret[Xp]),
-        .crec  (crec_out[p]),
-        .lr_req(rx_lr_req[p]),
-        .cnt   (cnt[3*Adp])
+        .clk              (clk),
+        .rst              (rst),
+        .clear            (clear),
+        .lane             (lane_rx[p]),
+        .link             (link_st[p]),
+        .link_up_pin      (link_up[p]),
+        .link_recovery_pin(link_recovery[p]),
+        .lookup           (lookup[Xp]),
+        .pathev           (pathev[Xp]),
+        .enq              (enq[Xp]),
+        .cret             (cret[Xp]),
+        .crec             (crec_out[p]),
+        .lr_req           (rx_lr_req[p]),
+        .cnt              (cnt[3*Adp])
     );
 
     hu_buf #(

@@ -20,6 +20,13 @@ module tb_lane_rx;
 
   always #5 clk = ~clk;
 
+  // The link unit registers the pins, so its state follows them by a cycle.
+  // With +pins the stand-in below keeps that lag, and otherwise the state
+  // moves with the pins.
+  bit   pin_lead = 1'b0;
+  logic link_up_pin;
+  logic link_recovery_pin;
+
   hu_lane_rx_if lane ();
   hu_link_if link ();
   hu_lookup_if lookup ();
@@ -33,18 +40,20 @@ module tb_lane_rx;
       .Build(BuildHost),
       .Adp  (Adp)
   ) u_dut (
-      .clk   (clk),
-      .rst   (rst),
-      .clear (clear),
-      .lane  (lane),
-      .link  (link),
-      .lookup(lookup),
-      .pathev(pathev),
-      .enq   (enq),
-      .cret  (cret),
-      .crec  (crec),
-      .lr_req(lr_req),
-      .cnt   (cnt)
+      .clk              (clk),
+      .rst              (rst),
+      .clear            (clear),
+      .lane             (lane),
+      .link             (link),
+      .link_up_pin      (link_up_pin),
+      .link_recovery_pin(link_recovery_pin),
+      .lookup           (lookup),
+      .pathev           (pathev),
+      .enq              (enq),
+      .cret             (cret),
+      .crec             (crec),
+      .lr_req           (lr_req),
+      .cnt              (cnt)
   );
 
   assign enq.ready = 1'b1;
@@ -543,12 +552,16 @@ module tb_lane_rx;
   bit link_hold_rec = 1'b0;
   logic link_up_drv = 1'b0;
   logic link_rec_drv = 1'b0;
+  logic state_up_drv = 1'b0;
+  logic state_rec_drv = 1'b0;
   logic came_up_drv = 1'b0;
   logic resync_drv = 1'b0;
   logic went_down_drv = 1'b0;
 
-  assign link.up = link_up_drv;
-  assign link.recovery = link_rec_drv;
+  assign link_up_pin = link_up_drv;
+  assign link_recovery_pin = link_rec_drv;
+  assign link.up = state_up_drv;
+  assign link.recovery = state_rec_drv;
   assign link.came_up = came_up_drv;
   assign link.resync = resync_drv;
   assign link.went_down = went_down_drv;
@@ -686,7 +699,7 @@ module tb_lane_rx;
   task automatic check_crec();
     crec_t r;
     if (!crec.valid) begin
-      if (in_resync && link_up_drv && !link_rec_drv) begin
+      if (in_resync && state_up_drv && !state_rec_drv) begin
         fail($sformatf("cycle %0d: gap in the resync records", cycle));
       end
       return;
@@ -821,7 +834,7 @@ module tb_lane_rx;
     compare_packets();
     check_counters();
     check_crec();
-    link_up_prev = link_up_drv;
+    link_up_prev = state_up_drv;
     flush_hist = {flush_hist[2:0], flush_busy_drv};
 
     // Occupancy answer for the request seen last cycle
@@ -854,7 +867,9 @@ module tb_lane_rx;
     item.recovery = link_rec_drv;
     model_cycle(item);
 
-    // The link unit's pulses, a cycle after the change
+    // The link unit's state and pulses, a cycle after the change
+    state_up_drv = pin_lead ? up_hist[0] : link_up_drv;
+    state_rec_drv = pin_lead ? rec_hist[0] : link_rec_drv;
     went_down_drv = up_hist[1] && !up_hist[0];
     came_up_drv = !up_hist[1] && up_hist[0];
     resync_drv = up_hist[0] && rec_hist[1] && !rec_hist[0];
@@ -864,7 +879,7 @@ module tb_lane_rx;
       for (int h = 0; h < NumHopIds; h++) owed[h] = 0;
       in_resync = 1'b0;
     end
-    if (!link_up_drv || link_rec_drv) in_resync = 1'b0;
+    if (!state_up_drv || state_rec_drv) in_resync = 1'b0;
   endtask
 
   task automatic run(int unsigned cycles);
@@ -1156,6 +1171,59 @@ module tb_lane_rx;
       if (round % 2 == 0) cut_at = f_end;
       else cut_at = $urandom_range(int'(f_start) + 1, int'(f_end));
       cut_link(cut_at, g_end + 3 - cut_at, round % 4 == 3);
+      drain();
+      run(150);
+    end
+    returns_on = 1'b0;
+    drain();
+  endtask
+
+  // Starts and beats at the edges of the link state, by the pins: a start in
+  // the first cycle of link up or after Recovery is taken, and a one-beat
+  // start or a middle beat in the first cycle of link down or Recovery is not
+  task automatic test_link_edge();
+    setup_paths(5, 0);
+    returns_on = 1'b1;
+    for (int round = 0; round < 12; round++) begin
+      frame_t f;
+      longint unsigned f_start;
+      longint unsigned f_end;
+      longint unsigned first;
+      int unsigned stop_cycles;
+      bit rec;
+      rec = (round % 2 == 1);
+      stop_cycles = $urandom_range(1, 4);
+
+      // first cycle back, on HopID 0 as before a resync, or on a path
+      for (int i = 0; i < 4; i++) send(new_frame(pick_hop(), random_len()));
+      drain();
+      first = queued_total;
+      cut_link(first, stop_cycles, rec);
+      f = new_frame((round % 4 < 2) ? '0 : pick_valid_hop(), random_len());
+      f.start_dw = $urandom_range(0, 7);
+      f.overrun = 1;
+      queue_frame(f, f_start, f_end);
+      pk_close();
+      checks++;
+      if (f_start != first + stop_cycles) fail("start not laid in the first cycle back");
+      drain();
+      run(150);
+
+      // a one-beat start in the first stopped cycle
+      f = new_frame(pick_hop(), $urandom_range(1, 28));
+      f.start_dw = 0;
+      queue_frame(f, f_start, f_end);
+      pk_close();
+      cut_link(f_start, stop_cycles, rec);
+      drain();
+      run(150);
+
+      // a long packet whose middle beat falls in the first stopped cycle
+      f = new_frame(pick_valid_hop(), $urandom_range(100, 256));
+      f.start_dw = $urandom_range(0, 7);
+      queue_frame(f, f_start, f_end);
+      pk_close();
+      cut_link($urandom_range(int'(f_start) + 1, int'(f_end)), stop_cycles, rec);
       drain();
       run(150);
     end
@@ -1540,6 +1608,7 @@ module tb_lane_rx;
   initial begin
     string mode;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    pin_lead = $test$plusargs("pins") || mode == "link_edge";
     for (int h = 0; h < NumHopIds; h++) begin
       paths[h] = '0;
       owed[h] = 0;
@@ -1594,6 +1663,7 @@ module tb_lane_rx;
       "lengths": test_lengths();
       "framing": test_framing();
       "link_drop": test_link_drop();
+      "link_edge": test_link_edge();
       "drop_record": test_drop_record();
       "overrun": test_overrun();
       "credit": begin
