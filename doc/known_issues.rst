@@ -659,14 +659,6 @@ leaves out the cycles that read across a reset.
 Weaknesses found by review and probes
 =====================================
 
-* The lane ingress counts a receive beat by the link unit's registered
-  copy of ``link_up`` and ``link_recovery``, a cycle behind the pins,
-  where "Receive" in the specification counts it by the pins. A beat in
-  the first cycle in which ``link_up`` is high, or in the first cycle after
-  ``link_recovery`` falls, is therefore ignored, and one in the cycle
-  ``link_up`` falls is taken. The pins do not reach the ingress today, so
-  the mend needs a change of the core's wiring. No test shows it, and it
-  was found by reading the ingress.
 * ``dev.dev_loss`` fails on seeds 8, 9 and 16 (the listed seeds 1, 3, 5
   and 6 pass): one packet of the old traffic leaves port 1 or 2 intact
   after the upstream loss at cycle 1832. This was seen by running more
