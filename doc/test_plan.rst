@@ -341,6 +341,10 @@ allocation).
      - both
      - the same stream while Weight or ESE of the valid entry is rewritten, four times; every packet is delivered in order and nothing is counted as a drop
      - listed
+   * - ``top.first_record``, ``dev.first_record``
+     - both
+     - port 0 comes up (after upstream loss in the device build) with the partner's SHARED_SET 0, 1, 2 and 3 cycles after the first cycle in which ``p0_link_up`` is high, then SYNCs with HopID 50 at allocation 2 and SYNC_DONE. Of four packets sent to Output HopID 50 of port 0, with the partner keeping every cell, exactly two leave, and a SET to 4 lets the other two go
+     - listed
    * - ``dev.loss_first``
      - device
      - ``p0_link_up`` first low in cycle 0, 1, 2 and 3 after reset. Each time ``stores_clear`` and ``disconnect_clear`` are high within 300 cycles of the loss, and from cycle 1 on ``lr_req`` is pulsed on both downstream ports; the CM then enumerates again, sets up paths and the balance holds

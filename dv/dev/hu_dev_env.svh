@@ -1158,6 +1158,7 @@
   `include "hu_dev_lane_tests.svh"
   `include "hu_dev_reset_tests.svh"
   `include "hu_dev_count_tests.svh"
+  `include "hu_dev_rewrite_tests.svh"
 
   initial begin
     model = new(1);

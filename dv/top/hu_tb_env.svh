@@ -599,6 +599,7 @@
   `include "hu_tb_pcie_tests.svh"
   `include "hu_tb_sleep_tests.svh"
   `include "hu_tb_reset_tests.svh"
+  `include "hu_tb_rewrite_tests.svh"
 
   initial begin
     int seed_failures;
@@ -610,7 +611,8 @@
     checks += 2;
     reset_router();
     start_all();
-    run_test(test_name);
+    if (rewrite_test_named(test_name)) run_rewrite_test(test_name);
+    else run_test(test_name);
     end_checks();
     finish();
   end

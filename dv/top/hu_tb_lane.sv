@@ -166,6 +166,24 @@ module hu_tb_lane #(
     start_resync();
   endtask
 
+  // Link up with the partner's SHARED_SET offset cycles after the first
+  // cycle that samples link_up high (bring_up gives 1). The pins change at
+  // the falling edge, so offset 0 puts the record in that first cycle.
+  task automatic bring_up_at(int offset);
+    @(negedge clk);
+    link_up <= 1;
+    link_recovery <= 0;
+    if (offset == 0) begin
+      rx_synced = 0;
+      crec_in_valid <= 1;
+      crec_in <= {RecSharedSet, 7'd0, 8'(pool), 8'h00};
+      resync_step = 1;
+      return;
+    end
+    repeat (offset - 1) @(negedge clk);
+    start_resync();
+  endtask
+
   task automatic take_down();
     @(posedge clk);
     link_down_now(cycle + 1);
@@ -680,6 +698,11 @@ module hu_tb_lane #(
       end
     end
   end
+
+  // Free every held cell now
+  function automatic void free_all_now();
+    foreach (free_at[i]) free_at[i] = cycle;
+  endfunction
 
   // Every cell back and every credit home
   function automatic int end_check();
