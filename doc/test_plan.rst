@@ -345,6 +345,10 @@ allocation).
      - both
      - port 0 comes up (after upstream loss in the device build) with the partner's SHARED_SET 0, 1, 2 and 3 cycles after the first cycle in which ``p0_link_up`` is high, then SYNCs with HopID 50 at allocation 2 and SYNC_DONE. Of four packets sent to Output HopID 50 of port 0, with the partner keeping every cell, exactly two leave, and a SET to 4 lets the other two go
      - listed
+   * - ``top.rewrite_load``, ``dev.rewrite_load``
+     - both
+     - forty packets of 1 to 256 bytes at line rate on one lane path (PCA 30) toward the other downstream port, whose logical layer takes a third of the beats, and 10 to 50 cycles after the first the entry is rewritten to a new Output HopID, ten times with fresh HopIDs. A packet that started before the rewrite was issued may leave on the old HopID or be flushed, one that started after the response must leave on the new one, each in order and once. Per round, packets delivered plus NoPath at the source adapter equal the forty sent, and LinkDiscard at the egress stays zero
+     - listed
    * - ``dev.loss_first``
      - device
      - ``p0_link_up`` first low in cycle 0, 1, 2 and 3 after reset. Each time ``stores_clear`` and ``disconnect_clear`` are high within 300 cycles of the loss, and from cycle 1 on ``lr_req`` is pulsed on both downstream ports; the CM then enumerates again, sets up paths and the balance holds

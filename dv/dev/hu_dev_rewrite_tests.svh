@@ -63,9 +63,134 @@
     else for (int k = 0; k < 4; k++) first_record_round(k, 20 + k);
   endtask
 
+  // A packet of the rewritten path may leave on the old Output HopID or be
+  // flushed if it started before the rewrite was issued, and must leave on
+  // the new one if it started after the response. In between, either.
+  longint rewrite_from = -1;
+  longint rewrite_to = -1;
+
+  function automatic void expect_copy(ref_pkt packet, int in_adp, int out_adp, int hopid,
+                                      bit may_drop);
+    ref_pkt out;
+    out = packet.copy();
+    out.source = packet;
+    out.hopid = 7'(hopid);
+    out.in_adp = in_adp;
+    out.in_hopid = packet.hopid;
+    out.may_drop = may_drop;
+    expect_at(out_adp, out);
+  endfunction
+
+  function automatic void expect_rewritten(lane_item item, int in_adp, int out_adp, int old_hop,
+                                           int new_hop);
+    bit early;
+    bit late;
+    early = rewrite_from < 0 || item.start_cycle < rewrite_from;
+    late = rewrite_to >= 0 && item.start_cycle > rewrite_to + 2;
+    if (!late) expect_copy(item.packet, in_adp, out_adp, old_hop, 1);
+    if (!early) expect_copy(item.packet, in_adp, out_adp, new_hop, !late);
+  endfunction
+
+  // Forty packets on HopID h of port 1 toward port 2, whose logical layer
+  // takes one beat in three, and the entry rewritten from Output HopID x to
+  // y 10 to 50 cycles after the first is queued
+  task automatic rewrite_round(int round, inout int link_discards);
+    lane_item items[$];
+    int hopid;
+    int old_hop;
+    int new_hop;
+    dws_t source_before;
+    dws_t source_after;
+    dws_t egress_before;
+    dws_t egress_after;
+    int delivered_before;
+    int serials_before;
+    int arrived;
+    int nopath;
+    int discards;
+    int seen[int];
+    hopid = 20 + round;
+    old_hop = 40 + 2 * round;
+    new_hop = old_hop + 1;
+    path_setup(Down1, hopid, Down2, old_hop, 30, 1, 0, 0, 32);
+    lane2.grant(new_hop, 32, 0);
+    repeat (50) @(posedge clk);
+    cfg_read(SpaceCounter, Down1, 0, 8, source_before);
+    cfg_read(SpaceCounter, Down2, 0, 8, egress_before);
+    delivered_before = delivered;
+    serials_before = delivered_serials.size();
+    rewrite_from = -1;
+    rewrite_to = -1;
+
+    for (int i = 0; i < 40; i++) begin
+      lane_item item;
+      item = new(data_pkt(4'h9, hopid, $urandom_range(256, 1)));
+      items.push_back(item);
+      lane1.send_item(item);
+      data_in++;
+    end
+    fork
+      begin
+        repeat ($urandom_range(50, 10)) @(posedge clk);
+        rewrite_from = cycle;
+        path_setup(Down1, hopid, Down2, new_hop, 30, 1, 0, 0, 32);
+        rewrite_to = cycle;
+      end
+      foreach (items[i]) begin
+        while (!items[i].on_wire) @(posedge clk);
+        expect_rewritten(items[i], Down1, Down2, old_hop, new_hop);
+      end
+    join
+    drain();
+
+    // Every packet delivered once or counted as NoPath at the source
+    cfg_read(SpaceCounter, Down1, 0, 8, source_after);
+    cfg_read(SpaceCounter, Down2, 0, 8, egress_after);
+    if (source_after.size() != 8 || egress_after.size() != 8 || source_before.size() != 8 ||
+        egress_before.size() != 8) begin
+      fail($sformatf("rewrite round %0d: counters could not be read", round));
+      return;
+    end
+    arrived = delivered - delivered_before;
+    nopath = source_after[CntNoPath] - source_before[CntNoPath];
+    discards = egress_after[CntLinkDiscard] - egress_before[CntLinkDiscard];
+    link_discards += discards;
+    $display("rewrite: round %0d, HopID %0d moved from %0d to %0d at cycle %0d (response at %0d): %0d delivered, %0d NoPath at adapter 3, %0d LinkDiscard at adapter 5",
+             round, hopid, old_hop, new_hop, rewrite_from, rewrite_to, arrived, nopath, discards);
+    check(arrived + nopath == 40, $sformatf(
+          "rewrite round %0d: 40 packets in, %0d delivered and %0d counted NoPath at adapter 3",
+          round, arrived, nopath));
+    check(discards == 0, $sformatf(
+          "rewrite round %0d: %0d packets counted LinkDiscard at adapter 5, whose link stayed up",
+          round, discards));
+    for (int i = serials_before; i < delivered_serials.size(); i++) begin
+      check(!seen.exists(delivered_serials[i]), $sformatf(
+            "rewrite round %0d: packet %0d delivered twice", round, delivered_serials[i]));
+      seen[delivered_serials[i]] = 1;
+    end
+    path_remove(Down1, hopid);
+    repeat (50) @(posedge clk);
+  endtask
+
+  task automatic test_rewrite_load();
+    int link_discards;
+    int rounds;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 10;
+    start_all();
+    link_discards = 0;
+    lane1.full_rate = 1;
+    lane2.ready_percent = 33;
+    for (int round = 0; round < rounds; round++) rewrite_round(round, link_discards);
+    lane1.full_rate = 0;
+    lane2.ready_percent = 100;
+    $display("rewrite: %0d LinkDiscard at adapter 5 over %0d rounds", link_discards, rounds);
+    check_balance();
+  endtask
+
   task automatic run_rewrite_test(string name);
     case (name)
       "first_record": test_first_record();
+      "rewrite_load": test_rewrite_load();
       default: fail($sformatf("no test called %s", name));
     endcase
   endtask
