@@ -349,6 +349,10 @@ allocation).
      - both
      - forty packets of 1 to 256 bytes at line rate on one lane path (PCA 30) toward the other downstream port, whose logical layer takes a third of the beats, and 10 to 50 cycles after the first the entry is rewritten to a new Output HopID, ten times with fresh HopIDs. A packet that started before the rewrite was issued may leave on the old HopID or be flushed, one that started after the response must leave on the new one, each in order and once. Per round, packets delivered plus NoPath at the source adapter equal the forty sent, and LinkDiscard at the egress stays zero
      - listed
+   * - ``top.pca_drop``, ``dev.pca_drop``
+     - both
+     - a lane path with PCA 8 and ISE clear whose next hop grants nothing, so its packets stay queued. The partner sends 8 packets of 16 bytes and holds 22 for lack of credit, and the entry is then rewritten with PCA 1. The 8 queued packets may be flushed, but none that the partner sends after within its credit is dropped (Overflow stays zero), every one of them arrives once the next hop grants, and the partner ends with credit and allocation 1
+     - listed
    * - ``dev.loss_first``
      - device
      - ``p0_link_up`` first low in cycle 0, 1, 2 and 3 after reset. Each time ``stores_clear`` and ``disconnect_clear`` are high within 300 cycles of the loss, and from cycle 1 on ``lr_req`` is pulsed on both downstream ports; the CM then enumerates again, sets up paths and the balance holds

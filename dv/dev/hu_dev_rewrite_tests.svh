@@ -187,10 +187,57 @@
     check_balance();
   endtask
 
+  // Path Credits Allocated lowered from 8 to 1 while the partner waits for
+  // credit. The next hop grants nothing, so the path's packets stay queued
+  // at adapter 3 until the rewrite flushes them. The partner then sends
+  // within the credit it holds, and none of that may be dropped for room.
+  task automatic test_pca_drop();
+    dws_t counts_before;
+    dws_t counts_after;
+    int overflow;
+    start_all();
+    path_setup(Down1, 10, Down2, 30, 8, 1, 0, 0, 0);
+    repeat (200) @(posedge clk);
+    cfg_read(SpaceCounter, Down1, 0, 8, counts_before);
+    for (int i = 0; i < 8; i++) lane_send(1, data_pkt(4'h9, 10, 16));
+    while (!lane1.idle()) @(posedge clk);
+    repeat (200) @(posedge clk);
+
+    // Queued packets may be flushed; what the partner sends after must arrive
+    allow_loss_all();
+    for (int i = 0; i < 22; i++) lane_send(1, data_pkt(4'h9, 10, 16));
+    repeat (100) @(posedge clk);
+    check(lane1.send_q.size() == 22, $sformatf("the partner sent %0d packets on an allocation of 8",
+                                               30 - lane1.send_q.size()));
+    path_setup(Down1, 10, Down2, 30, 1, 1, 0, 0, 0);
+    repeat (600) @(posedge clk);
+    cfg_read(SpaceCounter, Down1, 0, 8, counts_after);
+    if (counts_before.size() != 8 || counts_after.size() != 8) begin
+      fail("counters of adapter 3 could not be read");
+      return;
+    end
+    overflow = counts_after[CntOverflow] - counts_before[CntOverflow];
+    $display("pca_drop: %0d NoPath and %0d Overflow at adapter 3 after the rewrite, the partner's credit %0d of %0d",
+             counts_after[CntNoPath] - counts_before[CntNoPath], overflow,
+             lane1.tx_credit.credit[10], lane1.tx_credit.alloc[10]);
+    check(overflow == 0, $sformatf(
+          "%0d packets the partner sent within its credit were dropped as Overflow", overflow));
+
+    // The next hop grants: everything queued leaves and the credits settle
+    lane2.grant(30, 8, 0);
+    drain();
+    repeat (100) @(posedge clk);
+    check(lane1.tx_credit.alloc[10] == 1 && lane1.tx_credit.credit[10] == 1, $sformatf(
+          "the partner ends with credit %0d and allocation %0d for HopID 10, expected 1 and 1",
+          lane1.tx_credit.credit[10], lane1.tx_credit.alloc[10]));
+    check_balance();
+  endtask
+
   task automatic run_rewrite_test(string name);
     case (name)
       "first_record": test_first_record();
       "rewrite_load": test_rewrite_load();
+      "pca_drop": test_pca_drop();
       default: fail($sformatf("no test called %s", name));
     endcase
   endtask

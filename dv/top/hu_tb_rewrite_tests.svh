@@ -172,8 +172,46 @@
     $display("rewrite: %0d LinkDiscard at adapter 3 over %0d rounds", link_discards, rounds);
   endtask
 
+  // Path Credits Allocated lowered from 8 to 1 while the partner waits for
+  // credit. The next hop grants nothing, so the path's packets stay queued
+  // at adapter 1 until the rewrite flushes them. The partner then sends
+  // within the credit it holds, and none of that may be dropped for room.
+  task automatic test_pca_drop();
+    int counts_before[8];
+    int counts_after[8];
+    int overflow;
+    path_setup(Port0, 10, Port1, 30, 8, 1, 0, 0, 0);
+    repeat (200) @(posedge clk);
+    read_counters(Port0, counts_before);
+    for (int i = 0; i < 30; i++) lane_send(0, data_pkt(4'h9, 10, 16));
+    while (lane0.send_q.size() > 22) @(posedge clk);
+    repeat (200) @(posedge clk);
+    check(lane0.send_q.size() == 22, $sformatf(
+          "the partner sent %0d packets on an allocation of 8", 30 - lane0.send_q.size()));
+
+    // Queued packets may be flushed; what the partner sends after must arrive
+    forgive_all();
+    path_setup(Port0, 10, Port1, 30, 1, 1, 0, 0, 0);
+    repeat (600) @(posedge clk);
+    read_counters(Port0, counts_after);
+    overflow = counts_after[CntOverflow] - counts_before[CntOverflow];
+    $display("pca_drop: %0d NoPath and %0d Overflow at adapter 1 after the rewrite, the partner's credit %0d of %0d",
+             counts_after[CntNoPath] - counts_before[CntNoPath], overflow, lane0.tx_credit.credit[10],
+             lane0.tx_credit.alloc[10]);
+    check(overflow == 0, $sformatf(
+          "%0d packets the partner sent within its credit were dropped as Overflow", overflow));
+
+    // The next hop grants: everything queued leaves and the credits settle
+    lane1.grant(30, 8, 0);
+    drain();
+    repeat (100) @(posedge clk);
+    check(lane0.tx_credit.alloc[10] == 1 && lane0.tx_credit.credit[10] == 1, $sformatf(
+          "the partner ends with credit %0d and allocation %0d for HopID 10, expected 1 and 1",
+          lane0.tx_credit.credit[10], lane0.tx_credit.alloc[10]));
+  endtask
+
   function automatic bit rewrite_test_named(string name);
-    return name inside {"first_record", "rewrite_load"};
+    return name inside {"first_record", "rewrite_load", "pca_drop"};
   endfunction
 
   task automatic run_rewrite_test(string name);
@@ -185,6 +223,10 @@
       "rewrite_load": begin
         balance_enabled = 1;
         test_rewrite_load();
+      end
+      "pca_drop": begin
+        balance_enabled = 1;
+        test_pca_drop();
       end
       default: fail($sformatf("no test named %s", name));
     endcase
