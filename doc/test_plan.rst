@@ -353,6 +353,10 @@ allocation).
      - both
      - a lane path with PCA 8 and ISE clear whose next hop grants nothing, so its packets stay queued. The partner sends 8 packets of 16 bytes and holds 22 for lack of credit, and the entry is then rewritten with PCA 1. The 8 queued packets may be flushed, but none that the partner sends after within its credit is dropped (Overflow stays zero), every one of them arrives once the next hop grants, and the partner ends with credit and allocation 1
      - listed
+   * - ``dev.pcie_loss_stream``
+     - device
+     - adapter 9 active with entry 8 to port 1, ``pe1`` sending a 4,000-byte TLP at one beat a cycle, and upstream loss after 10 beats. The port streams the rest back to back, and ports 1 and 2 answer ``lr_req`` with Link Recovery 30 cycles after the loss. ``stores_clear`` must be high before the port finishes its TLP, ``disconnect_clear`` within 300 cycles (so ``a_loss_clear`` holds), and after enumeration the downstream ports carry traffic with the balance kept
+     - listed
    * - ``dev.loss_first``
      - device
      - ``p0_link_up`` first low in cycle 0, 1, 2 and 3 after reset. Each time ``stores_clear`` and ``disconnect_clear`` are high within 300 cycles of the loss, and from cycle 1 on ``lr_req`` is pulsed on both downstream ports; the CM then enumerates again, sets up paths and the balance holds

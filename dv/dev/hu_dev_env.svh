@@ -1159,6 +1159,7 @@
   `include "hu_dev_reset_tests.svh"
   `include "hu_dev_count_tests.svh"
   `include "hu_dev_rewrite_tests.svh"
+  `include "hu_dev_mix_tests.svh"
 
   initial begin
     model = new(1);
