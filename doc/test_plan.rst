@@ -357,6 +357,10 @@ allocation).
      - device
      - adapter 9 active with entry 8 to port 1, ``pe1`` sending a 4,000-byte TLP at one beat a cycle, and upstream loss after 10 beats. The port streams the rest back to back, and ports 1 and 2 answer ``lr_req`` with Link Recovery 30 cycles after the loss. ``stores_clear`` must be high before the port finishes its TLP, ``disconnect_clear`` within 300 cycles (so ``a_loss_clear`` holds), and after enumeration the downstream ports carry traffic with the balance kept
      - listed
+   * - ``top.ese_recovery``, ``dev.ese_recovery``
+     - both
+     - an ESE path granted one cell at a partner that keeps every cell it gets. After the path's idle latency is measured, two 200-byte packets arrive back to back (one dedicated, one on the pool) and the egress port enters Link Recovery for 5 cycles from one cycle before the first beat would be presented. No assertion fires, both packets arrive after the resync, and with the partner keeping every cell exactly 1 + 32 packets leave until the cells are freed
+     - listed
    * - ``dev.loss_first``
      - device
      - ``p0_link_up`` first low in cycle 0, 1, 2 and 3 after reset. Each time ``stores_clear`` and ``disconnect_clear`` are high within 300 cycles of the loss, and from cycle 1 on ``lr_req`` is pulsed on both downstream ports; the CM then enumerates again, sets up paths and the balance holds

@@ -233,11 +233,89 @@
     check_balance();
   endtask
 
+  // First receive start on port 1 and first transmit start presented on
+  // port 2 since the watch was armed
+  bit ese_watch = 0;
+  longint ese_rx_sop = -1;
+  longint ese_tx_sop = -1;
+
+  always @(posedge clk) begin
+    if (!rst && ese_watch) begin
+      if (ese_rx_sop < 0 && p1_rx_valid && p1_rx_sop) ese_rx_sop = cycle;
+      if (ese_tx_sop < 0 && p2_tx_valid && p2_tx_sop) ese_tx_sop = cycle;
+    end
+  end
+
+  function automatic void ese_watch_arm();
+    ese_rx_sop = -1;
+    ese_tx_sop = -1;
+    ese_watch  = 1;
+  endfunction
+
+  // An ESE path granted one cell at the partner, which keeps every cell it
+  // gets. Two 200-byte packets arrive back to back, one for the dedicated
+  // cell and one for the pool, and port 2 enters Link Recovery for 5 cycles
+  // from +lead cycles before the first beat would be presented (the idle
+  // latency is measured first). After the resync the router may send
+  // exactly the one dedicated and 32 shared cells in all.
+  task automatic test_ese_recovery();
+    int lead;
+    int latency;
+    int held;
+    int got;
+    if (!$value$plusargs("lead=%d", lead)) lead = 1;
+    start_all();
+    lane1.full_rate = 1;
+    lane1.gap_percent = 0;
+    path_setup(Down1, 10, Down2, 60, 8, 1, 0, 1, 1, 1);
+    repeat (50) @(posedge clk);
+
+    // Idle latency from the receive start to the first transmit beat
+    ese_watch_arm();
+    lane_send(1, data_pkt(4'h9, 10, 200));
+    drain();
+    latency = int'(ese_tx_sop - ese_rx_sop);
+    check(ese_rx_sop >= 0 && ese_tx_sop > ese_rx_sop && latency > lead + 1, $sformatf(
+          "idle latency of the ESE path measured as %0d cycles", latency));
+
+    lane2.free_delay_min = 1000000;
+    lane2.free_delay_max = 1000000;
+    lane2.recovery_cycles = 5;
+    held = lane2.rx_occ[60];
+    ese_watch_arm();
+    lane_send(1, data_pkt(4'h9, 10, 200));
+    lane_send(1, data_pkt(4'h9, 10, 200));
+    do @(negedge clk); while (ese_rx_sop < 0);
+    repeat (latency - lead - 1) @(negedge clk);
+    lane2.recover_now();
+    ese_watch = 0;
+    $display("ese_recovery: receive start at cycle %0d, Link Recovery from cycle %0d, idle latency %0d",
+             ese_rx_sop, lane2.recovery_log[lane2.recovery_log.size()-1], latency);
+    wait_port_synced(2);
+
+    // With every cell kept, the dedicated cell and the pool and no more
+    for (int i = 0; i < 38; i++) lane_send(1, data_pkt(4'h9, 10, 200));
+    repeat (2000) @(posedge clk);
+    got = lane2.rx_occ[60] - held;
+    $display("ese_recovery: %0d packets reached the partner, which keeps every cell", got);
+    check(got == 1 + lane2.pool, $sformatf(
+          "%0d packets left port 2 on one dedicated cell and a pool of %0d, all kept by the partner",
+          got, lane2.pool));
+
+    // Cells back: the rest follows and every credit comes home
+    lane2.free_delay_min = 4;
+    lane2.free_delay_max = 12;
+    lane2.free_all_now();
+    drain();
+    check_balance();
+  endtask
+
   task automatic run_rewrite_test(string name);
     case (name)
       "first_record": test_first_record();
       "rewrite_load": test_rewrite_load();
       "pca_drop": test_pca_drop();
+      "ese_recovery": test_ese_recovery();
       default: fail($sformatf("no test called %s", name));
     endcase
   endtask

@@ -214,6 +214,20 @@ module hu_tb_lane #(
     start_resync();
   endtask
 
+  // The same, called at a falling edge, with link_recovery high from the
+  // next sampling edge whatever the receive side has open
+  task automatic recover_now();
+    recoveries++;
+    stopping = 1;
+    tx_credit.synced = 0;
+    link_recovery <= 1;
+    recovery_log.push_back(cycle);
+    repeat (recovery_cycles) @(posedge clk);
+    link_recovery <= 0;
+    stopping = 0;
+    start_resync();
+  endtask
+
   function automatic void clear_receiver();
     for (int h = 0; h < 128; h++) begin
       rx_occ[h] = 0;

@@ -210,8 +210,84 @@
           lane0.tx_credit.credit[10], lane0.tx_credit.alloc[10]));
   endtask
 
+  // First receive start on port 0 and first transmit start presented on
+  // port 1 since the watch was armed
+  bit ese_watch = 0;
+  longint ese_rx_sop = -1;
+  longint ese_tx_sop = -1;
+
+  always @(posedge clk) begin
+    if (!rst && ese_watch) begin
+      if (ese_rx_sop < 0 && p0_rx_valid && p0_rx_sop) ese_rx_sop = cycle;
+      if (ese_tx_sop < 0 && p1_tx_valid && p1_tx_sop) ese_tx_sop = cycle;
+    end
+  end
+
+  function automatic void ese_watch_arm();
+    ese_rx_sop = -1;
+    ese_tx_sop = -1;
+    ese_watch  = 1;
+  endfunction
+
+  // An ESE path granted one cell at the partner, which keeps every cell it
+  // gets. Two 200-byte packets are queued at once, one for the dedicated
+  // cell and one for the pool, and port 1 enters Link Recovery for 5 cycles
+  // from +lead cycles before the first beat would be presented (the idle
+  // latency is measured first). After the resync the router may send
+  // exactly the one dedicated and 32 shared cells in all.
+  task automatic test_ese_recovery();
+    int lead;
+    int latency;
+    int held;
+    int got;
+    if (!$value$plusargs("lead=%d", lead)) lead = 1;
+    lane0.full_rate = 1;
+    lane0.gap_percent = 0;
+    path_setup(Port0, 10, Port1, 60, 8, 1, 0, 1, 1);
+    lane1.grant(60, 1, 1);
+    repeat (50) @(posedge clk);
+
+    // Idle latency from the receive start to the first transmit beat
+    ese_watch_arm();
+    lane_send(0, data_pkt(4'h9, 10, 200));
+    drain();
+    latency = int'(ese_tx_sop - ese_rx_sop);
+    check(ese_rx_sop >= 0 && ese_tx_sop > ese_rx_sop && latency > lead + 1, $sformatf(
+          "idle latency of the ESE path measured as %0d cycles", latency));
+
+    lane1.free_delay_min = 1000000;
+    lane1.free_delay_max = 1000000;
+    lane1.recovery_cycles = 5;
+    held = lane1.rx_occ[60];
+    ese_watch_arm();
+    lane_send(0, data_pkt(4'h9, 10, 200));
+    lane_send(0, data_pkt(4'h9, 10, 200));
+    do @(negedge clk); while (ese_rx_sop < 0);
+    repeat (latency - lead - 1) @(negedge clk);
+    lane1.recover_now();
+    ese_watch = 0;
+    $display("ese_recovery: receive start at cycle %0d, Link Recovery from cycle %0d, idle latency %0d",
+             ese_rx_sop, lane1.recovery_log[lane1.recovery_log.size()-1], latency);
+    wait_synced();
+
+    // With every cell kept, the dedicated cell and the pool and no more
+    for (int i = 0; i < 38; i++) lane_send(0, data_pkt(4'h9, 10, 200));
+    repeat (2000) @(posedge clk);
+    got = lane1.rx_occ[60] - held;
+    $display("ese_recovery: %0d packets reached the partner, which keeps every cell", got);
+    check(got == 1 + lane1.pool, $sformatf(
+          "%0d packets left port 1 on one dedicated cell and a pool of %0d, all kept by the partner",
+          got, lane1.pool));
+
+    // Cells back: the rest follows and every credit comes home
+    lane1.free_delay_min = 4;
+    lane1.free_delay_max = 12;
+    lane1.free_all_now();
+    drain();
+  endtask
+
   function automatic bit rewrite_test_named(string name);
-    return name inside {"first_record", "rewrite_load", "pca_drop"};
+    return name inside {"first_record", "rewrite_load", "pca_drop", "ese_recovery"};
   endfunction
 
   task automatic run_rewrite_test(string name);
@@ -227,6 +303,10 @@
       "pca_drop": begin
         balance_enabled = 1;
         test_pca_drop();
+      end
+      "ese_recovery": begin
+        balance_enabled = 1;
+        test_ese_recovery();
       end
       default: fail($sformatf("no test named %s", name));
     endcase
