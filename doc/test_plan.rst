@@ -361,6 +361,10 @@ allocation).
      - both
      - an ESE path granted one cell at a partner that keeps every cell it gets. After the path's idle latency is measured, two 200-byte packets arrive back to back (one dedicated, one on the pool) and the egress port enters Link Recovery for 5 cycles from one cycle before the first beat would be presented. No assertion fires, both packets arrive after the resync, and with the partner keeping every cell exactly 1 + 32 packets leave until the cells are freed
      - listed
+   * - ``top.hia_pad``
+     - host
+     - every transmit buffer filled with A5h before the CM posts four LENGTH 16 Read Requests on HopID 0 down to the router behind port 0, then data packets of LENGTH 1 to 255 (13 among them) on a path from the HIA to port 0. Every packet arrives unchanged, and the port model finds every idle DW of ``p0_tx`` and every padding byte zero
+     - listed
    * - ``dev.loss_first``
      - device
      - ``p0_link_up`` first low in cycle 0, 1, 2 and 3 after reset. Each time ``stores_clear`` and ``disconnect_clear`` are high within 300 cycles of the loss, and from cycle 1 on ``lr_req`` is pulsed on both downstream ports; the CM then enumerates again, sets up paths and the balance holds

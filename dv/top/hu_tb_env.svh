@@ -600,6 +600,7 @@
   `include "hu_tb_sleep_tests.svh"
   `include "hu_tb_reset_tests.svh"
   `include "hu_tb_rewrite_tests.svh"
+  `include "hu_tb_mix_tests.svh"
 
   initial begin
     int seed_failures;
@@ -612,6 +613,7 @@
     reset_router();
     start_all();
     if (rewrite_test_named(test_name)) run_rewrite_test(test_name);
+    else if (mix_test_named(test_name)) run_mix_test(test_name);
     else run_test(test_name);
     end_checks();
     finish();
