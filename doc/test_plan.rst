@@ -347,7 +347,7 @@ allocation).
      - listed
    * - ``top.rewrite_load``, ``dev.rewrite_load``
      - both
-     - forty packets of 1 to 256 bytes at line rate on one lane path (PCA 30) toward the other downstream port, whose logical layer takes a third of the beats, and 10 to 50 cycles after the first the entry is rewritten to a new Output HopID, ten times with fresh HopIDs. A packet that started before the rewrite was issued may leave on the old HopID or be flushed, one that started after the response must leave on the new one, each in order and once. Per round, packets delivered plus NoPath at the source adapter equal the forty sent, and LinkDiscard at the egress stays zero
+     - forty packets of 1 to 256 bytes at line rate on one lane path (PCA 30) toward the other downstream port, whose logical layer takes a third of the beats, and 10 to 50 cycles after the first the entry is rewritten to a new Output HopID, thirty times with fresh HopIDs. A packet that started before the rewrite was issued may leave on the old HopID or be flushed, one that started after the response must leave on the new one, each in order and once. Per round, packets delivered plus NoPath at the source adapter equal the forty sent, and LinkDiscard at the egress stays zero
      - listed
    * - ``top.pca_drop``, ``dev.pca_drop``
      - both
@@ -364,6 +364,22 @@ allocation).
    * - ``top.hia_pad``
      - host
      - every transmit buffer filled with A5h before the CM posts four LENGTH 16 Read Requests on HopID 0 down to the router behind port 0, then data packets of LENGTH 1 to 255 (13 among them) on a path from the HIA to port 0. Every packet arrives unchanged, and the port model finds every idle DW of ``p0_tx`` and every padding byte zero
+     - listed
+   * - ``top.head_pcie``, ``dev.head_pcie``
+     - both
+     - 278-byte TLPs from a PCIe port into its active adapter, whose entry 8 leads to a lane whose egress also carries a USB3 tunnel (host) and lane packets from another port, with the egress taking four beats in five (host 65% in ``+ready``). Every tunneled packet and every lane packet arrives in order as the models predict, and no checker fires
+     - listed
+   * - ``top.head_usb3``
+     - host
+     - USB3 data items of 17 to 1,044 bytes into adapter 6 toward port 0 in bursts while the HIA sends packets of whole beats to the same lane, port 0 taking half the beats. Everything arrives as predicted and no checker fires
+     - listed
+   * - ``top.head_ctl``
+     - host
+     - control packets down to both ports and local Read Requests through the transmit ring while both ports send control packets up, both egresses taking seven beats in ten. Every packet down arrives at its port, every request is answered as the model predicts and every packet up reaches the host unchanged
+     - listed
+   * - ``top.notif_reset``
+     - host
+     - 0 to 3 acknowledged notifications, then one left unacknowledged and sent again, then a reset of exactly one cycle with the host bus quiet, four times. After each reset the two plug events and a new notification take the next numbers from 0, the notification is sent again until acknowledged and then no more, and no checker fires
      - listed
    * - ``dev.loss_first``
      - device

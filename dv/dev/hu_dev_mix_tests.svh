@@ -80,9 +80,34 @@
     check_balance();
   endtask
 
+  // 278-byte TLPs from pe1 into adapter 9, whose entry 8 leads to port 1,
+  // while the same egress carries lane packets from port 2, with port 1
+  // taking four beats in five
+  task automatic test_head_pcie();
+    int rounds;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 40;
+    start_all();
+    pcie_tunnel_open(9, 1, 32, 33);
+    for (int k = 0; k < 2; k++) path_setup(Down2, 8 + k, Down1, 16 + k, 12, 1, 0, 0, 16);
+    repeat (50) @(posedge clk);
+    lane1.ready_percent = 80;
+    for (int round = 0; round < rounds; round++) begin
+      for (int i = 0; i < 3; i++)
+        pcie_from_port(9, Down1, 32, pcie_packet(hu_pcie_ref_pkg::KindTlp, 278));
+      for (int i = 0; i < 4; i++) lane_send(2, data_pkt(4'h9, 8 + (i % 2), $urandom_range(256, 1)));
+      repeat ($urandom_range(200, 80)) @(posedge clk);
+    end
+    drain();
+    lane1.ready_percent = 100;
+    pcie_tunnel_drain(9);
+    check(pcie_port_checked[9] == 0, $sformatf("pe1 got %0d packets, none were sent toward it",
+                                               pcie_port_checked[9]));
+  endtask
+
   task automatic run_mix_test(string name);
     case (name)
       "pcie_loss_stream": test_pcie_loss_stream();
+      "head_pcie": test_head_pcie();
       default: fail($sformatf("no test called %s", name));
     endcase
   endtask

@@ -175,7 +175,7 @@
   task automatic test_rewrite_load();
     int link_discards;
     int rounds;
-    if (!$value$plusargs("rounds=%d", rounds)) rounds = 10;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 30;
     start_all();
     link_discards = 0;
     lane1.full_rate = 1;

@@ -1280,7 +1280,7 @@
       "end_stream": test_end_stream();
       "discard_merge", "discard_loss": run_count_test(name);
       "first_record", "rewrite_load", "pca_drop", "ese_recovery": run_rewrite_test(name);
-      "pcie_loss_stream": run_mix_test(name);
+      "pcie_loss_stream", "head_pcie": run_mix_test(name);
       default: run_adapter_test(name);
     endcase
   endtask

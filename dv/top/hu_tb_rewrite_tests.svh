@@ -162,7 +162,7 @@
   task automatic test_rewrite_load();
     int link_discards;
     int rounds;
-    if (!$value$plusargs("rounds=%d", rounds)) rounds = 10;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 30;
     link_discards = 0;
     lane0.full_rate = 1;
     lane1.ready_percent = 33;
