@@ -279,6 +279,10 @@ that cycle. A lane whose ``link_up`` is high in that cycle counts as having
 just come up, so it starts the credit resynchronization at once. Nothing in
 the router relies on initial values.
 
+``rst`` is also the reset of the AXI4 master and AXI4-Lite slave
+interfaces, so the interconnect resets its side of both with the router and
+no response to a transaction from before the reset reaches the router.
+
 The ready outputs listed above are combinational from ``rst``. Each is the
 ready of its adapter with ``rst`` low, gated in the top
 (``hu_host_router``, ``hu_device_router``), so it falls in the cycle in
@@ -718,10 +722,12 @@ synced) and drops its output buffer, counting each dropped packet as
 LinkDiscard. The sender is unsynced from the cycle after ``link_up`` falls,
 and its counters read zero from the cycle after that. It ignores every
 debit, refund and record presented while the link is down, and a record
-presented in the cycle before. From the cycle after ``link_up`` falls, the
-crossbar egress takes and discards every packet offered to it, without
-credits, counted as LinkDiscard. Flows of HopID 0 are also discarded while
-the link is down. A packet decided in the cycle ``link_up`` falls is sent to
+presented in the cycle before. A record is judged by ``link_up`` in its own
+cycle, so one presented in the first cycle in which ``link_up`` is high
+counts, and the receiver's SHARED_SET may come in that cycle. From the
+cycle after ``link_up`` falls, the crossbar egress takes and discards every
+packet offered to it, without credits, counted as LinkDiscard. Flows of
+HopID 0 are also discarded while the link is down. A packet decided in the cycle ``link_up`` falls is sent to
 the egress as usual and dropped there, also counted as LinkDiscard.
 
 While the link is in Recovery, flows are held and not discarded, from the
@@ -942,7 +948,11 @@ Removing a stray path changes nothing for the owner. Removing the owner
 frees the flow, and the packets of a stray path that stays valid are still
 discarded. Only a removal (Valid cleared, or a new Output Adapter, Output
 HopID or Path Credits Allocated) clears the stray count of a queue, since
-the buffer flushes the queue then.
+the buffer flushes the queue then. The clear takes effect at the end of the
+cycle after the event, and the crossbar also drops the stray that an
+enqueue event of that cycle brings to the queue. The buffer sends no later
+enqueue event for a packet looked up on the removed entry (see Path
+tables).
 
 The next path change event of a valid path with the pair of a free flow
 takes the flow over. This is a setup, or a rewrite of a path that was
@@ -1191,6 +1201,25 @@ the cycle of a counted overflow drop waits the same way, in a backlog of
 its own set, and while that backlog is full the discard waits at the
 dequeue.
 
+A packet belongs to the entry that its lookup saw, so a removal must also
+catch the packets still on their way from the lookup to the buffer. A lane
+start reaches the buffer two cycles after its lookup, and a USB3 or PCIe
+adapter offers a first beat with the entry that it looked up two cycles
+before. For an event presented in cycle t + 2, the buffer detaches the
+queue in cycle t + 3 and drops as NoPath every first beat of that queue
+that it classifies in cycle t + 3 or t + 4. A protocol store also drops
+every first beat of the queue that its input FIFO took by cycle t + 4, when
+it reaches the head, however long it waited there. Each packet looked up on
+the old entry is therefore counted once as NoPath at the buffer's adapter,
+either flushed or dropped, and the last enqueue event that such a packet
+can cause leaves the buffer in cycle t + 3. For example, when a write taken
+in cycle 100 moves HopID 9 from Output HopID 20 to 21, a lane start looked
+up in cycle 102 reaches the buffer in cycle 104 and is dropped as NoPath,
+and one looked up in cycle 103 is admitted in cycle 105 and leaves on
+HopID 21. The host interface adapter looks up a path when it reads the
+descriptor, much earlier, and its ring has a rule of its own (Host
+interface adapter, "Transmit descriptor").
+
 Each buffer drives ``empty`` high when every cell of its store is free, no
 detached cell waits for the walker and no packet is being written or read.
 The flag comes from a register and looks ahead only at requests and beats
@@ -1298,8 +1327,10 @@ one instead of waiting. A destination whose partner has stopped taking
 packets can therefore fill only its own cells. For example, in the device
 build the partner of port 1 holds ``tx_ready`` low while the CM sends
 packets to the router below port 1. The first five wait in the store for
-adapter 3 and every later one is dropped and counted, while packets going
-up and local requests are handled as usual.
+adapter 3, and more wait in port 1's egress output buffer while it has
+room, since the crossbar reads a packet out of the store into that buffer.
+Once both are full, every later one is dropped and counted as Ctl, while
+packets going up and local requests are handled as usual.
 
 A local request whose response would find the Upstream Adapter's share used
 up is dropped in the same way before it is executed, so nothing is written
@@ -1349,7 +1380,8 @@ Fault                                          Outcome                          
 Size 0 or above 60, or a Length other than     error Notification EvErrLen          Ctl
 the layout gives
 Adapter Num above Max Adapter (8 host, 9       error Notification EvErrAddr         Ctl
-device), or the space of that adapter is
+device) in a path, adapter or counters
+request, or the space of that adapter is
 empty
 Address + Size runs past the last DW of the    error Notification EvErrAddr         Ctl
 space
@@ -1377,7 +1409,9 @@ Hot Plug Event (5h)                   30:29   Sequence number
 Hot Plug Event (5h)                   31      Unplug (1) or plug (0)
 ====================================  ======  =========================================
 
-Other DW3 bits are zero when sent and ignored when received.
+Other DW3 bits are zero when sent and ignored when received. The Adapter
+field of a routing error holds byte Depth+1 (see Routing). For EvErrLen and
+EvErrAddr it holds the request's Adapter Num.
 
 ==========  ============  ======================================================
 Code        Name          Sent when
@@ -1407,7 +1441,8 @@ a local Notification Acknowledgement (4h) with the same sequence number. A
 Hot Plug Event is acknowledged by a local Notification (3h) with code
 EvHotPlugAck and the same sequence number. Acknowledgement retires the event
 and the next one is sent. An acknowledgement with any other sequence number,
-of the other kind, or with nothing outstanding, is ignored, so each event
+of the other kind, or with nothing outstanding, is ignored and not counted,
+so each event
 is retired exactly once. If an acknowledgement arrives in the cycle the
 timer expires, one more copy may be sent, and its acknowledgement is then
 ignored.
@@ -1496,8 +1531,8 @@ DW     Field                  Bits   Access  Reset                Origin
 0Dh    Build code             31:0   RO      48550001h host,      own
                                              48550002h device
 0Eh    Scratch                31:0   RW      0                    own
-0Fh    Version Minor          7:0    RO      01h                  own
-0Fh    Version Major          15:8   RO      01h                  own
+0Fh    Version Minor          7:0    RO      00h                  own
+0Fh    Version Major          15:8   RO      02h                  own
 =====  =====================  =====  ======  ===================  ========
 
 "own bits" marks a field that the reference names in ROUTER_CS_4 or in the
@@ -1679,8 +1714,9 @@ link unit (unless DHP is set on that port), and the event is sent after the
 next wake, so the CM sees the router in state 1 and learns which port
 changed. With Wake on Plug set the plug is that wake, and its event follows
 it in the same way. A link unit holds four events, and a further plug or
-unplug of a port whose queue is full drops the newest queued event with it,
-so the last event queued still gives the port's final state.
+unplug of a port whose queue is full is dropped together with the newest
+queued event, as the two cancel, so the last event queued still gives the
+port's final state.
 
 The table gives what a plug or unplug on a downstream port does near entry,
 with ``sleep_idle`` high in cycle c and the router Enumerated with Sleep
@@ -1862,7 +1898,7 @@ DW    Counter         Counts
 ====  ==============  ============================================================
 00h   HecCorrected    headers corrected at this lane ingress
 01h   HecDropped      packets dropped at this lane ingress for an uncorrectable header
-02h   NoPath          packets dropped because no valid path exists: at ingress, flushed from a removed path, at an inactive USB3 or PCIe adapter
+02h   NoPath          packets dropped because no valid path exists: at ingress, flushed from a removed path or looked up on its old entry, at an inactive USB3 or PCIe adapter
 03h   Framing         packets that ended early or ran past their Length at this ingress, beats outside a packet, USB3 segments discarded by reassembly, USB3 items too long, PCIe framing faults (see PCIe tunneling)
 04h   Overflow        packets dropped at this ingress because no credit class had room
 05h   Poisoned        poisoned packets discarded by this buffer or sent poisoned by this egress
@@ -1952,6 +1988,8 @@ Framing, one count per discarded segment:
 * a data packet that would grow past 1044 bytes;
 * a data packet whose length at its End is not the Data Length of its DPH
   plus 20 bytes (see below);
+* a data packet whose Start or a Middle does not carry a multiple of 16
+  bytes;
 * every segment of a data packet that contains a poisoned segment;
 * the partial data packet when the path stops being active (Path Enable or
   Valid cleared, or the link of its Output Adapter going down).
@@ -1984,7 +2022,9 @@ capability are both set and entry 8 of its own path table is valid. Items
 from the USB3 link go through entry 8, so their packets leave on its Output
 Adapter with its Output HopID, which the CM sets to the hop of the USB3
 path. While the path is not active, items from the USB3 link and tunneled
-packets to the adapter are taken and dropped, counted as NoPath.
+packets to the adapter are taken and dropped, counted as NoPath. While the
+path is not active every item from the link, malformed or not, counts as
+NoPath.
 
 ``u<n>_remote_term`` is high while the path is active and the link of its
 Output Adapter is up. It follows a change of any of these within 2 cycles,

@@ -651,6 +651,14 @@ after this fix.
 Weaknesses found by review and probes
 =====================================
 
+* The lane ingress counts a receive beat by the link unit's registered
+  copy of ``link_up`` and ``link_recovery``, a cycle behind the pins,
+  where "Receive" in the specification counts it by the pins. A beat in
+  the first cycle in which ``link_up`` is high, or in the first cycle after
+  ``link_recovery`` falls, is therefore ignored, and one in the cycle
+  ``link_up`` falls is taken. The pins do not reach the ingress today, so
+  the mend needs a change of the core's wiring. No test shows it, and it
+  was found by reading the ingress.
 * The lane egress packs a packet's payload without masking the bytes past
   its Length, because the internal stream guarantees they are zero. A
   producer that broke that rule would put non-zero idle DWs on the lane,
@@ -703,7 +711,13 @@ Weaknesses found by review and probes
 * A plug or unplug holds Sleep entry off for two cycles even with DHP set.
 * The host interface adapter applies a path change only to descriptors
   read after it, and completes a descriptor whose packet a router clear
-  dropped with OK status (the host build never raises a clear).
+  dropped with OK status (the host build never raises a clear). When a
+  rewrite moves a path to another Output Adapter or Output HopID, a
+  packet of a descriptor read before it that reaches the buffer more than
+  two cycles after the event is admitted to the new path's queue with the
+  old pair, and the crossbar discards it as a stray at the old egress
+  (LinkDiscard) instead of NoPath at adapter 5. The specification asks
+  the CM to let the ring drain first.
 * Elaboration warns that reads of non-power-of-two queues (``hu_fifo`` of
   depth 3 and 17, the USB3 segmenter's tail, the lane egress packer's
   chunk table) can pass their end. Every such read is bounded by the
