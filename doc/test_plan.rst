@@ -353,6 +353,46 @@ allocation).
      - both
      - the same stream while Weight or ESE of the valid entry is rewritten, four times; every packet is delivered in order and nothing is counted as a drop
      - listed
+   * - ``top.first_record``, ``dev.first_record``
+     - both
+     - port 0 comes up (after upstream loss in the device build) with the partner's SHARED_SET 0, 1, 2 and 3 cycles after the first cycle in which ``p0_link_up`` is high, then SYNCs with HopID 50 at allocation 2 and SYNC_DONE. Of four packets sent to Output HopID 50 of port 0, with the partner keeping every cell, exactly two leave, and a SET to 4 lets the other two go
+     - listed
+   * - ``top.rewrite_load``, ``dev.rewrite_load``
+     - both
+     - forty packets of 1 to 256 bytes at line rate on one lane path (PCA 30) toward the other downstream port, whose logical layer takes a third of the beats, and 10 to 50 cycles after the first the entry is rewritten to a new Output HopID, thirty times with fresh HopIDs. A packet that started before the rewrite was issued may leave on the old HopID or be flushed, one that started after the response must leave on the new one, each in order and once. Per round, packets delivered plus NoPath at the source adapter equal the forty sent, and LinkDiscard at the egress stays zero
+     - listed
+   * - ``top.pca_drop``, ``dev.pca_drop``
+     - both
+     - a lane path with PCA 8 and ISE clear whose next hop grants nothing, so its packets stay queued. The partner sends 8 packets of 16 bytes and holds 22 for lack of credit, and the entry is then rewritten with PCA 1. The 8 queued packets may be flushed, but none that the partner sends after within its credit is dropped (Overflow stays zero), every one of them arrives once the next hop grants, and the partner ends with credit and allocation 1
+     - listed
+   * - ``dev.pcie_loss_stream``
+     - device
+     - adapter 9 active with entry 8 to port 1, ``pe1`` sending a 4,000-byte TLP at one beat a cycle, and upstream loss after 10 beats. The port streams the rest back to back, and ports 1 and 2 answer ``lr_req`` with Link Recovery 30 cycles after the loss. ``stores_clear`` must be high before the port finishes its TLP, ``disconnect_clear`` within 300 cycles (so ``a_loss_clear`` holds), and after enumeration the downstream ports carry traffic with the balance kept
+     - listed
+   * - ``top.ese_recovery``, ``dev.ese_recovery``
+     - both
+     - an ESE path granted one cell at a partner that keeps every cell it gets. After the path's idle latency is measured, two 200-byte packets arrive back to back (one dedicated, one on the pool) and the egress port enters Link Recovery for 5 cycles from one cycle before the first beat would be presented. No assertion fires, both packets arrive after the resync, and with the partner keeping every cell exactly 1 + 32 packets leave until the cells are freed
+     - listed
+   * - ``top.hia_pad``
+     - host
+     - every transmit buffer filled with A5h before the CM posts four LENGTH 16 Read Requests on HopID 0 down to the router behind port 0, then data packets of LENGTH 1 to 255 (13 among them) on a path from the HIA to port 0. Every packet arrives unchanged, and the port model finds every idle DW of ``p0_tx`` and every padding byte zero
+     - listed
+   * - ``top.head_pcie``, ``dev.head_pcie``
+     - both
+     - 278-byte TLPs from a PCIe port into its active adapter, whose entry 8 leads to a lane whose egress also carries a USB3 tunnel (host) and lane packets from another port, with the egress taking four beats in five (host 65% in ``+ready``). Every tunneled packet and every lane packet arrives in order as the models predict, and no checker fires
+     - listed
+   * - ``top.head_usb3``
+     - host
+     - USB3 data items of 17 to 1,044 bytes into adapter 6 toward port 0 in bursts while the HIA sends packets of whole beats to the same lane, port 0 taking half the beats. Everything arrives as predicted and no checker fires
+     - listed
+   * - ``top.head_ctl``
+     - host
+     - control packets down to both ports and local Read Requests through the transmit ring while both ports send control packets up, both egresses taking seven beats in ten. Every packet down arrives at its port, every request is answered as the model predicts and every packet up reaches the host unchanged
+     - listed
+   * - ``top.notif_reset``
+     - host
+     - 0 to 3 acknowledged notifications, then one left unacknowledged and sent again, then a reset of exactly one cycle with the host bus quiet, four times. After each reset the two plug events and a new notification take the next numbers from 0, the notification is sent again until acknowledged and then no more, and no checker fires
+     - listed
    * - ``dev.loss_first``
      - device
      - ``p0_link_up`` first low in cycle 0, 1, 2 and 3 after reset. Each time ``stores_clear`` and ``disconnect_clear`` are high within 300 cycles of the loss, and from cycle 1 on ``lr_req`` is pulsed on both downstream ports; the CM then enumerates again, sets up paths and the balance holds
