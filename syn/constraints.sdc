@@ -19,6 +19,16 @@ set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
+# Port load and drive
+# Every output drives four flop inputs, at the D pin capacitance of
+# DFFHQNx1_ASAP7_75t_R in the RVT FF library (0.621 fF, the largest of the
+# three corners). Every data input is driven by an RVT BUFx2. The driving
+# cell names no library, because the corners' libraries have names of their
+# own, so each corner takes the cell from its own.
+set port_load [expr {4 * 0.621}]
+set_load $port_load [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+
 # A unit timed or laid out alone. UNIT_PORTS names a file that sets
 # router_outputs, the unit's outputs that drive the router's own outputs
 # and no other unit, and unread_outputs, those that nothing reads. The
@@ -37,6 +47,8 @@ set_output_delay -min $io_min -clock clk [all_outputs]
 #   unit_out_min = hold uncertainty - io_min = 5 ps,
 # and the layout proves the output changes no earlier than 10 ps.
 # The clock is taken to reach every unit's clock port at the same time.
+# Unit ports keep the load and driver above, which stand for the port cells
+# of the neighbouring unit as well as for logic outside the router.
 if {[info exists ::env(UNIT_PORTS)] && $::env(UNIT_PORTS) ne ""} {
   set unit_wire 100
   set unit_out_max [expr {$clock_period - $io_max + $unit_wire - $setup_uncertainty}]

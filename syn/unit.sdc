@@ -20,6 +20,13 @@ set_input_delay -min 10 -clock clk $data_inputs
 set_output_delay -max [expr {$clock_period - $out_required - 50}] -clock clk [all_outputs]
 set_output_delay -min [expr {15 - 10}] -clock clk [all_outputs]
 
+# Port load and drive, as in syn/constraints.sdc: four flop D pins of
+# DFFHQNx1_ASAP7_75t_R (0.621 fF each, RVT FF library) on every output and
+# an RVT BUFx2 on every data input. No library is named, so each corner
+# finds the cell in its own.
+set_load [expr {4 * 0.621}] [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+
 # The lane streams are the router's own ports and keep the router's budget,
 # a third of the cycle outside
 set lane_outputs [get_ports -quiet lane.*]
