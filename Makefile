@@ -72,9 +72,10 @@ pnr: $(NETLIST_host) $(NETLIST_device)
 	python3 pnr/run.py --pnr $(PNR_RUN) --synth $(OUT)/synth --out $(OUT)/pnr --jobs $(PNR_JOBS) --spare-gb $(PNR_SPARE_GB) \
 	  --build host $(TOP_host) --build device $(TOP_device) $(if $(PNR_ONLY),--only $(PNR_ONLY))
 
+# EQUIV_ONLY proves the units it names alone, like PNR_ONLY
 equiv:
 	python3 pnr/equiv.py --run $(EQUIV_RUN) --unit-stages "$(UNIT_STAGES)" --synth $(OUT)/synth --pnr $(OUT)/pnr --out $(OUT)/equiv \
-	  --build host $(TOP_host) --build device $(TOP_device)
+	  --build host $(TOP_host) --build device $(TOP_device) $(if $(EQUIV_ONLY),--only $(EQUIV_ONLY))
 
 # Each netlist runs enumeration, and leaves reset from unknown state with
 # every control output known
