@@ -11,21 +11,35 @@ Missed targets
 ==============
 
 * Clock. The 2222 ps clock at the slow corner is not met in the static
-  timing of the unplaced netlists that ``make synth`` writes for this
-  tree's RTL: -115.2 ps (host) and -94.5 ps (device), both in the USB3
-  reassembly. Synthesis's own estimate of the layout misses it by 13.1 ps
-  (host) and 12.5 ps (device), on the configuration unit's
-  ``sleep_ready``. This is the best figure after five runs on this tree
-  with fixes between them (see "Timing").
-* Layout. Of the 42 unit modules and crossbar parts laid out at this
-  tree's RTL (every one but the unchanged path tables, link units and
-  counter merges), all route clean and meet hold, and three miss setup at
-  WC: the crossbar's own logic in both builds (-223.4 and -221.1 ps, from
-  a stray drain's ``drain_queue``) and the device configuration unit
-  (-1.4 ps, from the input ``req.req_adp``). Each was laid out once at
-  this RTL. See "Layout".
-* Equivalence. ``make equiv`` was not run on the layouts of this tree, so
-  no routed unit of it is proved equal to its RTL. See "Layout".
+  timing of the unplaced netlists that ``make synth`` writes with the port
+  load and driver of the constraints, at ``90a10d4`` (RTL of ``38a67c5``):
+  -115.2 ps (host, USB3 reassembly ``out_sop`` to ``commit_ptr[7]``) and
+  -175.8 ps (device, lane ingress ``emit_q`` to ``owed_q[3][7]`` of ports 1
+  and 2, through unbuffered fan-outs). Synthesis's estimate of the layout
+  misses by 13.1 ps (host) and 12.5 ps (device) on ``sleep_ready``, as
+  before. The RTL of this tree was not synthesized, because the repairs
+  merged after that run (see "Timing").
+* Layout. Under the constraints with the port load and driver, 24 units
+  were laid out at ``90a10d4`` from the RTL of ``38a67c5`` (``make pnr``):
+  every control unit, configuration unit, USB3 adapter, lane ingress, path
+  table, link unit and counter merge of both builds. Every one routes
+  clean with no DRC violation and meets setup and hold at both corners
+  (least setup slack 47.9 ps WC). These stand for this tree for the units
+  whose RTL the repairs left alone (configuration units, USB3 adapters,
+  path tables, link units, counter merges). The lane ingresses, lane
+  egresses, every buffer, the crossbar parts, the host interface, the
+  PCIe adapters and the control units (two tie-off lines) changed with the
+  repairs and have no layout at this tree's RTL, and none of the lane
+  egresses, buffers, crossbar parts, host interface or PCIe adapters has a
+  layout under the load and driver at all. This is a missed target. The
+  last layouts of those units, before the load and driver, are in
+  ``pnr/README.rst`` ("Layouts before the port load and drive").
+* Equivalence. Of the 24 layouts above, 18 are proved equal to their RTL
+  by ``make equiv`` (every link unit, counter merge, path table and lane
+  ingress, and the device configuration unit). The three USB3 adapters
+  gave no answer in 20 minutes each, and the control units and the host
+  configuration unit were not run. No routed unit of this tree's changed
+  RTL is proved.
 * Mutants. Four rows are waived where the target allows two. M92 (which
   waiting ingress takes a free egress) changes an order the specification
   does not give, and M17 (the unused upper half of a buffer word) is
@@ -655,6 +669,19 @@ edge that closes the last reset cycle, the property is no longer disabled
 there, and its ``$past(notif_seq)`` reads the number from before the reset.
 The test's own checks pass. It is listed as known until the property
 leaves out the cycles that read across a reset.
+
+``top.notif_reset`` fails in both simulators. Over four rounds it leaves
+an error Notification unacknowledged (Notification Timeout 1) and resets
+the router for exactly one cycle. In the second round a Read Request past
+the router space gets no answer and nothing is sent again, and later
+``a_fast_picked`` of the port 1 scheduler (``g_out[3].u_sched``) fires, a
+property that reads ``$past`` across the one-cycle reset. Whether the
+missing answer is the router's or the testbench's was not traced.
+
+The traffic mixes of the top-level ``head_*`` tests (PCIe, USB3 and
+control traffic sharing a lane egress) did not make ``a_head_kept`` fire
+on the checker before its repair, so only ``buf.proto_cell_reuse`` shows
+that case.
 
 Weaknesses found by review and probes
 =====================================
