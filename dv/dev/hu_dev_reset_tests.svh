@@ -771,6 +771,7 @@
     for (int i = 0; i < 60; i++)
       lane_send(i % 3, data_pkt(4'h9, 8 + $urandom_range(3), $urandom_range(256, 1)));
     drain();
+  endtask
 
   // Adapter 9 active toward port 1. pe1 streams a 4,000-byte TLP back to
   // back, and upstream loss comes after 10 beats. The port goes on with the
