@@ -231,6 +231,8 @@ module tb_buf_rewrite #(
     rd.ready = 1'b1;
     cret.occ_req = 1'b0;
     cret.occ_hopid = '0;
+    cret.rec_valid = 1'b0;
+    cret.rec = '0;
 
     repeat (4) @(negedge clk);
     rst = 1'b0;
