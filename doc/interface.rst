@@ -66,7 +66,9 @@ PCIe TLP, largest carried              4128 bytes   see PCIe tunneling
 
 The CM must keep the sum of Path Credits Allocated over the paths of a Lane
 0 adapter at or below 92 (128 cells less the reserve and the pool). The
-router does not check this, and an excess shows up as overflow drops.
+router does not check this. It never grants the partner more than 92
+dedicated cells in all (see Credits, Committed cells), so an excess shows
+up as a raise that waits for room.
 
 Ports
 =====
@@ -631,23 +633,31 @@ equal to the lower one with no packet of h admitted, A(h) takes L(h).
 Otherwise a packet of h that is dedicated only because L(h) is higher
 (A(h) <= occ(h) < L(h)) raises A(h) by one as it is admitted, so its cell
 counts within A(h) and shared_used does not move. SYNC and SET report
-PCA(h).
+the granted allocation G(h), described below.
 
-The partner spends the allocation it last received, and a lowered one
-reaches it only with the SET, behind every record sent before it. B(h)
-keeps the old allocation for that time.
+Grants and the allocation bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* A removal of h (see Path setup and removal) raises B(h) to the PCA(h)
-  it replaces, if that is higher, and holds it.
+G(h) is the allocation granted to the partner: the count of the last SET
+or SYNC of h presented on ``crec_out``, zero after reset and the router
+clear. The partner spends the allocation it last received, and a new one
+reaches it only with its SET, behind every record sent before it. B(h)
+keeps an allocation that a later SET replaced for that time.
+
+* A path change event of h that removes or sets up a path (see Path setup
+  and removal) raises B(h) to G(h), if that is higher, and holds it.
 * A SET or SYNC of h whose allocation is at most PCA(h) releases the hold.
   One whose allocation is above PCA(h) was formed before a later removal,
   so it raises B(h) to its allocation and holds it.
 * ADD(h, n) lowers B(h) by n, not below zero, unless B(h) is held.
+* A record of h presented while the entry of h is not valid lowers B(h)
+  to occ(h), if that is lower, and releases the hold. Such a path takes no
+  new cell, since every packet that arrives on it is dropped.
 * Reset and the router clear set B(h) to zero and release it. A link
   going down leaves it as it is.
 
-A record presented on ``crec_out`` in cycle t and a removal whose change
-event the path table presents in cycle t both reach L(h) in cycle t + 2,
+A record presented on ``crec_out`` in cycle t and a path change event that
+the path table presents in cycle t both reach B(h) and L(h) in cycle t + 2,
 the record first.
 
 This keeps every packet that the partner sends within its credit
@@ -657,13 +667,13 @@ order. Take a packet sent while the partner still acted on an allocation
 a that a later SET replaced. No ADD that we sent after that SET had
 reached the partner, so all of those returns were still outstanding to
 it, and the packet finds occ(h) below a less those returns. That is what
-B(h) keeps, because the removal raised it to a and held it there until
-the SET, and only the ADDs sent after the SET lowered it. A packet sent
-on the newest allocation finds occ(h) below that, and it is PCA(h) or was
-taken into B(h) by a later removal. The returns that a SYNC folds into
-held are not taken off B(h), and a link that goes down leaves B(h) as it
-is. Both leave B(h) higher than it needs to be, which only accepts more
-than the partner will send.
+B(h) keeps, because the path change event raised it to a and held it
+there until the SET, and only the ADDs sent after the SET lowered it. A
+packet sent on the newest allocation finds occ(h) below that, and it is
+PCA(h) or was taken into B(h) by a later event. The returns that a SYNC
+folds into held are not taken off B(h), and a link that goes down leaves
+B(h) as it is. Both leave B(h) higher than it needs to be, which only
+accepts more than the partner will send.
 
 A raised allocation therefore applies from the second cycle after the path
 table presents the change event, well before the SET that grants it can go
@@ -671,36 +681,72 @@ out. A lowered one applies once B(h) has fallen to it and h holds no more
 cells than it, and until then the receiver accepts every packet that the
 partner can still send on the old one.
 
+Committed cells
+~~~~~~~~~~~~~~~
+
+The receiver grants no more credit than its store has cells for, however
+the paths are rewritten and whatever the partner sends. K(h) = max(G(h),
+B(h)) is the most cells that the partner can fill on h with the
+allocations it has been granted, and the committed count C is the sum of
+K(h) over HopIDs 1 to 127. A lane store has 92 dedicated cells (its 128
+less the 4 reserve cells and the 32 pool cells; see Builds and adapters),
+and C never exceeds 92:
+
+* The target of h is PCA(h) if the entry of h is valid, else 0. A SET
+  that lowers G(h) to its target, or keeps it, goes out as SET(h,
+  target) whenever it is owed.
+* A SET that raises G(h) is sent only while the room R = 92 - C is above
+  zero, and carries min(target, G(h) + R). A raise that the room does not
+  cover goes out in parts, a SET for each, as the room grows, and the SET
+  stays owed until one carries the target. The room is a register that
+  follows C: after a raise SET is picked, no other raise is picked until
+  the room reflects it (see below).
+* A SYNC never raises G(h) (see Link up and Link Recovery), a path change
+  event raises B(h) only to G(h), and ADDs and records of an invalid path
+  only lower B(h), so nothing else raises C.
+
+With the 32 pool cells, every packet that the partner sends within its
+credit therefore finds a cell, and HopID 0 keeps its 4 reserve cells. C
+falls as the cells of a cut allocation come home: after a cut from a to
+a', K(h) stays a until the ADDs sent after the SET have lowered B(h) to
+a'. If the partner leaves the old allocation unused and sends nothing
+more on h, those cells stay committed, and a raise that needs them waits.
+Removing h gives them back, since its SET(h, 0) and every later record of
+it lower B(h) to the cells that the path still holds.
+
+The buffer keeps G(h), B(h) and C from the records that the receiver
+presents and from the path change events, and presents R to the receiver
+as a register. A raise SET picked in cycle t is presented in cycle t + 2,
+reaches G(h) and C at the end of cycle t + 3, and R from cycle t + 5, so
+the receiver picks no other raise SET in cycles t + 1 to t + 4. A SET that
+lowers or keeps G(h) and every ADD go on being picked in those cycles.
+
 For example, a path with PCA 1 and ISE set is set up again with PCA 8
 while the reader holds three of its packets, one in a dedicated cell and
-two in shared ones. A(h) stays 1 and shared_used keeps the two cells. The
-partner's SET leaves it c(h) = 5, and each of the five packets it sends is
-dedicated and raises A(h), to 6 with occ(h) = 8. As the reader frees its
-three cells, two leave the pool and one is dedicated, and at occ(h) = 5
-A(h) takes 8. Until the reader frees those two shared cells, the partner
-counts them as dedicated while the receiver still counts them in
-shared_used, so the pool has two cells fewer than the partner expects.
+two in shared ones, and the room is 7 or more. A(h) stays 1 and
+shared_used keeps the two cells. The partner's SET(h, 8) leaves it
+c(h) = 5, and each of the five packets it sends is dedicated and raises
+A(h), to 6 with occ(h) = 8. As the reader frees its three cells, two
+leave the pool and one is dedicated, and at occ(h) = 5 A(h) takes 8.
+Until the reader frees those two shared cells, the partner counts them as
+dedicated while the receiver still counts them in shared_used, so the
+pool has two cells fewer than the partner expects.
 
-In the other direction, path h has PCA 8 and ISE clear and holds 8
-packets that its egress cannot send, and the CM writes PCA 1. The removal
-sets B(h) to 8 and holds it, and the flush frees the 8 cells and returns
-them by ADD ahead of SET(h, 1). The partner, still at allocation 8, gets c(h) = 8 and
-sends 8 packets, each of them dedicated since occ(h) < L(h) = 8, while
-A(h) stays 8. The SET releases the hold and takes the partner to
-c(h) = 1 - 8 = -7. As the egress frees the 8 cells, their ADDs take B(h)
-down to 0 and the partner back to c(h) = 1, and A(h) follows L(h) down
-to 1.
-
-While a lowered allocation lingers, the packets that the partner sent on
-the old one keep their cells. The CM keeps the sum of the written
-allocations within the cells set aside for them (see Builds and
-adapters), but if it gives the cells of a lowered path to another path
-and the partner fills both before those packets leave, the store holds
-more packets than the written allocations account for. A flow-controlled
-packet that would leave HopID 0 fewer than its 4 reserve cells is then
-dropped as Overflow, and its credit is returned at once. The credits
-stay exact and HopID 0 keeps its cells, but the dropped packet was sent
-within its credit.
+In the other direction, HopID 11 has PCA 84 with ISE set and HopID 10 has
+PCA 8 with ISE clear, both granted in full, so C = 92. The partner has
+sent 116 packets on HopID 11 (84 dedicated, 32 in the pool) and 8 on
+HopID 10, and the egress of both sends nothing. The CM writes PCA 1 for
+HopID 10. The event raises B(10) to 8 and holds it, and the flush frees
+the 8 cells and returns them by ADD ahead of SET(10, 1). The partner,
+still at allocation 8, gets c(10) = 8 and sends 8 packets, each of them
+dedicated since occ(10) < L(10) = 8, while A(10) stays 8. The SET
+releases the hold and takes the partner to c(10) = 1 - 8 = -7, and K(10)
+stays 8, so C stays 92. The CM then sets up HopID 12 with PCA 7. Its SET
+is owed, but R = 0, so the partner gets no credit on HopID 12 and keeps
+its packets. As the egress frees the 8 cells of HopID 10, their ADDs take
+B(10) down to 0, the partner back to c(10) = 1 and C down to 85, A(10)
+follows L(10) down to 1, and SET(12, 7) goes out, in parts if the cells
+come home one by one. The packets of HopID 12 then find their cells.
 
 Sender
 ------
@@ -764,9 +810,12 @@ Link up and Link Recovery
 -------------------------
 
 When the link comes up, first or at the end of Link Recovery, the receiver
-sends SHARED_SET(32), then SYNC(h, PCA(h) if the entry is valid else 0,
-occ(h)) for every h from 1 to 127 in order, then SYNC_DONE. At one record
-per cycle the sequence takes at least 129 cycles. The return counter of h is
+sends SHARED_SET(32), then SYNC(h, a, occ(h)) for every h from 1 to 127
+in order, then SYNC_DONE, where a is the lower of G(h) and the target of h
+(see Receiver), and G(h) takes a. A SYNC therefore carries a lowered
+target at once, and a raise that was still owed goes out as SETs after
+SYNC_DONE, within the room. A link that goes down keeps the owed SETs. At
+one record per cycle the sequence takes at least 129 cycles. The return counter of h is
 cleared in the cycle SYNC(h) is sent, and held is occ(h) in that same cycle,
 so every cell is either in held or returned later by an ADD, never both. No
 ADD is sent during the sequence. If the link goes down or enters Recovery
@@ -800,23 +849,35 @@ output buffer stay and remain pending, so SYNC charges them once.
 Path setup and removal
 ----------------------
 
-SET(h, PCA) is sent when a path becomes valid, once the flush of its old
-queue has finished. Packets of the old path that the reader still holds
-may be freed later, and the SET does not wait for them, because
-classification already takes a raised allocation (see Receiver). Nothing
-is sent when a path is removed, because every cell of it is returned by
-ADD as the flush frees it, and every packet that arrives while it is
-invalid is returned at once. These ADDs go out ahead of the SET of the new
-allocation, so the partner can spend its old allocation once more, and
-the allocation bound keeps every such packet dedicated (see Receiver).
-The sender's S can go below zero after a SET that shrinks an allocation
-while packets of that HopID are outstanding, and it then sends nothing on
-shared credits until S is positive again. A write that changes the Output Adapter, Output HopID or
-Path Credits Allocated of a valid entry is a removal followed by a setup.
-Weight, ESE and ISE changes take effect at once. The receiver acts on a path
-change event in the cycle after the path table presents it, in the same
-cycle as the buffer and the crossbar (see Path tables for the order against
-lookups).
+A SET of h is owed from a path change event that sets up or removes a
+path of h, and goes out once the flush of its old queue has finished, with
+the value and the wait for room given under Receiver. Packets of the old
+path that the reader still holds may be freed later, and the SET does not
+wait for them, because classification already takes a raised allocation
+(see Receiver). A removal is answered by SET(h, 0), which ends the
+partner's allocation. Every cell of the removed path is returned by ADD as
+the flush frees it, and every packet that arrives while the path is
+invalid is dropped and returned at once. These ADDs go out ahead of the
+SET of the new allocation, so the partner can spend its old allocation
+once more. The allocation bound keeps every such packet dedicated, and
+the commitment keeps its cells (see Receiver). The sender's S can go
+below zero after a SET that shrinks an allocation while packets of that
+HopID are outstanding, and it then sends nothing on shared credits until
+S is positive again.
+
+If h is set up again before its SET(h, 0) has gone out, the setup raises
+B(h) to the old G(h) and holds it, as for a rewrite. Once SET(h, 0) has
+gone out, a packet that the partner sent on the old allocation before it
+received that SET, and that arrives after h is set up again, belongs to
+the removed path: B(h) has fallen to the cells that the path held, so the
+packet is classified against the new allocation like any other.
+
+A write that changes the Output Adapter, Output HopID or Path Credits
+Allocated of a valid entry is a removal followed by a setup, and owes one
+SET of the new allocation. Weight, ESE and ISE changes take effect at
+once. The receiver acts on a path change event in the cycle after the path
+table presents it, in the same cycle as the buffer and the crossbar (see
+Path tables for the order against lookups).
 
 Upstream loss
 -------------

@@ -493,6 +493,7 @@ module hu_ctl
       cret.drop_valid,
       cret.drop_hopid,
       cret.occ_count,
+      cret.room,
       route_high_q[31:24],
       dw3_notif.rsvd29,
       dw3_notif.adapter,

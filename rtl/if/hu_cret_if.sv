@@ -1,5 +1,5 @@
-// Cells freed in the packet buffer, its occupancy read port, and the credit
-// records sent to the partner
+// Cells freed in the packet buffer, its occupancy read port, the credit
+// records sent to the partner and the room left for raising a grant
 interface hu_cret_if;
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -18,6 +18,7 @@ interface hu_cret_if;
 
   logic         rec_valid;
   crec_t        rec;
+  logic   [6:0] room;
 
   modport buffer(
       output deq_valid,
@@ -31,7 +32,8 @@ interface hu_cret_if;
       input occ_hopid,
       output occ_count,
       input rec_valid,
-      input rec
+      input rec,
+      output room
   );
   modport rx(
       input deq_valid,
@@ -45,6 +47,7 @@ interface hu_cret_if;
       output occ_hopid,
       input occ_count,
       output rec_valid,
-      output rec
+      output rec,
+      input room
   );
 endinterface
