@@ -716,10 +716,17 @@ it lower B(h) to the cells that the path still holds.
 
 The buffer keeps G(h), B(h) and C from the records that the receiver
 presents and from the path change events, and presents R to the receiver
-as a register. A raise SET picked in cycle t is presented in cycle t + 2,
-reaches G(h) and C at the end of cycle t + 3, and R from cycle t + 5, so
-the receiver picks no other raise SET in cycles t + 1 to t + 4. A SET that
-lowers or keeps G(h) and every ADD go on being picked in those cycles.
+as a register. A record presented in cycle t shows in R from cycle t + 4
+at the latest. A SET of h picked in cycle t is presented in cycle t + 2
+and takes the target and G(h) of cycle t. The receiver registers R, so a
+raise is picked in cycle t only if R was above zero in cycle t - 1, and
+that R sizes it. Its SET shows in R from cycle t + 6, and no other raise
+SET is picked in cycles t + 1 to t + 6. The receiver tells a raise from a
+SET that lowers or keeps G(h) only in the stage after the pick, so it
+picks no SET in the cycle right after another, and none in a cycle in
+which it acts on a path change event either. ADDs go on being picked in
+all of these cycles, and so do SETs that lower or keep G(h) from cycle
+t + 2.
 
 For example, a path with PCA 1 and ISE set is set up again with PCA 8
 while the reader holds three of its packets, one in a dedicated cell and
@@ -814,8 +821,10 @@ sends SHARED_SET(32), then SYNC(h, a, occ(h)) for every h from 1 to 127
 in order, then SYNC_DONE, where a is the lower of G(h) and the target of h
 (see Receiver), and G(h) takes a. A SYNC therefore carries a lowered
 target at once, and a raise that was still owed goes out as SETs after
-SYNC_DONE, within the room. A link that goes down keeps the owed SETs. At
-one record per cycle the sequence takes at least 129 cycles. The return counter of h is
+SYNC_DONE, within the room. A SYNC that carries the target settles a SET
+owed for h, and one below the target leaves it owed. A link that goes down
+keeps the owed SETs. At one record per cycle the sequence takes at least
+129 cycles. The return counter of h is
 cleared in the cycle SYNC(h) is sent, and held is occ(h) in that same cycle,
 so every cell is either in held or returned later by an ADD, never both. No
 ADD is sent during the sequence. If the link goes down or enters Recovery
