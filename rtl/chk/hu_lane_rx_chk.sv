@@ -21,6 +21,8 @@ module hu_lane_rx_chk #(
     input logic                    crec_valid,
     input hu_own_pkg::crec_t       crec,
     input logic                    occ_req,
+    input logic                    raise_set,
+    input logic              [6:0] raise_room,
     input logic                    lr_req,
     input logic              [7:0] err_inc
 );
@@ -188,6 +190,19 @@ module hu_lane_rx_chk #(
                    crec_valid && crec.op == CrecSync && crec.hopid == LastHopId |=>
                    crec_valid && crec.op == CrecSyncDone)
   else $error("lane ingress: SYNC_DONE missing after the last SYNC");
+
+  // A raise is sized by a room that shows every raise before it
+  a_set_apart :
+  assert property (crec_valid && crec.op == CrecSet |=> !(crec_valid && crec.op == CrecSet))
+  else $error("lane ingress: SET right behind a SET");
+
+  a_raise_wait :
+  assert property (raise_set |=> !raise_set [* 6])
+  else $error("lane ingress: raise SET before the room showed the last one");
+
+  a_raise_room :
+  assert property (raise_set |-> raise_room != '0)
+  else $error("lane ingress: raise SET without room");
 
   a_occ_link :
   assert property (occ_req |-> $past(link_ok))

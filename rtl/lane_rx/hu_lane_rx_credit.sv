@@ -1,8 +1,10 @@
 // Credit grant records of one lane adapter. Freed and dropped packets count
-// up per HopID and leave as one ADD per cycle, picked round robin; a path
-// that becomes valid gets a SET once the buffer has finished flushing; a
-// link-up or resync request walks every HopID with SHARED_SET, SYNC and
-// SYNC_DONE. Each pick is one stage, the counter read and clear the next.
+// up per HopID and leave as one ADD per cycle, picked round robin. A path
+// that is set up or removed owes a SET once the buffer has finished
+// flushing, and a SET that raises the grant waits for room in the store and
+// may go out in parts. A link-up or resync request walks every HopID with
+// SHARED_SET, SYNC and SYNC_DONE. Each pick is one stage, the counter read
+// and clear the next.
 module hu_lane_rx_credit #(
     parameter hu_build_pkg::build_e Build = hu_build_pkg::BuildHost,
     parameter int unsigned Adp = 1
@@ -28,6 +30,10 @@ module hu_lane_rx_credit #(
   localparam int unsigned SyncLast = NumHopIds - 1;
   localparam int unsigned StepDone = NumHopIds + 1;
   localparam logic [1:0] SettleCycles = 2'd3;
+  // A raise picked in cycle t is presented in t + 2 and the buffer shows it
+  // in the room from t + 6 at the latest, which we see in t + 7 through our
+  // room register. The b stage starts the wait in t + 1.
+  localparam logic [2:0] RaiseWait = 3'd5;
 
   typedef logic [NumHopIds-1:0] hop_vec_t;
   typedef logic [$clog2(NumHopIds+2)-1:0] step_t;
@@ -85,12 +91,61 @@ module hu_lane_rx_credit #(
   end
 
   // A setup is a removal seen backwards: a path that turns valid, or that
-  // changes its output or allocation
+  // changes its output or allocation. Either one owes a SET.
   logic setup_event;
   logic remove_event;
+  logic owe_event;
 
-  assign setup_event  = pathev.valid && path_removed(pathev.new_entry, pathev.old_entry);
-  assign remove_event = pathev.valid && !pathev.new_entry.dw1.valid;
+  assign setup_event = pathev.valid && path_removed(pathev.new_entry, pathev.old_entry);
+  assign remove_event = pathev.valid && path_removed(pathev.old_entry, pathev.new_entry);
+  assign owe_event = (setup_event || remove_event) && pathev.hopid != '0;
+
+  // Record register, loaded at the end of this file
+  logic  rec_valid_q;
+  crec_t rec_q;
+  logic  grant_write;
+
+  assign grant_write = rec_valid_q && (rec_q.op == CrecSet || rec_q.op == CrecSync);
+
+  // Target and grant per HopID, now and as they stand next cycle. The raise
+  // vector is registered from the next values, so it is exact in every cycle
+  // and the pick reads it straight from flip-flops.
+  logic [6:0] target     [NumHopIds];
+  logic [6:0] target_next[NumHopIds];
+  logic [6:0] grant_q    [NumHopIds];
+  logic [6:0] grant_next [NumHopIds];
+
+  always_comb begin
+    for (int h = 0; h < NumHopIds; h++) begin
+      target[h] = path_valid_q[h] ? path_credits_q[h] : '0;
+      target_next[h] = target[h];
+      if (pathev.valid && pathev.hopid == hopid_t'(h)) begin
+        target_next[h] = pathev.new_entry.dw1.valid ? pathev.new_entry.dw0.credits : '0;
+      end
+      grant_next[h] = grant_q[h];
+      if (grant_write && rec_q.hopid == hopid_t'(h)) grant_next[h] = rec_q.count[6:0];
+    end
+    target[0] = '0;
+    target_next[0] = '0;
+    grant_next[0] = '0;
+  end
+
+  hop_vec_t raise_next;
+  hop_vec_t raise_q;
+
+  always_comb begin
+    for (int h = 0; h < NumHopIds; h++) raise_next[h] = target_next[h] > grant_next[h];
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      for (int h = 0; h < NumHopIds; h++) grant_q[h] <= '0;
+      raise_q <= '0;
+    end else begin
+      for (int h = 0; h < NumHopIds; h++) grant_q[h] <= grant_next[h];
+      raise_q <= raise_next;
+    end
+  end
 
   // The buffer may raise flush_busy a cycle or two after the event, so we
   // let a few cycles pass before trusting a low flush_busy. The result is
@@ -123,6 +178,8 @@ module hu_lane_rx_credit #(
   hopid_t sync_hopid_q;
   logic [6:0] sync_credits_q;
   logic [6:0] sync_credits;
+  logic [6:0] sync_target;
+  logic [6:0] sync_grant;
 
   // The walker stops a cycle after the link does. The read request leaves
   // from registers alone, so it can still show in the first cycle of link
@@ -160,11 +217,17 @@ module hu_lane_rx_credit #(
     end
   end
 
+  // A SYNC never raises the grant
   always_comb begin
-    sync_credits = '0;
+    sync_target = '0;
+    sync_grant  = '0;
     for (int h = 0; h < NumHopIds; h++) begin
-      if (rs_onehot_q[h] && path_valid_q[h]) sync_credits |= path_credits_q[h];
+      if (rs_onehot_q[h]) begin
+        sync_target |= target[h];
+        sync_grant |= grant_q[h];
+      end
     end
+    sync_credits = (sync_target < sync_grant) ? sync_target : sync_grant;
   end
 
   always_ff @(posedge clk) begin
@@ -198,6 +261,8 @@ module hu_lane_rx_credit #(
   hop_vec_t set_above_q;
   hop_vec_t nonzero_q;
   hop_vec_t set_pending_q;
+  hop_vec_t set_candidates;
+  hop_vec_t raise_held_q;
   hop_vec_t add_pick;
   hop_vec_t set_pick;
   hop_vec_t add_taken;
@@ -213,10 +278,43 @@ module hu_lane_rx_credit #(
   // the path into nonzero_q.
   assign add_candidates = nonzero_q & ~b_taken_q;
   assign add_pick = rr_first(add_candidates, add_above_q);
-  assign set_pick = rr_first(set_pending_q, set_above_q);
-  assign take_set_pick = pick_ok && settled_q && (set_pending_q != '0);
+
+  logic       raise_ok;
+  logic [2:0] raise_wait_q;
+  logic [6:0] room_q;
+  logic [6:0] b_room_q;
+  logic       b_raise;
+
+  // A raise stays out of the pick until the room allows one. The b stage
+  // tells a raise from the grant, so no SET is picked right behind another,
+  // and none in the cycle of a path change event, which keeps the target
+  // and grant that the b stage reads at the values the pick saw.
+  assign set_candidates = set_pending_q & ~raise_held_q;
+  assign set_pick = rr_first(set_candidates, set_above_q);
+  assign take_set_pick = pick_ok && settled_q && !pathev.valid && !(b_valid_q && b_set_q) &&
+      (set_candidates != '0);
   assign take_add_pick = pick_ok && !take_set_pick && (add_candidates != '0);
   assign add_taken = take_add_pick ? add_pick : '0;
+
+  // Room for raises, read a cycle late. The raises held back are kept as a
+  // vector of flip-flops, so the pick does not start from one wide fan-out.
+  assign raise_ok = (cret.room != '0) && !b_raise && (raise_wait_q <= 3'd1);
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      raise_wait_q <= '0;
+      raise_held_q <= '0;
+    end else begin
+      if (b_raise) raise_wait_q <= RaiseWait;
+      else if (raise_wait_q != '0) raise_wait_q <= raise_wait_q - 3'd1;
+      raise_held_q <= raise_ok ? '0 : raise_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    room_q   <= cret.room;
+    b_room_q <= room_q;
+  end
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
@@ -245,21 +343,31 @@ module hu_lane_rx_credit #(
   assign b_hopid = encode(b_onehot_q);
 
   // Return counters
-  logic [7:0] count_q [NumHopIds];
+  logic [7:0] count_q  [NumHopIds];
   logic [7:0] b_count;
 
+  // A SET carries its target, or as much of a raise as the room covers
+  logic [6:0] b_target;
+  logic [7:0] b_reach;
+  logic       b_short;
+
   always_comb begin
-    logic [7:0] credits;
+    logic [6:0] grant;
     logic [7:0] count;
-    credits = '0;
-    count   = '0;
+    b_target = '0;
+    grant = '0;
+    count = '0;
     for (int h = 0; h < NumHopIds; h++) begin
       if (b_onehot_q[h]) begin
-        credits |= 8'(path_credits_q[h]);
+        b_target |= target[h];
+        grant |= grant_q[h];
         count |= count_q[h];
       end
     end
-    b_count = b_set_q ? credits : count;
+    b_raise = b_valid_q && b_set_q && ((b_onehot_q & raise_q) != '0);
+    b_reach = 8'(grant) + (b_raise ? 8'(b_room_q) : 8'd0);
+    b_short = b_reach < 8'(b_target);
+    b_count = !b_set_q ? count : b_short ? b_reach : 8'(b_target);
   end
 
   // A counter restarts when its count is taken by an ADD or when SYNC
@@ -298,22 +406,25 @@ module hu_lane_rx_credit #(
     end
   end
 
-  // Pending SETs
+  // Owed SETs. A SYNC settles the one of its HopID if it carries the
+  // target, and a SET that covers only part of a raise owes the rest.
+  hop_vec_t sync_onehot;
+  hop_vec_t short_owed;
+
+  assign sync_onehot = rs_issue ? rs_onehot_q : '0;
+  assign short_owed  = (b_valid_q && b_set_q && b_short) ? b_onehot_q : '0;
+
   always_ff @(posedge clk) begin
-    if (rst || clear || link.went_down) begin
+    if (rst || clear) begin
       set_pending_q <= '0;
     end else begin
-      set_pending_q <= set_pending_q & ~(take_set_pick ? set_pick : '0)
-          & ~(rs_issue ? rs_onehot_q : '0);
-      if (setup_event && pathev.hopid != '0) set_pending_q[pathev.hopid] <= 1'b1;
-      if (remove_event) set_pending_q[pathev.hopid] <= 1'b0;
+      set_pending_q <= (set_pending_q & ~(take_set_pick ? set_pick : '0) & ~sync_onehot) |
+          (sync_onehot & raise_q) | short_owed;
+      if (owe_event) set_pending_q[pathev.hopid] <= 1'b1;
     end
   end
 
   // Record register
-  logic  rec_valid_q;
-  crec_t rec_q;
-
   always_ff @(posedge clk) begin
     if (rst || clear) begin
       rec_valid_q <= 1'b0;
@@ -350,7 +461,7 @@ module hu_lane_rx_credit #(
   // partner's sender clears its credit state on a drop, and the resync that
   // ends Recovery recounts every cell.
   assign crec.valid = rec_valid_q;
-  assign crec.rec   = rec_q;
+  assign crec.rec = rec_q;
 
   // The buffer keeps its allocation bound from the same records
   assign cret.rec_valid = rec_valid_q;

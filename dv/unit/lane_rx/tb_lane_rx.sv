@@ -12,6 +12,9 @@ module tb_lane_rx;
   localparam int unsigned Watchdog = 600000;
   localparam int unsigned Latency = 4;
   localparam int unsigned PoolCells = 32;
+  localparam int StoreCells = 92;  // dedicated cells of the lane store
+  localparam int RoomDelay = 4;  // a record shows in the room this late at most
+  localparam int RaiseGap = 7;  // least spacing of two raise SETs, with a registered room
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -568,6 +571,107 @@ module tb_lane_rx;
   assign cret.flush_busy = flush_busy_drv;
 
   //--------------------------------------------------------------------------
+  // Grant model: the allocation granted per HopID, the SETs owed, and a
+  // stand-in for the buffer's committed count that drives the room as late
+  // as the specification allows
+
+  int grant_tb[NumHopIds];
+  int bound_tb[NumHopIds];
+  bit bound_held[NumHopIds];
+  int owe_cycle[NumHopIds];  // cycle the receiver acted on the last owing event
+  int target_cycle[NumHopIds][$];  // cycle from which each target applies
+  int target_value[NumHopIds][$];
+  int event_cycles[$];
+  int committed_line[$];
+  int room_line[16];
+  bit over_committed = 0;
+  int last_raise = -1000;
+  int last_set = -1000;
+  int unsigned raises_seen = 0;
+  int unsigned short_sets = 0;
+  int unsigned zero_sets = 0;
+  int unsigned wait_records = 0;
+  int unsigned waiting_raises = 0;
+  int unsigned sets_of[NumHopIds];
+  hopid_t return_hop = '0;
+  int unsigned return_count = 0;
+
+  function automatic int target_of(path_entry_t e);
+    return e.dw1.valid ? int'(e.dw0.credits) : 0;
+  endfunction
+
+  function automatic int target_at(int h, int at);
+    for (int i = target_cycle[h].size() - 1; i >= 0; i--) begin
+      if (target_cycle[h][i] <= at) return target_value[h][i];
+    end
+    return 0;
+  endfunction
+
+  function automatic int min_of(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic int committed();
+    int sum;
+    sum = 0;
+    for (int h = 1; h < NumHopIds; h++) begin
+      sum += (grant_tb[h] > bound_tb[h]) ? grant_tb[h] : bound_tb[h];
+    end
+    return sum;
+  endfunction
+
+  function automatic int room_at(int at);
+    return room_line[at%16];
+  endfunction
+
+  // The buffer's allocation bound follows the records as the specification
+  // gives it. Only the room depends on it, and the room only shapes the
+  // stimulus, because each SET is checked against the room it was given.
+  task automatic bound_record(crec_t r);
+    int h;
+    h = int'(r.hopid);
+    case (r.op)
+      CrecAdd: begin
+        if (!bound_held[h]) bound_tb[h] = (bound_tb[h] > int'(r.count)) ? bound_tb[h] - r.count : 0;
+      end
+      CrecSet, CrecSync: begin
+        grant_tb[h] = int'(r.count);
+        if (r.count <= 8'(paths[h].dw0.credits)) begin
+          bound_held[h] = 0;
+        end else begin
+          if (bound_tb[h] < int'(r.count)) bound_tb[h] = int'(r.count);
+          bound_held[h] = 1;
+        end
+      end
+      default: return;
+    endcase
+    if (!paths[h].dw1.valid) begin
+      if (occ[h] < bound_tb[h]) bound_tb[h] = occ[h];
+      bound_held[h] = 0;
+    end
+  endtask
+
+  // Room of this cycle, from the committed count RoomDelay cycles back
+  task automatic drive_room();
+    int c;
+    int room;
+    c = committed();
+    checks++;
+    if (c > StoreCells && !over_committed) begin
+      fail($sformatf(
+           "cycle %0d: %0d cells committed, more than the store's %0d", cycle, c, StoreCells));
+    end
+    over_committed = (c > StoreCells);
+    committed_line.push_back(c);
+    while (committed_line.size() > RoomDelay + 1) void'(committed_line.pop_front());
+    room = StoreCells;
+    if (committed_line.size() == RoomDelay + 1) room = StoreCells - committed_line[0];
+    if (room < 0) room = 0;
+    cret.room = 7'(room);
+    room_line[cycle%16] = room;
+  endtask
+
+  //--------------------------------------------------------------------------
   // Output monitor. The design's packets are collected whole and compared in
   // order with the model's once both exist.
 
@@ -714,19 +818,32 @@ module tb_lane_rx;
         resync_next = 1;
       end
       CrecSync: begin
-        path_entry_t e;
+        int read;
+        int target;
+        int want;
         if (!in_resync) fail("SYNC outside a resync");
         if (r.hopid != hopid_t'(resync_next))
           fail($sformatf("SYNC of HopID %0d, expected %0d", r.hopid, resync_next));
-        e = paths[r.hopid];
-        if (r.count != (e.dw1.valid ? 8'(e.dw0.credits) : 8'd0)) begin
-          fail($sformatf("SYNC of HopID %0d grants %0d", r.hopid, r.count));
+        // read two cycles before it is presented, and never above the grant
+        read   = int'(cycle) - 2;
+        target = target_at(r.hopid, read);
+        want   = min_of(target, grant_tb[r.hopid]);
+        if (int'(r.count) != want) begin
+          fail($sformatf(
+               "SYNC of HopID %0d grants %0d, expected %0d (target %0d, granted %0d)",
+               r.hopid,
+               r.count,
+               want,
+               target,
+               grant_tb[r.hopid]
+               ));
         end
         if (r.held != held_sent[r.hopid])
           fail($sformatf(
                "SYNC of HopID %0d holds %0d, buffer said %0d", r.hopid, r.held, held_sent[r.hopid]
                ));
-        set_due[r.hopid] = 0;
+        if (int'(r.count) == target && owe_cycle[r.hopid] < read) set_due[r.hopid] = 0;
+        bound_record(r);
         resync_next++;
       end
       CrecSyncDone: begin
@@ -743,15 +860,64 @@ module tb_lane_rx;
         end
         owed[r.hopid] -= int'(r.count);
         adds_seen++;
+        if (int'(cycle) - last_raise < RaiseGap) wait_records++;
+        bound_record(r);
       end
       CrecSet: begin
+        // picked two cycles before it is presented, with the room of the
+        // cycle before the pick
+        int pick;
+        int target;
+        int grant;
+        int want;
+        pick   = int'(cycle) - 2;
+        target = target_at(r.hopid, pick);
+        grant  = grant_tb[r.hopid];
         if (in_resync) fail("SET during a resync");
-        if (!set_due[r.hopid]) fail($sformatf("SET of HopID %0d that was not set up", r.hopid));
-        if (r.count != 8'(paths[r.hopid].dw0.credits))
-          fail($sformatf("SET(%0d, %0d)", r.hopid, r.count));
+        if (!set_due[r.hopid]) fail($sformatf("SET of HopID %0d that was not owed", r.hopid));
         if (flush_hist[1]) fail("SET picked while the buffer was flushing");
-        set_due[r.hopid] = 0;
+        if (pick inside {event_cycles})
+          fail($sformatf("cycle %0d: SET picked in the cycle of a path change event", cycle));
+        if (int'(cycle) == last_set + 1)
+          fail($sformatf("cycle %0d: SET right behind a SET", cycle));
+        last_set = int'(cycle);
+        if (target <= grant) begin
+          want = target;
+          if (int'(cycle) - last_raise < RaiseGap) wait_records++;
+        end else begin
+          int room;
+          room = room_at(pick - 1);
+          if (room == 0)
+            fail($sformatf("cycle %0d: raise SET of HopID %0d with no room", cycle, r.hopid));
+          if (int'(cycle) - last_raise < RaiseGap) begin
+            fail($sformatf(
+                 "cycle %0d: raise SET of HopID %0d %0d cycles after the last",
+                 cycle,
+                 r.hopid,
+                 int'(cycle) - last_raise
+                 ));
+          end
+          want = min_of(target, grant + room);
+          last_raise = int'(cycle);
+          raises_seen++;
+          if (want < target) short_sets++;
+        end
+        if (int'(r.count) != want) begin
+          fail($sformatf(
+               "cycle %0d: SET(%0d, %0d), expected %0d (target %0d, granted %0d)",
+               cycle,
+               r.hopid,
+               r.count,
+               want,
+               target,
+               grant
+               ));
+        end
+        if (int'(r.count) == target && owe_cycle[r.hopid] < pick) set_due[r.hopid] = 0;
+        if (r.count == '0) zero_sets++;
+        sets_of[r.hopid]++;
         sets_seen++;
+        bound_record(r);
       end
       default: fail("unknown credit record");
     endcase
@@ -795,6 +961,14 @@ module tb_lane_rx;
       void'(drop_cycle.pop_front());
       owed[cret.drop_hopid]++;
     end
+    if (return_count != 0 && occ[return_hop] > 0) begin
+      cret.deq_valid = 1'b1;
+      cret.deq_hopid = return_hop;
+      occ[return_hop]--;
+      owed[return_hop]++;
+      return_count--;
+      return;
+    end
     if (!returns_on) return;
     if ($urandom_range(0, 2) == 0) begin
       int unsigned h;
@@ -834,6 +1008,7 @@ module tb_lane_rx;
     compare_packets();
     check_counters();
     check_crec();
+    drive_room();
     link_up_prev = state_up_drv;
     flush_hist = {flush_hist[2:0], flush_busy_drv};
 
@@ -897,7 +1072,9 @@ module tb_lane_rx;
   // Path changes go out as events, as the path table sends them
   task automatic set_path(hopid_t h, path_entry_t e);
     path_entry_t old_e;
+    bit changed;
     bit setup;
+    bit removal;
     old_e = paths[h];
     paths[h] = e;
     step();
@@ -906,11 +1083,22 @@ module tb_lane_rx;
       pathev.hopid = h;
       pathev.old_entry = old_e;
       pathev.new_entry = e;
-      setup = e.dw1.valid && (!old_e.dw1.valid || old_e.dw0.out_adapter != e.dw0.out_adapter ||
-                              old_e.dw0.out_hopid != e.dw0.out_hopid ||
-                              old_e.dw0.credits != e.dw0.credits);
-      if (setup) set_due[h] = 1;
-      if (!e.dw1.valid) set_due[h] = 0;
+      changed = old_e.dw0.out_adapter != e.dw0.out_adapter ||
+          old_e.dw0.out_hopid != e.dw0.out_hopid || old_e.dw0.credits != e.dw0.credits;
+      setup = e.dw1.valid && (!old_e.dw1.valid || changed);
+      removal = old_e.dw1.valid && (!e.dw1.valid || changed);
+      // The receiver acts on the event in the next cycle, and its target
+      // follows a cycle later
+      if (setup || removal) begin
+        set_due[h]   = 1;
+        owe_cycle[h] = int'(cycle) + 1;
+        if (bound_tb[h] < grant_tb[h]) bound_tb[h] = grant_tb[h];
+        bound_held[h] = 1;
+      end
+      target_cycle[h].push_back(int'(cycle) + 2);
+      target_value[h].push_back(target_of(e));
+      event_cycles.push_back(int'(cycle) + 1);
+      if (event_cycles.size() > 16) void'(event_cycles.pop_front());
     end
   endtask
 
@@ -918,6 +1106,9 @@ module tb_lane_rx;
     path_entry_t e;
     e = {$urandom, $urandom};
     e.dw1.valid = valid;
+    // The CM keeps the allocations of a lane within its 92 dedicated cells,
+    // mostly. Ten paths of up to 15 cells go past that now and then.
+    e.dw0.credits = {3'b000, e.dw0.credits[3:0]};
     e.dw0.out_adapter = adp_field_t'($urandom_range(0, 7));
     e.dw1.counter_id = 11'($urandom_range(0, 10));
     return e;
@@ -1441,8 +1632,15 @@ module tb_lane_rx;
       occ[h] = 0;
       set_due[h] = 0;
       paths[h] = '0;
+      grant_tb[h] = 0;
+      bound_tb[h] = 0;
+      bound_held[h] = 0;
+      owe_cycle[h] = 0;
+      target_cycle[h].delete();
+      target_value[h].delete();
     end
     drop_queue.delete();
+    return_count = 0;
     drop_cycle.delete();
   endtask
 
@@ -1593,16 +1791,23 @@ module tb_lane_rx;
              ));
       end
     end
+    // A raise may still wait for room that never came
     for (int h = 0; h < NumHopIds; h++) begin
       checks++;
       if (owed[h] != 0) fail($sformatf("HopID %0d: %0d credits never returned", h, owed[h]));
-      if (set_due[h]) fail($sformatf("HopID %0d: SET never sent", h));
+      if (set_due[h]) begin
+        if (target_at(h, int'(cycle)) > grant_tb[h] && room_at(int'(cycle)) == 0) waiting_raises++;
+        else fail($sformatf("HopID %0d: SET never sent", h));
+      end
     end
     if (resyncs_done == 0) fail("no resync was seen");
     if (in_resync) fail("a resync never finished");
     $display("%0d starts, %0d accepted, %0d packets compared (%0d poisoned)", model_starts,
              model_accepts, packets_compared, poisoned_compared);
     $display("credit records: %0d ADD, %0d SET, %0d resyncs", adds_seen, sets_seen, resyncs_done);
+    $display(
+        "SETs: %0d raises, %0d short of the target, %0d of zero, %0d raises waiting at the end",
+        raises_seen, short_sets, zero_sets, waiting_raises);
   endtask
 
   initial begin
@@ -1615,7 +1820,13 @@ module tb_lane_rx;
       occ[h] = 0;
       set_due[h] = 0;
       held_sent[h] = '0;
+      grant_tb[h] = 0;
+      bound_tb[h] = 0;
+      bound_held[h] = 0;
+      owe_cycle[h] = 0;
+      sets_of[h] = 0;
     end
+    for (int i = 0; i < 16; i++) room_line[i] = StoreCells;
     for (int i = 0; i < NumErrCnt; i++) begin
       want_err[i] = 0;
       got_err[i]  = 0;
@@ -1647,6 +1858,7 @@ module tb_lane_rx;
     cret.drop_valid = 1'b0;
     cret.drop_hopid = '0;
     cret.occ_count = '0;
+    cret.room = 7'(StoreCells);
 
     // The testbench's own HEC against its check value and a worked header
     checks++;
