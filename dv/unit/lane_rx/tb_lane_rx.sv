@@ -1749,6 +1749,257 @@ module tb_lane_rx;
     returns_on = 1'b0;
   endtask
 
+  //--------------------------------------------------------------------------
+  // Grants within the room. Each record is checked against the grant model
+  // as it comes, and the tests below add the grants the specification's
+  // examples end with.
+
+  function automatic path_entry_t path_with(int unsigned credits);
+    path_entry_t e;
+    e = random_path(1);
+    e.dw0.credits = 7'(credits);
+    return e;
+  endfunction
+
+  function automatic path_entry_t removed(hopid_t h);
+    path_entry_t e;
+    e = paths[h];
+    e.dw1.valid = 1'b0;
+    return e;
+  endfunction
+
+  // Cells of one path leave the store one by one, gap cycles apart
+  task automatic return_cells(hopid_t h, int unsigned cells, int unsigned gap);
+    repeat (cells) begin
+      return_hop   = h;
+      return_count = 1;
+      run(gap);
+    end
+  endtask
+
+  task automatic fill(hopid_t h, int unsigned packets);
+    for (int i = 0; i < packets; i++) send(new_frame(h, random_len()));
+    drain();
+  endtask
+
+  task automatic expect_grant(hopid_t h, int want, string where);
+    checks++;
+    if (grant_tb[h] != want) begin
+      fail($sformatf("%s: HopID %0d granted %0d, expected %0d", where, h, grant_tb[h], want));
+    end
+  endtask
+
+  task automatic expect_owed(hopid_t h, bit want, string where);
+    checks++;
+    if (set_due[h] != want) begin
+      fail($sformatf("%s: SET of HopID %0d %s", where, h, want ? "not owed" : "still owed"));
+    end
+  endtask
+
+  // The example of the specification: HopIDs 11 and 10 fill the store, 10 is
+  // cut to 1 while it holds 8 cells, and the raise of a new HopID 12 goes out
+  // a cell at a time as those cells come home. Then removing 11 gives its
+  // cells back at once, and a cut that the partner leaves unused keeps its
+  // cells until they are returned.
+  task automatic test_room_parts();
+    returns_on = 1'b0;
+    set_path(7'd11, path_with(84));
+    set_path(7'd10, path_with(8));
+    run(40);
+    expect_grant(7'd11, 84, "store filled");
+    expect_grant(7'd10, 8, "store filled");
+    fill(7'd10, 8);
+    set_path(7'd10, path_with(1));
+    run(40);
+    expect_grant(7'd10, 1, "cut");
+    set_path(7'd12, path_with(7));
+    run(60);
+    expect_grant(7'd12, 0, "no room");
+    expect_owed(7'd12, 1, "no room");
+    return_cells(7'd10, 7, 30);
+    run(30);
+    expect_grant(7'd12, 7, "cells home");
+    expect_owed(7'd12, 0, "cells home");
+    checks++;
+    if (sets_of[12] != 7) fail($sformatf("HopID 12 took %0d SETs, not one per cell", sets_of[12]));
+
+    set_path(7'd13, path_with(50));
+    run(60);
+    expect_grant(7'd13, 0, "no room again");
+    set_path(7'd11, removed(7'd11));
+    run(60);
+    expect_grant(7'd11, 0, "removal");
+    expect_grant(7'd13, 50, "removal");
+
+    // 92 - 1 - 7 - 50 = 34 of 60 now, the rest once 13's cut comes home
+    set_path(7'd14, path_with(60));
+    run(60);
+    expect_grant(7'd14, 34, "part of a raise");
+    expect_owed(7'd14, 1, "part of a raise");
+    set_path(7'd13, path_with(10));
+    run(40);
+    fill(7'd13, 20);
+    run(60);
+    expect_grant(7'd14, 34, "unused cut");
+    return_cells(7'd13, 20, 1);
+    run(80);
+    expect_grant(7'd14, 54, "cut came home");
+    expect_owed(7'd14, 1, "cut came home");
+  endtask
+
+  // Raises that meet: each waits until the room shows the one before, while
+  // a cut and the returns go on. Then two raises share what room is left.
+  task automatic test_raise_wait();
+    int room;
+    returns_on = 1'b0;
+    set_path(7'd30, path_with(20));
+    run(40);
+    fill(7'd30, 10);
+    set_path(7'd20, path_with(10));
+    set_path(7'd21, path_with(10));
+    set_path(7'd22, path_with(10));
+    set_path(7'd30, path_with(5));
+    returns_on = 1'b1;
+    run(100);
+    for (int h = 20; h <= 22; h++) expect_grant(hopid_t'(h), 10, "raises in turn");
+    expect_grant(7'd30, 5, "cut between raises");
+    checks++;
+    if (wait_records == 0) fail("no record went out while a raise waited for the room");
+    while (occ[30] != 0) step();
+    run(40);
+
+    room = StoreCells - committed();
+    set_path(7'd24, path_with(40));
+    set_path(7'd25, path_with(40));
+    run(100);
+    checks++;
+    if (grant_tb[24] + grant_tb[25] != min_of(80, room)) begin
+      fail($sformatf(
+           "HopIDs 24 and 25 granted %0d and %0d with %0d room", grant_tb[24], grant_tb[25], room));
+    end
+    checks++;
+    if (short_sets == 0) fail("no raise was cut short by the room");
+    returns_on = 1'b0;
+  endtask
+
+  // SET(h, 0) answers a removal once the flush has finished. A path set up
+  // again before it goes out gets one SET of the new allocation, and removing
+  // a path whose raise still waits settles it.
+  task automatic test_remove_set();
+    returns_on = 1'b0;
+    set_path(7'd50, path_with(6));
+    run(40);
+    expect_grant(7'd50, 6, "setup");
+    fill(7'd50, 6);
+    set_path(7'd50, removed(7'd50));
+    flush_busy_drv = 1'b1;
+    returns_on = 1'b1;
+    run(20);
+    expect_owed(7'd50, 1, "flushing");
+    flush_busy_drv = 1'b0;
+    run(60);
+    expect_grant(7'd50, 0, "removal");
+    expect_owed(7'd50, 0, "removal");
+    checks++;
+    if (zero_sets != 1) fail($sformatf("%0d SETs of zero after one removal", zero_sets));
+
+    set_path(7'd51, path_with(4));
+    run(40);
+    set_path(7'd51, removed(7'd51));
+    flush_busy_drv = 1'b1;
+    run(3);
+    set_path(7'd51, path_with(9));
+    run(10);
+    flush_busy_drv = 1'b0;
+    run(60);
+    expect_grant(7'd51, 9, "set up again");
+    checks++;
+    if (sets_of[51] != 2) fail($sformatf("HopID 51 took %0d SETs, expected 2", sets_of[51]));
+
+    set_path(7'd52, path_with(80));
+    run(40);
+    set_path(7'd53, path_with(20));
+    run(40);
+    expect_grant(7'd53, 92 - 9 - 80, "part of a raise");
+    set_path(7'd53, removed(7'd53));
+    run(40);
+    set_path(7'd52, removed(7'd52));
+    run(40);
+    expect_grant(7'd52, 0, "removal");
+    expect_grant(7'd53, 0, "removal of a waiting raise");
+    expect_owed(7'd53, 0, "removal of a waiting raise");
+    returns_on = 1'b0;
+  endtask
+
+  // A SYNC carries the lower of target and grant. A cut made while the link
+  // is down goes out in the SYNC, and a raise cut short by the room stays
+  // owed and goes on after SYNC_DONE as the cells of the cut come home.
+  task automatic test_sync_grant(bit by_recovery);
+    returns_on = 1'b0;
+    set_path(7'd40, path_with(60));
+    run(40);
+    set_path(7'd41, path_with(40));
+    run(40);
+    expect_grant(7'd41, 32, "part of a raise");
+    fill(7'd40, 20);
+    if (by_recovery) link_hold_rec = 1'b1;
+    else link_hold_down = 1'b1;
+    run(4);
+    set_path(7'd40, path_with(30));
+    run(10);
+    if (by_recovery) recovery(0);
+    else link_comes_up();
+    expect_grant(7'd40, 30, "SYNC");
+    expect_owed(7'd40, 0, "SYNC");
+    expect_grant(7'd41, 32, "SYNC");
+    expect_owed(7'd41, 1, "SYNC");
+    return_cells(7'd40, 20, 20);
+    run(40);
+    expect_grant(7'd41, 40, "after SYNC_DONE");
+    expect_owed(7'd41, 0, "after SYNC_DONE");
+    checks++;
+    if (sets_of[41] < 3) fail($sformatf("HopID 41 took only %0d SETs", sets_of[41]));
+  endtask
+
+  // SETs owed when the link stops are kept: the SYNC settles a cut, a
+  // removal and a setup that went back, and a raise goes out after it
+  task automatic test_owed_link(bit by_recovery);
+    int unsigned earlier[3];
+    returns_on = 1'b0;
+    set_path(7'd60, path_with(8));
+    run(40);
+    for (int i = 0; i < 3; i++) earlier[i] = sets_of[60+i];
+    flush_busy_drv = 1'b1;
+    set_path(7'd61, path_with(5));
+    set_path(7'd60, path_with(3));
+    set_path(7'd62, path_with(4));
+    set_path(7'd62, removed(7'd62));
+    run(10);
+    if (by_recovery) link_hold_rec = 1'b1;
+    else link_hold_down = 1'b1;
+    run(5);
+    flush_busy_drv = 1'b0;
+    for (int h = 60; h <= 62; h++) expect_owed(hopid_t'(h), 1, "link stopped");
+    run(5);
+    if (by_recovery) recovery(0);
+    else link_comes_up();
+    expect_grant(7'd60, 3, "SYNC of a cut");
+    expect_owed(7'd60, 0, "SYNC of a cut");
+    expect_owed(7'd62, 0, "SYNC of a removal");
+    run(40);
+    expect_grant(7'd61, 5, "raise after SYNC_DONE");
+    expect_owed(7'd61, 0, "raise after SYNC_DONE");
+    checks++;
+    if (sets_of[60] != earlier[0] || sets_of[61] != earlier[1] + 1 || sets_of[62] != earlier[2]) begin
+      fail($sformatf(
+           "SETs of HopIDs 60 to 62 after the stop: %0d %0d %0d, expected 0 1 0",
+           sets_of[60] - earlier[0],
+           sets_of[61] - earlier[1],
+           sets_of[62] - earlier[2]
+           ));
+    end
+  endtask
+
   // Final balance of everything the model predicted
   task automatic final_checks();
     string names[NumErrCnt] = '{
@@ -1884,6 +2135,11 @@ module tb_lane_rx;
       end
       "clear": test_clear();
       "clear_start": test_clear_start();
+      "room_parts": test_room_parts();
+      "raise_wait": test_raise_wait();
+      "remove_set": test_remove_set();
+      "sync_grant": test_sync_grant($test$plusargs("recovery"));
+      "owed_link": test_owed_link($test$plusargs("recovery"));
       default: test_random();
     endcase
 
