@@ -625,8 +625,9 @@ module tb_lane_rx;
   endfunction
 
   // The buffer's allocation bound follows the records as the specification
-  // gives it. Only the room depends on it, and the room only shapes the
-  // stimulus, because each SET is checked against the room it was given.
+  // gives it. Only the room and the committed count depend on it. Each SET
+  // is checked against the room it was given, and only a raise adds to the
+  // count, so a bound a little off shapes the stimulus and nothing else.
   task automatic bound_record(crec_t r);
     int h;
     h = int'(r.hopid);
