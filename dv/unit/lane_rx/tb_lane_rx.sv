@@ -12,6 +12,9 @@ module tb_lane_rx;
   localparam int unsigned Watchdog = 600000;
   localparam int unsigned Latency = 4;
   localparam int unsigned PoolCells = 32;
+  localparam int StoreCells = 92;  // dedicated cells of the lane store
+  localparam int RoomDelay = 4;  // a record shows in the room this late at most
+  localparam int RaiseGap = 7;  // least spacing of two raise SETs, with a registered room
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -568,6 +571,108 @@ module tb_lane_rx;
   assign cret.flush_busy = flush_busy_drv;
 
   //--------------------------------------------------------------------------
+  // Grant model: the allocation granted per HopID, the SETs owed, and a
+  // stand-in for the buffer's committed count that drives the room as late
+  // as the specification allows
+
+  int grant_tb[NumHopIds];
+  int bound_tb[NumHopIds];
+  bit bound_held[NumHopIds];
+  int owe_cycle[NumHopIds];  // cycle the receiver acted on the last owing event
+  int target_cycle[NumHopIds][$];  // cycle from which each target applies
+  int target_value[NumHopIds][$];
+  int event_cycles[$];
+  int committed_line[$];
+  int room_line[16];
+  bit over_committed = 0;
+  int last_raise = -1000;
+  int last_set = -1000;
+  int unsigned raises_seen = 0;
+  int unsigned short_sets = 0;
+  int unsigned zero_sets = 0;
+  int unsigned wait_records = 0;
+  int unsigned waiting_raises = 0;
+  int unsigned sets_of[NumHopIds];
+  hopid_t return_hop = '0;
+  int unsigned return_count = 0;
+
+  function automatic int target_of(path_entry_t e);
+    return e.dw1.valid ? int'(e.dw0.credits) : 0;
+  endfunction
+
+  function automatic int target_at(int h, int at);
+    for (int i = target_cycle[h].size() - 1; i >= 0; i--) begin
+      if (target_cycle[h][i] <= at) return target_value[h][i];
+    end
+    return 0;
+  endfunction
+
+  function automatic int min_of(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic int committed();
+    int sum;
+    sum = 0;
+    for (int h = 1; h < NumHopIds; h++) begin
+      sum += (grant_tb[h] > bound_tb[h]) ? grant_tb[h] : bound_tb[h];
+    end
+    return sum;
+  endfunction
+
+  function automatic int room_at(int at);
+    return room_line[at%16];
+  endfunction
+
+  // The buffer's allocation bound follows the records as the specification
+  // gives it. Only the room and the committed count depend on it. Each SET
+  // is checked against the room it was given, and only a raise adds to the
+  // count, so a bound a little off shapes the stimulus and nothing else.
+  task automatic bound_record(crec_t r);
+    int h;
+    h = int'(r.hopid);
+    case (r.op)
+      CrecAdd: begin
+        if (!bound_held[h]) bound_tb[h] = (bound_tb[h] > int'(r.count)) ? bound_tb[h] - r.count : 0;
+      end
+      CrecSet, CrecSync: begin
+        grant_tb[h] = int'(r.count);
+        if (r.count <= 8'(paths[h].dw0.credits)) begin
+          bound_held[h] = 0;
+        end else begin
+          if (bound_tb[h] < int'(r.count)) bound_tb[h] = int'(r.count);
+          bound_held[h] = 1;
+        end
+      end
+      default: return;
+    endcase
+    if (!paths[h].dw1.valid) begin
+      if (occ[h] < bound_tb[h]) bound_tb[h] = occ[h];
+      bound_held[h] = 0;
+    end
+  endtask
+
+  // Room of this cycle, from the committed count RoomDelay cycles back
+  task automatic drive_room();
+    int c;
+    int room;
+    c = committed();
+    checks++;
+    if (c > StoreCells && !over_committed) begin
+      fail($sformatf(
+           "cycle %0d: %0d cells committed, more than the store's %0d", cycle, c, StoreCells));
+    end
+    over_committed = (c > StoreCells);
+    committed_line.push_back(c);
+    while (committed_line.size() > RoomDelay + 1) void'(committed_line.pop_front());
+    room = StoreCells;
+    if (committed_line.size() == RoomDelay + 1) room = StoreCells - committed_line[0];
+    if (room < 0) room = 0;
+    cret.room = 7'(room);
+    room_line[cycle%16] = room;
+  endtask
+
+  //--------------------------------------------------------------------------
   // Output monitor. The design's packets are collected whole and compared in
   // order with the model's once both exist.
 
@@ -714,19 +819,32 @@ module tb_lane_rx;
         resync_next = 1;
       end
       CrecSync: begin
-        path_entry_t e;
+        int read;
+        int target;
+        int want;
         if (!in_resync) fail("SYNC outside a resync");
         if (r.hopid != hopid_t'(resync_next))
           fail($sformatf("SYNC of HopID %0d, expected %0d", r.hopid, resync_next));
-        e = paths[r.hopid];
-        if (r.count != (e.dw1.valid ? 8'(e.dw0.credits) : 8'd0)) begin
-          fail($sformatf("SYNC of HopID %0d grants %0d", r.hopid, r.count));
+        // read two cycles before it is presented, and never above the grant
+        read   = int'(cycle) - 2;
+        target = target_at(r.hopid, read);
+        want   = min_of(target, grant_tb[r.hopid]);
+        if (int'(r.count) != want) begin
+          fail($sformatf(
+               "SYNC of HopID %0d grants %0d, expected %0d (target %0d, granted %0d)",
+               r.hopid,
+               r.count,
+               want,
+               target,
+               grant_tb[r.hopid]
+               ));
         end
         if (r.held != held_sent[r.hopid])
           fail($sformatf(
                "SYNC of HopID %0d holds %0d, buffer said %0d", r.hopid, r.held, held_sent[r.hopid]
                ));
-        set_due[r.hopid] = 0;
+        if (int'(r.count) == target && owe_cycle[r.hopid] < read) set_due[r.hopid] = 0;
+        bound_record(r);
         resync_next++;
       end
       CrecSyncDone: begin
@@ -743,15 +861,64 @@ module tb_lane_rx;
         end
         owed[r.hopid] -= int'(r.count);
         adds_seen++;
+        if (int'(cycle) - last_raise < RaiseGap) wait_records++;
+        bound_record(r);
       end
       CrecSet: begin
+        // picked two cycles before it is presented, with the room of the
+        // cycle before the pick
+        int pick;
+        int target;
+        int grant;
+        int want;
+        pick   = int'(cycle) - 2;
+        target = target_at(r.hopid, pick);
+        grant  = grant_tb[r.hopid];
         if (in_resync) fail("SET during a resync");
-        if (!set_due[r.hopid]) fail($sformatf("SET of HopID %0d that was not set up", r.hopid));
-        if (r.count != 8'(paths[r.hopid].dw0.credits))
-          fail($sformatf("SET(%0d, %0d)", r.hopid, r.count));
+        if (!set_due[r.hopid]) fail($sformatf("SET of HopID %0d that was not owed", r.hopid));
         if (flush_hist[1]) fail("SET picked while the buffer was flushing");
-        set_due[r.hopid] = 0;
+        if (pick inside {event_cycles})
+          fail($sformatf("cycle %0d: SET picked in the cycle of a path change event", cycle));
+        if (int'(cycle) == last_set + 1)
+          fail($sformatf("cycle %0d: SET right behind a SET", cycle));
+        last_set = int'(cycle);
+        if (target <= grant) begin
+          want = target;
+          if (int'(cycle) - last_raise < RaiseGap) wait_records++;
+        end else begin
+          int room;
+          room = room_at(pick - 1);
+          if (room == 0)
+            fail($sformatf("cycle %0d: raise SET of HopID %0d with no room", cycle, r.hopid));
+          if (int'(cycle) - last_raise < RaiseGap) begin
+            fail($sformatf(
+                 "cycle %0d: raise SET of HopID %0d %0d cycles after the last",
+                 cycle,
+                 r.hopid,
+                 int'(cycle) - last_raise
+                 ));
+          end
+          want = min_of(target, grant + room);
+          last_raise = int'(cycle);
+          raises_seen++;
+          if (want < target) short_sets++;
+        end
+        if (int'(r.count) != want) begin
+          fail($sformatf(
+               "cycle %0d: SET(%0d, %0d), expected %0d (target %0d, granted %0d)",
+               cycle,
+               r.hopid,
+               r.count,
+               want,
+               target,
+               grant
+               ));
+        end
+        if (int'(r.count) == target && owe_cycle[r.hopid] < pick) set_due[r.hopid] = 0;
+        if (r.count == '0) zero_sets++;
+        sets_of[r.hopid]++;
         sets_seen++;
+        bound_record(r);
       end
       default: fail("unknown credit record");
     endcase
@@ -795,6 +962,14 @@ module tb_lane_rx;
       void'(drop_cycle.pop_front());
       owed[cret.drop_hopid]++;
     end
+    if (return_count != 0 && occ[return_hop] > 0) begin
+      cret.deq_valid = 1'b1;
+      cret.deq_hopid = return_hop;
+      occ[return_hop]--;
+      owed[return_hop]++;
+      return_count--;
+      return;
+    end
     if (!returns_on) return;
     if ($urandom_range(0, 2) == 0) begin
       int unsigned h;
@@ -834,6 +1009,7 @@ module tb_lane_rx;
     compare_packets();
     check_counters();
     check_crec();
+    drive_room();
     link_up_prev = state_up_drv;
     flush_hist = {flush_hist[2:0], flush_busy_drv};
 
@@ -897,7 +1073,9 @@ module tb_lane_rx;
   // Path changes go out as events, as the path table sends them
   task automatic set_path(hopid_t h, path_entry_t e);
     path_entry_t old_e;
+    bit changed;
     bit setup;
+    bit removal;
     old_e = paths[h];
     paths[h] = e;
     step();
@@ -906,11 +1084,22 @@ module tb_lane_rx;
       pathev.hopid = h;
       pathev.old_entry = old_e;
       pathev.new_entry = e;
-      setup = e.dw1.valid && (!old_e.dw1.valid || old_e.dw0.out_adapter != e.dw0.out_adapter ||
-                              old_e.dw0.out_hopid != e.dw0.out_hopid ||
-                              old_e.dw0.credits != e.dw0.credits);
-      if (setup) set_due[h] = 1;
-      if (!e.dw1.valid) set_due[h] = 0;
+      changed = old_e.dw0.out_adapter != e.dw0.out_adapter ||
+          old_e.dw0.out_hopid != e.dw0.out_hopid || old_e.dw0.credits != e.dw0.credits;
+      setup = e.dw1.valid && (!old_e.dw1.valid || changed);
+      removal = old_e.dw1.valid && (!e.dw1.valid || changed);
+      // The receiver acts on the event in the next cycle, and its target
+      // follows a cycle later
+      if (setup || removal) begin
+        set_due[h]   = 1;
+        owe_cycle[h] = int'(cycle) + 1;
+        if (bound_tb[h] < grant_tb[h]) bound_tb[h] = grant_tb[h];
+        bound_held[h] = 1;
+      end
+      target_cycle[h].push_back(int'(cycle) + 2);
+      target_value[h].push_back(target_of(e));
+      event_cycles.push_back(int'(cycle) + 1);
+      if (event_cycles.size() > 16) void'(event_cycles.pop_front());
     end
   endtask
 
@@ -918,6 +1107,9 @@ module tb_lane_rx;
     path_entry_t e;
     e = {$urandom, $urandom};
     e.dw1.valid = valid;
+    // The CM keeps the allocations of a lane within its 92 dedicated cells,
+    // mostly. Ten paths of up to 15 cells go past that now and then.
+    e.dw0.credits = {3'b000, e.dw0.credits[3:0]};
     e.dw0.out_adapter = adp_field_t'($urandom_range(0, 7));
     e.dw1.counter_id = 11'($urandom_range(0, 10));
     return e;
@@ -1441,8 +1633,15 @@ module tb_lane_rx;
       occ[h] = 0;
       set_due[h] = 0;
       paths[h] = '0;
+      grant_tb[h] = 0;
+      bound_tb[h] = 0;
+      bound_held[h] = 0;
+      owe_cycle[h] = 0;
+      target_cycle[h].delete();
+      target_value[h].delete();
     end
     drop_queue.delete();
+    return_count = 0;
     drop_cycle.delete();
   endtask
 
@@ -1551,6 +1750,257 @@ module tb_lane_rx;
     returns_on = 1'b0;
   endtask
 
+  //--------------------------------------------------------------------------
+  // Grants within the room. Each record is checked against the grant model
+  // as it comes, and the tests below add the grants the specification's
+  // examples end with.
+
+  function automatic path_entry_t path_with(int unsigned credits);
+    path_entry_t e;
+    e = random_path(1);
+    e.dw0.credits = 7'(credits);
+    return e;
+  endfunction
+
+  function automatic path_entry_t removed(hopid_t h);
+    path_entry_t e;
+    e = paths[h];
+    e.dw1.valid = 1'b0;
+    return e;
+  endfunction
+
+  // Cells of one path leave the store one by one, gap cycles apart
+  task automatic return_cells(hopid_t h, int unsigned cells, int unsigned gap);
+    repeat (cells) begin
+      return_hop   = h;
+      return_count = 1;
+      run(gap);
+    end
+  endtask
+
+  task automatic fill(hopid_t h, int unsigned packets);
+    for (int i = 0; i < packets; i++) send(new_frame(h, random_len()));
+    drain();
+  endtask
+
+  task automatic expect_grant(hopid_t h, int want, string where);
+    checks++;
+    if (grant_tb[h] != want) begin
+      fail($sformatf("%s: HopID %0d granted %0d, expected %0d", where, h, grant_tb[h], want));
+    end
+  endtask
+
+  task automatic expect_owed(hopid_t h, bit want, string where);
+    checks++;
+    if (set_due[h] != want) begin
+      fail($sformatf("%s: SET of HopID %0d %s", where, h, want ? "not owed" : "still owed"));
+    end
+  endtask
+
+  // The example of the specification: HopIDs 11 and 10 fill the store, 10 is
+  // cut to 1 while it holds 8 cells, and the raise of a new HopID 12 goes out
+  // a cell at a time as those cells come home. Then removing 11 gives its
+  // cells back at once, and a cut that the partner leaves unused keeps its
+  // cells until they are returned.
+  task automatic test_room_parts();
+    returns_on = 1'b0;
+    set_path(7'd11, path_with(84));
+    set_path(7'd10, path_with(8));
+    run(40);
+    expect_grant(7'd11, 84, "store filled");
+    expect_grant(7'd10, 8, "store filled");
+    fill(7'd10, 8);
+    set_path(7'd10, path_with(1));
+    run(40);
+    expect_grant(7'd10, 1, "cut");
+    set_path(7'd12, path_with(7));
+    run(60);
+    expect_grant(7'd12, 0, "no room");
+    expect_owed(7'd12, 1, "no room");
+    return_cells(7'd10, 7, 30);
+    run(30);
+    expect_grant(7'd12, 7, "cells home");
+    expect_owed(7'd12, 0, "cells home");
+    checks++;
+    if (sets_of[12] != 7) fail($sformatf("HopID 12 took %0d SETs, not one per cell", sets_of[12]));
+
+    set_path(7'd13, path_with(50));
+    run(60);
+    expect_grant(7'd13, 0, "no room again");
+    set_path(7'd11, removed(7'd11));
+    run(60);
+    expect_grant(7'd11, 0, "removal");
+    expect_grant(7'd13, 50, "removal");
+
+    // 92 - 1 - 7 - 50 = 34 of 60 now, the rest once 13's cut comes home
+    set_path(7'd14, path_with(60));
+    run(60);
+    expect_grant(7'd14, 34, "part of a raise");
+    expect_owed(7'd14, 1, "part of a raise");
+    set_path(7'd13, path_with(10));
+    run(40);
+    fill(7'd13, 20);
+    run(60);
+    expect_grant(7'd14, 34, "unused cut");
+    return_cells(7'd13, 20, 1);
+    run(80);
+    expect_grant(7'd14, 54, "cut came home");
+    expect_owed(7'd14, 1, "cut came home");
+  endtask
+
+  // Raises that meet: each waits until the room shows the one before, while
+  // a cut and the returns go on. Then two raises share what room is left.
+  task automatic test_raise_wait();
+    int room;
+    returns_on = 1'b0;
+    set_path(7'd30, path_with(20));
+    run(40);
+    fill(7'd30, 10);
+    set_path(7'd20, path_with(10));
+    set_path(7'd21, path_with(10));
+    set_path(7'd22, path_with(10));
+    set_path(7'd30, path_with(5));
+    returns_on = 1'b1;
+    run(100);
+    for (int h = 20; h <= 22; h++) expect_grant(hopid_t'(h), 10, "raises in turn");
+    expect_grant(7'd30, 5, "cut between raises");
+    checks++;
+    if (wait_records == 0) fail("no record went out while a raise waited for the room");
+    while (occ[30] != 0) step();
+    run(40);
+
+    room = StoreCells - committed();
+    set_path(7'd24, path_with(40));
+    set_path(7'd25, path_with(40));
+    run(100);
+    checks++;
+    if (grant_tb[24] + grant_tb[25] != min_of(80, room)) begin
+      fail($sformatf(
+           "HopIDs 24 and 25 granted %0d and %0d with %0d room", grant_tb[24], grant_tb[25], room));
+    end
+    checks++;
+    if (short_sets == 0) fail("no raise was cut short by the room");
+    returns_on = 1'b0;
+  endtask
+
+  // SET(h, 0) answers a removal once the flush has finished. A path set up
+  // again before it goes out gets one SET of the new allocation, and removing
+  // a path whose raise still waits settles it.
+  task automatic test_remove_set();
+    returns_on = 1'b0;
+    set_path(7'd50, path_with(6));
+    run(40);
+    expect_grant(7'd50, 6, "setup");
+    fill(7'd50, 6);
+    set_path(7'd50, removed(7'd50));
+    flush_busy_drv = 1'b1;
+    returns_on = 1'b1;
+    run(20);
+    expect_owed(7'd50, 1, "flushing");
+    flush_busy_drv = 1'b0;
+    run(60);
+    expect_grant(7'd50, 0, "removal");
+    expect_owed(7'd50, 0, "removal");
+    checks++;
+    if (zero_sets != 1) fail($sformatf("%0d SETs of zero after one removal", zero_sets));
+
+    set_path(7'd51, path_with(4));
+    run(40);
+    set_path(7'd51, removed(7'd51));
+    flush_busy_drv = 1'b1;
+    run(3);
+    set_path(7'd51, path_with(9));
+    run(10);
+    flush_busy_drv = 1'b0;
+    run(60);
+    expect_grant(7'd51, 9, "set up again");
+    checks++;
+    if (sets_of[51] != 2) fail($sformatf("HopID 51 took %0d SETs, expected 2", sets_of[51]));
+
+    set_path(7'd52, path_with(80));
+    run(40);
+    set_path(7'd53, path_with(20));
+    run(40);
+    expect_grant(7'd53, 92 - 9 - 80, "part of a raise");
+    set_path(7'd53, removed(7'd53));
+    run(40);
+    set_path(7'd52, removed(7'd52));
+    run(40);
+    expect_grant(7'd52, 0, "removal");
+    expect_grant(7'd53, 0, "removal of a waiting raise");
+    expect_owed(7'd53, 0, "removal of a waiting raise");
+    returns_on = 1'b0;
+  endtask
+
+  // A SYNC carries the lower of target and grant. A cut made while the link
+  // is down goes out in the SYNC, and a raise cut short by the room stays
+  // owed and goes on after SYNC_DONE as the cells of the cut come home.
+  task automatic test_sync_grant(bit by_recovery);
+    returns_on = 1'b0;
+    set_path(7'd40, path_with(60));
+    run(40);
+    set_path(7'd41, path_with(40));
+    run(40);
+    expect_grant(7'd41, 32, "part of a raise");
+    fill(7'd40, 20);
+    if (by_recovery) link_hold_rec = 1'b1;
+    else link_hold_down = 1'b1;
+    run(4);
+    set_path(7'd40, path_with(30));
+    run(10);
+    if (by_recovery) recovery(0);
+    else link_comes_up();
+    expect_grant(7'd40, 30, "SYNC");
+    expect_owed(7'd40, 0, "SYNC");
+    expect_grant(7'd41, 32, "SYNC");
+    expect_owed(7'd41, 1, "SYNC");
+    return_cells(7'd40, 20, 20);
+    run(40);
+    expect_grant(7'd41, 40, "after SYNC_DONE");
+    expect_owed(7'd41, 0, "after SYNC_DONE");
+    checks++;
+    if (sets_of[41] < 3) fail($sformatf("HopID 41 took only %0d SETs", sets_of[41]));
+  endtask
+
+  // SETs owed when the link stops are kept: the SYNC settles a cut, a
+  // removal and a setup that went back, and a raise goes out after it
+  task automatic test_owed_link(bit by_recovery);
+    int unsigned earlier[3];
+    returns_on = 1'b0;
+    set_path(7'd60, path_with(8));
+    run(40);
+    for (int i = 0; i < 3; i++) earlier[i] = sets_of[60+i];
+    flush_busy_drv = 1'b1;
+    set_path(7'd61, path_with(5));
+    set_path(7'd60, path_with(3));
+    set_path(7'd62, path_with(4));
+    set_path(7'd62, removed(7'd62));
+    run(10);
+    if (by_recovery) link_hold_rec = 1'b1;
+    else link_hold_down = 1'b1;
+    run(5);
+    flush_busy_drv = 1'b0;
+    for (int h = 60; h <= 62; h++) expect_owed(hopid_t'(h), 1, "link stopped");
+    run(5);
+    if (by_recovery) recovery(0);
+    else link_comes_up();
+    expect_grant(7'd60, 3, "SYNC of a cut");
+    expect_owed(7'd60, 0, "SYNC of a cut");
+    expect_owed(7'd62, 0, "SYNC of a removal");
+    run(40);
+    expect_grant(7'd61, 5, "raise after SYNC_DONE");
+    expect_owed(7'd61, 0, "raise after SYNC_DONE");
+    checks++;
+    if (sets_of[60] != earlier[0] || sets_of[61] != earlier[1] + 1 || sets_of[62] != earlier[2]) begin
+      fail($sformatf(
+           "SETs of HopIDs 60 to 62 after the stop: %0d %0d %0d, expected 0 1 0",
+           sets_of[60] - earlier[0],
+           sets_of[61] - earlier[1],
+           sets_of[62] - earlier[2]
+           ));
+    end
+  endtask
+
   // Final balance of everything the model predicted
   task automatic final_checks();
     string names[NumErrCnt] = '{
@@ -1593,16 +2043,23 @@ module tb_lane_rx;
              ));
       end
     end
+    // A raise may still wait for room that never came
     for (int h = 0; h < NumHopIds; h++) begin
       checks++;
       if (owed[h] != 0) fail($sformatf("HopID %0d: %0d credits never returned", h, owed[h]));
-      if (set_due[h]) fail($sformatf("HopID %0d: SET never sent", h));
+      if (set_due[h]) begin
+        if (target_at(h, int'(cycle)) > grant_tb[h] && room_at(int'(cycle)) == 0) waiting_raises++;
+        else fail($sformatf("HopID %0d: SET never sent", h));
+      end
     end
     if (resyncs_done == 0) fail("no resync was seen");
     if (in_resync) fail("a resync never finished");
     $display("%0d starts, %0d accepted, %0d packets compared (%0d poisoned)", model_starts,
              model_accepts, packets_compared, poisoned_compared);
     $display("credit records: %0d ADD, %0d SET, %0d resyncs", adds_seen, sets_seen, resyncs_done);
+    $display(
+        "SETs: %0d raises, %0d short of the target, %0d of zero, %0d raises waiting at the end",
+        raises_seen, short_sets, zero_sets, waiting_raises);
   endtask
 
   initial begin
@@ -1615,7 +2072,13 @@ module tb_lane_rx;
       occ[h] = 0;
       set_due[h] = 0;
       held_sent[h] = '0;
+      grant_tb[h] = 0;
+      bound_tb[h] = 0;
+      bound_held[h] = 0;
+      owe_cycle[h] = 0;
+      sets_of[h] = 0;
     end
+    for (int i = 0; i < 16; i++) room_line[i] = StoreCells;
     for (int i = 0; i < NumErrCnt; i++) begin
       want_err[i] = 0;
       got_err[i]  = 0;
@@ -1647,6 +2110,7 @@ module tb_lane_rx;
     cret.drop_valid = 1'b0;
     cret.drop_hopid = '0;
     cret.occ_count = '0;
+    cret.room = 7'(StoreCells);
 
     // The testbench's own HEC against its check value and a worked header
     checks++;
@@ -1672,6 +2136,11 @@ module tb_lane_rx;
       end
       "clear": test_clear();
       "clear_start": test_clear_start();
+      "room_parts": test_room_parts();
+      "raise_wait": test_raise_wait();
+      "remove_set": test_remove_set();
+      "sync_grant": test_sync_grant($test$plusargs("recovery"));
+      "owed_link": test_owed_link($test$plusargs("recovery"));
       default: test_random();
     endcase
 
