@@ -651,8 +651,10 @@ keeps an allocation that a later SET replaced for that time.
   so it raises B(h) to its allocation and holds it.
 * ADD(h, n) lowers B(h) by n, not below zero, unless B(h) is held.
 * A record of h presented while the entry of h is not valid lowers B(h)
-  to occ(h), if that is lower, and releases the hold. Such a path takes no
-  new cell, since every packet that arrives on it is dropped.
+  to occ(h) as it stands in that cycle, if that is lower, and releases the
+  hold. This takes the place of the rules above, so an ADD does not take
+  the same cells off again. Such a path takes no new cell, since every
+  packet that arrives on it is dropped.
 * Reset and the router clear set B(h) to zero and release it. A link
   going down leaves it as it is.
 
@@ -717,9 +719,10 @@ it lower B(h) to the cells that the path still holds.
 The buffer keeps G(h), B(h) and C from the records that the receiver
 presents and from the path change events, and presents R to the receiver
 as a register. A raise SET picked in cycle t is presented in cycle t + 2,
-reaches G(h) and C at the end of cycle t + 3, and R from cycle t + 5, so
-the receiver picks no other raise SET in cycles t + 1 to t + 4. A SET that
-lowers or keeps G(h) and every ADD go on being picked in those cycles.
+reaches G(h) at the end of cycle t + 3 and C and R at the end of cycle
+t + 4, so R reflects it from cycle t + 5 and the receiver picks no other
+raise SET in cycles t + 1 to t + 4. A SET that lowers or keeps G(h) and
+every ADD go on being picked in those cycles.
 
 For example, a path with PCA 1 and ISE set is set up again with PCA 8
 while the reader holds three of its packets, one in a dedicated cell and
