@@ -24,3 +24,10 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/lane_tx/hu_lane_tx.sv" -match "*fmt_slot*
 // longer enters its logic. The parameter is kept in the instances, and since
 // the seven places are now equal, synthesis makes them one module, laid out once.
 lint_off -rule UNUSEDPARAM -file "rtl/xbar/hu_xbar_ingress.sv" -match "*Xp*"
+
+// Only a lane store keeps grants, bounds and committed cells. The other stores
+// tie them to zero for the buffer checker, which is all that reads them there.
+lint_off -rule UNUSEDSIGNAL -file "rtl/buf/hu_buf.sv" -match "*not used: 'bound'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/buf/hu_buf.sv" -match "*not used: 'bound_hold'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/buf/hu_buf.sv" -match "*not used: 'grant'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/buf/hu_buf.sv" -match "*not used: 'commit'*"

@@ -87,5 +87,12 @@ bind hu_buf hu_buf_chk #(
     .grant_select(gq_select),
     .rd_busy(rd_busy),
     .read_fresh(store_rd_en && admit_pending && admit_cell[store_rd_cell]),
-    .decide_fresh(dq_ok && admit_pending && admit_cell[dq_cell])
+    .decide_fresh(dq_ok && admit_pending && admit_cell[dq_cell]),
+    .rec_valid(cret.rec_valid),
+    .rec(cret.rec),
+    .grant(grant),
+    .bound(bound),
+    .commit(commit),
+    .room(room),
+    .event_applied(pev_valid)
 );

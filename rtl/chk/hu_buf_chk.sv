@@ -101,7 +101,15 @@ module hu_buf_chk #(
     input logic                 grant_select,
     input logic                 rd_busy,
     input logic                 read_fresh,
-    input logic                 decide_fresh
+    input logic                 decide_fresh,
+
+    input logic                     rec_valid,
+    input hu_own_pkg::crec_t        rec,
+    input logic              [ 6:0] grant        [NumQueues],
+    input logic              [ 6:0] bound        [NumQueues],
+    input logic              [13:0] commit,
+    input logic              [ 6:0] room,
+    input logic                     event_applied
 );
 
   // Sums over the queues
@@ -213,6 +221,60 @@ module hu_buf_chk #(
     assert property (alloc_over |-> shared_used != '0);
     a_nfc_cap :
     assert property (32'(occ[0]) <= NfcCells);
+
+    // Committed cells: the larger of grant and bound summed over HopIDs 1 to
+    // 127, a cycle after the registers hold them, never above the dedicated
+    // cells, with the room beside it
+    localparam int unsigned DedCells = Cells - NfcCells - PoolCells;
+    int unsigned kept_sum;
+    int unsigned kept_sum_q;
+
+    always_comb begin
+      kept_sum = 0;
+      for (int q = 1; q < NumQueues; q++) begin
+        kept_sum += (grant[q] > bound[q]) ? 32'(grant[q]) : 32'(bound[q]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst || clear) kept_sum_q <= 0;
+      else kept_sum_q <= kept_sum;
+    end
+
+    a_commit_sum :
+    assert property (32'(commit) == kept_sum_q);
+    a_commit_within :
+    assert property (32'(commit) <= DedCells);
+    a_room_follows :
+    assert property (32'(room) == ((32'(commit) >= DedCells) ? 0 : DedCells - 32'(commit)));
+    // A path event lifts the bound only up to the grant, so the larger of the
+    // two stays as it was unless a record of the same HopID is applied with it
+    logic                 record_applied;
+    logic [QueueBits-1:0] record_queue;
+    logic                 event_alone_q;
+    logic [QueueBits-1:0] event_queue_q;
+    logic [          6:0] event_kept_q;
+
+    always_ff @(posedge clk) begin
+      if (rst || clear) record_applied <= 1'b0;
+      else record_applied <= rec_valid && (rec.hopid != '0);
+      record_queue <= QueueBits'(rec.hopid);
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst || clear) event_alone_q <= 1'b0;
+      else event_alone_q <= event_applied && !(record_applied && (record_queue == pev_queue));
+      event_queue_q <= pev_queue;
+      event_kept_q  <= (grant[pev_queue] > bound[pev_queue]) ? grant[pev_queue] : bound[pev_queue];
+    end
+
+    a_event_keeps_commit :
+    assert property (event_alone_q |-> event_kept_q ==
+        ((grant[event_queue_q] > bound[event_queue_q]) ? grant[event_queue_q] :
+                                                         bound[event_queue_q]));
+    a_grant_fits :
+    assert property (rec_valid && (rec.hopid != '0) &&
+        (rec.op inside {hu_own_pkg::CrecSet, hu_own_pkg::CrecSync}) |-> rec.count[7] == 1'b0);
   end else begin : g_wait
     a_enq_hold :
     assert property (enq_valid && !enq_ready |=> enq_valid);

@@ -35,6 +35,7 @@ dv/unit/buf/tb_buf_stream.sv
 dv/unit/buf/tb_buf_setup.sv
 dv/unit/buf/tb_buf_rewrite.sv
 dv/unit/buf/tb_buf_lower.sv
+dv/unit/buf/tb_buf_commit.sv
 formal/hu_buf_queue_chk.sv
 formal/hu_buf_queue_bind.sv
 dv/unit/buf/tb_buf_reuse.sv

@@ -14,6 +14,7 @@ module tb_buf #(
   localparam int Cells = int'(buf_cells(Build, Adp));
   localparam int Nfc = int'(nfc_cells(Build, Adp));
   localparam int Pool = int'(shared_cells(Build, Adp));
+  localparam int Ded = Cells - Nfc - Pool;
   localparam int NumQ = IsCtl ? 8 : 128;
   localparam int MaxHops = 8;
 
@@ -140,8 +141,11 @@ module tb_buf #(
   int m_pca[NumQ];
   int m_bound[NumQ];
   bit m_hold[NumQ];
+  int m_grant[NumQ];
+  int m_commit;
   int m_limit[NumQ];
   int m_held[NumQ];
+  int m_held_before[NumQ];
   Pkt m_queue[NumQ][$];
   int m_deq_pend[NumQ];
   int m_flush_pend[NumQ];
@@ -186,6 +190,7 @@ module tb_buf #(
   int o_set_id;
   cnt_set_e o_set_kind;
   int o_occ;
+  int o_room;
 
   // Crossbar side
   int avail[NumQ];
@@ -222,6 +227,7 @@ module tb_buf #(
   int n_first;
   int n_set_events;
   int n_bound;
+  int n_room_out;
   int last_event[NumQ];
   int m_nopath_owed;
   int n_nopath_pair;
@@ -260,8 +266,10 @@ module tb_buf #(
       m_pca[q] = 0;
       m_bound[q] = 0;
       m_hold[q] = 1'b0;
+      m_grant[q] = 0;
       m_limit[q] = 0;
       m_held[q] = 0;
+      m_held_before[q] = 0;
       m_queue[q].delete();
       m_deq_pend[q] = 0;
       m_flush_pend[q] = 0;
@@ -276,6 +284,7 @@ module tb_buf #(
     m_granted.delete();
     m_unresolved.delete();
     m_nopath_owed = 0;
+    m_commit = 0;
     for (int n = 0; n < CntSets; n++) begin
       exp_set_drops[n]  = 0;
       exp_set_poison[n] = 0;
@@ -298,6 +307,7 @@ module tb_buf #(
   task automatic model_step(int c);
     int held_start[NumQ];
     bit det;
+    bit setup;
     int det_q;
     bit det_late;
     int det_late_q;
@@ -321,6 +331,7 @@ module tb_buf #(
 
     // Path event of cycle c-1 is in the buffer's register in cycle c
     det = 1'b0;
+    setup = 1'b0;
     det_q = 0;
     if (pev_hop_log.exists(c - 1)) begin
       path_entry_t o, n;
@@ -329,7 +340,22 @@ module tb_buf #(
       det = o.dw1.valid && (!n.dw1.valid || (o.dw0.out_adapter != n.dw0.out_adapter) ||
                             (o.dw0.out_hopid != n.dw0.out_hopid) ||
                             (o.dw0.credits != n.dw0.credits));
+      setup = n.dw1.valid && (!o.dw1.valid || (o.dw0.out_adapter != n.dw0.out_adapter) ||
+                              (o.dw0.out_hopid != n.dw0.out_hopid) ||
+                              (o.dw0.credits != n.dw0.credits));
       det_q = pev_hop_log[c-1];
+    end
+
+    // The room of cycle c+1 counts every record sent up to cycle c-2
+    if (IsLane) begin
+      int room;
+      room = (clear_log.exists(c) && clear_log[c]) ? Ded : Ded - m_commit;
+      if (room < 0) room = 0;
+      check(o_room == room, $sformatf(
+            "room %0d, model %0d with %0d cells committed", o_room, room, m_commit));
+      if (room == 0) n_room_out++;
+    end else begin
+      check(o_room == 0, "room of a store that is not a lane store");
     end
 
     // A lane first beat of cycle c was looked up two cycles earlier, so a
@@ -566,12 +592,13 @@ module tb_buf #(
       end
     end
     // A lane store's bound: a record sent in cycle c-1 counts at the end of
-    // cycle c, and a removal in the same cycle after it
+    // cycle c, with the cells held in cycle c-1, and a removal or setup in
+    // the same cycle after it
     if (IsLane && rec_log.exists(c - 1) && !(clear_log.exists(c - 1) && clear_log[c-1])) begin
-      model_record(rec_log[c-1]);
+      model_record(rec_log[c-1], m_held_before[int'(rec_log[c-1].hopid)]);
     end
-    if (IsLane && det) begin
-      if (m_pca_cfg[det_q] > m_bound[det_q]) m_bound[det_q] = m_pca_cfg[det_q];
+    if (IsLane && det_q != 0 && (det || setup)) begin
+      if (m_grant[det_q] > m_bound[det_q]) m_bound[det_q] = m_grant[det_q];
       m_hold[det_q] = 1'b1;
     end
     if (pev_hop_log.exists(c - 1)) begin
@@ -656,6 +683,7 @@ module tb_buf #(
       end
     end
 
+    foreach (held_start[q]) m_held_before[q] = held_start[q];
     if (clear_log.exists(c) && clear_log[c]) model_reset();
 
     // Old log entries
@@ -673,21 +701,33 @@ module tb_buf #(
   endtask
 
   // A credit record that the lane ingress sent, as the bound takes it. An
-  // ADD lowers an unheld bound by its count. A SET or SYNC above the written
-  // allocation holds the bound at least at its value, and one that the
-  // written allocation covers releases the hold.
-  function automatic void model_record(crec_t r);
+  // ADD lowers an unheld bound by its count. A SET or SYNC is the new grant.
+  // One above the written allocation holds the bound at least at its value,
+  // and one that the written allocation covers releases the hold. Any record
+  // of a path that is not valid lowers the bound to the cells held instead
+  // and releases it. The committed count follows the larger of grant and
+  // bound.
+  function automatic void model_record(crec_t r, int held);
     int h;
     int count;
+    int kept_before;
+    int kept_after;
     h = int'(r.hopid);
     count = int'(r.count);
     if (h == 0) return;
-    if (r.op == CrecAdd) begin
+    kept_before = (m_grant[h] > m_bound[h]) ? m_grant[h] : m_bound[h];
+    if (r.op == CrecSet || r.op == CrecSync) m_grant[h] = count;
+    if (!m_valid[h]) begin
+      if (held < m_bound[h]) m_bound[h] = held;
+      m_hold[h] = 1'b0;
+    end else if (r.op == CrecAdd) begin
       if (!m_hold[h]) m_bound[h] = (count >= m_bound[h]) ? 0 : m_bound[h] - count;
     end else if (r.op == CrecSet || r.op == CrecSync) begin
       m_hold[h] = count > m_pca_cfg[h];
       if (m_hold[h] && count > m_bound[h]) m_bound[h] = count;
     end
+    kept_after = (m_grant[h] > m_bound[h]) ? m_grant[h] : m_bound[h];
+    m_commit += kept_after - kept_before;
   endfunction
 
   // Records on the ingress side: ADDs and SETs of the test HopIDs, with
@@ -703,13 +743,29 @@ module tb_buf #(
     return int'(rec_rng % below);
   endfunction
 
+  // The grants sent so far, and the most that the record of the cycle
+  // before can have added to the committed cells, which the model has not
+  // taken yet. A raise goes out only within the room, and a SYNC never
+  // raises, as from the lane ingress.
+  int gen_grant [128];
+  int gen_raise;
+
   task automatic drive_rec();
     crec_t r;
     int roll;
     int h;
+    int raise;
     cret.rec_valid = 1'b0;
     cret.rec = '0;
-    if (!IsLane || rst || rec_pick(1000) >= rec_permille) return;
+    raise = 0;
+    if (rst || clear) begin
+      foreach (gen_grant[i]) gen_grant[i] = 0;
+      gen_raise = 0;
+    end
+    if (!IsLane || rst || clear || rec_pick(1000) >= rec_permille) begin
+      gen_raise = 0;
+      return;
+    end
     roll = rec_pick(100);
     h = (rec_pick(10) == 0) ? rec_pick(128) : hops[rec_pick(num_hops)];
     r = '0;
@@ -718,8 +774,19 @@ module tb_buf #(
       r.op = CrecAdd;
       r.count = 8'(1 + rec_pick(4));
     end else if (roll < 92) begin
-      r.op = (roll < 80) ? CrecSet : CrecSync;
-      r.count = (rec_pick(10) < 7) ? 8'(cfg[h].dw0.credits) : 8'(rec_pick(max_pca + 1));
+      int count;
+      int room;
+      r.op  = (roll < 80) ? CrecSet : CrecSync;
+      count = (rec_pick(10) < 7) ? int'(cfg[h].dw0.credits) : rec_pick(max_pca + 1);
+      room  = Ded - m_commit - gen_raise;
+      if (room < 0) room = 0;
+      if (r.op == CrecSync && count > gen_grant[h]) count = gen_grant[h];
+      if (count > gen_grant[h] + room) count = gen_grant[h] + room;
+      if (h != 0) begin
+        if (count > gen_grant[h]) raise = count - gen_grant[h];
+        gen_grant[h] = count;
+      end
+      r.count = 8'(count);
       if (r.op == CrecSync) r.held = 8'(rec_pick(9));
     end else begin
       r.op = (roll < 96) ? CrecSharedSet : CrecSyncDone;
@@ -729,6 +796,7 @@ module tb_buf #(
     cret.rec_valid = 1'b1;
     cret.rec = r;
     rec_log[cyc] = r;
+    gen_raise = raise;
   endtask
 
   //--------------------------------------------------------------------------
@@ -1050,6 +1118,7 @@ module tb_buf #(
     o_set_id = int'(cnt.set_id);
     o_set_kind = cnt.set_kind;
     o_occ = int'(cret.occ_count);
+    o_room = int'(cret.room);
     cret_deq_v[cyc] = cret.deq_valid;
     cret_deq_h[cyc] = int'(cret.deq_hopid);
     cret_flush_v[cyc] = cret.flush_valid;
@@ -1329,11 +1398,13 @@ module tb_buf #(
     need("need_head", n_head_grant, "grants of packets with a head DW");
     need("need_plain", n_plain_grant, "grants of packets without a head DW");
     need("need_bound", n_bound, "a cell above the written allocation kept dedicated by the bound");
+    need("need_room_out", n_room_out, "cycles with every dedicated cell committed");
     $display("tb_buf: removed-path refusals %0d, removal races %0d, first-cycle transfers %0d",
              n_refuse_removed, n_race, n_first);
     $display("tb_buf: empty flag high in %0d cycles, directed removals %0d", n_empty, n_directed);
     $display("tb_buf: walker frees in no-path drop cycles %0d", n_nopath_pair);
     $display("tb_buf: cells above the written allocation kept dedicated by the bound %0d", n_bound);
+    $display("tb_buf: cycles with no room for a raise %0d", n_room_out);
     if (flush_at >= 0)
       check(n_directed != 0, "directed removal never found a path holding packets");
     if (errors == 0 && checks > 0) $display("TEST PASSED (%0d checks)", checks);

@@ -1,0 +1,642 @@
+// Committed cells of a lane store. The testbench sends the credit records
+// that the lane ingress would send, raising a grant only within the room
+// that the store presents, and a partner sender spends every credit it is
+// given. A small model of grant, bound and committed cells, written from
+// the specification, predicts the room and the bound of every HopID in
+// every cycle. +case=cut runs the cut of one allocation while the store is
+// full and a new path waits for room, +case=removal a removal with cells
+// still held and two paths set up again.
+module tb_buf_commit;
+
+  import hu_pkg::*;
+  import hu_own_pkg::*;
+  import hu_build_pkg::*;
+  import hu_ref_pkg::*;
+
+  localparam build_e Build = BuildHost;
+  localparam int unsigned Adp = 1;
+  localparam int Ded = int'(buf_cells(
+      Build, Adp
+  ) - nfc_cells(
+      Build, Adp
+  ) - shared_cells(
+      Build, Adp
+  ));
+  localparam int Pool = int'(shared_cells(Build, Adp));
+  localparam int Watchdog = 40000;
+  localparam adp_t OutAdp = adp_t'(3);
+
+  // Link latency each way, and the cycles after a raise SET before the next
+  // raise reads the room
+  localparam int Latency = 3;
+  localparam int RaiseGap = 4;
+
+  string test_case = "cut";
+
+  logic  clk = 1'b0;
+  logic  rst = 1'b1;
+
+  always #5 clk = ~clk;
+
+  hu_enq_if enq ();
+  hu_enqev_if enqev ();
+  hu_deq_if deq ();
+  hu_pkt_if rd ();
+  hu_pathev_if pathev ();
+  hu_cret_if cret ();
+  hu_cnt_if cnt ();
+  logic buf_empty;
+
+  hu_buf #(
+      .Build(Build),
+      .Adp  (Adp)
+  ) dut (
+      .clk   (clk),
+      .rst   (rst),
+      .clear (1'b0),
+      .enq   (enq),
+      .enqev (enqev),
+      .deq   (deq),
+      .rd    (rd),
+      .pathev(pathev),
+      .cret  (cret),
+      .cnt   (cnt),
+      .empty (buf_empty)
+  );
+
+  int checks = 0;
+  int errors = 0;
+  int cycle = 0;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Counts of the store
+
+  int admitted[128];
+  int admitted_all = 0;
+  int overflows = 0;
+  int drops = 0;
+  int granted = 0;
+  int flushed = 0;
+
+  //--------------------------------------------------------------------------
+  // Receiver side. Scripted records go first. In any other cycle one ADD
+  // returns what a HopID has had freed or dropped, round robin.
+
+  crec_t script[$];
+  int returns[128];
+  int add_next = 1;
+  int grant_sent[128];
+  int last_raise = -100;
+
+  function automatic crec_t make_rec(input crec_op_e op, input int hopid, input int count);
+    crec_t r;
+    r = '0;
+    r.op = op;
+    r.hopid = hopid_t'(hopid);
+    r.count = 8'(count);
+    return r;
+  endfunction
+
+  task automatic send(input crec_op_e op, input int hopid, input int count);
+    script.push_back(make_rec(op, hopid, count));
+    if (op == CrecSet || op == CrecSync) grant_sent[hopid] = count;
+    while (script.size() != 0) @(negedge clk);
+  endtask
+
+  // A raise goes out in parts, each as far as the room allows, and reads the
+  // room again only once the last raise has reached it
+  task automatic raise(input int hopid, input int target);
+    while (grant_sent[hopid] < target) begin
+      int step;
+      @(negedge clk);
+      if (cycle - last_raise <= RaiseGap || cret.room == '0) continue;
+      step = grant_sent[hopid] + int'(cret.room);
+      if (step > target) step = target;
+      last_raise = cycle;
+      send(CrecSet, hopid, step);
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Partner: records reach it and its packets reach the store after the link
+  // latency. It sends the packets it has waiting as its credits allow, one
+  // packet at a time, beat by beat.
+
+  ref_credit_tx partner = new("partner");
+
+  typedef struct {
+    int        due;
+    bit [25:0] rec;
+  } timed_rec_t;
+
+  typedef struct {
+    int due;
+    int hopid;
+    int len;
+    int beat;
+    int beats;
+  } timed_beat_t;
+
+  timed_rec_t  rec_line         [  $];
+  timed_beat_t beat_line        [  $];
+  int          waiting          [128];
+  int          pkt_len          [128];
+  bit          ese              [128];
+  int          sent             [128];
+  int          sent_all = 0;
+  int          send_next = 1;
+  int          beats_queued = 0;
+
+  task automatic partner_step();
+    while (rec_line.size() != 0 && rec_line[0].due <= cycle)
+      partner.apply(rec_line.pop_front().rec);
+
+    // One packet at a time, round robin over the HopIDs with packets waiting
+    if (beats_queued == 0) begin
+      for (int i = 0; i < 127; i++) begin
+        int h;
+        h = 1 + (send_next - 1 + i) % 127;
+        if (waiting[h] != 0 && partner.can_send(h, ese[h])) begin
+          int beats;
+          beats = (pkt_len[h] + 31) / 32;
+          partner.debit(h);
+          waiting[h]--;
+          sent[h]++;
+          sent_all++;
+          for (int b = 0; b < beats; b++) begin
+            beat_line.push_back('{due: cycle + Latency + b, hopid: h, len: pkt_len[h], beat: b,
+                                beats: beats});
+          end
+          beats_queued = beats;
+          send_next = 1 + h % 127;
+          break;
+        end
+      end
+    end
+    if (beats_queued != 0) beats_queued--;
+
+    enq.valid = 1'b0;
+    enq.sop   = 1'b0;
+    enq.eop   = 1'b0;
+    if (beat_line.size() != 0 && beat_line[0].due <= cycle) begin
+      timed_beat_t b;
+      b = beat_line.pop_front();
+      enq.valid = 1'b1;
+      enq.sop = (b.beat == 0);
+      enq.eop = (b.beat == b.beats - 1);
+      enq.poison = 1'b0;
+      enq.data = {8{32'(b.beat)}};
+      enq.desc = '0;
+      enq.desc.len = len_t'(b.len);
+      enq.desc.in_adp = adp_t'(Adp);
+      enq.desc.in_hopid = hopid_t'(b.hopid);
+      enq.desc.out_adp = OutAdp;
+      enq.desc.out_hopid = hopid_t'(b.hopid);
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Model of grant, bound and committed cells. Records and events presented
+  // in cycle t reach the bound in cycle t + 2, the record first, and a
+  // record reaches the room in cycle t + 3.
+
+  bit          m_valid             [128];
+  int          m_pca               [128];
+  int          m_grant             [128];
+  int          m_bound             [128];
+  bit          m_hold              [128];
+  int          m_freed             [128];
+  int          m_commit = 0;
+  int          commit_seen = 0;
+  bit          rec_valid_q = 1'b0;
+  crec_t       rec_q;
+  int          rec_held_q;
+  bit          pev_valid_q = 1'b0;
+  int          pev_hopid_q;
+  path_entry_t pev_old_q;
+  path_entry_t pev_new_q;
+  int          most_commit = 0;
+  int          room_zero = 0;
+  int          lowered_to_held = 0;
+
+  function automatic int kept(input int h);
+    return (m_grant[h] > m_bound[h]) ? m_grant[h] : m_bound[h];
+  endfunction
+
+  function automatic bit removed(input path_entry_t was, input path_entry_t now);
+    return was.dw1.valid && (!now.dw1.valid || (was.dw0.out_adapter != now.dw0.out_adapter) ||
+                             (was.dw0.out_hopid != now.dw0.out_hopid) ||
+                             (was.dw0.credits != now.dw0.credits));
+  endfunction
+
+  function automatic void model_record(input crec_t r, input int held);
+    int h;
+    int count;
+    int old_kept;
+    h = int'(r.hopid);
+    count = int'(r.count);
+    if (h == 0) return;
+    old_kept = kept(h);
+    if (r.op == CrecSet || r.op == CrecSync) m_grant[h] = count;
+    if (!m_valid[h]) begin
+      // a path that is not valid keeps only the cells it holds
+      if (held < m_bound[h]) begin
+        m_bound[h] = held;
+        lowered_to_held++;
+      end
+      m_hold[h] = 1'b0;
+    end else if (r.op == CrecAdd) begin
+      if (!m_hold[h]) m_bound[h] = (count > m_bound[h]) ? 0 : m_bound[h] - count;
+    end else if (r.op == CrecSet || r.op == CrecSync) begin
+      if (count > m_pca[h]) begin
+        m_hold[h] = 1'b1;
+        if (count > m_bound[h]) m_bound[h] = count;
+      end else begin
+        m_hold[h] = 1'b0;
+      end
+    end
+    m_commit += kept(h) - old_kept;
+  endfunction
+
+  function automatic void model_event(input int h, input path_entry_t was, input path_entry_t now);
+    if (removed(was, now) || removed(now, was)) begin
+      if (m_grant[h] > m_bound[h]) m_bound[h] = m_grant[h];
+      m_hold[h] = 1'b1;
+    end
+    m_valid[h] = now.dw1.valid;
+    m_pca[h]   = int'(now.dw0.credits);
+  endfunction
+
+  // Called in the middle of every cycle, after the inputs of the cycle are
+  // driven. A record of a path that is not valid takes the cells held in
+  // the cycle it is presented.
+  task automatic model_step();
+    int room;
+    int held;
+
+    // What the store shows in this cycle
+    room = Ded - commit_seen;
+    if (room < 0) room = 0;
+    check(int'(cret.room) == room && !$isunknown(cret.room), $sformatf(
+          "room %0d, model %0d", cret.room, room));
+    if (room == 0) room_zero++;
+    for (int h = 1; h < 128; h++) begin
+      int limit;
+      limit = (m_pca[h] > m_bound[h]) ? m_pca[h] : m_bound[h];
+      check(int'(dut.bound[h]) == m_bound[h] && int'(dut.pca_limit[h]) == limit, $sformatf(
+            "HopID %0d: bound %0d and limit %0d, model %0d and %0d",
+            h,
+            dut.bound[h],
+            dut.pca_limit[h],
+            m_bound[h],
+            limit
+            ));
+    end
+    commit_seen = m_commit;
+
+    // Admissions are shown the cycle after they are taken, and frees count
+    // from the cycle after they are shown
+    if (enqev.valid) begin
+      admitted[int'(enqev.in_hopid)]++;
+      admitted_all++;
+    end
+
+    held = admitted[int'(cret.rec.hopid)] - m_freed[int'(cret.rec.hopid)];
+
+    // The record and event of the cycle before
+    if (rec_valid_q) model_record(rec_q, rec_held_q);
+    if (pev_valid_q) model_event(pev_hopid_q, pev_old_q, pev_new_q);
+    if (m_commit > most_commit) most_commit = m_commit;
+
+    // Frees and drops of this cycle, which the receiver returns
+    if (cret.deq_valid && cret.deq_hopid != '0) begin
+      m_freed[int'(cret.deq_hopid)]++;
+      returns[int'(cret.deq_hopid)]++;
+    end
+    if (cret.flush_valid && cret.flush_hopid != '0) begin
+      m_freed[int'(cret.flush_hopid)]++;
+      returns[int'(cret.flush_hopid)]++;
+    end
+    if (cret.flush_valid) flushed++;
+    if (cret.drop_valid && cret.drop_hopid != '0) returns[int'(cret.drop_hopid)]++;
+    if (cnt.err_inc[ErrOverflow]) overflows++;
+    if (cret.drop_valid) drops++;
+    if (deq.resp_valid && deq.resp_grant) granted++;
+
+    rec_valid_q = cret.rec_valid;
+    rec_q = cret.rec;
+    rec_held_q = held;
+    pev_valid_q = pathev.valid;
+    pev_hopid_q = int'(pathev.hopid);
+    pev_old_q = pathev.old_entry;
+    pev_new_q = pathev.new_entry;
+  endtask
+
+  // The record of this cycle
+  task automatic drive_rec();
+    crec_t r;
+    cret.rec_valid = 1'b0;
+    cret.rec = '0;
+    if (script.size() != 0) begin
+      r = script.pop_front();
+    end else begin
+      int h;
+      h = 0;
+      for (int i = 0; i < 127 && h == 0; i++) begin
+        int k;
+        k = 1 + (add_next - 1 + i) % 127;
+        if (returns[k] != 0) h = k;
+      end
+      if (h == 0) return;
+      r = make_rec(CrecAdd, h, returns[h]);
+      returns[h] = 0;
+      add_next = 1 + h % 127;
+    end
+    cret.rec_valid = 1'b1;
+    cret.rec = r;
+    rec_line.push_back('{due: cycle + Latency, rec: r});
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst) begin
+      drive_rec();
+      partner_step();
+      model_step();
+    end
+    cycle++;
+    if (cycle > Watchdog) $fatal(1, "watchdog: no end after %0d cycles", cycle);
+  end
+
+  //--------------------------------------------------------------------------
+  // Connection manager and crossbar side
+
+  path_entry_t entry[128];
+
+  function automatic path_entry_t make_entry(input int hopid, input int credits, input bit ise);
+    path_entry_t e;
+    e = '0;
+    e.dw0.out_adapter = adp_field_t'(OutAdp);
+    e.dw0.out_hopid = hopid_t'(hopid);
+    e.dw0.credits = 7'(credits);
+    e.dw1.valid = 1'b1;
+    e.dw1.ise = ise;
+    e.dw1.priority_ = 3'd2;
+    return e;
+  endfunction
+
+  task automatic path_event(input int hopid, input path_entry_t e);
+    @(posedge clk);
+    #1;
+    pathev.valid = 1'b1;
+    pathev.hopid = hopid_t'(hopid);
+    pathev.old_entry = entry[hopid];
+    pathev.new_entry = e;
+    entry[hopid] = e;
+    @(posedge clk);
+    #1;
+    pathev.valid = 1'b0;
+  endtask
+
+  task automatic remove(input int hopid);
+    path_entry_t e;
+    e = entry[hopid];
+    e.dw1.valid = 1'b0;
+    path_event(hopid, e);
+  endtask
+
+  task automatic request(input int hopid);
+    @(negedge clk);
+    deq.req_valid  = 1'b1;
+    deq.req_queue  = hopid_t'(hopid);
+    deq.req_egress = OutAdp;
+    @(negedge clk);
+    while (!deq.req_ready) @(negedge clk);
+    deq.req_valid = 1'b0;
+    while (!deq.resp_valid) @(negedge clk);
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // Until the flush has ended and every return is sent
+  task automatic wait_returns();
+    int quiet;
+    quiet = 0;
+    while (quiet < 8) begin
+      bit busy;
+      @(negedge clk);
+      busy = cret.flush_busy || script.size() != 0;
+      for (int h = 1; h < 128; h++) if (returns[h] != 0) busy = 1'b1;
+      quiet = busy ? 0 : quiet + 1;
+    end
+  endtask
+
+  task automatic wait_arrivals(input int hopid, input int count, input string what);
+    for (int i = 0; i < 2000 && admitted[hopid] < count; i++) @(negedge clk);
+    check(admitted[hopid] == count, $sformatf(
+          "%s: %0d of %0d packets of HopID %0d taken", what, admitted[hopid], count, hopid));
+  endtask
+
+  task automatic drain(input int hopid);
+    while (admitted[hopid] - m_freed[hopid] > 0 && granted < admitted_all) request(hopid);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Cut of an allocation while the store is full. HopID 11 has PCA 84 with
+  // ISE set and HopID 10 PCA 8, both granted and filled. HopID 10 is cut to
+  // 1, and the partner spends its old allocation again on the ADDs that the
+  // flush sends ahead of SET(10, 1). HopID 12 is then set up with PCA 7 and
+  // must wait for the room that the egress of HopID 10 gives back.
+
+  task automatic run_cut();
+    ese[11] = 1'b1;
+    path_event(11, make_entry(11, 84, 1'b1));
+    path_event(10, make_entry(10, 8, 1'b0));
+    raise(11, 84);
+    raise(10, 8);
+    waiting[11] = 116;
+    waiting[10] = 8;
+    wait_arrivals(11, 116, "store filled");
+    wait_arrivals(10, 8, "store filled");
+    wait_cycles(10);
+    check(cret.room == '0, "room left with every dedicated cell granted");
+
+    // Cut, with the old allocation spent again before the SET
+    waiting[10] = 8;
+    path_event(10, make_entry(10, 1, 1'b0));
+    wait_returns();
+    wait_arrivals(10, 16, "old allocation spent again");
+    send(CrecSet, 10, 1);
+    wait_cycles(10);
+    check(cret.room == '0, "room left while the cut allocation can still be spent");
+
+    // The new path waits for room
+    waiting[12] = 7;
+    path_event(12, make_entry(12, 7, 1'b0));
+    fork
+      raise(12, 7);
+    join_none
+    wait_cycles(60);
+    check(grant_sent[12] == 0 && sent[12] == 0, $sformatf(
+          "SET(12, %0d) sent and %0d packets sent without room", grant_sent[12], sent[12]));
+
+    // The egress of HopID 10 gives the room back
+    rd.ready = 1'b1;
+    drain(10);
+    for (int i = 0; i < 400 && grant_sent[12] < 7; i++) @(negedge clk);
+    check(grant_sent[12] == 7, $sformatf("SET(12, 7) never went out, at %0d", grant_sent[12]));
+    wait_arrivals(12, 7, "new path");
+    check(overflows == 0, $sformatf("%0d packets within credit dropped as Overflow", overflows));
+
+    // Drain the rest, after which the partner holds every credit again
+    drain(11);
+    drain(12);
+    wait_returns();
+    wait_cycles(20);
+    check(m_commit == 84 + 1 + 7, $sformatf("%0d cells committed at the end", m_commit));
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Removal with cells still held. HopID 20 (PCA 6) is removed while the
+  // reader holds three of its packets, and its records while invalid lower
+  // the bound to the cells held. It is set up again with PCA 4 after its
+  // SET(20, 0). HopID 21 (PCA 5) is removed and set up again with PCA 2
+  // before its SET(21, 0), so the old grant stays in the bound.
+
+  task automatic run_removal();
+    pkt_len[20] = 256;
+    path_event(20, make_entry(20, 6, 1'b0));
+    path_event(21, make_entry(21, 5, 1'b0));
+    raise(20, 6);
+    raise(21, 5);
+    waiting[20] = 6;
+    waiting[21] = 5;
+    wait_arrivals(20, 6, "first allocation");
+    wait_arrivals(21, 5, "first allocation");
+
+    // The reader takes three packets of HopID 20 and keeps them
+    rd.ready = 1'b0;
+    for (int k = 0; k < 3; k++) request(20);
+    wait_cycles(20);
+    check(m_freed[20] == 0, $sformatf(
+          "%0d cells of HopID 20 freed by a reader that is held", m_freed[20]));
+
+    // Both removed. The flush returns what the queues held.
+    remove(20);
+    remove(21);
+    wait_returns();
+    check(m_bound[20] == 3 && admitted[20] - m_freed[20] == 3, $sformatf(
+          "HopID 20 after the flush: bound %0d with %0d cells held",
+          m_bound[20],
+          admitted[20] - m_freed[20]
+          ));
+
+    // HopID 21 set up again before its SET(21, 0), and the partner spends
+    // the old grant on the returns
+    waiting[21] = 5;
+    path_event(21, make_entry(21, 2, 1'b0));
+    wait_arrivals(21, 10, "old grant spent on the new path");
+    send(CrecSet, 21, 2);
+
+    // SET(20, 0), then the setup with PCA 4
+    send(CrecSet, 20, 0);
+    wait_cycles(6);
+    check(kept(20) == 3, $sformatf("HopID 20 keeps %0d cells after SET(20, 0)", kept(20)));
+    waiting[20] = 4;
+    pkt_len[20] = 16;
+    path_event(20, make_entry(20, 4, 1'b0));
+    raise(20, 4);
+    wait_arrivals(20, 7, "new allocation less the held cells");
+
+    // The reader lets go, and the returns give the partner the rest
+    rd.ready = 1'b1;
+    wait_arrivals(20, 10, "new allocation");
+    drain(20);
+    drain(21);
+    wait_returns();
+    wait_cycles(20);
+    check(overflows == 0, $sformatf("%0d packets within credit dropped as Overflow", overflows));
+    check(m_commit == 4 + 2, $sformatf("%0d cells committed at the end", m_commit));
+  endtask
+
+  initial begin
+    void'($value$plusargs("case=%s", test_case));
+    for (int h = 0; h < 128; h++) begin
+      entry[h] = '0;
+      m_valid[h] = (h == 0);
+      m_pca[h] = 0;
+      m_grant[h] = 0;
+      m_bound[h] = 0;
+      m_hold[h] = 1'b0;
+      m_freed[h] = 0;
+      admitted[h] = 0;
+      returns[h] = 0;
+      grant_sent[h] = 0;
+      waiting[h] = 0;
+      pkt_len[h] = 16;
+      ese[h] = 1'b0;
+      sent[h] = 0;
+    end
+    enq.valid = 1'b0;
+    enq.sop = 1'b0;
+    enq.eop = 1'b0;
+    enq.poison = 1'b0;
+    enq.data = '0;
+    enq.desc = '0;
+    pathev.valid = 1'b0;
+    pathev.hopid = '0;
+    pathev.old_entry = '0;
+    pathev.new_entry = '0;
+    deq.req_valid = 1'b0;
+    deq.req_queue = '0;
+    deq.req_egress = '0;
+    rd.ready = 1'b1;
+    cret.occ_req = 1'b0;
+    cret.occ_hopid = '0;
+    cret.rec_valid = 1'b0;
+    cret.rec = '0;
+
+    repeat (4) @(negedge clk);
+    rst = 1'b0;
+
+    // The partner's resynchronization, of which the store reads nothing
+    send(CrecSharedSet, 0, Pool);
+    send(CrecSyncDone, 0, 0);
+    wait_cycles(Latency + 2);
+    check(partner.synced, "partner not synced");
+
+    if (test_case == "cut") run_cut();
+    else if (test_case == "removal") run_removal();
+    else $fatal(1, "unknown case %s", test_case);
+
+    check(drops == 0, $sformatf("%0d packets dropped", drops));
+    check(admitted_all == sent_all && granted + flushed == sent_all, $sformatf(
+          "%0d packets sent, %0d taken, %0d granted, %0d flushed",
+          sent_all,
+          admitted_all,
+          granted,
+          flushed
+          ));
+    check(buf_empty, "the store is not empty at the end");
+    check(partner.balance_errors() == 0 && partner.errors == 0,
+          "partner credits not exact at the end");
+    check(room_zero != 0 || test_case != "cut", "the room never ran out");
+    check(lowered_to_held != 0 || test_case != "removal",
+          "no record of an invalid path lowered a bound to the cells held");
+    $display("%s: %0d packets, most cells committed %0d, %0d cycles without room", test_case,
+             sent_all, most_commit, room_zero);
+    if (checks > 0 && errors == 0) $display("TEST PASSED (%0d checks)", checks);
+    else $display("TEST FAILED (%0d checks, %0d errors)", checks, errors);
+    $finish;
+  end
+
+endmodule
