@@ -74,6 +74,7 @@ module hu_buf #(
   logic        [  NumQueues-1:0] admit_select;
   logic                          admit_shared;
   logic                          drop_overflow;
+  logic                          drop_counted;
   logic                          drop_nopath;
   logic                          pkt_open;
   logic                          store_wr_en;
@@ -93,6 +94,8 @@ module hu_buf #(
   // Free list
   cell_t                         free_head;
   logic        [  CountBits-1:0] free_count;
+  logic                          free_any;
+  logic                          reserve_ok;
 
   // Per cell
   logic        [      Cells-1:0] cell_done;
@@ -219,11 +222,13 @@ module hu_buf #(
       .enq          (enq),
       .enqev        (enqev),
       .free_head    (free_head),
-      .free_count   (free_count),
+      .free_any     (free_any),
+      .reserve_ok   (reserve_ok),
       .occ          (occ),
       .pca          (pca_class),
       .path_valid   (path_valid),
       .path_ise     (path_ise),
+      .path_counted (path_set_on),
       .shared_used  (shared_used),
       .detach       (detach),
       .pev_queue    (pev_queue),
@@ -236,6 +241,7 @@ module hu_buf #(
       .admit_select (admit_select),
       .admit_shared (admit_shared),
       .drop_overflow(drop_overflow),
+      .drop_counted (drop_counted),
       .drop_nopath  (drop_nopath),
       .pkt_open     (pkt_open),
       .store_wr_en  (store_wr_en),
@@ -914,31 +920,68 @@ module hu_buf #(
   hu_buf_free #(
       .Cells(Cells)
   ) u_free (
-      .clk   (clk),
-      .rst   (rst),
-      .clear (clear_q),
-      .pop   (admit),
-      .head  (free_head),
-      .count (free_count),
-      .push_a(dfree_valid),
-      .cell_a(dfree_cell),
-      .push_b(wfree_valid),
-      .cell_b(wfree_cell)
+      .clk     (clk),
+      .rst     (rst),
+      .clear   (clear_q),
+      .pop     (admit),
+      .head    (free_head),
+      .count   (free_count),
+      .nonempty(free_any),
+      .push_a  (dfree_valid),
+      .cell_a  (dfree_cell),
+      .push_b  (wfree_valid),
+      .cell_b  (wfree_cell)
   );
+
+  // Free cells and the cells of HopID 0 together, which must stay above the
+  // reserve for any other HopID to take a cell. A free of another HopID adds
+  // one and an admission to another HopID takes one. The admission is late,
+  // so it is applied in the next cycle, where it picks one of two registered
+  // compares.
+  logic [CountBits-1:0] reserve_base;
+  logic [CountBits-1:0] reserve_sum;
+  logic [CountBits-1:0] reserve_next;
+  logic                 reserve_taken;
+  logic                 reserve_above;
+  logic                 reserve_above_one;
+
+  assign reserve_sum = reserve_base - CountBits'(reserve_taken);
+  assign reserve_next = reserve_sum + CountBits'(dfree_valid && (dfree_queue != '0)) +
+      CountBits'(wfree_valid && (wfree_queue != '0));
+  assign reserve_ok = reserve_taken ? reserve_above_one : reserve_above;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear_q) begin
+      reserve_base <= CountBits'(Cells);
+      reserve_taken <= 1'b0;
+      reserve_above <= Cells > NfcCells;
+      reserve_above_one <= Cells > NfcCells + 1;
+    end else begin
+      reserve_base <= reserve_next;
+      reserve_taken <= admit && (sop_queue != '0);
+      reserve_above <= 32'(reserve_next) > NfcCells;
+      reserve_above_one <= 32'(reserve_next) > NfcCells + 1;
+    end
+  end
 
   // Frees count as if applied after this cycle's admission, deq before walk.
   // Admission is decided late, so each free is compared against its
-  // allocation for both outcomes, and admit only picks the result. The three
-  // changes are registered and added to the count in the next cycle, which
-  // keeps the adder off the admission path. shared_used is that sum, so it
-  // is up to date in every cycle.
+  // allocation for both outcomes, which are registered with whether the
+  // admission met the free's queue, and the next cycle picks one. The three
+  // changes are added to the count there, which keeps the adder off the
+  // admission path. shared_used is that sum, so it is up to date in every
+  // cycle.
   logic deq_over_kept;
   logic deq_over_admit;
   logic walk_over_kept;
   logic walk_over_admit;
   logic walk_after_deq;
-  logic shared_dec_deq;
-  logic shared_dec_walk;
+  logic deq_dec_kept_q;
+  logic deq_dec_taken_q;
+  logic deq_taken_q;
+  logic walk_dec_kept_q;
+  logic walk_dec_taken_q;
+  logic walk_taken_q;
   logic shared_add_q;
   logic shared_dec_deq_q;
   logic shared_dec_walk_q;
@@ -953,28 +996,34 @@ module hu_buf #(
   assign deq_over_admit = occ_t'(occ_deq + occ_t'(1)) > occ_t'(pca[dfree_queue]);
   assign walk_over_kept = occ_walk > occ_t'(pca[wfree_queue]);
   assign walk_over_admit = occ_t'(occ_walk + occ_t'(1)) > occ_t'(pca[wfree_queue]);
-  // An admission that lifts pca moves the limit with the cell, so the frees
-  // compare as if nothing was admitted.
-  assign shared_dec_deq = dfree_valid && (dfree_queue != '0) &&
-      ((admit && (sop_queue == dfree_queue) && !pca_step[dfree_queue]) ?
-       deq_over_admit : deq_over_kept);
-  assign shared_dec_walk = wfree_valid && (wfree_queue != '0) &&
-      ((admit && (sop_queue == wfree_queue) && !pca_step[wfree_queue]) ?
-       walk_over_admit : walk_over_kept);
-
   always_ff @(posedge clk) begin
     if (rst || clear_q || !IsLane) begin
       shared_base <= '0;
       shared_add_q <= 1'b0;
-      shared_dec_deq_q <= 1'b0;
-      shared_dec_walk_q <= 1'b0;
+      deq_dec_kept_q <= 1'b0;
+      deq_dec_taken_q <= 1'b0;
+      deq_taken_q <= 1'b0;
+      walk_dec_kept_q <= 1'b0;
+      walk_dec_taken_q <= 1'b0;
+      walk_taken_q <= 1'b0;
     end else begin
       shared_base <= shared_used;
       shared_add_q <= admit_shared;
-      shared_dec_deq_q <= shared_dec_deq;
-      shared_dec_walk_q <= shared_dec_walk;
+      // An admission that lifts pca moves the limit with the cell, so the
+      // free compares as if nothing was admitted
+      deq_dec_kept_q <= dfree_valid && (dfree_queue != '0) && deq_over_kept;
+      deq_dec_taken_q <= dfree_valid && (dfree_queue != '0) &&
+          (pca_step[dfree_queue] ? deq_over_kept : deq_over_admit);
+      deq_taken_q <= admit && (sop_queue == dfree_queue);
+      walk_dec_kept_q <= wfree_valid && (wfree_queue != '0) && walk_over_kept;
+      walk_dec_taken_q <= wfree_valid && (wfree_queue != '0) &&
+          (pca_step[wfree_queue] ? walk_over_kept : walk_over_admit);
+      walk_taken_q <= admit && (sop_queue == wfree_queue);
     end
   end
+
+  assign shared_dec_deq_q = deq_taken_q ? deq_dec_taken_q : deq_dec_kept_q;
+  assign shared_dec_walk_q = walk_taken_q ? walk_dec_taken_q : walk_dec_kept_q;
 
   assign shared_used = shared_base + occ_t'(shared_add_q) - occ_t'(shared_dec_deq_q) -
       occ_t'(shared_dec_walk_q);
@@ -1031,7 +1080,7 @@ module hu_buf #(
       .rst             (rst),
       .clear           (clear_q),
       .overflow        (drop_overflow),
-      .overflow_counted(drop_overflow && path_set_on[sop_queue]),
+      .overflow_counted(drop_counted),
       .overflow_set    (path_set[sop_queue]),
       .nopath_drop     (drop_nopath),
       .nopath_walk     (walk_step),

@@ -14,7 +14,6 @@ module hu_buf_wr #(
     parameter int unsigned NumXp = 7,
     parameter int unsigned CtlXp = 0,
     parameter int unsigned CellBits = $clog2(Cells),
-    parameter int unsigned CountBits = $clog2(Cells + 1),
     parameter int unsigned QueueBits = $clog2(NumQueues),
     parameter int unsigned WordBits = WordBeats * hu_pkg::BeatBits,
     parameter int unsigned WordsPerCell = hu_pkg::MaxIntBeats / WordBeats,
@@ -29,11 +28,13 @@ module hu_buf_wr #(
 
     // Queue state for the admission
     input logic [ CellBits-1:0] free_head,
-    input logic [CountBits-1:0] free_count,
-    input logic [          7:0] occ        [NumQueues],
-    input logic [          6:0] pca        [NumQueues],
+    input logic                 free_any,
+    input logic                 reserve_ok,
+    input logic [          7:0] occ         [NumQueues],
+    input logic [          6:0] pca         [NumQueues],
     input logic [NumQueues-1:0] path_valid,
     input logic [NumQueues-1:0] path_ise,
+    input logic [NumQueues-1:0] path_counted,
     input logic [          7:0] shared_used,
     input logic                 detach,
     input logic [QueueBits-1:0] pev_queue,
@@ -48,6 +49,7 @@ module hu_buf_wr #(
     output logic              [NumQueues-1:0] admit_select,
     output logic                              admit_shared,
     output logic                              drop_overflow,
+    output logic                              drop_counted,
     output logic                              drop_nopath,
     output logic                              pkt_open,
 
@@ -233,18 +235,18 @@ module hu_buf_wr #(
   end
 
   if (IsLane) begin : g_lane_class
-    logic reserve_ok;
     logic nfc_room;
     logic pool_room;
     logic [NumQueues-1:0] take;
     logic [NumQueues-1:0] take_shared;
+    logic [NumQueues-1:0] refused;
 
     // Every queue's outcome is formed from registers before the HopID of the
     // beat arrives, which is late in the cycle, so only a bit select and the
-    // one-hot AND follow it.
-    assign reserve_ok = (32'(free_count) + 32'(occ[0])) > NfcCells;
-    assign nfc_room   = (32'(occ[0]) < NfcCells) && (free_count != '0);
-    assign pool_room  = (32'(shared_used) < PoolCells) && reserve_ok;
+    // one-hot AND follow it. The free cells above the reserve come from
+    // flags that the buffer registers.
+    assign nfc_room  = (32'(occ[0]) < NfcCells) && free_any;
+    assign pool_room = (32'(shared_used) < PoolCells) && reserve_ok;
 
     always_comb begin
       for (int q = 0; q < NumQueues; q++) begin
@@ -257,6 +259,7 @@ module hu_buf_wr #(
           take[q] = path_ok[q] && (ded_room || (path_ise[q] && pool_room));
           take_shared[q] = path_ok[q] && !ded_room && path_ise[q] && pool_room;
         end
+        refused[q] = path_ok[q] && !take[q];
       end
     end
 
@@ -264,38 +267,45 @@ module hu_buf_wr #(
       admit = 1'b0;
       admit_shared = 1'b0;
       drop_nopath = 1'b0;
+      // take and take_shared hold only where the path is valid, so the
+      // admission does not wait for the path check
       if (head_valid && head_sop) begin
-        if (!path_ok[sop_queue]) drop_nopath = 1'b1;
-        else {admit, admit_shared} = {take[sop_queue], take_shared[sop_queue]};
+        drop_nopath = !path_ok[sop_queue];
+        {admit, admit_shared} = {take[sop_queue], take_shared[sop_queue]};
       end
     end
 
     assign admit_select = (head_valid && head_sop) ? (take & sop_select) : '0;
-    assign drop_overflow = head_valid && head_sop && path_ok[sop_queue] && !take[sop_queue];
+    assign drop_overflow = head_valid && head_sop && refused[sop_queue];
+    // The counted overflow is picked whole by the HopID, so the counter sets
+    // see it no later than the drop itself
+    assign drop_counted = head_valid && head_sop && |(sop_select & refused & path_counted);
     assign stall = 1'b0;
   end else if (IsCtl) begin : g_ctl_class
     logic unused_path;
 
-    assign unused_path = (^path_ok) ^ (^path_ise) ^ (^shared_used) ^ (^occ[0]) ^ (^pca[0]);
-    assign admit = head_valid && head_sop && (free_count != '0);
+    assign unused_path = (^path_ok) ^ (^path_ise) ^ (^shared_used) ^ (^occ[0]) ^ (^pca[0]) ^
+        reserve_ok ^ (^path_counted);
+    assign admit = head_valid && head_sop && free_any;
     assign admit_select = admit ? sop_select : '0;
     assign admit_shared = 1'b0;
     assign drop_nopath = 1'b0;
     assign drop_overflow = 1'b0;
+    assign drop_counted = 1'b0;
     assign stall = head_valid && head_sop && !admit;
   end else begin : g_proto_class
     logic room;
     logic unused_ise;
 
-    assign unused_ise = (^path_ise) ^ (^shared_used);
+    assign unused_ise = (^path_ise) ^ (^shared_used) ^ reserve_ok ^ (^path_counted);
 
-    assign room = (free_count != '0) &&
-        ((sop_queue == '0) || (occ[sop_queue] < occ_t'(pca[sop_queue])));
+    assign room = free_any && ((sop_queue == '0) || (occ[sop_queue] < occ_t'(pca[sop_queue])));
     assign admit = head_valid && head_sop && path_ok[sop_queue] && room;
     assign admit_select = admit ? sop_select : '0;
     assign admit_shared = 1'b0;
     assign drop_nopath = head_valid && head_sop && !path_ok[sop_queue];
     assign drop_overflow = 1'b0;
+    assign drop_counted = 1'b0;
     assign stall = head_valid && head_sop && path_ok[sop_queue] && !room;
   end
 

@@ -60,6 +60,9 @@ module hu_buf_chk #(
     input logic [  WordIdxBits:0] wr_words,
 
     input logic [CountBits-1:0] free_count,
+    input logic                 free_any,
+    input logic [CountBits-1:0] reserve_sum,
+    input logic                 reserve_ok,
     input logic [          7:0] occ        [NumQueues],
     input logic [          6:0] pca        [NumQueues],
     input logic [          7:0] shared_used,
@@ -221,6 +224,10 @@ module hu_buf_chk #(
     assert property (alloc_over |-> shared_used != '0);
     a_nfc_cap :
     assert property (32'(occ[0]) <= NfcCells);
+    // The reserve is kept as a count of its own
+    a_reserve_sum :
+    assert property (32'(reserve_sum) == 32'(free_count) + 32'(occ[0]) &&
+        reserve_ok == (32'(reserve_sum) > NfcCells));
 
     // Committed cells: the larger of grant and bound summed over HopIDs 1 to
     // 127, a cycle after the registers hold them, never above the dedicated
@@ -291,6 +298,8 @@ module hu_buf_chk #(
   assert property (grant_select == grant_valid);
   a_free_not_empty :
   assert property (admit |-> free_count != '0);
+  a_free_any :
+  assert property (free_any == (free_count != '0));
 
   // Reads stay behind the writer and the delivered end
   a_read_written :
