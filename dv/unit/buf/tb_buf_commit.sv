@@ -365,6 +365,8 @@ module tb_buf_commit;
     rec_line.push_back('{due: cycle + Latency, rec: r});
   endtask
 
+  // The wait at the end lets the inputs driven here settle within their own
+  // time step, which Verilator needs for the checker's sampled values
   always @(negedge clk) begin
     if (!rst) begin
       drive_rec();
@@ -373,6 +375,7 @@ module tb_buf_commit;
     end
     cycle++;
     if (cycle > Watchdog) $fatal(1, "watchdog: no end after %0d cycles", cycle);
+    #1;
   end
 
   //--------------------------------------------------------------------------
