@@ -32,6 +32,7 @@ rtl/lane_rx/hu_lane_rx.sv
 rtl/lane_rx/hu_lane_rx_credit.sv
 rtl/buf/hu_buf.sv
 rtl/buf/hu_buf_cnt.sv
+rtl/buf/hu_buf_bound.sv
 rtl/buf/hu_buf_queue.sv
 rtl/buf/hu_buf_free.sv
 rtl/buf/hu_buf_rd.sv

@@ -21,6 +21,7 @@ rtl/buf/hu_buf_store.sv
 rtl/buf/hu_buf_wr.sv
 rtl/buf/hu_buf_rd.sv
 rtl/buf/hu_buf_cnt.sv
+rtl/buf/hu_buf_bound.sv
 rtl/buf/hu_buf_queue.sv
 rtl/buf/hu_buf.sv
 rtl/lane_rx/hu_lane_rx_credit.sv
