@@ -651,8 +651,10 @@ keeps an allocation that a later SET replaced for that time.
   so it raises B(h) to its allocation and holds it.
 * ADD(h, n) lowers B(h) by n, not below zero, unless B(h) is held.
 * A record of h presented while the entry of h is not valid lowers B(h)
-  to occ(h), if that is lower, and releases the hold. Such a path takes no
-  new cell, since every packet that arrives on it is dropped.
+  to occ(h) as it stands in that cycle, if that is lower, and releases the
+  hold. This takes the place of the rules above, so an ADD does not take
+  the same cells off again. Such a path takes no new cell, since every
+  packet that arrives on it is dropped.
 * Reset and the router clear set B(h) to zero and release it. A link
   going down leaves it as it is.
 
@@ -716,17 +718,18 @@ it lower B(h) to the cells that the path still holds.
 
 The buffer keeps G(h), B(h) and C from the records that the receiver
 presents and from the path change events, and presents R to the receiver
-as a register. A record presented in cycle t shows in R from cycle t + 4
-at the latest. A SET of h picked in cycle t is presented in cycle t + 2
-and takes the target and G(h) of cycle t. The receiver registers R, so a
+as a register. A record presented in cycle t reaches G(h) at the end of
+cycle t + 1 and C and R at the end of cycle t + 2, so it shows in R from
+cycle t + 3. A SET of h picked in cycle t is presented in cycle t + 2 and
+takes the target and G(h) of cycle t. The receiver registers R, so a
 raise is picked in cycle t only if R was above zero in cycle t - 1, and
-that R sizes it. Its SET shows in R from cycle t + 6, and no other raise
-SET is picked in cycles t + 1 to t + 6. The receiver tells a raise from a
-SET that lowers or keeps G(h) only in the stage after the pick, so it
-picks no SET in the cycle right after another, and none in a cycle in
-which it acts on a path change event either. ADDs go on being picked in
-all of these cycles, and so do SETs that lower or keep G(h) from cycle
-t + 2.
+that R sizes it. Its SET shows in R from cycle t + 5, and the receiver,
+which allows the room one cycle more, picks no other raise SET in cycles
+t + 1 to t + 6. The receiver tells a raise from a SET that lowers or keeps
+G(h) only in the stage after the pick, so it picks no SET in the cycle
+right after another, and none in a cycle in which it acts on a path change
+event either. ADDs go on being picked in all of these cycles, and so do
+SETs that lower or keep G(h) from cycle t + 2.
 
 For example, a path with PCA 1 and ISE set is set up again with PCA 8
 while the reader holds three of its packets, one in a dedicated cell and

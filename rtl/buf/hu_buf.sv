@@ -73,6 +73,7 @@ module hu_buf #(
   logic        [  NumQueues-1:0] admit_select;
   logic                          admit_shared;
   logic                          drop_overflow;
+  logic                          drop_counted;
   logic                          drop_nopath;
   logic                          pkt_open;
   logic                          store_wr_en;
@@ -92,26 +93,33 @@ module hu_buf #(
   // Free list
   cell_t                         free_head;
   logic        [  CountBits-1:0] free_count;
+  logic                          free_any;
+  logic                          reserve_ok;
 
   // Per cell
   logic        [      Cells-1:0] cell_done;
   logic        [      Cells-1:0] cell_poison;
   logic        [      Cells-1:0] cell_poison_in;
-  logic        [            3:0] cell_end        [    Cells];
+  logic        [            3:0] cell_end       [    Cells];
 
   // Per queue
-  logic        [  CountBits-1:0] queue_count     [NumQueues];
-  cell_t                         queue_head      [NumQueues];
-  occ_t                          occ             [NumQueues];
+  logic        [  CountBits-1:0] queue_count    [NumQueues];
+  cell_t                         queue_head     [NumQueues];
+  occ_t                          occ            [NumQueues];
   logic        [  NumQueues-1:0] path_valid;
   logic        [  NumQueues-1:0] path_ise;
   logic        [  NumQueues-1:0] path_set_on;
-  logic        [            2:0] path_set        [NumQueues];
-  logic        [            6:0] pca_cfg         [NumQueues];
-  logic        [            6:0] pca_limit       [NumQueues];
-  logic        [            6:0] pca             [NumQueues];
-  logic        [            6:0] pca_class       [NumQueues];
+  logic        [            2:0] path_set       [NumQueues];
+  logic        [            6:0] pca_cfg        [NumQueues];
+  logic        [            6:0] pca_limit      [NumQueues];
+  logic        [            6:0] pca            [NumQueues];
+  logic        [            6:0] pca_class      [NumQueues];
   logic        [  NumQueues-1:0] pca_step;
+  logic        [            6:0] bound          [NumQueues];
+  logic        [  NumQueues-1:0] bound_hold;
+  logic        [            6:0] grant          [NumQueues];
+  logic        [           13:0] commit;
+  logic        [            6:0] room;
   occ_t                          shared_used;
 
   // Path events
@@ -213,11 +221,13 @@ module hu_buf #(
       .enq          (enq),
       .enqev        (enqev),
       .free_head    (free_head),
-      .free_count   (free_count),
+      .free_any     (free_any),
+      .reserve_ok   (reserve_ok),
       .occ          (occ),
       .pca          (pca_class),
       .path_valid   (path_valid),
       .path_ise     (path_ise),
+      .path_counted (path_set_on),
       .shared_used  (shared_used),
       .detach       (detach),
       .pev_queue    (pev_queue),
@@ -230,6 +240,7 @@ module hu_buf #(
       .admit_select (admit_select),
       .admit_shared (admit_shared),
       .drop_overflow(drop_overflow),
+      .drop_counted (drop_counted),
       .drop_nopath  (drop_nopath),
       .pkt_open     (pkt_open),
       .store_wr_en  (store_wr_en),
@@ -465,100 +476,53 @@ module hu_buf #(
     end
   end
 
-  // Allocation bound of a lane store. The partner spends the allocation it
-  // last saw, so after a cut it can still send up to the old value, less the
-  // returns it has had since our SET, and ADDs that we send before that SET
-  // refill it. A removal therefore moves the allocation into the bound and
-  // holds it there. A SET or SYNC whose value the written allocation covers
-  // releases the hold, and from then on every ADD lowers the bound by its
-  // count. A SET or SYNC above the written value was formed before a later
-  // cut and is held like one. pca_limit is worked out a cycle ahead, so the
-  // classification compares no wider than before.
+  // Allocation bound and committed cells of a lane store
   if (IsLane) begin : g_bound
-    logic                   rec_valid_q;
-    crec_t                  rec_q;
-    queue_t                 rec_queue;
-    logic                   rec_on_event;
-    logic   [          6:0] bound        [NumQueues];
-    logic   [NumQueues-1:0] bound_hold;
-    logic   [          6:0] rec_bound;
-    logic                   rec_hold;
-    logic   [          6:0] rec_limit;
-    logic   [          6:0] event_base;
-    logic   [          6:0] event_bound;
-    logic                   event_hold;
-    logic   [          6:0] event_limit;
-
-    always_ff @(posedge clk) begin
-      if (rst || clear_q) rec_valid_q <= 1'b0;
-      else rec_valid_q <= cret.rec_valid && (cret.rec.hopid != '0);
-    end
-
-    always_ff @(posedge clk) rec_q <= cret.rec;
-
-    assign rec_queue = queue_t'(rec_q.hopid);
-    assign rec_on_event = rec_valid_q && pev_valid && (rec_queue == pev_queue);
-
-    // Record sent
-    always_comb begin
-      logic [6:0] old_bound;
-      old_bound = bound[rec_queue];
-      rec_bound = old_bound;
-      rec_hold  = bound_hold[rec_queue];
-      if (rec_q.op == CrecAdd) begin
-        if (!bound_hold[rec_queue]) begin
-          rec_bound = (rec_q.count >= 8'(old_bound)) ? '0 : old_bound - 7'(rec_q.count);
-        end
-      end else if ((rec_q.op == CrecSet) || (rec_q.op == CrecSync)) begin
-        rec_hold = rec_q.count > 8'(pca_cfg[rec_queue]);
-        if (rec_hold && (rec_q.count > 8'(old_bound))) rec_bound = 7'(rec_q.count);
-      end
-      rec_limit = (pca_cfg[rec_queue] > rec_bound) ? pca_cfg[rec_queue] : rec_bound;
-    end
-
-    // Path event, after a record of the same cycle
-    always_comb begin
-      event_base = rec_on_event ? rec_bound : bound[pev_queue];
-      event_hold = pev_removal || (rec_on_event ? rec_hold : bound_hold[pev_queue]);
-      event_bound = (pev_removal && (pca_cfg[pev_queue] > event_base)) ?
-          pca_cfg[pev_queue] : event_base;
-      event_limit = (pev_new.dw0.credits > event_bound) ? pev_new.dw0.credits : event_bound;
-    end
-
-    always_ff @(posedge clk) begin
-      if (rst || clear_q) begin
-        for (int q = 0; q < NumQueues; q++) begin
-          bound[q] <= '0;
-          pca_limit[q] <= '0;
-        end
-        bound_hold <= '0;
-      end else begin
-        for (int q = 0; q < NumQueues; q++) begin
-          if (pev_valid && (pev_queue == queue_t'(q))) begin
-            bound[q] <= event_bound;
-            bound_hold[q] <= event_hold;
-            pca_limit[q] <= event_limit;
-          end else if (rec_valid_q && (rec_queue == queue_t'(q))) begin
-            bound[q] <= rec_bound;
-            bound_hold[q] <= rec_hold;
-            pca_limit[q] <= rec_limit;
-          end
-        end
-      end
-    end
-
-    logic [7:0] unused_rec_held;
-
-    assign unused_rec_held = rec_q.held;
+    hu_buf_bound #(
+        .NumQueues(NumQueues),
+        .DedCells (Cells - NfcCells - PoolCells)
+    ) u_bound (
+        .clk           (clk),
+        .rst           (rst),
+        .clear         (clear_q),
+        .rec_valid     (cret.rec_valid),
+        .rec           (cret.rec),
+        .event_valid   (pathev.valid),
+        .event_hopid   (pathev.hopid),
+        .event_old     (pathev.old_entry),
+        .event_new     (pathev.new_entry),
+        .pev_valid     (pev_valid),
+        .pev_queue     (pev_queue),
+        .pev_credits   (pev_new.dw0.credits),
+        .pev_path_valid(pev_new.dw1.valid),
+        .pca_cfg       (pca_cfg),
+        .path_valid    (path_valid),
+        .occ           (occ),
+        .pca_limit     (pca_limit),
+        .bound         (bound),
+        .bound_hold    (bound_hold),
+        .grant         (grant),
+        .commit        (commit),
+        .room          (room)
+    );
   end else begin : g_no_bound
     logic unused_rec;
 
     assign unused_rec = cret.rec_valid ^ (^cret.rec);
+    assign commit = '0;
+    assign room = '0;
 
     always_comb begin
-      for (int q = 0; q < NumQueues; q++) pca_limit[q] = pca_cfg[q];
+      for (int q = 0; q < NumQueues; q++) begin
+        pca_limit[q] = pca_cfg[q];
+        bound[q] = '0;
+        grant[q] = '0;
+      end
+      bound_hold = '0;
     end
   end
+
+  assign cret.room = room;
 
   //--------------------------------------------------------------------------
   // Dequeue. The request cycle reads the head and its descriptor; the next
@@ -750,31 +714,68 @@ module hu_buf #(
   hu_buf_free #(
       .Cells(Cells)
   ) u_free (
-      .clk   (clk),
-      .rst   (rst),
-      .clear (clear_q),
-      .pop   (admit),
-      .head  (free_head),
-      .count (free_count),
-      .push_a(dfree_valid),
-      .cell_a(dfree_cell),
-      .push_b(wfree_valid),
-      .cell_b(wfree_cell)
+      .clk     (clk),
+      .rst     (rst),
+      .clear   (clear_q),
+      .pop     (admit),
+      .head    (free_head),
+      .count   (free_count),
+      .nonempty(free_any),
+      .push_a  (dfree_valid),
+      .cell_a  (dfree_cell),
+      .push_b  (wfree_valid),
+      .cell_b  (wfree_cell)
   );
+
+  // Free cells and the cells of HopID 0 together, which must stay above the
+  // reserve for any other HopID to take a cell. A free of another HopID adds
+  // one and an admission to another HopID takes one. The admission is late,
+  // so it is applied in the next cycle, where it picks one of two registered
+  // compares.
+  logic [CountBits-1:0] reserve_base;
+  logic [CountBits-1:0] reserve_sum;
+  logic [CountBits-1:0] reserve_next;
+  logic                 reserve_taken;
+  logic                 reserve_above;
+  logic                 reserve_above_one;
+
+  assign reserve_sum = reserve_base - CountBits'(reserve_taken);
+  assign reserve_next = reserve_sum + CountBits'(dfree_valid && (dfree_queue != '0)) +
+      CountBits'(wfree_valid && (wfree_queue != '0));
+  assign reserve_ok = reserve_taken ? reserve_above_one : reserve_above;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear_q) begin
+      reserve_base <= CountBits'(Cells);
+      reserve_taken <= 1'b0;
+      reserve_above <= Cells > NfcCells;
+      reserve_above_one <= Cells > NfcCells + 1;
+    end else begin
+      reserve_base <= reserve_next;
+      reserve_taken <= admit && (sop_queue != '0);
+      reserve_above <= 32'(reserve_next) > NfcCells;
+      reserve_above_one <= 32'(reserve_next) > NfcCells + 1;
+    end
+  end
 
   // Frees count as if applied after this cycle's admission, deq before walk.
   // Admission is decided late, so each free is compared against its
-  // allocation for both outcomes, and admit only picks the result. The three
-  // changes are registered and added to the count in the next cycle, which
-  // keeps the adder off the admission path. shared_used is that sum, so it
-  // is up to date in every cycle.
+  // allocation for both outcomes, which are registered with whether the
+  // admission met the free's queue, and the next cycle picks one. The three
+  // changes are added to the count there, which keeps the adder off the
+  // admission path. shared_used is that sum, so it is up to date in every
+  // cycle.
   logic deq_over_kept;
   logic deq_over_admit;
   logic walk_over_kept;
   logic walk_over_admit;
   logic walk_after_deq;
-  logic shared_dec_deq;
-  logic shared_dec_walk;
+  logic deq_dec_kept_q;
+  logic deq_dec_taken_q;
+  logic deq_taken_q;
+  logic walk_dec_kept_q;
+  logic walk_dec_taken_q;
+  logic walk_taken_q;
   logic shared_add_q;
   logic shared_dec_deq_q;
   logic shared_dec_walk_q;
@@ -789,28 +790,34 @@ module hu_buf #(
   assign deq_over_admit = occ_t'(occ_deq + occ_t'(1)) > occ_t'(pca[dfree_queue]);
   assign walk_over_kept = occ_walk > occ_t'(pca[wfree_queue]);
   assign walk_over_admit = occ_t'(occ_walk + occ_t'(1)) > occ_t'(pca[wfree_queue]);
-  // An admission that lifts pca moves the limit with the cell, so the frees
-  // compare as if nothing was admitted.
-  assign shared_dec_deq = dfree_valid && (dfree_queue != '0) &&
-      ((admit && (sop_queue == dfree_queue) && !pca_step[dfree_queue]) ?
-       deq_over_admit : deq_over_kept);
-  assign shared_dec_walk = wfree_valid && (wfree_queue != '0) &&
-      ((admit && (sop_queue == wfree_queue) && !pca_step[wfree_queue]) ?
-       walk_over_admit : walk_over_kept);
-
   always_ff @(posedge clk) begin
     if (rst || clear_q || !IsLane) begin
       shared_base <= '0;
       shared_add_q <= 1'b0;
-      shared_dec_deq_q <= 1'b0;
-      shared_dec_walk_q <= 1'b0;
+      deq_dec_kept_q <= 1'b0;
+      deq_dec_taken_q <= 1'b0;
+      deq_taken_q <= 1'b0;
+      walk_dec_kept_q <= 1'b0;
+      walk_dec_taken_q <= 1'b0;
+      walk_taken_q <= 1'b0;
     end else begin
       shared_base <= shared_used;
       shared_add_q <= admit_shared;
-      shared_dec_deq_q <= shared_dec_deq;
-      shared_dec_walk_q <= shared_dec_walk;
+      // An admission that lifts pca moves the limit with the cell, so the
+      // free compares as if nothing was admitted
+      deq_dec_kept_q <= dfree_valid && (dfree_queue != '0) && deq_over_kept;
+      deq_dec_taken_q <= dfree_valid && (dfree_queue != '0) &&
+          (pca_step[dfree_queue] ? deq_over_kept : deq_over_admit);
+      deq_taken_q <= admit && (sop_queue == dfree_queue);
+      walk_dec_kept_q <= wfree_valid && (wfree_queue != '0) && walk_over_kept;
+      walk_dec_taken_q <= wfree_valid && (wfree_queue != '0) &&
+          (pca_step[wfree_queue] ? walk_over_kept : walk_over_admit);
+      walk_taken_q <= admit && (sop_queue == wfree_queue);
     end
   end
+
+  assign shared_dec_deq_q = deq_taken_q ? deq_dec_taken_q : deq_dec_kept_q;
+  assign shared_dec_walk_q = walk_taken_q ? walk_dec_taken_q : walk_dec_kept_q;
 
   assign shared_used = shared_base + occ_t'(shared_add_q) - occ_t'(shared_dec_deq_q) -
       occ_t'(shared_dec_walk_q);
@@ -867,7 +874,7 @@ module hu_buf #(
       .rst             (rst),
       .clear           (clear_q),
       .overflow        (drop_overflow),
-      .overflow_counted(drop_overflow && path_set_on[sop_queue]),
+      .overflow_counted(drop_counted),
       .overflow_set    (path_set[sop_queue]),
       .nopath_drop     (drop_nopath),
       .nopath_walk     (walk_step),

@@ -21,6 +21,7 @@ rtl/buf/hu_buf_store.sv
 rtl/buf/hu_buf_wr.sv
 rtl/buf/hu_buf_rd.sv
 rtl/buf/hu_buf_cnt.sv
+rtl/buf/hu_buf_bound.sv
 rtl/buf/hu_buf_queue.sv
 rtl/buf/hu_buf.sv
 rtl/lane_rx/hu_lane_rx_credit.sv
@@ -35,6 +36,7 @@ dv/unit/buf/tb_buf_stream.sv
 dv/unit/buf/tb_buf_setup.sv
 dv/unit/buf/tb_buf_rewrite.sv
 dv/unit/buf/tb_buf_lower.sv
+dv/unit/buf/tb_buf_commit.sv
 formal/hu_buf_queue_chk.sv
 formal/hu_buf_queue_bind.sv
 dv/unit/buf/tb_buf_reuse.sv
