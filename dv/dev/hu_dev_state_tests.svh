@@ -29,10 +29,11 @@
   //--------------------------------------------------------------------------
   // Downstream transmit sides at upstream loss
 
-  // A beat presented before the loss must stay unchanged until it is taken,
-  // so an eop beat that was waiting on ready in the loss cycle still
-  // delivers its packet intact. Every other packet of old traffic must end
-  // poisoned or not at all.
+  // The router forwards as usual up to the end of the loss cycle, two cycles
+  // after p0_link_up falls, so only beats taken after it are judged. A beat
+  // presented before then must stay unchanged until it is taken, so an eop
+  // beat still waiting on ready delivers its packet intact. Every other
+  // packet of old traffic must end poisoned or not at all.
   bit loss_watch = 0;
   longint loss_cycle = -1;
   bit held_eop[3];
@@ -69,7 +70,7 @@
     held_framing[port] = tx_framing(port);
   endfunction
 
-  function automatic void beat_after_loss(int port);
+  function automatic void beat_after_loss(int port, bit judged);
     bit one_beat;
     if (!(pin_tx_valid[port] && pin_tx_ready[port])) return;
     one_beat = pin_tx_sop[port] && pin_tx_eop[port] && pin_tx_eop_dw[port] >= pin_tx_sop_dw[port];
@@ -80,20 +81,19 @@
       else held_delivered[port]++;
       return;
     end
-    if ((one_beat || ends_open(pin_tx_sop[port], pin_tx_eop[port], pin_tx_sop_dw[port],
-                               pin_tx_eop_dw[port])) && !pin_tx_poison[port])
+    if (judged && !pin_tx_poison[port] && (one_beat || ends_open(
+        pin_tx_sop[port], pin_tx_eop[port], pin_tx_sop_dw[port], pin_tx_eop_dw[port])))
       intact_after[port]++;
   endfunction
 
   always @(posedge clk) begin
     if (!rst && loss_watch) begin
-      if (loss_cycle < 0 && !p0_link_up) begin
-        loss_cycle = cycle;
-        held_at_loss(1);
-        held_at_loss(2);
-      end else if (loss_cycle >= 0) begin
-        beat_after_loss(1);
-        beat_after_loss(2);
+      if (loss_cycle < 0 && !p0_link_up) loss_cycle = cycle;
+      if (loss_cycle >= 0) begin
+        for (int p = 1; p < 3; p++) begin
+          if (cycle > loss_cycle) beat_after_loss(p, cycle > loss_cycle + 2);
+          if (cycle <= loss_cycle + 2 && !held_eop[p]) held_at_loss(p);
+        end
       end
     end
   end
