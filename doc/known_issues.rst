@@ -686,11 +686,6 @@ that case.
 Weaknesses found by review and probes
 =====================================
 
-* ``dev.dev_loss`` fails on seeds 8, 9 and 16 (the listed seeds 1, 3, 5
-  and 6 pass): one packet of the old traffic leaves port 1 or 2 intact
-  after the upstream loss at cycle 1832. This was seen by running more
-  seeds of the test and was not traced.
-
 * The lane egress packs a packet's payload without masking the bytes past
   its Length, because the internal stream guarantees they are zero. A
   producer that broke that rule would put non-zero idle DWs on the lane,
@@ -709,13 +704,6 @@ Weaknesses found by review and probes
 * A packet that starts on a downstream port in the cycle of upstream loss
   is finished as a poisoned zero beat. The disconnect tests accept it
   because it is poisoned.
-* With one more process in the device testbench, which shifts the random
-  traffic of every test, ``dev.dev_loss`` with seed 6 saw one packet of the
-  old traffic leave port 1 and one leave port 2 intact after upstream loss
-  (loss at cycle 1832), with the RTL of this tree and of the tree before
-  the PCIe idle change alike. The test as listed does not reach that case.
-  It was not traced, so it may be a fault of the lane egress at loss or of
-  the test's watch.
 * After a path takes over a free crossbar flow while strays of its own
   queue still wait, its egress picks that flow again after each ask that
   is turned into a stray discard, so other flows of the same Priority on
