@@ -146,7 +146,9 @@ module hu_buf_chk #(
 
   // A disable condition reads current values, and clear has already fallen
   // at the edge that closes its cycle, so a registered copy masks the clear
-  // cycle itself, whose beats are dropped.
+  // cycle itself, whose beats are dropped. A reset is not masked that way,
+  // so the properties that look ahead carry the sampled reset in their
+  // antecedent.
   logic clear_q;
 
   always_ff @(posedge clk) begin
@@ -167,7 +169,7 @@ module hu_buf_chk #(
       rst
   ) |-> !enq_valid && !req_valid);
   a_rd_hold :
-  assert property (rd_valid && !rd_ready |=> rd_valid && $stable(rd_bundle));
+  assert property (!rst && rd_valid && !rd_ready |=> rd_valid && $stable(rd_bundle));
   a_one_response :
   assert property (resp_valid |-> outstanding > 0);
   a_one_request :
@@ -215,7 +217,7 @@ module hu_buf_chk #(
     assert property (32'(occ[0]) <= NfcCells);
   end else begin : g_wait
     a_enq_hold :
-    assert property (enq_valid && !enq_ready |=> enq_valid);
+    assert property (!rst && enq_valid && !enq_ready |=> enq_valid);
     a_within_alloc :
     assert property (IsCtl || !alloc_over);
   end

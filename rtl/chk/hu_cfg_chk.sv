@@ -50,7 +50,7 @@ module hu_cfg_chk
 
   a_skid_loaded :
   assert property (@(posedge clk) disable iff (rst)
-      req_valid && req_ready && !taken && !upstream_loss |=> skid_full);
+      !rst && req_valid && req_ready && !taken && !upstream_loss |=> skid_full);
 
   // Every DW taken is answered exactly four cycles later
   a_resp_follows_req :

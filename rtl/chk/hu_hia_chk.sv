@@ -126,17 +126,19 @@ module hu_hia_chk
   end
 
   // AXI4 channels hold their payload until taken
-  assert property (@(posedge clk) disable iff (rst) arvalid && !arready |=> arvalid && $stable(
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && arvalid && !arready |=> arvalid && $stable(
       {arid, araddr, arlen, arsize, arburst}
   ))
   else $error("AR changed while stalled");
 
-  assert property (@(posedge clk) disable iff (rst) awvalid && !awready |=> awvalid && $stable(
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && awvalid && !awready |=> awvalid && $stable(
       {awid, awaddr, awlen, awsize, awburst}
   ))
   else $error("AW changed while stalled");
 
-  assert property (@(posedge clk) disable iff (rst) wvalid && !wready |=> wvalid && $stable(
+  assert property (@(posedge clk) disable iff (rst) !rst && wvalid && !wready |=> wvalid && $stable(
       {wdata, wstrb, wlast}
   ))
   else $error("W changed while stalled");
@@ -170,12 +172,14 @@ module hu_hia_chk
   else $error("R or B not ready");
 
   // AXI4-Lite: responses held until taken, one write and one read at a time
-  assert property (@(posedge clk) disable iff (rst) s_bvalid && !s_bready |=> s_bvalid && $stable(
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && s_bvalid && !s_bready |=> s_bvalid && $stable(
       s_bresp
   ))
   else $error("AXI4-Lite B changed while stalled");
 
-  assert property (@(posedge clk) disable iff (rst) s_rvalid && !s_rready |=> s_rvalid && $stable(
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && s_rvalid && !s_rready |=> s_rvalid && $stable(
       {s_rdata, s_rresp}
   ))
   else $error("AXI4-Lite R changed while stalled");
@@ -190,7 +194,7 @@ module hu_hia_chk
   // Into the router: held while stalled, framed by the length. A clear
   // drops the beat on offer, because the buffer behind enq is emptied too.
   assert property (@(posedge clk) disable iff (rst)
-      enq_valid && !enq_ready && !clear |=> enq_valid && $stable(
+      !rst && enq_valid && !enq_ready && !clear |=> enq_valid && $stable(
       {enq_sop, enq_eop, enq_data, enq_desc}
   ))
   else $error("enq changed while stalled");

@@ -32,7 +32,9 @@ module hu_lane_rx_chk #(
 
   // A disable condition reads current values, and clear has already fallen
   // at the edge that closes its cycle, so a registered copy masks the clear
-  // cycle itself, whose beats are dropped.
+  // cycle itself, whose beats are dropped. A reset is not masked that way,
+  // so the properties that look ahead carry the sampled reset in their
+  // antecedent.
   logic clear_q;
 
   always_ff @(posedge clk) begin
@@ -91,7 +93,7 @@ module hu_lane_rx_chk #(
   else $error("lane ingress: buffer not ready");
 
   a_lookup :
-  assert property (look_req |=> look_valid)
+  assert property (!rst && look_req |=> look_valid)
   else $error("lane ingress: lookup without a result");
 
   // Internal packets: framed, consecutive, never longer than their Length
@@ -104,7 +106,7 @@ module hu_lane_rx_chk #(
   else $error("lane ingress: sop inside a packet");
 
   a_enq_consecutive :
-  assert property (enq_valid && !enq_eop |=> enq_valid && !enq_sop)
+  assert property (!rst && enq_valid && !enq_eop |=> enq_valid && !enq_sop)
   else $error("lane ingress: gap inside a packet");
 
   a_enq_beats :
@@ -171,13 +173,13 @@ module hu_lane_rx_chk #(
 
   a_resync_first :
   assert property (disable iff (rst || clear || clear_q || !link_ok)
-                   crec_valid && crec.op == CrecSharedSet |=> crec_valid && crec.op == CrecSync &&
-                   crec.hopid == hopid_t'(1))
+                   !rst && crec_valid && crec.op == CrecSharedSet |=>
+                   crec_valid && crec.op == CrecSync && crec.hopid == hopid_t'(1))
   else $error("lane ingress: SHARED_SET not followed by SYNC of HopID 1");
 
   a_resync_next :
   assert property (disable iff (rst || clear || clear_q || !link_ok)
-                   crec_valid && crec.op == CrecSync && crec.hopid != LastHopId |=>
+                   !rst && crec_valid && crec.op == CrecSync && crec.hopid != LastHopId |=>
                    crec_valid && crec.op == CrecSync && crec.hopid == $past(
       crec.hopid
   ) + 1'b1)
@@ -185,7 +187,7 @@ module hu_lane_rx_chk #(
 
   a_resync_done :
   assert property (disable iff (rst || clear || clear_q || !link_ok)
-                   crec_valid && crec.op == CrecSync && crec.hopid == LastHopId |=>
+                   !rst && crec_valid && crec.op == CrecSync && crec.hopid == LastHopId |=>
                    crec_valid && crec.op == CrecSyncDone)
   else $error("lane ingress: SYNC_DONE missing after the last SYNC");
 

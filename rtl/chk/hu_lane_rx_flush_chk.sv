@@ -34,8 +34,8 @@ module hu_lane_rx_flush_chk (
   end
 
   a_flush_busy_rise :
-  assert property (path_event && path_event_hopid != '0 && path_event_old_valid |->
-                   ##[0:3] flush_busy)
+  assert property (!rst && !clear && path_event && path_event_hopid != '0 &&
+                   path_event_old_valid |-> ##[0:3] flush_busy)
   else $error("lane ingress: flush_busy late after a path change event");
 
   a_flush_busy_held :

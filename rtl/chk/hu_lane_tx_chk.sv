@@ -202,7 +202,7 @@ module hu_lane_tx_chk
   a_lane_stable :
   assert property (@(posedge clk)
       disable iff (rst || !link_up || link_recovery || !link_up_pin || link_recovery_pin)
-      lane_valid && !lane_ready |=> lane_valid && $stable(
+      !rst && lane_valid && !lane_ready |=> lane_valid && $stable(
       lane_data
   ) && $stable(
       lane_sop

@@ -42,7 +42,7 @@ module hu_link_chk (
   assert property (@(posedge clk) disable iff (rst) !(remove_paths && upstream_loss));
   a_notify_stable :
   assert property (@(posedge clk) disable iff (rst)
-      notify_valid && !notify_ready && !clear |=> notify_valid && $stable(
+      !rst && notify_valid && !notify_ready && !clear |=> notify_valid && $stable(
       notify_unplug
   ));
   a_queue_bound :

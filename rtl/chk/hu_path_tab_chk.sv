@@ -37,13 +37,13 @@ module hu_path_tab_chk (
   else $error("path table: lookup result not one cycle after its request");
 
   a_lookup_control :
-  assert property (look_req && look_hopid == '0 |=> look_entry.dw1.valid &&
+  assert property (!rst && look_req && look_hopid == '0 |=> look_entry.dw1.valid &&
                    look_entry.dw1.priority_ == PrioControl && look_entry.dw0 == '0)
   else $error("path table: entry 0 is not the control entry");
 
   // Configuration reads answer two cycles later
   a_read_latency :
-  assert property (rd_valid && !clear ##1 !clear |=> rd_resp_valid)
+  assert property (rd_valid && !rst && !clear ##1 !clear |=> rd_resp_valid)
   else $error("path table: read without a response two cycles later");
 
   a_read_spurious :

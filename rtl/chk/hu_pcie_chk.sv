@@ -104,7 +104,7 @@ module hu_pcie_chk
   // tunneled packets into the store
   a_enq_stable :
   assert property (@(posedge clk) disable iff (rst || clear)
-      enq_valid && !enq_ready && !clear |=> enq_valid && $stable(
+      !rst && enq_valid && !enq_ready && !clear |=> enq_valid && $stable(
       enq_data
   ) && $stable(
       enq_sop

@@ -70,19 +70,21 @@ module hu_stream_chk #(
   assert property (@(posedge clk) HasReady && rst |-> !(valid && ready));
 
   // Held until taken. A link that drops or enters Recovery may end a
-  // packet early or withdraw a beat, so link_ok low lifts the rules.
+  // packet early or withdraw a beat, so link_ok low lifts the rules, and so
+  // does a reset, which both sides take.
   a_valid_held :
-  assert property (@(posedge clk) disable iff (rst || !link_ok) HasReady && valid && !ready |=> valid);
+  assert property (@(posedge clk) disable iff (rst || !link_ok)
+      HasReady && !rst && valid && !ready |=> valid);
 
   a_payload_stable :
   assert property (@(posedge clk) disable iff (rst || !link_ok)
-      HasReady && valid && !ready |=> $stable(
+      HasReady && !rst && valid && !ready |=> $stable(
       {sop, eop, payload}
   ));
 
   a_dw_stable :
   assert property (@(posedge clk) disable iff (rst || !link_ok)
-      Packed && HasReady && valid && !ready |=> $stable(
+      Packed && HasReady && !rst && valid && !ready |=> $stable(
       {sop_dw, eop_dw, data}
   ));
 

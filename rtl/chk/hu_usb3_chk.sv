@@ -111,7 +111,7 @@ module hu_usb3_chk
   // value after the edge.
   a_enq_stable :
   assert property (@(posedge clk) disable iff (rst || clear)
-      enq_valid && !enq_ready && !clear |=> enq_valid && $stable(
+      !rst && enq_valid && !enq_ready && !clear |=> enq_valid && $stable(
       enq_data
   ) && $stable(
       enq_sop
@@ -172,7 +172,7 @@ module hu_usb3_chk
   // link items
   a_link_stable :
   assert property (@(posedge clk) disable iff (rst || clear)
-      to_link_valid && !to_link_ready && !clear |=> to_link_valid && $stable(
+      !rst && to_link_valid && !to_link_ready && !clear |=> to_link_valid && $stable(
       to_link_data
   ) && $stable(
       to_link_sop

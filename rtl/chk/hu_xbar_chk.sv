@@ -37,7 +37,9 @@ module hu_xbar_chk
 
   // A disable reads current values, and the registered clear has already
   // fallen at the edge that closes its cycle, so a copy of it masks the
-  // cycle whose values that edge samples
+  // cycle whose values that edge samples. A reset is not masked that way,
+  // so the properties that look ahead carry the sampled reset in their
+  // antecedent.
   logic clear_d;
   logic off;
 
@@ -75,7 +77,7 @@ module hu_xbar_chk
 
     a_stray_candidate :
     assert property (@(posedge clk) disable iff (off)
-        (stray_waiting[i] != '0) && !stray_take[i] && !removal[i] |=> drain_valid[i]);
+        !rst && (stray_waiting[i] != '0) && !stray_take[i] && !removal[i] |=> drain_valid[i]);
 
     // the ingress registers its take, so the count it read is a cycle old
     a_stray_take_counted :
@@ -85,9 +87,10 @@ module hu_xbar_chk
 
   // A beat is taken only while the ingress owns the egress of its head
   // packet, and the registered read ready follows a head and an owner that
-  // held since the cycle before. The head may show while the buffer's
-  // answer is still owed, and the ready can then rise for a packet that is
-  // refused in that cycle, but the buffer sends no beat for it.
+  // held since the cycle before, with no reset or clear between, since both
+  // clear the ready. The head may show while the buffer's answer is still
+  // owed, and the ready can then rise for a packet that is refused in that
+  // cycle, but the buffer sends no beat for it.
   for (genvar i = 0; i < NumXp; i++) begin : g_ready
     logic owns_head;
 
@@ -105,7 +108,7 @@ module hu_xbar_chk
     logic [XpBits-1:0] egress_before;
 
     always_ff @(posedge clk) begin
-      held_before   <= head_valid[i] && owns_head && !head_pop[i];
+      held_before   <= head_valid[i] && owns_head && !head_pop[i] && !rst && !clear;
       egress_before <= head_egress[i];
     end
 

@@ -38,7 +38,9 @@ module hu_xbar_ingress_chk #(
 
   // A disable reads current values, and the registered clear has already
   // fallen at the edge that closes its cycle, so a copy of it masks the
-  // cycle whose values that edge samples
+  // cycle whose values that edge samples. A reset is not masked that way,
+  // so the properties that look ahead carry the sampled reset in their
+  // antecedent.
   logic clear_d;
   logic off;
 
@@ -81,7 +83,7 @@ module hu_xbar_ingress_chk #(
   // The removal of its queue withdraws it too.
   a_request_held :
   assert property (@(posedge clk) disable iff (off)
-      deq_req_valid && !deq_req_ready && !clear && !out_removed |=> deq_req_valid && $stable(
+      !rst && deq_req_valid && !deq_req_ready && !clear && !out_removed |=> deq_req_valid && $stable(
       {deq_req_queue, deq_req_egress}
   ));
 
@@ -110,13 +112,13 @@ module hu_xbar_ingress_chk #(
   // the crossbar registers its read ready from the head after the pop
   a_head_next :
   assert property (@(posedge clk) disable iff (off)
-      head_pop && next_valid |=> (ring_count != '0) && head_egress == $past(
+      !rst && head_pop && next_valid |=> (ring_count != '0) && head_egress == $past(
       next_egress
   ));
 
   a_head_kept :
   assert property (@(posedge clk) disable iff (off)
-      head_valid && !head_pop |=> (ring_count != '0) && head_egress == $past(
+      !rst && head_valid && !head_pop |=> (ring_count != '0) && head_egress == $past(
       head_egress
   ));
 

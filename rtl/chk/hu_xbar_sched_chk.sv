@@ -43,7 +43,9 @@ module hu_xbar_sched_chk #(
 
   // A disable reads current values, and the registered clear has already
   // fallen at the edge that closes its cycle, so a copy of it masks the
-  // cycle whose values that edge samples
+  // cycle whose values that edge samples. A reset is not masked that way,
+  // so the properties that look ahead carry the sampled reset in their
+  // antecedent.
   logic clear_d;
   logic off;
 
@@ -131,7 +133,7 @@ module hu_xbar_sched_chk #(
   // the debit
   a_spent_not_repicked :
   assert property (@(posedge clk) disable iff (off)
-      p_commit && p_spent && !discard |-> ##2 !s_valid || !s_picked[$past(
+      !rst && p_commit && p_spent && !discard |-> ##2 !s_valid || !s_picked[$past(
       p_flow, 2
   )]);
 
@@ -143,7 +145,7 @@ module hu_xbar_sched_chk #(
   ) && (elig == fast_flows));
 
   a_fast_picked :
-  assert property (@(posedge clk) disable iff (off) fast |=> s_valid && (s_picked == $past(
+  assert property (@(posedge clk) disable iff (off) !rst && fast |=> s_valid && (s_picked == $past(
       fast_flows
   )));
 
