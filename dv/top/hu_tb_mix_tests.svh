@@ -243,8 +243,20 @@
     cfg_read(SpaceRouter, 0, 0, 1, values);
   endtask
 
-  // Each round leaves the event number at another value at the reset
+  // Each round leaves the event number at another value at the reset. The
+  // plug events of the bring-up are acknowledged before the first round
+  // stops acknowledging, because an event still outstanding would hold back
+  // the error notification behind it.
   task automatic test_notif_reset();
+    int waited;
+    waited = 0;
+    while ((cm.hotplug_events < 2 || cm.ack_q.size() != 0) && waited < 3000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(cm.hotplug_events == 2 && cm.ack_q.size() == 0, $sformatf(
+          "%0d Hot Plug Events after the bring-up, expected 2, %0d not acknowledged",
+          cm.hotplug_events, cm.ack_q.size()));
     for (int extra = 0; extra < 4; extra++) notif_reset_round(extra);
   endtask
 
