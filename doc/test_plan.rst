@@ -343,7 +343,7 @@ allocation).
      - listed
    * - ``top.reset_outputs``, ``dev.reset_outputs``
      - both
-     - 30 resets of 2 to 5 cycles, each at a random point of traffic both ways on every lane, USB3 and PCIe port and the host ring, with ``tx_ready`` and the USB3 output ready drawn at random also while ``rst`` is high, credit records flowing and, in the host build, AXI4-Lite reads back to back up to the reset. Every valid output, ``lr_req``, ``irq`` and ``sleep_ready`` is low and the PCIe levels are at their reset values in every reset cycle, sampled at the pins. The test counts the resets that caught a unit's lane valid, credit record or RVALID high in the first reset cycle and requires each count to be nonzero, and the router carries traffic after the last reset
+     - 30 resets of 2 to 5 cycles, each at a random point of traffic both ways on every lane, USB3 and PCIe port and the host ring, with ``tx_ready`` and the USB3 output ready drawn at random also while ``rst`` is high, credit records flowing and, in the host build, AXI4-Lite reads back to back up to the reset. In the host build every third reset rises in the middle of a cycle in which a lane ingress presents a credit record at the pins. Every valid output, ``lr_req``, ``irq`` and ``sleep_ready`` is low and the PCIe levels are at their reset values in every reset cycle, sampled at the pins. The test counts the resets that caught a unit's lane valid, credit record or RVALID high in the first reset cycle and requires each count to be nonzero, and the router carries traffic after the last reset
      - listed
    * - ``top.path_race_setup``, ``top.path_race_remove``, ``dev.path_race_setup``, ``dev.path_race_remove``
      - both

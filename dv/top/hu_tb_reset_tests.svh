@@ -674,15 +674,26 @@
       // Register reads back to back from a random point up to the reset,
       // once the transmit ring holds every packet of the round
       while (!cm.tx_idle()) @(posedge clk);
-      repeat ($urandom_range(300, 20)) @(posedge clk);
+      if (round % 3 != 2) repeat ($urandom_range(300, 20)) @(posedge clk);
       cm.hold_bus();
       cm.s_axil_araddr <= 12'h000;
       cm.s_axil_arvalid <= 1;
       reads_on = 1;
       repeat ($urandom_range(30, 2)) @(posedge clk);
 
-      // Reset for 2 to 5 cycles; what is in flight is lost
+      // Reset for 2 to 5 cycles; what is in flight is lost. Every third
+      // round raises rst in the middle of a cycle in which a credit record
+      // leaves a lane ingress, while the lane traffic still drains, so that
+      // some resets surely catch one.
       hold = $urandom_range(5, 2);
+      if (round % 3 == 2) begin
+        int waited;
+        waited = 0;
+        do begin
+          @(negedge clk);
+          waited++;
+        end while (!(p0_crec_out_valid || p1_crec_out_valid) && waited < 400);
+      end
       $display("reset_outputs: round %0d, rst high from cycle %0d for %0d cycles", round, cycle,
                hold);
       rst <= 1;
