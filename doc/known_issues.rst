@@ -662,21 +662,20 @@ suite, ``dev.reset_loss`` and ``dev.reset_loss_s8`` under Verilator. The
 other host, device and two-router tests were not run under Verilator
 after this fix.
 
-``top.reset_outputs`` fails in the simulator on ``a_seq_step`` of the
-control unit's checker alone, after each of its resets that lasts two
-cycles. The test drives ``rst`` from the clock edge, so ``rst`` falls at the
-edge that closes the last reset cycle, the property is no longer disabled
-there, and its ``$past(notif_seq)`` reads the number from before the reset.
-The test's own checks pass. It is listed as known until the property
-leaves out the cycles that read across a reset.
-
-``top.notif_reset`` fails in both simulators. Over four rounds it leaves
-an error Notification unacknowledged (Notification Timeout 1) and resets
-the router for exactly one cycle. In the second round a Read Request past
-the router space gets no answer and nothing is sent again, and later
-``a_fast_picked`` of the port 1 scheduler (``g_out[3].u_sched``) fires, a
-property that reads ``$past`` across the one-cycle reset. Whether the
-missing answer is the router's or the testbench's was not traced.
+With the checkers leaving the edge of a reset out of every property that
+looks ahead, these tests pass under Verilator: ``top.first_record``,
+``top.rewrite_load``, ``top.pca_drop``, ``top.ese_recovery``,
+``top.hia_pad``, ``top.head_pcie``, ``top.head_usb3``, ``top.head_ctl``,
+``top.reset_outputs``, ``top.notif_reset``, ``dev.first_record``,
+``dev.rewrite_load``, ``dev.pca_drop``, ``dev.pcie_loss_stream``,
+``dev.ese_recovery``, ``dev.reset_outputs``, ``dev.loss_clear_two_partners``,
+``dev.reset_loss_streaming``, ``dev.head_pcie`` and the buffer, lane ingress
+and lane egress unit suites. In the simulator they pass as well, and so do
+the link, path table and USB3 unit suites, 13 configuration, 4 host
+interface, 9 PCIe and 8 crossbar unit tests, ``sys.unplug``,
+``sys.unplug_tlp``, ``sys.events``, the top-level and device reset, loss
+and first-cycle tests, and the 17 tests of ``make formal`` that bind the
+changed checkers. The other tests were not run with these checkers.
 
 The traffic mixes of the top-level ``head_*`` tests (PCIe, USB3 and
 control traffic sharing a lane egress) did not make ``a_head_kept`` fire
