@@ -107,8 +107,13 @@
     int seen;
     lane0.full_rate = 1;
     lane1.ready_percent = 0;
-    path_setup(Port0, 20, Port1, 40, 40, 4, 0, 0, 100);
-    path_setup(Port0, 21, Port1, 41, 40, 1, 0, 0, 100);
+
+    // The lane paths hold 32 of the 92 dedicated cells of adapter 1, so
+    // each flow gets 30 and its last 10 packets wait in the pool
+    lane0.send_shared[20] = 1;
+    lane0.send_shared[21] = 1;
+    path_setup(Port0, 20, Port1, 40, 30, 4, 1, 0, 100);
+    path_setup(Port0, 21, Port1, 41, 30, 1, 1, 0, 100);
     repeat (50) @(posedge clk);
     for (int i = 0; i < 40; i++) begin
       lane_send(0, data_pkt(4'h9, 20, 64));
@@ -137,6 +142,8 @@
     check(heavy == 32 && light == 8, $sformatf("Weight 4:1 measured as %0d:%0d, expected 32:8",
                                                heavy, light));
     lane0.full_rate = 0;
+    lane0.send_shared[20] = 0;
+    lane0.send_shared[21] = 0;
   endtask
 
   // Idle header latency: cycles from the header beat at port 0 receive to
