@@ -683,6 +683,22 @@ control traffic sharing a lane egress) did not make ``a_head_kept`` fire
 on the checker before its repair, so only ``buf.proto_cell_reuse`` shows
 that case.
 
+The lane partner models check that the router never grants more credit
+than its store has cells for (see the top-level testbench's README). The
+router does not yet answer a removal with SET(h, 0) or hold a raise back
+for room, which the interface specification asks for under "Committed
+cells" and "Path setup and removal", so this check fails twelve tests that
+pass otherwise. In ``top.rewrite_load`` and ``dev.rewrite_load`` every
+round removes a path of 30 cells and the partner keeps its allocation, so
+the fourth round takes it to 120 cells. The other ten are device tests
+whose paths allocate more than the 92 cells that the CM may give one Lane 0
+adapter: ``dev.disconnect``, ``dev.disconnect_s5`` and
+``dev.stray_load_q2`` (96 cells on adapter 1), ``dev.loss_target`` (96 on
+adapter 3), ``dev.reset_outputs`` (108 on adapter 1) and the five
+``discard_merge`` and ``discard_loss`` tests (120 on adapter 1). Once the
+router holds the excess back, those paths will wait for room, and their
+traffic has not been run that way.
+
 Weaknesses found by review and probes
 =====================================
 

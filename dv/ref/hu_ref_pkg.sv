@@ -74,6 +74,7 @@ package hu_ref_pkg;
   localparam int LanePool = 32;
   localparam int LaneNfc = 4;
   localparam int LaneCellsTotal = 128;
+  localparam int LaneDedicated = LaneCellsTotal - LaneNfc - LanePool;
 
   typedef byte unsigned bytes_t[$];
   typedef bit [31:0] dws_t[$];
@@ -718,6 +719,18 @@ package hu_ref_pkg;
         $error("%s: shared credit %0d above the pool %0d", name, shared, pool);
         errors++;
       end
+    endfunction
+
+    // Cells the partner has filled or may still fill on its credit, less the
+    // shared ones that fit in the pool. The receiver's store has
+    // LaneDedicated cells for the rest.
+    function int committed();
+      int cells;
+      int shared_used;
+      cells = 0;
+      for (int h = 1; h < 128; h++) cells += (credit[h] < 0) ? alloc[h] - credit[h] : alloc[h];
+      shared_used = shared_in_use();
+      return cells - ((shared_used < pool) ? shared_used : pool);
     endfunction
 
     // Everything returned: every credit back at its allocation

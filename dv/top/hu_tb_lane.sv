@@ -49,6 +49,12 @@ module hu_tb_lane #(
   bit send_shared[128];
   bit ignore_credit[128];
 
+  // The router never grants credit for more cells than its store has,
+  // whatever the CM writes. A test whose partner sends past its credit on
+  // purpose may turn this off.
+  bit commit_check = 1;
+  int commit_failures = 0;
+
   // Reset tests: beats and credit records also while rst is high
   bit drive_in_reset = 0;
   bit record_at_release = 0;
@@ -441,6 +447,7 @@ module hu_tb_lane #(
 
   function automatic void start_packet(lane_item item, int at);
     tx_credit.debit(item.packet.hopid);
+    check_commit($sformatf("a start on HopID %0d", item.packet.hopid));
     item.was_overrun = spacing.start(cycle, item.packet.header() ^ item.fault);
     if (item.was_overrun) overrun_count++;
     item.on_wire = 1;
@@ -469,6 +476,7 @@ module hu_tb_lane #(
     // The logical layer takes no record in a cycle without a working link
     if (!rst && crec_out_valid && link_up && !link_recovery) begin
       tx_credit.apply(crec_out);
+      check_commit($sformatf("record %07h", crec_out));
       case (crec_out[25:23])
         RecSharedSet: held_sum = 0;
         RecSync: held_sum += crec_out[7:0];
@@ -477,6 +485,20 @@ module hu_tb_lane #(
       endcase
     end
   end
+
+  // Checked after every record and every debit while synced. During a
+  // resync the HopIDs not yet synced keep stale counts, so it waits for
+  // SYNC_DONE.
+  function automatic void check_commit(string cause);
+    int cells;
+    if (!commit_check || !tx_credit.synced) return;
+    cells = tx_credit.committed();
+    if (cells <= LaneDedicated) return;
+    if (commit_failures < 10)
+      $error("%s: after %s at cycle %0d the partner's credit covers %0d cells outside the pool, the store has %0d",
+             Name, cause, cycle, cells, LaneDedicated);
+    commit_failures++;
+  endfunction
 
   // A router reset clears its credit state; a link that is up when reset
   // ends counts as just come up, so both ends resynchronize
@@ -723,7 +745,7 @@ module hu_tb_lane #(
   // Every cell back and every credit home
   function automatic int end_check();
     int found;
-    found = errors + tx_credit.errors + tx_credit.balance_errors();
+    found = errors + commit_failures + tx_credit.errors + tx_credit.balance_errors();
     for (int h = 1; h < 128; h++) begin
       if (rx_occ[h] != 0 || rx_ret[h] != 0) begin
         $error("%s: HopID %0d still holds %0d cells with %0d returns unsent", Name, h, rx_occ[h],
