@@ -699,6 +699,15 @@ adapter 3), ``dev.reset_outputs`` (108 on adapter 1) and the five
 router holds the excess back, those paths will wait for room, and their
 traffic has not been run that way.
 
+Three tests of each build, ``pca_reuse``, ``remove_reuse`` and
+``cut_wait``, check the grants within the committed cells ("Committed
+cells", second example, and "Path setup and removal") and fail on the
+router for the same reason. In ``pca_reuse`` the router grants SET(12, 7)
+while the store of the Lane 0 adapter is full, so the partner's seven
+packets of HopID 12 are dropped as Overflow. In ``remove_reuse`` the
+removal of HopID 20 sends no SET(20, 0), and in ``cut_wait`` SET(31, 30)
+goes out while the 40 cells of the lowered HopID 30 are still committed.
+
 Weaknesses found by review and probes
 =====================================
 

@@ -1282,7 +1282,9 @@
       "overrun_repeat": test_overrun_repeat();
       "end_stream": test_end_stream();
       "discard_merge", "discard_loss": run_count_test(name);
-      "first_record", "rewrite_load", "pca_drop", "ese_recovery": run_rewrite_test(name);
+      "first_record", "rewrite_load", "pca_drop", "ese_recovery", "pca_reuse", "remove_reuse",
+          "cut_wait":
+      run_rewrite_test(name);
       "pcie_loss_stream", "head_pcie": run_mix_test(name);
       default: run_adapter_test(name);
     endcase

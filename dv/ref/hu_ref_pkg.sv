@@ -751,6 +751,92 @@ package hu_ref_pkg;
     endfunction
   endclass
 
+  // The committed cells of a lane receiver as its partner can count them
+  // from the records: K(h) = max(G(h), B(h)) summed over HopIDs 1 to 127,
+  // with B(h) kept by the rules of the allocation bound. The test reports
+  // each path change event it causes, and every SET it expects carries at
+  // most Path Credits Allocated. A removed path is taken to hold no cells,
+  // so any record of it takes B(h) to zero.
+  class ref_commit_watch;
+    int granted[128];
+    int bound[128];
+    bit hold[128];
+    bit removed[128];
+    int adds_held[128];
+    int adds_after[128];
+    int sets[128];
+    int peak;
+    int errors;
+    string first_error;
+
+    function void start(ref_credit_tx partner);
+      for (int h = 0; h < 128; h++) begin
+        granted[h] = partner.alloc[h];
+        bound[h] = 0;
+        hold[h] = 0;
+        removed[h] = 0;
+        adds_held[h] = 0;
+        adds_after[h] = 0;
+        sets[h] = 0;
+      end
+      peak = committed();
+      errors = 0;
+      first_error = "";
+    endfunction
+
+    function int committed();
+      int cells;
+      cells = 0;
+      for (int h = 1; h < 128; h++) cells += (bound[h] > granted[h]) ? bound[h] : granted[h];
+      return cells;
+    endfunction
+
+    // A path change event that removes or sets up a path of hopid
+    function void change(int hopid, bit remove);
+      if (bound[hopid] < granted[hopid]) bound[hopid] = granted[hopid];
+      hold[hopid] = 1;
+      removed[hopid] = remove;
+    endfunction
+
+    function void take(bit [25:0] record, longint cycle);
+      bit [2:0] op;
+      int hopid;
+      int count;
+      int cells;
+      op = record[25:23];
+      hopid = record[22:16];
+      count = record[15:8];
+      case (op)
+        RecAdd: begin
+          if (hold[hopid]) adds_held[hopid] += count;
+          else begin
+            adds_after[hopid] += count;
+            bound[hopid] = (bound[hopid] > count) ? bound[hopid] - count : 0;
+          end
+        end
+        RecSet, RecSync: begin
+          granted[hopid] = count;
+          hold[hopid] = 0;
+          if (op == RecSet) sets[hopid]++;
+        end
+        default: return;
+      endcase
+      if (removed[hopid]) begin
+        bound[hopid] = 0;
+        hold[hopid]  = 0;
+      end
+      cells = committed();
+      if (cells > peak) peak = cells;
+      if (cells > LaneDedicated) begin
+        if (errors == 0)
+          first_error = $sformatf(
+              "record %07h at cycle %0d commits %0d cells, the store has %0d", record, cycle, cells,
+              LaneDedicated);
+        errors++;
+      end
+    endfunction
+  endclass
+
   // Path table entry fields (section 5)
   typedef struct {
     int out_hopid;

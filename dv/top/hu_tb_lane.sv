@@ -35,8 +35,11 @@ module hu_tb_lane #(
   // which gives random start DWs and idle beats. break_spacing ignores the
   // spacing rule for every packet (lane_item.overrun does it for one).
   // full_rate lifts the 80 Gb/s limit. pool takes effect at the next resync.
+  // per_path_queues lets a packet pass those of other HopIDs that wait for
+  // credit, as a sender with one queue per path does.
   int pool = 32;
   bit full_rate = 0;
+  bit per_path_queues = 0;
   bit beat_aligned = 0;
   int gap_percent = 10;
   int gap_dws_max = 12;
@@ -54,6 +57,9 @@ module hu_tb_lane #(
   // purpose may turn this off.
   bit commit_check = 1;
   int commit_failures = 0;
+
+  // A test's own count of the committed cells, fed with the same records
+  ref_commit_watch commit_watch;
 
   // Reset tests: beats and credit records also while rst is high
   bit drive_in_reset = 0;
@@ -325,8 +331,10 @@ module hu_tb_lane #(
     // At most one start, behind any end
     if (pos < 8 && (!valid || eop)) begin
       int at;
-      if (place_start(pos, eop, at)) begin
-        begun = send_q.pop_front();
+      int index;
+      if (place_start(pos, eop, at, index)) begin
+        begun = send_q[index];
+        send_q.delete(index);
         start_packet(begun, at);
         valid = 1;
         sop = 1;
@@ -385,13 +393,21 @@ module hu_tb_lane #(
   endfunction
 
   // Whether the head of the queue starts in this beat, and at which DW.
-  // pos is the first free DW and has_end says the beat already holds an end.
-  function automatic bit place_start(int pos, bit has_end, output int at);
+  // With per_path_queues the first packet that has credit stands in for the
+  // head, and index gives its place. pos is the first free DW and has_end
+  // says the beat already holds an end.
+  function automatic bit place_start(int pos, bit has_end, output int at, output int index);
     lane_item item;
     int hopid;
     at = pos;
+    index = 0;
     if (send_q.size() == 0 || stopping) return 0;
-    item  = send_q[0];
+    if (per_path_queues)
+      while (index < send_q.size() - 1 && !send_q[index].now &&
+             !ignore_credit[send_q[index].packet.hopid] &&
+             !tx_credit.can_send(send_q[index].packet.hopid, send_shared[send_q[index].packet.hopid]))
+        index++;
+    item  = send_q[index];
     hopid = item.packet.hopid;
     if (item.words.size() == 0) item.words = wire_words(item);
     if (!item.now) begin
@@ -477,6 +493,7 @@ module hu_tb_lane #(
     if (!rst && crec_out_valid && link_up && !link_recovery) begin
       tx_credit.apply(crec_out);
       check_commit($sformatf("record %07h", crec_out));
+      if (commit_watch != null) commit_watch.take(crec_out, cycle);
       case (crec_out[25:23])
         RecSharedSet: held_sum = 0;
         RecSync: held_sum += crec_out[7:0];

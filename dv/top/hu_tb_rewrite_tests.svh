@@ -286,8 +286,215 @@
     drain();
   endtask
 
+  // Committed cells of port 0's receiver, counted from the records that
+  // its partner takes
+  ref_commit_watch commit_watch;
+
+  function automatic void watch_start();
+    commit_watch = new();
+    commit_watch.start(lane0.tx_credit);
+    lane0.commit_watch = commit_watch;
+  endfunction
+
+  function automatic int queued(int hopid);
+    int count;
+    count = 0;
+    foreach (lane0.send_q[i]) if (lane0.send_q[i].packet.hopid == hopid) count++;
+    return count;
+  endfunction
+
+  // The first count packets still expected on one output stream may be lost
+  function automatic void forgive_first(int out_adp, int hopid, int count);
+    int key;
+    take_starts();
+    key = out_adp * 128 + hopid;
+    if (!expected.exists(key)) return;
+    for (int i = 0; i < expected[key].size() && i < count; i++) expected[key][i].may_drop = 1;
+  endfunction
+
+  function automatic void check_partner(int hopid, int alloc, string when);
+    check(lane0.tx_credit.alloc[hopid] == alloc && lane0.tx_credit.credit[hopid] == alloc,
+          $sformatf("%s: the partner holds credit %0d of allocation %0d on HopID %0d, expected %0d of %0d",
+                    when, lane0.tx_credit.credit[hopid], lane0.tx_credit.alloc[hopid], hopid, alloc,
+                    alloc));
+  endfunction
+
+  function automatic void check_watch(string name);
+    $display("%s: committed cells peaked at %0d", name, commit_watch.peak);
+    check(commit_watch.errors == 0, $sformatf("%0d records left the commitment above %0d, first %s",
+                                              commit_watch.errors, LaneDedicated,
+                                              commit_watch.first_error));
+  endfunction
+
+  // Port 0 (A) leads to port 1 (D), whose partner grants nothing on Output
+  // HopIDs 60 to 62 until the end, so every packet stays in A's store.
+  // HopIDs 11 (PCA 84, ISE) and 10 (PCA 8) commit all 92 cells and the
+  // partner fills them and the pool. Rewriting 10 to PCA 1 flushes its 8
+  // cells, and the partner may fill them again on its old allocation, so a
+  // new HopID 12 with PCA 7 gets no credit until those cells come home.
+  task automatic test_pca_reuse();
+    int base[8];
+    int counts[8];
+    int resent;
+    lane0.per_path_queues = 1;
+    lane0.send_shared[11] = 1;
+    path_setup(Port0, 11, Port1, 61, 84, 1, 1, 0, 0);
+    path_setup(Port0, 10, Port1, 60, 8, 1, 0, 0, 0);
+    repeat (200) @(posedge clk);
+    check_partner(11, 84, "setup");
+    check_partner(10, 8, "setup");
+    read_counters(Port0, base);
+
+    // Every dedicated cell and the pool filled, 12 packets held back
+    for (int i = 0; i < 116; i++) lane_send(0, data_pkt(4'h9, 11, 16));
+    for (int i = 0; i < 20; i++) lane_send(0, data_pkt(4'h9, 10, 16));
+    for (int waited = 0; waited < 4000 && lane0.send_q.size() > 12; waited++) @(posedge clk);
+    repeat (200) @(posedge clk);
+    check(queued(11) == 0 && queued(10) == 12 && lane0.tx_credit.credit[11] == -32 &&
+          lane0.tx_credit.credit[10] == 0 && lane0.tx_credit.shared == 0, $sformatf(
+          "fill: %0d and %0d packets of HopIDs 11 and 10 held, credits %0d and %0d, shared %0d",
+          queued(11), queued(10), lane0.tx_credit.credit[11], lane0.tx_credit.credit[10],
+          lane0.tx_credit.shared));
+
+    // PCA 1 for HopID 10: its 8 cells come back by ADD ahead of SET(10, 1)
+    forgive_first(Port1, 60, 8);
+    watch_start();
+    commit_watch.change(10, 0);
+    path_setup(Port0, 10, Port1, 60, 1, 1, 0, 0, 0);
+    repeat (600) @(posedge clk);
+    resent = 12 - queued(10);
+    read_counters(Port0, counts);
+    $display("pca_reuse: %0d cells of HopID 10 returned ahead of SET(10, %0d), %0d packets sent again on the old allocation",
+             commit_watch.adds_held[10], commit_watch.granted[10], resent);
+    check(commit_watch.adds_held[10] == 8 && commit_watch.sets[10] == 1 &&
+          commit_watch.granted[10] == 1, $sformatf(
+          "rewrite: ADDs of %0d cells of HopID 10 ahead of %0d SETs, the last SET(10, %0d)",
+          commit_watch.adds_held[10], commit_watch.sets[10], commit_watch.granted[10]));
+    check(counts[CntNoPath] - base[CntNoPath] == 8, $sformatf(
+          "rewrite: %0d packets counted NoPath at adapter 1, the flush holds 8",
+          counts[CntNoPath] - base[CntNoPath]));
+    check(lane0.tx_credit.alloc[10] == 1 && lane0.tx_credit.credit[10] == 1 - resent, $sformatf(
+          "rewrite: the partner holds credit %0d of allocation %0d on HopID 10 with %0d sent",
+          lane0.tx_credit.credit[10], lane0.tx_credit.alloc[10], resent));
+
+    // HopID 12 finds no room
+    commit_watch.change(12, 0);
+    path_setup(Port0, 12, Port1, 62, 7, 1, 0, 0, 0);
+    for (int i = 0; i < 7; i++) lane_send(0, data_pkt(4'h9, 12, 16));
+    repeat (800) @(posedge clk);
+    read_counters(Port0, counts);
+    check(counts[CntOverflow] == base[CntOverflow], $sformatf(
+          "%0d packets dropped as Overflow at adapter 1", counts[CntOverflow] - base[CntOverflow]));
+    check(lane0.tx_credit.alloc[12] == 0 && queued(12) == 7, $sformatf(
+          "with no room the partner has allocation %0d on HopID 12 and sent %0d of 7 packets",
+          lane0.tx_credit.alloc[12], 7 - queued(12)));
+
+    // D grants: everything drains and SET(12, 7) follows the returns of HopID 10
+    lane1.grant(60, 8, 0);
+    lane1.grant(61, 16, 0);
+    lane1.grant(62, 8, 0);
+    drain();
+    repeat (200) @(posedge clk);
+    lane0.commit_watch = null;
+    read_counters(Port0, counts);
+    $display("pca_reuse: HopID 12 granted in %0d SETs", commit_watch.sets[12]);
+    check(counts[CntOverflow] == base[CntOverflow] && counts[CntNoPath] - base[CntNoPath] == 8,
+          $sformatf("end: %0d Overflow and %0d NoPath at adapter 1, expected 0 and 8",
+                    counts[CntOverflow] - base[CntOverflow], counts[CntNoPath] - base[CntNoPath]));
+    check_watch("pca_reuse");
+    check_partner(10, 1, "end");
+    check_partner(11, 84, "end");
+    check_partner(12, 7, "end");
+  endtask
+
+  // HopIDs 22 (PCA 52) and 20 (PCA 40) of port 0 commit all 92 cells, and
+  // the partner sends nothing on 20. Removing 20 gives its cells back with
+  // SET(20, 0), so a new HopID 21 with PCA 40 is granted all 40 at once.
+  task automatic test_remove_reuse();
+    path_setup(Port0, 22, Port1, 72, 52, 1, 0, 0, 16);
+    path_setup(Port0, 20, Port1, 70, 40, 1, 0, 0, 16);
+    repeat (200) @(posedge clk);
+    check_partner(22, 52, "setup");
+    check_partner(20, 40, "setup");
+
+    watch_start();
+    commit_watch.change(20, 1);
+    path_remove(Port0, 20);
+    repeat (300) @(posedge clk);
+    check(commit_watch.sets[20] == 1 && commit_watch.granted[20] == 0, $sformatf(
+          "removal: %0d SETs of HopID 20, the last of %0d", commit_watch.sets[20],
+          commit_watch.granted[20]));
+    check_partner(20, 0, "removal");
+
+    commit_watch.change(21, 0);
+    path_setup(Port0, 21, Port1, 71, 40, 1, 0, 0, 16);
+    repeat (300) @(posedge clk);
+    check(commit_watch.sets[21] == 1, $sformatf("setup: HopID 21 granted in %0d SETs",
+                                                commit_watch.sets[21]));
+    check_partner(21, 40, "setup of 21");
+
+    for (int i = 0; i < 40; i++) lane_send(0, data_pkt(4'h9, 21, $urandom_range(256, 1)));
+    drain();
+    repeat (200) @(posedge clk);
+    lane0.commit_watch = null;
+    check_watch("remove_reuse");
+    check_partner(20, 0, "end");
+    check_partner(21, 40, "end");
+    check_partner(22, 52, "end");
+  endtask
+
+  // HopIDs 32 (PCA 52) and 30 (PCA 40) of port 0 commit all 92 cells, and
+  // the partner sends nothing on 30. Lowering 30 to PCA 10 keeps its 40
+  // cells committed, since the router cannot tell that the partner left
+  // the old allocation unused, so a new HopID 31 with PCA 30 gets nothing.
+  // Every ADD of 30 after SET(30, 10) lowers B(30), including returns of
+  // packets sent on the new allocation, so 31 reaches 30 once 30 packets
+  // of HopID 30 have come home. The parts in which SET(31) goes out are
+  // not given, so only their bound and the last value are checked.
+  task automatic test_cut_wait();
+    path_setup(Port0, 32, Port1, 82, 52, 1, 0, 0, 16);
+    path_setup(Port0, 30, Port1, 80, 40, 1, 0, 0, 16);
+    repeat (200) @(posedge clk);
+    check_partner(32, 52, "setup");
+    check_partner(30, 40, "setup");
+
+    watch_start();
+    commit_watch.change(30, 0);
+    path_setup(Port0, 30, Port1, 80, 10, 1, 0, 0, 16);
+    repeat (300) @(posedge clk);
+    check_partner(30, 10, "cut");
+
+    commit_watch.change(31, 0);
+    path_setup(Port0, 31, Port1, 81, 30, 1, 0, 0, 16);
+    repeat (1000) @(posedge clk);
+    check(lane0.tx_credit.alloc[31] == 0, $sformatf(
+          "with 40 cells of HopID 30 committed the partner has allocation %0d on HopID 31",
+          lane0.tx_credit.alloc[31]));
+
+    // Returns of HopID 30 free the room
+    for (int i = 0; i < 30; i++) lane_send(0, data_pkt(4'h9, 30, $urandom_range(256, 1)));
+    drain();
+    repeat (300) @(posedge clk);
+    $display("cut_wait: %0d cells of HopID 30 returned, HopID 31 granted in %0d SETs",
+             commit_watch.adds_after[30], commit_watch.sets[31]);
+    check(commit_watch.adds_after[30] == 30, $sformatf(
+          "%0d cells of HopID 30 returned after SET(30, 10), expected 30",
+          commit_watch.adds_after[30]));
+    check_partner(31, 30, "returns");
+
+    for (int i = 0; i < 30; i++) lane_send(0, data_pkt(4'h9, 31, $urandom_range(256, 1)));
+    drain();
+    repeat (200) @(posedge clk);
+    lane0.commit_watch = null;
+    check_watch("cut_wait");
+    check_partner(30, 10, "end");
+    check_partner(31, 30, "end");
+    check_partner(32, 52, "end");
+  endtask
+
   function automatic bit rewrite_test_named(string name);
-    return name inside {"first_record", "rewrite_load", "pca_drop", "ese_recovery"};
+    return name inside {"first_record", "rewrite_load", "pca_drop", "ese_recovery", "pca_reuse",
+                        "remove_reuse", "cut_wait"};
   endfunction
 
   task automatic run_rewrite_test(string name);
@@ -307,6 +514,18 @@
       "ese_recovery": begin
         balance_enabled = 1;
         test_ese_recovery();
+      end
+      "pca_reuse": begin
+        balance_enabled = 1;
+        test_pca_reuse();
+      end
+      "remove_reuse": begin
+        balance_enabled = 1;
+        test_remove_reuse();
+      end
+      "cut_wait": begin
+        balance_enabled = 1;
+        test_cut_wait();
       end
       default: fail($sformatf("no test named %s", name));
     endcase
