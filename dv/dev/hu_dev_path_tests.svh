@@ -115,17 +115,23 @@
     send_both(30, 1);
     check_counters(Down2, CntLinkDiscard, CntLinkDiscard);
 
+    // A removal's SET(h, 0) leaves the partner no credit on the path. These
+    // partners keep sending on it anyway, so each packet meets the invalid
+    // entry and is dropped as NoPath.
     if (remove == "owner") begin
       // The flow stays invalid until a path is set up on it again
       path_remove(Down1, 10);
       repeat (100) @(posedge clk);
+      lane1.ignore_credit[10] = 1;
       send_both(20, 1);
+      lane1.ignore_credit[10] = 0;
       path_setup(Down1, 10, Down2, 20, 8);
       repeat (20) @(posedge clk);
       send_both(30, 1);
     end else begin
       path_remove(Up, 11);
       repeat (100) @(posedge clk);
+      lane0.ignore_credit[11] = 1;
       send_both(30, 0);
     end
     check_counters(Down2, CntLinkDiscard, CntLinkDiscard);
