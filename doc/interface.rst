@@ -703,6 +703,12 @@ and C never exceeds 92:
   stays owed until one carries the target. The room is a register that
   follows C: after a raise SET is picked, no other raise is picked until
   the room reflects it (see below).
+* The first SET owed after a path change event of h goes out even when
+  the room is zero, and then carries G(h). The event holds B(h), and only
+  a SET or SYNC releases it, while the cells under B(h) may be the very
+  room that the raise waits for. For example, with C = 92, a path set up
+  again while the reader still holds one cell of its old path has B(h) = 1
+  and G(h) = 0, and without that SET it would wait for ever.
 * A SYNC never raises G(h) (see Link up and Link Recovery), a path change
   event raises B(h) only to G(h), and ADDs and records of an invalid path
   only lower B(h), so nothing else raises C.

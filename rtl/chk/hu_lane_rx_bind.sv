@@ -21,7 +21,7 @@ bind hu_lane_rx hu_lane_rx_chk #(
     .crec_valid   (crec.valid),
     .crec         (crec.rec),
     .occ_req      (cret.occ_req),
-    .raise_set    (u_credit.b_raise),
+    .raise_set    (u_credit.b_raise && u_credit.b_room_ok_q),
     .raise_room   (u_credit.b_room_q),
     .lr_req       (lr_req),
     .err_inc      (cnt.err_inc)

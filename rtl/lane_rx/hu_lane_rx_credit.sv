@@ -263,6 +263,7 @@ module hu_lane_rx_credit #(
   hop_vec_t set_pending_q;
   hop_vec_t set_candidates;
   hop_vec_t raise_held_q;
+  hop_vec_t fresh_q;
   hop_vec_t add_pick;
   hop_vec_t set_pick;
   hop_vec_t add_taken;
@@ -283,13 +284,20 @@ module hu_lane_rx_credit #(
   logic [2:0] raise_wait_q;
   logic [6:0] room_q;
   logic [6:0] b_room_q;
+  logic       room_ok_q;
+  logic       b_room_ok_q;
   logic       b_raise;
 
   // A raise stays out of the pick until the room allows one. The b stage
   // tells a raise from the grant, so no SET is picked right behind another,
   // and none in the cycle of a path change event, which keeps the target
   // and grant that the b stage reads at the values the pick saw.
-  assign set_candidates = set_pending_q & ~raise_held_q;
+  //
+  // The first SET owed after a path change event goes out even without
+  // room, carrying the grant it has. The buffer holds the bound of the
+  // path from the event until a SET, and the cells under that bound may be
+  // the very room that the raise waits for, so waiting could last for ever.
+  assign set_candidates = set_pending_q & ~(raise_held_q & ~fresh_q);
   assign set_pick = rr_first(set_candidates, set_above_q);
   assign take_set_pick = pick_ok && settled_q && !pathev.valid && !(b_valid_q && b_set_q) &&
       (set_candidates != '0);
@@ -305,15 +313,26 @@ module hu_lane_rx_credit #(
       raise_wait_q <= '0;
       raise_held_q <= '0;
     end else begin
-      if (b_raise) raise_wait_q <= RaiseWait;
+      if (b_raise && b_room_ok_q) raise_wait_q <= RaiseWait;
       else if (raise_wait_q != '0) raise_wait_q <= raise_wait_q - 3'd1;
       raise_held_q <= raise_ok ? '0 : raise_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    room_q   <= cret.room;
-    b_room_q <= room_q;
+    if (rst || clear) begin
+      fresh_q <= '0;
+    end else begin
+      fresh_q <= fresh_q & ~(take_set_pick ? set_pick : '0);
+      if (owe_event) fresh_q[pathev.hopid] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    room_q      <= cret.room;
+    b_room_q    <= room_q;
+    room_ok_q   <= raise_ok;
+    b_room_ok_q <= room_ok_q;
   end
 
   always_ff @(posedge clk) begin
@@ -365,7 +384,7 @@ module hu_lane_rx_credit #(
       end
     end
     b_raise = b_valid_q && b_set_q && ((b_onehot_q & raise_q) != '0);
-    b_reach = 8'(grant) + (b_raise ? 8'(b_room_q) : 8'd0);
+    b_reach = 8'(grant) + ((b_raise && b_room_ok_q) ? 8'(b_room_q) : 8'd0);
     b_short = b_reach < 8'(b_target);
     b_count = !b_set_q ? count : b_short ? b_reach : 8'(b_target);
   end

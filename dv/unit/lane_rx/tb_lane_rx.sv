@@ -533,6 +533,8 @@ module tb_lane_rx;
   int owed[NumHopIds];
   int occ[NumHopIds];
   bit set_due[NumHopIds];
+  // no SET picked since the last path change event of the HopID
+  bit fresh_tb[NumHopIds];
   logic flush_busy_drv = 1'b0;
   bit returns_on = 1'b0;
   int unsigned drop_rate = 0;
@@ -586,9 +588,12 @@ module tb_lane_rx;
   int room_line[16];
   bit over_committed = 0;
   int last_raise = -1000;
+  // last SET picked as a raise, sized or keeping the grant
+  int last_raise_pick = -1000;
   int last_set = -1000;
   int unsigned raises_seen = 0;
   int unsigned short_sets = 0;
+  int unsigned keep_sets = 0;
   int unsigned zero_sets = 0;
   int unsigned wait_records = 0;
   int unsigned waiting_raises = 0;
@@ -885,7 +890,17 @@ module tb_lane_rx;
         if (target <= grant) begin
           want = target;
           if (int'(cycle) - last_raise < RaiseGap) wait_records++;
+        end else if (fresh_tb[r.hopid] && owe_cycle[r.hopid] < pick &&
+                     (room_at(pick - 1) == 0 || int'(cycle) - last_raise < RaiseGap ||
+                      last_raise_pick == pick - 2)) begin
+          // The first SET after an event goes out without room and keeps
+          // the grant, which releases the bound the event held. A raise in
+          // the stage after the pick also keeps the room from the next one.
+          want = grant;
+          keep_sets++;
+          last_raise_pick = pick;
         end else begin
+          last_raise_pick = pick;
           int room;
           room = room_at(pick - 1);
           if (room == 0)
@@ -915,8 +930,10 @@ module tb_lane_rx;
                ));
         end
         if (int'(r.count) == target && owe_cycle[r.hopid] < pick) set_due[r.hopid] = 0;
+        if (owe_cycle[r.hopid] < pick) fresh_tb[r.hopid] = 0;
         if (r.count == '0) zero_sets++;
         sets_of[r.hopid]++;
+        if ($test$plusargs("trace_sets")) $display("cycle %0d: SET(%0d, %0d)", cycle, r.hopid, r.count);
         sets_seen++;
         bound_record(r);
       end
@@ -1092,6 +1109,7 @@ module tb_lane_rx;
       // follows a cycle later
       if (setup || removal) begin
         set_due[h]   = 1;
+        fresh_tb[h]  = 1;
         owe_cycle[h] = int'(cycle) + 1;
         if (bound_tb[h] < grant_tb[h]) bound_tb[h] = grant_tb[h];
         bound_held[h] = 1;
@@ -1632,6 +1650,7 @@ module tb_lane_rx;
       owed[h] = 0;
       occ[h] = 0;
       set_due[h] = 0;
+      fresh_tb[h] = 0;
       paths[h] = '0;
       grant_tb[h] = 0;
       bound_tb[h] = 0;
@@ -1822,7 +1841,8 @@ module tb_lane_rx;
     expect_grant(7'd12, 7, "cells home");
     expect_owed(7'd12, 0, "cells home");
     checks++;
-    if (sets_of[12] != 7) fail($sformatf("HopID 12 took %0d SETs, not one per cell", sets_of[12]));
+    if (sets_of[12] != 8)
+      fail($sformatf("HopID 12 took %0d SETs, not one keeping the grant and one per cell", sets_of[12]));
 
     set_path(7'd13, path_with(50));
     run(60);
@@ -1846,6 +1866,33 @@ module tb_lane_rx;
     run(80);
     expect_grant(7'd14, 54, "cut came home");
     expect_owed(7'd14, 1, "cut came home");
+  endtask
+
+  // A path set up again while its old cell is still held, with the store
+  // committed in full. The setup holds the bound at the held cell, which is
+  // the room the raise needs, and only a SET releases it. The first SET
+  // keeps the grant, the cell comes home, and the raise follows.
+  task automatic test_keep_set();
+    returns_on = 1'b0;
+    set_path(7'd11, path_with(91));
+    set_path(7'd12, path_with(1));
+    run(40);
+    expect_grant(7'd11, 91, "store committed");
+    expect_grant(7'd12, 1, "store committed");
+    fill(7'd12, 1);
+    set_path(7'd12, removed(7'd12));
+    run(40);
+    expect_grant(7'd12, 0, "removal");
+    set_path(7'd12, path_with(1));
+    run(60);
+    expect_grant(7'd12, 0, "old cell held");
+    checks++;
+    if (sets_of[12] != 4)
+      fail($sformatf("HopID 12 took %0d SETs before its cell came home, expected 4", sets_of[12]));
+    return_cells(7'd12, 1, 1);
+    run(40);
+    expect_grant(7'd12, 1, "cell home");
+    expect_owed(7'd12, 0, "cell home");
   endtask
 
   // Raises that meet: each waits until the room shows the one before, while
@@ -2058,8 +2105,8 @@ module tb_lane_rx;
              model_accepts, packets_compared, poisoned_compared);
     $display("credit records: %0d ADD, %0d SET, %0d resyncs", adds_seen, sets_seen, resyncs_done);
     $display(
-        "SETs: %0d raises, %0d short of the target, %0d of zero, %0d raises waiting at the end",
-        raises_seen, short_sets, zero_sets, waiting_raises);
+        "SETs: %0d raises, %0d short of the target, %0d of zero, %0d keeping the grant, %0d raises waiting at the end",
+        raises_seen, short_sets, zero_sets, keep_sets, waiting_raises);
   endtask
 
   initial begin
@@ -2071,6 +2118,7 @@ module tb_lane_rx;
       owed[h] = 0;
       occ[h] = 0;
       set_due[h] = 0;
+      fresh_tb[h] = 0;
       held_sent[h] = '0;
       grant_tb[h] = 0;
       bound_tb[h] = 0;
@@ -2137,6 +2185,7 @@ module tb_lane_rx;
       "clear": test_clear();
       "clear_start": test_clear_start();
       "room_parts": test_room_parts();
+      "keep_set": test_keep_set();
       "raise_wait": test_raise_wait();
       "remove_set": test_remove_set();
       "sync_grant": test_sync_grant($test$plusargs("recovery"));
