@@ -1,13 +1,15 @@
 -- Credit protocol of one lane link, one direction: the sender (egress of one
 -- router) and the receiver (ingress and packet buffer of its partner).
 -- Path A has dedicated credits and may use the shared pool, path B uses the
--- pool only. The link can enter Link Recovery or go down with packets and
--- records in flight, either router can lose its upstream port, and the
--- connection manager removes and revalidates paths under traffic.
+-- pool only. The receiver grants no more than its dedicated cells. The link
+-- can enter Link Recovery or go down with packets and records in flight,
+-- either router can lose its upstream port, and the connection manager
+-- removes and revalidates paths under traffic.
 
 const
   NumHops     : 2;    -- HopIDs 1 (path A) and 2 (path B)
   Pool        : 2;    -- shared cells
+  Dedicated   : 1;    -- store cells less the reserve and the pool
   PcaA        : 1;    -- dedicated cells of path A
   PcaB        : 0;
   BufDepth    : 1;    -- sender output buffer, packets
@@ -18,7 +20,8 @@ const
   MaxLoss     : 1;    -- upstream losses, at either end
   MaxPoison   : 1;    -- poisoned packets
   MaxRemove   : 1;    -- CM removals per path and end
-  Realloc     : 0;    -- 1 lets the CM revalidate path A with one cell less or up to two more
+  Realloc     : 0;    -- 1 lets the CM revalidate a path with one cell less or up to two more
+  OldGrants   : 0;    -- 1 grants the target without regard to room, the rule before committed cells
 
 type
   hop_t    : 1 .. NumHops;
@@ -32,17 +35,20 @@ type
     hop   : hop_t;
     count : cnt_t;
     held  : cnt_t;
+    gone  : boolean;     -- SET or SYNC of a removed path
   end;
 
   pkt_t : record
     hop    : hop_t;
     poison : boolean;
     ded    : boolean;    -- debited against a dedicated credit
+    stale  : boolean;    -- sent on an allocation that a SET of a removed path ended
   end;
 
   wire_t : record
-    hop : hop_t;
-    ded : boolean;
+    hop   : hop_t;
+    ded   : boolean;
+    stale : boolean;
   end;
 
 var
@@ -56,7 +62,7 @@ var
   c         : array [hop_t] of credit_t;
   alloc     : array [hop_t] of cnt_t;
   shared    : credit_t;
-  decision  : record valid : boolean; hop : hop_t; ded : boolean; end;
+  decision  : record valid : boolean; hop : hop_t; ded : boolean; stale : boolean; end;
   obuf_len  : 0 .. BufDepth;
   obuf      : array [0 .. BufDepth - 1] of pkt_t;
   flow      : array [hop_t] of boolean;   -- upstream hop of the path is set up
@@ -73,8 +79,8 @@ var
   rx_pca   : array [hop_t] of cnt_t;     -- the value the shared count is kept against
   rx_bound : array [hop_t] of cnt_t;     -- allocation the partner may still act on
   rx_hold  : array [hop_t] of boolean;   -- bound kept until a SET or SYNC covers it
+  rx_grant : array [hop_t] of cnt_t;     -- count of the last SET or SYNC sent
   shared_cnt : cnt_t;                    -- shared cells, kept by increments as the RTL does
-  overflows : 0 .. 3;                    -- counted overflow drops
   live     : array [hop_t] of cnt_t;     -- cells on the path's queue
   detached : array [hop_t] of cnt_t;     -- cells of a removed queue not yet freed
   ret      : array [hop_t] of cnt_t;     -- credits waiting to be returned
@@ -99,6 +105,43 @@ begin
   return live[h] + detached[h];
 end;
 
+function total_occ() : cnt_t;
+var n : cnt_t;
+begin
+  n := 0;
+  for h : hop_t do n := n + occ(h); end;
+  return n;
+end;
+
+function target(h : hop_t) : cnt_t;
+begin
+  if valid[h] then return rx_cfg[h]; else return 0; end;
+end;
+
+function others_target(h : hop_t) : cnt_t;
+var n : cnt_t;
+begin
+  n := 0;
+  for g : hop_t do
+    if g != h then n := n + target(g); end;
+  end;
+  return n;
+end;
+
+-- Most cells the partner can fill on h with what it was granted
+function committed(h : hop_t) : cnt_t;
+begin
+  if rx_bound[h] > rx_grant[h] then return rx_bound[h]; else return rx_grant[h]; end;
+end;
+
+function committed_sum() : cnt_t;
+var n : cnt_t;
+begin
+  n := 0;
+  for h : hop_t do n := n + committed(h); end;
+  return n;
+end;
+
 -- The limit is the larger of the written allocation and the bound
 function limit(h : hop_t) : cnt_t;
 begin
@@ -110,6 +153,13 @@ end;
 function ded_limit(h : hop_t) : cnt_t;
 begin
   if limit(h) > rx_pca[h] then return limit(h); else return rx_pca[h]; end;
+end;
+
+-- An empty invalid queue takes the limit when it is validated, so its kept
+-- allocation is cleared to merge states
+procedure queue_tidy(h : hop_t);
+begin
+  if !valid[h] & occ(h) = 0 then rx_pca[h] := 0; end;
 end;
 
 -- The kept allocation takes the limit only where no cell of h is above
@@ -172,6 +222,7 @@ begin
   recs[rec_len].hop := h;
   recs[rec_len].count := n;
   recs[rec_len].held := held;
+  recs[rec_len].gone := (op = Set | op = Sync) & !valid[h] & Realloc = 1;
   rec_len := rec_len + 1;
 end;
 
@@ -202,6 +253,35 @@ begin
   undefine obuf[obuf_len];
 end;
 
+-- Packets the partner sent on an allocation that a SET or SYNC of a removed
+-- path ends, before that record reaches it
+procedure mark_stale(h : hop_t);
+begin
+  if decision.valid then
+    if decision.hop = h then decision.stale := true; end;
+  end;
+  for i : 0 .. BufDepth - 1 do
+    if i < obuf_len then
+      if obuf[i].hop = h then obuf[i].stale := true; end;
+    end;
+  end;
+  for i : 0 .. PktDepth - 1 do
+    if i < pkt_len then
+      if pkts[i].hop = h then pkts[i].stale := true; end;
+    end;
+  end;
+end;
+
+function withdrawn(h : hop_t) : boolean;
+begin
+  for i : 0 .. RecDepth - 1 do
+    if i < rec_len then
+      if recs[i].gone & recs[i].hop = h then return true; end;
+    end;
+  end;
+  return false;
+end;
+
 -- Credit comes back to the sender: ADD record or refund
 procedure give_back(h : hop_t; n : cnt_t);
 begin
@@ -224,41 +304,98 @@ begin
   decision.valid := false;
   undefine decision.hop;
   undefine decision.ded;
+  undefine decision.stale;
   obuf_len := 0;
   undefine obuf;
 end;
 
+-- The counters of a HopID that is not synced are set afresh by its SYNC,
+-- so they are cleared to merge states
 procedure sender_unsync();
 begin
   synced := false;
   syncing := false;
-  for h : hop_t do hop_sync[h] := false; end;
+  for h : hop_t do
+    hop_sync[h] := false;
+    c[h] := 0;
+    alloc[h] := 0;
+  end;
+  shared := 0;
+end;
+
+-- A bound at or below the grant of a path that owes no SET changes neither
+-- L(h) nor K(h), and the next event raises it to the grant anyway, so it is
+-- cleared to merge states. A hold on a zero bound changes nothing either.
+procedure bound_tidy(h : hop_t);
+begin
+  if valid[h] & !set_due[h] & rx_bound[h] <= rx_grant[h] then rx_bound[h] := 0; end;
+  if rx_bound[h] = 0 then rx_hold[h] := false; end;
+end;
+
+-- A path change event keeps the granted allocation until a SET replaces it
+procedure bound_event(h : hop_t);
+begin
+  if rx_grant[h] > rx_bound[h] then rx_bound[h] := rx_grant[h]; end;
+  rx_hold[h] := true;
+  set_due[h] := true;
+  bound_tidy(h);
 end;
 
 -- The reader may still hold keep cells of the queue, which it frees as
 -- dequeues and not as flushes
 procedure receiver_remove(h : hop_t; keep : cnt_t);
 begin
-  if rx_cfg[h] > rx_bound[h] then rx_bound[h] := rx_cfg[h]; end;
-  rx_hold[h] := true;
+  bound_event(h);
   valid[h] := false;
   detached[h] := detached[h] + live[h] - keep;
   live[h] := keep;
-  set_due[h] := false;
+  queue_tidy(h);
+end;
+
+-- Every record the receiver presents moves G(h) and B(h)
+procedure rx_record(op : op_t; h : hop_t; n : cnt_t; held : cnt_t);
+begin
+  rec_push(op, h, n, held);
+  if op = Add then
+    if !rx_hold[h] & valid[h] then
+      if n >= rx_bound[h] then rx_bound[h] := 0; else rx_bound[h] := rx_bound[h] - n; end;
+    end;
+  else
+    rx_grant[h] := n;
+    bound_announce(h, n);
+  end;
+
+  -- An invalid path takes no new cell. Only a smaller allocation can leave
+  -- a stale packet without a cell, so the other configurations do not mark
+  -- stale packets and every overflow drop stays an error there.
+  if !valid[h] then
+    if occ(h) < rx_bound[h] then rx_bound[h] := occ(h); end;
+    rx_hold[h] := false;
+    if op != Add & Realloc = 1 then mark_stale(h); end;
+  end;
+  bound_tidy(h);
 end;
 
 startstate
 begin
-  link := Down;
+  -- link up and both paths granted in full, idle
+  link := Up;
   lr_pending := false;
   sender_clear();
-  -- both paths set up at both ends before the link first comes up
+  synced := true;
+  for h : hop_t do hop_sync[h] := true; end;
+  shared := Pool;
+  c[1] := PcaA;
+  c[2] := PcaB;
+  alloc[1] := PcaA;
+  alloc[2] := PcaB;
   shared_cnt := 0;
   rx_pca[1] := PcaA;
   rx_pca[2] := PcaB;
   rx_cfg[1] := PcaA;
   rx_cfg[2] := PcaB;
-  overflows := 0;
+  rx_grant[1] := PcaA;
+  rx_grant[2] := PcaB;
   for h : hop_t do
     flow[h] := true;
     valid[h] := true;
@@ -368,6 +505,7 @@ begin
   decision.valid := false;
   undefine decision.hop;
   undefine decision.ded;
+  undefine decision.stale;
   obuf_len := 0;
   undefine obuf;
   for h : hop_t do flow[h] := false; end;
@@ -385,8 +523,10 @@ begin
     detached[h] := 0;
     ret[h] := 0;
     set_due[h] := false;
+    rx_grant[h] := 0;
     rx_bound[h] := 0;
     rx_hold[h] := false;
+    rx_pca[h] := 0;
   end;
   shared_cnt := 0;
   lr_pending := true;
@@ -402,6 +542,7 @@ ruleset h : hop_t do
   ==>
   begin
     decision.ded := c[h] > 0;
+    decision.stale := withdrawn(h);
     if c[h] <= 0 then shared := shared - 1; end;
     c[h] := c[h] - 1;
     decision.valid := true;
@@ -418,10 +559,12 @@ ruleset p : boolean do
     obuf[obuf_len].hop := decision.hop;
     obuf[obuf_len].poison := p;
     obuf[obuf_len].ded := decision.ded;
+    obuf[obuf_len].stale := decision.stale;
     obuf_len := obuf_len + 1;
     decision.valid := false;
     undefine decision.hop;
     undefine decision.ded;
+    undefine decision.stale;
   end;
 end;
 
@@ -434,6 +577,7 @@ begin
   decision.valid := false;
   undefine decision.hop;
   undefine decision.ded;
+  undefine decision.stale;
   give_back(h, 1);
 end;
 
@@ -449,6 +593,7 @@ begin
   else
     pkts[pkt_len].hop := q.hop;
     pkts[pkt_len].ded := q.ded;
+    pkts[pkt_len].stale := q.stale;
     pkt_len := pkt_len + 1;
   end;
 end;
@@ -498,12 +643,17 @@ rule "packet arrives"
 ==>
 var h : hop_t;
     ded : boolean;
+    stale : boolean;
 begin
   h := pkts[0].hop;
   ded := pkts[0].ded;
+  stale := pkts[0].stale;
   pkt_pop();
   if !valid[h] then
     ret[h] := ret[h] + 1;
+  elsif total_occ() >= Dedicated + Pool then
+    -- every packet here was sent within its credit
+    assert false "a packet sent within its credit found no free cell";
   elsif occ(h) < ded_limit(h) then
     -- a cell dedicated only by a raised allocation lifts the kept one with it
     if occ(h) >= rx_pca[h] then rx_pca[h] := rx_pca[h] + 1; end;
@@ -516,10 +666,9 @@ begin
   else
     -- a raise while the reader holds shared cells leaves the pool short of
     -- what the sender expects, and only a shared packet can meet that
-    assert !ded "overflow drop of a packet sent on a dedicated credit";
-    assert Realloc = 1 "overflow drop: the sender sent without a credit";
+    assert !ded | stale "overflow drop of a packet sent on a dedicated credit";
+    assert Realloc = 1 | stale "overflow drop: the sender sent without a credit";
     assert occ(h) >= rx_cfg[h] "overflow drop within the written allocation";
-    if overflows < 3 then overflows := overflows + 1; end;
     ret[h] := ret[h] + 1;
   end;
 end;
@@ -533,6 +682,7 @@ ruleset h : hop_t do
     live[h] := live[h] - 1;
     ret[h] := ret[h] + 1;
     pca_follow(h);
+    queue_tidy(h);
   end;
 
   rule "flush frees a cell"
@@ -543,26 +693,30 @@ ruleset h : hop_t do
     detached[h] := detached[h] - 1;
     ret[h] := ret[h] + 1;
     pca_follow(h);
+    queue_tidy(h);
   end;
 
   rule "receiver sends ADD"
     link = Up & resync = 0 & ret[h] > 0 & rec_len < RecDepth
   ==>
   begin
-    rec_push(Add, h, ret[h], 0);
-    if !rx_hold[h] then
-      if ret[h] >= rx_bound[h] then rx_bound[h] := 0; else rx_bound[h] := rx_bound[h] - ret[h]; end;
-    end;
+    rx_record(Add, h, ret[h], 0);
     ret[h] := 0;
   end;
 
+  -- A raise goes out only within the room, in parts if need be
   rule "receiver sends SET"
-    link = Up & resync = 0 & set_due[h] & detached[h] = 0 & rec_len < RecDepth
+    link = Up & resync = 0 & set_due[h] & detached[h] = 0 & rec_len < RecDepth &
+    (target(h) <= rx_grant[h] | committed(h) + Dedicated - committed_sum() > rx_grant[h] | OldGrants = 1)
   ==>
+  var a : cnt_t;
   begin
-    rec_push(Set, h, rx_cfg[h], 0);
-    bound_announce(h, rx_cfg[h]);
-    set_due[h] := false;
+    a := target(h);
+    if a > rx_grant[h] & OldGrants = 0 then
+      a := min(a, committed(h) + Dedicated - committed_sum());
+    end;
+    if a = target(h) then set_due[h] := false; end;
+    rx_record(Set, h, a, 0);
   end;
 end;
 
@@ -580,9 +734,9 @@ ruleset h : hop_t do
   ==>
   var a : cnt_t;
   begin
-    if valid[h] then a := rx_cfg[h]; else a := 0; end;
-    rec_push(Sync, h, a, occ(h));
-    bound_announce(h, a);
+    a := target(h);
+    if OldGrants = 0 then a := min(a, rx_grant[h]); end;
+    rx_record(Sync, h, a, occ(h));
     ret[h] := 0;
     resync := resync + 1;
   end;
@@ -611,16 +765,18 @@ ruleset h : hop_t do
     end;
   end;
 
+  -- The CM keeps the written allocations within the dedicated cells
   ruleset delta : -1 .. 2 do
     rule "CM validates the receiving hop"
       !valid[h] & !flow[h] & !lr_pending &
-      (delta = 0 | (Realloc = 1 & h = 1 & rx_cfg[h] + delta >= 0 & rx_cfg[h] + delta <= PcaA + 2))
+      (delta = 0 | Realloc = 1) & rx_cfg[h] + delta >= 0 &
+      rx_cfg[h] + delta + others_target(h) <= Dedicated
     ==>
     begin
+      bound_event(h);
       rx_cfg[h] := rx_cfg[h] + delta;
       pca_follow(h);
       valid[h] := true;
-      set_due[h] := true;
     end;
   end;
 
@@ -652,6 +808,27 @@ invariant "the shared count kept by increments matches the occupancy"
 invariant "sender keeps the shared count consistent"
   synced ->
     shared = Pool - (neg(c[1]) + neg(c[2]));
+
+-- The old grants commit more than the store holds at once, so the check
+-- that matters there is the free cell at arrival
+invariant "committed cells within the dedicated cells"
+  OldGrants = 1 | committed_sum() <= Dedicated;
+
+function grant_on_link(h : hop_t) : boolean;
+begin
+  for i : 0 .. RecDepth - 1 do
+    if i < rec_len then
+      if (recs[i].op = Set | recs[i].op = Sync) & recs[i].hop = h then return true; end;
+    end;
+  end;
+  return false;
+end;
+
+invariant "the partner holds the granted allocation"
+  (link = Up & synced & !lr_pending) ->
+    forall h : hop_t do
+      grant_on_link(h) | alloc[h] = rx_grant[h]
+    end;
 
 -- While the link runs normally, every credit the sender misses is somewhere:
 -- pending, on the link, in a cell, waiting to be returned, or in an ADD.
@@ -698,7 +875,7 @@ invariant "at quiescence the sender's view equals the allocation"
   quiet() ->
     (shared = Pool &
      forall h : hop_t do
-       c[h] = alloc[h] & (valid[h] -> alloc[h] = rx_cfg[h])
+       c[h] = alloc[h] & alloc[h] = target(h)
      end);
 
 liveness "the link can always drain to quiescence"
