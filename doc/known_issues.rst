@@ -682,31 +682,6 @@ control traffic sharing a lane egress) did not make ``a_head_kept`` fire
 on the checker before its repair, so only ``buf.proto_cell_reuse`` shows
 that case.
 
-The lane partner models check that the router never grants more credit
-than its store has cells for (see the top-level testbench's README). The
-router does not yet answer a removal with SET(h, 0) or hold a raise back
-for room, which the interface specification asks for under "Committed
-cells" and "Path setup and removal", so this check fails twelve tests that
-pass otherwise. In ``top.rewrite_load`` and ``dev.rewrite_load`` every
-round removes a path of 30 cells and the partner keeps its allocation, so
-the fourth round takes it to 120 cells. The other ten are device tests
-whose paths allocate more than the 92 cells that the CM may give one Lane 0
-adapter: ``dev.disconnect``, ``dev.disconnect_s5`` and
-``dev.stray_load_q2`` (96 cells on adapter 1), ``dev.loss_target`` (96 on
-adapter 3), ``dev.reset_outputs`` (108 on adapter 1) and the five
-``discard_merge`` and ``discard_loss`` tests (120 on adapter 1). Once the
-router holds the excess back, those paths will wait for room, and their
-traffic has not been run that way.
-
-Three tests of each build, ``pca_reuse``, ``remove_reuse`` and
-``cut_wait``, check the grants within the committed cells ("Committed
-cells", second example, and "Path setup and removal") and fail on the
-router for the same reason. In ``pca_reuse`` the router grants SET(12, 7)
-while the store of the Lane 0 adapter is full, so the partner's seven
-packets of HopID 12 are dropped as Overflow. In ``remove_reuse`` the
-removal of HopID 20 sends no SET(20, 0), and in ``cut_wait`` SET(31, 30)
-goes out while the 40 cells of the lowered HopID 30 are still committed.
-
 Weaknesses found by review and probes
 =====================================
 
@@ -753,17 +728,26 @@ Weaknesses found by review and probes
   as many cells fewer than the partner expects, and a shared packet of
   another path can be dropped as Overflow if the pool is full. The window
   is the reader's drain time, and no test fills the pool in it.
-* A lowered allocation lingers at a lane receiver until the ADDs sent
-  after its SET bring the allocation bound down, and the packets that the
-  partner sent on the old allocation keep their cells until they leave.
-  The flush of a rewrite returns its cells ahead of the SET, so a partner
-  whose packets filled the path fills it once more at the old allocation.
-  If the CM gives those cells to another path at once and that path's
-  partner fills it while they are held, a flow-controlled packet that
-  would take a reserve cell is dropped as Overflow, although it was sent
-  within its credit. No test fills the store in that window. Sending the
-  SET of a setup ahead of the flush's ADDs would narrow the window to the
-  credit that the partner had not used at the removal.
+* A lane receiver keeps the cells of a cut allocation committed until
+  the partner's returns bring the bound down (Credits, "Committed cells").
+  If the partner leaves the old allocation unused and sends nothing more
+  on that HopID, the cells stay committed, and a new or raised allocation
+  that needs them waits for room until the path is removed or the router
+  is reset. ``top.cut_wait`` and
+  ``dev.cut_wait`` show the wait ending with the cut path's returns.
+* A packet that the partner sent on a removed path before it received
+  SET(h, 0), and that arrives only after h is set up again, is classified
+  against the new allocation, as "Path setup and removal" says. With a
+  smaller new allocation and a full pool it is dropped as Overflow,
+  although its credit was valid for the removed path. The credit model
+  finds this case and allows exactly it (see the model notes); no
+  simulation test builds it.
+* Ten device tests (``dev.disconnect``, ``dev.disconnect_s5``,
+  ``dev.stray_load_q2``, ``dev.loss_target``, ``dev.reset_outputs`` and
+  the five ``discard_merge`` and ``discard_loss`` tests) set up more than the 92
+  cells that the CM may give one Lane 0 adapter. Their last paths get only
+  what room is left, and they pass, but they do not check how long those
+  paths waited.
 * The buffer queue proof is full at 2 cells and 2 queues only. At 4 cells
   it did not converge in ten minutes.
 * If a SYNC record and the handover of a cut packet of the same HopID were
