@@ -742,12 +742,11 @@ Weaknesses found by review and probes
   although its credit was valid for the removed path. The credit model
   finds this case and allows exactly it (see the model notes); no
   simulation test builds it.
-* Ten device tests (``dev.disconnect``, ``dev.disconnect_s5``,
-  ``dev.stray_load_q2``, ``dev.loss_target``, ``dev.reset_outputs`` and
-  the five ``discard_merge`` and ``discard_loss`` tests) set up more than the 92
-  cells that the CM may give one Lane 0 adapter. Their last paths get only
-  what room is left, and they pass, but they do not check how long those
-  paths waited.
+* Four device tests (``dev.disconnect``, ``dev.disconnect_s5``,
+  ``dev.stray_load_q2`` and ``dev.loss_target``) set up 96 cells on one
+  Lane 0 adapter, more than the 92 that the CM may give it. Their last
+  path gets only what room is left. They pass, but they do not check how
+  long that path waited.
 * The buffer queue proof is full at 2 cells and 2 queues only. At 4 cells
   it did not converge in ten minutes.
 * If a SYNC record and the handover of a cut packet of the same HopID were

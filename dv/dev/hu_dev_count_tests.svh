@@ -12,7 +12,7 @@
   // that port 1's egress buffer fills with one-beat packets and the rest
   // queue at port 0
   task automatic fill_port1(int count, int len);
-    for (int h = 0; h < 4; h++) path_setup(Up, 8 + h, Down1, 16 + h, 30, 1, 0, 0, 64);
+    for (int h = 0; h < 4; h++) path_setup(Up, 8 + h, Down1, 16 + h, 23, 1, 0, 0, 64);
     lane1.ready_percent = 0;
     for (int i = 0; i < count; i++) lane_send(0, data_pkt(4'h9, 8 + (i % 4), len));
     repeat (1500) @(posedge clk);

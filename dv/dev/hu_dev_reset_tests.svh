@@ -684,9 +684,10 @@
   endfunction
 
   // Paths of one round: four from each port to the next, the USB3 tunnel
-  // across port 0 and both PCIe tunnels
+  // across port 0 and both PCIe tunnels, within the 92 cells of a Lane 0
+  // adapter
   task automatic reset_round_paths();
-    permutation_paths();
+    permutation_paths(15);
     usb3_path(0, 12);
     pcie_tunnel_open(8, 0, 30, 31);
     pcie_tunnel_open(9, 1, 32, 33);
