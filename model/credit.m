@@ -80,6 +80,7 @@ var
   rx_bound : array [hop_t] of cnt_t;     -- allocation the partner may still act on
   rx_hold  : array [hop_t] of boolean;   -- bound kept until a SET or SYNC covers it
   rx_grant : array [hop_t] of cnt_t;     -- count of the last SET or SYNC sent
+  rx_fresh : array [hop_t] of boolean;   -- no SET sent since the last path change event
   shared_cnt : cnt_t;                    -- shared cells, kept by increments as the RTL does
   live     : array [hop_t] of cnt_t;     -- cells on the path's queue
   detached : array [hop_t] of cnt_t;     -- cells of a removed queue not yet freed
@@ -338,6 +339,7 @@ begin
   if rx_grant[h] > rx_bound[h] then rx_bound[h] := rx_grant[h]; end;
   rx_hold[h] := true;
   set_due[h] := true;
+  rx_fresh[h] := true;
   bound_tidy(h);
 end;
 
@@ -401,6 +403,7 @@ begin
     valid[h] := true;
     rx_bound[h] := 0;
     rx_hold[h] := false;
+    rx_fresh[h] := false;
     live[h] := 0;
     detached[h] := 0;
     ret[h] := 0;
@@ -526,6 +529,7 @@ begin
     rx_grant[h] := 0;
     rx_bound[h] := 0;
     rx_hold[h] := false;
+    rx_fresh[h] := false;
     rx_pca[h] := 0;
   end;
   shared_cnt := 0;
@@ -704,18 +708,25 @@ ruleset h : hop_t do
     ret[h] := 0;
   end;
 
-  -- A raise goes out only within the room, in parts if need be
+  -- A raise goes out only within the room, in parts if need be. The first
+  -- SET after a path change event goes out without room and keeps the grant,
+  -- which releases the bound the event holds.
   rule "receiver sends SET"
     link = Up & resync = 0 & set_due[h] & detached[h] = 0 & rec_len < RecDepth &
-    (target(h) <= rx_grant[h] | committed(h) + Dedicated - committed_sum() > rx_grant[h] | OldGrants = 1)
+    (target(h) <= rx_grant[h] | committed_sum() < Dedicated | rx_fresh[h] | OldGrants = 1)
   ==>
   var a : cnt_t;
   begin
     a := target(h);
     if a > rx_grant[h] & OldGrants = 0 then
-      a := min(a, committed(h) + Dedicated - committed_sum());
+      if committed_sum() < Dedicated then
+        a := min(a, rx_grant[h] + Dedicated - committed_sum());
+      else
+        a := rx_grant[h];
+      end;
     end;
     if a = target(h) then set_due[h] := false; end;
+    rx_fresh[h] := false;
     rx_record(Set, h, a, 0);
   end;
 end;
