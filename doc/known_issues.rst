@@ -12,34 +12,34 @@ Missed targets
 
 * Clock. The 2222 ps clock at the slow corner is not met in the static
   timing of the unplaced netlists that ``make synth`` writes with the port
-  load and driver of the constraints, at ``90a10d4`` (RTL of ``38a67c5``):
-  -115.2 ps (host, USB3 reassembly ``out_sop`` to ``commit_ptr[7]``) and
-  -175.8 ps (device, lane ingress ``emit_q`` to ``owed_q[3][7]`` of ports 1
-  and 2, through unbuffered fan-outs). Synthesis's estimate of the layout
-  misses by 13.1 ps (host) and 12.5 ps (device) on ``sleep_ready``, as
-  before. The RTL of this tree was not synthesized, because the repairs
-  merged after that run (see "Timing").
-* Layout. Under the constraints with the port load and driver, 24 units
-  were laid out at ``90a10d4`` from the RTL of ``38a67c5`` (``make pnr``):
-  every control unit, configuration unit, USB3 adapter, lane ingress, path
-  table, link unit and counter merge of both builds. Every one routes
-  clean with no DRC violation and meets setup and hold at both corners
-  (least setup slack 47.9 ps WC). These stand for this tree for the units
-  whose RTL the repairs left alone (configuration units, USB3 adapters,
-  path tables, link units, counter merges). The lane ingresses, lane
-  egresses, every buffer, the crossbar parts, the host interface, the
-  PCIe adapters and the control units (two tie-off lines) changed with the
-  repairs and have no layout at this tree's RTL, and none of the lane
-  egresses, buffers, crossbar parts, host interface or PCIe adapters has a
-  layout under the load and driver at all. This is a missed target. The
-  last layouts of those units, before the load and driver, are in
-  ``pnr/README.rst`` ("Layouts before the port load and drive").
-* Equivalence. Of the 24 layouts above, 18 are proved equal to their RTL
-  by ``make equiv`` (every link unit, counter merge, path table and lane
-  ingress, and the device configuration unit). The three USB3 adapters
-  gave no answer in 20 minutes each, and the control units and the host
-  configuration unit were not run. No routed unit of this tree's changed
-  RTL is proved.
+  load and driver of the constraints, at ``c05012b`` (the RTL of this
+  tree): -75.8 ps (host, USB3 reassembly ``out_sop`` to ``commit_ptr[7]``)
+  and -116.4 ps (device, the lane ingress's ADD pick from ``b_taken_q``
+  back into ``b_taken_q``, unbuffered). Synthesis's estimate of the layout
+  misses by 9.2 ps in both builds, on the path tables' change event into
+  the crossbar (``ev.new_entry`` to ``pathev``), a path between two units
+  whose layouts both pass. Every unit's own layout meets the clock but the
+  crossbar's own logic (below).
+* Layout. Every unit of both builds is laid out under the constraints with
+  the port load and driver, at netlists whose unit RTL is that of this tree
+  (``pnr/README.rst``, "Layouts of this tree"; ``make pnr``). All route
+  clean with no DRC violation and meet hold at both corners, and all but
+  the crossbar's own logic meet setup at both corners. The crossbar's own
+  logic misses setup by 210.6 ps (host) and 209.4 ps (device) WC on its
+  stray drain (``drain_queue`` to an output port), the path that earlier
+  layouts missed by 223.4 and 221.1 ps. About 280 ps of it is the unit's own
+  clock tree, which the boundary rule does not credit, and the fix would
+  register the drain's outputs. This is a missed target after two
+  attempts.
+* Equivalence. ``make equiv`` proves every crossbar ingress and scheduler
+  and both lane egresses of this tree's layouts equal to their RTL, with
+  the link units, counter merges, path tables and the device
+  configuration unit from ``90a10d4``. The PCIe adapters, the host
+  interface and the three USB3 adapters gave no answer in 20 minutes each
+  (exit 2, no relation found between the registers). The proofs of the
+  buffers, control units and lane ingresses of this tree were still
+  running when it was recorded, and the host configuration unit had none.
+  The crossbar's own logic has no proof, since it is laid out by parts.
 * Mutants. Four rows are waived where the target allows two. M92 (which
   waiting ingress takes a free egress) changes an order the specification
   does not give, and M17 (the unused upper half of a buffer word) is
@@ -66,7 +66,22 @@ Missed targets
 Timing
 ======
 
-The last run of ``make synth`` is of this tree's RTL, at ``d3da2e7``:
+The last run of ``make synth`` is of this tree's RTL, at ``c05012b``,
+with the port load and driver:
+
+======  =========  =========  ==========  ====================  =====================
+Build   Cells      Registers  Area (um2)  Worst slack unplaced  Layout estimate
+======  =========  =========  ==========  ====================  =====================
+host    1,432,315  258,644    239,797     -75.8 ps              missed by 9.2 ps
+device  1,548,448  279,380    261,713     -116.4 ps             missed by 9.2 ps
+======  =========  =========  ==========  ====================  =====================
+
+The host build's worst path is the USB3 reassembly (``out_sop`` to
+``commit_ptr``), and the device build's the lane ingress's ADD pick
+(``b_taken_q`` to ``b_taken_q``), whose layouts pass with 50.1 ps and
+more. The paragraphs below record the runs before this one.
+
+The run at ``d3da2e7``, before the port load and driver, gave:
 
 ======  =========  =========  ==========  ====================  =====================
 Build   Cells      Registers  Area (um2)  Worst slack unplaced  Layout estimate
