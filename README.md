@@ -131,21 +131,19 @@ test on fixed seeds with assertions on, some from a random start state),
 `make elab` (each build read as synthesis reads it, refusing latches,
 combinational loops, undriven and multiply driven nets), `make mutants`
 and `make formal` (16 proofs, run side by side, and 21 simulator runs with
-the proof checkers bound). On this tree `make test` lists 495 tests. Two
+the proof checkers bound). On this tree `make test` lists 556 tests. Two
 are listed as known failures (`sys.pcie_rate` and `sys.pcie_rate_usb3_10g`;
 see `doc/known_issues.rst`), which the run reports without failing.
-The phases of `make ci` were last run on clean clones of this tree
-(at `2fa3fcb`, and `make mutants` at `77225aa` after its M52 row was
-widened, which differ from this tree only in documents), side by side on
-the 8-core development machine: `make lint`, `make elab` and `make formal`
-passed in 10 minutes, `make mutants` in 14 minutes with three jobs (95
-rows, each killed, proved equivalent or waived as its row says) and `make
-test` in 25 minutes with five jobs (493 passed and the two known failures
-failed as listed). A whole `make ci` at `de2447a`, earlier in this tree,
-passed in 82.5 minutes with five jobs on the machine shared with other
-work.
+A whole `make ci` on a clean clone of `d751ec8` (this tree but for
+documents and the protocol models), with an empty `HOME` and six jobs on
+the 8-core development machine shared with layouts and proofs, passed in
+23.6 minutes: lint, 554 tests passed and the two known failures failed as
+listed, elaboration, 106 mutant rows (98 killed, 4 proved equivalent and 4
+waived as their rows say), 16 proofs and 21 simulator runs with the proof
+checkers bound.
 `make model` runs the protocol models, with deadlock detection, outside
-CI. The models take 4.4 minutes of processor time.
+CI. With two threads (`make model THREADS=2`) they take about eight
+minutes.
 
 `make coverage` compiles each testbench once under Verilator, runs the
 tests of `dv/cov/selection` (every listed test today) and reports line,
