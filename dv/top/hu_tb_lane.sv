@@ -35,8 +35,11 @@ module hu_tb_lane #(
   // which gives random start DWs and idle beats. break_spacing ignores the
   // spacing rule for every packet (lane_item.overrun does it for one).
   // full_rate lifts the 80 Gb/s limit. pool takes effect at the next resync.
+  // per_path_queues lets a packet pass those of other HopIDs that wait for
+  // credit, as a sender with one queue per path does.
   int pool = 32;
   bit full_rate = 0;
+  bit per_path_queues = 0;
   bit beat_aligned = 0;
   int gap_percent = 10;
   int gap_dws_max = 12;
@@ -48,6 +51,15 @@ module hu_tb_lane #(
   int recovery_cycles = 20;
   bit send_shared[128];
   bit ignore_credit[128];
+
+  // The router never grants credit for more cells than its store has,
+  // whatever the CM writes. A test whose partner sends past its credit on
+  // purpose may turn this off.
+  bit commit_check = 1;
+  int commit_failures = 0;
+
+  // A test's own count of the committed cells, fed with the same records
+  ref_commit_watch commit_watch;
 
   // Reset tests: beats and credit records also while rst is high
   bit drive_in_reset = 0;
@@ -319,8 +331,10 @@ module hu_tb_lane #(
     // At most one start, behind any end
     if (pos < 8 && (!valid || eop)) begin
       int at;
-      if (place_start(pos, eop, at)) begin
-        begun = send_q.pop_front();
+      int index;
+      if (place_start(pos, eop, at, index)) begin
+        begun = send_q[index];
+        send_q.delete(index);
         start_packet(begun, at);
         valid = 1;
         sop = 1;
@@ -379,13 +393,21 @@ module hu_tb_lane #(
   endfunction
 
   // Whether the head of the queue starts in this beat, and at which DW.
-  // pos is the first free DW and has_end says the beat already holds an end.
-  function automatic bit place_start(int pos, bit has_end, output int at);
+  // With per_path_queues the first packet that has credit stands in for the
+  // head, and index gives its place. pos is the first free DW and has_end
+  // says the beat already holds an end.
+  function automatic bit place_start(int pos, bit has_end, output int at, output int index);
     lane_item item;
     int hopid;
     at = pos;
+    index = 0;
     if (send_q.size() == 0 || stopping) return 0;
-    item  = send_q[0];
+    if (per_path_queues)
+      while (index < send_q.size() - 1 && !send_q[index].now &&
+             !ignore_credit[send_q[index].packet.hopid] &&
+             !tx_credit.can_send(send_q[index].packet.hopid, send_shared[send_q[index].packet.hopid]))
+        index++;
+    item  = send_q[index];
     hopid = item.packet.hopid;
     if (item.words.size() == 0) item.words = wire_words(item);
     if (!item.now) begin
@@ -441,6 +463,7 @@ module hu_tb_lane #(
 
   function automatic void start_packet(lane_item item, int at);
     tx_credit.debit(item.packet.hopid);
+    check_commit($sformatf("a start on HopID %0d", item.packet.hopid));
     item.was_overrun = spacing.start(cycle, item.packet.header() ^ item.fault);
     if (item.was_overrun) overrun_count++;
     item.on_wire = 1;
@@ -469,6 +492,8 @@ module hu_tb_lane #(
     // The logical layer takes no record in a cycle without a working link
     if (!rst && crec_out_valid && link_up && !link_recovery) begin
       tx_credit.apply(crec_out);
+      check_commit($sformatf("record %07h", crec_out));
+      if (commit_watch != null) commit_watch.take(crec_out, cycle);
       case (crec_out[25:23])
         RecSharedSet: held_sum = 0;
         RecSync: held_sum += crec_out[7:0];
@@ -477,6 +502,20 @@ module hu_tb_lane #(
       endcase
     end
   end
+
+  // Checked after every record and every debit while synced. During a
+  // resync the HopIDs not yet synced keep stale counts, so it waits for
+  // SYNC_DONE.
+  function automatic void check_commit(string cause);
+    int cells;
+    if (!commit_check || !tx_credit.synced) return;
+    cells = tx_credit.committed();
+    if (cells <= LaneDedicated) return;
+    if (commit_failures < 10)
+      $error("%s: after %s at cycle %0d the partner's credit covers %0d cells outside the pool, the store has %0d",
+             Name, cause, cycle, cells, LaneDedicated);
+    commit_failures++;
+  endfunction
 
   // A router reset clears its credit state; a link that is up when reset
   // ends counts as just come up, so both ends resynchronize
@@ -723,7 +762,7 @@ module hu_tb_lane #(
   // Every cell back and every credit home
   function automatic int end_check();
     int found;
-    found = errors + tx_credit.errors + tx_credit.balance_errors();
+    found = errors + commit_failures + tx_credit.errors + tx_credit.balance_errors();
     for (int h = 1; h < 128; h++) begin
       if (rx_occ[h] != 0 || rx_ret[h] != 0) begin
         $error("%s: HopID %0d still holds %0d cells with %0d returns unsent", Name, h, rx_occ[h],
