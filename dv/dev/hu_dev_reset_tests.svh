@@ -644,12 +644,14 @@
   // Called by the reset watch, which adds no process, so that the random
   // stream of every other test stays as it was
   function automatic void count_caught();
+`ifndef HU_GATE_NETLIST
     if (dut.lane_tx[0].valid || dut.lane_tx[1].valid || dut.lane_tx[2].valid) caught_tx++;
     if (dut.crec_out[0].valid || dut.crec_out[1].valid || dut.crec_out[2].valid) caught_crec++;
     if (dut.u3_out[0].valid || dut.pe[0].out_valid || dut.pe[1].out_valid ||
         dut.pe[0].os_out_valid || dut.pe[1].os_out_valid || dut.pe[0].tunnel_up ||
         dut.pe[1].tunnel_up || dut.lr_req != '0)
       caught_other++;
+`endif
   endfunction
 
   // Tunnel traffic of PCIe adapter adp across port, both ways

@@ -386,6 +386,7 @@
         // first cycles after the loss in which each flag was seen high
         while (loss_cycle < 0) @(posedge clk);
         while (cycle <= loss_cycle + 310) begin
+`ifndef HU_GATE_NETLIST
           if (stores_at < 0 && dut.u_state_chk.stores_clear === 1'b1) stores_at = cycle - loss_cycle;
           for (int p = 0; p < 3; p++)
             if (credits_at[p] < 0 && dut.u_state_chk.credits_clear[p] === 1'b1)
@@ -394,6 +395,7 @@
             clear_at = cycle - loss_cycle;
           if (dut.u_state_chk.stores_clear === 1'b1 && (&dut.u_state_chk.credits_clear) === 1'b1)
             both++;
+`endif
           @(posedge clk);
         end
       end

@@ -558,6 +558,7 @@
   // Called by the reset watch, which adds no process, so that the random
   // stream of every other test stays as it was
   function automatic void count_caught();
+`ifndef HU_GATE_NETLIST
     if (dut.lane_tx[0].valid || dut.lane_tx[1].valid) caught_tx++;
     if (dut.crec_out[0].valid || dut.crec_out[1].valid) caught_crec++;
     if (dut.axil.rvalid) caught_rvalid++;
@@ -565,6 +566,7 @@
         dut.axi.wvalid || dut.axil.bvalid || dut.u_hia.irq || dut.pe[0].out_valid ||
         dut.pe[0].os_out_valid || dut.pe[0].tunnel_up)
       caught_other++;
+`endif
   endfunction
 
   function automatic void check_read();
