@@ -762,6 +762,15 @@ Weaknesses found by review and probes
   Lane 0 adapter, more than the 92 that the CM may give it. Their last
   path gets only what room is left. They pass, but they do not check how
   long that path waited.
+* The device testbench's SYNC check (``check_sync``) expects every SYNC to
+  carry the entry's Path Credits Allocated. A SYNC carries the lower of the
+  target and the grant (Credits, "Link up and Link Recovery"), so a resync
+  while a raise still waits for room would be flagged although the router
+  is right. No listed test resynchronizes with a raise waiting.
+* ``make model``'s Recovery configuration took 210 s of the 300 s that
+  ``model/check.sh`` gives one configuration, at a machine load of 10 to
+  12 with two threads. On a busier machine it can run out of time, which
+  fails the run.
 * The buffer queue proof is full at 2 cells and 2 queues only. At 4 cells
   it did not converge in ten minutes.
 * If a SYNC record and the handover of a cut packet of the same HopID were
