@@ -31,15 +31,17 @@ Missed targets
   clock tree, which the boundary rule does not credit, and the fix would
   register the drain's outputs. This is a missed target after two
   attempts.
-* Equivalence. ``make equiv`` proves every crossbar ingress and scheduler
-  and both lane egresses of this tree's layouts equal to their RTL, with
-  the link units, counter merges, path tables and the device
-  configuration unit from ``90a10d4``. The PCIe adapters, the host
-  interface and the three USB3 adapters gave no answer in 20 minutes each
-  (exit 2, no relation found between the registers). The proofs of the
-  buffers, control units and lane ingresses of this tree were still
-  running when it was recorded, and the host configuration unit had none.
-  The crossbar's own logic has no proof, since it is laid out by parts.
+* Equivalence. ``make equiv`` proves every crossbar ingress and scheduler,
+  both lane egresses and the five lane ingresses of this tree's layouts
+  equal to their RTL, with the link units, counter merges, path tables
+  and the device configuration unit from ``90a10d4``. The lane and
+  protocol buffers and the control units gave no answer in 20 minutes
+  each, and the host interface and the three PCIe adapters none in 20 and
+  again in 30 minutes (exit 2, no relation found between the registers),
+  as the three USB3 adapters gave none in 20 minutes at ``90a10d4``. The
+  control buffers' proofs were still running when this tree was recorded,
+  and the host configuration unit has none. The crossbar's own logic has
+  no proof, since it is laid out by parts.
 * Mutants. Four rows are waived where the target allows two. M92 (which
   waiting ingress takes a free egress) changes an order the specification
   does not give, and M17 (the unused upper half of a buffer word) is

@@ -180,7 +180,7 @@ and cells of both parities in the packet stores.
 | Clock, slow corner | 2222 ps | not met: static timing of the unplaced netlist with the port load and driver, at `c05012b` (this tree's RTL), -75.8 ps (host, USB3 reassembly) and -116.4 ps (device, lane ingress ADD pick); synthesis's estimate of the layout misses by 9.2 ps in both builds on the path tables' change event into the crossbar. Every unit's layout but the crossbar's own logic meets it | `make synth` |
 | Area and cells before placement | none given | host 1,432,315 cells and 239,797 um2, device 1,548,448 cells and 261,713 um2, at `c05012b` with the macros | `make synth` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, with a load on every output and a driver on every input, outputs within the boundary rule between units | not met: every unit of both builds laid out with the port load and driver at its RTL of this tree routes clean and meets hold at both corners, and all but the crossbar's own logic meet setup; that misses by 210.6 ps (host) and 209.4 ps (device) on its stray drain (see `pnr/README.rst`, `doc/known_issues.rst`) | `make pnr` |
-| Equivalence of each routed unit to its RTL | every routed unit proved | not met: proved are every crossbar ingress and scheduler, both lane egresses, and from `90a10d4` the link units, counter merges, path tables and device configuration unit; the PCIe adapters, host interface and USB3 adapters gave no answer in 20 minutes; the buffers, control units and lane ingresses of this tree and the host configuration unit have no proof yet | `make equiv` |
+| Equivalence of each routed unit to its RTL | every routed unit proved | not met: proved are every crossbar ingress and scheduler, both lane egresses and the five lane ingresses, and from `90a10d4` the link units, counter merges, path tables and device configuration unit; the buffers, control units, host interface, PCIe adapters and USB3 adapters gave no answer in 20 minutes (host interface and PCIe again in 30); the control buffers and host configuration unit have no result | `make equiv` |
 | Gate-level netlist | enumeration passes, every control output known after reset | met on the netlists of `c05012b` (this tree's RTL): the host and device enumerations (215 and 318 checks) and both reset checks pass | `make gate` |
 
 Missed targets, failing tests and open weaknesses are listed in
