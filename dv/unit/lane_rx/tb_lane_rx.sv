@@ -900,8 +900,8 @@ module tb_lane_rx;
           keep_sets++;
           last_raise_pick = pick;
         end else begin
-          last_raise_pick = pick;
           int room;
+          last_raise_pick = pick;
           room = room_at(pick - 1);
           if (room == 0)
             fail($sformatf("cycle %0d: raise SET of HopID %0d with no room", cycle, r.hopid));
