@@ -68,7 +68,10 @@ The CM must keep the sum of Path Credits Allocated over the paths of a Lane
 0 adapter at or below 92 (128 cells less the reserve and the pool). The
 router does not check this. It never grants the partner more than 92
 dedicated cells in all (see Credits, Committed cells), so an excess shows
-up as a raise that waits for room.
+up as a raise that waits for room. Within the rule, a raise waits only for
+cells that the partner holds or can still fill on an allocation it has not
+yet seen replaced, and for a cut path that the partner leaves idle at most
+until its RELEASE (see Credits, Release of a replaced allocation).
 
 Ports
 =====
@@ -579,9 +582,12 @@ SET          1    hopid, count                    the allocation of hopid is now
 SHARED_SET   2    count                           the shared pool is count cells, resynchronization starts
 SYNC         3    hopid, count, held              allocation of hopid is count, the receiver holds held cells
 SYNC_DONE    4    none                            resynchronization finished
+RELEASE      5    hopid, count                    the partner can spend no allocation of hopid but the last one granted
 ===========  ===  ==============================  ======================================================
 
-Fields that a record does not use are sent as zero and ignored.
+Fields that a record does not use are sent as zero and ignored. RELEASE is
+the receiver's word to its own buffer (see Release of a replaced
+allocation) and never appears on ``crec_out``.
 
 Receiver
 --------
@@ -596,7 +602,9 @@ requests resynchronizes both ends.
 
 Returns accumulate in a counter per HopID. In each cycle where no other
 record is due, one ADD is sent with the whole count of one HopID, round
-robin over the HopIDs whose count is nonzero. While the link is down no
+robin over the HopIDs whose count is nonzero. The return count of h is
+the number of cells of h freed or dropped that no presented ADD has
+returned yet. While the link is down no
 record is sent. The link inputs are registered on the way in and the
 record on the way out, so a record decided before the receiver saw the
 change can still be presented in the first two cycles after ``link_up``
@@ -650,6 +658,8 @@ keeps an allocation that a later SET replaced for that time.
   One whose allocation is above PCA(h) was formed before a later removal,
   so it raises B(h) to its allocation and holds it.
 * ADD(h, n) lowers B(h) by n, not below zero, unless B(h) is held.
+* RELEASE(h, n) lowers B(h) to occ(h) + n as it stands in that cycle, if
+  that is lower, unless B(h) is held.
 * A record of h presented while the entry of h is not valid lowers B(h)
   to occ(h) as it stands in that cycle, if that is lower, and releases the
   hold. This takes the place of the rules above, so an ADD does not take
@@ -658,9 +668,10 @@ keeps an allocation that a later SET replaced for that time.
 * Reset and the router clear set B(h) to zero and release it. A link
   going down leaves it as it is.
 
-A record presented on ``crec_out`` in cycle t and a path change event that
-the path table presents in cycle t both reach B(h) and L(h) in cycle t + 2,
-the record first.
+A record presented on ``crec_out`` in cycle t, or a RELEASE presented to
+the buffer in cycle t, and a path change event that the path table
+presents in cycle t all reach B(h) and L(h) in cycle t + 2, the record
+first.
 
 This keeps every packet that the partner sends within its credit
 dedicated. The sender sends a dedicated packet of h only while its
@@ -674,14 +685,60 @@ there until the SET, and only the ADDs sent after the SET lowered it. A
 packet sent on the newest allocation finds occ(h) below that, and it is
 PCA(h) or was taken into B(h) by a later event. The returns that a SYNC
 folds into held are not taken off B(h), and a link that goes down leaves
-B(h) as it is. Both leave B(h) higher than it needs to be, which only
-accepts more than the partner will send.
+B(h) as it is. Both leave B(h) higher than it needs to be until the
+RELEASE that follows the SYNC, which only accepts more than the partner
+will send.
 
 A raised allocation therefore applies from the second cycle after the path
 table presents the change event, well before the SET that grants it can go
 out. A lowered one applies once B(h) has fallen to it and h holds no more
 cells than it, and until then the receiver accepts every packet that the
 partner can still send on the old one.
+
+Release of a replaced allocation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+ADDs bring B(h) down only as cells of h come home, and a path that the
+partner leaves idle returns nothing, so on its own B(h) would keep the
+cells of a cut allocation for good. Once the partner can no longer spend
+any allocation of h but the last one granted, the receiver therefore tells
+its buffer with RELEASE(h, n), and B(h) falls to what the partner still
+holds on h.
+
+The logical layer must deliver a record presented on ``crec_out`` to the
+partner's sender, and hand our lane ingress every packet that this sender
+debited before it applied the record, within 2,000 cycles while the link
+stays up and out of Recovery. A cycle in which the link is up and not in
+Recovery is a working cycle. The receiver counts working cycles in epochs
+of 2,048. The count restarts from zero in every cycle that is not working,
+at reset and at the router clear, and an epoch ends when it reaches 2,048.
+Each HopID 1 to 127 is idle, young, old or due:
+
+* A SET or SYNC of h presented on ``crec_out`` makes h young.
+* At the end of an epoch a young HopID becomes old and an old one due.
+* In a cycle that is not working an old HopID becomes young again.
+* A path change event of h that removes or sets up a path makes h idle,
+  since the SET that it owes makes h young again, and so does the pick of
+  the RELEASE of h.
+* Reset and the router clear make every HopID idle.
+
+Where several apply in one cycle, reset and the clear go first, then the
+path change event, then the SET or SYNC, then the pick, then the epoch and
+working rules. A due HopID gets a RELEASE, picked in the
+pick stage with the ADDs and SETs. A SET goes first, then a RELEASE of the
+lowest due HopID, unless the record picked in the cycle before was a
+RELEASE and an ADD is due. RELEASE(h, n) carries the return count of h in
+the cycle it is presented, it leaves the counter as it is, and it is
+presented to the buffer alone, so ``crec_out`` carries no record in that
+cycle.
+
+A RELEASE of h is thus presented at least 2,048 working cycles after the
+last SET or SYNC of h and after the last cycle that was not working, when
+every packet that the partner sent on an older allocation has arrived.
+occ(h) + n is then what the partner holds on h, less the cells whose ADD is
+still on its way to the partner and the packets in flight that it sent on
+the newest allocation, which G(h) covers. While the link keeps working,
+the RELEASE follows the SET or SYNC within 4,400 cycles.
 
 Committed cells
 ~~~~~~~~~~~~~~~
@@ -710,17 +767,18 @@ and C never exceeds 92:
   again while the reader still holds one cell of its old path has B(h) = 1
   and G(h) = 0, and without that SET it would wait for ever.
 * A SYNC never raises G(h) (see Link up and Link Recovery), a path change
-  event raises B(h) only to G(h), and ADDs and records of an invalid path
-  only lower B(h), so nothing else raises C.
+  event raises B(h) only to G(h), and ADDs, RELEASEs and records of an
+  invalid path only lower B(h), so nothing else raises C.
 
 With the 32 pool cells, every packet that the partner sends within its
 credit therefore finds a cell, and HopID 0 keeps its 4 reserve cells. C
 falls as the cells of a cut allocation come home: after a cut from a to
 a', K(h) stays a until the ADDs sent after the SET have lowered B(h) to
-a'. If the partner leaves the old allocation unused and sends nothing
-more on h, those cells stay committed, and a raise that needs them waits.
-Removing h gives them back, since its SET(h, 0) and every later record of
-it lower B(h) to the cells that the path still holds.
+a', or until the RELEASE of h lowers it to the cells that the partner
+still holds on h. A raise that needs the cells of a cut allocation that
+the partner leaves unused therefore waits at most for that RELEASE.
+Removing h gives them back sooner, since its SET(h, 0) and every later
+record of it lower B(h) to the cells that the path still holds.
 
 The buffer keeps G(h), B(h) and C from the records that the receiver
 presents and from the path change events, and presents R to the receiver
@@ -734,7 +792,7 @@ which allows the room one cycle more, picks no other raise SET in cycles
 t + 1 to t + 6. The receiver tells a raise from a SET that lowers or keeps
 G(h) only in the stage after the pick, so it picks no SET in the cycle
 right after another, and none in a cycle in which it acts on a path change
-event either. ADDs go on being picked in all of these cycles, and so do
+event either. ADDs and RELEASEs go on being picked in all of these cycles, and so do
 SETs that lower or keep G(h) from cycle t + 2.
 
 For example, a path with PCA 1 and ISE set is set up again with PCA 8

@@ -68,8 +68,13 @@ package hu_own_pkg;
     CrecSet       = 3'd1,  // allocation of hopid is now count
     CrecSharedSet = 3'd2,  // shared pool is count cells, resync starts
     CrecSync      = 3'd3,  // allocation count, receiver holds held cells
-    CrecSyncDone  = 3'd4   // resync finished
+    CrecSyncDone  = 3'd4,  // resync finished
+    CrecRelease   = 3'd5   // to our own buffer only, never on the link
   } crec_op_e;
+
+  // A replaced allocation is released two to three epochs of working link
+  // cycles after the record that replaced it
+  localparam int unsigned ReleaseEpoch = 2048;
 
   typedef struct packed {
     crec_op_e   op;
