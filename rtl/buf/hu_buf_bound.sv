@@ -4,9 +4,11 @@
 // send before that SET refill it. An event that removes or sets up a path
 // therefore raises the bound to the grant and holds it, a SET or SYNC that
 // the written allocation covers releases it, and from then on every ADD
-// lowers it. The committed cells, the larger of grant and bound summed over
-// the HopIDs, follow each record, and the room left of the dedicated cells
-// goes to the receiver from a register.
+// lowers it. Once the partner can spend only the last grant, a RELEASE
+// takes it down to the cells that the partner can still fill. The committed
+// cells, the larger of grant and bound summed over the HopIDs, follow each
+// record, and the room left of the dedicated cells goes to the receiver
+// from a register.
 module hu_buf_bound
   import hu_pkg::*;
   import hu_own_pkg::*;
@@ -19,7 +21,7 @@ module hu_buf_bound
     input logic rst,
     input logic clear,
 
-    // Records presented to the partner
+    // Records of the receiver
     input logic  rec_valid,
     input crec_t rec,
 
@@ -181,9 +183,26 @@ module hu_buf_bound
     else if (rec_after_rec) add_bound = lowered(rec_written.bound, rec_q.count);
   end
 
-  // Record sent. A path that is not valid takes no new cell, so its bound
-  // falls to the cells it holds, and an ADD does not take the same cells
-  // off again.
+  // A RELEASE lowers the bound to the cells held plus its count, in the
+  // same way
+  function automatic logic [6:0] released(input logic [6:0] value, input logic [8:0] fill);
+    return (fill < 9'(value)) ? 7'(fill) : value;
+  endfunction
+
+  logic [8:0] release_fill;
+  logic [6:0] release_bound;
+
+  assign release_fill = 9'(read_occ) + 9'(rec_q.count);
+
+  always_comb begin
+    release_bound = released(rec_read_q.bound, release_fill);
+    if (rec_after_event) release_bound = released(event_written.bound, release_fill);
+    else if (rec_after_rec) release_bound = released(rec_written.bound, release_fill);
+  end
+
+  // Record presented. A path that is not valid takes no new cell, so its
+  // bound falls to the cells it holds, and an ADD does not take the same
+  // cells off again.
   always_comb begin
     rec_bound = read_bound;
     rec_grant = read_grant;
@@ -196,6 +215,8 @@ module hu_buf_bound
       if (!read_hold) begin
         rec_bound = add_bound;
       end
+    end else if (rec_q.op == CrecRelease) begin
+      if (!read_hold) rec_bound = release_bound;
     end else if ((rec_q.op == CrecSet) || (rec_q.op == CrecSync)) begin
       rec_hold = rec_q.count > 8'(read_pca);
       if (rec_hold && (rec_q.count > 8'(read_bound))) rec_bound = 7'(rec_q.count);
