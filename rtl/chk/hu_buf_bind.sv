@@ -95,6 +95,8 @@ bind hu_buf hu_buf_chk #(
     .rec(cret.rec),
     .grant(grant),
     .bound(bound),
+    .bound_hold(bound_hold),
+    .path_valid(path_valid),
     .commit(commit),
     .room(room),
     .event_applied(pev_valid)

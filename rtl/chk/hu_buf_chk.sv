@@ -106,13 +106,15 @@ module hu_buf_chk #(
     input logic                 read_fresh,
     input logic                 decide_fresh,
 
-    input logic                     rec_valid,
-    input hu_own_pkg::crec_t        rec,
-    input logic              [ 6:0] grant        [NumQueues],
-    input logic              [ 6:0] bound        [NumQueues],
-    input logic              [13:0] commit,
-    input logic              [ 6:0] room,
-    input logic                     event_applied
+    input logic                              rec_valid,
+    input hu_own_pkg::crec_t                 rec,
+    input logic              [          6:0] grant        [NumQueues],
+    input logic              [          6:0] bound        [NumQueues],
+    input logic              [NumQueues-1:0] bound_hold,
+    input logic              [NumQueues-1:0] path_valid,
+    input logic              [         13:0] commit,
+    input logic              [          6:0] room,
+    input logic                              event_applied
 );
 
   // Sums over the queues
@@ -281,6 +283,54 @@ module hu_buf_chk #(
     assert property (event_alone_q |-> event_kept_q ==
         ((grant[event_queue_q] > bound[event_queue_q]) ? grant[event_queue_q] :
                                                          bound[event_queue_q]));
+
+    // A RELEASE never raises the bound or the larger of grant and bound, and
+    // leaves the grant as it is. On a valid path it also keeps the hold, and
+    // a held bound does not move. An event of the same HopID applied with it
+    // is left out, because it may raise the bound to the grant.
+    logic                 release_applied;
+    logic                 release_alone_q;
+    logic [QueueBits-1:0] release_queue_q;
+    logic [          6:0] release_bound_q;
+    logic [          6:0] release_grant_q;
+    logic                 release_hold_q;
+    logic                 release_valid_q;
+    logic [          6:0] release_kept_q;
+    logic [          6:0] release_kept;
+
+    function automatic logic [6:0] larger(input logic [6:0] a, input logic [6:0] b);
+      return (a > b) ? a : b;
+    endfunction
+
+    always_ff @(posedge clk) begin
+      if (rst || clear) release_applied <= 1'b0;
+      else release_applied <= rec_valid && (rec.hopid != '0) && (rec.op == hu_own_pkg::CrecRelease);
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst || clear) release_alone_q <= 1'b0;
+      else release_alone_q <= release_applied && !(event_applied && (pev_queue == record_queue));
+      release_queue_q <= record_queue;
+      release_bound_q <= bound[record_queue];
+      release_grant_q <= grant[record_queue];
+      release_hold_q  <= bound_hold[record_queue];
+      release_valid_q <= path_valid[record_queue];
+      release_kept_q  <= larger(grant[record_queue], bound[record_queue]);
+    end
+
+    assign release_kept = larger(grant[release_queue_q], bound[release_queue_q]);
+
+    a_release_lowers :
+    assert property (release_alone_q |->
+        (bound[release_queue_q] <= release_bound_q) && (release_kept <= release_kept_q));
+    a_release_keeps_grant :
+    assert property (release_alone_q |-> grant[release_queue_q] == release_grant_q);
+    a_release_keeps_hold :
+    assert property (release_alone_q && release_valid_q |->
+        bound_hold[release_queue_q] == release_hold_q);
+    a_release_held :
+    assert property (release_alone_q && release_valid_q && release_hold_q |->
+        bound[release_queue_q] == release_bound_q);
     a_grant_fits :
     assert property (rec_valid && (rec.hopid != '0) &&
         (rec.op inside {hu_own_pkg::CrecSet, hu_own_pkg::CrecSync}) |-> rec.count[7] == 1'b0);
