@@ -5,7 +5,11 @@
 // the specification, predicts the room and the bound of every HopID in
 // every cycle. +case=cut runs the cut of one allocation while the store is
 // full and a new path waits for room, +case=removal a removal with cells
-// still held and two paths set up again.
+// still held and two paths set up again. The release cases present RELEASE
+// records on an idle cut path that a new path waits for (release), while
+// the bound is held (release_held), with returns not yet sent
+// (release_count), on a removed path (release_invalid), and next to records
+// and events of the same HopID (release_bypass).
 module tb_buf_commit;
 
   import hu_pkg::*;
@@ -87,14 +91,28 @@ module tb_buf_commit;
   int flushed = 0;
 
   //--------------------------------------------------------------------------
-  // Receiver side. Scripted records go first. In any other cycle one ADD
-  // returns what a HopID has had freed or dropped, round robin.
+  // Receiver side. Scripted records go first, one a cycle, each with the
+  // path change event of its cycle if it has one. In any other cycle one ADD
+  // returns what a HopID has had freed or dropped, round robin, unless its
+  // returns are kept back. A RELEASE goes to the store only.
 
-  crec_t script[$];
+  typedef struct {
+    bit          rec_valid;
+    crec_t       rec;
+    bit          event_valid;
+    int          event_hopid;
+    path_entry_t event_entry;
+  } script_item_t;
+
+  script_item_t script[$];
+  path_entry_t entry[128];
   int returns[128];
+  bit keep_returns[128];
   int add_next = 1;
   int grant_sent[128];
   int last_raise = -100;
+  int release_cycle = -1;
+  bit event_driven = 1'b0;
 
   function automatic crec_t make_rec(input crec_op_e op, input int hopid, input int count);
     crec_t r;
@@ -105,10 +123,39 @@ module tb_buf_commit;
     return r;
   endfunction
 
-  task automatic send(input crec_op_e op, input int hopid, input int count);
-    script.push_back(make_rec(op, hopid, count));
+  function automatic void queue_rec(input crec_op_e op, input int hopid, input int count);
+    script.push_back('{rec_valid: 1'b1, rec: make_rec(op, hopid, count), event_valid: 1'b0,
+                     event_hopid: 0, event_entry: '0});
     if (op == CrecSet || op == CrecSync) grant_sent[hopid] = count;
+  endfunction
+
+  // The event goes with the record queued last, or alone in a cycle of its
+  // own if there is none
+  function automatic void queue_event(input int hopid, input path_entry_t e, input bit alone);
+    if (alone || script.size() == 0) begin
+      script.push_back('{rec_valid: 1'b0, rec: '0, event_valid: 1'b0, event_hopid: 0,
+                       event_entry: '0});
+    end
+    script[script.size()-1].event_valid = 1'b1;
+    script[script.size()-1].event_hopid = hopid;
+    script[script.size()-1].event_entry = e;
+  endfunction
+
+  task automatic run_script();
     while (script.size() != 0) @(negedge clk);
+  endtask
+
+  task automatic send(input crec_op_e op, input int hopid, input int count);
+    queue_rec(op, hopid, count);
+    run_script();
+  endtask
+
+  // ADD of the returns kept back
+  task automatic send_returns(input int hopid);
+    int count;
+    count = returns[hopid];
+    returns[hopid] = 0;
+    send(CrecAdd, hopid, count);
   endtask
 
   // A raise goes out in parts, each as far as the room allows, and reads the
@@ -225,6 +272,7 @@ module tb_buf_commit;
   path_entry_t pev_new_q;
   int          most_commit = 0;
   int          room_zero = 0;
+  int          room_log            [int];
   int          lowered_to_held = 0;
 
   function automatic int kept(input int h);
@@ -255,6 +303,8 @@ module tb_buf_commit;
       m_hold[h] = 1'b0;
     end else if (r.op == CrecAdd) begin
       if (!m_hold[h]) m_bound[h] = (count > m_bound[h]) ? 0 : m_bound[h] - count;
+    end else if (r.op == CrecRelease) begin
+      if (!m_hold[h] && held + count < m_bound[h]) m_bound[h] = held + count;
     end else if (r.op == CrecSet || r.op == CrecSync) begin
       if (count > m_pca[h]) begin
         m_hold[h] = 1'b1;
@@ -287,6 +337,7 @@ module tb_buf_commit;
     if (room < 0) room = 0;
     check(int'(cret.room) == room && !$isunknown(cret.room), $sformatf(
           "room %0d, model %0d", cret.room, room));
+    room_log[cycle] = int'(cret.room);
     if (room == 0) room_zero++;
     for (int h = 1; h < 128; h++) begin
       int limit;
@@ -340,20 +391,35 @@ module tb_buf_commit;
     pev_new_q = pathev.new_entry;
   endtask
 
-  // The record of this cycle
+  // The record and scripted event of this cycle
   task automatic drive_rec();
     crec_t r;
     cret.rec_valid = 1'b0;
     cret.rec = '0;
+    if (event_driven) begin
+      pathev.valid = 1'b0;
+      event_driven = 1'b0;
+    end
     if (script.size() != 0) begin
-      r = script.pop_front();
+      script_item_t item;
+      item = script.pop_front();
+      if (item.event_valid) begin
+        pathev.valid = 1'b1;
+        pathev.hopid = hopid_t'(item.event_hopid);
+        pathev.old_entry = entry[item.event_hopid];
+        pathev.new_entry = item.event_entry;
+        entry[item.event_hopid] = item.event_entry;
+        event_driven = 1'b1;
+      end
+      if (!item.rec_valid) return;
+      r = item.rec;
     end else begin
       int h;
       h = 0;
       for (int i = 0; i < 127 && h == 0; i++) begin
         int k;
         k = 1 + (add_next - 1 + i) % 127;
-        if (returns[k] != 0) h = k;
+        if (returns[k] != 0 && !keep_returns[k]) h = k;
       end
       if (h == 0) return;
       r = make_rec(CrecAdd, h, returns[h]);
@@ -362,7 +428,8 @@ module tb_buf_commit;
     end
     cret.rec_valid = 1'b1;
     cret.rec = r;
-    rec_line.push_back('{due: cycle + Latency, rec: r});
+    if (r.op == CrecRelease) release_cycle = cycle;
+    else rec_line.push_back('{due: cycle + Latency, rec: r});
   endtask
 
   // The wait at the end lets the inputs driven here settle within their own
@@ -380,8 +447,6 @@ module tb_buf_commit;
 
   //--------------------------------------------------------------------------
   // Connection manager and crossbar side
-
-  path_entry_t entry[128];
 
   function automatic path_entry_t make_entry(input int hopid, input int credits, input bit ise);
     path_entry_t e;
@@ -438,7 +503,7 @@ module tb_buf_commit;
       bit busy;
       @(negedge clk);
       busy = cret.flush_busy || script.size() != 0;
-      for (int h = 1; h < 128; h++) if (returns[h] != 0) busy = 1'b1;
+      for (int h = 1; h < 128; h++) if (returns[h] != 0 && !keep_returns[h]) busy = 1'b1;
       quiet = busy ? 0 : quiet + 1;
     end
   endtask
@@ -571,6 +636,276 @@ module tb_buf_commit;
     check(m_commit == 4 + 2, $sformatf("%0d cells committed at the end", m_commit));
   endtask
 
+  //--------------------------------------------------------------------------
+  // Release of a replaced allocation
+
+  task automatic set_up(input int hopid, input int credits);
+    path_event(hopid, make_entry(hopid, credits, 1'b0));
+    raise(hopid, credits);
+  endtask
+
+  // A cut while the path is idle, answered by the SET of the new allocation
+  task automatic cut(input int hopid, input int credits);
+    path_event(hopid, make_entry(hopid, credits, 1'b0));
+    wait_returns();
+    send(CrecSet, hopid, credits);
+  endtask
+
+  task automatic expect_bound(input int hopid, input int bound, input bit hold, input int grant,
+                              input string what);
+    int seen_bound;
+    int seen_grant;
+    bit seen_hold;
+    wait_cycles(4);
+    seen_bound = int'(dut.bound[hopid]);
+    seen_grant = int'(dut.grant[hopid]);
+    seen_hold  = dut.bound_hold[hopid];
+    check(seen_bound == bound && seen_hold == hold && seen_grant == grant, $sformatf(
+          "%s: HopID %0d has bound %0d, hold %0b and grant %0d, expected %0d, %0b and %0d",
+          what,
+          hopid,
+          seen_bound,
+          seen_hold,
+          seen_grant,
+          bound,
+          hold,
+          grant
+          ));
+  endtask
+
+  // The room in the cycles before and after a record presented in cycle t
+  // reaches it, from cycle t + 3
+  task automatic expect_room(input int t, input int old_room, input int new_room,
+                             input string what);
+    int seen_old;
+    int seen_new;
+    while (cycle <= t + 3) @(negedge clk);
+    seen_old = room_log.exists(t + 2) ? room_log[t+2] : -1;
+    seen_new = room_log.exists(t + 3) ? room_log[t+3] : -1;
+    check(seen_old == old_room && seen_new == new_room, $sformatf(
+          "%s: room %0d and %0d in cycles %0d and %0d, expected %0d and %0d",
+          what,
+          seen_old,
+          seen_new,
+          t + 2,
+          t + 3,
+          old_room,
+          new_room
+          ));
+  endtask
+
+  // HopID 32 (PCA 52) carries 20 packets and HopID 30 (PCA 40) none, so the
+  // store is fully committed. HopID 30 is cut to 10, and HopID 31 (PCA 30)
+  // then waits for room until RELEASE(30, 0) lowers B(30) from 40 to 0,
+  // which takes C from 92 to 62.
+  task automatic run_release();
+    set_up(32, 52);
+    set_up(30, 40);
+    waiting[32] = 20;
+    wait_arrivals(32, 20, "first packets");
+    drain(32);
+    wait_returns();
+    cut(30, 10);
+    expect_bound(30, 40, 1'b0, 10, "after the cut");
+    check(cret.room == '0, "room left with the cut allocation committed");
+
+    waiting[31] = 30;
+    path_event(31, make_entry(31, 30, 1'b0));
+    fork
+      raise(31, 30);
+    join_none
+    wait_cycles(60);
+    check(grant_sent[31] == 0 && sent[31] == 0, $sformatf(
+          "SET(31, %0d) sent and %0d packets sent without room", grant_sent[31], sent[31]));
+
+    send(CrecRelease, 30, 0);
+    expect_room(release_cycle, 0, 30, "RELEASE(30, 0)");
+    expect_bound(30, 0, 1'b0, 10, "after RELEASE(30, 0)");
+
+    for (int i = 0; i < 400 && grant_sent[31] < 30; i++) @(negedge clk);
+    check(grant_sent[31] == 30, $sformatf("SET(31, 30) never went out, at %0d", grant_sent[31]));
+    wait_arrivals(31, 30, "new path");
+    drain(31);
+    wait_returns();
+    wait_cycles(20);
+    check(overflows == 0, $sformatf("%0d packets within credit dropped as Overflow", overflows));
+    check(m_commit == 52 + 10 + 30, $sformatf("%0d cells committed at the end", m_commit));
+  endtask
+
+  // A RELEASE while the event of a cut holds the bound changes nothing. Once
+  // the SET has released the hold, the next one lowers it.
+  task automatic run_release_held();
+    set_up(30, 40);
+    path_event(30, make_entry(30, 10, 1'b0));
+    wait_returns();
+    expect_bound(30, 40, 1'b1, 40, "after the event of the cut");
+
+    send(CrecRelease, 30, 0);
+    expect_room(release_cycle, 52, 52, "RELEASE(30, 0) while held");
+    expect_bound(30, 40, 1'b1, 40, "after RELEASE(30, 0) while held");
+
+    send(CrecSet, 30, 10);
+    expect_bound(30, 40, 1'b0, 10, "after SET(30, 10)");
+    check(cret.room == 7'd52, $sformatf("room %0d after SET(30, 10), expected 52", cret.room));
+
+    send(CrecRelease, 30, 0);
+    expect_room(release_cycle, 52, 82, "RELEASE(30, 0)");
+    expect_bound(30, 0, 1'b0, 10, "after RELEASE(30, 0)");
+  endtask
+
+  // After a cut from 40 to 10 the partner sends 8 packets, and the egress
+  // frees 3 whose returns are kept back. RELEASE(30, 3) with occ(30) = 5
+  // takes B(30) to 8, and the ADD of those returns then to 5.
+  task automatic run_release_count();
+    set_up(30, 40);
+    cut(30, 10);
+    keep_returns[30] = 1'b1;
+    waiting[30] = 8;
+    wait_arrivals(30, 8, "new allocation");
+    for (int k = 0; k < 3; k++) request(30);
+    wait_cycles(10);
+    check(returns[30] == 3 && admitted[30] - m_freed[30] == 5, $sformatf(
+          "HopID 30 has %0d returns kept and %0d cells, expected 3 and 5",
+          returns[30],
+          admitted[30] - m_freed[30]
+          ));
+
+    send(CrecRelease, 30, returns[30]);
+    expect_bound(30, 8, 1'b0, 10, "after RELEASE(30, 3) with 5 cells held");
+    send_returns(30);
+    expect_bound(30, 5, 1'b0, 10, "after ADD(30, 3)");
+
+    keep_returns[30] = 1'b0;
+    drain(30);
+    wait_returns();
+    wait_cycles(20);
+    expect_bound(30, 0, 1'b0, 10, "after the drain");
+    check(overflows == 0, $sformatf("%0d packets within credit dropped as Overflow", overflows));
+    check(m_commit == 10, $sformatf("%0d cells committed at the end", m_commit));
+  endtask
+
+  // HopID 30 is removed while the reader holds 3 of its 6 packets and the
+  // returns of the 3 that the flush frees are kept back. A RELEASE(30, 3)
+  // then takes the rule of a path that is not valid: B(30) falls to the 3
+  // cells held, not 6, and the hold ends.
+  task automatic run_release_invalid();
+    pkt_len[30] = 256;
+    set_up(30, 40);
+    waiting[30] = 6;
+    wait_arrivals(30, 6, "first allocation");
+    rd.ready = 1'b0;
+    for (int k = 0; k < 3; k++) request(30);
+    wait_cycles(20);
+    check(m_freed[30] == 0, $sformatf(
+          "%0d cells of HopID 30 freed by a reader that is held", m_freed[30]));
+
+    keep_returns[30] = 1'b1;
+    remove(30);
+    wait_returns();
+    check(returns[30] == 3 && admitted[30] - m_freed[30] == 3, $sformatf(
+          "HopID 30 has %0d returns kept and %0d cells, expected 3 and 3",
+          returns[30],
+          admitted[30] - m_freed[30]
+          ));
+    expect_bound(30, 40, 1'b1, 40, "after the removal");
+
+    send(CrecRelease, 30, returns[30]);
+    expect_bound(30, 3, 1'b0, 40, "after RELEASE(30, 3) on the removed path");
+
+    keep_returns[30] = 1'b0;
+    wait_returns();
+    send(CrecSet, 30, 0);
+    expect_bound(30, 3, 1'b0, 0, "after SET(30, 0)");
+    rd.ready = 1'b1;
+    wait_returns();
+    wait_cycles(20);
+    expect_bound(30, 0, 1'b0, 0, "after the reader let go");
+    check(m_commit == 0, $sformatf("%0d cells committed at the end", m_commit));
+  endtask
+
+  // A RELEASE in the cycle after a SET, an ADD or a path change event of the
+  // same HopID, in the same cycle as an event of it, and in the cycle before
+  // one. The event of the same cycle applies after the record.
+  task automatic run_release_bypass();
+    // SET(30, 5) releases the hold, so the RELEASE right behind it lowers
+    set_up(30, 20);
+    path_event(30, make_entry(30, 5, 1'b0));
+    wait_returns();
+    queue_rec(CrecSet, 30, 5);
+    queue_rec(CrecRelease, 30, 0);
+    run_script();
+    expect_bound(30, 0, 1'b0, 5, "RELEASE(30, 0) right after SET(30, 5)");
+
+    // ADD(33, 6) takes B(33) from 2 to 0, below the 4 cells held, so the
+    // RELEASE right behind it keeps 0
+    set_up(33, 12);
+    cut(33, 10);
+    waiting[33] = 2;
+    wait_arrivals(33, 2, "first packets after the cut");
+    send(CrecRelease, 33, 0);
+    expect_bound(33, 2, 1'b0, 10, "RELEASE(33, 0) with 2 cells held");
+    keep_returns[33] = 1'b1;
+    waiting[33] = 8;
+    wait_arrivals(33, 10, "rest of the allocation");
+    for (int k = 0; k < 6; k++) request(33);
+    wait_cycles(10);
+    check(returns[33] == 6 && admitted[33] - m_freed[33] == 4, $sformatf(
+          "HopID 33 has %0d returns kept and %0d cells, expected 6 and 4",
+          returns[33],
+          admitted[33] - m_freed[33]
+          ));
+    queue_rec(CrecAdd, 33, 6);
+    returns[33] = 0;
+    queue_rec(CrecRelease, 33, 0);
+    run_script();
+    expect_bound(33, 0, 1'b0, 10, "RELEASE(33, 0) right after ADD(33, 6)");
+    keep_returns[33] = 1'b0;
+    drain(33);
+    wait_returns();
+
+    // RELEASE(34, 0) lowers B(34) from 20 to 0 before the event of its cycle
+    // raises it to G(34) = 5 and holds it
+    set_up(34, 20);
+    cut(34, 5);
+    queue_rec(CrecRelease, 34, 0);
+    queue_event(34, make_entry(34, 8, 1'b0), 1'b0);
+    run_script();
+    expect_bound(34, 5, 1'b1, 5, "RELEASE(34, 0) with an event of HopID 34");
+    check(int'(dut.pca_limit[34]) == 8, $sformatf(
+          "HopID 34 has limit %0d, expected 8", dut.pca_limit[34]));
+    raise(34, 8);
+    expect_bound(34, 5, 1'b0, 8, "SET(34, 8)");
+
+    // The event of the cut holds B(35) at 20 in time for the RELEASE right
+    // behind it
+    set_up(35, 20);
+    queue_event(35, make_entry(35, 5, 1'b0), 1'b1);
+    queue_rec(CrecRelease, 35, 0);
+    run_script();
+    expect_bound(35, 20, 1'b1, 20, "RELEASE(35, 0) right after an event of HopID 35");
+    wait_returns();
+    send(CrecSet, 35, 5);
+    send(CrecRelease, 35, 0);
+    expect_bound(35, 0, 1'b0, 5, "RELEASE(35, 0) after SET(35, 5)");
+
+    // The event right behind RELEASE(36, 0) finds B(36) at 0 and raises it
+    // to G(36) = 5
+    set_up(36, 20);
+    cut(36, 5);
+    queue_rec(CrecRelease, 36, 0);
+    queue_event(36, make_entry(36, 3, 1'b0), 1'b1);
+    run_script();
+    expect_bound(36, 5, 1'b1, 5, "event of HopID 36 right after RELEASE(36, 0)");
+    wait_returns();
+    send(CrecSet, 36, 3);
+    send(CrecRelease, 36, 0);
+    expect_bound(36, 0, 1'b0, 3, "RELEASE(36, 0) after SET(36, 3)");
+
+    wait_cycles(20);
+    check(overflows == 0, $sformatf("%0d packets within credit dropped as Overflow", overflows));
+    check(m_commit == 5 + 10 + 8 + 5 + 3, $sformatf("%0d cells committed at the end", m_commit));
+  endtask
+
   initial begin
     void'($value$plusargs("case=%s", test_case));
     for (int h = 0; h < 128; h++) begin
@@ -584,6 +919,7 @@ module tb_buf_commit;
       admitted[h] = 0;
       returns[h] = 0;
       grant_sent[h] = 0;
+      keep_returns[h] = 1'b0;
       waiting[h] = 0;
       pkt_len[h] = 16;
       ese[h] = 1'b0;
@@ -619,6 +955,11 @@ module tb_buf_commit;
 
     if (test_case == "cut") run_cut();
     else if (test_case == "removal") run_removal();
+    else if (test_case == "release") run_release();
+    else if (test_case == "release_held") run_release_held();
+    else if (test_case == "release_count") run_release_count();
+    else if (test_case == "release_invalid") run_release_invalid();
+    else if (test_case == "release_bypass") run_release_bypass();
     else $fatal(1, "unknown case %s", test_case);
 
     check(drops == 0, $sformatf("%0d packets dropped", drops));
