@@ -3,8 +3,10 @@
 // that is set up or removed owes a SET once the buffer has finished
 // flushing, and a SET that raises the grant waits for room in the store and
 // may go out in parts. A link-up or resync request walks every HopID with
-// SHARED_SET, SYNC and SYNC_DONE. Each pick is one stage, the counter read
-// and clear the next.
+// SHARED_SET, SYNC and SYNC_DONE. Once the last SET or SYNC of a HopID has
+// stood through two epoch ends of working link cycles, a RELEASE tells our
+// own buffer that the partner can spend no older grant. Each pick is one
+// stage, the counter read and clear the next.
 module hu_lane_rx_credit #(
     parameter hu_build_pkg::build_e Build = hu_build_pkg::BuildHost,
     parameter int unsigned Adp = 1
@@ -247,6 +249,82 @@ module hu_lane_rx_credit #(
   assign cret.occ_req   = rs_read;
   assign cret.occ_hopid = hopid_t'(rs_step_q);
 
+  // Release epochs. A HopID turns young at its SET or SYNC, old at the next
+  // epoch end and due at the one after, so its RELEASE comes at least a whole
+  // epoch of working cycles after that record. A stop of the link sends an
+  // old HopID back to young, and an owing event idles it until its SET.
+  localparam int unsigned EpochBits = $clog2(ReleaseEpoch);
+
+  logic     [EpochBits-1:0] epoch_q;
+  logic                     epoch_end;
+  logic                     stopped_q;
+  logic                     take_rel_pick;
+  logic                     due_any_q;
+  hop_vec_t                 young_q;
+  hop_vec_t                 old_q;
+  hop_vec_t                 due_q;
+  hop_vec_t                 young_next;
+  hop_vec_t                 old_next;
+  hop_vec_t                 due_next;
+  hop_vec_t                 due_stay;
+  hop_vec_t                 due_new;
+  hop_vec_t                 event_hop;
+  hop_vec_t                 grant_hop;
+  hop_vec_t                 rel_pick;
+  hop_vec_t                 rel_taken;
+
+  // The link input already heads the counter restart, so the epoch and the
+  // state vectors see a stop a cycle late, from a register. Every cycle
+  // after the last stop is working, so the epoch counts cycles from the one
+  // after the stop, and no epoch ends there. An old HopID goes back to young
+  // in that cycle too, where nothing can tell old from young.
+  assign epoch_end = link_ok && !stopped_q && (epoch_q == EpochBits'(ReleaseEpoch - 1));
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      stopped_q <= 1'b0;
+      epoch_q   <= '0;
+    end else begin
+      stopped_q <= !link_ok;
+      epoch_q   <= stopped_q ? EpochBits'(1) : epoch_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    event_hop = owe_event ? (hop_vec_t'(1) << pathev.hopid) : '0;
+    grant_hop = grant_write ? (hop_vec_t'(1) << rec_q.hopid) : '0;
+    rel_taken = take_rel_pick ? rel_pick : '0;
+    young_next = ~event_hop & (grant_hop | (epoch_end ? '0 : young_q) | (stopped_q ? old_q : '0));
+    old_next = ~event_hop & ~grant_hop & (epoch_end ? young_q : stopped_q ? '0 : old_q);
+    due_stay = ~event_hop & ~grant_hop & due_q;
+    due_new = ~event_hop & ~grant_hop & (epoch_end ? old_q : '0);
+    due_stay[0] = 1'b0;
+    due_new[0] = 1'b0;
+    due_next = (due_stay & ~rel_taken) | due_new;
+    young_next[0] = 1'b0;
+    old_next[0] = 1'b0;
+  end
+
+  // The flag is registered from the next state, so the pick decides from
+  // flip-flops alone. The pick comes late, so it only chooses between two
+  // reductions that are ready before it.
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      young_q   <= '0;
+      old_q     <= '0;
+      due_q     <= '0;
+      due_any_q <= 1'b0;
+    end else begin
+      young_q <= young_next;
+      old_q <= old_next;
+      due_q <= due_next;
+      due_any_q <= (due_new != '0) ||
+          (take_rel_pick ? ((due_stay & ~rel_pick) != '0) : (due_stay != '0));
+    end
+  end
+
+  assign rel_pick = first_one(due_q);
+
   // Pick stage. A picked HopID leaves the candidates at once, so the next
   // pick never repeats it, while the round-robin pointer follows a cycle
   // later from the registered pick to keep it off the search path.
@@ -255,6 +333,10 @@ module hu_lane_rx_credit #(
   logic     take_add_pick;
   logic     b_valid_q;
   logic     b_set_q;
+  logic     b_rel_q;
+  logic     add_due;
+  logic     add_turn;
+  logic     release_turn;
   hop_vec_t b_onehot_q;
   hop_vec_t b_taken_q;
   hop_vec_t add_above_q;
@@ -301,7 +383,15 @@ module hu_lane_rx_credit #(
   assign set_pick = rr_first(set_candidates, set_above_q);
   assign take_set_pick = pick_ok && settled_q && !pathev.valid && !(b_valid_q && b_set_q) &&
       (set_candidates != '0);
-  assign take_add_pick = pick_ok && !take_set_pick && (add_candidates != '0);
+
+  // A RELEASE goes after the SETs, and yields to a waiting ADD every other
+  // cycle. The ADD side of the choice reads flip-flops only, to keep it off
+  // the ADD search.
+  assign add_due = add_candidates != '0;
+  assign add_turn = !due_any_q || b_rel_q;
+  assign release_turn = due_any_q && !(b_rel_q && add_due);
+  assign take_rel_pick = pick_ok && !take_set_pick && release_turn;
+  assign take_add_pick = pick_ok && !take_set_pick && add_turn && add_due;
   assign add_taken = take_add_pick ? add_pick : '0;
 
   // Room for raises, read a cycle late. The raises held back are kept as a
@@ -339,19 +429,21 @@ module hu_lane_rx_credit #(
     if (rst || clear) begin
       b_valid_q <= 1'b0;
       b_set_q <= 1'b0;
+      b_rel_q <= 1'b0;
       add_above_q <= '1;
       set_above_q <= '1;
     end else begin
-      b_valid_q <= take_set_pick || take_add_pick;
+      b_valid_q <= take_set_pick || take_add_pick || take_rel_pick;
       b_set_q   <= take_set_pick;
+      b_rel_q   <= take_rel_pick;
       if (b_valid_q && b_set_q) set_above_q <= above_of(b_onehot_q);
-      if (b_valid_q && !b_set_q) add_above_q <= above_of(b_onehot_q);
+      if (b_valid_q && !b_set_q && !b_rel_q) add_above_q <= above_of(b_onehot_q);
     end
   end
 
   // The pick is kept one-hot and encoded in the next stage, off the search
   always_ff @(posedge clk) begin
-    b_onehot_q <= take_set_pick ? set_pick : add_pick;
+    b_onehot_q <= take_set_pick ? set_pick : release_turn ? rel_pick : add_pick;
   end
 
   always_ff @(posedge clk) begin
@@ -365,14 +457,18 @@ module hu_lane_rx_credit #(
   logic [7:0] count_q  [NumHopIds];
   logic [7:0] b_count;
 
-  // A SET carries its target, or as much of a raise as the room covers
+  // A SET carries its target, or as much of a raise as the room covers. A
+  // RELEASE carries the count as it will stand when presented, with this
+  // cycle's returns, since it does not restart the counter.
   logic [6:0] b_target;
   logic [7:0] b_reach;
   logic       b_short;
+  logic [7:0] b_kept;
 
   always_comb begin
     logic [6:0] grant;
     logic [7:0] count;
+    logic [8:0] kept;
     b_target = '0;
     grant = '0;
     count = '0;
@@ -386,7 +482,12 @@ module hu_lane_rx_credit #(
     b_raise = b_valid_q && b_set_q && ((b_onehot_q & raise_q) != '0);
     b_reach = 8'(grant) + ((b_raise && b_room_ok_q) ? 8'(b_room_q) : 8'd0);
     b_short = b_reach < 8'(b_target);
-    b_count = !b_set_q ? count : b_short ? b_reach : 8'(b_target);
+    kept = 9'(count) + 9'(cret.deq_valid && cret.deq_hopid == b_hopid) +
+        9'(cret.flush_valid && cret.flush_hopid == b_hopid) +
+        9'(cret.drop_valid && cret.drop_hopid == b_hopid) +
+        9'(own_drop_valid && own_drop_hopid == b_hopid);
+    b_kept = kept[8] ? CountMax : kept[7:0];
+    b_count = b_set_q ? (b_short ? b_reach : 8'(b_target)) : b_rel_q ? b_kept : count;
   end
 
   // A counter restarts when its count is taken by an ADD or when SYNC
@@ -443,21 +544,28 @@ module hu_lane_rx_credit #(
     end
   end
 
-  // Record register
+  // Record register. The link port has a valid of its own, low for a
+  // RELEASE, so no gate sits between the flip-flop and the port.
+  logic crec_valid_q;
+
   always_ff @(posedge clk) begin
     if (rst || clear) begin
       rec_valid_q <= 1'b0;
+      crec_valid_q <= 1'b0;
       rec_q <= '0;
     end else begin
       rec_valid_q <= 1'b0;
+      crec_valid_q <= 1'b0;
       rec_q <= '0;
       if (!link_ok) begin
         rec_valid_q <= 1'b0;
       end else if (rs_active_q && rs_step_q == step_t'(SyncFirst)) begin
         rec_valid_q <= 1'b1;
+        crec_valid_q <= 1'b1;
         rec_q <= '{op: CrecSharedSet, hopid: '0, count: PoolCells, held: '0};
       end else if (sync_valid_q) begin
         rec_valid_q <= 1'b1;
+        crec_valid_q <= 1'b1;
         rec_q <= '{
             op: CrecSync,
             hopid: sync_hopid_q,
@@ -466,10 +574,17 @@ module hu_lane_rx_credit #(
         };
       end else if (rs_active_q && rs_step_q == step_t'(StepDone)) begin
         rec_valid_q <= 1'b1;
+        crec_valid_q <= 1'b1;
         rec_q <= '{op: CrecSyncDone, hopid: '0, count: '0, held: '0};
       end else if (b_valid_q) begin
         rec_valid_q <= 1'b1;
-        rec_q <= '{op: b_set_q ? CrecSet : CrecAdd, hopid: b_hopid, count: b_count, held: '0};
+        crec_valid_q <= !b_rel_q;
+        rec_q <= '{
+            op: b_set_q ? CrecSet : b_rel_q ? CrecRelease : CrecAdd,
+            hopid: b_hopid,
+            count: b_count,
+            held: '0
+        };
       end
     end
   end
@@ -479,10 +594,11 @@ module hu_lane_rx_credit #(
   // where the logical layer does not take it. Nothing is lost, because the
   // partner's sender clears its credit state on a drop, and the resync that
   // ends Recovery recounts every cell.
-  assign crec.valid = rec_valid_q;
+  assign crec.valid = crec_valid_q;
   assign crec.rec = rec_q;
 
-  // The buffer keeps its allocation bound from the same records
+  // The buffer keeps its allocation bound from the same records, and from
+  // the RELEASEs
   assign cret.rec_valid = rec_valid_q;
   assign cret.rec = rec_q;
 
