@@ -20,6 +20,11 @@ module hu_lane_rx_chk #(
     input logic                    sending_more,
     input logic                    crec_valid,
     input hu_own_pkg::crec_t       crec,
+    input logic                    buf_rec_valid,
+    input hu_own_pkg::crec_t       buf_rec,
+    input logic              [7:0] rel_counter,
+    input logic                    rel_stage,
+    input logic                    rel_restart,
     input logic                    occ_req,
     input logic                    raise_set,
     input logic              [6:0] raise_room,
@@ -205,6 +210,73 @@ module hu_lane_rx_chk #(
   a_raise_room :
   assert property (raise_set |-> raise_room != '0)
   else $error("lane ingress: raise SET without room");
+
+  // The buffer port carries every record of the link port, and RELEASEs alone
+  a_crec_no_release :
+  assert property (crec_valid |-> crec.op != CrecRelease)
+  else $error("lane ingress: RELEASE on the link");
+
+  a_buf_rec :
+  assert property (crec_valid |-> buf_rec_valid && buf_rec == crec)
+  else $error("lane ingress: record on the link but not to the buffer");
+
+  a_buf_rec_only :
+  assert property (buf_rec_valid && !crec_valid |-> buf_rec.op == CrecRelease)
+  else $error("lane ingress: record to the buffer alone that is not a RELEASE");
+
+  a_release_form :
+  assert property (buf_rec_valid && buf_rec.op == CrecRelease |-> buf_rec.hopid != '0 &&
+                   buf_rec.held == '0)
+  else $error("lane ingress: RELEASE of HopID 0 or with cells held");
+
+  // A RELEASE carries the return count as it stands and leaves it there
+  a_release_count :
+  assert property (buf_rec_valid && buf_rec.op == CrecRelease |-> buf_rec.count == rel_counter)
+  else $error("lane ingress: RELEASE count is not the return count");
+
+  a_release_keep :
+  assert property (rel_stage |-> !rel_restart)
+  else $error("lane ingress: RELEASE restarted the return counter");
+
+  // Working cycles since the last stop of the link and since the last SET
+  // or SYNC of each HopID. A record counts from the cycle after it, and only
+  // if it was presented before the RELEASE was picked, two cycles ahead. A
+  // raise SET picked just before the RELEASE of the same HopID can still be
+  // presented between the two, and it only adds to the grant.
+  int unsigned work_q;
+  int unsigned stop_work_q;
+  int unsigned grant_work_q [NumHopIds];
+  logic        grant_seen_q [        2];
+  hopid_t      grant_hopid_q[        2];
+  int unsigned grant_after_q[        2];
+  int unsigned work_next;
+
+  assign work_next = work_q + (link_ok ? 1 : 0);
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      work_q <= 0;
+      stop_work_q <= 0;
+      for (int h = 0; h < NumHopIds; h++) grant_work_q[h] <= 0;
+      grant_seen_q <= '{default: 1'b0};
+    end else begin
+      work_q <= work_next;
+      if (!link_ok) stop_work_q <= work_q;
+      grant_seen_q[0]  <= crec_valid && crec.op inside {CrecSet, CrecSync};
+      grant_hopid_q[0] <= crec.hopid;
+      grant_after_q[0] <= work_next;
+      grant_seen_q[1]  <= grant_seen_q[0];
+      grant_hopid_q[1] <= grant_hopid_q[0];
+      grant_after_q[1] <= grant_after_q[0];
+      if (grant_seen_q[1]) grant_work_q[grant_hopid_q[1]] <= grant_after_q[1];
+    end
+  end
+
+  a_release_wait :
+  assert property (buf_rec_valid && buf_rec.op == CrecRelease |->
+                   work_q - grant_work_q[buf_rec.hopid] >= ReleaseEpoch &&
+                   work_q - stop_work_q >= ReleaseEpoch)
+  else $error("lane ingress: RELEASE too soon after a SET, SYNC or stop of its HopID");
 
   a_occ_link :
   assert property (occ_req |-> $past(link_ok))
