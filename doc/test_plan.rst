@@ -44,8 +44,8 @@ reset in mid-traffic, and a transfer in the first cycle after each.
      - Tests
      - Cover points
    * - lane_rx
-     - ``hec_single``, ``hec_double``, ``lengths``, ``framing``, ``link_drop``, ``credit``, ``random_*``, ``clear``, ``clear_start``, ``drop_record``, ``link_edge*``, ``*_pins``, ``room_parts``, ``raise_wait``, ``remove_set``, ``sync_grant*``, ``owed_link*``
-     - syndrome of each of the 32 bits corrected; a one-beat packet starting in the cycle the registered clear acts, lost with it; two-bit faults on every pair class dropped with ``lr_req``; each ingress outcome of the checks table; Length 00h; each resync record with nonzero held; return by dequeue, flush and drop; ADD of more than one credit; a record ready in the cycle the link stops or enters Recovery (``drop_record``), never one after it; with the link unit's state a cycle behind the pins (``link_edge`` and ``+pins``), a start in the first cycle of link up or after Recovery taken, and a one-beat start or a middle beat in the first cycle of link down or Recovery not counted; with the room driven four cycles late from the testbench's own committed count, which must never pass 92: a raise that waits with no room and then goes out a cell at a time as the cells of a cut come home, and at once when a removal gives its cells back (``room_parts``); raises owed together, each picked only once the room shows the one before, while a cut and ADDs go out in between (``raise_wait``); SET(h, 0) after the flush of a removal, one SET for a path set up again before it, and a waiting raise settled by removal (``remove_set``); SYNC of the lower of target and grant, and a raise cut short by the room that goes on after SYNC_DONE (``sync_grant*``); owed SETs kept over link down and Recovery (``owed_link*``)
+     - ``hec_single``, ``hec_double``, ``lengths``, ``framing``, ``link_drop``, ``credit``, ``random_*``, ``clear``, ``clear_start``, ``drop_record``, ``link_edge*``, ``*_pins``, ``room_parts``, ``raise_wait``, ``remove_set``, ``sync_grant*``, ``owed_link*``, ``release_*``
+     - syndrome of each of the 32 bits corrected; a one-beat packet starting in the cycle the registered clear acts, lost with it; two-bit faults on every pair class dropped with ``lr_req``; each ingress outcome of the checks table; Length 00h; each resync record with nonzero held; return by dequeue, flush and drop; ADD of more than one credit; a record ready in the cycle the link stops or enters Recovery (``drop_record``), never one after it; with the link unit's state a cycle behind the pins (``link_edge`` and ``+pins``), a start in the first cycle of link up or after Recovery taken, and a one-beat start or a middle beat in the first cycle of link down or Recovery not counted; with the room driven four cycles late from the testbench's own committed count, which must never pass 92: a raise that waits with no room and then goes out a cell at a time as the cells of a cut come home, and at once when a removal gives its cells back (``room_parts``); raises owed together, each picked only once the room shows the one before, while a cut and ADDs go out in between (``raise_wait``); SET(h, 0) after the flush of a removal, one SET for a path set up again before it, and a waiting raise settled by removal (``remove_set``); SYNC of the lower of target and grant, and a raise cut short by the room that goes on after SYNC_DONE (``sync_grant*``); owed SETs kept over link down and Recovery (``owed_link*``); every RELEASE checked against a model of the release states, given to the buffer alone with the return count as it stands, and never two in a row while an ADD is due; the RELEASE of a cut that the partner leaves unused 2,048 to 4,400 cycles after its SET, which gives a waiting raise its room (``release_time``); returns that wait in the counter carried by the RELEASE and still by the next ADD (``release_count``); a stop while old restarting the wait from the SYNC (``release_recovery``); a path change event while young, old or due holding the RELEASE back until the owed SET (``release_event``); twelve RELEASEs lowest first with an ADD between each two (``release_order``)
    * - path_tab
      - ``directed``, ``random_*``, ``unplug``, ``unplug_reads``, ``unplug_writes``, ``clear``
      - two-DW commit, one-DW merge of each DW, entry 0 write ignored, each Priority class, event on each field, no event on no change, lookup in the commit cycle and the next, unplug walk, back-to-back reads and back-to-back writes held through a walk with the walk's bound and event cycles exact, an access in the cycle after the unplug, a walk started again in its middle

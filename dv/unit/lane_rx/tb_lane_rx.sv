@@ -649,6 +649,10 @@ module tb_lane_rx;
           bound_held[h] = 1;
         end
       end
+      CrecRelease: begin
+        if (!bound_held[h] && occ[h] + int'(r.count) < bound_tb[h])
+          bound_tb[h] = occ[h] + int'(r.count);
+      end
       default: return;
     endcase
     if (!paths[h].dw1.valid) begin
@@ -675,6 +679,147 @@ module tb_lane_rx;
     if (room < 0) room = 0;
     cret.room = 7'(room);
     room_line[cycle%16] = room;
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Release model: epochs of working cycles and the idle, young, old and due
+  // state of every HopID, with the RELEASEs that the buffer port shows
+  // checked against them
+
+  typedef enum int {
+    RelIdle,
+    RelYoung,
+    RelOld,
+    RelDue
+  } rel_state_e;
+
+  localparam int DueLimit = 400;  // cycles a due HopID may wait for its pick
+  localparam int ReleaseLatest = 4400;  // cycles from a SET or SYNC to its RELEASE
+
+  rel_state_e rel_state[NumHopIds];
+  int epoch_count = 0;
+  int clear_cycle = -1;
+  bit [NumHopIds-1:0] due_hist[4];
+  int due_age[NumHopIds];
+  bit due_late[NumHopIds];
+  bit grant_now[NumHopIds];
+  int grant_cycle[NumHopIds];  // cycle of the last SET or SYNC presented
+  int grant_work[NumHopIds];  // working cycles up to it, and up to the one before
+  int grant_work_prev[NumHopIds];
+  int work_count = 0;
+  int stop_work = 0;
+  int release_cycle[NumHopIds];
+  int release_count[NumHopIds];
+  int releases_of[NumHopIds];
+  int carry_due[NumHopIds];  // count of a RELEASE that the next ADD must still carry
+  int unsigned releases_seen = 0;
+  int unsigned releases_carried = 0;
+  int last_release = -1000;
+  int last_release_hop = 0;
+  bit returned_in[8];  // a return reached the counters in that cycle
+
+  function automatic int lowest_due(bit [NumHopIds-1:0] due);
+    for (int h = 1; h < NumHopIds; h++) if (due[h]) return h;
+    return 0;
+  endfunction
+
+  // A RELEASE shown in cycle k was picked in cycle k - 2, where its HopID
+  // was due and the lowest due but for one picked a cycle earlier, whose
+  // RELEASE shows in k - 1
+  task automatic check_release();
+    crec_t r;
+    int h;
+    int pick;
+    int mark;
+    bit [NumHopIds-1:0] due;
+    if (crec.valid) begin
+      checks++;
+      if (!cret.rec_valid || cret.rec != crec.rec) begin
+        fail($sformatf(
+             "cycle %0d: record %p on the link is not given to the buffer", cycle, crec.rec));
+      end
+      return;
+    end
+    if (!cret.rec_valid) return;
+    r = cret.rec;
+    checks++;
+    if (r.op != CrecRelease) begin
+      fail($sformatf("cycle %0d: record %p to the buffer alone", cycle, r));
+      return;
+    end
+    h = int'(r.hopid);
+    pick = int'(cycle) - 2;
+    if (h == 0 || r.held != '0) fail($sformatf("cycle %0d: RELEASE %p", cycle, r));
+    if (int'(r.count) != min_of(owed[h], 255)) begin
+      fail($sformatf(
+           "cycle %0d: RELEASE(%0d, %0d) with %0d returns waiting", cycle, h, r.count, owed[h]));
+    end
+    due = due_hist[pick%4];
+    if (last_release == int'(cycle) - 1) due[last_release_hop] = 1'b0;
+    if (!due[h]) fail($sformatf("cycle %0d: RELEASE of HopID %0d, which was not due", cycle, h));
+    else if (lowest_due(due) != h) begin
+      fail($sformatf(
+           "cycle %0d: RELEASE of HopID %0d before HopID %0d", cycle, h, lowest_due(due)));
+    end
+    if (last_release == int'(cycle) - 1 && returned_in[(cycle-3)%8]) begin
+      fail($sformatf("cycle %0d: two RELEASEs in a row while an ADD was due", cycle));
+    end
+    // Only the records presented before the pick count. A raise SET picked
+    // just before may be presented in the two cycles between.
+    mark = (grant_cycle[h] >= pick) ? grant_work_prev[h] : grant_work[h];
+    if (work_count - mark < int'(ReleaseEpoch) || work_count - stop_work < int'(ReleaseEpoch)) begin
+      fail($sformatf(
+           "cycle %0d: RELEASE of HopID %0d %0d working cycles after its SET or SYNC, %0d after a stop",
+           cycle,
+           h,
+           work_count - mark,
+           work_count - stop_work
+           ));
+    end
+    if (rel_state[h] == RelDue) rel_state[h] = RelIdle;
+    release_cycle[h] = int'(cycle);
+    release_count[h] = int'(r.count);
+    releases_of[h]++;
+    releases_seen++;
+    if (r.count != '0) carry_due[h] = int'(r.count);
+    last_release = int'(cycle);
+    last_release_hop = h;
+    bound_record(r);
+  endtask
+
+  // The state rules, applied at the end of each cycle in their order
+  task automatic release_model(bit returned);
+    bit working;
+    bit clearing;
+    bit epoch_end;
+    working = state_up_drv && !state_rec_drv;
+    clearing = (clear_cycle == int'(cycle));
+    epoch_end = working && epoch_count == int'(ReleaseEpoch) - 1;
+    returned_in[cycle%8] = returned;
+    for (int h = 0; h < NumHopIds; h++) due_hist[cycle%4][h] = (rel_state[h] == RelDue);
+    work_count += working ? 1 : 0;
+    if (!working || clearing) stop_work = work_count;
+    for (int h = 1; h < NumHopIds; h++) begin
+      if (grant_now[h]) begin
+        grant_work_prev[h] = grant_work[h];
+        grant_work[h] = work_count;
+      end
+      if (clearing) rel_state[h] = RelIdle;
+      else if (owe_cycle[h] == int'(cycle)) rel_state[h] = RelIdle;
+      else if (grant_now[h]) rel_state[h] = RelYoung;
+      else if (epoch_end && rel_state[h] == RelYoung) rel_state[h] = RelOld;
+      else if (epoch_end && rel_state[h] == RelOld) rel_state[h] = RelDue;
+      else if (!working && rel_state[h] == RelOld) rel_state[h] = RelYoung;
+      grant_now[h] = 0;
+      if (rel_state[h] != RelDue || !working) begin
+        due_age[h] = 0;
+      end else if (++due_age[h] > DueLimit && !due_late[h]) begin
+        due_late[h] = 1;
+        fail($sformatf(
+             "cycle %0d: HopID %0d due for %0d cycles without a RELEASE", cycle, h, DueLimit));
+      end
+    end
+    epoch_count = (!working || clearing) ? 0 : (epoch_count + 1) % int'(ReleaseEpoch);
   endtask
 
   //--------------------------------------------------------------------------
@@ -817,6 +962,10 @@ module tb_lane_rx;
     r = crec.rec;
     checks++;
     if (!link_up_prev) fail($sformatf("cycle %0d: credit record while the link is down", cycle));
+    if (r.op == CrecSet || r.op == CrecSync) begin
+      grant_now[r.hopid]   = 1;
+      grant_cycle[r.hopid] = int'(cycle);
+    end
     case (r.op)
       CrecSharedSet: begin
         if (r.count != PoolCells) fail($sformatf("SHARED_SET of %0d", r.count));
@@ -866,6 +1015,21 @@ module tb_lane_rx;
         end
         owed[r.hopid] -= int'(r.count);
         adds_seen++;
+        // The RELEASE left its count in the counter, so the next ADD has it
+        if (carry_due[r.hopid] != 0) begin
+          checks++;
+          if (int'(r.count) < carry_due[r.hopid]) begin
+            fail($sformatf(
+                 "cycle %0d: ADD(%0d, %0d) after a RELEASE that carried %0d",
+                 cycle,
+                 r.hopid,
+                 r.count,
+                 carry_due[r.hopid]
+                 ));
+          end
+          carry_due[r.hopid] = 0;
+          releases_carried++;
+        end
         if (int'(cycle) - last_raise < RaiseGap) wait_records++;
         bound_record(r);
       end
@@ -937,6 +1101,9 @@ module tb_lane_rx;
         sets_seen++;
         bound_record(r);
       end
+      CrecRelease: begin
+        fail($sformatf("cycle %0d: RELEASE(%0d, %0d) on the link", cycle, r.hopid, r.count));
+      end
       default: fail("unknown credit record");
     endcase
   endtask
@@ -964,6 +1131,7 @@ module tb_lane_rx;
       held_sent[cret.occ_hopid] = value;
       // Returns counted before the sample are covered by held.
       owed[cret.occ_hopid] = 0;
+      carry_due[cret.occ_hopid] = 0;
     end
   endtask
 
@@ -1020,12 +1188,16 @@ module tb_lane_rx;
     logic due;
     logic [7:0] value;
     beat_item_t item;
+    bit returned;
     @(negedge clk);
     cycle++;
+    // The receiver acts on the clear a cycle after it is driven
+    if (clear) clear_cycle = int'(cycle);
     check_enq();
     compare_packets();
     check_counters();
     check_crec();
+    check_release();
     drive_room();
     link_up_prev = state_up_drv;
     flush_hist = {flush_hist[2:0], flush_busy_drv};
@@ -1036,7 +1208,9 @@ module tb_lane_rx;
     drive_returns();
     occ_answer_due = due;
     occ_answer = value;
+    returned = cret.deq_valid || cret.flush_valid || cret.drop_valid;
     while (own_due_cycle.size() != 0 && own_due_cycle[0] == cycle) begin
+      returned = 1;
       owed[own_due_hopid[0]]++;
       void'(own_due_cycle.pop_front());
       void'(own_due_hopid.pop_front());
@@ -1069,10 +1243,14 @@ module tb_lane_rx;
     up_hist = {up_hist[0], link_up_drv};
     rec_hist = {rec_hist[0], link_rec_drv};
     if (went_down_drv) begin
-      for (int h = 0; h < NumHopIds; h++) owed[h] = 0;
+      for (int h = 0; h < NumHopIds; h++) begin
+        owed[h] = 0;
+        carry_due[h] = 0;
+      end
       in_resync = 1'b0;
     end
     if (!state_up_drv || state_rec_drv) in_resync = 1'b0;
+    release_model(returned);
   endtask
 
   task automatic run(int unsigned cycles);
@@ -1656,6 +1834,7 @@ module tb_lane_rx;
       bound_tb[h] = 0;
       bound_held[h] = 0;
       owe_cycle[h] = 0;
+      carry_due[h] = 0;
       target_cycle[h].delete();
       target_value[h].delete();
     end
@@ -2048,6 +2227,241 @@ module tb_lane_rx;
     end
   endtask
 
+  //--------------------------------------------------------------------------
+  // Release of a replaced allocation. Every RELEASE is checked as it comes
+  // against the release model, and the tests below add when it must come.
+
+  // Steps until the next RELEASE of h, or for at most the given cycles
+  task automatic wait_release(hopid_t h, int unsigned cycles, string where);
+    int seen;
+    int unsigned waited;
+    seen   = releases_of[h];
+    waited = 0;
+    while (releases_of[h] == seen && waited < cycles) begin
+      step();
+      waited++;
+    end
+    checks++;
+    if (releases_of[h] == seen)
+      fail($sformatf("%s: no RELEASE of HopID %0d in %0d cycles", where, h, cycles));
+  endtask
+
+  task automatic wait_state(hopid_t h, rel_state_e want, string where);
+    int unsigned waited;
+    waited = 0;
+    while (rel_state[h] != want && waited < 3 * ReleaseEpoch) begin
+      step();
+      waited++;
+    end
+    checks++;
+    if (rel_state[h] != want)
+      fail($sformatf("%s: HopID %0d never became %s", where, h, want.name()));
+  endtask
+
+  // The resync at link up makes every HopID young, and their RELEASEs come
+  // together two epochs later. The tests start once all of them are idle.
+  task automatic settle_releases();
+    int unsigned waited;
+    bit busy;
+    waited = 0;
+    do begin
+      busy = 0;
+      for (int h = 1; h < NumHopIds; h++) if (rel_state[h] != RelIdle) busy = 1;
+      if (busy) step();
+      waited++;
+    end while (busy && waited < 3 * ReleaseEpoch);
+    checks++;
+    if (busy) fail("HopIDs still waiting for their RELEASE after the first resync");
+  endtask
+
+  // The RELEASE of h follows the SET or SYNC of cycle from after one epoch
+  // and within ReleaseLatest, on a link that keeps working
+  task automatic expect_release_after(hopid_t h, int from, string where);
+    wait_release(h, ReleaseLatest + 10, where);
+    checks++;
+    if (release_cycle[h] - from < int'(ReleaseEpoch) || release_cycle[h] - from > ReleaseLatest) begin
+      fail($sformatf(
+           "%s: RELEASE of HopID %0d %0d cycles after the record of cycle %0d",
+           where,
+           h,
+           release_cycle[h] - from,
+           from
+           ));
+    end
+  endtask
+
+  // The case of a cut that the partner leaves unused, with the store full:
+  // HopID 31 is set up in the cells that the cut of HopID 30 gave back, and
+  // gets them once the RELEASE of 30 has lowered its bound
+  task automatic test_release_time();
+    int cut_set;
+    returns_on = 1'b0;
+    settle_releases();
+    set_path(7'd32, path_with(52));
+    set_path(7'd30, path_with(40));
+    run(40);
+    expect_grant(7'd30, 40, "setup");
+    expect_grant(7'd32, 52, "setup");
+    fill(7'd32, 20);
+    return_cells(7'd32, 20, 1);
+    run(40);
+    set_path(7'd30, path_with(10));
+    run(40);
+    expect_grant(7'd30, 10, "cut");
+    cut_set = grant_cycle[30];
+    set_path(7'd31, path_with(30));
+    run(60);
+    expect_grant(7'd31, 0, "store committed");
+    expect_owed(7'd31, 1, "store committed");
+    expect_release_after(7'd30, cut_set, "unused cut");
+    checks++;
+    if (release_count[30] != 0)
+      fail($sformatf("RELEASE of the unused HopID 30 carried %0d", release_count[30]));
+    run(60);
+    expect_grant(7'd31, 30, "cut released");
+    expect_owed(7'd31, 0, "cut released");
+  endtask
+
+  // Returns of h go on, one a cycle, across the pick of its RELEASE, so the
+  // counter holds returns that no ADD has taken and one arrives in the
+  // cycle before the RELEASE is shown
+  task automatic test_release_count();
+    int carried;
+    returns_on = 1'b0;
+    settle_releases();
+    set_path(7'd40, path_with(20));
+    run(40);
+    fill(7'd40, 60);
+    wait_state(7'd40, RelOld, "setup");
+    while (epoch_count < int'(ReleaseEpoch) - 6) step();
+    return_hop = 7'd40;
+    return_count = 40;
+    carried = releases_carried;
+    wait_release(7'd40, 40, "returns flowing");
+    checks++;
+    if (release_count[40] < 2) begin
+      fail($sformatf(
+           "RELEASE of HopID 40 carried %0d, with returns every cycle", release_count[40]));
+    end
+    run(60);
+    checks++;
+    if (releases_carried == carried) fail("no ADD followed the RELEASE of HopID 40");
+    return_cells(7'd40, 20, 1);
+    run(40);
+  endtask
+
+  // A stop of the link while h is old sends it back to young, and the SYNC
+  // of the resync makes it young again, so the RELEASE counts from the SYNC.
+  // Once with Recovery, once with the link down.
+  task automatic test_release_recovery();
+    returns_on = 1'b0;
+    settle_releases();
+    for (int round = 0; round < 2; round++) begin
+      int seen;
+      set_path(7'd50, path_with(8 + round));
+      run(40);
+      wait_state(7'd50, RelOld, "before the stop");
+      run($urandom_range(1, int'(ReleaseEpoch) - epoch_count - 8));
+      seen = releases_of[50];
+      if (round == 0) begin
+        recovery($urandom_range(1, 30));
+      end else begin
+        link_goes_down();
+        run($urandom_range(1, 30));
+        link_comes_up();
+      end
+      checks++;
+      if (releases_of[50] != seen) fail("RELEASE of HopID 50 across the stop");
+      expect_release_after(7'd50, grant_cycle[50], "after the resync");
+    end
+  endtask
+
+  // A path change event while h is young, old or due leaves it idle until
+  // the SET it owes, which the flush holds back here for longer than any
+  // RELEASE could take
+  task automatic test_release_event();
+    hopid_t h;
+    settle_releases();
+    for (int round = 0; round < 3; round++) begin
+      int acted;
+      int seen;
+      returns_on = 1'b0;
+      if (round < 2) begin
+        h = 7'd60;
+        set_path(h, path_with(3 + round));
+        run(40);
+        if (round == 1) wait_state(h, RelOld, "before the event");
+      end else begin
+        // Ten HopIDs due at one epoch end, with returns that keep an ADD due,
+        // so the highest waits for its pick long enough for the event
+        h = 7'd79;
+        set_path(7'd100, path_with(10));
+        fill(7'd100, 40);
+        while (epoch_count > int'(ReleaseEpoch) / 2) step();
+        for (int k = 70; k <= 79; k++) set_path(hopid_t'(k), path_with(1));
+        run(40);
+        wait_state(h, RelOld, "before the event");
+        while (epoch_count < int'(ReleaseEpoch) - 4) step();
+        return_hop   = 7'd100;
+        return_count = 40;
+        wait_state(h, RelDue, "before the event");
+      end
+      seen = releases_of[h];
+      flush_busy_drv = 1'b1;
+      set_path(h, path_with(5 + round));
+      acted = owe_cycle[h];
+      run(ReleaseLatest + 200);
+      checks++;
+      if (releases_of[h] != seen && release_cycle[h] > acted + 2) begin
+        fail($sformatf("round %0d: RELEASE of HopID %0d while its SET was owed", round, h));
+      end
+      expect_owed(h, 1, "flush held");
+      flush_busy_drv = 1'b0;
+      run(40);
+      expect_owed(h, 0, "flush done");
+      expect_release_after(h, grant_cycle[h], "after the owed SET");
+    end
+    returns_on = 1'b0;
+  endtask
+
+  // Twelve HopIDs due at one epoch end while returns keep an ADD due in
+  // every cycle: RELEASEs go lowest first, an ADD between each two
+  task automatic test_release_order();
+    int first;
+    int adds_before;
+    returns_on = 1'b0;
+    settle_releases();
+    set_path(7'd100, path_with(20));
+    fill(7'd100, 60);
+    while (epoch_count > int'(ReleaseEpoch) / 2) step();
+    for (int k = 0; k < 12; k++) set_path(hopid_t'(20 + 5 * k), path_with(2));
+    run(40);
+    wait_state(7'd20, RelOld, "setup");
+    while (epoch_count < int'(ReleaseEpoch) - 4) step();
+    return_hop   = 7'd100;
+    return_count = 60;
+    adds_before  = adds_seen;
+    wait_release(7'd20, 20, "first of twelve");
+    first = release_cycle[20];
+    wait_release(7'd75, 60, "last of twelve");
+    checks++;
+    for (int k = 1; k < 12; k++) begin
+      int h;
+      h = 20 + 5 * k;
+      if (release_cycle[h] - release_cycle[h-5] != 2) begin
+        fail($sformatf(
+             "RELEASE of HopID %0d %0d cycles after that of HopID %0d, not 2 with an ADD between",
+             h,
+             release_cycle[h] - release_cycle[h-5],
+             h - 5
+             ));
+      end
+    end
+    if (adds_seen - adds_before < 11)
+      fail($sformatf("only %0d ADDs among the RELEASEs", adds_seen - adds_before));
+    run(100);
+  endtask
+
   // Final balance of everything the model predicted
   task automatic final_checks();
     string names[NumErrCnt] = '{
@@ -2107,6 +2521,8 @@ module tb_lane_rx;
     $display(
         "SETs: %0d raises, %0d short of the target, %0d of zero, %0d keeping the grant, %0d raises waiting at the end",
         raises_seen, short_sets, zero_sets, keep_sets, waiting_raises);
+    $display("RELEASEs: %0d, %0d of them followed by an ADD that still carried their count",
+             releases_seen, releases_carried);
   endtask
 
   initial begin
@@ -2125,8 +2541,21 @@ module tb_lane_rx;
       bound_held[h] = 0;
       owe_cycle[h] = 0;
       sets_of[h] = 0;
+      rel_state[h] = RelIdle;
+      due_age[h] = 0;
+      due_late[h] = 0;
+      grant_now[h] = 0;
+      grant_cycle[h] = 0;
+      grant_work[h] = 0;
+      grant_work_prev[h] = 0;
+      release_cycle[h] = 0;
+      release_count[h] = 0;
+      releases_of[h] = 0;
+      carry_due[h] = 0;
     end
     for (int i = 0; i < 16; i++) room_line[i] = StoreCells;
+    for (int i = 0; i < 4; i++) due_hist[i] = '0;
+    for (int i = 0; i < 8; i++) returned_in[i] = 0;
     for (int i = 0; i < NumErrCnt; i++) begin
       want_err[i] = 0;
       got_err[i]  = 0;
@@ -2190,6 +2619,11 @@ module tb_lane_rx;
       "remove_set": test_remove_set();
       "sync_grant": test_sync_grant($test$plusargs("recovery"));
       "owed_link": test_owed_link($test$plusargs("recovery"));
+      "release_time": test_release_time();
+      "release_count": test_release_count();
+      "release_recovery": test_release_recovery();
+      "release_event": test_release_event();
+      "release_order": test_release_order();
       default: test_random();
     endcase
 
