@@ -23,8 +23,8 @@ bind hu_lane_rx hu_cov_lane_rx u_cover (
     .hec_fixed    (hec_fixed),
     .hec_bad      (hec_bad),
     .overrun      (drop_overrun),
-    .crec_valid   (crec.valid),
-    .crec         (crec.rec)
+    .rec_valid    (cret.rec_valid),
+    .rec          (cret.rec)
 );
 
 bind hu_lane_tx hu_cov_lane_tx u_cover (

@@ -23,8 +23,8 @@ module hu_cov_lane_rx
 
     input logic overrun,
 
-    input logic  crec_valid,
-    input crec_t crec
+    input logic  rec_valid,
+    input crec_t rec
 );
 
   logic [4:0] flip_bit;
@@ -54,7 +54,8 @@ module hu_cov_lane_rx
     cp_end: coverpoint end_dw iff (has_end) {bins dw[] = {[0 : 7]};}
   endgroup
 
-  // Credit records sent, with one or more cells returned
+  // Credit records given to the buffer, which are those sent on the link and
+  // the RELEASEs, with one or more cells returned
   covergroup cg_crec_sent with function sample (bit valid, crec_op_e op, bit many);
     cp_op: coverpoint op iff (valid) {
       bins add = {CrecAdd};
@@ -62,6 +63,7 @@ module hu_cov_lane_rx
       bins shared_set = {CrecSharedSet};
       bins sync = {CrecSync};
       bins sync_done = {CrecSyncDone};
+      bins release_record = {CrecRelease};
     }
     cp_add_count: coverpoint many iff (valid && op == CrecAdd) {bins one = {0}; bins more = {1};}
   endgroup
@@ -74,7 +76,7 @@ module hu_cov_lane_rx
     cover_hec.sample(!rst && check_valid && check_sop && hec_fixed, flip_bit);
     cover_dws.sample(!rst && beat_seen && lane_sop, lane_sop_dw, !rst && beat_seen && lane_eop,
                      lane_eop_dw);
-    cover_crec.sample(!rst && crec_valid, crec.op, crec.count > 8'd1);
+    cover_crec.sample(!rst && rec_valid, rec.op, rec.count > 8'd1);
   end
 
   // Packet boundaries on the lane
