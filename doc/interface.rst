@@ -727,7 +727,9 @@ path change event, then the SET or SYNC, then the pick, then the epoch and
 working rules. A due HopID gets a RELEASE, picked in the
 pick stage with the ADDs and SETs. A SET goes first, then a RELEASE of the
 lowest due HopID, unless the record picked in the cycle before was a
-RELEASE and an ADD is due. RELEASE(h, n) carries the return count of h in
+RELEASE and an ADD is due. No RELEASE is picked in the two cycles after a
+SET is picked, so a HopID that was due when its raise SET was picked is
+young again before a RELEASE can be picked. RELEASE(h, n) carries the return count of h in
 the cycle it is presented, it leaves the counter as it is, and it is
 presented to the buffer alone, so ``crec_out`` carries no record in that
 cycle.

@@ -239,16 +239,10 @@ module hu_lane_rx_chk #(
   else $error("lane ingress: RELEASE restarted the return counter");
 
   // Working cycles since the last stop of the link and since the last SET
-  // or SYNC of each HopID. A record counts from the cycle after it, and only
-  // if it was presented before the RELEASE was picked, two cycles ahead. A
-  // raise SET picked just before the RELEASE of the same HopID can still be
-  // presented between the two, and it only adds to the grant.
+  // or SYNC of each HopID, counted from the cycle after the record
   int unsigned work_q;
   int unsigned stop_work_q;
-  int unsigned grant_work_q [NumHopIds];
-  logic        grant_seen_q [        2];
-  hopid_t      grant_hopid_q[        2];
-  int unsigned grant_after_q[        2];
+  int unsigned grant_work_q[NumHopIds];
   int unsigned work_next;
 
   assign work_next = work_q + (link_ok ? 1 : 0);
@@ -258,17 +252,10 @@ module hu_lane_rx_chk #(
       work_q <= 0;
       stop_work_q <= 0;
       for (int h = 0; h < NumHopIds; h++) grant_work_q[h] <= 0;
-      grant_seen_q <= '{default: 1'b0};
     end else begin
       work_q <= work_next;
       if (!link_ok) stop_work_q <= work_q;
-      grant_seen_q[0]  <= crec_valid && crec.op inside {CrecSet, CrecSync};
-      grant_hopid_q[0] <= crec.hopid;
-      grant_after_q[0] <= work_next;
-      grant_seen_q[1]  <= grant_seen_q[0];
-      grant_hopid_q[1] <= grant_hopid_q[0];
-      grant_after_q[1] <= grant_after_q[0];
-      if (grant_seen_q[1]) grant_work_q[grant_hopid_q[1]] <= grant_after_q[1];
+      if (crec_valid && crec.op inside {CrecSet, CrecSync}) grant_work_q[crec.hopid] <= work_next;
     end
   end
 

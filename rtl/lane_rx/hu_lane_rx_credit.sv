@@ -386,10 +386,21 @@ module hu_lane_rx_credit #(
 
   // A RELEASE goes after the SETs, and yields to a waiting ADD every other
   // cycle. The ADD side of the choice reads flip-flops only, to keep it off
-  // the ADD search.
+  // the ADD search. No RELEASE is picked while a SET is in the two stages
+  // behind the pick, so a HopID due when its raise SET was picked is young
+  // again before it can be picked.
+  logic set_shown_q;
+  logic release_block;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) set_shown_q <= 1'b0;
+    else set_shown_q <= b_valid_q && b_set_q;
+  end
+
+  assign release_block = (b_valid_q && b_set_q) || set_shown_q;
   assign add_due = add_candidates != '0;
-  assign add_turn = !due_any_q || b_rel_q;
-  assign release_turn = due_any_q && !(b_rel_q && add_due);
+  assign add_turn = !due_any_q || b_rel_q || release_block;
+  assign release_turn = due_any_q && !release_block && !(b_rel_q && add_due);
   assign take_rel_pick = pick_ok && !take_set_pick && release_turn;
   assign take_add_pick = pick_ok && !take_set_pick && add_turn && add_due;
   assign add_taken = take_add_pick ? add_pick : '0;

@@ -716,6 +716,7 @@ module tb_lane_rx;
   int unsigned releases_carried = 0;
   int last_release = -1000;
   int last_release_hop = 0;
+  int last_set_shown = -1000;  // no RELEASE is picked in the two cycles after a SET
   bit returned_in[8];  // a return reached the counters in that cycle
 
   function automatic int lowest_due(bit [NumHopIds-1:0] due);
@@ -761,12 +762,14 @@ module tb_lane_rx;
       fail($sformatf(
            "cycle %0d: RELEASE of HopID %0d before HopID %0d", cycle, h, lowest_due(due)));
     end
+    if (last_set_shown == int'(cycle) - 1) begin
+      fail($sformatf("cycle %0d: RELEASE picked while the SET shown in the cycle before was in the b stage",
+                     cycle));
+    end
     if (last_release == int'(cycle) - 1 && returned_in[(cycle-3)%8]) begin
       fail($sformatf("cycle %0d: two RELEASEs in a row while an ADD was due", cycle));
     end
-    // Only the records presented before the pick count. A raise SET picked
-    // just before may be presented in the two cycles between.
-    mark = (grant_cycle[h] >= pick) ? grant_work_prev[h] : grant_work[h];
+    mark = grant_work[h];
     if (work_count - mark < int'(ReleaseEpoch) || work_count - stop_work < int'(ReleaseEpoch)) begin
       fail($sformatf(
            "cycle %0d: RELEASE of HopID %0d %0d working cycles after its SET or SYNC, %0d after a stop",
@@ -966,6 +969,7 @@ module tb_lane_rx;
       grant_now[r.hopid]   = 1;
       grant_cycle[r.hopid] = int'(cycle);
     end
+    if (r.op == CrecSet) last_set_shown = int'(cycle);
     case (r.op)
       CrecSharedSet: begin
         if (r.count != PoolCells) fail($sformatf("SHARED_SET of %0d", r.count));
