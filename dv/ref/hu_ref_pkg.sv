@@ -76,6 +76,14 @@ package hu_ref_pkg;
   localparam int LaneCellsTotal = 128;
   localparam int LaneDedicated = LaneCellsTotal - LaneNfc - LanePool;
 
+  // Release of a replaced allocation: no sooner than one epoch of working
+  // cycles after the last SET or SYNC of its HopID, and no later than the
+  // limit. A raise that the release makes room for is presented RaiseLag
+  // cycles after it at the earliest.
+  localparam int ReleaseEpoch = 2048;
+  localparam int ReleaseLimit = 4400;
+  localparam int RaiseLag = 6;
+
   typedef byte unsigned bytes_t[$];
   typedef bit [31:0] dws_t[$];
 
@@ -757,7 +765,16 @@ package hu_ref_pkg;
   // each path change event it causes, and every SET it expects carries at
   // most Path Credits Allocated. A removed path is taken to hold no cells,
   // so any record of it takes B(h) to zero.
+  //
+  // The partner never sees a RELEASE, so we take one at the first cycle in
+  // which the receiver may present it, and lower B(h) to the partner's
+  // outstanding count on h. That count is the cells that the receiver holds
+  // or still has to return on h plus the packets in flight, and G(h) covers
+  // those unless they were sent on shared credits. A router that releases
+  // by the rules therefore never fails here, and one that grants from cells
+  // that it may not release yet does.
   class ref_commit_watch;
+    ref_credit_tx partner;
     int granted[128];
     int bound[128];
     bit hold[128];
@@ -765,11 +782,16 @@ package hu_ref_pkg;
     int adds_held[128];
     int adds_after[128];
     int sets[128];
+    int syncs[128];
+    longint granted_at[128];
+    longint first_credit_at[128];
+    longint idle_at;
     int peak;
     int errors;
     string first_error;
 
     function void start(ref_credit_tx partner);
+      this.partner = partner;
       for (int h = 0; h < 128; h++) begin
         granted[h] = partner.alloc[h];
         bound[h] = 0;
@@ -778,7 +800,11 @@ package hu_ref_pkg;
         adds_held[h] = 0;
         adds_after[h] = 0;
         sets[h] = 0;
+        syncs[h] = 0;
+        granted_at[h] = -1;
+        first_credit_at[h] = -1;
       end
+      idle_at = -1;
       peak = committed();
       errors = 0;
       first_error = "";
@@ -796,6 +822,24 @@ package hu_ref_pkg;
       if (bound[hopid] < granted[hopid]) bound[hopid] = granted[hopid];
       hold[hopid] = 1;
       removed[hopid] = remove;
+    endfunction
+
+    // Called every cycle with whether the link was up and out of Recovery
+    function void tick(longint cycle, bit working);
+      longint since;
+      int held;
+      if (!working) begin
+        idle_at = cycle;
+        return;
+      end
+      for (int h = 1; h < 128; h++) begin
+        if (hold[h] || granted_at[h] < 0 || bound[h] == 0) continue;
+        since = (granted_at[h] > idle_at) ? granted_at[h] : idle_at;
+        if (cycle - since < ReleaseEpoch) continue;
+        held = partner.alloc[h] - partner.credit[h];
+        if (held < 0) held = 0;
+        if (held < bound[h]) bound[h] = held;
+      end
     endfunction
 
     function void take(bit [25:0] record, longint cycle);
@@ -816,8 +860,11 @@ package hu_ref_pkg;
         end
         RecSet, RecSync: begin
           granted[hopid] = count;
+          granted_at[hopid] = cycle;
+          if (count != 0 && first_credit_at[hopid] < 0) first_credit_at[hopid] = cycle;
           hold[hopid] = 0;
           if (op == RecSet) sets[hopid]++;
+          else syncs[hopid]++;
         end
         default: return;
       endcase

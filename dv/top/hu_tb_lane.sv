@@ -489,6 +489,10 @@ module hu_tb_lane #(
              crec_out, cycle, cycle - down_at);
       errors++;
     end
+
+    // Working cycles for a test's count of committed cells
+    if (commit_watch != null) commit_watch.tick(cycle, !rst && link_up && !link_recovery);
+
     // The logical layer takes no record in a cycle without a working link
     if (!rst && crec_out_valid && link_up && !link_recovery) begin
       tx_credit.apply(crec_out);
