@@ -478,54 +478,119 @@
   endtask
 
   // HopIDs 32 (PCA 52) and 30 (PCA 40) of port 1 commit all 92 cells, and
-  // the partner sends nothing on 30. Lowering 30 to PCA 10 keeps its 40
-  // cells committed, since the router cannot tell that the partner left
-  // the old allocation unused, so a new HopID 31 with PCA 30 gets nothing.
-  // Every ADD of 30 after SET(30, 10) lowers B(30), including returns of
-  // packets sent on the new allocation, so 31 reaches 30 once 30 packets
-  // of HopID 30 have come home. The parts in which SET(31) goes out are
-  // not given, so only their bound and the last value are checked.
-  task automatic test_cut_wait();
+  // port 2's partner takes every packet at once. The partner sends 20
+  // packets on 32 and nothing on 30, and the CM cuts 30 to PCA 10, which
+  // leaves its old 40 cells committed until the receiver releases them.
+  // cut_at is the cycle of SET(30, 10).
+  task automatic cut_unused(output longint cut_at, output int base[8]);
     start_all();
-    path_setup(Down1, 32, Down2, 82, 52, 1, 0, 0, 16);
-    path_setup(Down1, 30, Down2, 80, 40, 1, 0, 0, 16);
+    path_setup(Down1, 32, Down2, 82, 52, 1, 0, 0, 60);
+    path_setup(Down1, 30, Down2, 80, 40, 1, 0, 0, 60);
     repeat (200) @(posedge clk);
     check_partner(32, 52, "setup");
     check_partner(30, 40, "setup");
+    for (int i = 0; i < 20; i++) lane_send(1, data_pkt(4'h9, 32, $urandom_range(256, 1)));
+    drain();
+    check_partner(32, 52, "traffic on 32");
+    read_lane_counters(base);
 
     watch_start();
     commit_watch.change(30, 0);
-    path_setup(Down1, 30, Down2, 80, 10, 1, 0, 0, 16);
-    repeat (300) @(posedge clk);
-    check_partner(30, 10, "cut");
+    path_setup(Down1, 30, Down2, 80, 10, 1, 0, 0, 60);
+    for (int waited = 0; waited < 1000 && commit_watch.sets[30] == 0; waited++) @(posedge clk);
+    cut_at = commit_watch.granted_at[30];
+    check(commit_watch.sets[30] == 1 && commit_watch.granted[30] == 10, $sformatf(
+          "cut: %0d SETs of HopID 30, the last of %0d", commit_watch.sets[30],
+          commit_watch.granted[30]));
+  endtask
 
+  // HopID 31 with PCA 30 needs the cells that the cut leaves unused, and
+  // the partner has 30 packets ready for it
+  task automatic setup_on_cut(output int delivered_before);
+    delivered_before = delivered;
     commit_watch.change(31, 0);
-    path_setup(Down1, 31, Down2, 81, 30, 1, 0, 0, 16);
-    repeat (1000) @(posedge clk);
-    check(lane1.tx_credit.alloc[31] == 0, $sformatf(
-          "with 40 cells of HopID 30 committed the partner has allocation %0d on HopID 31",
-          lane1.tx_credit.alloc[31]));
-
-    // Returns of HopID 30 free the room
-    for (int i = 0; i < 30; i++) lane_send(1, data_pkt(4'h9, 30, $urandom_range(256, 1)));
-    drain();
-    repeat (300) @(posedge clk);
-    $display("cut_wait: %0d cells of HopID 30 returned, HopID 31 granted in %0d SETs",
-             commit_watch.adds_after[30], commit_watch.sets[31]);
-    check(commit_watch.adds_after[30] == 30, $sformatf(
-          "%0d cells of HopID 30 returned after SET(30, 10), expected 30",
-          commit_watch.adds_after[30]));
-    check_partner(31, 30, "returns");
-
+    path_setup(Down1, 31, Down2, 81, 30, 1, 0, 0, 60);
     for (int i = 0; i < 30; i++) lane_send(1, data_pkt(4'h9, 31, $urandom_range(256, 1)));
+  endtask
+
+  // HopID 31 gets its 30 cells from the release of HopID 30, which comes
+  // an epoch or more after from, the last SET or SYNC of 30, and within the
+  // release limit. The parts in which SET(31) goes out are not given, so
+  // only the first credit, the last value and its cycle are checked.
+  task automatic wait_release(string name, longint from);
+    longint latest;
+    latest = from + ReleaseLimit + RaiseLag;
+    while (commit_watch.granted[31] != 30 && cycle <= latest + 100) @(posedge clk);
+    $display("%s: HopID 30 last granted at cycle %0d, HopID 31 first credited at %0d and last granted %0d at %0d in %0d SETs",
+             name, from, commit_watch.first_credit_at[31], commit_watch.granted[31],
+             commit_watch.granted_at[31], commit_watch.sets[31]);
+    check(commit_watch.first_credit_at[31] < 0 ||
+          commit_watch.first_credit_at[31] >= from + ReleaseEpoch, $sformatf(
+          "HopID 31 first credited at cycle %0d, %0d cycles after HopID 30 was last granted, before its cells could be released",
+          commit_watch.first_credit_at[31], commit_watch.first_credit_at[31] - from));
+    check(commit_watch.granted[31] == 30 && commit_watch.granted_at[31] <= latest, $sformatf(
+          "HopID 31 last granted %0d at cycle %0d, expected 30 by cycle %0d",
+          commit_watch.granted[31], commit_watch.granted_at[31], latest));
+  endtask
+
+  // Every packet of 31 delivered and nothing dropped
+  task automatic end_of_cut(string name, int base[8], int delivered_before);
+    int counts[8];
     drain();
-    repeat (200) @(posedge clk);
     lane1.commit_watch = null;
-    check_watch("cut_wait");
+    read_lane_counters(counts);
+    check(delivered - delivered_before == 30, $sformatf(
+          "%0d of the 30 packets of HopID 31 delivered", delivered - delivered_before));
+    check(counts[CntOverflow] == base[CntOverflow] && counts[CntNoPath] == base[CntNoPath],
+          $sformatf("%0d Overflow and %0d NoPath at adapter 3 after the cut, expected none",
+                    counts[CntOverflow] - base[CntOverflow], counts[CntNoPath] - base[CntNoPath]));
+    check_watch(name);
     check_partner(30, 10, "end");
     check_partner(31, 30, "end");
     check_partner(32, 52, "end");
     check_balance();
+  endtask
+
+  task automatic test_cut_wait();
+    int base[8];
+    int delivered_before;
+    longint cut_at;
+    cut_unused(cut_at, base);
+    setup_on_cut(delivered_before);
+    wait_release("cut_wait", cut_at);
+    end_of_cut("cut_wait", base, delivered_before);
+  endtask
+
+  // The same cut, with port 1 in Link Recovery 1,000 cycles after
+  // SET(30, 10). The resync does not lower B(30), and the release waits an
+  // epoch from SYNC(30, 10), so HopID 31 is granted no sooner than that.
+  task automatic test_cut_release_recovery();
+    int base[8];
+    int delivered_before;
+    longint cut_at;
+    longint sync_at;
+    cut_unused(cut_at, base);
+    setup_on_cut(delivered_before);
+    while (cycle < cut_at + 999) @(posedge clk);
+
+    // The SYNC of a raise that waits for room carries the grant, not the
+    // entry's allocation, which check_sync expects, so the SYNCs of this
+    // resync are checked here instead
+    sync_check_on = 0;
+    lane1.recover();
+    wait_port_synced(1);
+    sync_check_on = 1;
+    sync_at = commit_watch.granted_at[30];
+    $display("cut_release_recovery: SET(30, 10) at cycle %0d, Link Recovery from %0d, SYNC(30) at %0d",
+             cut_at, lane1.recovery_log[lane1.recovery_log.size()-1], sync_at);
+    check(commit_watch.syncs[30] == 1 && commit_watch.syncs[31] == 1 &&
+          commit_watch.syncs[32] == 1 && commit_watch.granted[30] == 10 &&
+          commit_watch.granted[31] == 0 && commit_watch.granted[32] == 52, $sformatf(
+          "resync: %0d, %0d and %0d SYNCs of HopIDs 30 to 32 give %0d, %0d and %0d, expected one each of 10, 0 and 52",
+          commit_watch.syncs[30], commit_watch.syncs[31], commit_watch.syncs[32],
+          commit_watch.granted[30], commit_watch.granted[31], commit_watch.granted[32]));
+    wait_release("cut_release_recovery", sync_at);
+    end_of_cut("cut_release_recovery", base, delivered_before);
   endtask
 
   task automatic run_rewrite_test(string name);
@@ -537,6 +602,7 @@
       "pca_reuse": test_pca_reuse();
       "remove_reuse": test_remove_reuse();
       "cut_wait": test_cut_wait();
+      "cut_release_recovery": test_cut_release_recovery();
       default: fail($sformatf("no test called %s", name));
     endcase
   endtask

@@ -1283,7 +1283,7 @@
       "end_stream": test_end_stream();
       "discard_merge", "discard_loss": run_count_test(name);
       "first_record", "rewrite_load", "pca_drop", "ese_recovery", "pca_reuse", "remove_reuse",
-          "cut_wait":
+          "cut_wait", "cut_release_recovery":
       run_rewrite_test(name);
       "pcie_loss_stream", "head_pcie": run_mix_test(name);
       default: run_adapter_test(name);
