@@ -745,13 +745,15 @@ Weaknesses found by review and probes
   as many cells fewer than the partner expects, and a shared packet of
   another path can be dropped as Overflow if the pool is full. The window
   is the reader's drain time, and no test fills the pool in it.
-* A lane receiver keeps the cells of a cut allocation committed until
-  the partner's returns bring the bound down (Credits, "Committed cells").
-  If the partner leaves the old allocation unused and sends nothing more
-  on that HopID, the cells stay committed, and a new or raised allocation
-  that needs them waits for room until the path is removed or the router
-  is reset. ``top.cut_wait`` and
-  ``dev.cut_wait`` show the wait ending with the cut path's returns.
+* A lane receiver releases the cells of a cut allocation that the partner
+  leaves unused only after two to three epochs of 2,048 working cycles
+  (Credits, "Release of a replaced allocation"). That relies on the
+  logical layer delivering a record and every packet sent before it within
+  2,000 cycles. A logical layer or partner that holds a packet debited on
+  the old allocation for longer, for example behind a ``tx_ready`` held low
+  that long on a working link, can find its cell given to another path,
+  and that packet can then be dropped as Overflow. Nothing in the router
+  can see such a delay, and no test builds it.
 * A packet that the partner sent on a removed path before it received
   SET(h, 0), and that arrives only after h is set up again, is classified
   against the new allocation, as "Path setup and removal" says. With a
@@ -768,7 +770,9 @@ Weaknesses found by review and probes
   carry the entry's Path Credits Allocated. A SYNC carries the lower of the
   target and the grant (Credits, "Link up and Link Recovery"), so a resync
   while a raise still waits for room would be flagged although the router
-  is right. No listed test resynchronizes with a raise waiting.
+  is right. ``dev.cut_release_recovery`` resynchronizes with a raise
+  waiting, so it turns the check off for that resync and checks those
+  SYNCs itself.
 * ``make model``'s Recovery configuration took 210 s of the 300 s that
   ``model/check.sh`` gives one configuration, at a machine load of 10 to
   12 with two threads. On a busier machine it can run out of time, which

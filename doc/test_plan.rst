@@ -51,7 +51,7 @@ reset in mid-traffic, and a transfer in the first cycle after each.
      - two-DW commit, one-DW merge of each DW, entry 0 write ignored, each Priority class, event on each field, no event on no change, lookup in the commit cycle and the next, unplug walk, back-to-back reads and back-to-back writes held through a walk with the walk's bound and event cycles exact, an access in the cycle after the unplug, a walk started again in its middle
    * - buf
      - ``lane_*``, ``proto_*``, ``ctl_*``
-     - dedicated, shared and reserve enqueue; overflow; refusal for detached, empty and poisoned head; flush while reading; short and long packets; free list empty; a cell freed at its last word and admitted again while its packet still waits at the output (``proto_cell_reuse``); clear and reset mid-packet; an allocation raised while the reader holds one packet of the path, or three packets above the old allocation, after which every packet the partner may send within the new allocation is dedicated and the store drains empty; an Output HopID rewrite with a first beat offered at each offset from two cycles before the event to four after, and with two first beats waiting in a protocol store's input FIFO, where every packet looked up on the old entry is counted once as NoPath and gives no enqueue event after the crossbar's window (``lane_rewrite_race``, ``proto_rewrite_race``); a cell dedicated only by the allocation bound, with random ADD, SET and SYNC records, some of them above the written allocation (``lane_backpressure``, ``lane_full``); with the ingress credit unit and a partner sender that spends every credit, an allocation lowered while the store holds packets of the path (``lane_lower``), while the partner has unused credit (``lane_lower_unused``), and through three rewrites in a row, 3 and 20 cycles apart (``lane_lower_rewrites``, ``lane_lower_spaced``). In each the partner sends more packets than the new allocation before it sees the SET, none is dropped as Overflow, every packet is taken, flushed or dropped as NoPath, and after the drain the partner's credit equals the new allocation and its shared count the pool
+     - dedicated, shared and reserve enqueue; overflow; refusal for detached, empty and poisoned head; flush while reading; short and long packets; free list empty; a cell freed at its last word and admitted again while its packet still waits at the output (``proto_cell_reuse``); clear and reset mid-packet; an allocation raised while the reader holds one packet of the path, or three packets above the old allocation, after which every packet the partner may send within the new allocation is dedicated and the store drains empty; an Output HopID rewrite with a first beat offered at each offset from two cycles before the event to four after, and with two first beats waiting in a protocol store's input FIFO, where every packet looked up on the old entry is counted once as NoPath and gives no enqueue event after the crossbar's window (``lane_rewrite_race``, ``proto_rewrite_race``); a cell dedicated only by the allocation bound, with random ADD, SET and SYNC records, some of them above the written allocation (``lane_backpressure``, ``lane_full``); with the ingress credit unit and a partner sender that spends every credit, an allocation lowered while the store holds packets of the path (``lane_lower``), while the partner has unused credit (``lane_lower_unused``), and through three rewrites in a row, 3 and 20 cycles apart (``lane_lower_rewrites``, ``lane_lower_spaced``). In each the partner sends more packets than the new allocation before it sees the SET, none is dropped as Overflow, every packet is taken, flushed or dropped as NoPath, and after the drain the partner's credit equals the new allocation and its shared count the pool; the committed count against the testbench's own sum of max(G, B), with C never above 92, for a cut whose cells come home by ADD (``lane_commit_cut``) and a removal (``lane_commit_removal``); a RELEASE of an idle cut path taking C from 92 to 62 with the room showing it from the third cycle (``lane_release``), lowering B(h) to the cells held plus its count and a later ADD lowering it further (``lane_release_count``), changing nothing while the bound is held (``lane_release_held``), the invalid-path rule on a path that is not valid (``lane_release_invalid``), and RELEASEs right behind a record of the same HopID and in the cycle of its path change event (``lane_release_bypass``)
    * - xbar
      - ``weights``, ``weights_lost``, ``priority``, ``ese_shared``, ``last_credit``, ``contention``, ``removal``, ``b2b64``, ``discard``, ``hold``, ``random_*``, ``clear``, ``reset``, ``*_device``, ``stray*``, ``takeover*``, ``stale_*``
      - each Priority level; Weight 0, 1 and 15; loser of an ingress decides again; Weight 4:1 held within 10% while another egress makes over 100 asks of the Weight 4 flow lose at its ingress; refund on refusal; ESE flow on the last shared credit; a decision every second cycle while a Weight 4 flow keeps spending its only dedicated credit; room exhausted; discard and hold; strays of two queues drained within the stray bound while other paths keep their ingress at line rate; a stray path that takes over a free flow by a rewrite of each of Weight, ISE, ESE, CE and Counter ID discards its earlier packets and sends the later ones in order; a path moved while one to three of its requests wait at a busy buffer, each request refused and refunded and every later packet sent at the new output; a move that meets the old flow's last request at each stage from the scheduler to the buffer, with a packet looked up on the old entry after the flush drained as a stray
@@ -364,6 +364,14 @@ allocation).
    * - ``top.pca_drop``, ``dev.pca_drop``
      - both
      - a lane path with PCA 8 and ISE clear whose next hop grants nothing, so its packets stay queued. The partner sends 8 packets of 16 bytes and holds 22 for lack of credit, and the entry is then rewritten with PCA 1. The 8 queued packets may be flushed, but none that the partner sends after within its credit is dropped (Overflow stays zero), every one of them arrives once the next hop grants, and the partner ends with credit and allocation 1
+     - listed
+   * - ``top.pca_reuse``, ``dev.pca_reuse``, ``top.remove_reuse``, ``dev.remove_reuse``
+     - both
+     - HopIDs of one Lane 0 adapter commit all 92 cells. A cut whose flushed cells the partner fills again on its old allocation keeps them committed, so a new path gets no credit until those cells come home, and then all of it; a removal gives its cells back at once with SET(h, 0). The partner's credit never covers more cells than the store has (checked after every record and debit), no packet is dropped as Overflow, and every path ends with the partner holding its written allocation
+     - listed
+   * - ``top.cut_wait``, ``dev.cut_wait``, ``top.cut_release_recovery``, ``dev.cut_release_recovery``
+     - both
+     - HopIDs 32 (PCA 52) and 30 (PCA 40) commit all 92 cells, the partner sends 20 packets on 32 and none on 30, the CM cuts 30 to PCA 10 and sets up 31 with PCA 30 and 30 packets waiting. HopID 31 gets no credit before 2,048 cycles after SET(30, 10) and its whole 30 within 4,406, and every packet arrives with no Overflow. The ``_recovery`` variant puts port 1 in Link Recovery 1,000 cycles after the cut, checks the resync's SYNCs (10, 0 and 52) and the same window counted from SYNC(30)
      - listed
    * - ``dev.pcie_loss_stream``
      - device
