@@ -762,9 +762,10 @@ module tb_lane_rx;
       fail($sformatf(
            "cycle %0d: RELEASE of HopID %0d before HopID %0d", cycle, h, lowest_due(due)));
     end
-    if (last_set_shown == int'(cycle) - 1) begin
-      fail($sformatf("cycle %0d: RELEASE picked while the SET shown in the cycle before was in the b stage",
-                     cycle));
+    // Both are shown two cycles after their pick
+    if (int'(cycle) - last_set_shown <= 2) begin
+      fail($sformatf("cycle %0d: RELEASE picked %0d cycles after the pick of a SET", cycle,
+                     int'(cycle) - last_set_shown));
     end
     if (last_release == int'(cycle) - 1 && returned_in[(cycle-3)%8]) begin
       fail($sformatf("cycle %0d: two RELEASEs in a row while an ADD was due", cycle));
