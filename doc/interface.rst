@@ -731,7 +731,7 @@ RELEASE and an ADD is due. No RELEASE is picked in the two cycles after a
 SET is picked, so a HopID that was due when its raise SET was picked is
 young again before a RELEASE can be picked. RELEASE(h, n) carries the return count of h in
 the cycle it is presented, it leaves the counter as it is, and it is
-presented to the buffer alone, so ``crec_out`` carries no record in that
+presented to the buffer alone, so ``crec_out_valid`` is low in that
 cycle.
 
 A RELEASE of h is thus presented at least 2,048 working cycles after the
@@ -740,7 +740,10 @@ every packet that the partner sent on an older allocation has arrived.
 occ(h) + n is then what the partner holds on h, less the cells whose ADD is
 still on its way to the partner and the packets in flight that it sent on
 the newest allocation, which G(h) covers. While the link keeps working,
-the RELEASE follows the SET or SYNC within 4,400 cycles.
+the RELEASE follows the SET or SYNC within 4,400 cycles, plus three cycles
+for every SET picked after it, since a SET goes first and holds RELEASEs
+back for two cycles. SETs are owed only for path change events and for
+the parts of a raise, so the CM's writes bound that term.
 
 Committed cells
 ~~~~~~~~~~~~~~~
@@ -794,8 +797,8 @@ which allows the room one cycle more, picks no other raise SET in cycles
 t + 1 to t + 6. The receiver tells a raise from a SET that lowers or keeps
 G(h) only in the stage after the pick, so it picks no SET in the cycle
 right after another, and none in a cycle in which it acts on a path change
-event either. ADDs and RELEASEs go on being picked in all of these cycles, and so do
-SETs that lower or keep G(h) from cycle t + 2.
+event either. ADDs go on being picked in all of these cycles, RELEASEs
+from cycle t + 3, and SETs that lower or keep G(h) from cycle t + 2.
 
 For example, a path with PCA 1 and ISE set is set up again with PCA 8
 while the reader holds three of its packets, one in a dedicated cell and
