@@ -2466,6 +2466,50 @@ module tb_lane_rx;
     run(100);
   endtask
 
+  // The latest RELEASE on a working link. HopID 127 gets its SET just after
+  // an epoch end and HopIDs 1 to 110 get theirs later in the same epoch, so
+  // all of them are due at once two epochs on, and returns of HopID 126 keep
+  // an ADD due in every cycle. The first 100 are removed, one by one, just
+  // after their RELEASE, and their SET(h, 0)s go first, so HopID 127 must
+  // still see its RELEASE within ReleaseLatest of its own SET.
+  task automatic test_release_latest();
+    localparam int Due = 110;
+    localparam int Removed = 100;
+    int next_removal;
+    int earlier[NumHopIds];
+    returns_on = 1'b0;
+    settle_releases();
+    earlier = releases_of;
+    set_path(7'd126, path_with(20));
+    fill(7'd126, 700);
+    while (epoch_count != 0) step();
+    set_path(7'd127, path_with(0));
+    run(20);
+    for (int h = 1; h <= Due; h++) set_path(hopid_t'(h), path_with(0));
+    run(400);
+    for (int h = 1; h <= Due; h++) expect_owed(hopid_t'(h), 0, "setup");
+    expect_owed(7'd127, 0, "setup");
+    checks++;
+    if (grant_cycle[127] >= grant_cycle[1]) fail("SET of HopID 127 not ahead of the others");
+    wait_state(7'd127, RelOld, "setup");
+    while (epoch_count < int'(ReleaseEpoch) - 4) step();
+    return_hop   = 7'd126;
+    return_count = 700;
+    wait_state(7'd1, RelDue, "due");
+    next_removal = 1;
+    while (next_removal <= Removed) begin
+      if (releases_of[next_removal] != earlier[next_removal]) begin
+        set_path(hopid_t'(next_removal), removed(hopid_t'(next_removal)));
+        next_removal++;
+      end else begin
+        step();
+      end
+    end
+    expect_release_after(7'd127, grant_cycle[127], "behind 110 RELEASEs and 100 SETs");
+    return_count = 0;
+    run(100);
+  endtask
+
   // Final balance of everything the model predicted
   task automatic final_checks();
     string names[NumErrCnt] = '{
@@ -2628,6 +2672,7 @@ module tb_lane_rx;
       "release_recovery": test_release_recovery();
       "release_event": test_release_event();
       "release_order": test_release_order();
+      "release_latest": test_release_latest();
       default: test_random();
     endcase
 
