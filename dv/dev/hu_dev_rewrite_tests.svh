@@ -515,12 +515,25 @@
 
   // HopID 31 gets its 30 cells from the release of HopID 30, which comes
   // an epoch or more after from, the last SET or SYNC of 30, and within the
-  // release limit. The parts in which SET(31) goes out are not given, so
+  // release limit and ReleasePerSet cycles for every SET presented before
+  // it. The release is not seen on the link, but it comes RaiseLag cycles
+  // or more before the first credit of 31, so only the SETs ahead of that
+  // are counted. The parts in which SET(31) goes out are not given, so
   // only the first credit, the last value and its cycle are checked.
   task automatic wait_release(string name, longint from);
     longint latest;
-    latest = from + ReleaseLimit + RaiseLag;
-    while (commit_watch.granted[31] != 30 && cycle <= latest + 100) @(posedge clk);
+    longint release_by;
+    int sets_ahead;
+    forever begin
+      release_by = (commit_watch.first_credit_at[31] < 0) ? cycle + 1 :
+          commit_watch.first_credit_at[31] - RaiseLag;
+      sets_ahead = commit_watch.sets_between(from, release_by);
+      latest = from + ReleaseLimit + ReleasePerSet * sets_ahead + RaiseLag;
+      if (commit_watch.granted[31] == 30 || cycle > latest + 100) break;
+      @(posedge clk);
+    end
+    $display("%s: %0d SETs presented after HopID 30 was last granted and before its release could act",
+             name, sets_ahead);
     $display("%s: HopID 30 last granted at cycle %0d, HopID 31 first credited at %0d and last granted %0d at %0d in %0d SETs",
              name, from, commit_watch.first_credit_at[31], commit_watch.granted[31],
              commit_watch.granted_at[31], commit_watch.sets[31]);

@@ -78,10 +78,12 @@ package hu_ref_pkg;
 
   // Release of a replaced allocation: no sooner than one epoch of working
   // cycles after the last SET or SYNC of its HopID, and no later than the
-  // limit. A raise that the release makes room for is presented RaiseLag
-  // cycles after it at the earliest.
+  // limit plus ReleasePerSet cycles for every SET presented between the two.
+  // A raise that the release makes room for is presented RaiseLag cycles
+  // after it at the earliest.
   localparam int ReleaseEpoch = 2048;
   localparam int ReleaseLimit = 4400;
+  localparam int ReleasePerSet = 3;
   localparam int RaiseLag = 6;
 
   typedef byte unsigned bytes_t[$];
@@ -785,6 +787,7 @@ package hu_ref_pkg;
     int syncs[128];
     longint granted_at[128];
     longint first_credit_at[128];
+    longint set_at[$];
     longint idle_at;
     int peak;
     int errors;
@@ -804,6 +807,7 @@ package hu_ref_pkg;
         granted_at[h] = -1;
         first_credit_at[h] = -1;
       end
+      set_at.delete();
       idle_at = -1;
       peak = committed();
       errors = 0;
@@ -815,6 +819,14 @@ package hu_ref_pkg;
       cells = 0;
       for (int h = 1; h < 128; h++) cells += (bound[h] > granted[h]) ? bound[h] : granted[h];
       return cells;
+    endfunction
+
+    // SETs of any HopID presented after from_cycle and before to_cycle
+    function int sets_between(longint from_cycle, longint to_cycle);
+      int count;
+      count = 0;
+      foreach (set_at[i]) if (set_at[i] > from_cycle && set_at[i] < to_cycle) count++;
+      return count;
     endfunction
 
     // A path change event that removes or sets up a path of hopid
@@ -863,8 +875,12 @@ package hu_ref_pkg;
           granted_at[hopid] = cycle;
           if (count != 0 && first_credit_at[hopid] < 0) first_credit_at[hopid] = cycle;
           hold[hopid] = 0;
-          if (op == RecSet) sets[hopid]++;
-          else syncs[hopid]++;
+          if (op == RecSet) begin
+            sets[hopid]++;
+            set_at.push_back(cycle);
+          end else begin
+            syncs[hopid]++;
+          end
         end
         default: return;
       endcase

@@ -693,17 +693,29 @@ module tb_lane_rx;
     RelDue
   } rel_state_e;
 
-  localparam int DueLimit = 400;  // cycles a due HopID may wait for its pick
-  localparam int ReleaseLatest = 4400;  // cycles from a SET or SYNC to its RELEASE
+  // A due HopID is picked once every lower due HopID has had its RELEASE,
+  // each taking its pick and at most one ADD after it. Every SET takes its
+  // pick and the two cycles after it, and an ADD may also follow a RELEASE
+  // picked just before h became due. With the epoch's last cycle and the
+  // two cycles to the buffer port, h stays due in the model for at most
+  // DueFirst, 2 per lower due HopID and PerSet per SET shown meanwhile.
+  localparam int DueFirst = 4;
+  localparam int PerSet = 3;
+  localparam int ReleaseLatest = 4400;  // SET or SYNC to RELEASE, no SET between
 
   rel_state_e rel_state[NumHopIds];
   int epoch_count = 0;
   int clear_cycle = -1;
   bit [NumHopIds-1:0] due_hist[4];
   int due_age[NumHopIds];
+  int due_ahead[NumHopIds];  // lower HopIDs due with it
+  int due_sets[NumHopIds];  // SETs shown while it is due
   bit due_late[NumHopIds];
+  bit link_synced = 1'b0;  // resync done since the link last stopped working
   bit grant_now[NumHopIds];
   int grant_cycle[NumHopIds];  // cycle of the last SET or SYNC presented
+  int grant_sets[NumHopIds];  // SETs shown up to it
+  int sets_shown = 0;
   int grant_work[NumHopIds];  // working cycles up to it, and up to the one before
   int grant_work_prev[NumHopIds];
   int work_count = 0;
@@ -796,11 +808,16 @@ module tb_lane_rx;
     bit working;
     bit clearing;
     bit epoch_end;
+    bit [NumHopIds-1:0] was_due;
+    int lower;
+    int lower_new;
     working = state_up_drv && !state_rec_drv;
+    if (!working) link_synced = 1'b0;
     clearing = (clear_cycle == int'(cycle));
     epoch_end = working && epoch_count == int'(ReleaseEpoch) - 1;
     returned_in[cycle%8] = returned;
     for (int h = 0; h < NumHopIds; h++) due_hist[cycle%4][h] = (rel_state[h] == RelDue);
+    was_due = due_hist[cycle%4];
     work_count += working ? 1 : 0;
     if (!working || clearing) stop_work = work_count;
     for (int h = 1; h < NumHopIds; h++) begin
@@ -815,13 +832,34 @@ module tb_lane_rx;
       else if (epoch_end && rel_state[h] == RelOld) rel_state[h] = RelDue;
       else if (!working && rel_state[h] == RelOld) rel_state[h] = RelYoung;
       grant_now[h] = 0;
-      if (rel_state[h] != RelDue || !working) begin
-        due_age[h] = 0;
-      end else if (++due_age[h] > DueLimit && !due_late[h]) begin
-        due_late[h] = 1;
-        fail($sformatf(
-             "cycle %0d: HopID %0d due for %0d cycles without a RELEASE", cycle, h, DueLimit));
+    end
+
+    // Due time, counted on a synced working link only, since the resync
+    // makes every HopID young with its SYNC
+    lower = 0;
+    lower_new = 0;
+    for (int h = 1; h < NumHopIds; h++) begin
+      if (rel_state[h] != RelDue || !working || !link_synced) begin
+        due_age[h]   = 0;
+        due_ahead[h] = 0;
+        due_sets[h]  = 0;
+      end else begin
+        due_ahead[h] = (due_age[h] == 0) ? lower : due_ahead[h] + lower_new;
+        due_age[h]++;
+        if (due_age[h] > DueFirst + 2 * due_ahead[h] + PerSet * due_sets[h] && !due_late[h]) begin
+          due_late[h] = 1;
+          fail($sformatf(
+               "cycle %0d: HopID %0d due for %0d cycles without a RELEASE, behind %0d due HopIDs and %0d SETs",
+               cycle,
+               h,
+               due_age[h],
+               due_ahead[h],
+               due_sets[h]
+               ));
+        end
       end
+      if (rel_state[h] == RelDue) lower++;
+      if (rel_state[h] == RelDue && !was_due[h]) lower_new++;
     end
     epoch_count = (!working || clearing) ? 0 : (epoch_count + 1) % int'(ReleaseEpoch);
   endtask
@@ -966,11 +1004,16 @@ module tb_lane_rx;
     r = crec.rec;
     checks++;
     if (!link_up_prev) fail($sformatf("cycle %0d: credit record while the link is down", cycle));
+    if (r.op == CrecSet) begin
+      last_set_shown = int'(cycle);
+      sets_shown++;
+      for (int h = 1; h < NumHopIds; h++) if (due_age[h] != 0) due_sets[h]++;
+    end
     if (r.op == CrecSet || r.op == CrecSync) begin
       grant_now[r.hopid]   = 1;
       grant_cycle[r.hopid] = int'(cycle);
+      grant_sets[r.hopid]  = sets_shown;
     end
-    if (r.op == CrecSet) last_set_shown = int'(cycle);
     case (r.op)
       CrecSharedSet: begin
         if (r.count != PoolCells) fail($sformatf("SHARED_SET of %0d", r.count));
@@ -1009,6 +1052,7 @@ module tb_lane_rx;
       CrecSyncDone: begin
         if (!in_resync || resync_next != NumHopIds) fail("SYNC_DONE before every SYNC");
         in_resync = 1'b0;
+        link_synced = 1'b1;
         resyncs_done++;
       end
       CrecAdd: begin
@@ -2279,18 +2323,40 @@ module tb_lane_rx;
     if (busy) fail("HopIDs still waiting for their RELEASE after the first resync");
   endtask
 
-  // The RELEASE of h follows the SET or SYNC of cycle from after one epoch
-  // and within ReleaseLatest, on a link that keeps working
-  task automatic expect_release_after(hopid_t h, int from, string where);
-    wait_release(h, ReleaseLatest + 10, where);
+  // The next RELEASE of h follows its last SET or SYNC after one epoch, and
+  // on a link that keeps working within ReleaseLatest and PerSet cycles for
+  // every SET shown between the two
+  task automatic expect_release_after(hopid_t h, string where);
+    int from;
+    int from_sets;
+    int seen;
+    int latest;
+    from = grant_cycle[h];
+    from_sets = grant_sets[h];
+    seen = releases_of[h];
+    latest = from + ReleaseLatest;
+    while (releases_of[h] == seen && int'(cycle) <= latest + 10) begin
+      step();
+      latest = from + ReleaseLatest + PerSet * (sets_shown - from_sets);
+    end
     checks++;
-    if (release_cycle[h] - from < int'(ReleaseEpoch) || release_cycle[h] - from > ReleaseLatest) begin
+    if (releases_of[h] == seen) begin
       fail($sformatf(
-           "%s: RELEASE of HopID %0d %0d cycles after the record of cycle %0d",
+           "%s: no RELEASE of HopID %0d by cycle %0d, from the record of cycle %0d and %0d SETs since",
+           where,
+           h,
+           cycle,
+           from,
+           sets_shown - from_sets
+           ));
+    end else if (release_cycle[h] - from < int'(ReleaseEpoch) || release_cycle[h] > latest) begin
+      fail($sformatf(
+           "%s: RELEASE of HopID %0d %0d cycles after the record of cycle %0d, with %0d SETs between",
            where,
            h,
            release_cycle[h] - from,
-           from
+           from,
+           sets_shown - from_sets
            ));
     end
   endtask
@@ -2299,7 +2365,6 @@ module tb_lane_rx;
   // HopID 31 is set up in the cells that the cut of HopID 30 gave back, and
   // gets them once the RELEASE of 30 has lowered its bound
   task automatic test_release_time();
-    int cut_set;
     returns_on = 1'b0;
     settle_releases();
     set_path(7'd32, path_with(52));
@@ -2313,12 +2378,11 @@ module tb_lane_rx;
     set_path(7'd30, path_with(10));
     run(40);
     expect_grant(7'd30, 10, "cut");
-    cut_set = grant_cycle[30];
     set_path(7'd31, path_with(30));
     run(60);
     expect_grant(7'd31, 0, "store committed");
     expect_owed(7'd31, 1, "store committed");
-    expect_release_after(7'd30, cut_set, "unused cut");
+    expect_release_after(7'd30, "unused cut");
     checks++;
     if (release_count[30] != 0)
       fail($sformatf("RELEASE of the unused HopID 30 carried %0d", release_count[30]));
@@ -2377,7 +2441,7 @@ module tb_lane_rx;
       end
       checks++;
       if (releases_of[50] != seen) fail("RELEASE of HopID 50 across the stop");
-      expect_release_after(7'd50, grant_cycle[50], "after the resync");
+      expect_release_after(7'd50, "after the resync");
     end
   endtask
 
@@ -2424,7 +2488,7 @@ module tb_lane_rx;
       flush_busy_drv = 1'b0;
       run(40);
       expect_owed(h, 0, "flush done");
-      expect_release_after(h, grant_cycle[h], "after the owed SET");
+      expect_release_after(h, "after the owed SET");
     end
     returns_on = 1'b0;
   endtask
@@ -2471,8 +2535,8 @@ module tb_lane_rx;
   // an epoch end and HopIDs 1 to 110 get theirs later in the same epoch, so
   // all of them are due at once two epochs on, and returns of HopID 126 keep
   // an ADD due in every cycle. The first 100 are removed, one by one, just
-  // after their RELEASE, and their SET(h, 0)s go first, so HopID 127 must
-  // still see its RELEASE within ReleaseLatest of its own SET.
+  // after their RELEASE, and their SET(h, 0)s go first, so HopID 127 sees
+  // its RELEASE late, within ReleaseLatest and PerSet cycles a SET.
   task automatic test_release_latest();
     localparam int Due = 110;
     localparam int Removed = 100;
@@ -2506,7 +2570,7 @@ module tb_lane_rx;
         step();
       end
     end
-    expect_release_after(7'd127, grant_cycle[127], "behind 110 RELEASEs and 100 SETs");
+    expect_release_after(7'd127, "behind 110 RELEASEs and 210 SETs");
     return_count = 0;
     run(100);
   endtask
@@ -2592,9 +2656,12 @@ module tb_lane_rx;
       sets_of[h] = 0;
       rel_state[h] = RelIdle;
       due_age[h] = 0;
+      due_ahead[h] = 0;
+      due_sets[h] = 0;
       due_late[h] = 0;
       grant_now[h] = 0;
       grant_cycle[h] = 0;
+      grant_sets[h] = 0;
       grant_work[h] = 0;
       grant_work_prev[h] = 0;
       release_cycle[h] = 0;
