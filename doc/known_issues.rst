@@ -12,14 +12,16 @@ Missed targets
 
 * Clock. The 2222 ps clock at the slow corner is not met in the static
   timing of the unplaced netlists that ``make synth`` writes with the port
-  load and driver of the constraints, at ``c05012b`` (the RTL of this
-  tree): -75.8 ps (host, USB3 reassembly ``out_sop`` to ``commit_ptr[7]``)
-  and -116.4 ps (device, the lane ingress's ADD pick from ``b_taken_q``
-  back into ``b_taken_q``, unbuffered). Synthesis's estimate of the layout
-  misses by 9.2 ps in both builds, on the path tables' change event into
-  the crossbar (``ev.new_entry`` to ``pathev``), a path between two units
-  whose layouts both pass. Every unit's own layout meets the clock but the
-  crossbar's own logic (below).
+  load and driver of the constraints, at ``182b1ff`` (the RTL of this
+  tree): -160.9 ps (host, a lane buffer's free list ``u_free.popped`` into
+  a crossbar scheduler's ``s_slice``, a fan-out left to the layout) and
+  -181.4 ps (device, the lane ingress's release state ``due_q`` to
+  ``due_any_q``). Synthesis's estimate of the layout meets the clock by
+  6 ps in the host build and misses it by 26 ps in the device build, on
+  that lane ingress path, and misses by 9.2 ps in both builds on the path
+  tables' change event into the crossbar (``ev.new_entry`` to ``pathev``),
+  a path between two units whose layouts both pass. Every unit's own
+  layout meets the clock but the crossbar's own logic (below).
 * Layout. Every unit of both builds is laid out under the constraints with
   the port load and driver, at netlists whose unit RTL is that of this tree
   (``pnr/README.rst``, "Layouts of this tree"; ``make pnr``). All route
@@ -68,20 +70,25 @@ Missed targets
 Timing
 ======
 
-The last run of ``make synth`` is of this tree's RTL, at ``c05012b``,
+The last run of ``make synth`` is of this tree's RTL, at ``182b1ff``,
 with the port load and driver:
 
 ======  =========  =========  ==========  ====================  =====================
 Build   Cells      Registers  Area (um2)  Worst slack unplaced  Layout estimate
 ======  =========  =========  ==========  ====================  =====================
-host    1,432,315  258,644    239,797     -75.8 ps              missed by 9.2 ps
-device  1,548,448  279,380    261,713     -116.4 ps             missed by 9.2 ps
+host    1,437,975  259,438    240,416     -160.9 ps             met by 6 ps
+device  1,557,021  280,571    262,654     -181.4 ps             missed by 26 ps
 ======  =========  =========  ==========  ====================  =====================
 
-The host build's worst path is the USB3 reassembly (``out_sop`` to
-``commit_ptr``), and the device build's the lane ingress's ADD pick
-(``b_taken_q`` to ``b_taken_q``), whose layouts pass with 50.1 ps and
-more. The paragraphs below record the runs before this one.
+The host build's worst path runs from a lane buffer's free list
+(``u_free.popped``) into a crossbar scheduler (``s_slice``), and the device
+build's lies in the lane ingress's credit unit (``due_q`` to
+``due_any_q``). The estimate's worst path between units is still the path
+tables' change event into the crossbar, missed by 9.2 ps. The run at
+``c05012b``, before the release of a replaced allocation, gave -75.8 ps
+(host, USB3 reassembly) and -116.4 ps (device, the lane ingress's ADD
+pick), 1,432,315 and 1,548,448 cells. The paragraphs below record the
+runs before these.
 
 The run at ``d3da2e7``, before the port load and driver, gave:
 
