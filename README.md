@@ -181,7 +181,7 @@ and cells of both parities in the packet stores.
 | Area and cells before placement | none given | host 1,437,975 cells and 240,416 um2, device 1,557,021 cells and 262,654 um2, at `182b1ff` with the macros | `make synth` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, with a load on every output and a driver on every input, outputs within the boundary rule between units | not met: every unit of both builds laid out with the port load and driver at its RTL of this tree routes clean and meets hold at both corners, and all but the crossbar's own logic meet setup; that misses by 210.6 ps (host) and 209.4 ps (device) on its stray drain (see `pnr/README.rst`, `doc/known_issues.rst`) | `make pnr` |
 | Equivalence of each routed unit to its RTL | every routed unit proved | not met: proved are every crossbar ingress and scheduler, both lane egresses and the five lane ingresses, and from `90a10d4` the link units, counter merges, path tables and device configuration unit; the buffers, control units, host interface, PCIe adapters and USB3 adapters gave no answer in 20 minutes (host interface and PCIe again in 30); the control buffers and host configuration unit have no result | `make equiv` |
-| Gate-level netlist | enumeration passes, every control output known after reset | met on the netlists of `c05012b` (this tree's RTL): the host and device enumerations (215 and 318 checks) and both reset checks pass | `make gate` |
+| Gate-level netlist | enumeration passes, every control output known after reset | met on the netlists of `182b1ff` (this tree): the host and device enumerations (215 and 318 checks) and both reset checks pass | `make gate` |
 
 Missed targets, failing tests and open weaknesses are listed in
 `doc/known_issues.rst`.
