@@ -36,11 +36,12 @@ Missed targets
 * Equivalence. ``make equiv`` proves every crossbar ingress and scheduler,
   both lane egresses and the five lane ingresses of this tree's layouts
   equal to their RTL, with the link units, counter merges, path tables
-  and the device configuration unit from ``90a10d4``. The lane and
-  protocol buffers and the control units gave no answer in 20 minutes
-  each, and the host interface and the three PCIe adapters none in 20 and
-  again in 30 minutes (exit 2, no relation found between the registers),
-  as the three USB3 adapters gave none in 20 minutes at ``90a10d4``. The
+  and the device configuration unit from ``90a10d4``. The protocol
+  buffers and the control units gave no answer in 20 minutes each, and
+  the lane buffers, the host interface and the three PCIe adapters none
+  in 20 and again in 30 minutes (exit 2, no relation found between the
+  registers), as the three USB3 adapters gave none in 20 minutes at
+  ``90a10d4``. The
   control buffers' proofs were still running when this tree was recorded,
   and the host configuration unit has none. The crossbar's own logic has
   no proof, since it is laid out by parts.
