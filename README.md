@@ -179,8 +179,8 @@ and cells of both parities in the packet stores.
 | Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | not met: 95 rows, 87 killed, 4 proved equivalent (M06, M29, M102, M105) and 4 waived (M17, M28, M92, M95), two over the limit; M17 and M92 survive since the mutant run stopped counting a random-start test's own failure as a kill. The rows were run in parts on this tree, not in one `make mutants` (see `dv/mutants/README.rst`) | `make mutants` |
 | Clock, slow corner | 2222 ps | not met: static timing of the unplaced netlist with the port load and driver, at `182b1ff` (this tree), -160.9 ps (host, lane buffer free list into a crossbar scheduler) and -181.4 ps (device, lane ingress release state); synthesis's estimate of the layout meets it by 6 ps (host) and misses by 26 ps (device, on the same lane ingress path), and misses by 9.2 ps in both builds on the path tables' change event into the crossbar, a path between units with no logic. Every unit's layout but the crossbar's own logic meets it | `make synth` |
 | Area and cells before placement | none given | host 1,437,975 cells and 240,416 um2, device 1,557,021 cells and 262,654 um2, at `182b1ff` with the macros | `make synth` |
-| Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, with a load on every output and a driver on every input, outputs within the boundary rule between units | not met: every unit of both builds laid out with the port load and driver, from netlists whose unit RTL is that of this tree (`182b1ff` for the lane buffers and lane ingresses, `615b143` and `f2dcb1c` for the other changed units), routes clean and meets hold at both corners, and all but the crossbar's own logic meet setup; that misses by 210.6 ps (host) and 209.4 ps (device) on its stray drain (see `pnr/README.rst`, `doc/known_issues.rst`) | `make pnr` |
-| Equivalence of each routed unit to its RTL | every routed unit proved | not met: proved are every crossbar ingress and scheduler, both lane egresses, the five lane ingresses (layouts of `182b1ff`), and from `90a10d4` the link units, counter merges, path tables and device configuration unit; the buffers, control units, host interface, PCIe adapters and USB3 adapters gave no answer in 20 minutes (host interface, PCIe adapters and the lane buffers of `182b1ff` again in 30); the control buffers and host configuration unit have no result | `make equiv` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, with a load on every output and a driver on every input, outputs within the boundary rule between units | not met: every unit of both builds laid out with the port load and driver, from netlists whose unit RTL is that of this tree (`182b1ff` for the lane buffers and lane ingresses, `615b143`, `f2dcb1c` and `90a10d4` for the others), routes clean and meets hold at both corners, and all but the crossbar's own logic meet setup; that misses by 210.6 ps (host) and 209.4 ps (device) on its stray drain (see `pnr/README.rst`, `doc/known_issues.rst`) | `make pnr` |
+| Equivalence of each routed unit to its RTL | every routed unit proved | not met: proved are every crossbar ingress and scheduler, both lane egresses, the five lane ingresses (layouts of `182b1ff`), and from `90a10d4` the link units, counter merges, path tables and device configuration unit; the lane and protocol buffers, control units, host interface, PCIe adapters and USB3 adapters gave no answer in 20 minutes (host interface, PCIe adapters and the lane buffers of `182b1ff` again in 30); the control buffers and host configuration unit have no result | `make equiv` |
 | Gate-level netlist | enumeration passes, every control output known after reset | met on the netlists of `182b1ff` (this tree): the host and device enumerations (215 and 318 checks) and both reset checks pass | `make gate` |
 
 Missed targets, failing tests and open weaknesses are listed in
