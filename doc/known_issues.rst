@@ -18,10 +18,12 @@ Missed targets
   -181.4 ps (device, the lane ingress's release state ``due_q`` to
   ``due_any_q``). Synthesis's estimate of the layout meets the clock by
   6 ps in the host build and misses it by 26 ps in the device build, on
-  that lane ingress path, and misses by 9.2 ps in both builds on the path
-  tables' change event into the crossbar (``ev.new_entry`` to ``pathev``),
-  a path between two units whose layouts both pass. Every unit's own
-  layout meets the clock but the crossbar's own logic (below).
+  that lane ingress path. Its report of the paths between units still has
+  the path tables' change event into the crossbar (``ev.new_entry`` to
+  ``pathev``) 9.2 ps short in both builds, a path between two units whose
+  layouts both pass. Every unit's own layout meets the clock but the
+  crossbar's own logic (below), and the five lane ingresses meet it with
+  51.9 ps or more at the slow corner.
 * Layout. Every unit of both builds is laid out under the constraints with
   the port load and driver, at netlists whose unit RTL is that of this tree
   (``pnr/README.rst``, "Layouts of this tree"; ``make pnr``). All route
