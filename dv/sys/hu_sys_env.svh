@@ -41,7 +41,8 @@
   // path was active, in order. An item that comes out must be the next one
   // sent or a later one, whole: the ones it skips were discarded, which is
   // allowed only where the test allows loss. Anything else was cut, spliced
-  // or corrupted.
+  // or corrupted, except for the one item that a cable pull may cut at the
+  // device (see clear_cut_source).
 
   ref_pkt down_sent[$];
   ref_pkt up_sent[$];
@@ -94,11 +95,37 @@
     return "";
   endfunction
 
+  // Upstream loss clears the device router, and an item that its USB3
+  // adapter is handing to the link in the loss cycle is ended there with one
+  // zero beat, which the link rejects by its CRC. So once per cable pull,
+  // from the cycle after the loss cycle on, the device may deliver a data
+  // item that is a whole number of beats of a forgiven item followed by a
+  // zero beat. Returns the index of that item in down_sent, or -1.
+  int clear_cuts = 0;
+
+  function automatic int clear_cut_source(ref_pkt got);
+    int kept;
+    bit same;
+    if (clear_cuts >= cable.unplugs || cycle < cable.unplug_cycle + 3) return -1;
+    if (got.pdf != 4'h4 || got.len < 64 || got.len % 32 != 0) return -1;
+    kept = got.len - 32;
+    for (int k = kept; k < got.len; k++) if (got.data[k] != 8'h00) return -1;
+    for (int i = 0; i < down_sent.size(); i++) begin
+      if (down_sent[i].pdf != 4'h4 || down_sent[i].len <= kept) continue;
+      same = 1;
+      for (int k = 0; k < kept && same; k++) same = down_sent[i].data[k] == got.data[k];
+      if (same) return i;
+    end
+    return -1;
+  endfunction
+
   function automatic void item_seen(bit down, ref_pkt got);
     int match;
+    bit cut;
     string where;
     where = down ? "device usb3 adapter 7" : "host usb3 adapter 6";
     match = -1;
+    cut = 0;
     if (down) begin
       for (int i = 0; i < down_sent.size(); i++)
         if (down_sent[i].differs(got) == "") begin
@@ -111,6 +138,10 @@
           match = i;
           break;
         end
+    end
+    if (match < 0 && down) begin
+      match = clear_cut_source(got);
+      cut   = match >= 0;
     end
     if (match < 0) begin
       fail($sformatf("%s: item of kind %0h and %0d bytes matches no item sent, so it was cut, spliced or corrupted%s",
@@ -128,7 +159,17 @@
       else up_discarded++;
     end
     checks++;
-    if (down) begin
+    if (cut) begin
+      ref_pkt source;
+      source = down_sent.pop_front();
+      clear_cuts++;
+      down_discarded++;
+      down_segments_delivered += segments_of(source);
+      $display("%s: %s cut by the router clear after %0d bytes and ended with a zero beat",
+               where, source.show(), got.len - 32);
+      check(source.may_drop, $sformatf("%s: %s was cut by the router clear, a loss not allowed",
+                                       where, source.show()));
+    end else if (down) begin
       down_segments_delivered += segments_of(down_sent.pop_front());
       down_delivered++;
     end else begin
