@@ -970,10 +970,14 @@ USB3 items go in at host ``u0`` and device ``u0``. Each direction keeps the
 items sent in order, and an item that comes out must equal the next one
 sent or a later one. The items it skips count as discarded, which only the
 fault and unplug tests allow, and an item that equals none was cut or
-spliced. The fault tests then balance USB3 segments against the counters
-of both routers. Every segment sent must be in a delivered item, discarded
-by the reassembly (Framing), dropped for its header (HecDropped), discarded
-by the sending egress in Recovery (LinkDiscard) or lost by the cable.
+spliced. The one exception is the item that the device's USB3 adapter is
+handing to its link when a cable pull clears the device. The clear ends it
+with a zero beat, so an item made of whole beats of a discarded item and a
+zero beat is taken as that item, once per pull. The fault tests then
+balance USB3 segments against the counters of both routers. Every segment
+sent must be in a delivered item, discarded by the reassembly (Framing),
+dropped for its header (HecDropped), discarded by the sending egress in
+Recovery (LinkDiscard) or lost by the cable.
 HecCorrected and HecDropped must equal the cable's own count of one-bit
 and two-bit faults, and LinkDiscard its count of packets cut by Recovery.
 
@@ -1017,6 +1021,9 @@ lost, which only the loss tests allow. A DLLP never arrives nullified.
      - listed
    * - ``sys.unplug``
      - cable pulled while a packet is halfway onto the device's receive stream with the tunnel loaded both ways: the device clear (``disconnect_clear``) within 300 cycles, remote termination withdrawn at both ends, the host's unplug and plug Hot Plug Events, the device read back at its defaults in Uninitialized Plugged before it is enumerated again, the host's path from port 0 gone, then the tunnel set up again and 20 items each way delivered
+     - listed
+   * - ``sys.unplug_usb3_out``
+     - as ``sys.unplug``, with the cable pulled while the device's USB3 adapter is handing an item to its link with at least six beats to go: that item is cut by the device clear and ended with a zero beat
      - listed
    * - ``sys.pcie``
      - the PCIe path each way and PE on both adapters with the ports in electrical idle, PERST# released at the device, both ports out of electrical idle and then TS1 and TS2 sets both ways in order, then 80 TLPs and DLLPs each way (TLPs of 4 to 4,128 bytes) all delivered whole and in order, with no new NoPath, Framing or LinkDiscard at either PCIe adapter

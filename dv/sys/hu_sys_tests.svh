@@ -197,19 +197,44 @@
     cable.b_to_a.drop_percent = drop;
   endfunction
 
+  // Until the device's USB3 adapter is handing an item to the link with
+  // more beats to go than pass before the router clear. The item in flight
+  // is the oldest one expected, since nothing is lost before the pull. The
+  // model's state is read at the falling edge, away from its own updates.
+  task automatic wait_usb3_out_item(int limit = 20000);
+    int waited;
+    waited = 0;
+    @(negedge clk);
+    while (!(device_usb.in_item && down_sent.size() != 0 &&
+             down_sent[0].len - device_usb.item_bytes.size() >= 192) && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < limit, "no item on its way out of the device's USB3 adapter to cut");
+    $display("cable: unplugged at cycle %0d with %0d of %0d bytes out of the device's USB3 adapter",
+             cycle, device_usb.item_bytes.size(), down_sent.size() != 0 ? down_sent[0].len : 0);
+    @(posedge clk);
+    cable.pull();
+  endtask
+
   // Cable pulled in the middle of a packet into the device, then plugged
   // again: the device is back to its defaults, the host reports both
-  // changes, and the tunnel is set up again and carries traffic
+  // changes, and the tunnel is set up again and carries traffic. With
+  // +cut_usb3_out the pull comes while the device's USB3 adapter is in the
+  // middle of an item instead, which the router clear must cut.
   task automatic test_unplug();
     dws_t values;
     int seen;
     int waited;
     longint first_low;
+    bit cut_out;
+    cut_out = $test$plusargs("cut_usb3_out");
     tunnel_setup();
     traffic(30);
     repeat (100) @(posedge clk);
     seen = cm.notif_log.size();
-    cable.unplug_mid_packet(0);
+    if (cut_out) wait_usb3_out_item();
+    else cable.unplug_mid_packet(0);
     first_low = cable.unplug_cycle;
     host_model.unplug(HostPort);
     device_model.reset();
@@ -237,6 +262,8 @@
       waited++;
     end
     repeat (300) @(posedge clk);
+    if (cut_out)
+      check(clear_cuts == 1, "the item on its way out of the device's USB3 adapter was not cut");
 
     // Plug again. Before enumeration the device reads its defaults, and
     // the host has lost the path whose input was port 0.
