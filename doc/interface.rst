@@ -976,7 +976,10 @@ this shows from cycle t + 3. The receivers' return counters are cleared.
 Nothing of this is counted, since the counters return to zero too.
 ``u<n>_in_ready`` does not fall for the loss, so a beat that the USB3 link
 hands over up to the loss cycle is dropped with the store, and
-``u<n>_remote_term`` is low from cycle t + 3 at the latest.
+``u<n>_remote_term`` is low from cycle t + 3 at the latest. An item that
+``u<n>_out`` has begun to hand over and not finished when the clear acts
+is ended with one all-zero beat that carries its end, so the USB3 link
+finds its CRC wrong and drops it.
 
 Pending notifications include the Hot Plug Events that still wait in the
 link units, so no event raised before the loss is sent after it. A plug or

@@ -564,51 +564,41 @@ miss is listed in ``dv/cov/misses`` with its reason. It is not part of
 ``make ci``. That is a missed target after two attempts at a timed run.
 
 The second attempt ran ``make coverage COV_JOBS=3`` on a clean clone at
-``acf8811`` (the PCIe segmenter fix, before the buffer, crossbar, PCIe
-buffer and timing changes that followed), beside ``make ci JOBS=5`` and the
-simulations of other work, at a load average of 20 to 70 on 8 cores. It
-ran to its end in 51.4 minutes: 29 builds (2,777 s of compiler processor
-time, the slowest ``sys.hu_sys_tb`` with 972 s) and 481 tests (2,367 s of
-processor time). ``make ci`` itself took 82.5 minutes on the same machine
-at the same time (``JOBS=5``), so the two together would take over the 100
-minutes that CI is given, and coverage stays out until the run is shorter
-(fewer builds, for example one coverage build per top-level testbench
-shared by both build kinds, or a selection of the tests that add lines).
-The first attempt did not run to its end.
+``acf8811`` beside ``make ci JOBS=5`` and the simulations of other work,
+at a load average of 20 to 70 on 8 cores. It ran to its end in 51.4
+minutes, and ``make ci`` took 82.5 minutes beside it, so the two together
+would take over the 100 minutes that CI is given. Coverage stays out until
+the run is shorter (fewer builds, for example one coverage build per
+top-level testbench shared by both build kinds, or a selection of the
+tests that add lines). The first attempt did not run to its end.
 
-480 tests passed and one failed: ``dev.reset_loss``, a lane egress fault
-fixed since (see "Failing tests"). The four tests then listed as known (``buf.lane_setup_held``,
-``sys.pcie_rate``, ``sys.pcie_rate_usb3_10g`` and ``xbar.weights_lost``)
-were not counted. The 480 passing tests gave:
+The last whole run is ``make coverage-all COV_JOBS=3`` at ``c2f275a``
+(this tree's RTL), beside layouts and proofs. Of the 568 tests listed
+then, 565 passed under Verilator. ``sys.unplug`` failed on its
+scoreboard (see "Failing tests"), and ``sys.pcie_rate`` and
+``sys.pcie_rate_usb3_10g`` failed as they do in the simulator. The 565 passing tests gave:
 
 ==========  =======  ========
 Unit        Lines    Branches
 ==========  =======  ========
-buf         99.5%    98.7%
-cfg         97.7%    97.3%
+buf         99.7%    99.1%
+cfg         97.7%    97.4%
 common      100.0%   100.0%
 ctl         98.7%    98.9%
-hia         98.5%    95.8%
-lane_rx     97.8%    96.5%
+hia         98.5%    96.0%
+lane_rx     98.0%    96.8%
 lane_tx     98.3%    95.6%
 link        100.0%   100.0%
 path_tab    95.1%    96.7%
 pcie        99.7%    100.0%
 top         100.0%   100.0%
 usb3        99.4%    100.0%
-xbar        99.7%    98.5%
-total       98.8%    98.0%
+xbar        99.7%    98.6%
+total       98.8%    98.1%
 ==========  =======  ========
 
-459 of 460 cover points were hit. ``c_revalid_with_old_packets``
-(``hu_cov_buf``, a path made valid again while the walker still clears
-its old packets from shared cells) was not, and the buffer unit suite run
-alone under Verilator after the later buffer changes does not hit it
-either, so no test reaches that case yet. It is a miss, not listed in
-``dv/cov/misses``. The new PCIe cover points asked for (every PDF, every error case,
-nullify at the first, middle and last segment) are in ``hu_cov_pcie`` and
-were all hit. There is no cover point yet for a port packet cut by link
-down or PERST#.
+All 461 cover points were hit. There is no cover point yet for a port
+packet cut by link down or PERST#.
 
 The PCIe cover module reads the receive side's decode register, open TLP
 state and spill flag by name, so a rename inside ``hu_pcie_rx`` must be
@@ -625,84 +615,23 @@ USB3 reassembly fixes.
 ``sys.pcie_rate`` and ``sys.pcie_rate_usb3_10g`` fail and are listed as
 known (see "PCIe tunneling").
 
-Under Verilator the whole suite was not run on this tree (``make coverage``
-was not run). The tests added or changed with PCIe tunneling and the lane
-egress rework were run under it and pass: the 51 PCIe unit tests (the
-three first-cycle tests again after the check of ``empty`` was added), the
-nine passing two-router tests (``sys.hec_faults`` fails as in the
-simulator), ``top.enum``, ``dev.enum``, ``top.adp_types``,
-``dev.adp_types``, ``top.pcie_cap``, ``dev.pcie_cap``,
-``top.first_cycle``, ``dev.first_cycle``, ``top.pcie_traffic``,
-``dev.pcie_traffic``, the lane egress unit suite, ``top.latency``,
-``dev.latency``, the crossbar unit suite (run again after the crossbar
-fixes, see "Review findings") and ``ctl.clear_pop_host`` and
-``ctl.clear_pop_device``.
-After the PCIe transmit changes (tag, turn-taking and the repeated
-electrical idle state), the 58 PCIe unit tests, ``sys.pcie``,
-``sys.perst_load`` and ``sys.pcie_gaps`` were run again under Verilator
-and pass. The other tests in this list were not rerun after those changes.
-After the USB3 reassembly fixes, the 18 USB3 unit tests and
-``sys.hec_faults`` pass under Verilator. The host, device and other
-two-router tests that these fixes touch were run in the simulator only.
-``top.pcie_first_cycle`` and ``dev.pcie_first_cycle`` pass under it, and
-``sys.pcie_rate`` and ``sys.pcie_rate_usb3_10g`` fail under it as in the
-simulator (3.05 and 3.10, and 14.79 and 14.87 bytes per cycle, from
-Verilator's own random stream).
-After the fixes of the segment 0 end, the short DLLP with a TLP open, the
-clear in the middle of a port TLP and the count backlog,
-``pcie.pcie_random_1_up`` failed under Verilator only, at its stimulus
-check that the crossbar ran out of room at least once. The adapter was not
-at fault. Under Verilator's random stream the output buffer did fill (the
-least room left was 0 of 16 beats, and every data and count check passed),
-but never while the crossbar model had a beat waiting, so the model never
-had to hold one back. The random tests now start the crossbar with 40
-TLPs of 278 bytes at full rate, which the receive side drains in ten
-cycles for every nine beats, and end with a run of two-beat TLPs from the
-far side, so the buffer fills by design in both simulators whatever its
-size. We did not trace which change shifted Verilator's stream. Each
-change was run with the PCIe unit suite under the simulator and under
-Verilator (``dv/cov/run_cov.py --only pcie.``), and all its tests passed;
-the suite was not run again after the two were merged (see "Coverage" for
-the full run).
-The other top-level tests were last run as a whole under Verilator before
-the packed lane stream's final fixes, and the configuration and control
-unit suites were not run under it after the adapter numbers were widened.
+``sys.unplug`` failed under Verilator at ``c2f275a`` and before the
+release of a replaced allocation. Its stimulus differs between the two
+simulators, and under Verilator the cable was pulled while the device's
+USB3 adapter was handing its link an item, which the router ends with a
+zero beat (Upstream loss). The two-router scoreboard took that item for a
+corrupted one. It now accepts exactly that form, once per pull, and
+``sys.unplug_usb3_out`` pulls the cable in that window on purpose. The
+two-router suite passes under both simulators after the change, apart
+from the two known failures.
 
-With the CM's event sequence numbers kept per router, the whole two-router,
-host and device suites were run under Verilator (``dv/cov/run_cov.py``
-with ``--only sys.``, ``--only top.`` and ``--only dev.``). Every test
-passes apart from the two known two-router tests and ``dev.reset_loss``.
-That test failed its check that port 2 hands over no packet before the
-credit resync has finished (HopID 19 at cycle 32805), and it passed in the
-simulator on its listed seed but failed the same way there on seed 8. It
-was a fault of the lane egress: a beat holding a packet's start, kept
-through the clear of an upstream loss with its credit written off, went
-out after the Recovery that followed, before the partner's SYNC_DONE. The
-egress now drops such a start with its fill, and the specification says
-so under "Upstream loss". ``dev.reset_loss`` passes under both, and so
-does the new ``dev.reset_loss_s8`` (seed 8), with the unit tests
-``lane_tx.lane_tx_clear_recovery``, ``_one`` and ``_pins``, which fail on
-the egress before the fix. After the fix, the whole host, device and
-two-router suites and the lane egress suite were run in the simulator and
-pass (apart from the two known two-router tests), and the lane egress
-suite, ``dev.reset_loss`` and ``dev.reset_loss_s8`` under Verilator. The
-other host, device and two-router tests were not run under Verilator
-after this fix.
-
-With the checkers leaving the edge of a reset out of every property that
-looks ahead, these tests pass under Verilator: ``top.first_record``,
-``top.rewrite_load``, ``top.pca_drop``, ``top.ese_recovery``,
-``top.hia_pad``, ``top.head_pcie``, ``top.head_usb3``, ``top.head_ctl``,
-``top.reset_outputs``, ``top.notif_reset``, ``dev.first_record``,
-``dev.rewrite_load``, ``dev.pca_drop``, ``dev.pcie_loss_stream``,
-``dev.ese_recovery``, ``dev.reset_outputs``, ``dev.loss_clear_two_partners``,
-``dev.reset_loss_streaming``, ``dev.head_pcie`` and the buffer, lane ingress
-and lane egress unit suites. In the simulator they pass as well, and so do
-the link, path table and USB3 unit suites, 13 configuration, 4 host
-interface, 9 PCIe and 8 crossbar unit tests, ``sys.unplug``,
-``sys.unplug_tlp``, ``sys.events``, the top-level and device reset, loss
-and first-cycle tests, and the 17 tests of ``make formal`` that bind the
-changed checkers. The other tests were not run with these checkers.
+Under Verilator the whole suite ran at ``c2f275a`` (see "Coverage").
+After that only the bounds of the latest RELEASE in the lane ingress,
+host and device testbenches changed, and the lane ingress suite,
+``top.cut_wait``, ``dev.cut_wait``, ``top.cut_release_recovery``,
+``dev.cut_release_recovery``, ``top.pca_reuse``, ``dev.pca_reuse``,
+``top.remove_reuse`` and ``dev.remove_reuse`` were run again under both
+simulators and pass.
 
 The traffic mixes of the top-level ``head_*`` tests (PCIe, USB3 and
 control traffic sharing a lane egress) did not make ``a_head_kept`` fire

@@ -131,16 +131,18 @@ test on fixed seeds with assertions on, some from a random start state),
 `make elab` (each build read as synthesis reads it, refusing latches,
 combinational loops, undriven and multiply driven nets), `make mutants`
 and `make formal` (16 proofs, run side by side, and 21 simulator runs with
-the proof checkers bound). On this tree `make test` lists 556 tests. Two
+the proof checkers bound). On this tree `make test` lists 570 tests. Two
 are listed as known failures (`sys.pcie_rate` and `sys.pcie_rate_usb3_10g`;
 see `doc/known_issues.rst`), which the run reports without failing.
-A whole `make ci` on a clean clone of `d751ec8` (this tree but for
-documents and the protocol models), with an empty `HOME` and six jobs on
-the 8-core development machine shared with layouts and proofs, passed in
-23.6 minutes: lint, 554 tests passed and the two known failures failed as
-listed, elaboration, 106 mutant rows (98 killed, 4 proved equivalent and 4
-waived as their rows say), 16 proofs and 21 simulator runs with the proof
-checkers bound.
+A whole `make ci` on a clean clone of `6caac18` (this tree but for
+documents and the two-router scoreboard's allowance for a USB3 item ended
+by the router clear, with its new test `sys.unplug_usb3_out`; the
+two-router suite was run again after it and passes in both simulators but
+for the two known failures), with an empty `HOME` and five jobs on the 8-core development
+machine shared with layouts and proofs, passed in 22.8 minutes: lint, 567
+tests passed and the two known failures failed as listed, elaboration,
+117 mutant rows (109 killed, 4 proved equivalent and 4 waived as their
+rows say), 16 proofs and 21 simulator runs with the proof checkers bound.
 `make model` runs the protocol models, with deadlock detection, outside
 CI. With two threads (`make model THREADS=2`) they take about eight
 minutes.
@@ -175,8 +177,8 @@ and cells of both parities in the packet stores.
 | PCIe adapter throughput, each direction at once, 278-byte TLPs and a DLLP per four TLPs, 20,000 cycles | 17.8 bytes/cycle of data link layer bytes | 30.2 transmit and 27.3 receive for the adapter alone (every PCIe adapter of both builds) | `make test` (`pcie.pcie_throughput`, `_up`, `_dn9`) |
 | The same through a USB4 port between two routers, beside a loaded USB3 tunnel | 17.8 bytes/cycle | not met on the paced cable: 16.84 and 16.87 beside USB3 at 10 Gb/s, the most the cable model carries, and 3.00 and 2.98 beside USB3 as fast as its port takes it. Met with no USB3 (19.45 both ways) and beside USB3 at 10 Gb/s on an unpaced cable (20.35 and 20.42) (see `doc/known_issues.rst`) | `make test` (`sys.pcie_rate_usb3_10g`, `sys.pcie_rate`, `sys.pcie_rate_no_usb3`, `sys.pcie_rate_usb3_10g_unpaced`) |
 | Weight 4 against Weight 1 | 4:1 | 3.995 (1,602 to 401) | `make test` (`xbar.weights`) |
-| Line and branch coverage of the RTL | 90% in every unit | met at `acf8811`, a few commits before this tree: every unit at 95.1% of lines or more (path table the lowest) and 95.6% of branches or more (lane egress), 98.8% and 98.0% in all, 459 of 460 cover points, from the 480 tests that passed under Verilator (`dev.reset_loss` failed under it). Not run again on this tree, and not in `make ci` (see `doc/known_issues.rst`) | `make coverage` |
-| Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | not met: 95 rows, 87 killed, 4 proved equivalent (M06, M29, M102, M105) and 4 waived (M17, M28, M92, M95), two over the limit; M17 and M92 survive since the mutant run stopped counting a random-start test's own failure as a kill. The rows were run in parts on this tree, not in one `make mutants` (see `dv/mutants/README.rst`) | `make mutants` |
+| Line and branch coverage of the RTL | 90% in every unit | met at `c2f275a` (this tree's RTL; later commits change the latest-RELEASE bound of the testbenches and documents): every unit at 95.1% of lines or more (path table the lowest) and 95.6% of branches or more (lane egress), 98.8% and 98.1% in all, 461 of 461 cover points, from the 565 tests that passed under Verilator of the 568 listed then. `sys.unplug` failed under Verilator on its scoreboard, mended since (see `doc/known_issues.rst`), and the two known failures failed. Not in `make ci` | `make coverage-all` |
+| Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | not met: in the `make ci` run above, 117 rows, 109 killed, 4 proved equivalent (M06, M29, M102, M105) and 4 waived (M17, M28, M92, M95), two over the limit; M17 and M92 survive since the mutant run stopped counting a random-start test's own failure as a kill (see `dv/mutants/README.rst`) | `make mutants` |
 | Clock, slow corner | 2222 ps | not met: static timing of the unplaced netlist with the port load and driver, at `182b1ff` (this tree), -160.9 ps (host, lane buffer free list into a crossbar scheduler) and -181.4 ps (device, lane ingress release state); synthesis's estimate of the layout meets it by 6 ps (host) and misses by 26 ps (device, on the same lane ingress path), and misses by 9.2 ps in both builds on the path tables' change event into the crossbar, a path between units with no logic. Every unit's layout but the crossbar's own logic meets it | `make synth` |
 | Area and cells before placement | none given | host 1,437,975 cells and 240,416 um2, device 1,557,021 cells and 262,654 um2, at `182b1ff` with the macros | `make synth` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, with a load on every output and a driver on every input, outputs within the boundary rule between units | not met: every unit of both builds laid out with the port load and driver, from netlists whose unit RTL is that of this tree (`182b1ff` for the lane buffers and lane ingresses, `615b143`, `f2dcb1c` and `90a10d4` for the others), routes clean and meets hold at both corners, and all but the crossbar's own logic meet setup; that misses by 210.6 ps (host) and 209.4 ps (device) on its stray drain (see `pnr/README.rst`, `doc/known_issues.rst`) | `make pnr` |
