@@ -37,6 +37,9 @@ downstream PCIe adapter).
   credit debit and refund per decision, and room reservation per packet.
 - Credit grant records returned by HopID, resynchronization at link up and
   after Link Recovery, Link Recovery requests on uncorrectable headers.
+  Grants stay within the cells of the store however paths are rewritten,
+  and the cells of a replaced allocation are released once the partner can
+  no longer spend it.
 - Control packets with CRC-32C, routing up, down and local, Read and Write
   Requests of 1 to 60 DWs, a duplicate filter for retries, notifications
   and Hot Plug Events with retransmission until acknowledged, and a share
