@@ -19,7 +19,7 @@ for setting in "$@"; do
   sed -i "s/^\(  $const *: \)[0-9]*;/\1$value;/" "$src"
 done
 
-rumur --threads "${THREADS:-0}" --deadlock-detection "${DEADLOCK:-stuttering}" "$src" --output "$out/$name.c" || exit 1
+rumur --threads "${THREADS:-0}" --deadlock-detection "${DEADLOCK:-stuttering}" --pack-state off "$src" --output "$out/$name.c" || exit 1
 ${CC:-cc} -O2 -mcx16 -std=c11 "$out/$name.c" -o "$out/$name" -lpthread || exit 1
 
 start=$(date +%s)
