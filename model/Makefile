@@ -17,7 +17,7 @@ credit:
 	./check.sh credit.m credit_recovery $(OUT) MaxRecovery=1 MaxDown=0 MaxLoss=0 BufDepth=2
 	./check.sh credit.m credit_down $(OUT) MaxRecovery=0 MaxDown=1 MaxLoss=0
 	./check.sh credit.m credit_loss $(OUT) MaxRecovery=0 MaxDown=0 MaxLoss=1
-	./check.sh credit.m credit_realloc $(OUT) MaxRecovery=0 MaxDown=0 MaxLoss=0 MaxPoison=0 Realloc=1 Dedicated=2
+	./check.sh credit.m credit_realloc $(OUT) MaxRecovery=0 MaxDown=0 MaxLoss=0 MaxPoison=0 Realloc=1 Dedicated=2 MaxIdle=1
 
 clean:
 	rm -rf $(OUT)

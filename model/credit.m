@@ -22,12 +22,13 @@ const
   MaxRemove   : 1;    -- CM removals per path and end
   Realloc     : 0;    -- 1 lets the CM revalidate a path with one cell less or up to two more
   OldGrants   : 0;    -- 1 grants the target without regard to room, the rule before committed cells
+  MaxIdle     : 0;    -- paths that the partner may leave idle for good
 
 type
   hop_t    : 1 .. NumHops;
   cnt_t    : 0 .. 7;
   credit_t : -6 .. 6;
-  op_t     : enum { Add, Set, SharedSet, Sync, SyncDone };
+  op_t     : enum { Add, Set, SharedSet, Sync, SyncDone, Release };
   link_t   : enum { Up, Settling, Recovery, Down };
 
   rec_t : record
@@ -43,12 +44,14 @@ type
     poison : boolean;
     ded    : boolean;    -- debited against a dedicated credit
     stale  : boolean;    -- sent on an allocation that a SET of a removed path ended
+    old    : boolean;    -- debited before the sender took the last SET or SYNC of its HopID
   end;
 
   wire_t : record
     hop   : hop_t;
     ded   : boolean;
     stale : boolean;
+    old   : boolean;
   end;
 
 var
@@ -62,7 +65,7 @@ var
   c         : array [hop_t] of credit_t;
   alloc     : array [hop_t] of cnt_t;
   shared    : credit_t;
-  decision  : record valid : boolean; hop : hop_t; ded : boolean; stale : boolean; end;
+  decision  : record valid : boolean; hop : hop_t; ded : boolean; stale : boolean; old : boolean; end;
   obuf_len  : 0 .. BufDepth;
   obuf      : array [0 .. BufDepth - 1] of pkt_t;
   flow      : array [hop_t] of boolean;   -- upstream hop of the path is set up
@@ -86,6 +89,7 @@ var
   detached : array [hop_t] of cnt_t;     -- cells of a removed queue not yet freed
   ret      : array [hop_t] of cnt_t;     -- credits waiting to be returned
   set_due  : array [hop_t] of boolean;
+  release_owed : array [hop_t] of boolean; -- a RELEASE is owed for the last SET or SYNC
   resync   : 0 .. NumHops + 2;           -- 0 idle, 1 SHARED_SET, 1+h SYNC(h), NumHops+2 SYNC_DONE
 
   -- environment budgets
@@ -95,6 +99,7 @@ var
   poisons    : 0 .. MaxPoison;
   removals   : array [hop_t] of 0 .. MaxRemove;
   tx_removals : array [hop_t] of 0 .. MaxRemove;
+  idle       : array [hop_t] of boolean;  -- the partner sends nothing more on h
 
 function pca(h : hop_t) : cnt_t;
 begin
@@ -212,6 +217,18 @@ begin
   return n;
 end;
 
+function on_link(h : hop_t) : cnt_t;
+var n : cnt_t;
+begin
+  n := 0;
+  for i : 0 .. PktDepth - 1 do
+    if i < pkt_len then
+      if pkts[i].hop = h then n := n + 1; end;
+    end;
+  end;
+  return n;
+end;
+
 function min(a : credit_t; b : credit_t) : credit_t;
 begin
   if a < b then return a; else return b; end;
@@ -283,6 +300,61 @@ begin
   return false;
 end;
 
+function grant_on_link(h : hop_t) : boolean;
+begin
+  for i : 0 .. RecDepth - 1 do
+    if i < rec_len then
+      if (recs[i].op = Set | recs[i].op = Sync) & recs[i].hop = h then return true; end;
+    end;
+  end;
+  return false;
+end;
+
+-- Packets in flight when the sender takes the last SET or SYNC of h were
+-- debited on an allocation that it may replace
+procedure mark_old(h : hop_t; old : boolean);
+begin
+  if decision.valid then
+    if decision.hop = h then decision.old := old; end;
+  end;
+  for i : 0 .. BufDepth - 1 do
+    if i < obuf_len then
+      if obuf[i].hop = h then obuf[i].old := old; end;
+    end;
+  end;
+  for i : 0 .. PktDepth - 1 do
+    if i < pkt_len then
+      if pkts[i].hop = h then pkts[i].old := old; end;
+    end;
+  end;
+end;
+
+function old_in_flight(h : hop_t) : boolean;
+begin
+  if decision.valid then
+    if decision.hop = h & decision.old then return true; end;
+  end;
+  for i : 0 .. BufDepth - 1 do
+    if i < obuf_len then
+      if obuf[i].hop = h & obuf[i].old then return true; end;
+    end;
+  end;
+  for i : 0 .. PktDepth - 1 do
+    if i < pkt_len then
+      if pkts[i].hop = h & pkts[i].old then return true; end;
+    end;
+  end;
+  return false;
+end;
+
+-- The marks matter only while a RELEASE is owed and its SET or SYNC has been
+-- taken, so they are cleared otherwise to merge states
+procedure release_drop(h : hop_t);
+begin
+  release_owed[h] := false;
+  mark_old(h, false);
+end;
+
 -- Credit comes back to the sender: ADD record or refund
 procedure give_back(h : hop_t; n : cnt_t);
 begin
@@ -306,6 +378,7 @@ begin
   undefine decision.hop;
   undefine decision.ded;
   undefine decision.stale;
+  undefine decision.old;
   obuf_len := 0;
   undefine obuf;
 end;
@@ -324,13 +397,27 @@ begin
   shared := 0;
 end;
 
+-- A RELEASE of a valid path whose bound is held or already within the
+-- cells it holds and owes changes nothing, now or later. ADDs take the same
+-- count off both sides, arrivals only add cells, and only an event or a SET
+-- or SYNC raises the bound again.
+procedure release_tidy(h : hop_t);
+begin
+  if valid[h] & (rx_hold[h] | rx_bound[h] <= occ(h) + ret[h]) then release_drop(h); end;
+end;
+
 -- A bound at or below the grant of a path that owes no SET changes neither
 -- L(h) nor K(h), and the next event raises it to the grant anyway, so it is
--- cleared to merge states. A hold on a zero bound changes nothing either.
+-- cleared to merge states. A hold or a RELEASE on a zero bound changes
+-- nothing either.
 procedure bound_tidy(h : hop_t);
 begin
   if valid[h] & !set_due[h] & rx_bound[h] <= rx_grant[h] then rx_bound[h] := 0; end;
-  if rx_bound[h] = 0 then rx_hold[h] := false; end;
+  if rx_bound[h] = 0 then
+    rx_hold[h] := false;
+    release_drop(h);
+  end;
+  release_tidy(h);
 end;
 
 -- A path change event keeps the granted allocation until a SET replaces it
@@ -340,6 +427,7 @@ begin
   rx_hold[h] := true;
   set_due[h] := true;
   rx_fresh[h] := true;
+  release_drop(h);
   bound_tidy(h);
 end;
 
@@ -355,16 +443,20 @@ begin
 end;
 
 -- Every record the receiver presents moves G(h) and B(h)
-procedure rx_record(op : op_t; h : hop_t; n : cnt_t; held : cnt_t);
+procedure bound_record(op : op_t; h : hop_t; n : cnt_t);
 begin
-  rec_push(op, h, n, held);
-  if op = Add then
+  switch op
+  case Add:
     if !rx_hold[h] & valid[h] then
       if n >= rx_bound[h] then rx_bound[h] := 0; else rx_bound[h] := rx_bound[h] - n; end;
     end;
+  case Release:
+    if !rx_hold[h] & valid[h] & occ(h) + n < rx_bound[h] then rx_bound[h] := occ(h) + n; end;
   else
     rx_grant[h] := n;
     bound_announce(h, n);
+    release_drop(h);
+    release_owed[h] := true;
   end;
 
   -- An invalid path takes no new cell. Only a smaller allocation can leave
@@ -373,9 +465,15 @@ begin
   if !valid[h] then
     if occ(h) < rx_bound[h] then rx_bound[h] := occ(h); end;
     rx_hold[h] := false;
-    if op != Add & Realloc = 1 then mark_stale(h); end;
+    if (op = Set | op = Sync) & Realloc = 1 then mark_stale(h); end;
   end;
   bound_tidy(h);
+end;
+
+procedure rx_record(op : op_t; h : hop_t; n : cnt_t; held : cnt_t);
+begin
+  rec_push(op, h, n, held);
+  bound_record(op, h, n);
 end;
 
 startstate
@@ -408,8 +506,10 @@ begin
     detached[h] := 0;
     ret[h] := 0;
     set_due[h] := false;
+    release_owed[h] := false;
     removals[h] := 0;
     tx_removals[h] := 0;
+    idle[h] := false;
   end;
   pkt_len := 0;
   undefine pkts;
@@ -451,11 +551,16 @@ begin
   pkt_pop();
 end;
 
+-- A SET or SYNC lost here was presented too late to make its HopID due
+-- before Recovery, and the SYNC that follows Recovery makes it young again
 rule "logical layer loses a record while settling"
   link = Settling & rec_len > 0
 ==>
+var r : rec_t;
 begin
+  r := recs[0];
   rec_pop();
+  if (r.op = Set | r.op = Sync) & !grant_on_link(r.hop) then release_drop(r.hop); end;
 end;
 
 rule "link reports Recovery"
@@ -485,6 +590,9 @@ begin
   downs := downs + 1;
   link := Down;
   lr_pending := false;
+  for h : hop_t do
+    if grant_on_link(h) then release_drop(h); end;
+  end;
   pkt_len := 0;
   undefine pkts;
   rec_len := 0;
@@ -509,6 +617,7 @@ begin
   undefine decision.hop;
   undefine decision.ded;
   undefine decision.stale;
+  undefine decision.old;
   obuf_len := 0;
   undefine obuf;
   for h : hop_t do flow[h] := false; end;
@@ -526,6 +635,7 @@ begin
     detached[h] := 0;
     ret[h] := 0;
     set_due[h] := false;
+    release_owed[h] := false;
     rx_grant[h] := 0;
     rx_bound[h] := 0;
     rx_hold[h] := false;
@@ -539,14 +649,34 @@ end;
 ------------------------------------------------------------------------
 -- Sender
 
+function idle_count() : cnt_t;
+var n : cnt_t;
+begin
+  n := 0;
+  for h : hop_t do
+    if idle[h] then n := n + 1; end;
+  end;
+  return n;
+end;
+
 ruleset h : hop_t do
+  rule "partner leaves the path idle for good"
+    !idle[h] & idle_count() < MaxIdle & pending(h) = 0 & on_link(h) = 0
+  ==>
+  begin
+    idle[h] := true;
+  end;
+
   rule "crossbar decides"
-    (link = Up | link = Settling) & synced & flow[h] & !decision.valid & obuf_len < BufDepth &
+    (link = Up | link = Settling) & synced & flow[h] & !idle[h] & !decision.valid & obuf_len < BufDepth &
     (c[h] > 0 | shared > 0)
   ==>
   begin
-    decision.ded := c[h] > 0;
+    -- Outside the allocation changes every overflow drop is an error, so the
+    -- class of a debit is kept there only, to merge states
+    decision.ded := c[h] > 0 & Realloc = 1;
     decision.stale := withdrawn(h);
+    decision.old := false;
     if c[h] <= 0 then shared := shared - 1; end;
     c[h] := c[h] - 1;
     decision.valid := true;
@@ -564,11 +694,13 @@ ruleset p : boolean do
     obuf[obuf_len].poison := p;
     obuf[obuf_len].ded := decision.ded;
     obuf[obuf_len].stale := decision.stale;
+    obuf[obuf_len].old := decision.old;
     obuf_len := obuf_len + 1;
     decision.valid := false;
     undefine decision.hop;
     undefine decision.ded;
     undefine decision.stale;
+    undefine decision.old;
   end;
 end;
 
@@ -582,6 +714,7 @@ begin
   undefine decision.hop;
   undefine decision.ded;
   undefine decision.stale;
+  undefine decision.old;
   give_back(h, 1);
 end;
 
@@ -598,6 +731,7 @@ begin
     pkts[pkt_len].hop := q.hop;
     pkts[pkt_len].ded := q.ded;
     pkts[pkt_len].stale := q.stale;
+    pkts[pkt_len].old := q.old;
     pkt_len := pkt_len + 1;
   end;
 end;
@@ -609,6 +743,9 @@ var r : rec_t;
 begin
   r := recs[0];
   rec_pop();
+  if (r.op = Set | r.op = Sync) & release_owed[r.hop] & !grant_on_link(r.hop) then
+    mark_old(r.hop, true);
+  end;
   switch r.op
   case Add:
     give_back(r.hop, r.count);
@@ -675,6 +812,7 @@ begin
     assert occ(h) >= rx_cfg[h] "overflow drop within the written allocation";
     ret[h] := ret[h] + 1;
   end;
+  release_tidy(h);
 end;
 
 ruleset h : hop_t do
@@ -700,12 +838,24 @@ ruleset h : hop_t do
     queue_tidy(h);
   end;
 
+  -- A record that moves the limit reaches the kept allocation a cycle later,
+  -- and a packet can arrive in between
+  rule "kept allocation follows the limit"
+    (valid[h] | occ(h) > 0) & rx_pca[h] != limit(h) &
+    occ(h) <= rx_pca[h] & occ(h) <= limit(h)
+  ==>
+  begin
+    pca_follow(h);
+  end;
+
   rule "receiver sends ADD"
     link = Up & resync = 0 & ret[h] > 0 & rec_len < RecDepth
   ==>
+  var n : cnt_t;
   begin
-    rx_record(Add, h, ret[h], 0);
+    n := ret[h];
     ret[h] := 0;
+    rx_record(Add, h, n, 0);
   end;
 
   -- A raise goes out only within the room, in parts if need be. The first
@@ -731,6 +881,19 @@ ruleset h : hop_t do
   end;
 end;
 
+-- The guard stands for the settle time. The last SET or SYNC of h has
+-- reached the sender, and every packet that it debited before has arrived or
+-- was lost with the link. RELEASE goes to the buffer only.
+ruleset h : hop_t do
+  rule "receiver sends RELEASE"
+    release_owed[h] & !grant_on_link(h) & !old_in_flight(h)
+  ==>
+  begin
+    release_drop(h);
+    bound_record(Release, h, ret[h]);
+  end;
+end;
+
 rule "receiver sends SHARED_SET"
   link = Up & resync = 1 & rec_len < RecDepth
 ==>
@@ -747,8 +910,8 @@ ruleset h : hop_t do
   begin
     a := target(h);
     if OldGrants = 0 then a := min(a, rx_grant[h]); end;
-    rx_record(Sync, h, a, occ(h));
     ret[h] := 0;
+    rx_record(Sync, h, a, occ(h));
     resync := resync + 1;
   end;
 end;
@@ -825,16 +988,6 @@ invariant "sender keeps the shared count consistent"
 invariant "committed cells within the dedicated cells"
   OldGrants = 1 | committed_sum() <= Dedicated;
 
-function grant_on_link(h : hop_t) : boolean;
-begin
-  for i : 0 .. RecDepth - 1 do
-    if i < rec_len then
-      if (recs[i].op = Set | recs[i].op = Sync) & recs[i].hop = h then return true; end;
-    end;
-  end;
-  return false;
-end;
-
 invariant "the partner holds the granted allocation"
   (link = Up & synced & !lr_pending) ->
     forall h : hop_t do
@@ -850,18 +1003,6 @@ begin
   for i : 0 .. RecDepth - 1 do
     if i < rec_len then
       if recs[i].op = Add & recs[i].hop = h then n := n + recs[i].count; end;
-    end;
-  end;
-  return n;
-end;
-
-function on_link(h : hop_t) : cnt_t;
-var n : cnt_t;
-begin
-  n := 0;
-  for i : 0 .. PktDepth - 1 do
-    if i < pkt_len then
-      if pkts[i].hop = h then n := n + 1; end;
     end;
   end;
   return n;
