@@ -921,7 +921,11 @@ While the link is in Recovery, flows are held and not discarded, from the
 cycle after ``link_recovery`` rises. A packet decided in the first Recovery
 cycle waits in the egress output buffer and stays pending. The logical layer
 settles everything handed to it (delivers or drops it), packets and credit
-records alike, before it raises ``link_recovery``. On entering Recovery the
+records alike, before it raises ``link_recovery``. Records are delivered in
+order, and once the logical layer drops a record it delivers none that
+was presented after it, because a later ADD delivered without an earlier
+SET would give the partner credit on an allocation that the SET took
+away. On entering Recovery the
 sender discards the rest of a packet whose first beats were already handed
 over, counts it as LinkDiscard, treats it as not pending (pending(h) -= 1
 with no refund) and resumes at a packet boundary. Packets wholly in the

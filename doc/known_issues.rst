@@ -712,10 +712,19 @@ Weaknesses found by review and probes
   is right. ``dev.cut_release_recovery`` resynchronizes with a raise
   waiting, so it turns the check off for that resync and checks those
   SYNCs itself.
-* ``make model``'s Recovery configuration took 210 s of the 300 s that
-  ``model/check.sh`` gives one configuration, at a machine load of 10 to
-  12 with two threads. On a busier machine it can run out of time, which
-  fails the run.
+* ``make model``'s Recovery configuration took 198 s of the 300 s that
+  ``model/check.sh`` gives one configuration, at a low machine load with
+  two threads, and one earlier run at a load of 15 to 38 ran out of time.
+  On a busy machine it can fail that way.
+* ``make model`` does not run allocation changes together with Link
+  Recovery. One run of the credit model with both, by hand, failed with an
+  overflow drop on a dedicated credit when the logical layer dropped a SET
+  at Recovery and delivered the ADD behind it. The specification now
+  forbids that ("Link up and Link Recovery": once a record is dropped, none
+  presented after it is delivered), and with losses taken only as a tail
+  the same run passed (11,357,305 states in 413 s). It is not in the
+  Makefile because it takes longer than one configuration is given, and
+  no testbench's logical layer drops a record ahead of a delivered one.
 * The buffer queue proof is full at 2 cells and 2 queues only. At 4 cells
   it did not converge in ten minutes.
 * If a SYNC record and the handover of a cut packet of the same HopID were
