@@ -923,7 +923,7 @@ cycle waits in the egress output buffer and stays pending. The logical layer
 settles everything handed to it (delivers or drops it), packets and credit
 records alike, before it raises ``link_recovery``. Records are delivered in
 order, and once the logical layer drops a record it delivers none that
-was presented after it, because a later ADD delivered without an earlier
+was presented after it until Recovery has ended, because a later ADD delivered without an earlier
 SET would give the partner credit on an allocation that the SET took
 away. On entering Recovery the
 sender discards the rest of a packet whose first beats were already handed
