@@ -147,7 +147,7 @@ tests passed and the two known failures failed as listed, elaboration,
 117 mutant rows (109 killed, 4 proved equivalent and 4 waived as their
 rows say), 16 proofs and 21 simulator runs with the proof checkers bound.
 `make model` runs the protocol models, with deadlock detection, outside
-CI. With two threads (`make model THREADS=2`) they take about eight
+CI. With two threads (`make model THREADS=2`) they take about ten
 minutes.
 
 `make coverage` compiles each testbench once under Verilator, runs the
