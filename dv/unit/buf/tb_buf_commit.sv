@@ -548,14 +548,7 @@ module tb_buf_commit;
     check(cret.room == '0, "room left while the cut allocation can still be spent");
 
     // The new path waits for room
-    waiting[12] = 7;
-    path_event(12, make_entry(12, 7, 1'b0));
-    fork
-      raise(12, 7);
-    join_none
-    wait_cycles(60);
-    check(grant_sent[12] == 0 && sent[12] == 0, $sformatf(
-          "SET(12, %0d) sent and %0d packets sent without room", grant_sent[12], sent[12]));
+    set_up_waiting(12, 7);
 
     // The egress of HopID 10 gives the room back
     rd.ready = 1'b1;
@@ -644,6 +637,20 @@ module tb_buf_commit;
     raise(hopid, credits);
   endtask
 
+  // A new path with as many packets waiting as its allocation, which must
+  // get no grant and send nothing while the store has no room
+  task automatic set_up_waiting(input int hopid, input int credits);
+    waiting[hopid] = credits;
+    path_event(hopid, make_entry(hopid, credits, 1'b0));
+    fork
+      raise(hopid, credits);
+    join_none
+    wait_cycles(60);
+    check(grant_sent[hopid] == 0 && sent[hopid] == 0, $sformatf(
+          "SET(%0d, %0d) sent and %0d packets sent without room", hopid, grant_sent[hopid],
+          sent[hopid]));
+  endtask
+
   // A cut while the path is idle, answered by the SET of the new allocation
   task automatic cut(input int hopid, input int credits);
     path_event(hopid, make_entry(hopid, credits, 1'b0));
@@ -709,14 +716,7 @@ module tb_buf_commit;
     expect_bound(30, 40, 1'b0, 10, "after the cut");
     check(cret.room == '0, "room left with the cut allocation committed");
 
-    waiting[31] = 30;
-    path_event(31, make_entry(31, 30, 1'b0));
-    fork
-      raise(31, 30);
-    join_none
-    wait_cycles(60);
-    check(grant_sent[31] == 0 && sent[31] == 0, $sformatf(
-          "SET(31, %0d) sent and %0d packets sent without room", grant_sent[31], sent[31]));
+    set_up_waiting(31, 30);
 
     send(CrecRelease, 30, 0);
     expect_room(release_cycle, 0, 30, "RELEASE(30, 0)");
