@@ -23,6 +23,11 @@ bind hu_xbar hu_xbar_chk #(
     .win_stray       (win_stray),
     .stray_take_queue(stray_take_queue),
     .drain_valid     (drain_valid),
+    .drain_queue     (drain_queue),
+    .drain_egress    (drain_egress),
+    .stray_valid     (stray_valid),
+    .stray_egress    (stray_egress),
+    .stray_queue     (ev_in_hopid),
     .removal         (removal)
 );
 

@@ -32,6 +32,11 @@ module hu_xbar_chk
     input logic                 win_stray       [NumXp],
     input logic [          6:0] stray_take_queue[NumXp],
     input logic                 drain_valid     [NumXp],
+    input logic [          6:0] drain_queue     [NumXp],
+    input logic [XpBits-1:0]    drain_egress    [NumXp],
+    input logic                 stray_valid     [NumXp],
+    input logic [XpBits-1:0]    stray_egress    [NumXp],
+    input logic [          6:0] stray_queue     [NumXp],
     input logic                 removal         [NumXp]
 );
 
@@ -83,6 +88,19 @@ module hu_xbar_chk
     a_stray_take_counted :
     assert property (@(posedge clk) disable iff (off)
         stray_take[i] |-> waiting_before[stray_take_queue[i]]);
+
+    // A drain names the egress that refused the last stray of its queue
+    logic [XpBits-1:0] refused_by[NumQueues];
+    logic [6:0] stray_queue_q;
+
+    always_ff @(posedge clk) begin
+      stray_queue_q <= stray_queue[i];
+      if (stray_valid[i]) refused_by[stray_queue_q] <= stray_egress[i];
+    end
+
+    a_drain_egress :
+    assert property (@(posedge clk) disable iff (off)
+        drain_valid[i] |-> (drain_egress[i] == refused_by[drain_queue[i]]));
   end
 
   // A beat is taken only while the ingress owns the egress of its head

@@ -185,6 +185,7 @@ module hu_xbar
     slice_t rotate_mask;
     hopid_t rotate_next;
     hopid_t next_queue;
+    xp_t next_egress;
     hopid_t new_queue;
     logic removed_valid;
     hopid_t removed_queue;
@@ -212,28 +213,34 @@ module hu_xbar
     assign removal_queue[i] = removed_queue;
     assign stray_waiting[i] = nonzero;
 
-    // Every stray of a queue goes to one egress, because a new output is a
-    // removal, which clears the count. The drain therefore reads the egress
-    // of its queue when it issues.
-    assign drain_egress[i] = egress[drain_queue[i]];
-
     // Lowest queue with strays at or after the rotation, else the lowest.
     // Each group of 16 queues finds its first queue, and its first at or
     // after the rotation's place in a group, beside the group choice, so
     // only an 8-way select follows the choice. A 128-queue priority chain
     // does not fit the cycle. The rotation is kept as its group and its
     // mask within a group, so no decode sits in front of the search.
+    //
+    // The candidate's egress is registered with it, so that the drain
+    // leaves us from flip-flops alone. Each group selects the egress of
+    // its first queues by AND-OR from one-hot picks, beside the encoders.
+    // Every stray of a queue goes to one egress, because a new output is
+    // a removal, which clears the count, so the egress read a cycle ahead
+    // is still the queue's when the drain issues.
     always_comb begin
       logic [Groups-1:0] any_full;
       logic [Groups-1:0] any_high;
       ingroup_t first_full[Groups];
       ingroup_t first_high[Groups];
+      xp_t egress_full[Groups];
+      xp_t egress_high[Groups];
       logic use_high;
       group_t pick_group;
 
       for (int g = 0; g < Groups; g++) begin
         slice_t full;
         slice_t high;
+        slice_t seen_full;
+        slice_t seen_high;
         full = nonzero[g*GroupW+:GroupW];
         high = full & rotate_mask;
         any_full[g] = (full != '0);
@@ -243,6 +250,17 @@ module hu_xbar
         for (int j = GroupW - 1; j >= 0; j--) begin
           if (full[j]) first_full[g] = ingroup_t'(j);
           if (high[j]) first_high[g] = ingroup_t'(j);
+        end
+
+        seen_full = '0;
+        seen_high = '0;
+        egress_full[g] = '0;
+        egress_high[g] = '0;
+        for (int j = 0; j < GroupW; j++) begin
+          egress_full[g] |= egress[g*GroupW+j] & {XpBits{full[j] && (seen_full == '0)}};
+          egress_high[g] |= egress[g*GroupW+j] & {XpBits{high[j] && (seen_high == '0)}};
+          seen_full[j] = full[j];
+          seen_high[j] = high[j];
         end
       end
 
@@ -259,7 +277,8 @@ module hu_xbar
         end
       end
 
-      next_queue = {pick_group, use_high ? first_high[pick_group] : first_full[pick_group]};
+      next_queue  = {pick_group, use_high ? first_high[pick_group] : first_full[pick_group]};
+      next_egress = use_high ? egress_high[pick_group] : egress_full[pick_group];
     end
 
     always_comb begin
@@ -289,6 +308,7 @@ module hu_xbar
         rotate_mask <= '1;
         drain_valid[i] <= 1'b0;
         drain_queue[i] <= '0;
+        drain_egress[i] <= '0;
       end else begin
         for (int unsigned h = 0; h < NumHopIds; h++) begin
           count[h]   <= count_next[h];
@@ -302,6 +322,7 @@ module hu_xbar
 
         drain_valid[i] <= (nonzero != '0) && !stray_take[i] && !removed_valid;
         drain_queue[i] <= next_queue;
+        drain_egress[i] <= next_egress;
       end
     end
   end
