@@ -185,13 +185,17 @@ module hu_xbar
     slice_t rotate_mask;
     hopid_t rotate_next;
     hopid_t next_queue;
-    xp_t next_egress;
+    xp_t candidate_egress;
     hopid_t new_queue;
     logic removed_valid;
     hopid_t removed_queue;
     logic stray_flushed;
     logic [StrayBits-1:0] count_next[NumHopIds];
+    logic [StrayBits-1:0] count_up[NumHopIds];
+    logic [StrayBits-1:0] count_down[NumHopIds];
     logic [NumHopIds-1:0] nonzero;
+    logic [NumHopIds-1:0] nonzero_next;
+    xp_t egress_next[NumHopIds];
 
     always_ff @(posedge clk) begin
       if (rst || clear_q) removed_valid <= 1'b0;
@@ -220,12 +224,11 @@ module hu_xbar
     // does not fit the cycle. The rotation is kept as its group and its
     // mask within a group, so no decode sits in front of the search.
     //
-    // The candidate's egress is registered with it, so that the drain
-    // leaves us from flip-flops alone. Each group selects the egress of
-    // its first queues by AND-OR from one-hot picks, beside the encoders.
-    // Every stray of a queue goes to one egress, because a new output is
-    // a removal, which clears the count, so the egress read a cycle ahead
-    // is still the queue's when the drain issues.
+    // The candidate's egress is registered with it, so the drain leaves us
+    // from flip-flops alone. Each group picks the egress of its first
+    // queues by AND-OR over one-hot masks. The pick reads the egress table
+    // as it will be after this edge, so a stray recorded now is seen
+    // exactly as if the table were read in the drain's own cycle.
     always_comb begin
       logic [Groups-1:0] any_full;
       logic [Groups-1:0] any_high;
@@ -257,8 +260,8 @@ module hu_xbar
         egress_full[g] = '0;
         egress_high[g] = '0;
         for (int j = 0; j < GroupW; j++) begin
-          egress_full[g] |= egress[g*GroupW+j] & {XpBits{full[j] && (seen_full == '0)}};
-          egress_high[g] |= egress[g*GroupW+j] & {XpBits{high[j] && (seen_high == '0)}};
+          egress_full[g] |= egress_next[g*GroupW+j] & {XpBits{full[j] && (seen_full == '0)}};
+          egress_high[g] |= egress_next[g*GroupW+j] & {XpBits{high[j] && (seen_high == '0)}};
           seen_full[j] = full[j];
           seen_high[j] = high[j];
         end
@@ -278,7 +281,16 @@ module hu_xbar
       end
 
       next_queue  = {pick_group, use_high ? first_high[pick_group] : first_full[pick_group]};
-      next_egress = use_high ? egress_high[pick_group] : egress_full[pick_group];
+      candidate_egress = use_high ? egress_high[pick_group] : egress_full[pick_group];
+    end
+
+    // The steps of each count are formed from the registers alone, so the
+    // late take and stray inputs only select among them.
+    always_comb begin
+      for (int unsigned h = 0; h < NumHopIds; h++) begin
+        count_up[h]   = count[h] + StrayBits'(1);
+        count_down[h] = count[h] - StrayBits'(1);
+      end
     end
 
     always_comb begin
@@ -287,9 +299,26 @@ module hu_xbar
         logic down;
         up   = stray_valid[i] && !stray_flushed && (new_queue == hopid_t'(h));
         // a removal since the take was issued has cleared the count already
-        down = stray_take[i] && (stray_take_queue[i] == hopid_t'(h)) && (count[h] != '0);
-        if (removed_valid && (removed_queue == hopid_t'(h))) count_next[h] = '0;
-        else count_next[h] = count[h] + StrayBits'(up) - StrayBits'(down);
+        down = stray_take[i] && (stray_take_queue[i] == hopid_t'(h)) && nonzero[h];
+        count_next[h]   = count[h];
+        nonzero_next[h] = nonzero[h];
+        if (removed_valid && (removed_queue == hopid_t'(h))) begin
+          count_next[h]   = '0;
+          nonzero_next[h] = 1'b0;
+        end else if (up && !down) begin
+          count_next[h]   = count_up[h];
+          nonzero_next[h] = (count[h] != '1);
+        end else if (down && !up) begin
+          count_next[h]   = count_down[h];
+          nonzero_next[h] = (count[h] != StrayBits'(1));
+        end
+      end
+    end
+
+    always_comb begin
+      for (int unsigned h = 0; h < NumHopIds; h++) begin
+        egress_next[h] = egress[h];
+        if (stray_valid[i] && (new_queue == hopid_t'(h))) egress_next[h] = stray_egress[i];
       end
     end
 
@@ -312,8 +341,8 @@ module hu_xbar
       end else begin
         for (int unsigned h = 0; h < NumHopIds; h++) begin
           count[h]   <= count_next[h];
-          nonzero[h] <= (count_next[h] != '0);
-          if (stray_valid[i] && (new_queue == hopid_t'(h))) egress[h] <= stray_egress[i];
+          nonzero[h] <= nonzero_next[h];
+          egress[h]  <= egress_next[h];
         end
         if (stray_take[i] && !win_stray[i]) begin
           rotate_group <= group_t'(rotate_next >> $clog2(GroupW));
@@ -322,7 +351,7 @@ module hu_xbar
 
         drain_valid[i] <= (nonzero != '0) && !stray_take[i] && !removed_valid;
         drain_queue[i] <= next_queue;
-        drain_egress[i] <= next_egress;
+        drain_egress[i] <= candidate_egress;
       end
     end
   end
