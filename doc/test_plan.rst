@@ -54,7 +54,7 @@ reset in mid-traffic, and a transfer in the first cycle after each.
      - dedicated, shared and reserve enqueue; overflow; refusal for detached, empty and poisoned head; flush while reading; short and long packets; free list empty; a cell freed at its last word and admitted again while its packet still waits at the output (``proto_cell_reuse``); clear and reset mid-packet; an allocation raised while the reader holds one packet of the path, or three packets above the old allocation, after which every packet the partner may send within the new allocation is dedicated and the store drains empty; an Output HopID rewrite with a first beat offered at each offset from two cycles before the event to four after, and with two first beats waiting in a protocol store's input FIFO, where every packet looked up on the old entry is counted once as NoPath and gives no enqueue event after the crossbar's window (``lane_rewrite_race``, ``proto_rewrite_race``); a cell dedicated only by the allocation bound, with random ADD, SET and SYNC records, some of them above the written allocation (``lane_backpressure``, ``lane_full``); with the ingress credit unit and a partner sender that spends every credit, an allocation lowered while the store holds packets of the path (``lane_lower``), while the partner has unused credit (``lane_lower_unused``), and through three rewrites in a row, 3 and 20 cycles apart (``lane_lower_rewrites``, ``lane_lower_spaced``). In each the partner sends more packets than the new allocation before it sees the SET, none is dropped as Overflow, every packet is taken, flushed or dropped as NoPath, and after the drain the partner's credit equals the new allocation and its shared count the pool; the committed count against the testbench's own sum of max(G, B), with C never above 92, for a cut whose cells come home by ADD (``lane_commit_cut``) and a removal (``lane_commit_removal``); a RELEASE of an idle cut path taking C from 92 to 62 with the room showing it from the third cycle (``lane_release``), lowering B(h) to the cells held plus its count and a later ADD lowering it further (``lane_release_count``), changing nothing while the bound is held (``lane_release_held``), the invalid-path rule on a path that is not valid (``lane_release_invalid``), and RELEASEs right behind a record of the same HopID and in the cycle of its path change event (``lane_release_bypass``)
    * - xbar
      - ``weights``, ``weights_lost``, ``priority``, ``ese_shared``, ``last_credit``, ``contention``, ``removal``, ``b2b64``, ``discard``, ``hold``, ``random_*``, ``clear``, ``reset``, ``*_device``, ``stray*``, ``takeover*``, ``stale_*``
-     - each Priority level; Weight 0, 1 and 15; loser of an ingress decides again; Weight 4:1 held within 10% while another egress makes over 100 asks of the Weight 4 flow lose at its ingress; refund on refusal; ESE flow on the last shared credit; a decision every second cycle while a Weight 4 flow keeps spending its only dedicated credit; room exhausted; discard and hold; strays of two queues drained within the stray bound while other paths keep their ingress at line rate; a stray path that takes over a free flow by a rewrite of each of Weight, ISE, ESE, CE and Counter ID discards its earlier packets and sends the later ones in order; a path moved while one to three of its requests wait at a busy buffer, each request refused and refunded and every later packet sent at the new output; a move that meets the old flow's last request at each stage from the scheduler to the buffer, with a packet looked up on the old entry after the flush drained as a stray
+     - each Priority level; Weight 0, 1 and 15; loser of an ingress decides again; Weight 4:1 held within 10% while another egress makes over 100 asks of the Weight 4 flow lose at its ingress; refund on refusal; ESE flow on the last shared credit; a decision every second cycle while a Weight 4 flow keeps spending its only dedicated credit; room exhausted; discard and hold; strays of two queues drained within the stray bound while other paths keep their ingress at line rate; a stray path that takes over a free flow by a rewrite of each of Weight, ISE, ESE, CE and Counter ID discards its earlier packets and sends the later ones in order; a path moved while one to three of its requests wait at a busy buffer, each request refused and refunded and every later packet sent at the new output; a move that meets the old flow's last request at each stage from the scheduler to the buffer, with a packet looked up on the old entry after the flush drained as a stray; strays of four queues of one ingress on four egresses drained in turn, arriving as another queue's drain is taken, and on a path removed with strays queued and set up again on another egress, every drain naming the egress of its own path (``stray_egress``)
    * - lane_tx
      - ``lane_tx_frame``, ``lane_tx_frame_backpressure``, ``lane_tx_credit``, ``lane_tx_shared``, ``lane_tx_sync``, ``lane_tx_poison``, ``lane_tx_down``, ``lane_tx_recovery``, ``lane_tx_all``, ``lane_tx_clear``, ``lane_tx_clear_recovery*``, ``lane_tx_pace``, ``lane_tx_recovery_decision*``, ``lane_tx_first_record``
      - padding for 1 to 8 DWs; HEC regenerated; each record kind; SYNC with pending; poisoned refund; Recovery with a half-sent packet; hold until SYNC_DONE; link down with a full buffer; a SHARED_SET in the first cycle the pin shows the link up, while the link unit's copy is still low, after which the resync completes and the granted packets leave; a packet decided on the shared pool in the first Recovery cycle, debited after the sender has left synced, pending through the resync and sent after SYNC_DONE; a start kept on the lane through a clear and withdrawn by Recovery before it is taken, of one beat and of several, dropped whole with nothing offered until SYNC_DONE; ``ded_ok``, ``ded_last`` and ``shared_ok`` read at the crossbar's pace, a decision every second cycle with its debit in the next

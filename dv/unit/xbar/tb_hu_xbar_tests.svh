@@ -1594,6 +1594,415 @@ task automatic move_path(input int ing, input int hop, input path_entry_t e);
   pe_valid[ing] <= 1'b0;
 endtask
 
+// Stray drains seen at the dequeue ports. The request is logged in the
+// cycle the buffer takes it, beside the egress of the path that its oldest
+// stray was looked up on. Requests the buffer refuses for a removal are left
+// out, and the model itself fails a request for an empty queue.
+typedef struct {
+  int cycle;
+  int ing;
+  int qid;
+  int named;
+} drain_t;
+
+typedef struct {
+  int cycle;
+  int ing;
+  int qid;
+} arrival_t;
+
+drain_t drain_log[$];
+arrival_t arrival_log[$];
+bit drain_watch;
+
+// Sampled at the falling edge, so it sees what the model takes at the next
+// rising edge, as the model's cycle count will then read
+always @(negedge clk) begin
+  if (drain_watch && !rst && !clear_q) begin
+    for (int i = 0; i < N; i++) begin
+      int qid;
+      int uid;
+      int named;
+      bit detached;
+      if (is_ctl(i)) continue;
+      if (ev_valid[i]) arrival_log.push_back('{cycle + 1, i, int'(ev_in_hopid[i])});
+      if (!(dq_req_valid[i] && dq_ready[i])) continue;
+      qid = int'(dq_req_queue[i]);
+      detached = (pe_valid[i] && path_removed(pe_old[i], pe_new[i]) && qid == int'(pe_hopid[i])) ||
+          (detach_seen[i] && qid == detach_queue[i]);
+      if (detached || !attached[i][qid] || bq[i][qid].size() == 0) continue;
+      uid = bq[i][qid][0];
+      if (!pkts[uid].stray) continue;
+      named = port_of(int'(dq_req_egress[i]));
+      drain_log.push_back('{cycle + 1, i, qid, named});
+      check(named == pkts[uid].egress, $sformatf(
+            "ingress %0d drain of queue %0d (stray %0d) names egress %0d, its path leads to %0d",
+            i,
+            qid,
+            uid,
+            named,
+            pkts[uid].egress
+            ));
+    end
+  end
+end
+
+// Stray queues of ingress 3 and the flows they name, owned by ingress 5
+localparam int EgressQueues = 4;
+localparam int EgressQueue[EgressQueues] = '{12, 15, 17, 19};
+localparam int EgressPort[EgressQueues] = '{1, 2, 4, 5};
+localparam int EgressHop[EgressQueues] = '{20, 30, 40, 50};
+localparam int EgressOwner[EgressQueues] = '{10, 13, 16, 18};
+
+function automatic bit is_egress_queue(input int ing, input int qid);
+  if (ing == 4) return qid == 11;
+  if (ing != 3) return 1'b0;
+  foreach (EgressQueue[k]) if (EgressQueue[k] == qid) return 1'b1;
+  return 1'b0;
+endfunction
+
+function automatic int drains_of(input int ing, input int qid, input int named, input int from);
+  int count;
+  count = 0;
+  foreach (drain_log[k]) begin
+    if (drain_log[k].cycle >= from && drain_log[k].ing == ing && drain_log[k].qid == qid &&
+        (named < 0 || drain_log[k].named == named))
+      count++;
+  end
+  return count;
+endfunction
+
+// Drains from the given cycle on whose queue changed since the drain before
+function automatic int drain_turns(input int ing, input int from);
+  int count;
+  int last;
+  count = 0;
+  last  = -1;
+  foreach (drain_log[k]) begin
+    if (drain_log[k].cycle < from || drain_log[k].ing != ing) continue;
+    if (last >= 0 && drain_log[k].qid != last) count++;
+    last = drain_log[k].qid;
+  end
+  return count;
+endfunction
+
+// Drains from the given cycle on that were taken within a cycle of a stray
+// of another queue of the same ingress arriving. The take is a cycle ahead
+// of the request.
+function automatic int drains_met(input int from);
+  int count;
+  count = 0;
+  foreach (drain_log[k]) begin
+    bit met;
+    if (drain_log[k].cycle < from) continue;
+    met = 1'b0;
+    foreach (arrival_log[j]) begin
+      arrival_t a;
+      a = arrival_log[j];
+      if (a.ing != drain_log[k].ing || a.qid == drain_log[k].qid) continue;
+      if (!is_egress_queue(a.ing, a.qid)) continue;
+      if (a.cycle >= drain_log[k].cycle - 2 && a.cycle <= drain_log[k].cycle) met = 1'b1;
+    end
+    count += met;
+  end
+  return count;
+endfunction
+
+// Waits until every stray from the given packet on has been streamed or
+// flushed, then for its discard
+task automatic wait_strays(input string phase, input int first, input int limit);
+  int waited;
+  bit left;
+  waited = 0;
+  do begin
+    @(posedge clk);
+    waited++;
+    left = 1'b0;
+    foreach (pkts[uid]) begin
+      if (uid >= first && pkts[uid].stray && !pkts[uid].streamed && !pkts[uid].gone) left = 1'b1;
+    end
+  end while (left && waited < limit);
+  check(!left, $sformatf("%s: strays still queued after %0d cycles", phase, limit));
+  wait_cycles(20);
+endtask
+
+// Every egress discarded exactly the strays of its own flows that were
+// streamed since the given packet
+task automatic check_discards(input string phase, input int base[N], input int first);
+  int expected[N];
+  expected = '{default: 0};
+  foreach (pkts[uid]) begin
+    if (uid >= first && pkts[uid].stray && pkts[uid].streamed) expected[pkts[uid].egress]++;
+  end
+  for (int e = 0; e < N; e++) begin
+    check(discarded[e] - base[e] == expected[e], $sformatf(
+          "%s: egress %0d discarded %0d strays, %0d of its flows were streamed",
+          phase,
+          e,
+          discarded[e] - base[e],
+          expected[e]
+          ));
+  end
+endtask
+
+// Stray queues of one ingress that lead to different egresses, drained in
+// turn, and a stray queue whose path is removed and set up again on another
+// egress. Every drain must name the egress of its own queue's path, and
+// every egress discards exactly the strays of its own flows.
+task automatic test_stray_egress();
+  int base[N];
+  int first;
+  int start;
+  int turns;
+  int met;
+  int offered[EgressQueues];
+  int before_removal;
+  int flushed;
+
+  foreach (EgressQueue[k]) begin
+    set_path(5, EgressOwner[k], EgressPort[k], EgressHop[k], 2, 1, 1'b0, 8);
+    set_path(3, EgressQueue[k], EgressPort[k], EgressHop[k], 2, 1, 1'b0, 8);
+  end
+  drain_watch = 1'b1;
+  wait_cycles(20);
+
+  // Idle ingress: bursts over all four queues, one arrival a cycle, so the
+  // drains rotate while earlier strays still stream
+  base = discarded;
+  first = next_uid;
+  start = cycle;
+  offered = '{default: 0};
+  for (int round = 0; round < 8; round++) begin
+    for (int j = 0; j < 3 + round % 3; j++) begin
+      for (int k = 0; k < EgressQueues; k++) begin
+        int pick;
+        pick = (k + round + j) % EgressQueues;
+        if (round % 2) pick = EgressQueues - 1 - pick;
+        offer(3, EgressQueue[pick], (round % 4 == 3) ? 256 : $urandom_range(256, 1));
+        offered[pick]++;
+      end
+    end
+    wait_strays("turns", first, 2000);
+  end
+  turns = drain_turns(3, start);
+  foreach (EgressQueue[k]) begin
+    int drained;
+    drained = drains_of(3, EgressQueue[k], EgressPort[k], start);
+    check(drained == offered[k], $sformatf(
+          "turns: queue %0d drained %0d times to egress %0d, %0d strays offered",
+          EgressQueue[k],
+          drained,
+          EgressPort[k],
+          offered[k]
+          ));
+  end
+  check(turns >= 40, $sformatf("turns: only %0d drains changed queue", turns));
+  check_discards("turns", base, first);
+  $display("stray_egress: %0d drains over four queues, %0d changed queue", drain_log.size(), turns);
+
+  // Idle ingress: a stray of one queue, then one of another queue a sweep
+  // of cycles later, so the second arrives at every stage of the first
+  // drain's take
+  base  = discarded;
+  first = next_uid;
+  start = cycle;
+  for (int gap = 0; gap < 12; gap++) begin
+    for (int pair = 0; pair < EgressQueues; pair++) begin
+      int lead;
+      int follow;
+      lead   = pair;
+      follow = (pair + 1 + gap % 3) % EgressQueues;
+      @(posedge clk);
+      #1;
+      offer(3, EgressQueue[lead], $urandom_range(256, 1));
+      wait_cycles(gap);
+      offer(3, EgressQueue[follow], $urandom_range(256, 1));
+      if (gap % 2) offer(3, EgressQueue[lead], $urandom_range(64, 1));
+      wait_strays("back to back", first, 500);
+    end
+  end
+  met = drains_met(start);
+  check(met >= 8, $sformatf("back to back: only %0d drains met a stray of another queue", met));
+  check_discards("back to back", base, first);
+  $display("stray_egress: %0d drains met an arrival on another queue", met);
+
+  // A stray queue of ingress 4 is removed with strays in it and set up again
+  // on another stray flow. The strays queued before the removal may only
+  // have been drained to the old egress before it, and every later drain
+  // names the new egress.
+  set_path(4, 14, 6, 60, 2, 1, 1'b0, 8);
+  before_removal = 0;
+  flushed = 0;
+  for (int round = 0; round < 9; round++) begin
+    int old_k;
+    int new_k;
+    int mode;
+    int moved;
+    int old_first;
+    int new_first;
+    int old_drained;
+    int old_left;
+    int round_start;
+    int after;
+    int after_new;
+    int before_old;
+    path_entry_t e;
+    old_k = round % EgressQueues;
+    new_k = (round + 1 + round / EgressQueues) % EgressQueues;
+    mode  = round % 3;
+    base  = discarded;
+    set_path(4, 11, EgressPort[old_k], EgressHop[old_k], 2, 1, 1'b0, 8);
+    round_start = cycle;
+
+    // Strays wait behind a stalled buffer, or behind a busy stream
+    if (mode == 2) begin
+      for (int k = 0; k < 24; k++) offer(4, 14, 256);
+      wait_cycles(30);
+    end else begin
+      ready_pct[4] = 0;
+    end
+    old_first = next_uid;
+    for (int k = 0; k < 4; k++) offer(4, 11, $urandom_range(256, 1));
+    wait_cycles(mode == 2 ? 40 : 20);
+
+    // Removal and setup as two events, or as one. The model takes the event
+    // two edges after the cycle noted here.
+    @(posedge clk);
+    #1;
+    moved = cycle;
+    if (mode == 1) begin
+      e = ptab[4][11];
+      e.dw0.out_adapter = adp_field_t'(xbar_adapter(Build, EgressPort[new_k]));
+      e.dw0.out_hopid = hopid_t'(EgressHop[new_k]);
+      move_path(4, 11, e);
+    end else begin
+      remove_path(4, 11);
+      wait_cycles(3);
+      ready_pct[4] = 100;
+      wait_cycles(10);
+      set_path(4, 11, EgressPort[new_k], EgressHop[new_k], 2, 1, 1'b0, 8);
+    end
+
+    // New strays, still behind the stall in the one-event case
+    wait_cycles(2);
+    new_first = next_uid;
+    for (int k = 0; k < 3; k++) offer(4, 11, $urandom_range(256, 1));
+    wait_cycles(6);
+    ready_pct[4] = 100;
+    wait_strays("removal", new_first, 1500);
+
+    old_drained = 0;
+    old_left = 0;
+    foreach (pkts[uid]) begin
+      if (uid < old_first || uid >= new_first || pkts[uid].ing != 4 || pkts[uid].qid != 11)
+        continue;
+      old_drained += pkts[uid].streamed;
+      old_left += !pkts[uid].streamed && !pkts[uid].gone;
+    end
+    check(old_left == 0, $sformatf(
+          "removal round %0d: %0d old strays left in the queue", round, old_left));
+    if (mode == 2) before_removal += old_drained;
+    flushed += 4 - old_drained;
+    after = drains_of(4, 11, -1, moved + 2);
+    after_new = drains_of(4, 11, EgressPort[new_k], moved + 2);
+    before_old = drains_of(4, 11, EgressPort[old_k], round_start);
+    check(after == 3 && after_new == 3, $sformatf(
+          "removal round %0d: %0d drains after the removal, %0d to the new egress %0d, 3 strays",
+          round,
+          after,
+          after_new,
+          EgressPort[new_k]
+          ));
+    check(drains_of(4, 11, EgressPort[old_k], moved + 2) == 0, $sformatf(
+          "removal round %0d: a drain to the old egress %0d after the removal",
+          round,
+          EgressPort[old_k]
+          ));
+    check(before_old == old_drained, $sformatf(
+          "removal round %0d: %0d drains to the old egress, %0d old strays streamed",
+          round,
+          before_old,
+          old_drained
+          ));
+    check(mode == 2 || old_drained == 0, $sformatf(
+          "removal round %0d: %0d strays streamed behind a stalled buffer", round, old_drained));
+    check_discards($sformatf("removal round %0d", round), base, old_first);
+    remove_path(4, 11);
+    wait_cycles(20);
+  end
+  $display("stray_egress: removals flushed %0d strays, %0d drained behind a busy stream first",
+           flushed, before_removal);
+  check(before_removal > 0 && flushed > 24, $sformatf(
+        "removal: %0d strays drained before a removal, %0d flushed", before_removal, flushed));
+
+  // Busy ingress: paths of its own keep ingress 3 at line rate, so strays
+  // go ahead of the asks one in 33 cycles, in turn over the four queues,
+  // some arriving as another queue's drain is taken
+  set_path(3, 10, 1, 21, 2, 1, 1'b0, 16);
+  set_path(3, 11, 6, 61, 2, 1, 1'b0, 16);
+  set_path(3, 14, 2, 31, 2, 1, 1'b0, 16);
+  feeder(3, 10, 8, 1'b1);
+  feeder(3, 11, 8, 1'b1);
+  feeder(3, 14, 8, 1'b1);
+  wait_cycles(200);
+  base = discarded;
+  first = next_uid;
+  start = cycle;
+  offered = '{default: 0};
+  for (int round = 0; round < 6; round++) begin
+    int seen;
+    for (int k = 0; k < 2 * EgressQueues; k++) begin
+      offer(3, EgressQueue[(k+round)%EgressQueues], $urandom_range(256, 1));
+      offered[(k+round)%EgressQueues]++;
+      wait_cycles(round % 3);
+    end
+
+    // one more stray on the next queue as each drain is due
+    seen = drain_log.size();
+    for (int late = 0; late < 4; late++) begin
+      int last_drain;
+      int pick;
+      int waited;
+      waited = 0;
+      while (drain_log.size() == seen && waited < 500) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(drain_log.size() != seen, $sformatf("busy round %0d: no drain in 500 cycles", round));
+      seen = drain_log.size();
+      last_drain = drain_log[$].cycle;
+      pick = (late + round) % EgressQueues;
+      if (EgressQueue[pick] == drain_log[$].qid) pick = (pick + 1) % EgressQueues;
+      while (cycle < last_drain + StrayGap - 5 + (late + round) % 6) @(posedge clk);
+      #1;
+      offer(3, EgressQueue[pick], $urandom_range(256, 1));
+      offered[pick]++;
+    end
+    wait_strays("busy", first, 3000);
+  end
+  turns = drain_turns(3, start);
+  met   = drains_met(start);
+  foreach (EgressQueue[k]) begin
+    int drained;
+    drained = drains_of(3, EgressQueue[k], EgressPort[k], start);
+    check(drained == offered[k], $sformatf(
+          "busy: queue %0d drained %0d times to egress %0d, %0d strays offered",
+          EgressQueue[k],
+          drained,
+          EgressPort[k],
+          offered[k]
+          ));
+  end
+  check(turns >= 30, $sformatf("busy: only %0d drains changed queue", turns));
+  check_discards("busy", base, first);
+  $display("stray_egress: busy ingress, %0d drains changed queue, %0d met an arrival", turns, met);
+
+  finish_traffic(5000);
+  count_strays();
+  check(stray_streamed == drain_log.size(), $sformatf(
+        "%0d strays streamed, %0d drains logged", stray_streamed, drain_log.size()));
+endtask
+
 task automatic run_test(input string name);
   stop_feed = 1'b0;
   case (name)
@@ -1622,6 +2031,7 @@ task automatic run_test(input string name);
     "stale_request": test_stale_request();
     "stale_drain": test_stale_drain();
     "stale_late": test_stale_late();
+    "stray_egress": test_stray_egress();
     "random": test_random(10000);
     "latency": test_latency();
     "clear": test_flush(1'b0);
