@@ -285,11 +285,21 @@ module hu_xbar
     end
 
     // The steps of each count are formed from the registers alone, so the
-    // late take and stray inputs only select among them.
+    // late take and stray inputs only select among them. They are written
+    // out bit by bit because synthesis folds an adder pair behind a select
+    // into one adder after the select.
     always_comb begin
       for (int unsigned h = 0; h < NumHopIds; h++) begin
-        count_up[h]   = count[h] + StrayBits'(1);
-        count_down[h] = count[h] - StrayBits'(1);
+        logic carry;
+        logic borrow;
+        carry  = 1'b1;
+        borrow = 1'b1;
+        for (int unsigned k = 0; k < StrayBits; k++) begin
+          count_up[h][k]   = count[h][k] ^ carry;
+          count_down[h][k] = count[h][k] ^ borrow;
+          carry  = carry & count[h][k];
+          borrow = borrow & !count[h][k];
+        end
       end
     end
 
@@ -498,11 +508,20 @@ module hu_xbar
     logic any_wait;
     xp_t pick;
 
+    // Only the owner takes beats for the egress, so at most one ingress
+    // matches here. An OR over the ingresses replaces a priority chain,
+    // which was too slow behind the buffers' late read valids.
     always_comb begin
-      busy_next = busy[e];
+      logic any_take;
+      logic any_end;
+      any_take = 1'b0;
+      any_end  = 1'b0;
       for (int unsigned i = 0; i < NumXp; i++) begin
-        if (take[i] && (head_egress[i] == xp_t'(e))) busy_next = !rd_eop[i];
+        any_take |= take[i] && (head_egress[i] == xp_t'(e));
+        any_end  |= take[i] && (head_egress[i] == xp_t'(e)) && rd_eop[i];
       end
+      busy_next = any_take ? !any_end : busy[e];
+
       for (int unsigned i = 0; i < NumXp; i++) begin
         waiting[i] = head_valid[i] && (head_egress[i] == xp_t'(e)) &&
             !(owned[e] && (owner[e] == xp_t'(i)));
