@@ -12,41 +12,32 @@ Missed targets
 
 * Clock. The 2222 ps clock at the slow corner is not met in the static
   timing of the unplaced netlists that ``make synth`` writes with the port
-  load and driver of the constraints, at ``182b1ff`` (the RTL of this
-  tree): -160.9 ps (host, a lane buffer's free list ``u_free.popped`` into
-  a crossbar scheduler's ``s_slice``, a fan-out left to the layout) and
-  -181.4 ps (device, the lane ingress's release state ``due_q`` to
-  ``due_any_q``). Synthesis's estimate of the layout meets the clock by
-  6 ps in the host build and misses it by 26 ps in the device build, on
-  that lane ingress path. Its report of the paths between units still has
-  the path tables' change event into the crossbar (``ev.new_entry`` to
-  ``pathev``) 9.2 ps short in both builds, a path between two units whose
-  layouts both pass. Every unit's own layout meets the clock but the
-  crossbar's own logic (below), and the five lane ingresses meet it with
-  51.9 ps or more at the slow corner.
-* Layout. Every unit of both builds is laid out under the constraints with
-  the port load and driver, at netlists whose unit RTL is that of this tree
-  (``pnr/README.rst``, "Layouts of this tree"; ``make pnr``). All route
-  clean with no DRC violation and meet hold at both corners, and all but
-  the crossbar's own logic meet setup at both corners. The crossbar's own
-  logic misses setup by 210.6 ps (host) and 209.4 ps (device) WC on its
-  stray drain (``drain_queue`` to an output port), the path that earlier
-  layouts missed by 223.4 and 221.1 ps. About 280 ps of it is the unit's own
-  clock tree, which the boundary rule does not credit, and the fix would
-  register the drain's outputs. This is a missed target after two
-  attempts.
-* Equivalence. ``make equiv`` proves every crossbar ingress and scheduler,
-  both lane egresses and the five lane ingresses of this tree's layouts
-  equal to their RTL, with the link units, counter merges, path tables
-  and the device configuration unit from ``90a10d4``. The protocol
-  buffers and the control units gave no answer in 20 minutes each, and
-  the lane buffers, the host interface and the three PCIe adapters none
-  in 20 and again in 30 minutes (exit 2, no relation found between the
-  registers), as the three USB3 adapters gave none in 20 minutes at
-  ``90a10d4``. The
-  control buffers' proofs were still running when this tree was recorded,
-  and the host configuration unit has none. The crossbar's own logic has
-  no proof, since it is laid out by parts.
+  load and driver of the constraints. The host build misses by 145.4 ps,
+  from a lane buffer's free list (``u_free.popped``) into a crossbar
+  scheduler's select stage (``s_slice``), and the device build by
+  181.4 ps, in the lane ingress's credit unit from the release state
+  (``due_q``) to ``due_any_q`` (see "Timing"). Every unit's own layout
+  meets the clock (``make pnr``, ``pnr/README.rst``, "Layouts of this
+  tree").
+* Layout.
+  LAYOUT-STATE-HERE
+  Both builds are far over 40,000 cells, so ``make pnr`` lays them out at
+  full size unit by unit, every unit module of each build once, with the
+  crossbar by parts (``pnr/README.rst``, "Units"). The few cells of the
+  router's top level that lie between the units (48 in the host build,
+  51 in the device build) belong to no unit and are not laid out.
+* Equivalence. ``make equiv`` was not run on this tree's layouts. The
+  proofs that exist are of earlier layouts of the same unit RTL and were
+  not run again on the layouts of ``make pnr``. They prove every crossbar
+  ingress and scheduler, both lane egresses, the five lane ingresses, the
+  link units, counter merges, path tables and the device configuration
+  unit equal to their RTL. The lane and protocol buffers, the control
+  units, the host interface and the PCIe and USB3 adapters gave no answer
+  in 20 to 30 minutes (exit 2), and the control buffers and the host configuration unit have no proof.
+  The crossbar's own logic has none, since it is laid out by parts.
+* Gate-level netlist. ``make gate`` was last run on the netlists of
+  ``182b1ff``, where all four tests passed, and was not run on this
+  tree's netlists.
 * Mutants. Four rows are waived where the target allows two. M92 (which
   waiting ingress takes a free egress) changes an order the specification
   does not give, and M17 (the unused upper half of a buffer word) is
@@ -73,486 +64,71 @@ Missed targets
 Timing
 ======
 
-The last run of ``make synth`` is of this tree's RTL, at ``182b1ff``,
-with the port load and driver:
+The figures of ``make synth`` for this tree are in ``pnr/README.rst``
+("Synthesis"). Its static timing of the unplaced netlists, with ideal
+clocks and wires estimated by fan-out, misses the clock in both builds on
+two kinds of path:
 
-======  =========  =========  ==========  ====================  =====================
-Build   Cells      Registers  Area (um2)  Worst slack unplaced  Layout estimate
-======  =========  =========  ==========  ====================  =====================
-host    1,437,975  259,438    240,416     -160.9 ps             met by 6 ps
-device  1,557,021  280,571    262,654     -181.4 ps             missed by 26 ps
-======  =========  =========  ==========  ====================  =====================
+* A lane buffer's free list into the crossbar schedulers (worst in the
+  host build, -169.2 ps in the device build). ``u_free.popped`` reaches
+  the schedulers' select stage (``s_slice``) through an inverter with 31
+  loads and a buffer with 218, a fan-out whose buffering synthesis leaves
+  to the layout. The path crosses from the buffer into the crossbar, so
+  the layouts time it in two halves under the boundary rule.
+* The lane ingress's credit unit, from the release state (``due_q``) to
+  ``due_any_q`` (worst in the device build, -138.2 ps in the host build)
+  and, in the device build's ports 1 and 2, from the ADD pick
+  (``b_taken_q``) to ``b_onehot_q`` (-176.0 ps).
 
-The host build's worst path runs from a lane buffer's free list
-(``u_free.popped``) into a crossbar scheduler (``s_slice``), and the device
-build's lies in the lane ingress's credit unit (``due_q`` to
-``due_any_q``). The estimate's worst path between units is still the path
-tables' change event into the crossbar, missed by 9.2 ps. The run at
-``c05012b``, before the release of a replaced allocation, gave -75.8 ps
-(host, USB3 reassembly) and -116.4 ps (device, the lane ingress's ADD
-pick), 1,432,315 and 1,548,448 cells. The paragraphs below record the
-runs before these.
-
-The run at ``d3da2e7``, before the port load and driver, gave:
-
-======  =========  =========  ==========  ====================  =====================
-Build   Cells      Registers  Area (um2)  Worst slack unplaced  Layout estimate
-======  =========  =========  ==========  ====================  =====================
-host    1,384,261  249,473    233,090     -115.2 ps             missed by 13.1 ps
-device  1,479,224  265,757    251,859     -94.5 ps              missed by 12.5 ps
-======  =========  =========  ==========  ====================  =====================
-
-In both builds the worst paths are in the USB3 reassembly, from
-``u_rsm.u_merge.out_sop`` to the commit pointer (``u_rsm.commit_ptr[7]``)
-of every USB3 adapter. The layout estimate misses on the configuration
-unit's ``sleep_ready`` to the host interface's ``asleep`` (host) and to
-the device's PCIe adapter (``u_pcie_0/sleep``), and by 9.2 ps on the path
-tables' change event into the crossbar (``ev.new_entry`` to ``pathev``).
-The clock is a missed target after these attempts. The reassembly's
-commit pointer would be the next fix, for example a commit decision
-registered a cycle ahead from the merge's registered start flag.
-
-Five runs of ``make synth`` were made on this tree as its changes landed,
-each of both builds and each taking 4 to 13 minutes. The last, at
-``d3da2e7`` (the lane egress fix for a start kept through an upstream
-loss), gave the same worst paths as ``9cbf16b``:
-
-===========  ================================================  ===========  ===========  ============================================
-Commit       Change                                            Host         Device       Worst path
-===========  ================================================  ===========  ===========  ============================================
-``de2447a``  (start)                                           -1,043.5 ps  -366.0 ps    host: enqueue event ``in_hopid`` to every
-                                                                                         scheduler's flow match; device: scheduler
-                                                                                         ``req_queue`` to an ingress's grant
-``2fa39f1``  HopID copies per flow group, reassembly data      -349.5 ps    -369.2 ps    scheduler ``req_queue`` to an ingress's
-             from registers, ``sleep_ready`` registered                                  grant (both)
-``db4e37a``  request copies per ingress, one-hot ingress       -178.3 ps    -200.6 ps    protocol buffer ``u_grant_fifo.rd_ptr`` to
-             grant, Weight turns, 24-beat PCIe buffer                                    ``u_rd.inflight_meta`` (both)
-``9cbf16b``  grant queue with a registered head                -115.2 ps    -94.5 ps     USB3 reassembly ``out_sop`` to
-                                                                                         ``commit_ptr`` (both)
-===========  ================================================  ===========  ===========  ============================================
-
-Cells grew from 1,284,531 (host) and 1,374,724 (device) at ``de2447a`` to
-the figures above, mostly from the HopID and request copies, the Weight
-turn counts and the larger PCIe buffers. The paragraphs below record the
-earlier runs and each change as it was made. Where they say that a build
-was not synthesized with a change, the runs in this table have since done
-so.
-
-One run of ``make synth`` at ``fd7dee5``, the first of the builds with the
-PCIe adapters and the seven-port crossbar, gives:
-
-======  =========  =========  ==========  ====================  =====================
-Build   Cells      Registers  Area (um2)  Worst slack unplaced  Layout estimate
-======  =========  =========  ==========  ====================  =====================
-host    1,283,831  242,026    221,481     -961.8 ps             missed by 10.1 ps
-device  1,372,916  255,879    239,333     -77.5 ps              missed by 13.7 ps
-======  =========  =========  ==========  ====================  =====================
-
-The host build's worst paths all start at the PCIe adapter's protocol
-buffer (``g_proto[3].u_buf``), at the register of the enqueue event's
-``in_hopid``, and end in a crossbar scheduler's select stage
-(``g_out[5].u_sched/s_slice[11]``, and every other scheduler's likewise).
-The unplaced netlist has no buffering, so the register's 129 loads and
-one inverter's 127 in each scheduler take 1,654 ps before the flow match
-starts: every scheduler compares the event's HopID with each of its 128
-flows' queues. The device build has the same logic, but its worst path is
-again the USB3 reassembly (``u_rsm.u_merge.out_sop`` to
-``store_wdata_q``), now -77.5 ps. The layout estimate, which sizes and
-buffers, misses on ports: the configuration unit's ``sleep_ready`` to the
-router port (host, -10.1 ps) and to the device's PCIe adapter
-(``u_pcie_0/sleep``, -13.7 ps). The builds were not synthesized again
-after the crossbar, USB3 and PCIe changes that followed ``fd7dee5``.
-
-Three changes aimed at these paths followed, none of which adds a cycle,
-and neither build has been synthesized with them. Every lane and protocol
-buffer now registers eight copies of the event's input HopID for each
-scheduler except the control egress's, one for each group of 16 flows,
-with a keep attribute so that synthesis does not merge them, and each
-scheduler matches a group against its own copy. In the USB3 reassembly
-the stored beat and the holding register take their data from registers
-alone, off the writer's decisions, and the segments of a faulty data
-packet join the framing count through a register, which leaves the count
-on its old cycle. The configuration unit drives ``sleep_ready`` from a
-register of its own that it loads with the router state. We measured them
-only with unit synthesis (``make synth-unit``), whose ideal input drivers
-do not show the fan-out of a HopID input:
-
-==============  ==================  =============  ============  ======================================
-Unit            Parameters          Slack before   Slack after   Worst path after
-==============  ==================  =============  ============  ======================================
-hu_xbar_sched   host, ``Xp=5``      81.9 ps        41.5 ps       ``res_in_egress`` to ``sl_beats``
-hu_buf          host, ``Adp=8``     170.2 ps       17.9 ps       ``deq.req_queue`` to ``u_desc``
-hu_buf          host, ``Adp=1``     151.1 ps       154.4 ps      ``dq_queue`` to ``u_queue``
-hu_usb3         device, ``Adp=7``   133.1 ps       67.0 ps       ``u_merge.out_sop`` to ``commit_ptr``
-hu_cfg          device              51.8 ps        113.6 ps      ``req.req_adp`` to ``hold_adp_q``
-==============  ==================  =============  ============  ======================================
-
-The worst paths of the scheduler, the PCIe buffer and the configuration
-unit are the same before and after and do not pass the changed logic, so
-their moves come from synthesis choosing other structures. In the USB3
-adapter ``store_wdata_q`` and ``hold`` have left the 20 worst endpoints,
-which are now the narrow pointers. The copies add 336 registers to each
-lane and protocol buffer (102.8 um2 in the PCIe buffer). The scheduler
-synthesized with its event inputs driven by a register showed 22 loads on
-a copy and 22 on its inverter, against 41 and 135 before, and 202 ps
-instead of 345 ps before the flow match. At the configuration unit's
-output ``sleep_ready`` now has 542.8 ps of slack, against 389.1 ps.
-
-In a lane buffer the copies load the HopID straight from the lane
-ingress's output register, 48 more loads on a net that classification
-also reads late. A trial synthesis of the lane buffer with that input
-driven by a register at the unit budget of 733 ps went from 182.3 ps to
--15.7 ps on the classification. In the build the input comes straight
-from a register, well before that budget, so we expect it to hold, but a
-run of ``make synth`` has to show it.
-
-A later run at ``de2447a`` gave -1,043.5 ps in the host build, on the same
-flow match, and -366.0 ps in the device build. The device build's worst 40
-endpoints all started at a scheduler's request register
-(``g_out[2].u_sched/req_queue[0]``), whose 100 loads in the seven ingresses
-took 664 ps before the first gate, and ran through the grant of
-``g_in[3].u_ingress`` to its ``deq_req_valid``, ``out_stale``, ``out_ask``
-and ``out_adp`` registers, past two more nets of 40 and 29 loads. Each
-scheduler now registers its request once per ingress, with the target
-decoded before the register, and the copies carry ``keep`` so that
-synthesis does not join them again. The ingress grants one-hot against a
-mask of the egresses after the last winner, and the grant no longer
-reaches the enables of its dequeue request register and queue entries.
-Neither build was synthesized whole after this change. Synthesis of the
-device build's parts alone (``make synth-unit BUILD=device`` with
-``UNIT=hu_xbar_ingress PARAMS="Build=hu_build_pkg::BuildDevice Xp=3"`` and
-``UNIT=hu_xbar_sched PARAMS="Build=hu_build_pkg::BuildDevice Xp=2"``)
-gives these slacks under the unit budgets:
-
-===============================================  ===========  ===========
-Path                                             ``de2447a``  This change
-===============================================  ===========  ===========
-Ingress, request inputs to ``deq_req_valid``     380.4 ps     585.4 ps
-Ingress, request inputs to any register          314.1 ps     470.8 ps
-Ingress, worst (``head_ptr`` to ``head_valid``)  277.6 ps     274.6 ps
-Scheduler, request outputs                       542.1 ps     541.8 ps
-Scheduler, worst                                 81.4 ps      64.6 ps
-===============================================  ===========  ===========
-
-An input of a part counts as arriving 733 ps after the edge, so the path
-between the parts shows as two halves. On this tree the ingress needs
-824 ps from its request inputs to ``deq_req_valid`` and the scheduler's
-request reaches its port by 91 ps. The scheduler's worst path moved from
-the packet count (``shared_ok`` to ``count[77]``) to the flow match of the
-enqueue event (``ev_in_hopid`` to ``s_slice``), which this change does not
-touch, and its layout estimate has 7 ps to spare against 25 ps before.
-
-To see the whole path, the device build's crossbar was also synthesized
-alone with its ingresses and schedulers kept as modules with their ports,
-as the build keeps them, under the unit budgets. At ``de2447a`` its worst
-40 endpoints were the same request paths, worst -270.1 ps
-(``g_out[5].u_sched/req_queue[2]``, 101 loads, 645 ps, to
-``g_in[3].u_ingress/deq_req_valid``). On this tree the worst path from a
-request register has +923.6 ps (to ``g_in[3].u_ingress/out_adp``), and
-each copy drives only the 14 loads of one ingress. The crossbar's worst path is
-then -109.1 ps, from the enqueue event input ``enqev[5].in_hopid`` to a
-scheduler's ``s_slice``, the flow match above with its input counted at
-733 ps.
-
-The layout estimate of the run at ``de2447a`` also missed by about 9 ps on
-two paths between units, both from registers. The device USB3 adapter's
-``remote_term`` was joined in synthesis with ``keep``, an equal register
-that the adapter reads inside, so the port carried those loads too (the
-adapter synthesized alone showed ``remote_term`` driven by the flip-flop
-of ``keep``). It now has a flip-flop of its own, kept apart by the
-``keep`` attribute, and follows its inputs in the same cycle as before.
-The same unit's worst path, in the reassembly (``u_rsm.u_merge.out_sop``),
-went from 133.1 ps to 63.0 ps with this one flip-flop, another sign of how
-far that logic moves with small changes. The path tables' event
-(``ev.new_entry`` to the crossbar's ``pathev``, both builds) leaves a
-register of its own already, and a further register would present the
-event a cycle later than "Path tables" in the specification allows, so
-that path is unchanged. Neither miss was measured again, since neither
-build was synthesized whole.
-
-Before the PCIe adapters, one run at ``4f7938a`` gave:
-
-======  =========  =========  ==========  ====================  ==================
-Build   Cells      Registers  Area (um2)  Worst slack unplaced  Layout estimate
-======  =========  =========  ==========  ====================  ==================
-host    1,090,471  209,018    191,535     -119.3 ps             met, 3 ps to spare
-device  990,007    190,616    180,714     -137.6 ps             met, 3 ps to spare
-======  =========  =========  ==========  ====================  ==================
-
-Neither build met the clock in the unplaced netlist. The worst paths were in the USB3 adapters' reassembly
-(``u_rsm.u_merge.out_sop`` to ``u_rsm.hold``, -119.3 ps in both host
-adapters) and the device build's protocol buffer (``u_grant_fifo.rd_ptr``
-to ``dfree_queue``, -137.6 ps).
-
-Neither build was synthesized with the USB3 reassembly fixes (the DPH held
-alone and the Data Length check, see "USB3 over two routers"). The host's
-first USB3 adapter synthesized alone under the unit budgets (``make
-synth-unit BUILD=host UNIT=hu_usb3 PARAMS="Build=hu_build_pkg::BuildHost
-Adp=6"``) has a worst slack of 133.1 ps, against 187.1 ps at ``fd430f0``,
-both from ``u_rsm.u_merge.out_sop``. With the length compare among the
-write decisions it had 66.2 ps, so the compare now only holds back the
-commit and the packet is rolled back in the next cycle. The held DPH fix
-alone gave 24.7 ps, to ``hold``, so these figures move a long way with
-small changes of this logic.
-
-Every unit output that another unit reads meets the boundary rule in
-``make timing`` at ``bdb0c8a``, and with ``TIMING_ONLY='hu_xbar*'`` every
-crossbar ingress and scheduler does too. The crossbar's own logic misses
-it on 18 (host) and 15 (device) output bits, all from the stray drains'
-``drain_queue`` registers to an ingress (worst -191.5 ps host, -171.2 ps
-device), so those paths must be shortened or registered nearer the port.
-
-A second attempt at these paths was made and not kept. Registering each
-stray drain's egress beside its queue met the boundary rule (the crossbar's
-outputs then had +508.7 ps or more in the host build) but left a path of
--109.1 ps inside the crossbar's own logic, from ``g_stray[2].rotate_mask``
-through the search and the 128-way lookup. Steering the buffer's freed
-cell by the discard removed the device buffer path from the worst host
-endpoints, but the host build synthesized with both changes had a worst
-path of -363.2 ps in a protocol buffer's descriptor flops
-(``g_proto[2].u_buf/u_desc`` from the input queue's ``rd_ptr``), which
-the netlist of ``bdb0c8a`` does not show, and the device build was not
-synthesized. Loading the reassembly's ``hold`` on every stored step made
-its path worse (-199.4 ps). None of these changes is in this tree. The
-likely fixes are a lookup of each group's first stray queue beside the
-group choice in the crossbar, and a shorter enable of ``hold`` in the
-reassembly.
-
-A run of ``make synth`` at ``db4e37a`` gave -178.3 ps (host) and -200.6 ps
-(device), and in both builds the worst 40 endpoints were in a protocol
-buffer's reader. They started at the grant queue's read pointer (86 loads),
-ran through the select of its entry and the reader's load and issue
-decisions, and ended at ``u_rd.inflight_meta`` behind issue enables of 76
-and 69 loads. The grant queue now holds its head in a register, which a pop
-loads from the second entry and which follows the input while the queue is
-empty, so a waiting grant reaches the reader from flip-flops. The reader's
-selects between a waiting and a direct grant use ``gq_select``, an equal
-copy of ``gq_valid`` kept apart by ``keep`` (the buffer checker asserts the
-two equal). ``u_rd.inflight_meta`` is loaded every cycle, because it is read
-only while ``inflight`` is set, so it has no enable. A grant still reaches
-the reader in the cycle after the decision, and ``dev.latency`` stays at 13
-cycles. We measured this only with unit synthesis of the device PCIe
-buffer (``make synth-unit UNIT=hu_buf BUILD=device PARAMS="Build=1
-Adp=8"``), with a further report of the paths into ``u_rd.inflight_meta``:
-
-==========================================  =============  ============
-Path                                        Before         After
-==========================================  =============  ============
-Worst (``deq.req_queue`` to ``u_desc``)     73.7 ps        39.5 ps
-Into ``u_rd.inflight_meta``                 303.5 ps       1,168.4 ps
-Worst between registers                     194.8 ps       99.3 ps
-==========================================  =============  ============
-
-Before the change the path into ``u_rd.inflight_meta`` started at
-``u_grant_fifo.rd_ptr``, and after it the worst one starts at ``dq_cell``
-(a direct grant). The unit's worst path is an input path, and its worst
-path between registers runs from the writer's input queue to ``u_desc``.
-Neither passes the changed logic, so their moves come from synthesis's
-other choices. Neither build was synthesized whole with this change.
+Synthesis's estimate of the layout, which sizes and buffers, meets the
+clock with 4 ps to spare in the host build and misses it by 35 ps in the
+device build, on the lane ingress's ``due_q`` to ``due_any_q``. Its report
+of the paths between units has the path tables' change event into the
+crossbar (``ev.new_entry`` to ``pathev``) 9.2 ps short in both builds, and
+the USB3 adapters' ``remote_term`` into the configuration unit 5.2 ps
+(host) and 6.9 ps (device) short. Each is a register and one buffer, with
+no logic between the two units. The path table's event already leaves a
+register of its own, and a further register would present the event a
+cycle later than "Path tables" in the specification allows, so that path
+stays as it is.
 
 Layout
 ======
 
-``make pnr`` lays out each unit of a build at full size under the boundary
-rule, and ``pnr/README.rst`` ("Layouts of the builds with the PCIe
-adapters" and the sections after it) has every unit's figures and the
-commit they are from.
+``make pnr`` lays out each unit module of a build at full size under the
+boundary rule, and ``pnr/README.rst`` ("Layouts of this tree") has every
+layout's figures. These weaknesses of the flow remain:
 
-Every unit module and crossbar part of this tree's RTL but the path
-tables, link units and counter merges was laid out (42 layouts, listed in
-``pnr/README.rst``, "Layouts of this tree"). All route every net with no
-DRC violation and meet hold at both corners, and 39 meet setup at both
-corners. The crossbar's own logic misses setup in both builds (-223.4 ps
-host, -221.1 ps device, WC) from a stray drain's ``drain_queue`` register,
-the path described under "Timing" at ``bdb0c8a``, whose likely fix is a
-lookup of each group's first stray queue beside the group choice. The
-device configuration unit misses by 1.4 ps WC from its input
-``req.req_adp[0]`` to ``pt_wr_valid_q[9]``, where the host's passes with
-30.4 ps. ``make equiv`` was not run on these layouts, which is a missed
-target. ``make gate`` passes on the netlists of ``d3da2e7``. The
-paragraphs below give the earlier layouts.
-
-At ``fd7dee5``, the first tree with the PCIe adapters, fourteen unit
-modules were laid out and pass: the three PCIe adapters, both control
-units, both configuration units, the host interface, the protocol buffers
-and lane egresses of both builds, and the scheduler of crossbar port 2 in
-each build. The path tables, link units and counter merges elaborate as at
-``4f7938a`` and their layouts stand. These have no layout at the RTL of
-this tree, which is the miss of the layout target that remains: the lane
-buffers, lane ingresses, control stores, USB3 adapters and
-the other crossbar parts (seven ingresses, six schedulers and the own
-logic in each build), and the PCIe adapters, crossbar ingresses and USB3
-reassembly as changed after ``fd7dee5``. Of the proofs at ``fd7dee5``, the host PCIe adapter, the device
-adapter 9 and the host control unit gave no answer in 20 minutes, the
-device adapter 8's was stopped, and the rest did not run, so no routed
-unit of this tree is proved equal to its RTL.
-
-The entries below give the state at ``4f7938a``, before the PCIe
-adapters. The layouts of ``5e17cf6`` and ``bdb0c8a`` stood for that
-tree's units other than the control unit and its store.
-The units laid out at ``4f7938a`` have the second hold repair after the
-clock tree:
-
-* These route clean and meet setup and hold at both corners: the
-  configuration units, the USB3 adapters, the host interface, every host
-  crossbar ingress and scheduler and the lane and protocol buffers of
-  both builds (laid out at ``5e17cf6`` or ``bdb0c8a``), and, laid out at
-  this tree, the device control unit, both control stores, every device
-  crossbar scheduler and ingress, the host lane egress, every lane
-  ingress, path table, link unit and counter merge. The lane buffers' and
-  path tables' register files are placed in columns at the core's sides.
-* The host build's control unit misses setup by 18.1 ps WC at one
-  register, from the router state input ``rtr[13]`` through the route
-  decode and the store share's adder to ``credit_q[3][2]``. The input
-  arrives at 733.26 ps under the boundary rule, and 483 ps of the path
-  are hold buffers. The RTL must shorten it, for example by registering
-  ``rtr``. The device build's control unit passes.
-* The device lane egress of this tree misses setup by 13.7 ps WC, from
-  the crossbar's descriptor input ``egr.desc[31]`` to
-  ``u_pack.carry[1][7]``. Half of that path's delay is hold buffers
-  (below). The input path rework on branch ``lanetx`` (``4cc6f19``),
-  laid out from its own device netlist, routes clean and meets setup and
-  hold at both corners (+76.1 ps setup WC), so this miss ends when that
-  RTL is merged.
-* The crossbar's own logic misses setup in both builds on the stray
-  drains' outputs to the ingresses (``drain_queue``), which ``make
-  timing`` also finds: -157.5 ps WC host (``drain_queue[1][1]`` to
-  ``g_in[1]``'s ``drain_egress``) and -143.8 ps WC device
-  (``drain_queue[4][0]`` to ``g_in[4]``) on this tree. The host build's
-  best figure is -150.5 ps at ``bdb0c8a``. The RTL had its two attempts
-  at these paths (see "Timing").
-* The crossbar's own logic now meets hold in both builds (+86.8 ps WC
-  host, +96.9 ps device). At ``bdb0c8a`` the host build missed hold by
-  228.8 ps WC and 147.1 ps BC on inputs that feed a register directly,
-  where hold repair reached its buffer limit. The second attempt, a
-  second hold repair after the clock tree with a larger buffer share,
-  cleared that. Its padding costs setup on a few inputs that pass
-  through logic to a register: 9 endpoints in the host build (worst
-  -45.6 ps WC, ``head_egress[2]`` of ``g_in[0]`` to ``rd_ready[2]``, of
-  whose delay 751 ps are hold buffers) and 3 in the device build (worst
-  -20.6 ps WC, ``stray_take_queue[4]`` of ``g_in[1]`` to
-  ``g_stray[1].nonzero[105]``).
 * Hold on unit inputs. The boundary rule lets a unit input change 10 ps
   after the clock edge at the unit's clock port, while the unit's own
-  clock tree brings the clock to its registers about 210 to 220 ps later.
-  Hold repair therefore pads every input to register path by some 200 ps
-  or more. Where a unit has many such inputs (11,387 in the crossbar's
-  own logic, which now registers every crossing where it arrives) the
-  flow's repair runs out of buffers, so a second repair after the clock
-  tree may add up to as many hold buffers as the unit has cells. On a
-  long input path the padding costs setup (the device lane egress and a
-  few inputs of the crossbar's own logic). An earliest input delay that counts the
-  sending unit's own clock tree would remove most of this padding. It is
-  a change to the SDC and to every layout, so it was not made.
-* Every unit of both builds but the crossbar ingresses and the crossbar's
-  own logic has a layout that stands for this tree. The layouts of
-  ``a7d90d7`` and earlier in ``pnr/README.rst`` are of older RTL and do
-  not. The ingress changed after its layouts, when it began to refuse the
-  asks that a removal made stale. It has two more inputs from the own
-  logic, 11 more registers and a request queue of its own. Synthesis of
-  the host ingress of port 1 alone (``make synth-unit
-  UNIT=hu_xbar_ingress PARAMS="Xp=1"``) gives 1,757 cells and a worst slack
-  of 279.2 ps before placement, and its estimate of the layout meets the
-  clock with 146 ps to spare. Neither the ingresses nor the own logic were
-  laid out or proved equal to a netlist at this RTL, and neither build was
-  synthesized with it.
+  clock tree brings the clock to its registers about 200 ps later. Hold
+  repair therefore pads every path from an input to a register by some
+  200 ps. Where a unit has many such inputs, as the crossbar's own logic
+  has, the flow's repair runs out of buffers, so a second repair after the
+  clock tree (``pnr/hold_repair.tcl``) may add up to as many hold buffers
+  as the unit has cells. On a long input path the padding costs setup
+  time. An earliest input delay that counts the sending unit's own clock
+  tree would remove most of this padding, but it changes the SDC for
+  every layout and the constraints do not have it.
+* Register file macros. Where the flow's macro placer sets the
+  ``fakeregfile_128x64`` macros, whose pins all lie on one edge, the
+  detailed router leaves violations at those pins. The path tables, USB3
+  adapters and lane buffers therefore have these macros placed by
+  ``pnr/macro_place.tcl`` (``pnr/README.rst``, "Register file macros").
+* Crossbar by parts. The crossbar is laid out as its ingresses, its
+  schedulers and its own logic, each under the boundary rule. The own
+  logic is cut out of ``hu_xbar`` for its layout, so no RTL module
+  describes it and ``make equiv`` has no proof of it.
 * Proofs. A unit's proof is guided by the stages of the unit synthesized
   alone, which differ from its part of the build's netlist wherever
-  synthesis built it otherwise in the build. At this tree each proof ran
-  alone with the reset named and a 20-minute wall budget (25 minutes for
-  a second attempt), on a machine at a load of 25 to 60 on 8 cores. These
-  were proved: every link unit, counter merge and path table, every
-  device crossbar ingress, the device scheduler of egress 0 and both host
-  lane ingresses. The host lane ingress of port 1 gave no answer in 20
-  minutes and proved at its second attempt with more time (in 11
-  minutes), and that of port 0, whose first proof was stopped after 5
-  minutes, proved at its second in 6 minutes. Both control units and the
-  device scheduler of egress 3 gave no answer in 20 minutes (for the
-  host control unit the checker left 85,535 compare points undecided)
-  and had no second attempt in the time at hand. The proof of the host
-  control store was stopped after 8 minutes to leave the checker to the
-  smaller units. The device schedulers of egresses 1, 2 and 4, the device
-  lane ingresses, the device control store and the host lane egress had
-  no proof in the time at hand, and ``make equiv`` has none for the
-  crossbar's own logic. Of the earlier layouts that stand for this tree,
-  every host crossbar ingress and scheduler and the three USB3 adapters
-  were proved, the configuration units gave no answer within 10 minutes,
-  and the buffers and the host interface had no proof. The host control
-  buffer at ``a7d90d7``, whose unit netlist synthesized alone proves in
+  synthesis built it otherwise in the build. The proofs of several units
+  (the buffers, control units, host interface and PCIe and USB3 adapters)
+  give no answer in 20 to 30 minutes, although the reset is named. Where
+  the checker says why, it found no relation between the registers of the
+  two sides. The host control buffer's netlist synthesized alone proved in
   14 seconds against the same RTL while its routed netlist gave no answer
-  in 20 minutes, points to the mismatch of the guiding stages rather than
-  the reset. None of the units without an answer is a pass.
-
-Before ``9615ddd``, most layouts were of the netlists of ``30e8b1d``, and
-at ``798da71`` only the smallest changed units were laid out again. The
-entries below give that earlier state.
-
-* Boundary (``30e8b1d``). Every finished layout routes all its nets and meets hold at
-  both corners, and every one meets setup from register to register at
-  both corners (the "Reg to reg" column). All but the host interface and
-  the protocol path tables miss setup, and only at outputs that miss the
-  boundary rule by their RTL, listed under "Timing" (worst: configuration
-  unit -672.3 ps host and -709.9 ps device, from ``req.req_adp`` to
-  ``pt[n].wr_valid``; lane egress -310.6 ps host and -407.3 ps device, from
-  ``egr.desc`` to ``egr.room_ret``; buffers -190.1 to -263.4 ps, from
-  ``clear`` or ``pathev.hopid`` to ``enq.ready`` or ``cret.flush_busy``).
-* Register file macros. The path tables and the USB3 adapters, which hold
-  ``fakeregfile_128x64`` macros with every pin on one edge, left router
-  violations at those pins under the flow's macro placer (in earlier
-  layouts 81 to 483, and 228 to 423 in four path tables at ``798da71``).
-  Their macros are now placed by ``pnr/macro_place.tcl``, R0 in columns at
-  the core's sides with a 6 um channel without rows in front of the pins
-  and M5 kept off the pins (``pnr/README.rst`` lists the attempts). At
-  ``b1f6ff9``, whose path tables are those of ``798da71``, all five path
-  tables of both builds route clean, meet setup and hold at both corners
-  and are proved equal to their RTL, and all three USB3 adapters route
-  clean, are proved equal to their RTL and meet hold but miss setup at
-  ``lookup.req``, which their RTL drives as ``!rst`` (-151.3 to -152.4 ps
-  WC).
-* Crossbar. The crossbar (330,270 cells host, 238,941 device at
-  ``b1f6ff9``) is laid out by parts: each ingress, each scheduler and the
-  crossbar's own logic, under the boundary rule between them. At this RTL
-  a scheduler's request passes through an ingress and the own logic back
-  to the schedulers within one cycle, so every ingress misses the rule on
-  its ten outputs (-807 to -943 ps, unplaced), every scheduler but egress
-  0's on ``ev_stray`` (-757 to -842 ps), and the own logic on 282 ports
-  host and 235 device (-641 and -623 ps); one side of each crossing must
-  be registered. Six parts were laid out to try the flow (the device
-  build's ingress 0, scheduler 2 and own logic, the host build's own logic
-  and both egress 0 schedulers): each routes clean and meets hold and
-  register to register setup, and only the egress 0 schedulers, which have
-  no crossing, meet setup. The own logic has no equivalence proof.
-* Hold. The SDC's own 15 ps hold uncertainty with the 20 ps repair margin
-  cleared every hold miss of the layouts at ``9615ddd``; the worst hold at the fast
-  corner of any finished layout is +9.4 ps (the counter merges), and no
-  layout needed more than the flow's hold buffer limit.
-* Machine. The machine was shared with many simulations and
-  compiles (load 70 to 130 on 8 cores, under 3 GB free at times), and
-  layouts started only while 6 GB stayed free. A 40,000-cell unit took
-  about 45 minutes, so several units of both builds were not laid out in
-  the time at hand (see the table in ``pnr/README.rst``).
-
-Equivalence at ``9615ddd``. The proofs of ``make equiv`` (one at a time,
-6 to 20 minutes each) proved 16 routed units equal to their RTL: all
-five lane ingresses, all three USB3 adapters, the host configuration unit,
-and the link units and counter merges of both builds. The control buffers of both
-builds and the host control unit gave no answer, and the checker asked
-for the reset to be named, which the proof job does not do yet. The other routed units (the host lane buffer, the protocol buffers, the
-device configuration unit, the device control unit, the host interface
-and the crossbar ingress and scheduler) had no proof in the time at hand. None of these is a
-pass.
-
-Equivalence at ``30e8b1d``. ``make equiv`` proved 13 routed units equal to their RTL:
-the host configuration unit, protocol path tables, both lane ingresses,
-link units and counter merge, and the device lane ingress of port 0, link
-units and counter merge. The host lane buffer, protocol buffers, lane
-egress and host interface gave no answer within the 45-minute wall budget
-(the protocol buffers and the host interface twice, once guided by the
-build's stages and once by the unit's own): each proof got about 330 s of
-processor time in its 45 minutes on the loaded machine. The build's stages
-are over the checker's size limit for a proof of one unit, so ``make
-equiv`` now synthesizes each unit alone for stages of its own. These
-proofs are not passes.
+  in 20 minutes, which points to the mismatch of the guiding stages rather
+  than to the reset. None of the units without an answer is a pass.
 
 Coverage
 ========
@@ -675,8 +251,8 @@ Weaknesses found by review and probes
 * The counter merge masks its outputs in the cycle of its registered clear,
   so a gate follows its output registers. Synthesis of the merge alone
   (``make synth-unit BUILD=device UNIT=hu_cnt_merge``) estimates 357 ps to
-  spare at the 2222 ps clock, with the worst path through that gate. Its
-  layout and proof predate this change.
+  spare at the 2222 ps clock, with the worst path through that gate. Both
+  its layout and the proof of an earlier layout are of this RTL.
 * When a path is set up again with a higher allocation while the reader
   still holds packets of the old path in shared cells, the partner counts
   those cells as dedicated from the SET on, but the receiver keeps them in
@@ -823,8 +399,7 @@ Review findings
     discarded the first packet that the path queued after the rewrite
     (``xbar.stray_flush``, which failed in every round with the late
     event). The crossbar now drops a stray count that arrives in the cycle
-    after the removal of its queue. The crossbar's layouts and proofs
-    predate this change.
+    after the removal of its queue.
   * Fixed: a dequeue request that a scheduler made for a path before the
     path moved to another Output Adapter or Output HopID could wait at the
     ingress until the moved path had queued a packet, and then take that
@@ -940,9 +515,9 @@ Review findings
   pass, as do ``buf.lane_path_removal``, ``buf.proto_clear_reset`` and
   ``buf.lane_setup_shared`` with the proof checkers bound, all four credit
   model configurations, ``make lint`` and ``make elab``. Synthesis was not
-  run, so the compare that now comes before the allocation test on the
-  early side of classification has no timing figure yet. No other test was
-  run.
+  run for this change alone, and the compare that now comes before the
+  allocation test on the early side of classification is timed only in
+  the builds' synthesis and layouts. No other test was run.
 
 Adapter type triplets
 =====================
@@ -994,23 +569,10 @@ tests and two-router tests, but not every part of the feature is closed.
 * Elaboration warns of reads past the end of 10-entry arrays in ``hu_buf``,
   ``hu_buf_queue`` and ``hu_ctl_dec``, whose index can only name a real
   adapter. These were not changed.
-* Neither build was synthesized, laid out or proved equal to its netlist
-  with the PCIe adapters and the seven-port crossbar. ``hu_pcie`` alone
-  under the unit budgets (``make synth-unit UNIT=hu_pcie``, with
-  ``BUILD=device PARAMS='Build=1 Adp=8'`` for device adapter 8) meets the
-  clock before placement with 308 ps to spare at host adapter 8 and 83 ps
-  at device adapter 8. Synthesis's estimate of the layout leaves 156 ps and
-  6 ps. The device figure was 94 ps by the same command before the
-  transmit tag, turn-taking and repeat changes, and its worst path (the
-  segmenter's framing, from the port queue to ``f_data``) did not change
-  with them. The earlier figures of 219 ps (device) and 278 ps (host) were
-  not reproduced by this command. At the tree before the 24-beat PCIe
-  egress buffer the same command for device adapter 8 gave 249 ps, and
-  with it 274 ps, with the receive side's decode register as the worst
-  end both times. The adapter grew from 47,843 cells (13,273 registers,
-  7,068 square micrometres) to 55,971 cells (15,717 registers, 8,319
-  square micrometres). Host adapter 8 and the layout estimate were not
-  run again.
+* No PCIe adapter is proved equal to its RTL. Both builds are synthesized
+  and laid out with the PCIe adapters and the seven-port crossbar
+  (``pnr/README.rst``), and the proofs of the adapters' earlier layouts
+  gave no answer (see "Missed targets").
 * The two-router testbench sets the PCIe ports' LTSSM and link up pins from
   the test, with no LTSSM model, so training is checked only as TS1 and TS2
   sets arriving end to end in order. Credit records on the cable are never

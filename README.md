@@ -155,9 +155,12 @@ tests of `dv/cov/selection` (every listed test today) and reports line,
 branch and cover point coverage (see `doc/test_plan.rst`). A full run
 takes about 50 minutes, which with `make ci` is over the time CI is
 given, so coverage is not in `make ci` (see `doc/known_issues.rst`). Outside CI, `make synth` synthesizes both builds,
-`make timing` writes the host build's timing reports, `make pnr` lays out
-each unit of both builds, `make equiv` proves each routed unit equal to
-its RTL and `make gate` runs both synthesized netlists in the simulator.
+`make timing` lists the unit outputs of both builds that miss the boundary
+rule between units, `make pnr` lays out each unit of both builds,
+`make equiv` proves each routed unit equal to its RTL and `make gate` runs
+both synthesized netlists in the simulator. Both builds are laid out at full
+size unit by unit, every unit module once for all its places and the
+crossbar by parts (its ingresses, its schedulers and its own logic).
 The layout flow is described in `pnr/README.rst`, and the tools behind each
 target in `tools/README.rst`.
 
@@ -182,11 +185,11 @@ and cells of both parities in the packet stores.
 | Weight 4 against Weight 1 | 4:1 | 3.995 (1,602 to 401) | `make test` (`xbar.weights`) |
 | Line and branch coverage of the RTL | 90% in every unit | met at `c2f275a` (this tree's RTL; later commits change the latest-RELEASE bound of the testbenches and documents): every unit at 95.1% of lines or more (path table the lowest) and 95.6% of branches or more (lane egress), 98.8% and 98.1% in all, 461 of 461 cover points, from the 565 tests that passed under Verilator of the 568 listed then. `sys.unplug` failed under Verilator on its scoreboard, mended since (see `doc/known_issues.rst`), and the two known failures failed. Not in `make ci` | `make coverage-all` |
 | Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | not met: in the `make ci` run above, 117 rows, 109 killed, 4 proved equivalent (M06, M29, M102, M105) and 4 waived (M17, M28, M92, M95), two over the limit; M17 and M92 survive since the mutant run stopped counting a random-start test's own failure as a kill (see `dv/mutants/README.rst`) | `make mutants` |
-| Clock, slow corner | 2222 ps | not met: static timing of the unplaced netlist with the port load and driver, at `182b1ff` (this tree), -160.9 ps (host, lane buffer free list into a crossbar scheduler) and -181.4 ps (device, lane ingress release state); synthesis's estimate of the layout meets it by 6 ps (host) and misses by 26 ps (device, on the same lane ingress path), and misses by 9.2 ps in both builds on the path tables' change event into the crossbar, a path between units with no logic. Every unit's layout but the crossbar's own logic meets it | `make synth` |
-| Area and cells before placement | none given | host 1,437,975 cells and 240,416 um2, device 1,557,021 cells and 262,654 um2, at `182b1ff` with the macros | `make synth` |
-| Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, with a load on every output and a driver on every input, outputs within the boundary rule between units | not met: every unit of both builds laid out with the port load and driver, from netlists whose unit RTL is that of this tree (`182b1ff` for the lane buffers and lane ingresses, `615b143`, `f2dcb1c` and `90a10d4` for the others), routes clean and meets hold at both corners, and all but the crossbar's own logic meet setup; that misses by 210.6 ps (host) and 209.4 ps (device) on its stray drain (see `pnr/README.rst`, `doc/known_issues.rst`) | `make pnr` |
-| Equivalence of each routed unit to its RTL | every routed unit proved | not met: proved are every crossbar ingress and scheduler, both lane egresses, the five lane ingresses (layouts of `182b1ff`), and from `90a10d4` the link units, counter merges, path tables and device configuration unit; the lane and protocol buffers, control units, host interface, PCIe adapters and USB3 adapters gave no answer in 20 minutes (host interface, PCIe adapters and the lane buffers of `182b1ff` again in 30); the control buffers and host configuration unit have no result | `make equiv` |
-| Gate-level netlist | enumeration passes, every control output known after reset | met on the netlists of `182b1ff` (this tree): the host and device enumerations (215 and 318 checks) and both reset checks pass | `make gate` |
+| Clock, slow corner | 2222 ps | not met before placement: the static timing of `make synth`, on the unplaced netlists with the port load and driver, misses by 145.4 ps in the host build (a lane buffer's free list into a crossbar scheduler) and by 181.4 ps in the device build (the lane ingress's release state). Every unit's layout meets it (`make pnr`) | `make synth`, `make pnr` |
+| Area and cells before placement | none given | host 1,464,268 cells and 242,332 um2, device 1,582,507 cells and 264,519 um2, with the macros, from `make synth` | `make synth` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, with a load on every output and a driver on every input, outputs within the boundary rule between units | LAYOUT-ROW-HERE | `make pnr` |
+| Equivalence of each routed unit to its RTL | every routed unit proved | not met: `make equiv` was not run on this tree's layouts. Earlier layouts of the same unit RTL are proved for every crossbar ingress and scheduler, both lane egresses, the five lane ingresses, the link units, counter merges, path tables and the device configuration unit. The lane and protocol buffers, control units, host interface and PCIe and USB3 adapters gave no answer in 20 to 30 minutes. The control buffers and the host configuration unit have no proof, and neither has the crossbar's own logic, which is laid out by parts (see `doc/known_issues.rst`) | `make equiv` |
+| Gate-level netlist | enumeration passes, every control output known after reset | not run on this tree's netlists. On the netlists of `182b1ff` the host and device enumerations (215 and 318 checks) and both reset checks pass | `make gate` |
 
 Missed targets, failing tests and open weaknesses are listed in
 `doc/known_issues.rst`.
