@@ -224,11 +224,11 @@ module hu_xbar
     // does not fit the cycle. The rotation is kept as its group and its
     // mask within a group, so no decode sits in front of the search.
     //
-    // The candidate's egress is registered with it, so the drain leaves us
-    // from flip-flops alone. Each group picks the egress of its first
-    // queues by AND-OR over one-hot masks. The pick reads the egress table
-    // as it will be after this edge, so a stray recorded now is seen
-    // exactly as if the table were read in the drain's own cycle.
+    // We register the candidate's egress with it, because the drain goes
+    // to the ingress, another block, and must leave from flip-flops. The
+    // pick reads the egress table as it will be after this edge, which is
+    // the table the drain would see in its own cycle. A queue keeps one
+    // egress, that of its newest stray (see the known issues).
     always_comb begin
       logic [Groups-1:0] any_full;
       logic [Groups-1:0] any_high;
@@ -508,9 +508,9 @@ module hu_xbar
     logic any_wait;
     xp_t pick;
 
-    // Only the owner takes beats for the egress, so at most one ingress
-    // matches here. An OR over the ingresses replaces a priority chain,
-    // which was too slow behind the buffers' late read valids.
+    // An OR over the ingresses keeps the buffers' late read valids off a
+    // priority chain. It needs at most one taker per egress, which holds
+    // because only the owner gets a read ready for it (a_take_owner).
     always_comb begin
       logic any_take;
       logic any_end;
