@@ -19,13 +19,6 @@ Missed targets
   (``due_q``) to ``due_any_q`` (see "Timing"). Every unit's own layout
   meets the clock (``make pnr``, ``pnr/README.rst``, "Layouts of this
   tree").
-* Layout.
-  LAYOUT-STATE-HERE
-  Both builds are far over 40,000 cells, so ``make pnr`` lays them out at
-  full size unit by unit, every unit module of each build once, with the
-  crossbar by parts (``pnr/README.rst``, "Units"). The few cells of the
-  router's top level that lie between the units (48 in the host build,
-  51 in the device build) belong to no unit and are not laid out.
 * Equivalence. ``make equiv`` was not run on this tree's layouts. The
   proofs that exist are of earlier layouts of the same unit RTL and were
   not run again on the layouts of ``make pnr``. They prove every crossbar
@@ -35,10 +28,9 @@ Missed targets
   units, the host interface and the PCIe and USB3 adapters gave no answer
   in 20 to 30 minutes (exit 2), and the control buffers and the host configuration unit have no proof.
   The crossbar's own logic has none, since it is laid out by parts.
-* Gate-level netlist. ``make gate`` was last run on the netlists of
-  ``182b1ff``, where all four tests passed, and was not run on this
-  tree's netlists.
-* Mutants. Four rows are waived where the target allows two. M92 (which
+* Mutants. Five rows are waived where the target allows two. M145 (the
+  crossbar's drain pick) is described with the host interface's late
+  packet under "Weaknesses found by review and probes". M92 (which
   waiting ingress takes a free egress) changes an order the specification
   does not give, and M17 (the unused upper half of a buffer word) is
   equivalent by a reading of the reader, without a proof. Both were
@@ -115,6 +107,13 @@ layout's figures. These weaknesses of the flow remain:
   detailed router leaves violations at those pins. The path tables, USB3
   adapters and lane buffers therefore have these macros placed by
   ``pnr/macro_place.tcl`` (``pnr/README.rst``, "Register file macros").
+* Cells outside the units. The few cells of the router's top level that
+  lie between the units (48 in the host build, 51 in the device build:
+  output gates held in reset, the stores' idle AND and its register, the
+  device build's upstream loss register and its OR, and a few gates in
+  front of configuration unit inputs) belong to no unit and are not laid
+  out. Their delay is taken from the boundary rule's wire allowance or the
+  router's port budget.
 * Crossbar by parts. The crossbar is laid out as its ingresses, its
   schedulers and its own logic, each under the boundary rule. The own
   logic is cut out of ``hu_xbar`` for its layout, so no RTL module
@@ -316,7 +315,13 @@ Weaknesses found by review and probes
   two cycles after the event is admitted to the new path's queue with the
   old pair, and the crossbar discards it as a stray at the old egress
   (LinkDiscard) instead of NoPath at adapter 5. The specification asks
-  the CM to let the ring drain first.
+  the CM to let the ring drain first. The crossbar keeps one egress per
+  stray queue, that of the newest stray, so if a stray of the new path
+  reaches the same queue before that late packet is drained, the late
+  packet's discard and its LinkDiscard count go to the new path's egress
+  instead of the old one. Mutant M145 (the drain's pick reading the table
+  a cycle early) names the old egress in that case and survives for this
+  reason. Keeping the egress of every stray would mend it.
 * Elaboration warns that reads of non-power-of-two queues (``hu_fifo`` of
   depth 3 and 17, the USB3 segmenter's tail, the lane egress packer's
   chunk table) can pass their end. Every such read is bounded by the

@@ -187,9 +187,9 @@ and cells of both parities in the packet stores.
 | Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | not met: in the `make ci` run above, 117 rows, 109 killed, 4 proved equivalent (M06, M29, M102, M105) and 4 waived (M17, M28, M92, M95), two over the limit; M17 and M92 survive since the mutant run stopped counting a random-start test's own failure as a kill (see `dv/mutants/README.rst`) | `make mutants` |
 | Clock, slow corner | 2222 ps | not met before placement: the static timing of `make synth`, on the unplaced netlists with the port load and driver, misses by 145.4 ps in the host build (a lane buffer's free list into a crossbar scheduler) and by 181.4 ps in the device build (the lane ingress's release state). Every unit's layout meets it (`make pnr`) | `make synth`, `make pnr` |
 | Area and cells before placement | none given | host 1,464,268 cells and 242,332 um2, device 1,582,507 cells and 264,519 um2, with the macros, from `make synth` | `make synth` |
-| Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, with a load on every output and a driver on every input, outputs within the boundary rule between units | LAYOUT-ROW-HERE | `make pnr` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at both corners, with a load on every output and a driver on every input, outputs within the boundary rule between units | met: a plain `make synth` and then `make pnr` from a clean checkout of `dcb7803` (this tree's RTL but for comments) lay out all 27 unit modules of each build, the crossbar by parts, and all 54 layouts route clean and meet setup and hold at both corners, the least setup slack 24.1 ps WC (host control unit). The 48 (host) and 51 (device) cells of the top level between units are in no unit and are not laid out (see `pnr/README.rst`) | `make pnr` |
 | Equivalence of each routed unit to its RTL | every routed unit proved | not met: `make equiv` was not run on this tree's layouts. Earlier layouts of the same unit RTL are proved for every crossbar ingress and scheduler, both lane egresses, the five lane ingresses, the link units, counter merges, path tables and the device configuration unit. The lane and protocol buffers, control units, host interface and PCIe and USB3 adapters gave no answer in 20 to 30 minutes. The control buffers and the host configuration unit have no proof, and neither has the crossbar's own logic, which is laid out by parts (see `doc/known_issues.rst`) | `make equiv` |
-| Gate-level netlist | enumeration passes, every control output known after reset | not run on this tree's netlists. On the netlists of `182b1ff` the host and device enumerations (215 and 318 checks) and both reset checks pass | `make gate` |
+| Gate-level netlist | enumeration passes, every control output known after reset | met on the netlists of `make synth` at `dcb7803` (this tree's RTL but for comments): the host and device enumerations (215 and 318 checks) and both reset checks pass | `make gate` |
 
 Missed targets, failing tests and open weaknesses are listed in
 `doc/known_issues.rst`.
