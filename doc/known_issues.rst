@@ -147,11 +147,11 @@ the run is shorter (fewer builds, for example one coverage build per
 top-level testbench shared by both build kinds, or a selection of the
 tests that add lines). The first attempt did not run to its end.
 
-The last whole run is ``make coverage-all COV_JOBS=3`` at ``c2f275a``
-(this tree's RTL), beside layouts and proofs. Of the 568 tests listed
-then, 565 passed under Verilator. ``sys.unplug`` failed on its
-scoreboard (see "Failing tests"), and ``sys.pcie_rate`` and
-``sys.pcie_rate_usb3_10g`` failed as they do in the simulator. The 565 passing tests gave:
+The last whole run is ``make coverage-all COV_JOBS=3`` at ``c383998``
+(this tree but for documents), beside a run of ``.ci/run``, in 60 minutes.
+Of the 571 tests listed, 569 passed under Verilator, and
+``sys.pcie_rate`` and ``sys.pcie_rate_usb3_10g`` failed as they do in the
+simulator. The 569 passing tests gave:
 
 ==========  =======  ========
 Unit        Lines    Branches
@@ -190,8 +190,7 @@ USB3 reassembly fixes.
 ``sys.pcie_rate`` and ``sys.pcie_rate_usb3_10g`` fail and are listed as
 known (see "PCIe tunneling").
 
-``sys.unplug`` failed under Verilator at ``c2f275a`` and before the
-release of a replaced allocation. Its stimulus differs between the two
+``sys.unplug`` once failed under Verilator. Its stimulus differs between the two
 simulators, and under Verilator the cable was pulled while the device's
 USB3 adapter was handing its link an item, which the router ends with a
 zero beat (Upstream loss). The two-router scoreboard took that item for a
@@ -200,13 +199,8 @@ corrupted one. It now accepts exactly that form, once per pull, and
 two-router suite passes under both simulators after the change, apart
 from the two known failures.
 
-Under Verilator the whole suite ran at ``c2f275a`` (see "Coverage").
-After that only the bounds of the latest RELEASE in the lane ingress,
-host and device testbenches changed, and the lane ingress suite,
-``top.cut_wait``, ``dev.cut_wait``, ``top.cut_release_recovery``,
-``dev.cut_release_recovery``, ``top.pca_reuse``, ``dev.pca_reuse``,
-``top.remove_reuse`` and ``dev.remove_reuse`` were run again under both
-simulators and pass.
+Under Verilator the whole suite ran at ``c383998`` (see "Coverage"), and
+every listed test passed but the two known failures.
 
 The traffic mixes of the top-level ``head_*`` tests (PCIe, USB3 and
 control traffic sharing a lane egress) did not make ``a_head_kept`` fire

@@ -181,7 +181,7 @@ and cells of both parities in the packet stores.
 | PCIe adapter throughput, each direction at once, 278-byte TLPs and a DLLP per four TLPs, 20,000 cycles | 17.8 bytes/cycle of data link layer bytes | 30.2 transmit and 27.3 receive for the adapter alone (every PCIe adapter of both builds) | `make test` (`pcie.pcie_throughput`, `_up`, `_dn9`) |
 | The same through a USB4 port between two routers, beside a loaded USB3 tunnel | 17.8 bytes/cycle | not met on the paced cable: 16.84 and 16.87 beside USB3 at 10 Gb/s, the most the cable model carries, and 3.00 and 2.98 beside USB3 as fast as its port takes it. Met with no USB3 (19.45 both ways) and beside USB3 at 10 Gb/s on an unpaced cable (20.35 and 20.42) (see `doc/known_issues.rst`) | `make test` (`sys.pcie_rate_usb3_10g`, `sys.pcie_rate`, `sys.pcie_rate_no_usb3`, `sys.pcie_rate_usb3_10g_unpaced`) |
 | Weight 4 against Weight 1 | 4:1 | 3.995 (1,602 to 401) | `make test` (`xbar.weights`) |
-| Line and branch coverage of the RTL | 90% in every unit | met at `c2f275a` (this tree's RTL; later commits change the latest-RELEASE bound of the testbenches and documents): every unit at 95.1% of lines or more (path table the lowest) and 95.6% of branches or more (lane egress), 98.8% and 98.1% in all, 461 of 461 cover points, from the 565 tests that passed under Verilator of the 568 listed then. `sys.unplug` failed under Verilator on its scoreboard, mended since (see `doc/known_issues.rst`), and the two known failures failed. Not in `make ci` | `make coverage-all` |
+| Line and branch coverage of the RTL | 90% in every unit | met at `c383998` (this tree but for documents): every unit at 95.1% of lines or more (path table the lowest) and 95.6% of branches or more (lane egress), 98.8% and 98.1% in all, 461 of 461 cover points, from the 569 tests that passed under Verilator of the 571 listed; the two known failures failed. Not in `make ci` | `make coverage-all` |
 | Mutants (deliberate test bugs) | each killed, proved equivalent, or at most two waived | not met: in the `make ci` run above, 120 rows, 111 killed, 4 proved equivalent (M06, M29, M102, M105) and 5 waived (M17, M28, M92, M95, M145), three over the limit; M17 and M92 survive since the mutant run stopped counting a random-start test's own failure as a kill, and M145 names the egress that the specification asks for where the crossbar does not (see `dv/mutants/README.rst`, `doc/known_issues.rst`) | `make mutants` |
 | Clock, slow corner | 2222 ps | not met before placement: the static timing of `make synth`, on the unplaced netlists with the port load and driver, misses by 145.4 ps in the host build (a lane buffer's free list into a crossbar scheduler) and by 181.4 ps in the device build (the lane ingress's release state). Every unit's layout meets it (`make pnr`) | `make synth`, `make pnr` |
 | Area and cells before placement | none given | host 1,464,268 cells and 242,332 um2, device 1,582,507 cells and 264,519 um2, with the macros, from `make synth` | `make synth` |
